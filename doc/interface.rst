@@ -1,0 +1,580 @@
+==========================================
+Stint-LEC Interface Specification
+==========================================
+
+1. Function
+===========
+
+Stint-LEC is a network line echo canceller for ``NUM_CHANNELS`` voice channels
+(512 in the default build). Each channel has an echo tail of up to
+``NUM_TAPS`` taps (1,024 taps or 128 ms at 8 kHz). Receive-in (the far-end
+signal, x) and send-in (the near-end signal with echo, z) arrive as 8-sample
+frames, one frame per channel per stream per millisecond. The block subtracts a
+replica of the echo from send-in and returns send-out (e) frames in channel
+order.
+
+Every channel has a foreground model that forms the replica and a background
+model that adapts. Background models run in ``NUM_SLOTS`` adaptation slots
+(256 in the default build) that are lent to channels by a scheduler. A
+background model is copied into its channel's foreground only after the three
+level conditions of Ochiai, Araseki and Ogihara ("Echo Canceler with Two Echo
+Path Models", IEEE Trans. Commun., June 1977, section II.A) have held for D
+consecutive intervals.
+
+The block has one clock and one synchronous active-low reset. All timing is
+given in cycles of that clock. The frame period is ``FRAME_CYCLES`` cycles
+(450,000 at 450 MHz, programmable).
+
+2. Build parameters
+===================
+
+The parameters of the top level are listed below.
+
+============== ======== ====================================================
+Parameter      Default  Meaning
+============== ======== ====================================================
+NUM_CHANNELS   512      Channels, a power of two from 8 to 512
+NUM_TAPS       1024     Maximum tail in taps, a multiple of 64 up to 1,024
+NUM_SLOTS      256      Adaptation slots, NUM_CHANNELS / 2
+NUM_GROUPS     8        Channel groups
+TONE_EN        1        Tone disabler built
+CNG_EN         1        Comfort noise built
+IPNLMS_EN      1        Proportionate update built
+============== ======== ====================================================
+
+A build without an option keeps the option's register fields. They read back
+as written and have no effect.
+
+3. Ports
+========
+
+All ports are synchronous to ``clk``. The ports are listed below.
+
+=================== ====== ==== =========================================
+Port                Width  Dir  Description
+=================== ====== ==== =========================================
+clk                 1      in   Clock
+rst_n               1      in   Synchronous reset, active low
+s_axis_rin_tdata    32     in   Receive-in data
+s_axis_rin_tuser    9      in   Receive-in channel number
+s_axis_rin_tlast    1      in   Receive-in last beat of a frame
+s_axis_rin_tvalid   1      in   Receive-in valid
+s_axis_rin_tready   1      out  Receive-in ready
+s_axis_sin_tdata    32     in   Send-in data
+s_axis_sin_tuser    9      in   Send-in channel number
+s_axis_sin_tlast    1      in   Send-in last beat of a frame
+s_axis_sin_tvalid   1      in   Send-in valid
+s_axis_sin_tready   1      out  Send-in ready
+m_axis_sout_tdata   32     out  Send-out data
+m_axis_sout_tuser   9      out  Send-out channel number
+m_axis_sout_tlast   1      out  Send-out last beat of a frame
+m_axis_sout_tvalid  1      out  Send-out valid
+m_axis_sout_tready  1      in   Send-out ready
+s_apb_paddr         18     in   APB address (byte address)
+s_apb_psel          1      in   APB select
+s_apb_penable       1      in   APB enable
+s_apb_pwrite        1      in   APB write
+s_apb_pwdata        32     in   APB write data
+s_apb_pstrb         4      in   APB write strobes
+s_apb_pprot         3      in   APB protection (ignored)
+s_apb_pready        1      out  APB ready
+s_apb_prdata        32     out  APB read data
+s_apb_pslverr       1      out  APB error
+irq                 1      out  Interrupt, level, active high
+frame_tick          1      out  One-cycle pulse at the start of each period
+=================== ====== ==== =========================================
+
+4. Frame format
+===============
+
+4.1 Beats
+---------
+
+A frame is eight consecutive samples of one channel. It is carried as a burst
+of beats with TUSER equal to the channel number on every beat and TLAST on the
+last beat. Samples are packed with the oldest sample in the least significant
+bits. The beat count depends on the channel's law as listed below.
+
+========== ===== ================ =========================================
+Law        Beats Sample width     Beat k holds
+========== ===== ================ =========================================
+Linear     4     16 bit, signed   samples 2k (bits 15:0), 2k+1 (bits 31:16)
+A-law      2     8 bit code       samples 4k to 4k+3, sample 4k in bits 7:0
+mu-law     2     8 bit code       samples 4k to 4k+3, sample 4k in bits 7:0
+========== ===== ================ =========================================
+
+Send-out uses the same format, with the law that the frame was received with
+(section 6.5). TKEEP and TSTRB are not used. The three streams carry no
+interleaving of frames: a TUSER change before TLAST is an error (section 9).
+
+4.2 Codec
+---------
+
+G.711 codes are expanded to 16-bit linear samples and compressed from them
+exactly as in the ITU-T G.191 software tools. A-law output spans -32,256 to
+32,256 (the 13-bit values scaled by 8). mu-law output spans -32,124 to 32,124
+(the 14-bit values scaled by 4). In the pseudo-code below ``>>`` is an
+arithmetic shift, ``~`` the bitwise complement of a 16-bit value, and x a
+16-bit signed sample.
+
+A-law expansion of code c::
+
+    ix   = c ^ 0x55
+    exp  = (ix & 0x7F) >> 4
+    mant = ix & 0x0F
+    if exp > 0: mant = mant + 16
+    mant = (mant << 4) + 8
+    if exp > 1: mant = mant << (exp - 1)
+    x    = mant if ix > 127 else -mant
+
+A-law compression of x::
+
+    ix = (~x) >> 4 if x < 0 else x >> 4
+    if ix > 15:
+        exp = 1
+        while ix > 31: ix = ix >> 1; exp = exp + 1
+        ix = ix - 16 + (exp << 4)
+    if x >= 0: ix = ix | 0x80
+    c  = ix ^ 0x55
+
+mu-law expansion of code c::
+
+    sign = -1 if c < 0x80 else 1
+    m    = (~c) & 0xFF
+    exp  = (m >> 4) & 7
+    mant = m & 0x0F
+    step = 4 << (exp + 1)
+    x    = sign * ((0x80 << exp) + step * mant + step / 2 - 132)
+
+mu-law compression of x::
+
+    a = ((~x) >> 2) + 33 if x < 0 else (x >> 2) + 33
+    if a > 0x1FFF: a = 0x1FFF
+    seg = 1; i = a >> 6
+    while i != 0: seg = seg + 1; i = i >> 1
+    c = ((8 - seg) << 4) | (15 - ((a >> seg) & 0x0F))
+    if x >= 0: c = c | 0x80
+
+Silence is the code of a zero sample: 0xD5 for A-law and 0xFF for mu-law.
+
+5. Frame timing
+===============
+
+5.1 Periods
+-----------
+
+An internal frame timer divides time into periods of ``FRAME_CYCLES`` cycles.
+``frame_tick`` pulses in the first cycle of each period. The first tick after
+reset is issued in the cycle after the initialization stream ends (section 8).
+A write to FRAME_CYCLES takes effect when the running period ends.
+
+A frame belongs to the period in which its last beat (TLAST) is accepted. Every
+frame of period p is processed in period p+1, and its send-out frame leaves in
+period p+1. Send-out frames leave in ascending channel order, one frame for
+every channel that was enabled when its period began (section 6.1), whether or
+not its input frames arrived.
+
+5.2 Phases
+----------
+
+Each period runs four phases in order: COMMIT, PROCESS, BOUNDARY and IDLE. A
+tick that arrives in IDLE is taken at once and starts COMMIT. COMMIT applies
+configuration and writes the receive-in frames of the previous period into the
+echo history. PROCESS forms the replica and send-out for every enabled channel
+and adapts every occupied slot. BOUNDARY evaluates the transfer conditions,
+copies models and reassigns slots. The phase can be read in STATUS.
+
+5.3 Latency and acceptance
+--------------------------
+
+Both slave ports hold TREADY low from each tick until the reception pass of
+that tick has visited every channel (NUM_CHANNELS + 8 cycles at most, and
+longer only while a COMMIT configuration pass of a held tick is running). At
+all other times each slave port accepts one beat per cycle, except that TREADY
+can fall for up to 16 cycles after a frame's last beat while the frame is
+filtered. Send-out of period p+1 starts after COMMIT, which takes at most
+2 x NUM_CHANNELS + 64 cycles, and is complete before BOUNDARY of period p+1
+begins unless send-out is stalled.
+
+5.4 Overrun
+-----------
+
+When a tick arrives before the previous period has finished BOUNDARY, the tick
+is held pending and the frames of the ending period wait. The overrun status
+bit is set and OVERRUN_COUNT counts the held tick. The pending tick is taken
+as soon as BOUNDARY ends. A single overrun loses no data. The frame timer
+keeps running, so later ticks keep their spacing.
+
+When a further tick arrives while one is pending, the waiting frames of one
+period are lost. Their send-in frames are discarded and produce no send-out.
+Their receive-in frames are still written into the echo history at the next
+COMMIT, in their place, so the history stays aligned with time. The frame loss
+status bit is set and LOST_COUNT counts the lost period. If more periods are
+lost before the pending tick is taken, the receive-in of the first lost period
+is kept and a silent receive-in frame is written for each later one, up to 129
+frames. After a lost period every adaptation slot clears its pending step and
+recomputes its input power before its next update, and the transfer interval
+running in each channel does not qualify.
+
+A stalled send-out port stalls the foreground engine and can cause an overrun
+in the same way.
+
+6. Signal processing
+====================
+
+6.1 Configuration per frame
+---------------------------
+
+Configuration written over APB goes to a shadow copy. Its fields are applied in
+two groups, so that every frame is handled with one consistent setting.
+
+The reception fields (ENABLE, LAW, HPF and a pending NEW_CALL command) are
+sampled at every tick, whether the tick is taken or held, by the reception
+pass. They govern the frames received during the period that the tick opens:
+whether they are accepted, how they are decoded and filtered, and the law of
+their send-out. The processing fields (every other field of CH_CTRL, CH_ADAPT,
+CH_XFER and CH_TIMING) are applied in the COMMIT of the period in which the
+frame is processed.
+
+A channel is enabled for a period when ENABLE was set at the tick that opened
+the period. Frames of a channel that is not enabled are dropped without a
+count. A channel that becomes enabled, or that receives a NEW_CALL command,
+starts a new call with the first period it is enabled for after the write. The
+new call resets its echo history, models, filter state and transfer state
+before its first frame is processed. A tail change resets its models and echo
+history. A law change resets nothing.
+
+6.2 Input filtering
+-------------------
+
+Each received sample is expanded to 16 bits. With HPF set, both streams pass
+through a first-order DC-blocking high-pass filter with a pole at 1 - 2^-8.
+Its state per channel and stream is the previous input u and a 26-bit
+accumulator s. For each input sample v, in time order::
+
+    s = ((v - u) << 8) + s - (s >> 8)
+    u = v
+    y = sat16((s + 128) >> 8)
+
+where ``>>`` is an arithmetic shift and sat16 saturates to -32,768 to 32,767.
+The output is y with HPF set and v otherwise. The state is updated in both
+cases, and it is zeroed at a new call. Only received frames pass through the
+filter. A missing frame leaves the state unchanged.
+
+6.3 Echo replica and cancellation
+---------------------------------
+
+Let x(n) be the filtered receive-in and z(n) the filtered send-in of a channel,
+and let L be its tail in taps. For frame p the block forms, for o = 0 to 7 and
+n = 8p + o::
+
+    acc  = sum over i = 0 .. L-1 of h(i) * x(n - i)
+    y(n) = sat16((acc + 2^14) >> 15)
+    e(n) = sat16(z(n) - y(n))
+
+h(i) are the foreground coefficients in Q1.15. acc is exact (it needs fewer
+than 48 bits). x(n - i) is zero for samples received before the channel's
+current call began. When the channel's foreground is not valid (no transfer
+since the call began) y(n) is zero.
+
+6.4 Missing and late frames
+---------------------------
+
+A channel that is enabled for a period but has no complete frame on a stream
+is processed on silence for that stream (every sample zero after filtering).
+The frame is flagged late when a frame of that channel and stream had started
+(its first beat was accepted) but had not ended when the tick arrived, and
+missing otherwise. That late frame, when it ends, belongs to the next period.
+
+6.5 Send-out
+------------
+
+Send-out carries, in order of precedence:
+
+============ ===============================================================
+Setting      Send-out samples
+============ ===============================================================
+MUTE         Silence (zero, or the silence code of the law)
+BYPASS       The received send-in frame exactly as it arrived: linear
+             samples or G.711 codes, unfiltered. A missing send-in frame
+             gives silence.
+otherwise    e(n), compressed with the frame's law
+============ ===============================================================
+
+The law of a send-out frame is the law its channel had when the frame's period
+began (section 6.1).
+
+6.6 Adaptation and transfer
+---------------------------
+
+The background model, its update rule, the transfer conditions and the slot
+scheduler are specified in the Stint-LEC Microarchitecture document, sections
+6 to 8, to the bit. The rules that are seen at the registers are these:
+
+* A foreground changes only by a whole transfer at a frame boundary, after D
+  consecutive qualifying intervals of M samples, and never while INHIBIT is
+  set.
+* An interval qualifies only if the channel held one slot for the whole
+  interval, its models were not reset, and (i) L(e_b) < theta L(e_f),
+  (ii) L(e_b) < gamma L(z) and (iii) L(z) < L(x) held, where L is the sum of
+  absolute values over the interval. A failure of (iii) starts a hangover of T
+  frames during which (iii) counts as failed.
+* A slot holds at most one channel and a channel holds at most one slot.
+
+7. Register map
+===============
+
+7.1 Access rules
+----------------
+
+Registers are 32 bits wide at word-aligned byte addresses. Writes must set all
+four PSTRB bits. The outcome of each access is listed below.
+
+================================================ ===========================
+Access                                           Outcome
+================================================ ===========================
+Write with PSTRB other than 0xF                  PSLVERR, nothing written
+Access to an unmapped address                    PSLVERR, read data zero
+Access to a channel at or above NUM_CHANNELS     PSLVERR, read data zero
+Write to a read-only register                    PSLVERR, nothing written
+Write of an illegal field value                  PSLVERR, register unchanged
+Read of a write-only register                    Zero, no error
+================================================ ===========================
+
+An access can take several cycles (PREADY low). A per-channel access waits at
+most 2 x NUM_CHANNELS + 32 cycles while a configuration pass runs. A read of
+RB_DATA waits for the memory, at most 64 cycles after PROCESS ends.
+
+7.2 Global registers
+--------------------
+
+The global registers are listed below. Offsets are from the block's base.
+
+======= ============== ==== ============ ==================================
+Offset  Name           Type Reset        Fields
+======= ============== ==== ============ ==================================
+0x00000 ID             RO   0x534C4543   Block identifier
+0x00004 BUILD          RO   build        [15:0] NUM_CHANNELS,
+                                         [23:16] NUM_TAPS / 64,
+                                         [24] TONE_EN, [25] CNG_EN,
+                                         [26] IPNLMS_EN
+0x00008 SLOTS          RO   build        [15:0] NUM_SLOTS, [19:16] NUM_GROUPS
+0x0000C FRAME_CYCLES   RW   450000       [19:0] cycles per period, 2,048 to
+                                         1,048,575
+0x00010 QUANTUM        RW   256          [15:0] frames per quantum, 1 or more
+0x00014 STATUS         RO   0            [1:0] phase (0 IDLE, 1 COMMIT,
+                                         2 PROCESS, 3 BOUNDARY),
+                                         [2] tick pending
+0x00018 IRQ_STATUS     W1C  0            Sticky event bits (section 7.5)
+0x0001C IRQ_ENABLE     RW   0            Enable per IRQ_STATUS bit
+0x00020 EVENT          RO   0            Pops the event FIFO: [31] valid,
+                                         [28] stream (0 receive-in,
+                                         1 send-in), [27:24] code,
+                                         [8:0] channel
+0x00024 EVENT_STATUS   RO   0            [5:0] FIFO level, [16] overflow
+                                         (cleared by the read)
+0x00028 OVERRUN_COUNT  RO   0            Held ticks, saturating at 2^32 - 1
+0x0002C LOST_COUNT     RO   0            Lost periods, saturating
+0x00030 RANGE_COUNT    RO   0            Frames with a channel at or above
+                                         NUM_CHANNELS, saturating
+0x00040 GROUP_RESERVE  RW   0            8 registers at 0x40 + 4g:
+                                         [8:0] slots reserved for group g
+0x00080 RB_ADDR        RW   0            [31:30] kind (0 foreground,
+                                         1 background, 2 history, 3 park),
+                                         [24:16] channel or slot,
+                                         [10:0] element
+0x00084 RB_DATA        RO   0            Readback data (section 7.6)
+======= ============== ==== ============ ==================================
+
+A FRAME_CYCLES value below 2,048, a QUANTUM of zero, or a GROUP_RESERVE write
+that would make the sum of all eight reservations exceed NUM_SLOTS is refused
+with PSLVERR. A GROUP_RESERVE write for a group at or above NUM_GROUPS is
+refused the same way.
+
+7.3 Channel configuration
+-------------------------
+
+The configuration of channel c is at 0x10000 + 32c. It is written to the shadow
+copy and reads return the shadow copy. The registers and their reset values
+are listed below.
+
+====== ========= ============== ======= ====================================
+Offset Register  Field          Reset   Meaning
+====== ========= ============== ======= ====================================
+0x00   CH_CTRL   [0] ENABLE     0       Channel enabled (reception field)
+\                [2:1] LAW      0       0 linear, 1 A-law, 2 mu-law
+                                        (reception field); 3 is illegal
+\                [3] BYPASS     0       Send-in passed to send-out
+\                [4] MUTE       0       Send-out silent
+\                [5] HPF        1       DC-blocking filter (reception field)
+\                [6] NLP        1       Residual echo suppression
+\                [7] CNG        1       Comfort noise
+\                [8] TONE       1       Tone disabler
+\                [9] IPNLMS     0       Proportionate update
+\                [10] INHIBIT   0       Foreground frozen, no transfers
+\                [14:12] GROUP  0       Channel group, below NUM_GROUPS
+\                [20:16] TAIL   NT      Tail in blocks of 64 taps, 1 to NT
+                                        (NT = NUM_TAPS / 64)
+0x04   CH_ADAPT  [7:0] MU       128     Step size mu = MU / 256
+\                [11:8] A       0       IPNLMS a = A / 8, signed
+\                [31:16] FLOOR  16      Power floor = FLOOR x 2^16
+0x08   CH_XFER   [7:0] THETA    224     theta = THETA / 256 (0.875)
+\                [15:8] GAMMA   32      gamma = GAMMA / 256 (2^-3)
+\                [17:16] MSEL   1       M = 64 x 2^MSEL samples (128)
+\                [23:20] D      3       Qualifying intervals, 1 to 15
+0x0C   CH_TIME   [9:0] HANG     128     Hangover T in frames (128 ms)
+\                [23:16] ERLE   8       Urgent while L(z) < ERLE x L(e_f)
+0x10   CH_CMD    [0] NEW_CALL   -       Write 1: start a new call
+\                [1] CLR_STATS  -       Write 1: clear the channel's counts
+====== ========= ============== ======= ====================================
+
+Unused bits read as zero and are ignored on write. A write with LAW 3, TAIL 0,
+TAIL above NT, GROUP at or above NUM_GROUPS or D 0 is refused with PSLVERR.
+CH_CMD is write-only. NEW_CALL is held until the next tick's reception pass.
+CLR_STATS takes effect at once.
+
+7.4 Channel statistics
+----------------------
+
+The statistics of channel c are at 0x20000 + 32c and are read-only. Counts
+saturate at their maximum and are cleared by CLR_STATS. An APB read that meets
+an update returns either the old or the new value.
+
+====== ============== ======================================================
+Offset Register       Fields
+====== ============== ======================================================
+0x00   ST_STATE       [1:0] class (0 idle, 1 tracking, 2 urgent),
+                      [2] holding a slot, [3] foreground valid,
+                      [4] park valid, [5] hangover running,
+                      [15:8] slot held
+0x04   ST_ERL         [15:0] ERL of the last interval, dB in Q8.8, signed
+0x08   ST_ERLE        [15:0] ERLE of the last interval, dB in Q8.8, signed
+0x0C   ST_SLOT_TIME   Frames the channel held a slot
+0x10   ST_XFER_COUNT  Transfers into the foreground
+0x14   ST_FRAMES      [15:0] late frames, [31:16] missing frames
+0x18   ST_ERRORS      [15:0] malformed frames, [31:16] overflow frames
+====== ============== ======================================================
+
+Late, missing, malformed and overflow counts add both streams.
+
+7.5 Interrupts and events
+-------------------------
+
+IRQ_STATUS bits are set by the events listed below and stay set until written
+with one. ``irq`` is high while any bit is set in both IRQ_STATUS and
+IRQ_ENABLE. An event in the same cycle as a clearing write leaves its bit set.
+
+=== ================ =============================== ===========
+Bit Name             Set by                          Event code
+=== ================ =============================== ===========
+0   OVERRUN          Held tick                       -
+1   FRAME_LOST       Lost period                     -
+2   LATE             Late frame                      1
+3   MISSING          Missing frame                   2
+4   MALFORMED        Malformed frame                 3
+5   OVERFLOW         Second frame in a period        4
+6   RANGE            Channel out of range            -
+7   EVENT_OVERFLOW   Event FIFO full at a push       -
+8   TRANSFER         Foreground transfer             6
+9   PATH_CHANGE      Echo path change                7
+10  TONE             Tone disabler detection         8
+=== ================ =============================== ===========
+
+Events with a code push (channel, stream, code) into the 32-entry event FIFO.
+When the FIFO is full the new event is dropped and EVENT_OVERFLOW is set.
+Events of one stream enter the FIFO in the order they occurred. A read of
+EVENT with the FIFO empty returns zero.
+
+7.6 Readback window
+-------------------
+
+RB_ADDR selects one element. A read of RB_DATA returns it sign-extended to 32
+bits and then increments the element field. The kinds are listed below.
+
+==== ============ ======== ============================= ===================
+Kind Memory       Index    Element                       Value
+==== ============ ======== ============================= ===================
+0    Foreground   channel  tap 0 to NUM_TAPS-1           Q1.15 coefficient
+1    Background   slot     tap 0 to NUM_TAPS-1           Q1.23 coefficient
+2    History      channel  lag 0 to 1,031 (0 newest)     16-bit sample
+3    Park         channel  tap 0 to NUM_TAPS-1           Q1.15 coefficient
+==== ============ ======== ============================= ===================
+
+Invalid data reads as zero: the foreground of a channel that has not had a
+transfer in its call, a park region without park-valid, a background slot
+without valid contents, and history older than the channel's call. An element
+or index outside the build reads as zero with PSLVERR. History element e is
+x(8p + 7 - e) of the most recently committed frame p.
+
+8. Reset and initialization
+===========================
+
+While ``rst_n`` is low every port is idle: TREADY, PREADY, TVALID of send-out,
+``irq`` and ``frame_tick`` are low. After ``rst_n`` rises the block runs an
+initialization stream that writes the reset value into every per-channel and
+per-slot control memory, one address per cycle, for NUM_CHANNELS + 8 cycles.
+TREADY and PREADY stay low until it ends, and the frame timer does not run.
+Memory contents are never relied on: data memories are read only through
+validity flags that the stream clears.
+
+After the stream every channel is disabled with the reset configuration, every
+slot is free, the statistics and counters are zero, and the first tick is
+issued in the next cycle. A reset asserted in mid-traffic abandons every frame
+in flight. The testbench must restart its streams from a frame boundary after
+reset.
+
+9. Error cases
+==============
+
+Every input error is handled by dropping the offending frame without stalling
+any other channel. The cases and their outcomes are listed below.
+
+=============================================== ============================
+Case                                            Outcome
+=============================================== ============================
+Frame with the wrong beat count for its law     Dropped, MALFORMED event,
+                                                malformed count
+TUSER change before TLAST                       The frame so far is
+                                                dropped as malformed. The
+                                                beat with the new TUSER
+                                                starts a new frame.
+Channel at or above NUM_CHANNELS                Dropped, RANGE_COUNT, RANGE
+                                                status bit
+Frame for a channel not enabled                 Dropped, no count
+Second frame of a channel and stream in one     Dropped, OVERFLOW event,
+period                                          overflow count
+No complete frame at the tick                   Silence, MISSING or LATE
+                                                event and count
+Tick while the previous period is unfinished    Held, OVERRUN (section 5.4)
+Tick while a tick is pending                    Period lost, FRAME_LOST
+                                                (section 5.4)
+=============================================== ============================
+
+A frame longer than its law allows is malformed at the beat after the last
+allowed one, and the rest of it up to TLAST is dropped with no further event.
+
+10. Concurrent requests
+=======================
+
+The outcomes where requests meet on one address or resource are listed below.
+
+=============================================== ============================
+Requests                                        Outcome
+=============================================== ============================
+APB write of a channel's shadow and the         A write completed before the
+reception or COMMIT pass reading that channel   pass reads the channel takes
+                                                effect in this pass, a later
+                                                one in the next. The pass
+                                                has priority and PREADY
+                                                waits.
+NEW_CALL and ENABLE cleared in one period       The channel is disabled and
+                                                no call starts.
+Statistics update and APB read of it            Old or new value
+Event and IRQ_STATUS clearing write             Bit stays set
+Readback and an engine on one memory            The engine first; the read
+                                                waits (section 7.1)
+A frame's last beat and the tick in one cycle   The frame belongs to the
+                                                period that the tick ends
+Receive-in and send-in of one channel           Independent; the order is
+                                                free
+=============================================== ============================

@@ -1,0 +1,81 @@
+# =============================================================================
+# runner.py
+# Verilator build and cocotb run for the test suites
+# =============================================================================
+
+import os
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = Path(os.environ.get("SLEC_BUILD", ROOT / "build"))
+
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-WIDTHEXPAND",
+    "-Wno-WIDTHTRUNC",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+    "-Wno-PINCONNECTEMPTY",
+    "-Wno-TIMESCALEMOD",
+    "-Wno-DECLFILENAME",
+    "-O2",
+]
+
+
+def read_filelist(path):
+    """Expand a .f list into source paths, relative to the repository."""
+    sources = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            sources += read_filelist(ROOT / line[3:].strip())
+        elif line.startswith("+incdir+"):
+            continue
+        else:
+            sources.append(ROOT / line)
+    return sources
+
+
+def run(name, toplevel, sources, test_module, parameters=None, seed=1,
+        defines=None, test_dir=None, extra_env=None, testcase=None):
+    """Build toplevel under build/<name> and run test_module against it.
+
+    Fails the calling pytest test when any cocotb test fails or none ran.
+    """
+    build_dir = BUILD / name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in sources],
+        includes=[str(ROOT / "rtl" / "include")],
+        defines=defines or {},
+        parameters=parameters or {},
+        build_args=VERILATOR_ARGS,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        always=True,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=test_dir or build_dir,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=extra_env or {},
+        testcase=testcase,
+    )
+    tree = ElementTree.parse(results)
+    cases = tree.findall(".//testcase")
+    failed = [c.get("name") for c in cases
+              if c.find("failure") is not None or c.find("error") is not None]
+    assert cases, f"{name}: no cocotb test ran"
+    assert not failed, f"{name}: failed {failed}"
