@@ -40,7 +40,12 @@ NUM_GROUPS     8        Channel groups
 TONE_EN        1        Tone disabler built
 CNG_EN         1        Comfort noise built
 IPNLMS_EN      1        Proportionate update built
+FRAME_INIT     450000   Reset value of FRAME_CYCLES
+QUANTUM_INIT   256      Reset value of QUANTUM
 ============== ======== ====================================================
+
+FRAME_INIT and QUANTUM_INIT exist so that simulation can run short periods
+from the first tick. A product build keeps the defaults.
 
 A build without an option keeps the option's register fields. They read back
 as written and have no effect.
@@ -359,9 +364,9 @@ Offset  Name           Type Reset        Fields
                                          [24] TONE_EN, [25] CNG_EN,
                                          [26] IPNLMS_EN
 0x00008 SLOTS          RO   build        [15:0] NUM_SLOTS, [19:16] NUM_GROUPS
-0x0000C FRAME_CYCLES   RW   450000       [19:0] cycles per period, 2,048 to
+0x0000C FRAME_CYCLES   RW   FRAME_INIT       [19:0] cycles per period, 2,048 to
                                          1,048,575
-0x00010 QUANTUM        RW   256          [15:0] frames per quantum, 1 or more
+0x00010 QUANTUM        RW   QUANTUM_INIT [15:0] frames per quantum, 1 or more
 0x00014 STATUS         RO   0            [1:0] phase (0 IDLE, 1 COMMIT,
                                          2 PROCESS, 3 BOUNDARY),
                                          [2] tick pending

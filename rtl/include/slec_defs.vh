@@ -32,6 +32,8 @@
 `define SLEC_FRAME_CYCLES_W  20
 `define SLEC_QUANTUM_W       16
 `define SLEC_RB_DATA_W       24
+`define SLEC_FG_RD_LAT       4
+`define SLEC_FRAME_CYCLES_MIN 2048
 
 // -----------------------------------------------------------------------------
 // Sample laws
@@ -132,6 +134,7 @@
 `define SLEC_RB_FG           2'd0
 `define SLEC_RB_BG           2'd1
 `define SLEC_RB_HIST         2'd2
+`define SLEC_RB_PARK         2'd3
 `define SLEC_RB_ELEM_W       11
 
 // -----------------------------------------------------------------------------
