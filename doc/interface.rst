@@ -364,7 +364,7 @@ Offset  Name           Type Reset        Fields
                                          [24] TONE_EN, [25] CNG_EN,
                                          [26] IPNLMS_EN
 0x00008 SLOTS          RO   build        [15:0] NUM_SLOTS, [19:16] NUM_GROUPS
-0x0000C FRAME_CYCLES   RW   FRAME_INIT       [19:0] cycles per period, 2,048 to
+0x0000C FRAME_CYCLES   RW   FRAME_INIT   [19:0] cycles per period, 2,048 to
                                          1,048,575
 0x00010 QUANTUM        RW   QUANTUM_INIT [15:0] frames per quantum, 1 or more
 0x00014 STATUS         RO   0            [1:0] phase (0 IDLE, 1 COMMIT,
