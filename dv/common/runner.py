@@ -12,6 +12,9 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("SLEC_BUILD", ROOT / "build"))
 
+# Mutation runs point rtl/ at a mutated copy of the tree
+RTL_COPY = os.environ.get("SLEC_RTL_COPY")
+
 VERILATOR_ARGS = [
     "--assert",
     "--x-assign", "unique",
@@ -40,8 +43,15 @@ def read_filelist(path):
         elif line.startswith("+incdir+"):
             continue
         else:
-            sources.append(ROOT / line)
+            sources.append(rtl_path(line))
     return sources
+
+
+def rtl_path(relative):
+    """Resolve a repository-relative path, honouring a mutated rtl/ copy."""
+    if RTL_COPY and relative.startswith("rtl/"):
+        return Path(RTL_COPY) / relative[len("rtl/"):]
+    return ROOT / relative
 
 
 def run(name, toplevel, sources, test_module, parameters=None, seed=1,
@@ -50,11 +60,11 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
 
     Fails the calling pytest test when any cocotb test fails or none ran.
     """
-    build_dir = BUILD / name
+    build_dir = BUILD / (name + ("_mutant" if RTL_COPY else ""))
     runner = get_runner("verilator")
     runner.build(
         sources=[str(s) for s in sources],
-        includes=[str(ROOT / "rtl" / "include")],
+        includes=[str(rtl_path("rtl/include"))],
         defines=defines or {},
         parameters=parameters or {},
         build_args=VERILATOR_ARGS,
