@@ -1,0 +1,1 @@
+rtl/slec_ingress/slec_ingress.v
