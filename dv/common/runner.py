@@ -54,14 +54,7 @@ def rtl_path(relative):
     return ROOT / relative
 
 
-def run(name, toplevel, sources, test_module, parameters=None, seed=1,
-        defines=None, test_dir=None, extra_env=None, testcase=None):
-    """Build toplevel under build/<name> and run test_module against it.
-
-    Fails the calling pytest test when any cocotb test fails or none ran.
-    """
-    build_dir = BUILD / (name + ("_mutant" if RTL_COPY else ""))
-    runner = get_runner("verilator")
+def _build(runner, sources, parameters, defines, toplevel, build_dir):
     runner.build(
         sources=[str(s) for s in sources],
         includes=[str(rtl_path("rtl/include"))],
@@ -73,6 +66,20 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
         always=True,
         timescale=("1ns", "1ps"),
     )
+
+
+def run(name, toplevel, sources, test_module, parameters=None, seed=1,
+        defines=None, test_dir=None, extra_env=None, testcase=None):
+    """Build toplevel under build/<name> and run test_module against it.
+
+    Fails the calling pytest test when any cocotb test fails or none ran.
+    """
+    build_dir = BUILD / (name + ("_mutant" if RTL_COPY else ""))
+    runner = get_runner("verilator")
+    try:
+        _build(runner, sources, parameters, defines, toplevel, build_dir)
+    except (SystemExit, Exception) as error:
+        raise RuntimeError(f"BUILD_FAILED {name}: {error}") from None
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
