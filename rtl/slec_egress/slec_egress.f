@@ -1,0 +1,1 @@
+rtl/slec_egress/slec_egress.v

@@ -1,0 +1,2 @@
+rtl/slec_sched/slec_sched_seq.v
+rtl/slec_sched/slec_sched.v
