@@ -1,0 +1,118 @@
+# =============================================================================
+# draw_mutants.py
+# Draws mutation lines with shuf and picks each fault
+# =============================================================================
+"""Append one unit's share of mutants to the table.
+
+Lines are drawn with shuf from a seeded random source, half from control
+logic and half from datapath lines, and each line gets the first operator of
+the fixed list that applies to it. Existing rows are never changed.
+"""
+
+import argparse
+import re
+import subprocess
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "note"]
+
+# Fixed operator list: (pattern, replacement)
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[\w(~{-])(?![^;]*<=)", "<"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=-])>(?![>=])", ">="),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<=[\w)\]]) \+ ", " - "),
+    (r"(?<=[\w)\]]) - ", " + "),
+    (r"(?<=[\w)\]]) & ", " | "),
+    (r"(?<=[\w)\]]) \| ", " & "),
+    (r"~(?=[\w(])", ""),
+    (r"!(?=[\w(])", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|done|start|last|busy|pending|enable|"
+    r"phase|count|full|empty|tick|grant|release)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|inout|parameter|"
+                  r"localparam|wire|reg|integer|genvar|assert|assume|cover|"
+                  r"\$)")
+
+
+def candidates(unit):
+    rows = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//")[0]
+            if not code.strip() or SKIP.match(code):
+                continue
+            if any(re.search(p, code) for p, _ in OPERATORS):
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                rows.append((kind, path.relative_to(ROOT).as_posix(), number,
+                             code.rstrip()))
+    return rows
+
+
+def shuf(lines, count, seed):
+    with tempfile.NamedTemporaryFile("w+b") as source:
+        source.write((str(seed) * 4096).encode())
+        source.flush()
+        out = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source.name}"],
+            input="\n".join(lines), capture_output=True, text=True, check=True)
+    return [line for line in out.stdout.splitlines() if line]
+
+
+def mutate(code):
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    args = parser.parse_args()
+
+    table = Path(args.table)
+    rows = []
+    if table.exists():
+        rows = [line.split("\t") for line in table.read_text().splitlines()[1:]]
+    taken = {(r[3], r[4]) for r in rows}
+    next_id = 1 + max([int(r[0][1:]) for r in rows] or [0])
+
+    pool = [c for c in candidates(args.unit) if (c[1], str(c[2])) not in taken]
+    control = [c for c in pool if c[0] == "control"]
+    data = [c for c in pool if c[0] == "data"]
+    want_control = (args.count + 1) // 2
+    picks = []
+    for group, count in ((control, want_control),
+                         (data, args.count - want_control)):
+        keys = [f"{c[1]}:{c[2]}" for c in group]
+        picks += [group[keys.index(k)] for k in shuf(keys, count, args.seed)]
+
+    for kind, file, number, code in picks:
+        new = mutate(code)
+        rows.append([f"M{next_id:02d}", args.unit, kind, file, str(number),
+                     code.strip(), new.strip(), args.test, ""])
+        next_id += 1
+
+    lines = ["\t".join(COLUMNS)] + ["\t".join(r) for r in rows]
+    table.write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
