@@ -33,6 +33,7 @@
 `define SLEC_QUANTUM_W       16
 `define SLEC_RB_DATA_W       24
 `define SLEC_FG_RD_LAT       4
+`define SLEC_BG_RD_LAT       4
 `define SLEC_FRAME_CYCLES_MIN 2048
 
 // -----------------------------------------------------------------------------

@@ -1,0 +1,1 @@
+rtl/common/slec_ram_sp.v

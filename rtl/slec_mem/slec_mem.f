@@ -1,0 +1,1 @@
+rtl/slec_mem/slec_mem.v
