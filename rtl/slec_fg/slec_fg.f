@@ -1,0 +1,1 @@
+rtl/slec_fg/slec_fg.v
