@@ -1,0 +1,1 @@
+rtl/slec_top/slec_top.v

@@ -1,0 +1,613 @@
+// =============================================================================
+// slec_top.v
+// Stint-LEC line echo canceller top level
+// =============================================================================
+
+`include "slec_defs.vh"
+
+module slec_top #(
+    parameter NUM_CHANNELS = 512,
+    parameter NUM_TAPS     = 1024,
+    parameter NUM_SLOTS    = NUM_CHANNELS / 2,
+    parameter NUM_GROUPS   = 8,
+    parameter TONE_EN      = 1,
+    parameter CNG_EN       = 1,
+    parameter IPNLMS_EN    = 1,
+    parameter FRAME_INIT   = 450000,
+    parameter QUANTUM_INIT = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [ `SLEC_AXIS_W-1:0] s_axis_rin_tdata,
+    input  wire [`SLEC_TUSER_W-1:0] s_axis_rin_tuser,
+    input  wire                     s_axis_rin_tlast,
+    input  wire                     s_axis_rin_tvalid,
+    output wire                     s_axis_rin_tready,
+
+    input  wire [ `SLEC_AXIS_W-1:0] s_axis_sin_tdata,
+    input  wire [`SLEC_TUSER_W-1:0] s_axis_sin_tuser,
+    input  wire                     s_axis_sin_tlast,
+    input  wire                     s_axis_sin_tvalid,
+    output wire                     s_axis_sin_tready,
+
+    output wire [ `SLEC_AXIS_W-1:0] m_axis_sout_tdata,
+    output wire [`SLEC_TUSER_W-1:0] m_axis_sout_tuser,
+    output wire                     m_axis_sout_tlast,
+    output wire                     m_axis_sout_tvalid,
+    input  wire                     m_axis_sout_tready,
+
+    input  wire [`SLEC_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire                        s_apb_psel,
+    input  wire                        s_apb_penable,
+    input  wire                        s_apb_pwrite,
+    input  wire [                31:0] s_apb_pwdata,
+    input  wire [                 3:0] s_apb_pstrb,
+    input  wire [                 2:0] s_apb_pprot,
+    output wire                        s_apb_pready,
+    output wire [                31:0] s_apb_prdata,
+    output wire                        s_apb_pslverr,
+
+    output wire irq,
+    output wire frame_tick
+);
+
+  localparam CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam SL_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+
+  // ---------------------------------------------------------------------------
+  // Initialization stream
+  // ---------------------------------------------------------------------------
+  wire                            init_valid;
+  wire [                CH_W-1:0] init_index;
+  wire                            init_busy;
+  wire [`SLEC_FRAME_CYCLES_W-1:0] frame_cycles;
+  wire [     `SLEC_QUANTUM_W-1:0] quantum_frames;
+  wire [        NUM_GROUPS*9-1:0] group_reserve;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  wire                            seq_tick;
+  wire                            seq_rx_start;
+  wire [        `SLEC_BANK_W-1:0] seq_rx_rin_bank;
+  wire [        `SLEC_BANK_W-1:0] seq_rx_sin_bank;
+  wire                            seq_apply_start;
+  wire [        `SLEC_BANK_W-1:0] seq_apply_rin_bank;
+  wire                            seq_hist_start;
+  wire [       `SLEC_HKIND_W-1:0] seq_hist_kind;
+  wire [        `SLEC_BANK_W-1:0] seq_hist_rin_bank;
+  wire                            seq_process_start;
+  wire [        `SLEC_BANK_W-1:0] seq_process_sin_bank;
+  wire                            seq_boundary_start;
+  wire                            seq_quantum_end;
+  wire                            seq_frame_lost;
+  wire [       `SLEC_PHASE_W-1:0] seq_phase;
+  wire                            seq_pending;
+  wire                            seq_overrun;
+  wire                            seq_lost;
+  wire                            rx_done;
+  wire                            apply_done;
+  wire                            hist_done;
+  wire                            fg_done;
+  wire                            fg_busy;
+
+  // ---------------------------------------------------------------------------
+  // Reception pass and apply broadcast
+  // ---------------------------------------------------------------------------
+  wire                            rxcfg_valid;
+  wire [                CH_W-1:0] rxcfg_channel;
+  wire                            rxcfg_enable;
+  wire [         `SLEC_LAW_W-1:0] rxcfg_law;
+  wire                            rxcfg_hpf;
+  wire                            rxcfg_new_call;
+  wire                            rxcfg_last;
+
+  wire                            apply_valid;
+  wire [                CH_W-1:0] apply_channel;
+  wire [         `SLEC_CFG_W-1:0] apply_cfg;
+  wire                            apply_new_call;
+  wire                            apply_tail_change;
+  wire                            apply_last;
+
+  // ---------------------------------------------------------------------------
+  // History commit
+  // ---------------------------------------------------------------------------
+  wire                            hist_wr_valid;
+  wire                            hist_wr_ready;
+  wire [                CH_W-1:0] hist_wr_channel;
+  wire [       `SLEC_FRAME_W-1:0] hist_wr_data;
+  wire                            hist_advance;
+
+  // ---------------------------------------------------------------------------
+  // Send-in read ports
+  // ---------------------------------------------------------------------------
+  wire                            fg_sin_req_valid;
+  wire                            fg_sin_req_ready;
+  wire [                CH_W-1:0] fg_sin_req_channel;
+  wire                            fg_sin_rsp_valid;
+  wire [       `SLEC_FRAME_W-1:0] fg_sin_rsp_z;
+  wire [       `SLEC_FRAME_W-1:0] fg_sin_rsp_raw;
+  wire [       `SLEC_FLAGS_W-1:0] fg_sin_rsp_flags;
+
+  wire                            bg_sin_req_valid;
+  wire                            bg_sin_req_ready;
+  wire [                CH_W-1:0] bg_sin_req_channel;
+  wire                            bg_sin_rsp_valid;
+  wire [       `SLEC_FRAME_W-1:0] bg_sin_rsp_z;
+  wire [       `SLEC_FLAGS_W-1:0] bg_sin_rsp_flags;
+
+  // ---------------------------------------------------------------------------
+  // Foreground memory ports
+  // ---------------------------------------------------------------------------
+  wire                            fg_fgv_req_valid;
+  wire [                CH_W-1:0] fg_fgv_req_channel;
+  wire                            fg_fgv_rsp_valid;
+  wire                            fg_fgv_rsp_set;
+  wire                            fg_coef_req_valid;
+  wire [                CH_W-1:0] fg_coef_req_channel;
+  wire [                     5:0] fg_coef_req_word;
+  wire                            fg_coef_rsp_valid;
+  wire [     `SLEC_FG_WORD_W-1:0] fg_coef_rsp_data;
+  wire                            fg_hist_req_valid;
+  wire [                CH_W-1:0] fg_hist_req_channel;
+  wire [         `SLEC_LAG_W-1:0] fg_hist_req_lag;
+  wire                            fg_hist_rsp_valid;
+  wire [       `SLEC_FRAME_W-1:0] fg_hist_rsp_data;
+
+  // ---------------------------------------------------------------------------
+  // Background memory ports
+  // ---------------------------------------------------------------------------
+  wire                            bg_hist_req_valid;
+  wire                            bg_hist_req_ready;
+  wire [                CH_W-1:0] bg_hist_req_channel;
+  wire [         `SLEC_LAG_W-1:0] bg_hist_req_lag;
+  wire                            bg_hist_rsp_valid;
+  wire [       `SLEC_FRAME_W-1:0] bg_hist_rsp_data;
+  wire                            bg_coef_rd_req_valid;
+  wire [                SL_W-1:0] bg_coef_rd_req_slot;
+  wire [                     5:0] bg_coef_rd_req_word;
+  wire                            bg_coef_rd_rsp_valid;
+  wire [     `SLEC_BG_WORD_W-1:0] bg_coef_rd_rsp_data;
+  wire                            bg_coef_wr_valid;
+  wire [                SL_W-1:0] bg_coef_wr_slot;
+  wire [                     5:0] bg_coef_wr_word;
+  wire [     `SLEC_BG_WORD_W-1:0] bg_coef_wr_data;
+  wire                            bg_bgv_set_valid;
+  wire [                SL_W-1:0] bg_bgv_set_slot;
+  wire                            bgv_clr_valid;
+  wire [                SL_W-1:0] bgv_clr_slot;
+
+  // ---------------------------------------------------------------------------
+  // Copy commands
+  // ---------------------------------------------------------------------------
+  wire                            copy_cmd_valid;
+  wire                            copy_cmd_ready;
+  wire [        `SLEC_COPY_W-1:0] copy_cmd_kind;
+  wire [                CH_W-1:0] copy_cmd_channel;
+  wire [                SL_W-1:0] copy_cmd_slot;
+  wire [        `SLEC_TAIL_W-1:0] copy_cmd_tail;
+  wire                            copy_done;
+  wire                            copy_idle;
+
+  // ---------------------------------------------------------------------------
+  // Cancelled frames
+  // ---------------------------------------------------------------------------
+  wire                            cf_valid;
+  wire                            cf_ready;
+  wire [                CH_W-1:0] cf_channel;
+  wire [       `SLEC_FRAME_W-1:0] cf_data;
+  wire [       `SLEC_FRAME_W-1:0] cf_raw;
+  wire [       `SLEC_FLAGS_W-1:0] cf_flags;
+  wire [         `SLEC_LAW_W-1:0] cf_law;
+  wire                            cf_bypass;
+  wire                            cf_mute;
+
+  // ---------------------------------------------------------------------------
+  // Frame statistics, events, statistics and readback
+  // ---------------------------------------------------------------------------
+  wire                            ingress_fst_valid;
+  wire [                CH_W-1:0] ingress_fst_channel;
+  wire [       `SLEC_LEVEL_W-1:0] ingress_fst_x_level;
+  wire [       `SLEC_LEVEL_W-1:0] ingress_fst_z_level;
+  wire                            fg_fst_valid;
+  wire [                CH_W-1:0] fg_fst_channel;
+  wire [       `SLEC_LEVEL_W-1:0] fg_fst_level;
+
+  wire                            ev_valid;
+  wire                            ev_ready;
+  wire [       `SLEC_TUSER_W-1:0] ev_channel;
+  wire                            ev_stream;
+  wire [          `SLEC_EV_W-1:0] ev_code;
+
+  wire                            stat_valid;
+  wire                            stat_ready;
+  wire [                CH_W-1:0] stat_channel;
+  wire [     `SLEC_STAT_ID_W-1:0] stat_id;
+  wire [                    31:0] stat_value;
+
+  wire                            rb_req_valid;
+  wire                            rb_req_ready;
+  wire [     `SLEC_RB_KIND_W-1:0] rb_req_kind;
+  wire [       `SLEC_TUSER_W-1:0] rb_req_index;
+  wire [     `SLEC_RB_ELEM_W-1:0] rb_req_element;
+  wire                            rb_rsp_valid;
+  wire [     `SLEC_RB_DATA_W-1:0] rb_rsp_data;
+
+  // ---------------------------------------------------------------------------
+  // Units still to be placed at the top level
+  // ---------------------------------------------------------------------------
+  // The background engine, transfer control and slot allocation drive these
+  // ports once they are instantiated here.
+  assign bg_sin_req_valid     = 1'b0;
+  assign bg_sin_req_channel   = {CH_W{1'b0}};
+  assign bg_hist_req_valid    = 1'b0;
+  assign bg_hist_req_channel  = {CH_W{1'b0}};
+  assign bg_hist_req_lag      = {`SLEC_LAG_W{1'b0}};
+  assign bg_coef_rd_req_valid = 1'b0;
+  assign bg_coef_rd_req_slot  = {SL_W{1'b0}};
+  assign bg_coef_rd_req_word  = 6'd0;
+  assign bg_coef_wr_valid     = 1'b0;
+  assign bg_coef_wr_slot      = {SL_W{1'b0}};
+  assign bg_coef_wr_word      = 6'd0;
+  assign bg_coef_wr_data      = {`SLEC_BG_WORD_W{1'b0}};
+  assign bg_bgv_set_valid     = 1'b0;
+  assign bg_bgv_set_slot      = {SL_W{1'b0}};
+  assign bgv_clr_valid        = 1'b0;
+  assign bgv_clr_slot         = {SL_W{1'b0}};
+  assign copy_cmd_valid       = 1'b0;
+  assign copy_cmd_kind        = `SLEC_COPY_TRANSFER;
+  assign copy_cmd_channel     = {CH_W{1'b0}};
+  assign copy_cmd_slot        = {SL_W{1'b0}};
+  assign copy_cmd_tail        = {`SLEC_TAIL_W{1'b0}};
+  assign stat_valid           = 1'b0;
+  assign stat_channel         = {CH_W{1'b0}};
+  assign stat_id              = `SLEC_STAT_STATE;
+  assign stat_value           = 32'd0;
+
+  // ---------------------------------------------------------------------------
+  // Configuration and status
+  // ---------------------------------------------------------------------------
+  slec_csr #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .NUM_GROUPS  (NUM_GROUPS),
+      .TONE_EN     (TONE_EN),
+      .CNG_EN      (CNG_EN),
+      .IPNLMS_EN   (IPNLMS_EN),
+      .FRAME_INIT  (FRAME_INIT),
+      .QUANTUM_INIT(QUANTUM_INIT)
+  ) u_csr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .irq               (irq),
+      .init_valid        (init_valid),
+      .init_index        (init_index),
+      .init_busy         (init_busy),
+      .frame_cycles      (frame_cycles),
+      .quantum_frames    (quantum_frames),
+      .group_reserve     (group_reserve),
+      .seq_rx_start      (seq_rx_start),
+      .seq_rx_rin_bank   (seq_rx_rin_bank),
+      .seq_apply_start   (seq_apply_start),
+      .seq_apply_rin_bank(seq_apply_rin_bank),
+      .seq_phase         (seq_phase),
+      .seq_pending       (seq_pending),
+      .seq_overrun       (seq_overrun),
+      .seq_lost          (seq_lost),
+      .rxcfg_valid       (rxcfg_valid),
+      .rxcfg_channel     (rxcfg_channel),
+      .rxcfg_enable      (rxcfg_enable),
+      .rxcfg_law         (rxcfg_law),
+      .rxcfg_hpf         (rxcfg_hpf),
+      .rxcfg_new_call    (rxcfg_new_call),
+      .rxcfg_last        (rxcfg_last),
+      .apply_valid       (apply_valid),
+      .apply_channel     (apply_channel),
+      .apply_cfg         (apply_cfg),
+      .apply_new_call    (apply_new_call),
+      .apply_tail_change (apply_tail_change),
+      .apply_last        (apply_last),
+      .apply_done        (apply_done),
+      .ev_valid          (ev_valid),
+      .ev_ready          (ev_ready),
+      .ev_channel        (ev_channel),
+      .ev_stream         (ev_stream),
+      .ev_code           (ev_code),
+      .stat_valid        (stat_valid),
+      .stat_ready        (stat_ready),
+      .stat_channel      (stat_channel),
+      .stat_id           (stat_id),
+      .stat_value        (stat_value),
+      .rb_req_valid      (rb_req_valid),
+      .rb_req_ready      (rb_req_ready),
+      .rb_req_kind       (rb_req_kind),
+      .rb_req_index      (rb_req_index),
+      .rb_req_element    (rb_req_element),
+      .rb_rsp_valid      (rb_rsp_valid),
+      .rb_rsp_data       (rb_rsp_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Frame timer, phases and slots
+  // ---------------------------------------------------------------------------
+  slec_sched #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .NUM_GROUPS  (NUM_GROUPS)
+  ) u_sched (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_busy           (init_busy),
+      .frame_cycles        (frame_cycles),
+      .quantum_frames      (quantum_frames),
+      .frame_tick          (frame_tick),
+      .seq_tick            (seq_tick),
+      .seq_rx_start        (seq_rx_start),
+      .seq_rx_rin_bank     (seq_rx_rin_bank),
+      .seq_rx_sin_bank     (seq_rx_sin_bank),
+      .seq_apply_start     (seq_apply_start),
+      .seq_apply_rin_bank  (seq_apply_rin_bank),
+      .seq_hist_start      (seq_hist_start),
+      .seq_hist_kind       (seq_hist_kind),
+      .seq_hist_rin_bank   (seq_hist_rin_bank),
+      .seq_process_start   (seq_process_start),
+      .seq_process_sin_bank(seq_process_sin_bank),
+      .seq_boundary_start  (seq_boundary_start),
+      .seq_quantum_end     (seq_quantum_end),
+      .seq_frame_lost      (seq_frame_lost),
+      .seq_phase           (seq_phase),
+      .seq_pending         (seq_pending),
+      .seq_overrun         (seq_overrun),
+      .seq_lost            (seq_lost),
+      .rx_done             (rx_done),
+      .apply_done          (apply_done),
+      .hist_done           (hist_done),
+      .process_done        (fg_done),
+      .boundary_done       (seq_boundary_start)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Frame reception
+  // ---------------------------------------------------------------------------
+  slec_ingress #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_ingress (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_valid          (init_valid),
+      .init_index          (init_index),
+      .init_busy           (init_busy),
+      .s_axis_rin_tdata    (s_axis_rin_tdata),
+      .s_axis_rin_tuser    (s_axis_rin_tuser),
+      .s_axis_rin_tlast    (s_axis_rin_tlast),
+      .s_axis_rin_tvalid   (s_axis_rin_tvalid),
+      .s_axis_rin_tready   (s_axis_rin_tready),
+      .s_axis_sin_tdata    (s_axis_sin_tdata),
+      .s_axis_sin_tuser    (s_axis_sin_tuser),
+      .s_axis_sin_tlast    (s_axis_sin_tlast),
+      .s_axis_sin_tvalid   (s_axis_sin_tvalid),
+      .s_axis_sin_tready   (s_axis_sin_tready),
+      .seq_tick            (seq_tick),
+      .seq_rx_start        (seq_rx_start),
+      .seq_rx_rin_bank     (seq_rx_rin_bank),
+      .seq_rx_sin_bank     (seq_rx_sin_bank),
+      .seq_hist_start      (seq_hist_start),
+      .seq_hist_kind       (seq_hist_kind),
+      .seq_hist_rin_bank   (seq_hist_rin_bank),
+      .seq_process_sin_bank(seq_process_sin_bank),
+      .rxcfg_valid         (rxcfg_valid),
+      .rxcfg_channel       (rxcfg_channel),
+      .rxcfg_enable        (rxcfg_enable),
+      .rxcfg_law           (rxcfg_law),
+      .rxcfg_hpf           (rxcfg_hpf),
+      .rxcfg_new_call      (rxcfg_new_call),
+      .rxcfg_last          (rxcfg_last),
+      .rx_done             (rx_done),
+      .hist_wr_valid       (hist_wr_valid),
+      .hist_wr_ready       (hist_wr_ready),
+      .hist_wr_channel     (hist_wr_channel),
+      .hist_wr_data        (hist_wr_data),
+      .hist_advance        (hist_advance),
+      .hist_done           (hist_done),
+      .fg_sin_req_valid    (fg_sin_req_valid),
+      .fg_sin_req_ready    (fg_sin_req_ready),
+      .fg_sin_req_channel  (fg_sin_req_channel),
+      .fg_sin_rsp_valid    (fg_sin_rsp_valid),
+      .fg_sin_rsp_z        (fg_sin_rsp_z),
+      .fg_sin_rsp_raw      (fg_sin_rsp_raw),
+      .fg_sin_rsp_flags    (fg_sin_rsp_flags),
+      .bg_sin_req_valid    (bg_sin_req_valid),
+      .bg_sin_req_ready    (bg_sin_req_ready),
+      .bg_sin_req_channel  (bg_sin_req_channel),
+      .bg_sin_rsp_valid    (bg_sin_rsp_valid),
+      .bg_sin_rsp_z        (bg_sin_rsp_z),
+      .bg_sin_rsp_flags    (bg_sin_rsp_flags),
+      .fst_valid           (ingress_fst_valid),
+      .fst_channel         (ingress_fst_channel),
+      .fst_x_level         (ingress_fst_x_level),
+      .fst_z_level         (ingress_fst_z_level),
+      .ev_valid            (ev_valid),
+      .ev_ready            (ev_ready),
+      .ev_channel          (ev_channel),
+      .ev_stream           (ev_stream),
+      .ev_code             (ev_code)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model memories
+  // ---------------------------------------------------------------------------
+  slec_mem #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS),
+      .NUM_SLOTS   (NUM_SLOTS)
+  ) u_mem (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_valid          (init_valid),
+      .init_index          (init_index),
+      .seq_phase           (seq_phase),
+      .apply_valid         (apply_valid),
+      .apply_channel       (apply_channel),
+      .apply_cfg           (apply_cfg),
+      .apply_new_call      (apply_new_call),
+      .apply_tail_change   (apply_tail_change),
+      .hist_wr_valid       (hist_wr_valid),
+      .hist_wr_ready       (hist_wr_ready),
+      .hist_wr_channel     (hist_wr_channel),
+      .hist_wr_data        (hist_wr_data),
+      .hist_advance        (hist_advance),
+      .fg_fgv_req_valid    (fg_fgv_req_valid),
+      .fg_fgv_req_channel  (fg_fgv_req_channel),
+      .fg_fgv_rsp_valid    (fg_fgv_rsp_valid),
+      .fg_fgv_rsp_set      (fg_fgv_rsp_set),
+      .fg_coef_req_valid   (fg_coef_req_valid),
+      .fg_coef_req_channel (fg_coef_req_channel),
+      .fg_coef_req_word    (fg_coef_req_word),
+      .fg_coef_rsp_valid   (fg_coef_rsp_valid),
+      .fg_coef_rsp_data    (fg_coef_rsp_data),
+      .fg_hist_req_valid   (fg_hist_req_valid),
+      .fg_hist_req_channel (fg_hist_req_channel),
+      .fg_hist_req_lag     (fg_hist_req_lag),
+      .fg_hist_rsp_valid   (fg_hist_rsp_valid),
+      .fg_hist_rsp_data    (fg_hist_rsp_data),
+      .bg_hist_req_valid   (bg_hist_req_valid),
+      .bg_hist_req_ready   (bg_hist_req_ready),
+      .bg_hist_req_channel (bg_hist_req_channel),
+      .bg_hist_req_lag     (bg_hist_req_lag),
+      .bg_hist_rsp_valid   (bg_hist_rsp_valid),
+      .bg_hist_rsp_data    (bg_hist_rsp_data),
+      .bg_coef_rd_req_valid(bg_coef_rd_req_valid),
+      .bg_coef_rd_req_slot (bg_coef_rd_req_slot),
+      .bg_coef_rd_req_word (bg_coef_rd_req_word),
+      .bg_coef_rd_rsp_valid(bg_coef_rd_rsp_valid),
+      .bg_coef_rd_rsp_data (bg_coef_rd_rsp_data),
+      .bg_coef_wr_valid    (bg_coef_wr_valid),
+      .bg_coef_wr_slot     (bg_coef_wr_slot),
+      .bg_coef_wr_word     (bg_coef_wr_word),
+      .bg_coef_wr_data     (bg_coef_wr_data),
+      .bg_bgv_set_valid    (bg_bgv_set_valid),
+      .bg_bgv_set_slot     (bg_bgv_set_slot),
+      .bgv_clr_valid       (bgv_clr_valid),
+      .bgv_clr_slot        (bgv_clr_slot),
+      .copy_cmd_valid      (copy_cmd_valid),
+      .copy_cmd_ready      (copy_cmd_ready),
+      .copy_cmd_kind       (copy_cmd_kind),
+      .copy_cmd_channel    (copy_cmd_channel),
+      .copy_cmd_slot       (copy_cmd_slot),
+      .copy_cmd_tail       (copy_cmd_tail),
+      .copy_done           (copy_done),
+      .copy_idle           (copy_idle),
+      .rb_req_valid        (rb_req_valid),
+      .rb_req_ready        (rb_req_ready),
+      .rb_req_kind         (rb_req_kind),
+      .rb_req_index        (rb_req_index),
+      .rb_req_element      (rb_req_element),
+      .rb_rsp_valid        (rb_rsp_valid),
+      .rb_rsp_data         (rb_rsp_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Foreground engine
+  // ---------------------------------------------------------------------------
+  slec_fg #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS)
+  ) u_fg (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_valid         (init_valid),
+      .init_index         (init_index),
+      .apply_valid        (apply_valid),
+      .apply_channel      (apply_channel),
+      .apply_cfg          (apply_cfg),
+      .apply_new_call     (apply_new_call),
+      .apply_tail_change  (apply_tail_change),
+      .seq_process_start  (seq_process_start),
+      .fg_done            (fg_done),
+      .fg_sin_req_valid   (fg_sin_req_valid),
+      .fg_sin_req_ready   (fg_sin_req_ready),
+      .fg_sin_req_channel (fg_sin_req_channel),
+      .fg_sin_rsp_valid   (fg_sin_rsp_valid),
+      .fg_sin_rsp_z       (fg_sin_rsp_z),
+      .fg_sin_rsp_raw     (fg_sin_rsp_raw),
+      .fg_sin_rsp_flags   (fg_sin_rsp_flags),
+      .fg_fgv_req_valid   (fg_fgv_req_valid),
+      .fg_fgv_req_channel (fg_fgv_req_channel),
+      .fg_fgv_rsp_valid   (fg_fgv_rsp_valid),
+      .fg_fgv_rsp_set     (fg_fgv_rsp_set),
+      .fg_coef_req_valid  (fg_coef_req_valid),
+      .fg_coef_req_channel(fg_coef_req_channel),
+      .fg_coef_req_word   (fg_coef_req_word),
+      .fg_coef_rsp_valid  (fg_coef_rsp_valid),
+      .fg_coef_rsp_data   (fg_coef_rsp_data),
+      .fg_hist_req_valid  (fg_hist_req_valid),
+      .fg_hist_req_channel(fg_hist_req_channel),
+      .fg_hist_req_lag    (fg_hist_req_lag),
+      .fg_hist_rsp_valid  (fg_hist_rsp_valid),
+      .fg_hist_rsp_data   (fg_hist_rsp_data),
+      .cf_valid           (cf_valid),
+      .cf_ready           (cf_ready),
+      .cf_channel         (cf_channel),
+      .cf_data            (cf_data),
+      .cf_raw             (cf_raw),
+      .cf_flags           (cf_flags),
+      .cf_law             (cf_law),
+      .cf_bypass          (cf_bypass),
+      .cf_mute            (cf_mute),
+      .fst_valid          (fg_fst_valid),
+      .fst_channel        (fg_fst_channel),
+      .fst_level          (fg_fst_level),
+      .fg_busy            (fg_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Send-out
+  // ---------------------------------------------------------------------------
+  slec_egress #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_egress (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cf_valid          (cf_valid),
+      .cf_ready          (cf_ready),
+      .cf_channel        (cf_channel),
+      .cf_data           (cf_data),
+      .cf_raw            (cf_raw),
+      .cf_flags          (cf_flags),
+      .cf_law            (cf_law),
+      .cf_bypass         (cf_bypass),
+      .cf_mute           (cf_mute),
+      .m_axis_sout_tdata (m_axis_sout_tdata),
+      .m_axis_sout_tuser (m_axis_sout_tuser),
+      .m_axis_sout_tlast (m_axis_sout_tlast),
+      .m_axis_sout_tvalid(m_axis_sout_tvalid),
+      .m_axis_sout_tready(m_axis_sout_tready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs awaiting their consumers
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // The background engine, transfer control and slot allocation consume these.
+  wire unused_pending = &{1'b0, group_reserve, seq_quantum_end, seq_frame_lost, apply_last,
+                          bg_sin_req_ready, bg_sin_rsp_valid, bg_sin_rsp_z, bg_sin_rsp_flags,
+                          bg_hist_req_ready, bg_hist_rsp_valid, bg_hist_rsp_data,
+                          bg_coef_rd_rsp_valid, bg_coef_rd_rsp_data, copy_cmd_ready, copy_done,
+                          copy_idle, ingress_fst_valid, ingress_fst_channel,
+                          ingress_fst_x_level, ingress_fst_z_level, fg_fst_valid,
+                          fg_fst_channel, fg_fst_level, stat_ready, fg_busy};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
