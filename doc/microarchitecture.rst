@@ -238,3 +238,267 @@ bg memory       bg, mem       coefficient read (slot, word), coefficient
                               write (slot, word, 384 bits), set BG-valid,
                               history read (channel, lag)
 =============== ============= ==============================================
+
+6. Background engine
+====================
+
+6.1 Operation
+-------------
+
+slec_bg adapts the background model of every occupied slot once per period.
+At ``seq_process_start`` slec_sched streams every slot in slot order, and
+slec_bg takes each occupied slot in turn. Unoccupied slots are accepted at one
+per cycle and skipped. ``bg_done`` pulses once every slot of the stream has
+been accepted and every occupied slot has finished, including a period with no
+occupied slot.
+
+Work on a slot is split between a prefetch stage and the sweep engine, which
+run concurrently on different slots. The prefetch stage reads the channel
+configuration and the slot state, requests the send-in frame z and loads the
+history window of the channel into the free half of a double-buffered window
+memory. The sweep engine then runs eight sweeps, one per sample of the frame,
+over the coefficient words of the tail. A slot that was reset first gets one
+power sweep.
+
+A sweep for sample n = 8p + k reads every coefficient word of the tail once,
+one word a cycle, and for the 16 taps of each word, in 16 lanes:
+
+1. applies the pending update of sample n - 1,
+2. accumulates y_b(n) from the updated coefficient,
+3. accumulates L1 and Q from the updated coefficient,
+4. writes the updated word back.
+
+Between sweeps the step of sample n is formed from e_b(n), the input power and,
+for IPNLMS, the gain factor. The step of sample 8p + 7 is kept in the slot
+state and applied in the first sweep of the next period.
+
+6.2 Ports
+---------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH_W and SL_W are
+the widths of a channel and a slot number.
+
+======================= ====== ==== ========================================
+Port                    Width  Dir  Description
+======================= ====== ==== ========================================
+init_valid, init_index  1, CH  in   Initialization stream (section 4.1)
+apply_*                        in   Apply broadcast (section 4.4). MU, A,
+                                    FLOOR, TAIL and IPNLMS are kept.
+seq_process_start       1      in   Start of PROCESS
+seq_frame_lost          1      in   Every occupied slot counts as reset
+bg_done                 1      out  Pulse, the period's slots are finished
+bg_busy                 1      out  High from ``seq_process_start`` to
+                                    ``bg_done``
+slot_valid, slot_ready  1, 1   in,  Slot stream handshake
+                               out
+slot_index              SL     in   Slot number
+slot_channel            CH     in   Channel that holds the slot
+slot_occupied           1      in   The slot holds a channel
+slot_reset              1      in   The slot was reset since its last
+                                    period
+slot_last               1      in   Last slot of the stream
+bg_sin_req_*            1, CH       Send-in request (valid, ready,
+                                    channel)
+bg_sin_rsp_*            1, 128, in  Send-in response (valid, z, flags),
+                        4           in request order
+bg_hist_req_*           1, CH, 8    History request (valid, ready,
+                                    channel, lag)
+bg_hist_rsp_*           1, 128 in   History response, in request order
+bg_coef_rd_req_*        1, SL, 6    Coefficient read (valid, slot, word)
+bg_coef_rd_rsp_*        1, 384 in   Read data, ``SLEC_BG_RD_LAT`` cycles
+                                    after the request
+bg_coef_wr_*            1, SL, out  Coefficient write (valid, slot, word,
+                        6, 384      data)
+bg_bgv_set_*            1, SL  out  Set the BG-valid bit of a slot
+fst_valid, fst_channel  1, CH  out  e_b frame level of a channel
+fst_level               19     out  Sum of the eight values of abs(e_b)
+======================= ====== ==== ========================================
+
+The send-in flags are not used. A missing frame arrives as silence.
+
+6.3 State
+---------
+
+The per-slot state is listed below. The initialization stream writes it to
+zero, and a slot reset acts as described in section 6.8.
+
+============ ====== =========================================================
+Field        Bits   Meaning
+============ ====== =========================================================
+P            48     Input power P(8p + 7) of the last processed sample
+S_M          16     Pending step mantissa, signed
+S_SH         6      Pending step shift
+G_M          16     Gain factor mantissa (IPNLMS_EN builds)
+G_SH         6      Gain factor shift (IPNLMS_EN builds)
+============ ====== =========================================================
+
+Each channel keeps MU, A, FLOOR, TAIL and the IPNLMS bit from the apply
+broadcast (reset values 128, 0, 16, NUM_TAPS / 64 and 0). A build without
+IPNLMS_EN treats the IPNLMS bit as clear. The tail is L = 64 TAIL taps, or
+W = 4 TAIL words.
+
+6.4 Notation
+------------
+
+All quantities are integers. ``>>`` is an arithmetic shift right (floor),
+``abs`` is exact (abs(-32,768) is 32,768), and the helpers below are used
+throughout.
+
+=================== =========================================================
+Helper              Definition
+=================== =========================================================
+sat16(v)            v limited to -32,768 .. 32,767
+sat24(v)            v limited to -2^23 .. 2^23 - 1
+rs(v, s)            (v + 2^(s-1)) >> s for s > 0, v for s = 0, and
+                    v x 2^-s for s < 0
+rnd16(h)            sat16((h + 128) >> 8), the Q1.23 to Q1.15 rounding
+lz(v)               floor(log2(v)) for v > 0
+=================== =========================================================
+
+x(n) and z(n) are the receive-in and send-in samples of the channel (section
+6.3 of the Stint-LEC Interface Specification). h(i) is tap i of the background
+model in Q1.23.
+
+6.5 Sweep arithmetic
+--------------------
+
+Sweep n applies the pending step s = (S_M, S_SH) with the gains of the
+previous sweep. For every tap i below L, with u = x(n-1-i) and f = x(n-i)::
+
+    p1  = S_M * u
+    ho  = rnd16(h(i))                           (coefficient as read)
+    g   = min(65535, 4 (8 - A) + min(65535, (G_M * abs(ho)) >> G_SH))
+    d   = rs(p1, S_SH)                          (NLMS)
+    d   = rs(rs(p1, 15) * g, S_SH - 9)          (IPNLMS)
+    h'  = sat24(h(i) + d)
+    hr  = rnd16(h')
+
+The gain g is in UQ10.6, so NLMS is the gain 1 and uses the narrower path. h'
+is written back. The sweep then forms::
+
+    acc  = sum of hr * f
+    y_b  = sat16((acc + 2^14) >> 15)
+    e_b  = sat16(z(n) - y_b)
+    L1   = sum of abs(hr)
+    Q    = sum of ((abs(hr * f) + 2^14) >> 15) * abs(f)
+
+The filter product uses the coefficient rounded to Q1.15, so y_b is the
+replica that the foreground would form after a transfer. Note that L1 and Q
+are formed from the same rounded coefficient. The frame level sent on
+``fst_level`` is the sum of abs(e_b) over the eight sweeps.
+
+6.6 Input power
+---------------
+
+P is the running sum of x^2 over the tail, updated exactly for each sample::
+
+    P(n) = P(n-1) + x(n)^2 - x(n-L)^2
+
+A reset slot first runs a power sweep. It reads no coefficients and sets
+P(8p) to the sum of x(8p-i)^2 for i below L. Sweep 0 of that period then uses
+P(8p) without the update above.
+
+6.7 Reciprocal
+--------------
+
+Every reciprocal is formed by recip(X) for X >= 1 below 2^48. It returns r,
+close to 2^(31+b) / X, and b::
+
+    b  = lz(X)
+    m  = X >> (b - 15)   if b >= 15,  else X << (15 - b)
+    r0 = T[(m >> 8) & 127]
+    t  = 2^31 - m * r0
+    r1 = r0 + ((r0 * (t >> 9)) >> 22)
+    r  = min(r1, 65535)
+
+The constant table is T[j] = floor(2^31 / (32,896 + 256 j) + 1/2), the
+reciprocal of the middle of each interval, which is held in the RTL as
+constants computed at elaboration. The error of r is below 2 units of the last
+place.
+
+6.8 Gain factor and normalization
+---------------------------------
+
+After every sweep the gain factor is formed from that sweep's L1 and the
+channel's A and TAIL, whether or not the channel uses IPNLMS::
+
+    (rL, bL) = recip(L1 + 16)
+    G1       = (8 + A) * TAIL * rL
+    ge       = max(0, lz(G1) - 15),   ge = 0 when G1 = 0
+    G_M      = G1 >> ge
+    G_SH     = max(0, 8 + bL - ge)
+
+The constant 16 is the regularization eps / 2 in Q1.15 units. The normalizing
+power of the step is N = P(n) for NLMS. For IPNLMS it is the gain-weighted
+power of the next update, formed from P and Q::
+
+    qe  = max(0, lz(Q) - 15),   qe = 0 when Q = 0
+    c1Q = (G_M * (Q >> qe)) x 2^(1 + ge + qe - bL)       (floor)
+    N   = min(2^48 - 1, (((8 - A) * P(n)) >> 4) + c1Q)
+
+Normalizing by P alone would let a burst under a few large taps multiply the
+error by 1 - mu g with g up to L / 32, and the background would diverge on
+speech.
+
+6.9 Step
+--------
+
+The step of sample n is formed from e_b(n) and D = max(N, max(FLOOR, 1) x
+2^16). FLOOR = 0 therefore acts as FLOOR = 1::
+
+    (r, b) = recip(D)
+    a      = abs(MU * e_b(n))
+    c      = lz(a)
+    em     = a << (15 - c)   if c <= 15,  else a >> (c - 15)
+    pr     = em * r
+    mag    = pr >> 17,  sh = b - c - 1      if pr >= 2^31
+    mag    = pr >> 16,  sh = b - c          otherwise
+    mag    = 32,767,    sh = 0              if sh < 0
+    S_M    = mag with the sign of e_b(n),   S_SH = sh
+
+The step is zero (S_M = 0, S_SH = 0) when a = 0. With these values, h grows by
+about mu e_b g x 2^23 / D for each x, and a step that would exceed 32,767 x
+2^0 is held there.
+
+6.10 Slot reset
+---------------
+
+A slot is reset when ``slot_reset`` is set in its stream entry, and every
+occupied slot is reset while ``seq_frame_lost`` is high. A reset slot starts
+with a zero pending step and a zero gain factor, and runs the power sweep
+before sweep 0. Sweep 0 therefore applies no update, and the first gains that
+take effect come from its own L1. After the last write of sweep 0 of a reset
+slot, ``bg_bgv_set`` is pulsed for the slot, at least eight cycles before the
+next read of that slot. slec_mem must apply the bit to every later read.
+
+6.11 Memory traffic
+-------------------
+
+A sweep reads words 0 to W - 1 in consecutive cycles and writes each word back
+exactly 13 cycles after its read request. Reads and writes in one cycle
+therefore always fall in opposite banks. Every sweep writes every word of the
+tail, changed or not. The power sweep reads no coefficients.
+
+The history window holds x(8p - L) to x(8p + 7). The prefetch stage requests
+lags 0 to L / 8 in increasing order, one request a cycle, and accepts every
+response as it arrives. It requests z of the next slot in the same period.
+
+6.12 Timing
+-----------
+
+The cycle counts at 1,024 taps are listed below. The sweep engine waits for
+nothing else once a slot has been prefetched, because a prefetch of 129 words
+fits within one slot's sweeps.
+
+==================================== ===================================
+Item                                 Cycles
+==================================== ===================================
+Sweep (W reads plus the gap)         W + 49
+Power sweep                          W + 23
+Slot switch                          3
+Slot-frame, normal                   8 (W + 49) + 3 = 907
+Slot-frame, reset                    907 + W + 23 = 994
+==================================== ===================================
+
+The gap between sweeps is the 22-cycle latency from the last read to the
+accumulated sums and 27 cycles of step formation.
