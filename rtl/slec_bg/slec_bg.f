@@ -1,0 +1,1 @@
+rtl/slec_bg/slec_bg.v
