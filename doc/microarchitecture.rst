@@ -502,3 +502,333 @@ Slot-frame, reset                    907 + W + 23 = 994
 
 The gap between sweeps is the 22-cycle latency from the last read to the
 accumulated sums and 27 cycles of step formation.
+
+8. Slot scheduler
+=================
+
+8.1 Operation
+-------------
+
+The slot allocation of slec_sched lends the ``NUM_SLOTS`` background slots to
+requesting channels. It keeps a channel table (one entry per channel), a slot
+table (slot to channel) and a free-slot FIFO, all in single-port RAM wrappers.
+Every change to the tables is made by a streaming pass that visits one channel
+a cycle, so no logic searches a RAM.
+
+In every BOUNDARY the allocation first forwards the transfer requests of
+slec_xfer to the copy engine. After ``xfer_done_in`` it runs its passes. On
+the last frame of a quantum (``seq_quantum_end`` high) it reallocates every
+slot, releasing losers and granting winners. In every BOUNDARY, including a
+quantum end, it then releases the slots of channels that no longer request
+and grants the free slots to waiting requesters. ``alloc_done`` pulses when
+the passes have finished and every copy command that the BOUNDARY issued has
+completed.
+
+At ``seq_process_start`` the slot table is streamed to slec_bg in slot order.
+During COMMIT the apply broadcast updates the channel table. Class updates
+from slec_xfer, slec_dtd and slec_tone are accepted from
+``seq_process_start`` until the passes start.
+
+8.2 Ports
+---------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH and SL are the
+widths of a channel and a slot number, and G is NUM_GROUPS.
+
+===================== ====== ==== ============================================
+Port                  Width  Dir  Description
+===================== ====== ==== ============================================
+init_valid            1      in   Initialization stream (section 4.1)
+init_index            CH     in   Channel and slot to initialize
+apply_valid           1      in   Apply broadcast (section 4.4)
+apply_channel         CH     in   Channel of the apply beat
+apply_cfg             87     in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call        1      in   The channel starts a new call
+apply_tail_change     1      in   The channel's tail changes
+group_reserve         9 G    in   Reserved slots of group g in bits
+                                  9g+8:9g
+seq_process_start     1      in   Start of PROCESS
+seq_boundary_start    1      in   Start of BOUNDARY
+seq_quantum_end       1      in   This BOUNDARY ends a quantum
+seq_frame_lost        1      in   Every occupied slot is sent as reset
+alloc_done            1      out  Pulse, the BOUNDARY work is complete
+cls_valid             1      in   Class update valid
+cls_ready             1      out  Class update accepted
+cls_channel           CH     in   Channel of the class update
+cls_source            2      in   Source (``SLEC_CLS_*``)
+cls_urgent            1      in   Urgent reason (meaning by source)
+cls_active            1      in   Activity (meaning by source)
+slot_valid            1      out  Slot stream valid
+slot_ready            1      in   Slot stream ready
+slot_index            SL     out  Slot number
+slot_channel          CH     out  Channel that holds the slot
+slot_occupied         1      out  The slot holds a channel
+slot_reset            1      out  Reset the slot's state before its update
+slot_last             1      out  Last slot of the stream
+grant_valid           1      out  Grant event
+grant_channel         CH     out  Channel granted
+grant_slot            SL     out  Slot granted
+release_valid         1      out  Release event
+release_channel       CH     out  Channel released
+release_slot          SL     out  Slot released
+xfer_req_valid        1      in   Transfer request
+xfer_req_ready        1      out  Transfer request accepted
+xfer_req_channel      CH     in   Channel to transfer into
+xfer_req_slot         SL     in   Slot to transfer from
+xfer_req_tail         5      in   Tail of the channel in blocks of 64 taps
+xfer_done_in          1      in   Pulse, every transfer request of this
+                                  BOUNDARY has been accepted
+copy_cmd_valid        1      out  Copy command valid
+copy_cmd_ready        1      in   Copy command accepted
+copy_cmd_kind         2      out  ``SLEC_COPY_TRANSFER``, ``_PARK`` or
+                                  ``_WARM``
+copy_cmd_channel      CH     out  Channel of the command
+copy_cmd_slot         SL     out  Slot of the command
+copy_cmd_tail         5      out  Tail in blocks of 64 taps
+copy_done             1      in   Pulse, one command has completed
+bgv_clr_valid         1      out  Clear the BG-valid bit of a slot
+bgv_clr_slot          SL     out  Slot to clear
+stat_valid            1      out  Statistics update (section 4.10)
+stat_ready            1      in   Statistics update accepted
+stat_channel          CH     out  Channel of the update
+stat_id               3      out  ``SLEC_STAT_SLOT_TIME`` or
+                                  ``SLEC_STAT_STATE``
+stat_value            32     out  Value of the update
+===================== ====== ==== ============================================
+
+Grant, release and ``bgv_clr`` events have no backpressure. Copy commands are
+executed in the order they are accepted, and ``copy_done`` pulses once for
+each of them in that order.
+
+8.3 Channel table
+-----------------
+
+The fields of a channel table entry are listed below. The initialization
+stream writes every field to zero, puts slot i into the free-slot FIFO in
+order and marks every slot free in the slot table.
+
+============= ==== ============================================================
+Field         Bits Meaning
+============= ==== ============================================================
+ENABLE        1    From the apply broadcast
+BYPASS        1    From the apply broadcast
+INHIBIT       1    From the apply broadcast
+GROUP         3    From the apply broadcast
+TAIL          5    From the apply broadcast
+STICKY        1    Urgent reason of a new call or an echo path change
+ERLE_URGENT   1    Urgent reason reported by slec_xfer
+TONE_OFF      1    Tone disabler detection reported by slec_tone
+ACT_CUR       1    Far-end activity seen in the running quantum
+ACT_PREV      1    Far-end activity seen in the previous quantum
+HOLD          1    The channel holds a slot
+SLOT          SL   Slot held
+GRANT_GROUP   3    Group used to count the slot held
+AGE           2    Quantum ends lost while requesting, saturating at 3
+HELD_FULL     1    Held since the last quantum end
+WIN           1    Chosen at this quantum end but not yet granted
+STAMP         16   Frame count when slot time was last counted
+REP_CLASS     2    Class last sent in a STATE update
+============= ==== ============================================================
+
+The table is split into two RAM banks by channel parity. A pass reads the
+entry of one channel per cycle and writes it back three cycles after its
+read, so the write always falls in the other bank. A pass that stalls holds
+every stage, which keeps that distance. The apply broadcast is handled the same
+way, so the beats of one apply pass must arrive in ascending channel order on
+consecutive cycles.
+
+8.4 Classes and ranks
+---------------------
+
+A channel requests a slot when ENABLE is set, BYPASS, INHIBIT and TONE_OFF are
+clear, and it is active. A channel is active when ACT_CUR or ACT_PREV is set,
+except in the quantum-end passes, where only ACT_CUR counts. A requesting
+channel is urgent when STICKY or ERLE_URGENT is set, and tracking otherwise.
+A channel that does not request is idle.
+
+Class updates change the entry as listed below. ``cls_urgent`` and
+``cls_active`` are ignored where the table shows no use.
+
+=============== ================ =============================================
+Source          cls_urgent       cls_active
+=============== ================ =============================================
+SLEC_CLS_XFER   ERLE_URGENT is   1 sets ACT_CUR, 0 leaves it
+                set to the value
+SLEC_CLS_DTD    1 sets STICKY    -
+                and clears
+                HELD_FULL
+SLEC_CLS_TONE   -                TONE_OFF is set to the inverse
+=============== ================ =============================================
+
+An apply beat writes ENABLE, BYPASS, INHIBIT, GROUP and TAIL. With
+``apply_new_call`` it also sets STICKY and ACT_CUR and clears ERLE_URGENT,
+TONE_OFF and HELD_FULL. When the channel holds a slot and the beat has
+``apply_new_call`` or ``apply_tail_change``, the slot is sent with
+``slot_reset`` in the next slot stream and ``bgv_clr`` is pulsed for it during
+the apply pass. A new call keeps the slot held.
+
+Requesting channels are ranked by the levels listed below, 0 first. Waiting
+means not holding a slot.
+
+===== ===========================================
+Level Requester
+===== ===========================================
+0     Urgent, waiting, AGE 3
+1     Urgent, waiting, AGE 2
+2     Urgent, waiting, AGE 1
+3     Urgent, waiting, AGE 0
+4     Urgent, holding
+5     Tracking, waiting, AGE 3
+6     Tracking, waiting, AGE 2
+7     Tracking, waiting, AGE 1
+8     Tracking, waiting, AGE 0
+9     Tracking, holding
+===== ===========================================
+
+Levels 0 to 2 are overdue. Ties within a level are broken in walk order,
+which starts at the channel held in the tie pointer and runs up through the
+channel numbers, wrapping at NUM_CHANNELS. The pointer is zero after the
+initialization stream.
+
+8.5 Selection rule
+------------------
+
+Both allocations choose channels by the same walk over the candidates in level
+order and, within a level, in walk order. Its inputs are a quota q(g) and a
+cap c(g) per group and a general count G. First every group g selects its
+own first q(g) candidates (reserved picks). The walk then visits the
+remaining candidates and makes a general pick of a candidate of group g when
+fewer than G general picks have been made and one of these holds:
+
+* caps are off,
+* the candidate is overdue and overdue candidates are exempt,
+* the reserved and general picks of group g so far are fewer than c(g).
+
+The RTL computes the same outcome from a histogram of (group, level) counts
+and per-group thresholds, so the passes decide each channel in one cycle.
+
+8.6 Quantum-end allocation
+--------------------------
+
+At a quantum end every requesting channel is a candidate. First a channel that
+holds a slot with HELD_FULL set clears STICKY, because its urgent reason has
+been served for a whole quantum. Let D(g) be the requesters of group g (by
+GROUP), R(g) its reservation and S = NUM_SLOTS. The inputs of the walk are:
+
+* q(g) = min(R(g), D(g)),
+* G = S minus the sum of q(g),
+* caps on when an urgent requester is waiting and the sum of D(g) exceeds S,
+  with c(g) = max(q(g), D(g) - R(g)) and overdue candidates exempt.
+
+Winners are the reserved and general picks. A release pass then visits every
+channel. A holder that did not win releases its slot, which is pushed into the
+free-slot FIFO, sent as a release event and parked. A holder that won keeps
+its slot with no copy and takes its current group as GRANT_GROUP. A waiting
+winner is marked with WIN. AGE becomes min(AGE + 1, 3) for a requester that
+did not win and zero for every other channel. HELD_FULL is set for winners and
+cleared for the rest. ACT_PREV takes ACT_CUR and ACT_CUR is cleared. A grant
+pass then pops a slot for every channel marked WIN. Because every loser was
+released first, the FIFO holds a slot for every such winner.
+
+The tie pointer then moves to one past the channel of the last general pick,
+when G general picks were made, and one place up otherwise.
+
+8.7 Frame-boundary allocation
+-----------------------------
+
+In every BOUNDARY, after the quantum-end allocation when there is one, a scan
+pass releases the slot of every holder that does not request (with a release
+event and a park) and counts the waiting requesters. The waiting requesters
+are the candidates. Let H(g) be the slots held by channels with GRANT_GROUP g,
+W(g) the waiting requesters of group g, and F the free slots after the scan.
+The amount still owed to group g is o(g) = max(0, min(R(g), D(g)) - H(g)),
+and q'(g) = min(o(g), W(g)). The inputs of the walk are:
+
+* q(g) = q'(g), G = F minus the sum of q'(g), caps off, when F is at least
+  the sum of q'(g),
+* q(g) = 0, G = F, caps on with c(g) = q'(g) and no exemption, otherwise.
+
+A grant pass pops a slot for every winner. A grant sets HELD_FULL in a
+quantum-end BOUNDARY and clears it otherwise, and clears AGE. A grant never
+moves the tie pointer. A free slot therefore goes to a waiting requester at
+the next BOUNDARY unless another group with requests is owed it.
+
+8.8 Boundary order and copy commands
+------------------------------------
+
+The commands of one BOUNDARY reach the copy engine in this order:
+
+1. transfers (forwarded from ``xfer_req_*``),
+2. parks of the quantum-end release pass,
+3. warm loads of the quantum-end grant pass,
+4. parks of the scan pass,
+5. warm loads of the frame-boundary grant pass.
+
+A transfer therefore copies a slot before the slot is parked or handed to
+another channel. Every released channel is parked, whether or not its
+foreground is valid, and every grant gets a warm load. A slot is granted with
+``slot_reset`` pending. A release and a grant of one channel in the same
+BOUNDARY are possible (a quantum-end loser that is granted again by the
+frame-boundary allocation).
+
+8.9 Slot stream
+---------------
+
+At ``seq_process_start`` the slot table is sent in slot order, one entry per
+handshake, with ``slot_last`` on slot NUM_SLOTS - 1. ``slot_reset`` is set
+when a grant, a new call or a tail change reached the slot since it was last
+sent, or when ``seq_frame_lost`` is high. Sending the entry clears the
+pending reset.
+
+8.10 Statistics
+---------------
+
+A SLOT_TIME update carries the frames held since STAMP, counted in BOUNDARY
+starts, and sets STAMP to the current count. It is sent at every release and,
+for every winner that keeps its slot, at every quantum end. A grant sets STAMP.
+A STATE update carries the fields of ST_STATE that slec_sched owns: class in
+bits 1:0, holding in bit 2 and the slot in bits 15:8. It is sent by the
+release, scan and grant passes for a channel whose holding changes, and by the
+scan pass for a channel whose class differs from REP_CLASS. The other bits of
+ST_STATE are sent as zero and must be merged by slec_csr.
+
+8.11 Sharing guarantee
+----------------------
+
+Every group holds at least min(R(g), D(g)) slots after each quantum end, and a
+requesting holder loses its slot only at a quantum end. An urgent channel
+that loses a quantum end and is still urgent and waiting at the next one wins
+there, provided the sum over groups of max(2 min(R(g), D(g)), D(g)) is at most
+2 NUM_SLOTS at both quantum ends. The caps keep each group with D(g) above
+2 R(g) at no more than D(g) - R(g) slots, so at least R(g) of its channels
+wait and take its reservation at the next quantum end. The losers of every
+group then fit in the slots left by the reservations of the groups with
+fewer requesters. Without the caps, a group can take the general slots in one
+quantum and spend its reservation on its holders in the next, and the urgent
+channels of another group then wait three quanta.
+
+D(g) changes with the request pattern, so slec_csr must keep the sum over
+groups of max(2 R(g), E(g)) at or below 2 NUM_SLOTS, where E(g) is the number
+of enabled channels of group g in the shadow configuration. A GROUP_RESERVE
+write, and a CH_CTRL write that changes ENABLE or GROUP, that would break this
+rule must be refused with PSLVERR, in addition to the existing rule that the
+reservations sum to at most NUM_SLOTS. With every reservation zero (the reset
+state) the rule always holds.
+
+8.12 Timing
+-----------
+
+A pass takes NUM_CHANNELS + 4 cycles when it does not stall, and a threshold
+computation takes 24 cycles. A pass stalls while the copy command queue or the
+statistics queue is full. The cycle counts are listed below.
+
+=================================== ========================================
+Item                                Cycles without stalls
+=================================== ========================================
+Frame boundary                      2 (NUM_CHANNELS + 4) + 24 + 8
+Quantum end                         5 (NUM_CHANNELS + 4) + 2 x 24 + 8
+Class update                        4 per update
+Slot stream                         one entry per cycle while ready
+=================================== ========================================
+
+At 512 channels a quantum end takes about 2,700 cycles plus the copy commands.
