@@ -1,0 +1,1 @@
+rtl/slec_sched/slec_sched_alloc.v
