@@ -5,9 +5,6 @@
 
 `include "slec_defs.vh"
 
-// verilator lint_off UNUSED
-// Inputs stay unread until the unit logic is filled in
-
 module slec_csr #(
     parameter NUM_CHANNELS = 512,
     parameter NUM_TAPS     = 1024,
@@ -28,7 +25,10 @@ module slec_csr #(
     input  wire                            s_apb_pwrite,
     input  wire [                    31:0] s_apb_pwdata,
     input  wire [                     3:0] s_apb_pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection attributes carry no meaning for this block
     input  wire [                     2:0] s_apb_pprot,
+    // verilator lint_on UNUSEDSIGNAL
     output wire                            s_apb_pready,
     output wire [                    31:0] s_apb_prdata,
     output wire                            s_apb_pslverr,
@@ -80,36 +80,489 @@ module slec_csr #(
     input  wire [     `SLEC_RB_DATA_W-1:0] rb_rsp_data
 );
 
-  // Placeholder outputs until the unit is filled in
-  assign s_apb_pready      = 1'b0;
-  assign s_apb_prdata      = 32'd0;
-  assign s_apb_pslverr     = 1'b0;
-  assign irq               = 1'b0;
-  assign init_valid        = 1'b0;
-  assign init_index        = {CH_W{1'b0}};
-  assign init_busy         = 1'b1;
-  assign frame_cycles      = FRAME_INIT;
-  assign quantum_frames    = QUANTUM_INIT;
-  assign group_reserve     = {(NUM_GROUPS * 9) {1'b0}};
-  assign rxcfg_valid       = 1'b0;
-  assign rxcfg_channel     = {CH_W{1'b0}};
-  assign rxcfg_enable      = 1'b0;
-  assign rxcfg_law         = `SLEC_LAW_LINEAR;
-  assign rxcfg_hpf         = 1'b0;
-  assign rxcfg_new_call    = 1'b0;
-  assign rxcfg_last        = 1'b0;
-  assign apply_valid       = 1'b0;
-  assign apply_channel     = {CH_W{1'b0}};
-  assign apply_cfg         = {`SLEC_CFG_W{1'b0}};
-  assign apply_new_call    = 1'b0;
-  assign apply_tail_change = 1'b0;
-  assign apply_last        = 1'b0;
-  assign apply_done        = 1'b0;
-  assign ev_ready          = 1'b0;
-  assign stat_ready        = 1'b0;
-  assign rb_req_valid      = 1'b0;
-  assign rb_req_kind       = `SLEC_RB_FG;
-  assign rb_req_index      = {`SLEC_TUSER_W{1'b0}};
-  assign rb_req_element    = {`SLEC_RB_ELEM_W{1'b0}};
+  // -------------------------------------------------------------------------
+  // Constants
+  // -------------------------------------------------------------------------
+  localparam NT = NUM_TAPS / `SLEC_TAIL_BLOCK;
+  localparam HIST_ELEMENTS = NUM_TAPS + `SLEC_FRAME_SAMPLES;
+  localparam RESERVE_W = 9;
+  localparam SUM_W = RESERVE_W + 4;
+  localparam GROUP_SEL_W = 3;
+  localparam [SUM_W-1:0] SLOT_LIMIT = NUM_SLOTS[SUM_W-1:0];
+
+  localparam [31:0] BUILD_VALUE = NUM_CHANNELS | (NT << 16) | ((TONE_EN != 0 ? 1 : 0) << 24) |
+        ((CNG_EN != 0 ? 1 : 0) << 25) | ((IPNLMS_EN != 0 ? 1 : 0) << 26);
+  localparam [3:0] GROUP_COUNT = NUM_GROUPS;
+  localparam [`SLEC_TAIL_W-1:0] TAIL_MAX = NT[`SLEC_TAIL_W-1:0];
+  localparam [`SLEC_TUSER_W:0] CHANNEL_COUNT = NUM_CHANNELS[`SLEC_TUSER_W:0];
+  localparam [`SLEC_TUSER_W:0] SLOT_COUNT = NUM_SLOTS[`SLEC_TUSER_W:0];
+  localparam [`SLEC_RB_ELEM_W:0] TAP_LIMIT = NUM_TAPS[`SLEC_RB_ELEM_W:0];
+  localparam [`SLEC_RB_ELEM_W:0] HIST_LIMIT = HIST_ELEMENTS[`SLEC_RB_ELEM_W:0];
+  localparam [31:0] SLOTS_VALUE = NUM_SLOTS | (NUM_GROUPS << 16);
+
+  localparam REGION_GLOBAL = 2'd0;
+  localparam REGION_CONFIG = 2'd1;
+  localparam REGION_STATS = 2'd2;
+
+  localparam REG_CTRL = 3'd0;
+  localparam REG_XFER = 3'd2;
+  localparam REG_CMD = 3'd4;
+  localparam REG_ERRORS = 3'd6;
+
+  localparam STATE_IDLE = 3'd0;
+  localparam STATE_DECODE = 3'd1;
+  localparam STATE_CONFIG = 3'd2;
+  localparam STATE_STATS = 3'd3;
+  localparam STATE_RB_REQ = 3'd4;
+  localparam STATE_RB_RSP = 3'd5;
+
+  // -------------------------------------------------------------------------
+  // Submodule connections
+  // -------------------------------------------------------------------------
+  wire cfg_acc_valid;
+  wire cfg_acc_grant;
+  wire cfg_rdata_valid;
+  wire [31:0] cfg_rdata;
+  wire stats_acc_valid;
+  wire stats_acc_clear;
+  wire stats_done;
+  wire [31:0] stats_rdata;
+  wire transfer_ready;
+  wire irq_clear;
+  wire irq_enable_write;
+  wire event_pop;
+  wire event_status_read;
+  wire [`SLEC_IRQ_W-1:0] irq_status;
+  wire [`SLEC_IRQ_W-1:0] irq_enable;
+  wire [31:0] event_head;
+  wire [31:0] event_status;
+  wire [31:0] overrun_count;
+  wire [31:0] lost_count;
+  wire [31:0] range_count;
+
+  // -------------------------------------------------------------------------
+  // APB request capture
+  // -------------------------------------------------------------------------
+  reg [2:0] state_reg;
+  reg [`SLEC_APB_ADDR_W-1:0] req_addr_reg;
+  reg req_write_reg;
+  reg [31:0] req_wdata_reg;
+  reg [3:0] req_strb_reg;
+  reg cfg_granted_reg;
+  reg pready_reg;
+  reg [31:0] prdata_reg;
+  reg pslverr_reg;
+
+  wire launch = s_apb_psel && s_apb_penable && (state_reg == STATE_IDLE) && !pready_reg &&
+        !init_busy;
+
+  always @(posedge clk) begin
+    if (launch) begin
+      req_addr_reg  <= s_apb_paddr;
+      req_write_reg <= s_apb_pwrite;
+      req_wdata_reg <= s_apb_pwdata;
+      req_strb_reg  <= s_apb_pstrb;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Address decode
+  // -------------------------------------------------------------------------
+  wire [1:0] region = req_addr_reg[17:16];
+  wire [10:0] channel_field = req_addr_reg[15:5];
+  wire [2:0] reg_sel = req_addr_reg[4:2];
+  wire [CH_W-1:0] req_channel = channel_field[CH_W-1:0];
+  wire aligned = (req_addr_reg[1:0] == 2'd0);
+  wire channel_ok = (channel_field[10:CH_W] == 0);
+  wire strobe_bad = req_write_reg && (req_strb_reg != 4'hF);
+  wire [15:0] offset = req_addr_reg[15:0];
+  wire group_hit = (offset[15:5] == 11'd2);
+  wire [GROUP_SEL_W-1:0] group_sel = offset[4:2];
+  wire group_ok = ({1'b0, group_sel} < GROUP_COUNT);
+
+  // Field checks of channel writes
+  wire [`SLEC_LAW_W-1:0] write_law = req_wdata_reg[2:1];
+  wire [2:0] write_group = req_wdata_reg[14:12];
+  wire [`SLEC_TAIL_W-1:0] write_tail = req_wdata_reg[20:16];
+  wire [3:0] write_d = req_wdata_reg[23:20];
+  wire ctrl_bad = (write_law == 2'd3) || (write_tail == 0) || (write_tail > TAIL_MAX) ||
+        ({1'b0, write_group} >= GROUP_COUNT);
+  wire xfer_bad = (write_d == 4'd0);
+  wire command_new_call = req_wdata_reg[0];
+  wire command_clear = req_wdata_reg[1];
+
+  // Group reservations
+  reg [NUM_GROUPS*RESERVE_W-1:0] reserve_reg;
+  reg [SUM_W-1:0] reserve_sum_reg;
+  wire [         RESERVE_W-1:0] reserve_old = group_ok ?
+        reserve_reg[group_sel*RESERVE_W+:RESERVE_W] : {RESERVE_W{1'b0}};
+  wire [RESERVE_W-1:0] reserve_new = req_wdata_reg[RESERVE_W-1:0];
+  wire [SUM_W-1:0] reserve_sum_next = reserve_sum_reg - {4'd0, reserve_old} + {4'd0, reserve_new};
+  wire reserve_bad = !group_ok || (reserve_sum_next > SLOT_LIMIT);
+
+  // Readback window
+  reg [`SLEC_RB_KIND_W-1:0] rb_kind_reg;
+  reg [`SLEC_TUSER_W-1:0] rb_index_reg;
+  reg [`SLEC_RB_ELEM_W-1:0] rb_element_reg;
+  wire rb_index_ok = (rb_kind_reg == `SLEC_RB_BG) ? ({1'b0, rb_index_reg} < SLOT_COUNT) :
+        ({1'b0, rb_index_reg} < CHANNEL_COUNT);
+  wire rb_element_ok = (rb_kind_reg == `SLEC_RB_HIST) ? ({1'b0, rb_element_reg} < HIST_LIMIT) :
+        ({1'b0, rb_element_reg} < TAP_LIMIT);
+
+  // -------------------------------------------------------------------------
+  // Global register decode
+  // -------------------------------------------------------------------------
+  reg [`SLEC_FRAME_CYCLES_W-1:0] frame_cycles_reg;
+  reg [`SLEC_QUANTUM_W-1:0] quantum_reg;
+
+  reg global_known;
+  reg global_writable;
+  reg global_value_bad;
+  reg [31:0] global_rdata;
+
+  always @(*) begin
+    global_known     = 1'b1;
+    global_writable  = 1'b0;
+    global_value_bad = 1'b0;
+    global_rdata     = 32'd0;
+    if (group_hit) begin
+      global_writable  = 1'b1;
+      global_value_bad = reserve_bad;
+      global_rdata     = {{(32 - RESERVE_W) {1'b0}}, reserve_old};
+    end else if (offset[15:8] != 8'd0) begin
+      global_known = 1'b0;
+    end else begin
+      case ({
+        2'd0, offset
+      })
+        `SLEC_REG_ID:            global_rdata = `SLEC_ID_VALUE;
+        `SLEC_REG_BUILD:         global_rdata = BUILD_VALUE;
+        `SLEC_REG_SLOTS:         global_rdata = SLOTS_VALUE;
+        `SLEC_REG_FRAME_CYCLES: begin
+          global_writable = 1'b1;
+          global_value_bad = (req_wdata_reg[`SLEC_FRAME_CYCLES_W-1:0] < `SLEC_FRAME_CYCLES_MIN);
+          global_rdata = {{(32 - `SLEC_FRAME_CYCLES_W) {1'b0}}, frame_cycles_reg};
+        end
+        `SLEC_REG_QUANTUM: begin
+          global_writable  = 1'b1;
+          global_value_bad = (req_wdata_reg[`SLEC_QUANTUM_W-1:0] == 0);
+          global_rdata     = {{(32 - `SLEC_QUANTUM_W) {1'b0}}, quantum_reg};
+        end
+        `SLEC_REG_STATUS:        global_rdata = {29'd0, seq_pending, seq_phase};
+        `SLEC_REG_IRQ_STATUS: begin
+          global_writable = 1'b1;
+          global_rdata    = {{(32 - `SLEC_IRQ_W) {1'b0}}, irq_status};
+        end
+        `SLEC_REG_IRQ_ENABLE: begin
+          global_writable = 1'b1;
+          global_rdata    = {{(32 - `SLEC_IRQ_W) {1'b0}}, irq_enable};
+        end
+        `SLEC_REG_EVENT:         global_rdata = event_head;
+        `SLEC_REG_EVENT_STATUS:  global_rdata = event_status;
+        `SLEC_REG_OVERRUN_COUNT: global_rdata = overrun_count;
+        `SLEC_REG_LOST_COUNT:    global_rdata = lost_count;
+        `SLEC_REG_RANGE_COUNT:   global_rdata = range_count;
+        `SLEC_REG_RB_ADDR: begin
+          global_writable = 1'b1;
+          global_rdata    = {rb_kind_reg, 5'd0, rb_index_reg, 5'd0, rb_element_reg};
+        end
+        `SLEC_REG_RB_DATA:       global_rdata = 32'd0;
+        default:                 global_known = 1'b0;
+      endcase
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Access outcome
+  // -------------------------------------------------------------------------
+  wire decode = (state_reg == STATE_DECODE);
+  wire global_region = (region == REGION_GLOBAL);
+  wire config_region = (region == REGION_CONFIG);
+  wire stats_region = (region == REGION_STATS);
+  wire is_rb_data = global_region && ({2'd0, offset} == `SLEC_REG_RB_DATA);
+
+  reg  access_error;
+
+  always @(*) begin
+    if (!aligned || strobe_bad) begin
+      access_error = 1'b1;
+    end else if (global_region) begin
+      access_error = !global_known ||
+                (req_write_reg && (!global_writable || global_value_bad)) ||
+                (is_rb_data && !req_write_reg && !(rb_index_ok && rb_element_ok));
+    end else if (config_region) begin
+      access_error = !channel_ok || (reg_sel > REG_CMD) ||
+                (req_write_reg && (reg_sel == REG_CTRL) && ctrl_bad) ||
+                (req_write_reg && (reg_sel == REG_XFER) && xfer_bad);
+    end else if (stats_region) begin
+      access_error = !channel_ok || (reg_sel > REG_ERRORS) || req_write_reg;
+    end else begin
+      access_error = 1'b1;
+    end
+  end
+
+  wire global_write = decode && !access_error && global_region && req_write_reg;
+  wire global_read = decode && !access_error && global_region && !req_write_reg;
+  wire config_command = config_region && (reg_sel == REG_CMD);
+  wire go_config = !access_error && config_region &&
+        (config_command ? (req_write_reg && command_new_call) : 1'b1);
+  wire go_clear = !access_error && config_command && req_write_reg && command_clear;
+  wire go_stats = !access_error && stats_region;
+  wire go_readback = !access_error && is_rb_data && !req_write_reg;
+
+  assign irq_clear         = global_write && ({2'd0, offset} == `SLEC_REG_IRQ_STATUS);
+  assign irq_enable_write  = global_write && ({2'd0, offset} == `SLEC_REG_IRQ_ENABLE);
+  assign event_pop         = global_read && ({2'd0, offset} == `SLEC_REG_EVENT);
+  assign event_status_read = global_read && ({2'd0, offset} == `SLEC_REG_EVENT_STATUS);
+
+  // -------------------------------------------------------------------------
+  // Access state machine
+  // -------------------------------------------------------------------------
+  reg        respond;
+  reg [31:0] respond_data;
+  reg        respond_error;
+  reg [ 2:0] state_next;
+
+  always @(*) begin
+    state_next    = state_reg;
+    respond       = 1'b0;
+    respond_data  = 32'd0;
+    respond_error = 1'b0;
+    case (state_reg)
+      STATE_IDLE: begin
+        if (launch) begin
+          state_next = STATE_DECODE;
+        end
+      end
+      STATE_DECODE: begin
+        if (go_config) begin
+          state_next = STATE_CONFIG;
+        end else if (go_clear || go_stats) begin
+          state_next = STATE_STATS;
+        end else if (go_readback) begin
+          state_next = STATE_RB_REQ;
+        end else begin
+          state_next    = STATE_IDLE;
+          respond       = 1'b1;
+          respond_error = access_error;
+          respond_data  = (access_error || req_write_reg) ? 32'd0 : global_rdata;
+        end
+      end
+      STATE_CONFIG: begin
+        if (req_write_reg && (cfg_acc_grant || cfg_granted_reg)) begin
+          if (config_command && command_clear) begin
+            state_next = STATE_STATS;
+          end else begin
+            state_next = STATE_IDLE;
+            respond    = 1'b1;
+          end
+        end else if (!req_write_reg && cfg_rdata_valid) begin
+          state_next   = STATE_IDLE;
+          respond      = 1'b1;
+          respond_data = cfg_rdata;
+        end
+      end
+      STATE_STATS: begin
+        if (stats_done) begin
+          state_next   = STATE_IDLE;
+          respond      = 1'b1;
+          respond_data = req_write_reg ? 32'd0 : stats_rdata;
+        end
+      end
+      STATE_RB_REQ: begin
+        if (rb_req_ready) begin
+          state_next = STATE_RB_RSP;
+        end
+      end
+      STATE_RB_RSP: begin
+        if (rb_rsp_valid) begin
+          state_next = STATE_IDLE;
+          respond = 1'b1;
+          respond_data = {{(32 - `SLEC_RB_DATA_W) {rb_rsp_data[`SLEC_RB_DATA_W-1]}}, rb_rsp_data};
+        end
+      end
+      default: state_next = STATE_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= STATE_IDLE;
+      cfg_granted_reg <= 1'b0;
+      pready_reg      <= 1'b0;
+      pslverr_reg     <= 1'b0;
+      prdata_reg      <= 32'd0;
+    end else begin
+      state_reg   <= state_next;
+      pready_reg  <= respond;
+      pslverr_reg <= respond && respond_error;
+      prdata_reg  <= respond_data;
+      if (state_reg != STATE_CONFIG) begin
+        cfg_granted_reg <= 1'b0;
+      end else if (cfg_acc_grant) begin
+        cfg_granted_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign s_apb_pready  = pready_reg;
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pslverr = pslverr_reg;
+
+  // -------------------------------------------------------------------------
+  // Global registers
+  // -------------------------------------------------------------------------
+  wire rb_element_step = (state_reg == STATE_RB_RSP) && rb_rsp_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_cycles_reg <= FRAME_INIT[`SLEC_FRAME_CYCLES_W-1:0];
+      quantum_reg      <= QUANTUM_INIT[`SLEC_QUANTUM_W-1:0];
+      reserve_reg      <= {(NUM_GROUPS * RESERVE_W) {1'b0}};
+      reserve_sum_reg  <= {SUM_W{1'b0}};
+      rb_kind_reg      <= `SLEC_RB_FG;
+      rb_index_reg     <= {`SLEC_TUSER_W{1'b0}};
+      rb_element_reg   <= {`SLEC_RB_ELEM_W{1'b0}};
+    end else begin
+      if (global_write && ({2'd0, offset} == `SLEC_REG_FRAME_CYCLES)) begin
+        frame_cycles_reg <= req_wdata_reg[`SLEC_FRAME_CYCLES_W-1:0];
+      end
+      if (global_write && ({2'd0, offset} == `SLEC_REG_QUANTUM)) begin
+        quantum_reg <= req_wdata_reg[`SLEC_QUANTUM_W-1:0];
+      end
+      if (global_write && group_hit) begin
+        reserve_reg[group_sel*RESERVE_W+:RESERVE_W] <= reserve_new;
+        reserve_sum_reg                             <= reserve_sum_next;
+      end
+      if (global_write && ({2'd0, offset} == `SLEC_REG_RB_ADDR)) begin
+        rb_kind_reg    <= req_wdata_reg[31:30];
+        rb_index_reg   <= req_wdata_reg[24:16];
+        rb_element_reg <= req_wdata_reg[10:0];
+      end else if (rb_element_step) begin
+        rb_element_reg <= rb_element_reg + 1'b1;
+      end
+    end
+  end
+
+  assign frame_cycles   = frame_cycles_reg;
+  assign quantum_frames = quantum_reg;
+  assign group_reserve  = reserve_reg;
+
+  // -------------------------------------------------------------------------
+  // Readback request
+  // -------------------------------------------------------------------------
+  assign rb_req_valid   = (state_reg == STATE_RB_REQ);
+  assign rb_req_kind    = rb_kind_reg;
+  assign rb_req_index   = rb_index_reg;
+  assign rb_req_element = rb_element_reg;
+
+  // -------------------------------------------------------------------------
+  // Shadow configuration and passes
+  // -------------------------------------------------------------------------
+  assign cfg_acc_valid  = (state_reg == STATE_CONFIG) && !cfg_granted_reg;
+
+  slec_csr_cfg #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS),
+      .CH_W        (CH_W)
+  ) u_cfg (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid        (init_valid),
+      .init_index        (init_index),
+      .init_busy         (init_busy),
+      .acc_valid         (cfg_acc_valid),
+      .acc_write         (req_write_reg),
+      .acc_reg           (reg_sel),
+      .acc_channel       (req_channel),
+      .acc_wdata         (req_wdata_reg),
+      .acc_grant         (cfg_acc_grant),
+      .acc_rdata_valid   (cfg_rdata_valid),
+      .acc_rdata         (cfg_rdata),
+      .seq_rx_start      (seq_rx_start),
+      .seq_rx_rin_bank   (seq_rx_rin_bank),
+      .seq_apply_start   (seq_apply_start),
+      .seq_apply_rin_bank(seq_apply_rin_bank),
+      .rxcfg_valid       (rxcfg_valid),
+      .rxcfg_channel     (rxcfg_channel),
+      .rxcfg_enable      (rxcfg_enable),
+      .rxcfg_law         (rxcfg_law),
+      .rxcfg_hpf         (rxcfg_hpf),
+      .rxcfg_new_call    (rxcfg_new_call),
+      .rxcfg_last        (rxcfg_last),
+      .apply_valid       (apply_valid),
+      .apply_channel     (apply_channel),
+      .apply_cfg         (apply_cfg),
+      .apply_new_call    (apply_new_call),
+      .apply_tail_change (apply_tail_change),
+      .apply_last        (apply_last),
+      .apply_done        (apply_done)
+  );
+
+  // -------------------------------------------------------------------------
+  // Statistics
+  // -------------------------------------------------------------------------
+  assign stats_acc_valid = (state_reg == STATE_STATS);
+  assign stats_acc_clear = config_region;
+
+  slec_csr_stats #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CH_W        (CH_W)
+  ) u_stats (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_valid    (init_valid),
+      .init_index    (init_index),
+      .init_busy     (init_busy),
+      .ev_valid      (ev_valid),
+      .ev_ready      (ev_ready),
+      .ev_channel    (ev_channel[CH_W-1:0]),
+      .ev_code       (ev_code),
+      .stat_valid    (stat_valid),
+      .stat_ready    (stat_ready),
+      .stat_channel  (stat_channel),
+      .stat_id       (stat_id),
+      .stat_value    (stat_value),
+      .transfer_ready(transfer_ready),
+      .acc_valid     (stats_acc_valid),
+      .acc_clear     (stats_acc_clear),
+      .acc_reg       (reg_sel),
+      .acc_channel   (req_channel),
+      .acc_done      (stats_done),
+      .acc_rdata     (stats_rdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Interrupts and events
+  // -------------------------------------------------------------------------
+  wire transfer_valid = stat_valid && stat_ready && (stat_id == `SLEC_STAT_XFER_COUNT) &&
+        (stat_value != 32'd0);
+
+  slec_csr_events u_events (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ev_take          (ev_valid && ev_ready),
+      .ev_channel       (ev_channel),
+      .ev_stream        (ev_stream),
+      .ev_code          (ev_code),
+      .transfer_valid   (transfer_valid),
+      .transfer_channel ({{(`SLEC_TUSER_W - CH_W) {1'b0}}, stat_channel}),
+      .transfer_ready   (transfer_ready),
+      .seq_overrun      (seq_overrun),
+      .seq_lost         (seq_lost),
+      .irq_clear        (irq_clear),
+      .irq_enable_write (irq_enable_write),
+      .irq_wdata        (req_wdata_reg[`SLEC_IRQ_W-1:0]),
+      .event_pop        (event_pop),
+      .event_status_read(event_status_read),
+      .irq_status       (irq_status),
+      .irq_enable       (irq_enable),
+      .event_head       (event_head),
+      .event_status     (event_status),
+      .overrun_count    (overrun_count),
+      .lost_count       (lost_count),
+      .range_count      (range_count),
+      .irq              (irq)
+  );
 
 endmodule
