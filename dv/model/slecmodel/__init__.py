@@ -1,0 +1,12 @@
+# =============================================================================
+# __init__.py
+# Bit-exact reference model of the echo canceller
+# =============================================================================
+
+from . import codec, regmap
+from .block import HELD, LOST, TAKEN, SlecModel
+from .canceller import ChannelCanceller
+from .filter import DcBlocker
+
+__all__ = ["codec", "regmap", "SlecModel", "ChannelCanceller", "DcBlocker",
+           "TAKEN", "HELD", "LOST"]

@@ -1,0 +1,521 @@
+# =============================================================================
+# block.py
+# Frame-level model of the whole block
+# =============================================================================
+
+from collections import deque, namedtuple
+
+from . import regmap as rm
+from .canceller import HISTORY_FRAMES, ChannelCanceller
+from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
+                    encode_samples, silence_words, sign_extend)
+from .filter import DcBlocker
+
+RxTags = namedtuple("RxTags", "enable law hpf new_call")
+Expected = namedtuple("Expected", "period channel law words last send_in")
+Event = namedtuple("Event", "stream code channel")
+
+COUNT16 = 0xFFFF
+COUNT32 = 0xFFFFFFFF
+TAKEN, HELD, LOST = "taken", "held", "lost"
+
+
+class Period:
+    def __init__(self, index, tags):
+        self.index = index
+        self.tags = tags
+        self.frames = [{}, {}]
+
+
+class Assembly:
+    def __init__(self, channel):
+        self.channel = channel
+        self.words = []
+        self.dropping = False
+
+
+class ChannelStats:
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.late = 0
+        self.missing = 0
+        self.malformed = 0
+        self.overflow = 0
+
+
+class SlecModel:
+    """Bit-exact model at frame level, driven by accepted beats and ticks.
+
+    The caller feeds beats, ticks and APB accesses in the order they happen
+    and reports the end of each processed period's send-out with
+    boundary_done(); expected send-out frames collect in self.expected.
+    """
+
+    def __init__(self, num_channels=8, num_taps=64, num_slots=None,
+                 num_groups=8, tone_en=1, cng_en=1, ipnlms_en=1,
+                 frame_init=450000, quantum_init=256):
+        self.num_channels = num_channels
+        self.num_taps = num_taps
+        self.num_slots = num_slots if num_slots is not None else num_channels // 2
+        self.num_groups = num_groups
+        self.build_value = (num_channels | ((num_taps // 64) << 16)
+                            | (tone_en << 24) | (cng_en << 25) | (ipnlms_en << 26))
+        self.slots_value = self.num_slots | (num_groups << 16)
+        self.tail_blocks = num_taps // 64
+
+        # Registers
+        self.frame_cycles = frame_init
+        self.quantum = quantum_init
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.overrun_count = 0
+        self.lost_count = 0
+        self.range_count = 0
+        self.group_reserve = [0] * 8
+        self.rb_addr = 0
+        self.events = []
+        self.event_overflow = False
+
+        # Channels
+        reset_cfg = dict(rm.CFG_RESET_FIXED)
+        reset_cfg[rm.CH_CTRL] = rm.ctrl_reset(num_taps)
+        self.shadow = [dict(reset_cfg) for _ in range(num_channels)]
+        self.new_call_pending = [False] * num_channels
+        self.ever_enabled = [False] * num_channels
+        self.active_bypass = [False] * num_channels
+        self.active_mute = [False] * num_channels
+        self.active_tail = [self.tail_blocks] * num_channels
+        self.history_known = [False] * num_channels
+        self.stats = [ChannelStats() for _ in range(num_channels)]
+        self.filters = [[DcBlocker() for _ in range(num_channels)] for _ in range(2)]
+        self.cancellers = [ChannelCanceller(num_taps) for _ in range(num_channels)]
+
+        # Periods
+        idle_tags = [RxTags(False, LINEAR, True, False)] * num_channels
+        self.fill = Period(-1, idle_tags)
+        self.assembly = [None, None]
+        self.busy = False
+        self.pending = None
+        self.lost_kept = None
+        self.lost_silent = 0
+        self.ticks = 0
+        self.period_cycles = frame_init
+        self.expected = deque()
+
+    # -------------------------------------------------------------------------
+    # Events and interrupts
+    # -------------------------------------------------------------------------
+    def _set_irq(self, bit):
+        self.irq_status |= 1 << bit
+
+    def _event(self, stream, code, channel):
+        self._set_irq(rm.EVENT_IRQ[code])
+        if len(self.events) >= rm.EVENT_FIFO_DEPTH:
+            self.event_overflow = True
+            self._set_irq(rm.IRQ_EVENT_OVERFLOW)
+        else:
+            self.events.append(Event(stream, code, channel))
+
+    @property
+    def irq(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    @staticmethod
+    def _inc16(value):
+        return min(value + 1, COUNT16)
+
+    # -------------------------------------------------------------------------
+    # Reception
+    # -------------------------------------------------------------------------
+    def beat(self, stream, data, channel, last):
+        """One beat accepted on receive-in (stream 0) or send-in (stream 1)."""
+        current = self.assembly[stream]
+        if current is not None and channel != current.channel:
+            if not current.dropping:
+                self._malformed(stream, current.channel)
+            current = None
+        if current is None:
+            current = Assembly(channel)
+            if channel >= self.num_channels:
+                self.range_count = min(self.range_count + 1, COUNT32)
+                self._set_irq(rm.IRQ_RANGE)
+        current.words.append(data)
+        self.assembly[stream] = None if last else current
+
+        if channel >= self.num_channels or current.dropping:
+            return
+        tags = self.fill.tags[channel]
+        if not tags.enable:
+            current.dropping = True
+            return
+        beats = FRAME_BEATS[tags.law]
+        if len(current.words) > beats:
+            self._malformed(stream, channel)
+            current.dropping = True
+        elif last and len(current.words) < beats:
+            self._malformed(stream, channel)
+        elif last:
+            self._complete(stream, channel, current.words, tags)
+
+    def _malformed(self, stream, channel):
+        if channel >= self.num_channels or not self.fill.tags[channel].enable:
+            return
+        stats = self.stats[channel]
+        stats.malformed = self._inc16(stats.malformed)
+        self._event(stream, rm.EV_MALFORMED, channel)
+
+    def _complete(self, stream, channel, words, tags):
+        frames = self.fill.frames[stream]
+        if channel in frames:
+            stats = self.stats[channel]
+            stats.overflow = self._inc16(stats.overflow)
+            self._event(stream, rm.EV_OVERFLOW, channel)
+            return
+        samples = decode_words(tags.law, words)
+        filtered = self.filters[stream][channel].frame(samples, tags.hpf)
+        frames[channel] = (list(words), filtered)
+
+    def _flag_missing(self, period):
+        for channel in range(self.num_channels):
+            if not period.tags[channel].enable:
+                continue
+            for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
+                if channel in period.frames[stream]:
+                    continue
+                current = self.assembly[stream]
+                stats = self.stats[channel]
+                if current is not None and current.channel == channel and not current.dropping:
+                    stats.late = self._inc16(stats.late)
+                    self._event(stream, rm.EV_LATE, channel)
+                else:
+                    stats.missing = self._inc16(stats.missing)
+                    self._event(stream, rm.EV_MISSING, channel)
+
+    # -------------------------------------------------------------------------
+    # Ticks and periods
+    # -------------------------------------------------------------------------
+    def tick(self):
+        """A frame_tick. Returns whether it was taken, held or lost a period."""
+        closing = self.fill
+        self._flag_missing(closing)
+
+        if not self.busy:
+            outcome = TAKEN
+            self._take(closing)
+        elif self.pending is None:
+            outcome = HELD
+            self.pending = closing
+            self.overrun_count = min(self.overrun_count + 1, COUNT32)
+            self._set_irq(rm.IRQ_OVERRUN)
+        else:
+            # The second tick counts as a lost period only, not as a held tick.
+            outcome = LOST
+            if self.lost_kept is None:
+                self.lost_kept = self.pending
+            else:
+                self.lost_silent = min(self.lost_silent + 1, HISTORY_FRAMES)
+            self.pending = closing
+            self.lost_count = min(self.lost_count + 1, COUNT32)
+            self._set_irq(rm.IRQ_FRAME_LOST)
+
+        self._reception_pass(closing)
+        self.period_cycles = self.frame_cycles
+        self.ticks += 1
+        return outcome
+
+    def _reception_pass(self, closing):
+        tags = []
+        for channel in range(self.num_channels):
+            ctrl = self.shadow[channel][rm.CH_CTRL]
+            enable = bool(ctrl & rm.CTRL_ENABLE)
+            law = (ctrl >> rm.CTRL_LAW_LSB) & 3
+            hpf = bool(ctrl & rm.CTRL_HPF)
+            new_call = enable and (self.new_call_pending[channel]
+                                   or not closing.tags[channel].enable)
+            self.new_call_pending[channel] = False
+            if new_call:
+                self.ever_enabled[channel] = True
+                for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
+                    self.filters[stream][channel].reset()
+            tags.append(RxTags(enable, law, hpf, new_call))
+        self.fill = Period(closing.index + 1, tags)
+
+    def boundary_done(self):
+        """The processed period's send-out is complete, so BOUNDARY ends."""
+        self.busy = False
+        if self.pending is not None:
+            period = self.pending
+            self.pending = None
+            self._take(period)
+
+    def _take(self, period):
+        if self.lost_kept is not None:
+            self._apply(self.lost_kept.tags)
+            self._commit_history(self.lost_kept)
+            for _ in range(self.lost_silent):
+                self._commit_silence(self.lost_kept.tags)
+            self.lost_kept = None
+            self.lost_silent = 0
+        self._apply(period.tags)
+        self._commit_history(period)
+        self._process(period)
+
+    def _apply(self, tags):
+        for channel in range(self.num_channels):
+            ctrl = self.shadow[channel][rm.CH_CTRL]
+            tail = (ctrl >> rm.CTRL_TAIL_LSB) & 0x1F
+            if tags[channel].new_call or tail != self.active_tail[channel]:
+                self.cancellers[channel].new_call()
+            self.active_tail[channel] = tail
+            self.active_bypass[channel] = bool(ctrl & rm.CTRL_BYPASS)
+            self.active_mute[channel] = bool(ctrl & rm.CTRL_MUTE)
+
+    def _commit_history(self, period):
+        for channel in range(self.num_channels):
+            enabled = period.tags[channel].enable
+            self.history_known[channel] = enabled
+            if enabled:
+                frame = period.frames[rm.STREAM_RIN].get(channel)
+                samples = frame[1] if frame else [0] * FRAME_SAMPLES
+                self.cancellers[channel].commit(samples)
+
+    def _commit_silence(self, tags):
+        for channel in range(self.num_channels):
+            if tags[channel].enable:
+                self.cancellers[channel].commit([0] * FRAME_SAMPLES)
+
+    def _process(self, period):
+        out = []
+        for channel in range(self.num_channels):
+            tags = period.tags[channel]
+            if not tags.enable:
+                continue
+            frame = period.frames[rm.STREAM_SIN].get(channel)
+            if self.active_mute[channel]:
+                words = silence_words(tags.law)
+            elif self.active_bypass[channel]:
+                words = list(frame[0]) if frame else silence_words(tags.law)
+            else:
+                send_in = frame[1] if frame else [0] * FRAME_SAMPLES
+                tail = self.active_tail[channel] * 64
+                error = self.cancellers[channel].cancel(send_in, tail)
+                words = encode_samples(tags.law, error)
+            out.append(Expected(period.index, channel, tags.law, words, False,
+                                frame[0] if frame else None))
+        if out:
+            out[-1] = out[-1]._replace(last=True)
+            self.expected.extend(out)
+            self.busy = True
+
+    # -------------------------------------------------------------------------
+    # Register writes
+    # -------------------------------------------------------------------------
+    def write_error(self, addr, data, strb=0xF):
+        """PSLVERR that a write would see, without changing any state."""
+        data &= 0xFFFFFFFF
+        if strb != 0xF or addr >= rm.CH_STAT_BASE or addr % 4:
+            return True
+        if addr >= rm.CH_CFG_BASE:
+            channel = (addr - rm.CH_CFG_BASE) // rm.CH_STRIDE
+            offset = addr % rm.CH_STRIDE
+            if channel >= self.num_channels:
+                return True
+            if offset == rm.CH_CMD:
+                return False
+            if offset not in rm.CFG_MASK:
+                return True
+            value = data & rm.CFG_MASK[offset]
+            if offset == rm.CH_CTRL:
+                law = (value >> rm.CTRL_LAW_LSB) & 3
+                group = (value >> rm.CTRL_GROUP_LSB) & 7
+                tail = (value >> rm.CTRL_TAIL_LSB) & 0x1F
+                return law == 3 or group >= self.num_groups or not 1 <= tail <= self.tail_blocks
+            if offset == rm.CH_XFER:
+                return (value >> 20) & 0xF == 0
+            return False
+        if addr == rm.FRAME_CYCLES:
+            return data & 0xFFFFF < rm.FRAME_CYCLES_MIN
+        if addr == rm.QUANTUM:
+            return data & 0xFFFF == 0
+        if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32:
+            group = (addr - rm.GROUP_BASE) // 4
+            if group >= self.num_groups:
+                return True
+            others = sum(self.group_reserve) - self.group_reserve[group]
+            return others + (data & 0x1FF) > self.num_slots
+        return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR)
+
+    def write(self, addr, data, strb=0xF):
+        """APB write. Returns the expected PSLVERR."""
+        data &= 0xFFFFFFFF
+        if self.write_error(addr, data, strb):
+            return True
+        if addr >= rm.CH_CFG_BASE:
+            channel = (addr - rm.CH_CFG_BASE) // rm.CH_STRIDE
+            offset = addr % rm.CH_STRIDE
+            if offset == rm.CH_CMD:
+                if data & rm.CMD_NEW_CALL:
+                    self.new_call_pending[channel] = True
+                if data & rm.CMD_CLR_STATS:
+                    self.stats[channel].clear()
+            else:
+                self.shadow[channel][offset] = data & rm.CFG_MASK[offset]
+        elif addr == rm.FRAME_CYCLES:
+            self.frame_cycles = data & 0xFFFFF
+        elif addr == rm.QUANTUM:
+            self.quantum = data & 0xFFFF
+        elif addr == rm.IRQ_STATUS:
+            self.irq_status &= ~data & rm.IRQ_MASK
+        elif addr == rm.IRQ_ENABLE:
+            self.irq_enable = data & rm.IRQ_MASK
+        elif addr == rm.RB_ADDR:
+            self.rb_addr = data & 0xC1FF07FF
+        else:
+            self.group_reserve[(addr - rm.GROUP_BASE) // 4] = data & 0x1FF
+        return False
+
+    # -------------------------------------------------------------------------
+    # Register reads
+    # -------------------------------------------------------------------------
+    def read(self, addr, observed=None):
+        """APB read. Returns (value, mask, pslverr); a clear mask bit or a
+        pslverr of None marks what the specification leaves open.
+
+        observed is the value the block returned; it only selects the stream
+        of an EVENT pop, because the order across streams is free.
+        """
+        if addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
+            return 0, COUNT32, True
+        if addr >= rm.CH_STAT_BASE:
+            return self._read_stats(addr)
+        if addr >= rm.CH_CFG_BASE:
+            channel = (addr - rm.CH_CFG_BASE) // rm.CH_STRIDE
+            offset = addr % rm.CH_STRIDE
+            if channel >= self.num_channels or addr % 4:
+                return 0, COUNT32, True
+            if offset == rm.CH_CMD:
+                return 0, COUNT32, False
+            if offset not in rm.CFG_MASK:
+                return 0, COUNT32, True
+            return self.shadow[channel][offset], COUNT32, False
+
+        simple = {
+            rm.ID: rm.ID_VALUE,
+            rm.BUILD: self.build_value,
+            rm.SLOTS: self.slots_value,
+            rm.FRAME_CYCLES: self.frame_cycles,
+            rm.QUANTUM: self.quantum,
+            rm.IRQ_STATUS: self.irq_status,
+            rm.IRQ_ENABLE: self.irq_enable,
+            rm.OVERRUN_COUNT: self.overrun_count,
+            rm.LOST_COUNT: self.lost_count,
+            rm.RANGE_COUNT: self.range_count,
+            rm.RB_ADDR: self.rb_addr,
+        }
+        if addr in simple:
+            return simple[addr], COUNT32, False
+        if addr == rm.STATUS:
+            pending = 4 if self.pending is not None else 0
+            mask = COUNT32 if not self.busy and self.pending is None else ~3 & COUNT32
+            return pending, mask, False
+        if addr == rm.EVENT:
+            return self._pop_event(observed), COUNT32, False
+        if addr == rm.EVENT_STATUS:
+            value = len(self.events) | (int(self.event_overflow) << 16)
+            self.event_overflow = False
+            return value, COUNT32, False
+        if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32 and addr % 4 == 0:
+            group = (addr - rm.GROUP_BASE) // 4
+            if group >= self.num_groups:
+                return 0, 0, None
+            return self.group_reserve[group], COUNT32, False
+        if addr == rm.RB_DATA:
+            return self._read_readback()
+        return 0, COUNT32, True
+
+    def read_error(self, addr):
+        """PSLVERR that a read would see, or None where it is undefined."""
+        if addr % 4 or addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
+            return True
+        if addr >= rm.CH_CFG_BASE:
+            base = rm.CH_STAT_BASE if addr >= rm.CH_STAT_BASE else rm.CH_CFG_BASE
+            channel = (addr - base) // rm.CH_STRIDE
+            offset = addr % rm.CH_STRIDE
+            if channel >= self.num_channels:
+                return True
+            if base == rm.CH_STAT_BASE:
+                return offset > rm.ST_ERRORS
+            return offset not in rm.CFG_MASK and offset != rm.CH_CMD
+        if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32:
+            return None if (addr - rm.GROUP_BASE) // 4 >= self.num_groups else False
+        if addr == rm.RB_DATA:
+            kind = self.rb_addr >> 30
+            index = (self.rb_addr >> 16) & 0x1FF
+            element = self.rb_addr & 0x7FF
+            limit = rm.RB_HIST_ELEMENTS if kind == rm.RB_HIST else self.num_taps
+            count = self.num_slots if kind == rm.RB_BG else self.num_channels
+            return index >= count or element >= limit
+        return addr not in (rm.ID, rm.BUILD, rm.SLOTS, rm.FRAME_CYCLES, rm.QUANTUM,
+                            rm.STATUS, rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.EVENT,
+                            rm.EVENT_STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT,
+                            rm.RANGE_COUNT, rm.RB_ADDR)
+
+    def _pop_event(self, observed):
+        stream = None
+        if observed is not None and observed >> 31:
+            stream = (observed >> 28) & 1
+        for position, event in enumerate(self.events):
+            if stream is None or event.stream == stream:
+                del self.events[position]
+                return (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
+        return 0
+
+    def _read_stats(self, addr):
+        channel = (addr - rm.CH_STAT_BASE) // rm.CH_STRIDE
+        offset = addr % rm.CH_STRIDE
+        if channel >= self.num_channels or addr % 4 or offset > rm.ST_ERRORS:
+            return 0, COUNT32, True
+        stats = self.stats[channel]
+        fresh = not self.ever_enabled[channel]
+        if offset == rm.ST_FRAMES:
+            return stats.late | (stats.missing << 16), COUNT32, False
+        if offset == rm.ST_ERRORS:
+            return stats.malformed | (stats.overflow << 16), COUNT32, False
+        if offset == rm.ST_STATE:
+            value = rm.STATE_FG_VALID if self.cancellers[channel].fg_valid else 0
+            return value, COUNT32 if fresh else rm.STATE_FG_VALID, False
+        if offset == rm.ST_XFER_COUNT:
+            return 0, COUNT32, False
+        return 0, COUNT32 if fresh else 0, False
+
+    def _read_readback(self):
+        kind = self.rb_addr >> 30
+        index = (self.rb_addr >> 16) & 0x1FF
+        element = self.rb_addr & 0x7FF
+        self.rb_addr = (self.rb_addr & ~0x7FF) | ((element + 1) & 0x7FF)
+        limit = rm.RB_HIST_ELEMENTS if kind == rm.RB_HIST else self.num_taps
+        count = self.num_slots if kind == rm.RB_BG else self.num_channels
+        if index >= count or element >= limit:
+            return 0, COUNT32, True
+        if kind == rm.RB_FG:
+            canceller = self.cancellers[index]
+            if not canceller.fg_valid:
+                return 0, COUNT32, False
+            if element >= self.active_tail[index] * 64:
+                return 0, 0, False
+            return canceller.fg_coefs[element] & COUNT32, COUNT32, False
+        if kind == rm.RB_HIST:
+            if not self.history_known[index]:
+                return 0, 0, False
+            value = self.cancellers[index].lag(element)
+            return sign_extend(value, 16) & COUNT32, COUNT32, False
+        return 0, 0, False
+
+    # -------------------------------------------------------------------------
+    # Test hooks
+    # -------------------------------------------------------------------------
+    def reception_tags(self):
+        """Tags of the period being filled, as the stimulus needs them."""
+        return self.fill.tags
