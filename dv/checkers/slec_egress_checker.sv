@@ -31,10 +31,26 @@ module slec_egress_checker #(
 );
 
   // -------------------------------------------------------------------------
+  // Armed after the first reset
+  // -------------------------------------------------------------------------
+  // The flag alone starts from a known value, because the design state is
+  // random until reset and would fire every invariant at time zero.
+  reg  armed_reg;
+  wire off = !rst_n || !armed_reg;
+
+  initial armed_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg <= 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Send-out handshake
   // -------------------------------------------------------------------------
   a_sout_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
         m_axis_sout_tvalid && !m_axis_sout_tready |=>
             m_axis_sout_tvalid && $stable(
       m_axis_sout_tdata
@@ -45,7 +61,7 @@ module slec_egress_checker #(
   ));
 
   a_sout_reset :
-  assert property (@(posedge clk) !rst_n |=> !m_axis_sout_tvalid && !cf_ready);
+  assert property (@(posedge clk) disable iff (!armed_reg) !rst_n |=> !m_axis_sout_tvalid && !cf_ready);
 
   // TUSER holds for every beat of a frame
   reg       in_frame_reg;
@@ -61,7 +77,7 @@ module slec_egress_checker #(
   end
 
   a_sout_user :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
         m_axis_sout_tvalid && in_frame_reg |->
             m_axis_sout_tuser == frame_user_reg);
 
@@ -69,9 +85,7 @@ module slec_egress_checker #(
   // Cancelled frame handshake
   // -------------------------------------------------------------------------
   a_cf_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-        cf_valid && !cf_ready |=>
-            cf_valid && $stable(
+  assert property (@(posedge clk) disable iff (off) cf_valid && !cf_ready |=> cf_valid && $stable(
       cf_channel
   ) && $stable(
       cf_data
@@ -89,15 +103,15 @@ module slec_egress_checker #(
   // Credits and FIFO
   // -------------------------------------------------------------------------
   a_credit_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
         credits_reg + fifo_count_reg + s1_valid_reg + s2_valid_reg ==
             FIFO_DEPTH);
 
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count_reg <= FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (off) fifo_count_reg <= FIFO_DEPTH);
 
   a_fifo_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> fifo_count_reg != 0);
+  assert property (@(posedge clk) disable iff (off) pop |-> fifo_count_reg != 0);
 
 endmodule
 

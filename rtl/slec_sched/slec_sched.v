@@ -56,13 +56,15 @@ module slec_sched #(
   reg  alloc_done_reg;
   reg  alloc_seen_reg;
   reg  unit_seen_reg;
+  wire in_boundary;
   wire alloc_seen;
   wire unit_seen;
   wire seq_boundary_done;
 
-  assign alloc_seen        = alloc_seen_reg | alloc_done_reg;
-  assign unit_seen         = unit_seen_reg | boundary_done;
-  assign seq_boundary_done = (seq_phase == `SLEC_PHASE_BOUNDARY) & alloc_seen & unit_seen;
+  assign in_boundary       = (seq_phase == `SLEC_PHASE_BOUNDARY);
+  assign alloc_seen        = alloc_seen_reg | (alloc_done_reg & in_boundary);
+  assign unit_seen         = unit_seen_reg | (boundary_done & in_boundary);
+  assign seq_boundary_done = in_boundary & alloc_seen & unit_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin

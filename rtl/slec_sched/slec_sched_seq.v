@@ -5,8 +5,6 @@
 
 `include "slec_defs.vh"
 
-// verilator lint_off UNUSEDSIGNAL
-// Ports are fixed ahead of the logic.
 module slec_sched_seq (
     input wire clk,
     input wire rst_n,
@@ -42,25 +40,466 @@ module slec_sched_seq (
     input wire boundary_done
 );
 
-  assign frame_tick           = 1'b0;
-  assign seq_tick             = 1'b0;
-  assign seq_rx_start         = 1'b0;
-  assign seq_rx_rin_bank      = {`SLEC_BANK_W{1'b0}};
-  assign seq_rx_sin_bank      = {`SLEC_BANK_W{1'b0}};
-  assign seq_apply_start      = 1'b0;
-  assign seq_apply_rin_bank   = {`SLEC_BANK_W{1'b0}};
-  assign seq_hist_start       = 1'b0;
-  assign seq_hist_kind        = `SLEC_HKIND_FRAME;
-  assign seq_hist_rin_bank    = {`SLEC_BANK_W{1'b0}};
-  assign seq_process_start    = 1'b0;
-  assign seq_process_sin_bank = {`SLEC_BANK_W{1'b0}};
-  assign seq_boundary_start   = 1'b0;
-  assign seq_quantum_end      = 1'b0;
-  assign seq_frame_lost       = 1'b0;
-  assign seq_phase            = `SLEC_PHASE_IDLE;
-  assign seq_pending          = 1'b0;
-  assign seq_overrun          = 1'b0;
-  assign seq_lost             = 1'b0;
+  // -------------------------------------------------------------------------
+  // Parameters
+  // -------------------------------------------------------------------------
+  localparam BANK_W = `SLEC_BANK_W;
+  localparam FC_W = `SLEC_FRAME_CYCLES_W;
+  localparam Q_W = `SLEC_QUANTUM_W;
+  localparam SILENT_W = 8;
+  localparam SILENT_MAX = 8'd129;
+
+  localparam [BANK_W-1:0] BANK_0 = 2'd0;
+  localparam [BANK_W-1:0] BANK_1 = 2'd1;
+  localparam [BANK_W-1:0] BANK_2 = 2'd2;
+
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_KEPT_APPLY = 4'd1;
+  localparam [STATE_W-1:0] ST_KEPT_APPLY_WT = 4'd2;
+  localparam [STATE_W-1:0] ST_KEPT_HIST_WT = 4'd3;
+  localparam [STATE_W-1:0] ST_SILENT = 4'd4;
+  localparam [STATE_W-1:0] ST_SILENT_WT = 4'd5;
+  localparam [STATE_W-1:0] ST_FRAME_APPLY = 4'd6;
+  localparam [STATE_W-1:0] ST_FRAME_APPLY_WT = 4'd7;
+  localparam [STATE_W-1:0] ST_FRAME_HIST_WT = 4'd8;
+  localparam [STATE_W-1:0] ST_PROCESS_WT = 4'd9;
+  localparam [STATE_W-1:0] ST_BOUNDARY_WT = 4'd10;
+
+  // -------------------------------------------------------------------------
+  // Bank rules
+  // -------------------------------------------------------------------------
+  // Each stream has three banks. The roles are fill (reception open), ready
+  // (held tick), process (COMMIT and PROCESS), and for receive-in only the
+  // kept bank of the first lost period, one accumulating for the next COMMIT
+  // and one being committed. third(a, b) is the bank that is neither a nor b.
+  //
+  //   event                 receive-in                  send-in
+  //   -------------------   -------------------------   --------------------
+  //   tick taken in IDLE    proc  = fill                proc  = fill
+  //                         fill  = third(fill, proc)   fill  = third(fill,
+  //                                                             proc)
+  //   held tick             ready = fill                ready = fill
+  //                         fill  = third(fill, proc)   fill  = third(fill,
+  //                                                             proc)
+  //   lost tick, first      kept  = ready               fill  = ready
+  //                         ready = fill                ready = fill
+  //                         fill  = third(ready, fill)
+  //   lost tick, later      fill  = ready, ready = fill fill  = ready
+  //                         silent count + 1            ready = fill
+  //   pending tick taken    proc  = ready               proc  = ready
+  //
+  // The new receive-in fill bank can still be in use by the running COMMIT
+  // (a kept bank before its LOST pass, a process bank before its FRAME
+  // pass), so the reception pass is deferred until it is free.
+  //
+  // A tick that meets an unfinished reception pass (stale) rotates nothing,
+  // because the fill bank has not received anything yet. Its period is
+  // lost as one silent frame placed before the fill bank. While a tick is
+  // pending that silent frame comes after the ready bank, so it is counted
+  // apart and joins the silent count when the ready bank moves on. A lost
+  // tick keeps the ready bank only when no silent frame precedes it.
+
+  // -------------------------------------------------------------------------
+  // Frame timer
+  // -------------------------------------------------------------------------
+  reg            running_reg;
+  reg            tick_reg;
+  reg [FC_W-1:0] count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= 1'b0;
+      tick_reg    <= 1'b0;
+      count_reg   <= {FC_W{1'b0}};
+    end else if (init_busy) begin
+      running_reg <= 1'b0;
+      tick_reg    <= 1'b0;
+      count_reg   <= {FC_W{1'b0}};
+    end else if (!running_reg || count_reg == {FC_W{1'b0}}) begin
+      running_reg <= 1'b1;
+      tick_reg    <= 1'b1;
+      count_reg   <= frame_cycles - 1'b1;
+    end else begin
+      tick_reg  <= 1'b0;
+      count_reg <= count_reg - 1'b1;
+    end
+  end
+
+  assign frame_tick = tick_reg;
+  assign seq_tick   = tick_reg;
+
+  // -------------------------------------------------------------------------
+  // State
+  // -------------------------------------------------------------------------
+  reg [      STATE_W-1:0] state_reg;
+  reg [`SLEC_PHASE_W-1:0] phase_reg;
+  reg                     pending_reg;
+
+  reg [       BANK_W-1:0] fill_rin_reg;
+  reg [       BANK_W-1:0] ready_rin_reg;
+  reg [       BANK_W-1:0] proc_rin_reg;
+  reg                     proc_rin_busy_reg;
+  reg [       BANK_W-1:0] fill_sin_reg;
+  reg [       BANK_W-1:0] ready_sin_reg;
+  reg [       BANK_W-1:0] proc_sin_reg;
+  reg                     proc_sin_busy_reg;
+
+  reg                     acc_kept_valid_reg;
+  reg [       BANK_W-1:0] acc_kept_bank_reg;
+  reg [     SILENT_W-1:0] acc_silent_reg;
+  reg [     SILENT_W-1:0] post_silent_reg;
+  reg                     acc_lost_reg;
+  reg                     cm_kept_valid_reg;
+  reg [       BANK_W-1:0] cm_kept_bank_reg;
+  reg [     SILENT_W-1:0] cm_silent_reg;
+
+  reg                     rx_req_reg;
+  reg                     rx_busy_reg;
+
+  reg                     frame_lost_reg;
+  reg [          Q_W-1:0] q_count_reg;
+  reg [          Q_W-1:0] q_len_reg;
+  reg                     q_end_reg;
+
+  reg                     rx_start_reg;
+  reg                     apply_start_reg;
+  reg [       BANK_W-1:0] apply_bank_reg;
+  reg                     hist_start_reg;
+  reg [`SLEC_HKIND_W-1:0] hist_kind_reg;
+  reg [       BANK_W-1:0] hist_bank_reg;
+  reg                     process_start_reg;
+  reg                     boundary_start_reg;
+  reg                     overrun_reg;
+  reg                     lost_reg;
+
+  // -------------------------------------------------------------------------
+  // Tick classification
+  // -------------------------------------------------------------------------
+  function [BANK_W-1:0] third;
+    input [BANK_W-1:0] a;
+    input [BANK_W-1:0] b;
+    begin
+      if (a != BANK_0 && b != BANK_0) begin
+        third = BANK_0;
+      end else if (a != BANK_1 && b != BANK_1) begin
+        third = BANK_1;
+      end else begin
+        third = BANK_2;
+      end
+    end
+  endfunction
+
+  // Silent frames saturate at one full history
+  function [SILENT_W-1:0] silent_sum;
+    input [SILENT_W-1:0] a;
+    input [SILENT_W-1:0] b;
+    reg [SILENT_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      silent_sum = (sum > {1'b0, SILENT_MAX}) ? SILENT_MAX : sum[SILENT_W-1:0];
+    end
+  endfunction
+
+  wire rx_complete;
+  wire in_idle;
+  wire boundary_end;
+  wire tick_stale;
+  wire tick_fresh;
+  wire tick_held;
+  wire tick_lost;
+  wire take_pending;
+
+  assign rx_complete  = !rx_req_reg && (!rx_busy_reg || rx_done);
+  assign in_idle      = (state_reg == ST_IDLE);
+  assign boundary_end = (state_reg == ST_BOUNDARY_WT) && boundary_done;
+
+  assign tick_stale   = tick_reg && !rx_complete;
+  assign tick_fresh   = tick_reg && rx_complete && in_idle && !pending_reg;
+  assign tick_held    = tick_reg && rx_complete && !in_idle && !pending_reg;
+  assign tick_lost    = tick_reg && rx_complete && pending_reg;
+
+  // A tick in the cycle that ends BOUNDARY is held, and the take follows
+  // from IDLE one cycle later so that one cycle never rotates twice.
+  assign take_pending = pending_reg && !tick_reg && (boundary_end || in_idle);
+
+  // -------------------------------------------------------------------------
+  // Pass arbitration
+  // -------------------------------------------------------------------------
+  // csr runs one pass at a time. A reception pass whose banks are free goes
+  // first, an apply pass otherwise.
+  wire rin_fill_busy;
+  wire sin_fill_busy;
+  wire apply_running;
+  wire rx_go;
+  wire apply_ok;
+
+  assign rin_fill_busy = (proc_rin_busy_reg && proc_rin_reg == fill_rin_reg) ||
+                           (cm_kept_valid_reg && cm_kept_bank_reg == fill_rin_reg);
+  assign sin_fill_busy = proc_sin_busy_reg && proc_sin_reg == fill_sin_reg;
+  assign apply_running = (state_reg == ST_KEPT_APPLY_WT) || (state_reg == ST_FRAME_APPLY_WT);
+  assign rx_go = rx_req_reg && !rin_fill_busy && !sin_fill_busy && !apply_running;
+  assign apply_ok = !rx_busy_reg && !(rx_req_reg && !rin_fill_busy && !sin_fill_busy);
+
+  // -------------------------------------------------------------------------
+  // Sequencer
+  // -------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg          <= ST_IDLE;
+      phase_reg          <= `SLEC_PHASE_IDLE;
+      pending_reg        <= 1'b0;
+      fill_rin_reg       <= BANK_0;
+      ready_rin_reg      <= BANK_2;
+      proc_rin_reg       <= BANK_1;
+      proc_rin_busy_reg  <= 1'b0;
+      fill_sin_reg       <= BANK_0;
+      ready_sin_reg      <= BANK_2;
+      proc_sin_reg       <= BANK_1;
+      proc_sin_busy_reg  <= 1'b0;
+      acc_kept_valid_reg <= 1'b0;
+      acc_kept_bank_reg  <= BANK_0;
+      acc_silent_reg     <= {SILENT_W{1'b0}};
+      post_silent_reg    <= {SILENT_W{1'b0}};
+      acc_lost_reg       <= 1'b0;
+      cm_kept_valid_reg  <= 1'b0;
+      cm_kept_bank_reg   <= BANK_0;
+      cm_silent_reg      <= {SILENT_W{1'b0}};
+      rx_req_reg         <= 1'b0;
+      rx_busy_reg        <= 1'b0;
+      frame_lost_reg     <= 1'b0;
+      q_count_reg        <= {Q_W{1'b0}};
+      q_len_reg          <= {Q_W{1'b0}};
+      q_end_reg          <= 1'b0;
+      rx_start_reg       <= 1'b0;
+      apply_start_reg    <= 1'b0;
+      apply_bank_reg     <= BANK_0;
+      hist_start_reg     <= 1'b0;
+      hist_kind_reg      <= `SLEC_HKIND_FRAME;
+      hist_bank_reg      <= BANK_0;
+      process_start_reg  <= 1'b0;
+      boundary_start_reg <= 1'b0;
+      overrun_reg        <= 1'b0;
+      lost_reg           <= 1'b0;
+    end else begin
+      rx_start_reg       <= 1'b0;
+      apply_start_reg    <= 1'b0;
+      hist_start_reg     <= 1'b0;
+      process_start_reg  <= 1'b0;
+      boundary_start_reg <= 1'b0;
+      overrun_reg        <= tick_held;
+      lost_reg           <= tick_lost || tick_stale;
+
+      // Reception pass
+      if (rx_go) begin
+        rx_req_reg   <= 1'b0;
+        rx_busy_reg  <= 1'b1;
+        rx_start_reg <= 1'b1;
+      end else if (rx_busy_reg && rx_done) begin
+        rx_busy_reg <= 1'b0;
+      end
+
+      // Tick handling
+      if (tick_stale) begin
+        if (pending_reg) begin
+          post_silent_reg <= silent_sum(post_silent_reg, 8'd1);
+        end else begin
+          acc_lost_reg   <= 1'b1;
+          acc_silent_reg <= silent_sum(acc_silent_reg, 8'd1);
+        end
+      end
+
+      if (tick_held) begin
+        pending_reg   <= 1'b1;
+        ready_rin_reg <= fill_rin_reg;
+        fill_rin_reg  <= third(fill_rin_reg, proc_rin_reg);
+        ready_sin_reg <= fill_sin_reg;
+        fill_sin_reg  <= third(fill_sin_reg, proc_sin_reg);
+        rx_req_reg    <= 1'b1;
+      end
+
+      if (tick_lost) begin
+        acc_lost_reg  <= 1'b1;
+        ready_sin_reg <= fill_sin_reg;
+        fill_sin_reg  <= ready_sin_reg;
+        ready_rin_reg <= fill_rin_reg;
+        if (acc_kept_valid_reg || acc_silent_reg != {SILENT_W{1'b0}}) begin
+          fill_rin_reg   <= ready_rin_reg;
+          acc_silent_reg <= silent_sum(acc_silent_reg, post_silent_reg + 1'b1);
+        end else begin
+          acc_kept_valid_reg <= 1'b1;
+          acc_kept_bank_reg  <= ready_rin_reg;
+          fill_rin_reg       <= third(ready_rin_reg, fill_rin_reg);
+          acc_silent_reg     <= post_silent_reg;
+        end
+        post_silent_reg <= {SILENT_W{1'b0}};
+        rx_req_reg      <= 1'b1;
+      end
+
+      // Phase steps
+      case (state_reg)
+        ST_IDLE: begin
+          if (tick_fresh || take_pending) begin
+            state_reg <= ST_KEPT_APPLY;
+            phase_reg <= `SLEC_PHASE_COMMIT;
+          end
+        end
+
+        ST_KEPT_APPLY: begin
+          if (!cm_kept_valid_reg) begin
+            state_reg <= ST_SILENT;
+          end else if (apply_ok) begin
+            apply_start_reg <= 1'b1;
+            apply_bank_reg  <= cm_kept_bank_reg;
+            state_reg       <= ST_KEPT_APPLY_WT;
+          end
+        end
+
+        ST_KEPT_APPLY_WT: begin
+          if (apply_done) begin
+            hist_start_reg <= 1'b1;
+            hist_kind_reg  <= `SLEC_HKIND_LOST;
+            hist_bank_reg  <= cm_kept_bank_reg;
+            state_reg      <= ST_KEPT_HIST_WT;
+          end
+        end
+
+        ST_KEPT_HIST_WT: begin
+          if (hist_done) begin
+            cm_kept_valid_reg <= 1'b0;
+            state_reg         <= ST_SILENT;
+          end
+        end
+
+        ST_SILENT: begin
+          if (cm_silent_reg != {SILENT_W{1'b0}}) begin
+            hist_start_reg <= 1'b1;
+            hist_kind_reg  <= `SLEC_HKIND_SILENT;
+            hist_bank_reg  <= proc_rin_reg;
+            cm_silent_reg  <= cm_silent_reg - 1'b1;
+            state_reg      <= ST_SILENT_WT;
+          end else begin
+            state_reg <= ST_FRAME_APPLY;
+          end
+        end
+
+        ST_SILENT_WT: begin
+          if (hist_done) begin
+            state_reg <= ST_SILENT;
+          end
+        end
+
+        ST_FRAME_APPLY: begin
+          if (apply_ok) begin
+            apply_start_reg <= 1'b1;
+            apply_bank_reg  <= proc_rin_reg;
+            state_reg       <= ST_FRAME_APPLY_WT;
+          end
+        end
+
+        ST_FRAME_APPLY_WT: begin
+          if (apply_done) begin
+            hist_start_reg <= 1'b1;
+            hist_kind_reg  <= `SLEC_HKIND_FRAME;
+            hist_bank_reg  <= proc_rin_reg;
+            state_reg      <= ST_FRAME_HIST_WT;
+          end
+        end
+
+        ST_FRAME_HIST_WT: begin
+          if (hist_done) begin
+            proc_rin_busy_reg <= 1'b0;
+            process_start_reg <= 1'b1;
+            state_reg         <= ST_PROCESS_WT;
+            phase_reg         <= `SLEC_PHASE_PROCESS;
+          end
+        end
+
+        ST_PROCESS_WT: begin
+          if (process_done) begin
+            proc_sin_busy_reg  <= 1'b0;
+            boundary_start_reg <= 1'b1;
+            state_reg          <= ST_BOUNDARY_WT;
+            phase_reg          <= `SLEC_PHASE_BOUNDARY;
+            if (q_count_reg == {Q_W{1'b0}}) begin
+              q_len_reg <= quantum_frames;
+              q_end_reg <= ({1'b0, q_count_reg} + 1'b1 >= {1'b0, quantum_frames});
+            end else begin
+              q_end_reg <= ({1'b0, q_count_reg} + 1'b1 >= {1'b0, q_len_reg});
+            end
+          end
+        end
+
+        ST_BOUNDARY_WT: begin
+          if (boundary_done) begin
+            frame_lost_reg <= 1'b0;
+            q_end_reg      <= 1'b0;
+            q_count_reg    <= q_end_reg ? {Q_W{1'b0}} : q_count_reg + 1'b1;
+            if (take_pending) begin
+              state_reg <= ST_KEPT_APPLY;
+              phase_reg <= `SLEC_PHASE_COMMIT;
+            end else begin
+              state_reg <= ST_IDLE;
+              phase_reg <= `SLEC_PHASE_IDLE;
+            end
+          end
+        end
+
+        default: begin
+          state_reg <= ST_IDLE;
+          phase_reg <= `SLEC_PHASE_IDLE;
+        end
+      endcase
+
+      // Take a tick: the banks move into COMMIT
+      if (tick_fresh || take_pending) begin
+        proc_rin_busy_reg  <= 1'b1;
+        proc_sin_busy_reg  <= 1'b1;
+        cm_kept_valid_reg  <= acc_kept_valid_reg;
+        cm_kept_bank_reg   <= acc_kept_bank_reg;
+        cm_silent_reg      <= acc_silent_reg;
+        frame_lost_reg     <= acc_lost_reg;
+        acc_kept_valid_reg <= 1'b0;
+        acc_silent_reg     <= post_silent_reg;
+        acc_lost_reg       <= (post_silent_reg != {SILENT_W{1'b0}});
+        post_silent_reg    <= {SILENT_W{1'b0}};
+      end
+
+      if (tick_fresh) begin
+        proc_rin_reg <= fill_rin_reg;
+        fill_rin_reg <= third(fill_rin_reg, proc_rin_reg);
+        proc_sin_reg <= fill_sin_reg;
+        fill_sin_reg <= third(fill_sin_reg, proc_sin_reg);
+        rx_req_reg   <= 1'b1;
+      end
+
+      if (take_pending) begin
+        pending_reg  <= 1'b0;
+        proc_rin_reg <= ready_rin_reg;
+        proc_sin_reg <= ready_sin_reg;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Outputs
+  // -------------------------------------------------------------------------
+  assign seq_rx_start         = rx_start_reg;
+  assign seq_rx_rin_bank      = fill_rin_reg;
+  assign seq_rx_sin_bank      = fill_sin_reg;
+  assign seq_apply_start      = apply_start_reg;
+  assign seq_apply_rin_bank   = apply_bank_reg;
+  assign seq_hist_start       = hist_start_reg;
+  assign seq_hist_kind        = hist_kind_reg;
+  assign seq_hist_rin_bank    = hist_bank_reg;
+  assign seq_process_start    = process_start_reg;
+  assign seq_process_sin_bank = proc_sin_reg;
+  assign seq_boundary_start   = boundary_start_reg;
+  assign seq_quantum_end      = q_end_reg;
+  assign seq_frame_lost       = frame_lost_reg;
+  assign seq_phase            = phase_reg;
+  assign seq_pending          = pending_reg;
+  assign seq_overrun          = overrun_reg;
+  assign seq_lost             = lost_reg;
 
 endmodule
-// verilator lint_on UNUSEDSIGNAL

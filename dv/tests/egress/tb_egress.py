@@ -93,10 +93,10 @@ class Harness:
         self.in_reset = False
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         self.dut.rst_n.value = 0
         self.drive_idle()
         self.dut.m_axis_sout_tready.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start(start_high=False))
         for _ in range(4):
             await RisingEdge(self.dut.clk)
         await FallingEdge(self.dut.clk)
