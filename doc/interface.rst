@@ -193,8 +193,10 @@ copies models and reassigns slots. The phase can be read in STATUS.
 --------------------------
 
 Both slave ports hold TREADY low from each tick until the reception pass of
-that tick has visited every channel (NUM_CHANNELS + 8 cycles at most, and
-longer only while a COMMIT configuration pass of a held tick is running). At
+that tick has visited every channel (NUM_CHANNELS + 8 cycles at most). After
+a held or lost tick the pass can start later, while a COMMIT configuration
+pass runs or while COMMIT still writes the receive-in bank that the pass
+needs. At
 all other times each slave port accepts one beat per cycle, except that TREADY
 can fall for up to 16 cycles after a frame's last beat while the frame is
 filtered. Send-out of period p+1 starts after COMMIT, which takes at most
@@ -220,6 +222,13 @@ is kept and a silent receive-in frame is written for each later one, up to 129
 frames. After a lost period every adaptation slot clears its pending step and
 recomputes its input power before its next update, and the transfer interval
 running in each channel does not qualify.
+
+A tick that arrives before the reception pass of the previous tick has ended
+(possible only when a COMMIT outlasts a period) closes a period in which no
+frame was accepted. That period is lost and counted in the same way, the
+frames that wait are kept, and a silent receive-in frame is written in its
+place. A later lost period of the same overrun is then written as silence
+too, so that the history stays in time order.
 
 A stalled send-out port stalls the foreground engine and can cause an overrun
 in the same way.

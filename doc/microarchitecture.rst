@@ -136,6 +136,16 @@ COMMIT runs its steps in order: for a lost period kept, an apply pass and a
 LOST history pass; then one SILENT history pass per further lost period; then
 an apply pass and a FRAME history pass for the period to process.
 
+csr never receives overlapping passes. A reception pass whose banks are free
+goes before an apply pass, so the apply pass of a tick taken in IDLE starts
+after ``rx_done``. A reception pass is deferred while its new receive-in fill
+bank is still being committed (a kept bank before its LOST pass, a process
+bank before its FRAME pass). ``seq_rx_rin_bank`` and ``seq_rx_sin_bank`` change
+in the cycle after the tick and are valid with ``seq_rx_start``. The other
+bank and kind outputs are valid with their start pulse. The first tick after
+reset commits banks that had no reception pass, so csr and ingress must hold
+reset state that reads as a period in which no channel was enabled.
+
 4.3 Reception pass (csr to ingress)
 -----------------------------------
 
