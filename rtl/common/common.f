@@ -1,1 +1,3 @@
 rtl/common/slec_ram_sp.v
+rtl/common/slec_ram_tile.v
+rtl/common/slec_ram_macro.v

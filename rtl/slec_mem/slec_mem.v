@@ -7,10 +7,7 @@
 
 module slec_mem #(
     parameter NUM_CHANNELS = 512,
-    // verilator lint_off UNUSEDPARAM
-    // Sizes the memories, which are not built into the skeleton yet.
     parameter NUM_TAPS     = 1024,
-    // verilator lint_on UNUSEDPARAM
     parameter NUM_SLOTS    = NUM_CHANNELS / 2,
     parameter CH_W         = $clog2(NUM_CHANNELS),
     parameter SL_W         = $clog2(NUM_SLOTS)
@@ -24,7 +21,10 @@ module slec_mem #(
 
     input wire                   apply_valid,
     input wire [       CH_W-1:0] apply_channel,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only ENABLE and TAIL of the configuration are kept here.
     input wire [`SLEC_CFG_W-1:0] apply_cfg,
+    // verilator lint_on UNUSEDSIGNAL
     input wire                   apply_new_call,
     input wire                   apply_tail_change,
 
@@ -41,7 +41,10 @@ module slec_mem #(
 
     input  wire                       fg_coef_req_valid,
     input  wire [           CH_W-1:0] fg_coef_req_channel,
+    // verilator lint_off UNUSEDSIGNAL
+    // Word bits above the build's tail are unused at reduced sizes.
     input  wire [                5:0] fg_coef_req_word,
+    // verilator lint_on UNUSEDSIGNAL
     output wire                       fg_coef_rsp_valid,
     output wire [`SLEC_FG_WORD_W-1:0] fg_coef_rsp_data,
 
@@ -60,13 +63,19 @@ module slec_mem #(
 
     input  wire                       bg_coef_rd_req_valid,
     input  wire [           SL_W-1:0] bg_coef_rd_req_slot,
+    // verilator lint_off UNUSEDSIGNAL
+    // Word bits above the build's tail are unused at reduced sizes.
     input  wire [                5:0] bg_coef_rd_req_word,
+    // verilator lint_on UNUSEDSIGNAL
     output wire                       bg_coef_rd_rsp_valid,
     output wire [`SLEC_BG_WORD_W-1:0] bg_coef_rd_rsp_data,
 
     input wire                       bg_coef_wr_valid,
     input wire [           SL_W-1:0] bg_coef_wr_slot,
+    // verilator lint_off UNUSEDSIGNAL
+    // Word bits above the build's tail are unused at reduced sizes.
     input wire [                5:0] bg_coef_wr_word,
+    // verilator lint_on UNUSEDSIGNAL
     input wire [`SLEC_BG_WORD_W-1:0] bg_coef_wr_data,
     input wire                       bg_bgv_set_valid,
     input wire [           SL_W-1:0] bg_bgv_set_slot,
@@ -91,58 +100,642 @@ module slec_mem #(
     output wire [`SLEC_RB_DATA_W-1:0] rb_rsp_data
 );
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Port skeleton: the memories are not connected yet.
-  wire unused_inputs = ^{
-    init_valid, init_index, seq_phase, apply_valid, apply_channel, apply_cfg,
-    apply_new_call, apply_tail_change, hist_wr_valid, hist_wr_channel,
-    hist_wr_data, hist_advance, fg_fgv_req_channel, fg_coef_req_channel,
-    fg_coef_req_word, fg_hist_req_channel, fg_hist_req_lag,
-    bg_hist_req_valid, bg_hist_req_channel, bg_hist_req_lag,
-    bg_coef_rd_req_slot, bg_coef_rd_req_word, bg_coef_wr_valid,
-    bg_coef_wr_slot, bg_coef_wr_word, bg_coef_wr_data, bg_bgv_set_valid,
-    bg_bgv_set_slot, bgv_clr_valid, bgv_clr_slot, copy_cmd_valid,
-    copy_cmd_kind, copy_cmd_channel, copy_cmd_slot, copy_cmd_tail,
-    rb_req_kind, rb_req_index, rb_req_element, rb_req_valid
-  };
-  // verilator lint_on UNUSEDSIGNAL
 
-  reg [`SLEC_FG_RD_LAT-1:0] fgv_pipe_reg;
-  reg [`SLEC_FG_RD_LAT-1:0] coef_pipe_reg;
-  reg [`SLEC_FG_RD_LAT-1:0] hist_pipe_reg;
-  reg [`SLEC_BG_RD_LAT-1:0] bg_coef_pipe_reg;
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
+  localparam WORD_W = $clog2(FG_WORDS);
+  localparam FG_AW = CH_W + WORD_W;
+  localparam BG_AW = SL_W + WORD_W - 1;
+  localparam HIST_WORDS = NUM_TAPS / `SLEC_FRAME_SAMPLES + 1;
+  localparam HIST_SHIFT = $clog2(NUM_TAPS / `SLEC_FRAME_SAMPLES);
+  localparam HIST_DEPTH = NUM_CHANNELS * HIST_WORDS;
+  localparam HIST_AW = $clog2(HIST_DEPTH);
+  localparam FILL_W = $clog2(HIST_WORDS + 1);
+  localparam HEAD_W = $clog2(HIST_WORDS);
+  localparam FG_W = `SLEC_FG_WORD_W;
+  localparam BG_W = `SLEC_BG_WORD_W;
+  localparam HIST_W = `SLEC_HIST_WORD_W;
+
+  // verilator lint_off WIDTHTRUNC
+  // HIST_WORDS always fits in HEAD_W bits.
+  localparam [HEAD_W-1:0] HIST_WORDS_H = HIST_WORDS;
+  localparam [`SLEC_LAG_W:0] HIST_WORDS_L = HIST_WORDS;
+  // verilator lint_on WIDTHTRUNC
+
+  // ---------------------------------------------------------------------------
+  // Reset gate for the handshake ports
+  // ---------------------------------------------------------------------------
+  // The registered term keeps the ready outputs off the reset net's timing
+  // after the first cycle of a reset, and the rst_n term covers that cycle.
+  reg  active_reg;
+  wire active = active_reg && rst_n;
+
+  always @(posedge clk) begin
+    active_reg <= rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Validity flags
+  // ---------------------------------------------------------------------------
+  wire [             NUM_CHANNELS-1:0] fgv_bits;
+  wire [             NUM_CHANNELS-1:0] parkv_bits;
+  wire [      NUM_CHANNELS*FILL_W-1:0] fill_bits;
+  wire [NUM_CHANNELS*`SLEC_TAIL_W-1:0] tail_bits;
+  wire [                NUM_SLOTS-1:0] bgv_bits;
+  wire [                   HEAD_W-1:0] head;
+  wire [                   HEAD_W-1:0] head_next;
+  wire                                 hist_wr_fire;
+  wire                                 copy_fgv_set_valid;
+  wire [                     CH_W-1:0] copy_fgv_set_channel;
+  wire                                 copy_parkv_set_valid;
+  wire [                     CH_W-1:0] copy_parkv_set_channel;
+  wire                                 copy_bgv_set_valid;
+  wire [                     SL_W-1:0] copy_bgv_set_slot;
+
+  slec_mem_flags #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .HIST_WORDS  (HIST_WORDS),
+      .CH_W        (CH_W),
+      .SL_W        (SL_W),
+      .FILL_W      (FILL_W),
+      .HEAD_W      (HEAD_W)
+  ) u_flags (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid        (init_valid),
+      .init_index        (init_index),
+      .apply_valid       (apply_valid),
+      .apply_channel     (apply_channel),
+      .apply_enable      (apply_cfg[`SLEC_CFG_ENABLE]),
+      .apply_tail        (apply_cfg[`SLEC_CFG_TAIL_MSB:`SLEC_CFG_TAIL_LSB]),
+      .apply_reset       (apply_new_call || apply_tail_change),
+      .hist_write_valid  (hist_wr_fire),
+      .hist_write_channel(hist_wr_channel),
+      .hist_advance      (hist_advance),
+      .fgv_set_valid     (copy_fgv_set_valid),
+      .fgv_set_channel   (copy_fgv_set_channel),
+      .parkv_set_valid   (copy_parkv_set_valid),
+      .parkv_set_channel (copy_parkv_set_channel),
+      .bgv_set_valid     (bg_bgv_set_valid),
+      .bgv_set_slot      (bg_bgv_set_slot),
+      .warm_bgv_set_valid(copy_bgv_set_valid),
+      .warm_bgv_set_slot (copy_bgv_set_slot),
+      .bgv_clr_valid     (bgv_clr_valid),
+      .bgv_clr_slot      (bgv_clr_slot),
+      .fgv_bits          (fgv_bits),
+      .parkv_bits        (parkv_bits),
+      .fill_bits         (fill_bits),
+      .tail_bits         (tail_bits),
+      .bgv_bits          (bgv_bits),
+      .head_reg          (head),
+      .head_next_reg     (head_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // History word of a lag
+  // ---------------------------------------------------------------------------
+  // A lag beyond the history is read as lag 0 and returned as zero by the
+  // fill count check, so the access stays inside the channel's region.
+  function [HEAD_W-1:0] lag_word;
+    input [HEAD_W-1:0] head_word;
+    input [`SLEC_LAG_W-1:0] lag;
+    reg [HEAD_W-1:0] lag_in;
+    begin
+      lag_in   = ({1'b0, lag} < HIST_WORDS_L) ? lag[HEAD_W-1:0] : {HEAD_W{1'b0}};
+      lag_word = (head_word >= lag_in) ? head_word - lag_in : head_word + HIST_WORDS_H - lag_in;
+    end
+  endfunction
+
+  function [HIST_AW-1:0] hist_base;
+    input [CH_W-1:0] channel;
+    begin
+      hist_base = ({{(HIST_AW - CH_W) {1'b0}}, channel} << HIST_SHIFT)
+                + {{(HIST_AW - CH_W) {1'b0}}, channel};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request stage
+  // ---------------------------------------------------------------------------
+  // Every request is registered here and drives its memory in the next
+  // cycle. The ports with a fixed latency always win their memory.
+  wire                   bg_hist_fire;
+  wire                   rb_accept_enable = active;
+
+  reg                    fgv_v1_reg;
+  reg  [       CH_W-1:0] fgv_ch1_reg;
+  reg                    coef_v1_reg;
+  reg  [       CH_W-1:0] coef_ch1_reg;
+  reg  [     WORD_W-1:0] coef_word1_reg;
+  reg                    fgh_v1_reg;
+  reg  [       CH_W-1:0] fgh_ch1_reg;
+  reg  [     HEAD_W-1:0] fgh_word1_reg;
+  reg  [`SLEC_LAG_W-1:0] fgh_lag1_reg;
+  reg                    bgh_v1_reg;
+  reg  [       CH_W-1:0] bgh_ch1_reg;
+  reg  [     HEAD_W-1:0] bgh_word1_reg;
+  reg  [`SLEC_LAG_W-1:0] bgh_lag1_reg;
+  reg                    hw_v1_reg;
+  reg  [       CH_W-1:0] hw_ch1_reg;
+  reg  [     HEAD_W-1:0] hw_word1_reg;
+  reg  [     HIST_W-1:0] hw_data1_reg;
+  reg                    bgr_v1_reg;
+  reg  [       SL_W-1:0] bgr_slot1_reg;
+  reg  [     WORD_W-1:0] bgr_word1_reg;
+  reg                    bgw_v1_reg;
+  reg  [       SL_W-1:0] bgw_slot1_reg;
+  reg  [     WORD_W-1:0] bgw_word1_reg;
+  reg  [       BG_W-1:0] bgw_data1_reg;
+
+  assign hist_wr_ready = active && !fg_hist_req_valid;
+  assign hist_wr_fire = hist_wr_valid && hist_wr_ready;
+  assign bg_hist_req_ready = active && !fg_hist_req_valid && !hist_wr_valid
+                           && (seq_phase != `SLEC_PHASE_COMMIT);
+  assign bg_hist_fire = bg_hist_req_valid && bg_hist_req_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fgv_pipe_reg     <= {`SLEC_FG_RD_LAT{1'b0}};
-      coef_pipe_reg    <= {`SLEC_FG_RD_LAT{1'b0}};
-      hist_pipe_reg    <= {`SLEC_FG_RD_LAT{1'b0}};
-      bg_coef_pipe_reg <= {`SLEC_BG_RD_LAT{1'b0}};
+      fgv_v1_reg  <= 1'b0;
+      coef_v1_reg <= 1'b0;
+      fgh_v1_reg  <= 1'b0;
+      bgh_v1_reg  <= 1'b0;
+      hw_v1_reg   <= 1'b0;
+      bgr_v1_reg  <= 1'b0;
+      bgw_v1_reg  <= 1'b0;
     end else begin
-      fgv_pipe_reg     <= {fgv_pipe_reg[`SLEC_FG_RD_LAT-2:0], fg_fgv_req_valid};
-      coef_pipe_reg    <= {coef_pipe_reg[`SLEC_FG_RD_LAT-2:0], fg_coef_req_valid};
-      hist_pipe_reg    <= {hist_pipe_reg[`SLEC_FG_RD_LAT-2:0], fg_hist_req_valid};
-      bg_coef_pipe_reg <= {bg_coef_pipe_reg[`SLEC_BG_RD_LAT-2:0], bg_coef_rd_req_valid};
+      fgv_v1_reg  <= fg_fgv_req_valid;
+      coef_v1_reg <= fg_coef_req_valid;
+      fgh_v1_reg  <= fg_hist_req_valid;
+      bgh_v1_reg  <= bg_hist_fire;
+      hw_v1_reg   <= hist_wr_fire;
+      bgr_v1_reg  <= bg_coef_rd_req_valid;
+      bgw_v1_reg  <= bg_coef_wr_valid;
     end
   end
 
-  assign hist_wr_ready        = 1'b1;
-  assign fg_fgv_rsp_valid     = fgv_pipe_reg[`SLEC_FG_RD_LAT-1];
-  assign fg_fgv_rsp_set       = 1'b0;
-  assign fg_coef_rsp_valid    = coef_pipe_reg[`SLEC_FG_RD_LAT-1];
-  assign fg_coef_rsp_data     = {`SLEC_FG_WORD_W{1'b0}};
-  assign fg_hist_rsp_valid    = hist_pipe_reg[`SLEC_FG_RD_LAT-1];
-  assign fg_hist_rsp_data     = {`SLEC_HIST_WORD_W{1'b0}};
-  assign bg_hist_req_ready    = 1'b0;
-  assign bg_hist_rsp_valid    = 1'b0;
-  assign bg_hist_rsp_data     = {`SLEC_HIST_WORD_W{1'b0}};
-  assign bg_coef_rd_rsp_valid = bg_coef_pipe_reg[`SLEC_BG_RD_LAT-1];
-  assign bg_coef_rd_rsp_data  = {`SLEC_BG_WORD_W{1'b0}};
-  assign copy_cmd_ready       = 1'b1;
-  assign copy_done            = 1'b0;
-  assign copy_idle            = 1'b1;
-  assign rb_req_ready         = 1'b0;
-  assign rb_rsp_valid         = 1'b0;
-  assign rb_rsp_data          = {`SLEC_RB_DATA_W{1'b0}};
+  always @(posedge clk) begin
+    fgv_ch1_reg    <= fg_fgv_req_channel;
+    coef_ch1_reg   <= fg_coef_req_channel;
+    coef_word1_reg <= fg_coef_req_word[WORD_W-1:0];
+    fgh_ch1_reg    <= fg_hist_req_channel;
+    fgh_word1_reg  <= lag_word(head, fg_hist_req_lag);
+    fgh_lag1_reg   <= fg_hist_req_lag;
+    bgr_slot1_reg  <= bg_coef_rd_req_slot;
+    bgr_word1_reg  <= bg_coef_rd_req_word[WORD_W-1:0];
+    if (bg_hist_fire) begin
+      bgh_ch1_reg   <= bg_hist_req_channel;
+      bgh_word1_reg <= lag_word(head, bg_hist_req_lag);
+      bgh_lag1_reg  <= bg_hist_req_lag;
+    end
+    if (hist_wr_fire) begin
+      hw_ch1_reg   <= hist_wr_channel;
+      hw_word1_reg <= head_next;
+      hw_data1_reg <= hist_wr_data;
+    end
+    if (bg_coef_wr_valid) begin
+      bgw_slot1_reg <= bg_coef_wr_slot;
+      bgw_word1_reg <= bg_coef_wr_word[WORD_W-1:0];
+      bgw_data1_reg <= bg_coef_wr_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy engine
+  // ---------------------------------------------------------------------------
+  wire              copy_fg_ce;
+  wire              copy_fg_we;
+  wire [ FG_AW-1:0] copy_fg_addr;
+  wire [  FG_W-1:0] copy_fg_wdata;
+  wire              copy_park_ce;
+  wire              copy_park_we;
+  wire [ FG_AW-1:0] copy_park_addr;
+  wire [  FG_W-1:0] copy_park_wdata;
+  wire [       1:0] copy_bg_ce;
+  wire              copy_bg_we;
+  wire [ BG_AW-1:0] copy_bg_addr;
+  wire [  BG_W-1:0] copy_bg_wdata;
+  reg  [  FG_W-1:0] fg_rdata_reg;
+  reg  [  FG_W-1:0] park_rdata_reg;
+  reg  [HIST_W-1:0] hist_rdata_reg;
+  reg  [  BG_W-1:0] bg0_rdata_reg;
+  reg  [  BG_W-1:0] bg1_rdata_reg;
+
+  slec_mem_copy #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .CH_W        (CH_W),
+      .SL_W        (SL_W),
+      .WORD_W      (WORD_W)
+  ) u_copy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .accept_enable    (active),
+      .seq_phase        (seq_phase),
+      .copy_cmd_valid   (copy_cmd_valid),
+      .copy_cmd_ready   (copy_cmd_ready),
+      .copy_cmd_kind    (copy_cmd_kind),
+      .copy_cmd_channel (copy_cmd_channel),
+      .copy_cmd_slot    (copy_cmd_slot),
+      .copy_cmd_tail    (copy_cmd_tail),
+      .copy_done        (copy_done),
+      .copy_idle        (copy_idle),
+      .fgv_bits         (fgv_bits),
+      .parkv_bits       (parkv_bits),
+      .bgv_bits         (bgv_bits),
+      .fgv_set_valid    (copy_fgv_set_valid),
+      .fgv_set_channel  (copy_fgv_set_channel),
+      .parkv_set_valid  (copy_parkv_set_valid),
+      .parkv_set_channel(copy_parkv_set_channel),
+      .bgv_set_valid    (copy_bgv_set_valid),
+      .bgv_set_slot     (copy_bgv_set_slot),
+      .fg_ce            (copy_fg_ce),
+      .fg_we            (copy_fg_we),
+      .fg_addr          (copy_fg_addr),
+      .fg_wdata         (copy_fg_wdata),
+      .park_ce          (copy_park_ce),
+      .park_we          (copy_park_we),
+      .park_addr        (copy_park_addr),
+      .park_wdata       (copy_park_wdata),
+      .bg_ce            (copy_bg_ce),
+      .bg_we            (copy_bg_we),
+      .bg_addr          (copy_bg_addr),
+      .bg_wdata         (copy_bg_wdata),
+      .fg_rdata         (fg_rdata_reg),
+      .park_rdata       (park_rdata_reg),
+      .bg0_rdata        (bg0_rdata_reg),
+      .bg1_rdata        (bg1_rdata_reg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Readback
+  // ---------------------------------------------------------------------------
+  wire               fg_free;
+  wire               park_free;
+  wire               hist_free;
+  wire [        1:0] bg_free;
+  wire               rb_fg_ce;
+  wire               rb_park_ce;
+  wire               rb_hist_ce;
+  wire [        1:0] rb_bg_ce;
+  wire [  FG_AW-1:0] rb_coef_addr;
+  wire [  BG_AW-1:0] rb_bg_addr;
+  wire [HIST_AW-1:0] rb_hist_addr;
+
+  slec_mem_rb #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .CH_W        (CH_W),
+      .SL_W        (SL_W),
+      .WORD_W      (WORD_W),
+      .HIST_WORDS  (HIST_WORDS),
+      .HIST_SHIFT  (HIST_SHIFT),
+      .HIST_AW     (HIST_AW),
+      .FILL_W      (FILL_W),
+      .HEAD_W      (HEAD_W)
+  ) u_rb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .accept_enable (rb_accept_enable),
+      .seq_phase     (seq_phase),
+      .rb_req_valid  (rb_req_valid),
+      .rb_req_ready  (rb_req_ready),
+      .rb_req_kind   (rb_req_kind),
+      .rb_req_index  (rb_req_index),
+      .rb_req_element(rb_req_element),
+      .rb_rsp_valid  (rb_rsp_valid),
+      .rb_rsp_data   (rb_rsp_data),
+      .fgv_bits      (fgv_bits),
+      .parkv_bits    (parkv_bits),
+      .fill_bits     (fill_bits),
+      .tail_bits     (tail_bits),
+      .bgv_bits      (bgv_bits),
+      .head          (head),
+      .fg_free       (fg_free),
+      .park_free     (park_free),
+      .hist_free     (hist_free),
+      .bg_free       (bg_free),
+      .fg_ce         (rb_fg_ce),
+      .park_ce       (rb_park_ce),
+      .hist_ce       (rb_hist_ce),
+      .bg_ce         (rb_bg_ce),
+      .coef_addr     (rb_coef_addr),
+      .bg_addr       (rb_bg_addr),
+      .hist_addr     (rb_hist_addr),
+      .fg_rdata      (fg_rdata_reg),
+      .park_rdata    (park_rdata_reg),
+      .hist_rdata    (hist_rdata_reg),
+      .bg0_rdata     (bg0_rdata_reg),
+      .bg1_rdata     (bg1_rdata_reg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Foreground memory
+  // ---------------------------------------------------------------------------
+  reg              fg_ce;
+  reg              fg_we;
+  reg  [FG_AW-1:0] fg_addr;
+  reg  [ FG_W-1:0] fg_wdata;
+  wire [ FG_W-1:0] fg_rdata;
+
+  assign fg_free = !coef_v1_reg && !copy_fg_ce;
+
+  always @(*) begin
+    fg_ce    = 1'b1;
+    fg_we    = 1'b0;
+    fg_addr  = {coef_ch1_reg, coef_word1_reg};
+    fg_wdata = copy_fg_wdata;
+    if (coef_v1_reg) begin
+      fg_addr = {coef_ch1_reg, coef_word1_reg};
+    end else if (copy_fg_ce) begin
+      fg_we   = copy_fg_we;
+      fg_addr = copy_fg_addr;
+    end else if (rb_fg_ce) begin
+      fg_addr = rb_coef_addr;
+    end else begin
+      fg_ce = 1'b0;
+    end
+  end
+
+  slec_ram_sp #(
+      .WIDTH(FG_W),
+      .DEPTH(NUM_CHANNELS * FG_WORDS)
+  ) u_fg_ram (
+      .clk  (clk),
+      .ce   (fg_ce),
+      .we   (fg_we),
+      .addr (fg_addr),
+      .wdata(fg_wdata),
+      .rdata(fg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Park memory
+  // ---------------------------------------------------------------------------
+  reg              park_ce;
+  reg              park_we;
+  reg  [FG_AW-1:0] park_addr;
+  wire [ FG_W-1:0] park_rdata;
+
+  assign park_free = !copy_park_ce;
+
+  always @(*) begin
+    park_ce   = 1'b1;
+    park_we   = 1'b0;
+    park_addr = rb_coef_addr;
+    if (copy_park_ce) begin
+      park_we   = copy_park_we;
+      park_addr = copy_park_addr;
+    end else if (!rb_park_ce) begin
+      park_ce = 1'b0;
+    end
+  end
+
+  slec_ram_sp #(
+      .WIDTH(FG_W),
+      .DEPTH(NUM_CHANNELS * FG_WORDS)
+  ) u_park_ram (
+      .clk  (clk),
+      .ce   (park_ce),
+      .we   (park_we),
+      .addr (park_addr),
+      .wdata(copy_park_wdata),
+      .rdata(park_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // History memory
+  // ---------------------------------------------------------------------------
+  reg                hist_ce;
+  reg                hist_we;
+  reg  [HIST_AW-1:0] hist_addr;
+  wire [ HIST_W-1:0] hist_rdata;
+
+  assign hist_free = !fgh_v1_reg && !hw_v1_reg && !bgh_v1_reg;
+
+  always @(*) begin
+    hist_ce   = 1'b1;
+    hist_we   = 1'b0;
+    hist_addr = rb_hist_addr;
+    if (fgh_v1_reg) begin
+      hist_addr = hist_base(fgh_ch1_reg) + {{(HIST_AW - HEAD_W) {1'b0}}, fgh_word1_reg};
+    end else if (hw_v1_reg) begin
+      hist_we   = 1'b1;
+      hist_addr = hist_base(hw_ch1_reg) + {{(HIST_AW - HEAD_W) {1'b0}}, hw_word1_reg};
+    end else if (bgh_v1_reg) begin
+      hist_addr = hist_base(bgh_ch1_reg) + {{(HIST_AW - HEAD_W) {1'b0}}, bgh_word1_reg};
+    end else if (!rb_hist_ce) begin
+      hist_ce = 1'b0;
+    end
+  end
+
+  slec_ram_sp #(
+      .WIDTH(HIST_W),
+      .DEPTH(HIST_DEPTH)
+  ) u_hist_ram (
+      .clk  (clk),
+      .ce   (hist_ce),
+      .we   (hist_we),
+      .addr (hist_addr),
+      .wdata(hw_data1_reg),
+      .rdata(hist_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Background memory, two banks by word parity
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // Both banks' controls side by side, for the bound checker.
+  wire [        1:0] bg_ce;
+  wire [        1:0] bg_we;
+  wire [2*BG_AW-1:0] bg_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [ 2*BG_W-1:0] bg_rdata;
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bg_bank
+      wire             read_hit = bgr_v1_reg && (bgr_word1_reg[0] == b);
+      wire             write_hit = bgw_v1_reg && (bgw_word1_reg[0] == b);
+      reg              bank_ce;
+      reg              bank_we;
+      reg  [BG_AW-1:0] bank_addr;
+      reg  [ BG_W-1:0] bank_wdata;
+
+      assign bg_free[b] = !read_hit && !write_hit && !copy_bg_ce[b];
+
+      always @(*) begin
+        bank_ce    = 1'b1;
+        bank_we    = 1'b0;
+        bank_addr  = rb_bg_addr;
+        bank_wdata = bgw_data1_reg;
+        if (write_hit) begin
+          bank_we   = 1'b1;
+          bank_addr = {bgw_slot1_reg, bgw_word1_reg[WORD_W-1:1]};
+        end else if (read_hit) begin
+          bank_addr = {bgr_slot1_reg, bgr_word1_reg[WORD_W-1:1]};
+        end else if (copy_bg_ce[b]) begin
+          bank_we    = copy_bg_we;
+          bank_addr  = copy_bg_addr;
+          bank_wdata = copy_bg_wdata;
+        end else if (!rb_bg_ce[b]) begin
+          bank_ce = 1'b0;
+        end
+      end
+
+      assign bg_ce[b]                = bank_ce;
+      assign bg_we[b]                = bank_we;
+      assign bg_addr[b*BG_AW+:BG_AW] = bank_addr;
+
+      slec_ram_sp #(
+          .WIDTH(BG_W),
+          .DEPTH(NUM_SLOTS * FG_WORDS / 2)
+      ) u_bg_ram (
+          .clk  (clk),
+          .ce   (bank_ce),
+          .we   (bank_we),
+          .addr (bank_addr),
+          .wdata(bank_wdata),
+          .rdata(bg_rdata[b*BG_W+:BG_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Read data registers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    fg_rdata_reg   <= fg_rdata;
+    park_rdata_reg <= park_rdata;
+    hist_rdata_reg <= hist_rdata;
+    bg0_rdata_reg  <= bg_rdata[0+:BG_W];
+    bg1_rdata_reg  <= bg_rdata[BG_W+:BG_W];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fixed-latency responses
+  // ---------------------------------------------------------------------------
+  // Stage 2 samples the validity of the data read in stage 1, stage 3 holds
+  // the registered read data, and stage 4 drives the response.
+  reg fgv_v2_reg;
+  reg fgv_v3_reg;
+  reg fgv_v4_reg;
+  reg fgv_set2_reg;
+  reg fgv_set3_reg;
+  reg fgv_set4_reg;
+  reg coef_v2_reg;
+  reg coef_v3_reg;
+  reg coef_v4_reg;
+  reg coef_ok2_reg;
+  reg coef_ok3_reg;
+  reg fgh_v2_reg;
+  reg fgh_v3_reg;
+  reg fgh_v4_reg;
+  reg fgh_ok2_reg;
+  reg fgh_ok3_reg;
+  reg bgh_v2_reg;
+  reg bgh_v3_reg;
+  reg bgh_v4_reg;
+  reg bgh_ok2_reg;
+  reg bgh_ok3_reg;
+  reg bgr_v2_reg;
+  reg bgr_v3_reg;
+  reg bgr_v4_reg;
+  reg bgr_ok2_reg;
+  reg bgr_ok3_reg;
+  reg bgr_bank2_reg;
+  reg bgr_bank3_reg;
+  reg [FG_W-1:0] coef_data4_reg;
+  reg [HIST_W-1:0] fgh_data4_reg;
+  reg [HIST_W-1:0] bgh_data4_reg;
+  reg [BG_W-1:0] bgr_data4_reg;
+
+  wire [FILL_W-1:0] fgh_fill = fill_bits[fgh_ch1_reg*FILL_W+:FILL_W];
+  wire [FILL_W-1:0] bgh_fill = fill_bits[bgh_ch1_reg*FILL_W+:FILL_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fgv_v2_reg  <= 1'b0;
+      fgv_v3_reg  <= 1'b0;
+      fgv_v4_reg  <= 1'b0;
+      coef_v2_reg <= 1'b0;
+      coef_v3_reg <= 1'b0;
+      coef_v4_reg <= 1'b0;
+      fgh_v2_reg  <= 1'b0;
+      fgh_v3_reg  <= 1'b0;
+      fgh_v4_reg  <= 1'b0;
+      bgh_v2_reg  <= 1'b0;
+      bgh_v3_reg  <= 1'b0;
+      bgh_v4_reg  <= 1'b0;
+      bgr_v2_reg  <= 1'b0;
+      bgr_v3_reg  <= 1'b0;
+      bgr_v4_reg  <= 1'b0;
+    end else begin
+      fgv_v2_reg  <= fgv_v1_reg;
+      fgv_v3_reg  <= fgv_v2_reg;
+      fgv_v4_reg  <= fgv_v3_reg;
+      coef_v2_reg <= coef_v1_reg;
+      coef_v3_reg <= coef_v2_reg;
+      coef_v4_reg <= coef_v3_reg;
+      fgh_v2_reg  <= fgh_v1_reg;
+      fgh_v3_reg  <= fgh_v2_reg;
+      fgh_v4_reg  <= fgh_v3_reg;
+      bgh_v2_reg  <= bgh_v1_reg;
+      bgh_v3_reg  <= bgh_v2_reg;
+      bgh_v4_reg  <= bgh_v3_reg;
+      bgr_v2_reg  <= bgr_v1_reg;
+      bgr_v3_reg  <= bgr_v2_reg;
+      bgr_v4_reg  <= bgr_v3_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    fgv_set2_reg  <= fgv_bits[fgv_ch1_reg];
+    fgv_set3_reg  <= fgv_set2_reg;
+    fgv_set4_reg  <= fgv_set3_reg;
+    coef_ok2_reg  <= fgv_bits[coef_ch1_reg];
+    coef_ok3_reg  <= coef_ok2_reg;
+    fgh_ok2_reg   <= {1'b0, fgh_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, fgh_fill};
+    fgh_ok3_reg   <= fgh_ok2_reg;
+    bgh_ok2_reg   <= {1'b0, bgh_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, bgh_fill};
+    bgh_ok3_reg   <= bgh_ok2_reg;
+    bgr_ok2_reg   <= bgv_bits[bgr_slot1_reg];
+    bgr_ok3_reg   <= bgr_ok2_reg;
+    bgr_bank2_reg <= bgr_word1_reg[0];
+    bgr_bank3_reg <= bgr_bank2_reg;
+    if (coef_v3_reg) begin
+      coef_data4_reg <= coef_ok3_reg ? fg_rdata_reg : {FG_W{1'b0}};
+    end
+    if (fgh_v3_reg) begin
+      fgh_data4_reg <= fgh_ok3_reg ? hist_rdata_reg : {HIST_W{1'b0}};
+    end
+    if (bgh_v3_reg) begin
+      bgh_data4_reg <= bgh_ok3_reg ? hist_rdata_reg : {HIST_W{1'b0}};
+    end
+    if (bgr_v3_reg) begin
+      if (!bgr_ok3_reg) begin
+        bgr_data4_reg <= {BG_W{1'b0}};
+      end else if (bgr_bank3_reg) begin
+        bgr_data4_reg <= bg1_rdata_reg;
+      end else begin
+        bgr_data4_reg <= bg0_rdata_reg;
+      end
+    end
+  end
+
+  assign fg_fgv_rsp_valid     = fgv_v4_reg;
+  assign fg_fgv_rsp_set       = fgv_set4_reg;
+  assign fg_coef_rsp_valid    = coef_v4_reg;
+  assign fg_coef_rsp_data     = coef_data4_reg;
+  assign fg_hist_rsp_valid    = fgh_v4_reg;
+  assign fg_hist_rsp_data     = fgh_data4_reg;
+  assign bg_hist_rsp_valid    = bgh_v4_reg;
+  assign bg_hist_rsp_data     = bgh_data4_reg;
+  assign bg_coef_rd_rsp_valid = bgr_v4_reg;
+  assign bg_coef_rd_rsp_data  = bgr_data4_reg;
 
 endmodule

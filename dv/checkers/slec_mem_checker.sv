@@ -1,0 +1,313 @@
+// =============================================================================
+// slec_mem_checker.sv
+// Assertions for the memory unit
+// =============================================================================
+
+`include "slec_defs.vh"
+
+module slec_mem_checker #(
+    parameter NUM_CHANNELS = 512,
+    parameter NUM_TAPS     = 1024,
+    parameter NUM_SLOTS    = NUM_CHANNELS / 2,
+    parameter CH_W         = $clog2(NUM_CHANNELS),
+    parameter SL_W         = $clog2(NUM_SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [`SLEC_PHASE_W-1:0] seq_phase,
+
+    // Ports
+    input logic                         hist_wr_valid,
+    input logic                         hist_wr_ready,
+    input logic [             CH_W-1:0] hist_wr_channel,
+    input logic [`SLEC_HIST_WORD_W-1:0] hist_wr_data,
+    input logic                         hist_advance,
+    input logic                         fg_fgv_req_valid,
+    input logic                         fg_fgv_rsp_valid,
+    input logic                         fg_coef_req_valid,
+    input logic                         fg_coef_rsp_valid,
+    input logic                         fg_hist_req_valid,
+    input logic                         fg_hist_rsp_valid,
+    input logic                         bg_hist_req_valid,
+    input logic                         bg_hist_req_ready,
+    input logic [             CH_W-1:0] bg_hist_req_channel,
+    input logic [      `SLEC_LAG_W-1:0] bg_hist_req_lag,
+    input logic                         bg_hist_rsp_valid,
+    input logic                         bg_coef_rd_req_valid,
+    input logic                         bg_coef_rd_req_parity,
+    input logic                         bg_coef_rd_rsp_valid,
+    input logic                         bg_coef_wr_valid,
+    input logic                         bg_coef_wr_parity,
+    input logic                         copy_cmd_valid,
+    input logic                         copy_cmd_ready,
+    input logic [     `SLEC_COPY_W-1:0] copy_cmd_kind,
+    input logic [             CH_W-1:0] copy_cmd_channel,
+    input logic [             SL_W-1:0] copy_cmd_slot,
+    input logic [     `SLEC_TAIL_W-1:0] copy_cmd_tail,
+    input logic                         rb_req_valid,
+    input logic                         rb_req_ready,
+    input logic [  `SLEC_RB_KIND_W-1:0] rb_req_kind,
+    input logic [                  8:0] rb_req_index,
+    input logic [  `SLEC_RB_ELEM_W-1:0] rb_req_element,
+    input logic                         rb_rsp_valid,
+
+    // Memory controls
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                           fg_ce,
+    input logic [   $clog2(NUM_CHANNELS*NUM_TAPS/16)-1:0] fg_addr,
+    input logic                                           hist_ce,
+    input logic                                           hist_we,
+    input logic [$clog2(NUM_CHANNELS*(NUM_TAPS/8+1))-1:0] hist_addr,
+    input logic [                                    1:0] bg_ce,
+    input logic [    2*$clog2(NUM_SLOTS*NUM_TAPS/32)-1:0] bg_addr,
+
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Request stage
+    input logic            coef_v1_reg,
+    input logic [CH_W-1:0] coef_ch1_reg,
+    input logic            fgh_v1_reg,
+    input logic [CH_W-1:0] fgh_ch1_reg,
+    input logic            hw_v1_reg,
+    input logic [CH_W-1:0] hw_ch1_reg,
+    input logic            bgh_v1_reg,
+    input logic [CH_W-1:0] bgh_ch1_reg,
+    input logic            bgr_v1_reg,
+    input logic [SL_W-1:0] bgr_slot1_reg,
+    input logic            bgr_bank1,
+    input logic            bgw_v1_reg,
+    input logic [SL_W-1:0] bgw_slot1_reg,
+    input logic            bgw_bank1
+);
+
+  localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
+  localparam WORD_W = $clog2(FG_WORDS);
+  localparam BG_AW = SL_W + WORD_W - 1;
+  localparam HIST_WORDS = NUM_TAPS / `SLEC_FRAME_SAMPLES + 1;
+  localparam LAT = `SLEC_FG_RD_LAT;
+  localparam BG_LAT = `SLEC_BG_RD_LAT;
+
+  // ---------------------------------------------------------------------------
+  // Fixed latencies
+  // ---------------------------------------------------------------------------
+  // Counts cycles since the end of the last reset, so that the properties
+  // looking back across a reset or the start of simulation stay quiet.
+  int unsigned since_reset = 0;
+  logic        seen_reset = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+      seen_reset  <= 1'b1;
+    end else if (since_reset < 64) begin
+      since_reset <= since_reset + 1;
+    end
+  end
+
+  wire settled = seen_reset && rst_n && since_reset >= 8;
+
+  a_fgv_latency :
+  assert property (@(posedge clk) disable iff (!settled) fg_fgv_rsp_valid == $past(
+      fg_fgv_req_valid, LAT
+  ));
+  a_coef_latency :
+  assert property (@(posedge clk) disable iff (!settled) fg_coef_rsp_valid == $past(
+      fg_coef_req_valid, LAT
+  ));
+  a_fg_hist_latency :
+  assert property (@(posedge clk) disable iff (!settled) fg_hist_rsp_valid == $past(
+      fg_hist_req_valid, LAT
+  ));
+  a_bg_coef_latency :
+  assert property (@(posedge clk) disable iff (!settled) bg_coef_rd_rsp_valid == $past(
+      bg_coef_rd_req_valid, BG_LAT
+  ));
+  a_bg_hist_latency :
+  assert property (@(posedge clk) disable iff (!settled) bg_hist_rsp_valid == $past(
+      bg_hist_req_valid && bg_hist_req_ready, LAT
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_no_accept_in_reset :
+  assert property (@(posedge clk)
+    seen_reset && !rst_n |-> !hist_wr_ready && !bg_hist_req_ready && !rb_req_ready && !copy_cmd_ready);
+
+  a_hist_wr_stable :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    hist_wr_valid && !hist_wr_ready |=> hist_wr_valid && $stable(
+      hist_wr_channel
+  ) && $stable(
+      hist_wr_data
+  ));
+  a_bg_hist_stable :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bg_hist_req_valid && !bg_hist_req_ready |=> bg_hist_req_valid && $stable(
+      bg_hist_req_channel
+  ) && $stable(
+      bg_hist_req_lag
+  ));
+  a_rb_stable :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    rb_req_valid && !rb_req_ready |=> rb_req_valid && $stable(
+      rb_req_kind
+  ) && $stable(
+      rb_req_index
+  ) && $stable(
+      rb_req_element
+  ));
+  a_copy_stable :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_cmd_valid && !copy_cmd_ready |=> copy_cmd_valid && $stable(
+      copy_cmd_kind
+  ) && $stable(
+      copy_cmd_channel
+  ) && $stable(
+      copy_cmd_slot
+  ) && $stable(
+      copy_cmd_tail
+  ));
+
+  // One readback in flight, answered exactly once
+  logic rb_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rb_open <= 1'b0;
+    end else if (rb_req_valid && rb_req_ready) begin
+      rb_open <= 1'b1;
+    end else if (rb_rsp_valid) begin
+      rb_open <= 1'b0;
+    end
+  end
+
+  a_rb_one_open :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) rb_open && !rb_rsp_valid |-> !rb_req_ready);
+  a_rb_rsp_owed :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) rb_rsp_valid |-> rb_open);
+
+  // ---------------------------------------------------------------------------
+  // Priority and phase rules
+  // ---------------------------------------------------------------------------
+  a_fg_hist_first :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    fg_hist_req_valid |-> !hist_wr_ready && !bg_hist_req_ready);
+  a_fg_hist_not_in_commit :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    fg_hist_req_valid |-> seq_phase != `SLEC_PHASE_COMMIT);
+  a_bg_hist_not_in_commit :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bg_hist_req_ready |-> seq_phase != `SLEC_PHASE_COMMIT);
+  a_advance_in_commit :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    hist_advance |-> seq_phase == `SLEC_PHASE_COMMIT);
+  a_bg_banks_differ :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bg_coef_rd_req_valid && bg_coef_wr_valid |-> bg_coef_rd_req_parity != bg_coef_wr_parity);
+
+  // ---------------------------------------------------------------------------
+  // Regions
+  // ---------------------------------------------------------------------------
+  a_fg_coef_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    coef_v1_reg |-> fg_ce && fg_addr[CH_W+WORD_W-1:WORD_W] == coef_ch1_reg);
+
+  function automatic logic in_hist_region(logic [CH_W-1:0] channel, int unsigned addr);
+    int unsigned base = channel * HIST_WORDS;
+    return addr >= base && addr < base + HIST_WORDS;
+  endfunction
+
+  a_fg_hist_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    fgh_v1_reg |-> hist_ce && !hist_we && in_hist_region(
+      fgh_ch1_reg, int'(hist_addr)
+  ));
+  a_hist_wr_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    !fgh_v1_reg && hw_v1_reg |-> hist_ce && hist_we && in_hist_region(
+      hw_ch1_reg, int'(hist_addr)
+  ));
+  a_bg_hist_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    !fgh_v1_reg && !hw_v1_reg && bgh_v1_reg |-> hist_ce && !hist_we
+                                                && in_hist_region(
+      bgh_ch1_reg, int'(hist_addr)
+  ));
+  a_fg_hist_no_write :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) !(fgh_v1_reg && hw_v1_reg));
+
+  a_bg_read_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bgr_v1_reg |-> bg_ce[bgr_bank1] && bg_addr[bgr_bank1*BG_AW+WORD_W-1+:SL_W] == bgr_slot1_reg);
+  a_bg_write_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bgw_v1_reg |-> bg_ce[bgw_bank1] && bg_addr[bgw_bank1*BG_AW+WORD_W-1+:SL_W] == bgw_slot1_reg);
+
+endmodule
+
+bind slec_mem slec_mem_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_TAPS    (NUM_TAPS),
+    .NUM_SLOTS   (NUM_SLOTS),
+    .CH_W        (CH_W),
+    .SL_W        (SL_W)
+) u_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .seq_phase            (seq_phase),
+    .hist_wr_valid        (hist_wr_valid),
+    .hist_wr_ready        (hist_wr_ready),
+    .hist_wr_channel      (hist_wr_channel),
+    .hist_wr_data         (hist_wr_data),
+    .hist_advance         (hist_advance),
+    .fg_fgv_req_valid     (fg_fgv_req_valid),
+    .fg_fgv_rsp_valid     (fg_fgv_rsp_valid),
+    .fg_coef_req_valid    (fg_coef_req_valid),
+    .fg_coef_rsp_valid    (fg_coef_rsp_valid),
+    .fg_hist_req_valid    (fg_hist_req_valid),
+    .fg_hist_rsp_valid    (fg_hist_rsp_valid),
+    .bg_hist_req_valid    (bg_hist_req_valid),
+    .bg_hist_req_ready    (bg_hist_req_ready),
+    .bg_hist_req_channel  (bg_hist_req_channel),
+    .bg_hist_req_lag      (bg_hist_req_lag),
+    .bg_hist_rsp_valid    (bg_hist_rsp_valid),
+    .bg_coef_rd_req_valid (bg_coef_rd_req_valid),
+    .bg_coef_rd_req_parity(bg_coef_rd_req_word[0]),
+    .bg_coef_rd_rsp_valid (bg_coef_rd_rsp_valid),
+    .bg_coef_wr_valid     (bg_coef_wr_valid),
+    .bg_coef_wr_parity    (bg_coef_wr_word[0]),
+    .copy_cmd_valid       (copy_cmd_valid),
+    .copy_cmd_ready       (copy_cmd_ready),
+    .copy_cmd_kind        (copy_cmd_kind),
+    .copy_cmd_channel     (copy_cmd_channel),
+    .copy_cmd_slot        (copy_cmd_slot),
+    .copy_cmd_tail        (copy_cmd_tail),
+    .rb_req_valid         (rb_req_valid),
+    .rb_req_ready         (rb_req_ready),
+    .rb_req_kind          (rb_req_kind),
+    .rb_req_index         (rb_req_index),
+    .rb_req_element       (rb_req_element),
+    .rb_rsp_valid         (rb_rsp_valid),
+    .fg_ce                (fg_ce),
+    .fg_addr              (fg_addr),
+    .hist_ce              (hist_ce),
+    .hist_we              (hist_we),
+    .hist_addr            (hist_addr),
+    .bg_ce                (bg_ce),
+    .bg_addr              (bg_addr),
+    .coef_v1_reg          (coef_v1_reg),
+    .coef_ch1_reg         (coef_ch1_reg),
+    .fgh_v1_reg           (fgh_v1_reg),
+    .fgh_ch1_reg          (fgh_ch1_reg),
+    .hw_v1_reg            (hw_v1_reg),
+    .hw_ch1_reg           (hw_ch1_reg),
+    .bgh_v1_reg           (bgh_v1_reg),
+    .bgh_ch1_reg          (bgh_ch1_reg),
+    .bgr_v1_reg           (bgr_v1_reg),
+    .bgr_slot1_reg        (bgr_slot1_reg),
+    .bgr_bank1            (bgr_word1_reg[0]),
+    .bgw_v1_reg           (bgw_v1_reg),
+    .bgw_slot1_reg        (bgw_slot1_reg),
+    .bgw_bank1            (bgw_word1_reg[0])
+);

@@ -1,0 +1,143 @@
+# =============================================================================
+# mem_model.py
+# Reference model of the memory unit rules
+# =============================================================================
+
+FG_COEF_BITS = 16
+BG_COEF_BITS = 24
+SAMPLE_BITS = 16
+WORD_TAPS = 16
+FRAME_SAMPLES = 8
+
+RB_FG, RB_BG, RB_HIST, RB_PARK = 0, 1, 2, 3
+COPY_TRANSFER, COPY_PARK, COPY_WARM = 0, 1, 2
+
+
+def lane(word, index, bits):
+    value = (word >> (index * bits)) & ((1 << bits) - 1)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def pack(values, bits):
+    word = 0
+    for i, v in enumerate(values):
+        word |= (v & ((1 << bits) - 1)) << (i * bits)
+    return word
+
+
+def round_to_fg(coef):
+    """Q1.23 to Q1.15: (b + 128) >> 8, saturated to 16 bits."""
+    value = (coef + 128) >> 8
+    return max(-32768, min(32767, value))
+
+
+class MemModel:
+    """Memory contents and validity as the interface documents define them.
+
+    History is kept per channel as the list of words written since reset,
+    newest first, so lag L is simply entry L; this relies on every history
+    pass writing every channel, as ingress does.
+    """
+
+    def __init__(self, channels, taps, slots):
+        self.channels = channels
+        self.taps = taps
+        self.slots = slots
+        self.fg_words = taps // WORD_TAPS
+        self.hist_words = taps // FRAME_SAMPLES + 1
+        self.fg = [[None] * self.fg_words for _ in range(channels)]
+        self.park = [[None] * self.fg_words for _ in range(channels)]
+        self.bg = [[None] * self.fg_words for _ in range(slots)]
+        self.hist = [[] for _ in range(channels)]
+        self.reset()
+
+    # -------------------------------------------------------------------------
+    # Control events
+    # -------------------------------------------------------------------------
+    def reset(self):
+        self.enable = [False] * self.channels
+        self.tail = [0] * self.channels
+        self.fill = [0] * self.channels
+        self.fgv = [False] * self.channels
+        self.parkv = [False] * self.channels
+        self.bgv = [False] * self.slots
+
+    def init(self, index):
+        self.enable[index] = False
+        self.tail[index] = 0
+        self.fill[index] = 0
+        self.fgv[index] = False
+        self.parkv[index] = False
+        if index < self.slots:
+            self.bgv[index] = False
+
+    def apply(self, channel, enable, tail, reset):
+        self.enable[channel] = enable
+        self.tail[channel] = tail
+        if reset:
+            self.fill[channel] = 0
+            self.fgv[channel] = False
+            self.parkv[channel] = False
+
+    def hist_write(self, channel, data):
+        if self.enable[channel]:
+            self.fill[channel] = min(self.fill[channel] + 1, self.hist_words)
+        self.hist[channel].insert(0, data)
+        del self.hist[channel][self.hist_words:]
+
+    def bg_write(self, slot, word, data):
+        self.bg[slot][word] = data
+
+    def bgv_set(self, slot):
+        self.bgv[slot] = True
+
+    def bgv_clear(self, slot):
+        self.bgv[slot] = False
+
+    # -------------------------------------------------------------------------
+    # Reads
+    # -------------------------------------------------------------------------
+    def fg_valid(self, channel):
+        return int(self.fgv[channel])
+
+    def fg_coef(self, channel, word):
+        return self._known(self.fg[channel][word]) if self.fgv[channel] else 0
+
+    def history(self, channel, lag):
+        if lag >= self.fill[channel]:
+            return 0
+        return self._known(self.hist[channel][lag])
+
+    def bg_coef(self, slot, word):
+        return self._known(self.bg[slot][word]) if self.bgv[slot] else 0
+
+    def readback(self, kind, index, element):
+        if kind in (RB_FG, RB_PARK):
+            if index >= self.channels or element >= self.taps:
+                return 0
+            valid = self.fgv if kind == RB_FG else self.parkv
+            memory = self.fg if kind == RB_FG else self.park
+            if not valid[index] or element >= self.tail[index] * 64:
+                return 0
+            word = self._known(memory[index][element // WORD_TAPS])
+            return lane(word, element % WORD_TAPS, FG_COEF_BITS)
+        if kind == RB_BG:
+            if index >= self.slots or element >= self.taps:
+                return 0
+            if not self.bgv[index]:
+                return 0
+            word = self._known(self.bg[index][element // WORD_TAPS])
+            return lane(word, element % WORD_TAPS, BG_COEF_BITS)
+        if index >= self.channels or element >= self.hist_words * FRAME_SAMPLES:
+            return 0
+        lag = element // FRAME_SAMPLES
+        if lag >= self.fill[index]:
+            return 0
+        word = self._known(self.hist[index][lag])
+        return lane(word, FRAME_SAMPLES - 1 - element % FRAME_SAMPLES, SAMPLE_BITS)
+
+    @staticmethod
+    def _known(value):
+        if value is None:
+            raise AssertionError("model read a word that was never written")
+        return value

@@ -1,0 +1,538 @@
+# =============================================================================
+# tb_mem.py
+# slec_mem cocotb tests
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from mem_model import (COPY_PARK, COPY_TRANSFER, COPY_WARM, RB_BG, RB_FG,
+                       RB_HIST, RB_PARK, MemModel)
+
+IDLE, COMMIT, PROCESS, BOUNDARY = 0, 1, 2, 3
+LAT = 4
+BG_LAT = 4
+CFG_ENABLE = 0
+CFG_TAIL_LSB = 14
+CFG_W = 87
+RB_TIMEOUT = 400
+MASK24 = (1 << 24) - 1
+
+
+def to_int(signal):
+    return int(signal.value)
+
+
+class Bench:
+    """Drives every port of slec_mem once per cycle and checks the answers."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.channels = int(os.environ["MEM_CHANNELS"])
+        self.taps = int(os.environ["MEM_TAPS"])
+        self.slots = self.channels // 2
+        self.model = MemModel(self.channels, self.taps, self.slots)
+        self.fg_words = self.model.fg_words
+        self.hist_words = self.model.hist_words
+        self.max_tail = self.taps // 64
+        self.cycle = 0
+        self.in_reset = False
+        self.reset_edge_pending = False
+        self.phase = IDLE
+        self.expect = {}
+        self.rb_pending = None
+        self.rb_open = None
+        self.bg_hist_pending = None
+        self.counts = {}
+        self.copy_queue = []
+        self.copy_open = 0
+
+    def count(self, name, amount=1):
+        self.counts[name] = self.counts.get(name, 0) + amount
+
+    # -------------------------------------------------------------------------
+    # Port defaults
+    # -------------------------------------------------------------------------
+    def quiet(self):
+        d = self.dut
+        for name in ("init_valid", "apply_valid", "apply_new_call",
+                     "apply_tail_change", "hist_wr_valid", "hist_advance",
+                     "fg_fgv_req_valid", "fg_coef_req_valid",
+                     "fg_hist_req_valid", "bg_hist_req_valid",
+                     "bg_coef_rd_req_valid", "bg_coef_wr_valid",
+                     "bg_bgv_set_valid", "bgv_clr_valid", "copy_cmd_valid",
+                     "rb_req_valid"):
+            getattr(d, name).value = 0
+        d.seq_phase.value = self.phase
+        d.rst_n.value = 0 if self.in_reset else 1
+
+    def zero_payloads(self):
+        d = self.dut
+        for name in ("init_index", "apply_channel", "apply_cfg",
+                     "hist_wr_channel", "hist_wr_data", "fg_fgv_req_channel",
+                     "fg_coef_req_channel", "fg_coef_req_word",
+                     "fg_hist_req_channel", "fg_hist_req_lag",
+                     "bg_hist_req_channel", "bg_hist_req_lag",
+                     "bg_coef_rd_req_slot", "bg_coef_rd_req_word",
+                     "bg_coef_wr_slot", "bg_coef_wr_word", "bg_coef_wr_data",
+                     "bg_bgv_set_slot", "bgv_clr_slot", "copy_cmd_kind",
+                     "copy_cmd_channel", "copy_cmd_slot", "copy_cmd_tail",
+                     "rb_req_kind", "rb_req_index", "rb_req_element"):
+            getattr(self.dut, name).value = 0
+
+    # -------------------------------------------------------------------------
+    # Cycle loop
+    # -------------------------------------------------------------------------
+    async def step(self, drive):
+        """One cycle: check responses, drive, sample handshakes, update model."""
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self.check_responses()
+        self.quiet()
+        actions = drive() or {}
+        self.drive_pending()
+        await ReadOnly()
+        self.settle(actions)
+
+    def expect_at(self, delay, port, value):
+        self.expect.setdefault(self.cycle + delay, []).append((port, value))
+
+    def check_responses(self):
+        d = self.dut
+        due = self.expect.pop(self.cycle, [])
+        due_ports = {port for port, _ in due}
+        for port, value in due:
+            valid, data = {
+                "fgv": (d.fg_fgv_rsp_valid, d.fg_fgv_rsp_set),
+                "coef": (d.fg_coef_rsp_valid, d.fg_coef_rsp_data),
+                "fg_hist": (d.fg_hist_rsp_valid, d.fg_hist_rsp_data),
+                "bg_hist": (d.bg_hist_rsp_valid, d.bg_hist_rsp_data),
+                "bg_coef": (d.bg_coef_rd_rsp_valid, d.bg_coef_rd_rsp_data),
+            }[port]
+            assert to_int(valid) == 1, f"cycle {self.cycle}: no {port} response"
+            got = to_int(data)
+            assert got == value, (f"cycle {self.cycle}: {port} returned "
+                                  f"{got:#x}, expected {value:#x}")
+            self.count(port)
+            if value:
+                self.count(port + "_nonzero")
+        for port, valid in (("fgv", d.fg_fgv_rsp_valid),
+                            ("coef", d.fg_coef_rsp_valid),
+                            ("fg_hist", d.fg_hist_rsp_valid),
+                            ("bg_hist", d.bg_hist_rsp_valid),
+                            ("bg_coef", d.bg_coef_rd_rsp_valid)):
+            if port not in due_ports and not self.reset_edge_pending:
+                assert to_int(valid) == 0, f"cycle {self.cycle}: stray {port} response"
+
+        if self.rb_open is not None:
+            self.rb_open["candidates"].add(self.model.readback(*self.rb_open["request"]) & MASK24)
+            if to_int(d.rb_rsp_valid):
+                got = to_int(d.rb_rsp_data)
+                assert got in self.rb_open["candidates"], (
+                    f"cycle {self.cycle}: readback {self.rb_open['request']} returned "
+                    f"{got:#x}, expected one of {sorted(self.rb_open['candidates'])}")
+                self.count("rb")
+                if got:
+                    self.count("rb_nonzero")
+                self.count(f"rb_kind{self.rb_open['request'][0]}")
+                self.rb_open = None
+            else:
+                assert self.cycle - self.rb_open["start"] < RB_TIMEOUT, "readback never answered"
+        elif not self.reset_edge_pending:
+            assert to_int(d.rb_rsp_valid) == 0, f"cycle {self.cycle}: stray readback response"
+        self.reset_edge_pending = False
+
+        if to_int(d.copy_done):
+            assert self.copy_open > 0, f"cycle {self.cycle}: stray copy_done"
+            self.copy_open -= 1
+            self.count("copy_done")
+
+    def settle(self, actions):
+        """Handshakes of this cycle, in the order the interface defines."""
+        d = self.dut
+        if self.in_reset:
+            for name in ("hist_wr_ready", "bg_hist_req_ready", "rb_req_ready", "copy_cmd_ready"):
+                assert to_int(getattr(d, name)) == 0, f"{name} high in reset"
+            return
+        m = self.model
+        if "init" in actions:
+            m.init(actions["init"])
+        if "apply" in actions:
+            m.apply(*actions["apply"])
+        if "hist_wr" in actions and to_int(d.hist_wr_ready):
+            m.hist_write(*actions["hist_wr"])
+            actions["hist_wr_fire"] = True
+        if "bg_wr" in actions:
+            m.bg_write(*actions["bg_wr"])
+        if "bgv_set" in actions:
+            m.bgv_set(actions["bgv_set"])
+        if "bgv_clr" in actions:
+            m.bgv_clear(actions["bgv_clr"])
+        if "fg_hist" in actions:
+            assert to_int(d.hist_wr_ready) == 0 and to_int(d.bg_hist_req_ready) == 0
+        if "copy" in actions and to_int(d.copy_cmd_ready):
+            self.copy_queue.append(actions["copy"])
+            self.copy_open += 1
+            actions["copy_fire"] = True
+            self.count("copy_cmd")
+
+        # Reads see every event of their own cycle
+        if "fgv" in actions:
+            self.expect_at(LAT, "fgv", m.fg_valid(actions["fgv"]))
+        if "coef" in actions:
+            self.expect_at(LAT, "coef", m.fg_coef(*actions["coef"]))
+        if "fg_hist" in actions:
+            self.expect_at(LAT, "fg_hist", m.history(*actions["fg_hist"]))
+        if "bg_coef" in actions:
+            self.expect_at(BG_LAT, "bg_coef", m.bg_coef(*actions["bg_coef"]))
+        if self.bg_hist_pending is not None and to_int(d.bg_hist_req_ready):
+            self.expect_at(LAT, "bg_hist", m.history(*self.bg_hist_pending))
+            self.bg_hist_pending = None
+        if self.rb_pending is not None and to_int(d.rb_req_ready):
+            assert self.rb_open is None
+            self.rb_open = {"request": self.rb_pending, "start": self.cycle,
+                            "candidates": {m.readback(*self.rb_pending) & MASK24}}
+            self.rb_pending = None
+        self.actions = actions
+
+    # -------------------------------------------------------------------------
+    # Stimulus pieces
+    # -------------------------------------------------------------------------
+    def drive_pending(self):
+        d = self.dut
+        if self.bg_hist_pending is not None:
+            d.bg_hist_req_valid.value = 1
+            d.bg_hist_req_channel.value = self.bg_hist_pending[0]
+            d.bg_hist_req_lag.value = self.bg_hist_pending[1]
+        if self.rb_pending is not None:
+            d.rb_req_valid.value = 1
+            d.rb_req_kind.value = self.rb_pending[0]
+            d.rb_req_index.value = self.rb_pending[1]
+            d.rb_req_element.value = self.rb_pending[2]
+
+    def new_readback(self, rate):
+        if self.rb_pending is not None or self.rb_open is not None:
+            return
+        if self.rng.random() >= rate:
+            return
+        kind = self.rng.choice([RB_FG, RB_BG, RB_HIST, RB_PARK, RB_HIST, RB_BG])
+        limit = self.slots if kind == RB_BG else self.channels
+        index = self.rng.randrange(limit) if self.rng.random() < 0.9 else self.rng.randrange(512)
+        if kind == RB_HIST:
+            top = self.hist_words * 8
+            element = self.rng.randrange(min(top, 64)) if self.rng.random() < 0.6 else self.rng.randrange(top)
+        else:
+            element = self.rng.randrange(self.taps)
+        if self.rng.random() < 0.05:
+            element = self.rng.randrange(2048)
+        self.rb_pending = (kind, index, element)
+
+    def random_lag(self):
+        pick = self.rng.random()
+        if pick < 0.6:
+            return self.rng.randrange(min(self.hist_words, 4))
+        if pick < 0.95:
+            return self.rng.randrange(self.hist_words)
+        return self.rng.randrange(256)
+
+    def drive_process(self, allow_bg_writes=True):
+        d, rng = self.dut, self.rng
+        actions = {}
+        if rng.random() < 0.3:
+            ch = rng.randrange(self.channels)
+            d.fg_fgv_req_valid.value = 1
+            d.fg_fgv_req_channel.value = ch
+            actions["fgv"] = ch
+        if rng.random() < 0.4:
+            ch, word = rng.randrange(self.channels), rng.randrange(self.fg_words)
+            d.fg_coef_req_valid.value = 1
+            d.fg_coef_req_channel.value = ch
+            d.fg_coef_req_word.value = word
+            actions["coef"] = (ch, word)
+        if rng.random() < 0.35:
+            ch, lag = rng.randrange(self.channels), self.random_lag()
+            d.fg_hist_req_valid.value = 1
+            d.fg_hist_req_channel.value = ch
+            d.fg_hist_req_lag.value = lag
+            actions["fg_hist"] = (ch, lag)
+        if self.bg_hist_pending is None and rng.random() < 0.5:
+            self.bg_hist_pending = (rng.randrange(self.channels), self.random_lag())
+        read_word = None
+        if rng.random() < 0.4:
+            slot, read_word = rng.randrange(self.slots), rng.randrange(self.fg_words)
+            d.bg_coef_rd_req_valid.value = 1
+            d.bg_coef_rd_req_slot.value = slot
+            d.bg_coef_rd_req_word.value = read_word
+            actions["bg_coef"] = (slot, read_word)
+        if allow_bg_writes and rng.random() < 0.3:
+            slot, word = rng.randrange(self.slots), rng.randrange(self.fg_words)
+            if read_word is not None and (word ^ read_word) & 1 == 0:
+                word ^= 1
+            data = rng.getrandbits(384)
+            d.bg_coef_wr_valid.value = 1
+            d.bg_coef_wr_slot.value = slot
+            d.bg_coef_wr_word.value = word
+            d.bg_coef_wr_data.value = data
+            actions["bg_wr"] = (slot, word, data)
+        if rng.random() < 0.03:
+            slot = rng.randrange(self.slots)
+            d.bg_bgv_set_valid.value = 1
+            d.bg_bgv_set_slot.value = slot
+            actions["bgv_set"] = slot
+        if rng.random() < 0.02:
+            slot = rng.randrange(self.slots)
+            d.bgv_clr_valid.value = 1
+            d.bgv_clr_slot.value = slot
+            actions["bgv_clr"] = slot
+        self.new_readback(0.15)
+        self.drive_pending()
+        return actions
+
+    def drive_apply(self, actions, channel):
+        d, rng = self.dut, self.rng
+        enable = rng.random() < 0.85
+        new_call = rng.random() < 0.15
+        tail_change = rng.random() < 0.1
+        tail = rng.randint(1, self.max_tail) if tail_change or self.model.tail[channel] == 0 \
+            else self.model.tail[channel]
+        noise = rng.getrandbits(CFG_W)
+        cfg = noise & ~((1 << CFG_ENABLE) | (0x1F << CFG_TAIL_LSB))
+        cfg |= int(enable) << CFG_ENABLE | tail << CFG_TAIL_LSB
+        d.apply_valid.value = 1
+        d.apply_channel.value = channel
+        d.apply_cfg.value = cfg
+        d.apply_new_call.value = int(new_call)
+        d.apply_tail_change.value = int(tail_change)
+        actions["apply"] = (channel, enable, tail, new_call or tail_change)
+        self.count("apply_reset", int(new_call or tail_change))
+
+    def drive_hist_write(self, actions, channel, data):
+        d = self.dut
+        d.hist_wr_valid.value = 1
+        d.hist_wr_channel.value = channel
+        d.hist_wr_data.value = data
+        actions["hist_wr"] = (channel, data)
+
+    # -------------------------------------------------------------------------
+    # Phases
+    # -------------------------------------------------------------------------
+    async def reset(self, cycles=4):
+        self.in_reset = True
+        self.reset_edge_pending = True
+        self.expect.clear()
+        self.rb_pending = None
+        self.rb_open = None
+        self.bg_hist_pending = None
+        self.copy_queue.clear()
+        self.copy_open = 0
+        for _ in range(cycles):
+            await self.step(lambda: self.drive_process(allow_bg_writes=False))
+            self.bg_hist_pending = None
+            self.rb_pending = None
+            self.expect.clear()
+        self.model.reset()
+        self.in_reset = False
+
+    async def init_stream(self, with_traffic=True):
+        """Init stream, with fixed-latency reads and readback from its first cycle."""
+        self.phase = IDLE
+        for index in range(self.channels):
+            def drive(index=index):
+                actions = self.drive_process(allow_bg_writes=False) if with_traffic else {}
+                self.dut.init_valid.value = 1
+                self.dut.init_index.value = index
+                actions["init"] = index
+                return actions
+            await self.step(drive)
+
+    async def fill_background(self):
+        """Write every background word once so that later reads have known data."""
+        self.phase = PROCESS
+        for slot in range(self.slots):
+            for word in range(self.fg_words):
+                def drive(slot=slot, word=word):
+                    data = self.rng.getrandbits(384)
+                    d = self.dut
+                    d.bg_coef_wr_valid.value = 1
+                    d.bg_coef_wr_slot.value = slot
+                    d.bg_coef_wr_word.value = word
+                    d.bg_coef_wr_data.value = data
+                    return {"bg_wr": (slot, word, data)}
+                await self.step(drive)
+
+    async def commit(self, passes=1, overlap=False):
+        self.phase = COMMIT
+        rng = self.rng
+        if overlap:
+            # Apply and history passes in lockstep, one channel per cycle
+            for channel in range(self.channels):
+                data = rng.getrandbits(128)
+                while True:
+                    def drive(channel=channel, data=data):
+                        actions = {}
+                        self.drive_apply(actions, channel)
+                        self.drive_hist_write(actions, channel, data)
+                        self.new_readback(0.1)
+                        self.drive_pending()
+                        return actions
+                    await self.step(drive)
+                    assert self.actions.get("hist_wr_fire"), "history write refused in COMMIT"
+                    self.count("overlap_write")
+                    break
+            await self.advance()
+            passes -= 1
+        else:
+            channel = 0
+            while channel < self.channels:
+                def drive(channel=channel):
+                    actions = {}
+                    if rng.random() < 0.8:
+                        self.drive_apply(actions, channel)
+                    self.new_readback(0.1)
+                    self.drive_pending()
+                    return actions
+                await self.step(drive)
+                if "apply" in self.actions:
+                    channel += 1
+        for _ in range(passes):
+            channel = 0
+            data = rng.getrandbits(128)
+            while channel < self.channels:
+                def drive(channel=channel, data=data):
+                    actions = {}
+                    if rng.random() < 0.8:
+                        self.drive_hist_write(actions, channel, data)
+                    self.new_readback(0.1)
+                    self.drive_pending()
+                    return actions
+                await self.step(drive)
+                if self.actions.get("hist_wr_fire"):
+                    self.count("hist_write")
+                    channel += 1
+                    data = rng.getrandbits(128)
+            await self.advance()
+
+    async def advance(self):
+        def drive():
+            self.dut.hist_advance.value = 1
+            self.drive_pending()
+            return {}
+        await self.step(drive)
+
+    async def process(self, cycles):
+        self.phase = PROCESS
+        for _ in range(cycles):
+            await self.step(self.drive_process)
+
+    async def boundary(self, cycles, drive=None):
+        self.phase = BOUNDARY
+        for _ in range(cycles):
+            def default():
+                actions = {}
+                self.new_readback(0.3)
+                self.drive_pending()
+                return actions
+            await self.step(drive or default)
+
+    async def drain(self):
+        self.phase = IDLE
+        for _ in range(RB_TIMEOUT):
+            if not self.expect and self.rb_open is None and self.rb_pending is None \
+                    and self.bg_hist_pending is None:
+                break
+            await self.step(self.drive_pending)
+        assert not self.expect and self.rb_open is None, "responses still owed after drain"
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    rng = random.Random(int(os.environ.get("MEM_SEED", "1")))
+    bench = Bench(dut, rng)
+    bench.zero_payloads()
+    bench.quiet()
+    await bench.reset()
+    return bench
+
+
+def require(bench, minimums):
+    for name, least in minimums.items():
+        got = bench.counts.get(name, 0)
+        assert got >= least, f"only {got} checks of {name}, need {least}: {bench.counts}"
+    bench.dut._log.info("checks: %s", bench.counts)
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random traffic on every port, with history wrap and a reset in mid-traffic."""
+    bench = await start(dut)
+    await bench.init_stream()
+    await bench.fill_background()
+    frames = 3 * bench.hist_words // 2 + 4
+    for frame in range(frames):
+        overlap = frame % 5 == 3
+        passes = 2 if frame % 7 == 5 else 1
+        await bench.commit(passes=passes, overlap=overlap)
+        await bench.process(60)
+        await bench.boundary(20)
+        if frame == frames // 2:
+            await bench.reset(3)
+            await bench.init_stream()
+    await bench.drain()
+    require(bench, {"fgv": 200, "coef": 200, "fg_hist": 200, "fg_hist_nonzero": 100,
+                    "bg_hist": 200, "bg_hist_nonzero": 100, "bg_coef": 200,
+                    "bg_coef_nonzero": 50, "rb": 100, "rb_nonzero": 20,
+                    "rb_kind0": 5, "rb_kind1": 5, "rb_kind2": 5, "rb_kind3": 5,
+                    "overlap_write": 8, "apply_reset": 10})
+
+
+@cocotb.test()
+async def test_fill_saturation(dut):
+    """Every channel enabled for more frames than the history holds."""
+    bench = await start(dut)
+    await bench.init_stream(with_traffic=False)
+    bench.phase = COMMIT
+    for channel in range(bench.channels):
+        def drive(channel=channel):
+            actions = {}
+            d = bench.dut
+            d.apply_valid.value = 1
+            d.apply_channel.value = channel
+            d.apply_cfg.value = 1 << CFG_ENABLE | bench.max_tail << CFG_TAIL_LSB
+            d.apply_new_call.value = 1
+            actions["apply"] = (channel, True, bench.max_tail, True)
+            return actions
+        await bench.step(drive)
+    for frame in range(bench.hist_words + 3):
+        bench.phase = COMMIT
+        for channel in range(bench.channels):
+            data = bench.rng.getrandbits(128)
+
+            def drive(channel=channel, data=data):
+                actions = {}
+                bench.drive_hist_write(actions, channel, data)
+                return actions
+            await bench.step(drive)
+            assert bench.actions.get("hist_wr_fire")
+        await bench.advance()
+        # Every lag of one channel, oldest beyond the fill included
+        bench.phase = PROCESS
+        channel = frame % bench.channels
+        for lag in range(bench.hist_words + 1):
+            def drive(lag=lag, channel=channel):
+                d = bench.dut
+                d.fg_hist_req_valid.value = 1
+                d.fg_hist_req_channel.value = channel
+                d.fg_hist_req_lag.value = lag
+                return {"fg_hist": (channel, lag)}
+            await bench.step(drive)
+    await bench.drain()
+    assert bench.model.fill == [bench.hist_words] * bench.channels
+    require(bench, {"fg_hist": 100, "fg_hist_nonzero": 70})

@@ -1,0 +1,56 @@
+# =============================================================================
+# test_mem.py
+# slec_mem unit test entry points
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+
+import runner  # noqa: E402
+
+SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
+           + runner.read_filelist(ROOT / "rtl" / "slec_mem" / "slec_mem.f")
+           + [ROOT / "dv" / "checkers" / "slec_mem_checker.sv"])
+
+
+MACRO_MODELS = runner.read_filelist(ROOT / "rtl" / "common" / "sim" / "fakeram_sim.f")
+
+
+@pytest.mark.parametrize("channels,taps,tiled", [(8, 64, False), (16, 128, False),
+                                                 (16, 256, True)])
+def test_mem(channels, taps, tiled):
+    """The tiled build runs the macro array of the synthesis path on macro models."""
+    runner.run(
+        f"mem_{channels}_{taps}" + ("_tiled" if tiled else ""),
+        "slec_mem",
+        SOURCES + (MACRO_MODELS if tiled else []),
+        "tb_mem",
+        parameters={"NUM_CHANNELS": channels, "NUM_TAPS": taps},
+        defines={"SYNTHESIS": 1} if tiled else {},
+        seed=channels + taps,
+        test_dir=HERE,
+        extra_env={"MEM_CHANNELS": str(channels), "MEM_TAPS": str(taps),
+                   "MEM_SEED": str(channels * 1000 + taps)},
+    )
+
+
+@pytest.mark.parametrize("width,depth", [(128, 528), (384, 64), (256, 512), (40, 100),
+                                         (39, 4100)])
+def test_ram_tile(width, depth):
+    runner.run(
+        f"ram_tile_{width}_{depth}",
+        "slec_ram_sp",
+        runner.read_filelist(ROOT / "rtl" / "common" / "common.f") + MACRO_MODELS,
+        "tb_ram_tile",
+        parameters={"WIDTH": width, "DEPTH": depth},
+        defines={"SYNTHESIS": 1},
+        seed=width + depth,
+        test_dir=HERE,
+        extra_env={"TILE_WIDTH": str(width), "TILE_DEPTH": str(depth)},
+    )

@@ -1,0 +1,29 @@
+// =============================================================================
+// fakeram7_256x32.v
+// Simulation model of the fakeram7_256x32 macro
+// =============================================================================
+
+module fakeram7_256x32 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [31:0] wd_in,
+    output reg  [31:0] rd_out
+);
+
+  reg [31:0] mem[0:255];
+
+  // Output is undefined except in the cycle after a read, as in the macro
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {32{1'bx}};
+    end
+  end
+
+endmodule
