@@ -496,22 +496,35 @@ response as it arrives. It requests z of the next slot in the same period.
 6.12 Timing
 -----------
 
-The cycle counts at 1,024 taps are listed below. The sweep engine waits for
-nothing else once a slot has been prefetched, because a prefetch of 129 words
-fits within one slot's sweeps.
+The cycle counts of the sweep engine are listed below. Once a slot has been
+prefetched the engine waits for nothing else, because a prefetch of up to 129
+words fits within one slot's sweeps. Only the first slot of a period waits for
+its own prefetch.
 
 ==================================== ===================================
 Item                                 Cycles
 ==================================== ===================================
-Sweep (W reads plus the gap)         W + 49
-Power sweep                          W + 23
-Slot switch                          3
-Slot-frame, normal                   8 (W + 49) + 3 = 907
-Slot-frame, reset                    907 + W + 23 = 994
+Sweep (W reads, sums, step)          W + 49
+Power sweep                          W + 20
+Slot switch                          2
+Slot-frame at 1,024 taps, normal     8 (64 + 49) + 2 = 906
+Slot-frame at 1,024 taps, reset      906 + 64 + 20 = 990
 ==================================== ===================================
 
-The gap between sweeps is the 22-cycle latency from the last read to the
+The gap of 49 cycles between sweeps is 22 cycles from the last read to the
 accumulated sums and 27 cycles of step formation.
+
+The measured figures at 8 channels, 4 occupied slots and 1,024 taps are listed
+below. They include the unhidden prefetch of the first slot and the end of the
+period, and were taken with no backpressure on the ports.
+
+==================================== ===================================
+Period                               Cycles per slot-frame
+==================================== ===================================
+Normal (average of two periods)      948
+Every slot reset (worst)             1,032
+Target                               1,100
+==================================== ===================================
 
 8. Slot scheduler
 =================
