@@ -26,16 +26,16 @@ module slec_sched_seq_checker (
     input wire       pending_reg,
     input wire [1:0] fill_rin_reg,
     input wire [1:0] ready_rin_reg,
-    input wire [1:0] proc_rin_reg,
-    input wire       proc_rin_busy_reg,
+    input wire [1:0] process_rin_reg,
+    input wire       process_rin_busy_reg,
     input wire [1:0] fill_sin_reg,
     input wire [1:0] ready_sin_reg,
-    input wire [1:0] proc_sin_reg,
-    input wire       proc_sin_busy_reg,
-    input wire       acc_kept_valid_reg,
-    input wire [1:0] acc_kept_bank_reg,
-    input wire       cm_kept_valid_reg,
-    input wire [1:0] cm_kept_bank_reg,
+    input wire [1:0] process_sin_reg,
+    input wire       process_sin_busy_reg,
+    input wire       next_kept_valid_reg,
+    input wire [1:0] next_kept_bank_reg,
+    input wire       commit_kept_valid_reg,
+    input wire [1:0] commit_kept_bank_reg,
     input wire       rx_req_reg,
     input wire       rx_busy_reg,
     input wire       apply_running,
@@ -71,56 +71,56 @@ module slec_sched_seq_checker (
 
   a_bank_range :
   assert property (@(posedge clk) disable iff (off)
-        fill_rin_reg != 2'd3 && ready_rin_reg != 2'd3 && proc_rin_reg != 2'd3 &&
-        fill_sin_reg != 2'd3 && ready_sin_reg != 2'd3 && proc_sin_reg != 2'd3 &&
-        acc_kept_bank_reg != 2'd3 && cm_kept_bank_reg != 2'd3);
+        fill_rin_reg != 2'd3 && ready_rin_reg != 2'd3 && process_rin_reg != 2'd3 &&
+        fill_sin_reg != 2'd3 && ready_sin_reg != 2'd3 && process_sin_reg != 2'd3 &&
+        next_kept_bank_reg != 2'd3 && commit_kept_bank_reg != 2'd3);
 
   a_rin_fill_ready :
   assert property (@(posedge clk) disable iff (off) pending_reg |-> fill_rin_reg != ready_rin_reg);
   a_rin_fill_proc :
   assert property (@(posedge clk) disable iff (off)
-        fill_rin_live && proc_rin_busy_reg |-> fill_rin_reg != proc_rin_reg);
+        fill_rin_live && process_rin_busy_reg |-> fill_rin_reg != process_rin_reg);
   a_rin_fill_cm :
   assert property (@(posedge clk) disable iff (off)
-        fill_rin_live && cm_kept_valid_reg |-> fill_rin_reg != cm_kept_bank_reg);
+        fill_rin_live && commit_kept_valid_reg |-> fill_rin_reg != commit_kept_bank_reg);
   a_rin_fill_acc :
   assert property (@(posedge clk) disable iff (off)
-        acc_kept_valid_reg |-> fill_rin_reg != acc_kept_bank_reg);
+        next_kept_valid_reg |-> fill_rin_reg != next_kept_bank_reg);
   a_rin_ready_proc :
   assert property (@(posedge clk) disable iff (off)
-        pending_reg && proc_rin_busy_reg |-> ready_rin_reg != proc_rin_reg);
+        pending_reg && process_rin_busy_reg |-> ready_rin_reg != process_rin_reg);
   a_rin_ready_cm :
   assert property (@(posedge clk) disable iff (off)
-        pending_reg && cm_kept_valid_reg |-> ready_rin_reg != cm_kept_bank_reg);
+        pending_reg && commit_kept_valid_reg |-> ready_rin_reg != commit_kept_bank_reg);
   a_rin_ready_acc :
   assert property (@(posedge clk) disable iff (off)
-        pending_reg && acc_kept_valid_reg |-> ready_rin_reg != acc_kept_bank_reg);
+        pending_reg && next_kept_valid_reg |-> ready_rin_reg != next_kept_bank_reg);
   a_rin_proc_cm :
   assert property (@(posedge clk) disable iff (off)
-        proc_rin_busy_reg && cm_kept_valid_reg |-> proc_rin_reg != cm_kept_bank_reg);
+        process_rin_busy_reg && commit_kept_valid_reg |-> process_rin_reg != commit_kept_bank_reg);
   a_rin_proc_acc :
   assert property (@(posedge clk) disable iff (off)
-        proc_rin_busy_reg && acc_kept_valid_reg |-> proc_rin_reg != acc_kept_bank_reg);
+        process_rin_busy_reg && next_kept_valid_reg |-> process_rin_reg != next_kept_bank_reg);
   a_rin_cm_acc :
   assert property (@(posedge clk) disable iff (off)
-        cm_kept_valid_reg && acc_kept_valid_reg |-> cm_kept_bank_reg != acc_kept_bank_reg);
+        commit_kept_valid_reg && next_kept_valid_reg |-> commit_kept_bank_reg != next_kept_bank_reg);
 
   a_sin_fill_ready :
   assert property (@(posedge clk) disable iff (off) pending_reg |-> fill_sin_reg != ready_sin_reg);
   a_sin_fill_proc :
   assert property (@(posedge clk) disable iff (off)
-        proc_sin_busy_reg |-> fill_sin_reg != proc_sin_reg);
+        process_sin_busy_reg |-> fill_sin_reg != process_sin_reg);
   a_sin_ready_proc :
   assert property (@(posedge clk) disable iff (off)
-        pending_reg && proc_sin_busy_reg |-> ready_sin_reg != proc_sin_reg);
+        pending_reg && process_sin_busy_reg |-> ready_sin_reg != process_sin_reg);
 
   a_idle_distinct :
   assert property (@(posedge clk) disable iff (off)
-        in_idle |-> fill_rin_reg != proc_rin_reg && fill_sin_reg != proc_sin_reg);
+        in_idle |-> fill_rin_reg != process_rin_reg && fill_sin_reg != process_sin_reg);
 
   // Kept banks only exist while a loss is being carried
   a_acc_kept_pending :
-  assert property (@(posedge clk) disable iff (off) acc_kept_valid_reg |-> pending_reg);
+  assert property (@(posedge clk) disable iff (off) next_kept_valid_reg |-> pending_reg);
 
   // -------------------------------------------------------------------------
   // Pass ordering
@@ -190,40 +190,40 @@ module slec_sched_seq_checker (
 endmodule
 
 bind slec_sched_seq slec_sched_seq_checker u_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .init_busy         (init_busy),
-    .seq_tick          (seq_tick),
-    .seq_rx_start      (seq_rx_start),
-    .seq_apply_start   (seq_apply_start),
-    .seq_hist_start    (seq_hist_start),
-    .seq_process_start (seq_process_start),
-    .seq_boundary_start(seq_boundary_start),
-    .seq_quantum_end   (seq_quantum_end),
-    .seq_frame_lost    (seq_frame_lost),
-    .seq_phase         (seq_phase),
-    .seq_overrun       (seq_overrun),
-    .seq_lost          (seq_lost),
-    .rx_done           (rx_done),
-    .apply_done        (apply_done),
-    .hist_done         (hist_done),
-    .process_done      (process_done),
-    .boundary_done     (boundary_done),
-    .pending_reg       (pending_reg),
-    .fill_rin_reg      (fill_rin_reg),
-    .ready_rin_reg     (ready_rin_reg),
-    .proc_rin_reg      (proc_rin_reg),
-    .proc_rin_busy_reg (proc_rin_busy_reg),
-    .fill_sin_reg      (fill_sin_reg),
-    .ready_sin_reg     (ready_sin_reg),
-    .proc_sin_reg      (proc_sin_reg),
-    .proc_sin_busy_reg (proc_sin_busy_reg),
-    .acc_kept_valid_reg(acc_kept_valid_reg),
-    .acc_kept_bank_reg (acc_kept_bank_reg),
-    .cm_kept_valid_reg (cm_kept_valid_reg),
-    .cm_kept_bank_reg  (cm_kept_bank_reg),
-    .rx_req_reg        (rx_req_reg),
-    .rx_busy_reg       (rx_busy_reg),
-    .apply_running     (apply_running),
-    .in_idle           (in_idle)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .init_busy            (init_busy),
+    .seq_tick             (seq_tick),
+    .seq_rx_start         (seq_rx_start),
+    .seq_apply_start      (seq_apply_start),
+    .seq_hist_start       (seq_hist_start),
+    .seq_process_start    (seq_process_start),
+    .seq_boundary_start   (seq_boundary_start),
+    .seq_quantum_end      (seq_quantum_end),
+    .seq_frame_lost       (seq_frame_lost),
+    .seq_phase            (seq_phase),
+    .seq_overrun          (seq_overrun),
+    .seq_lost             (seq_lost),
+    .rx_done              (rx_done),
+    .apply_done           (apply_done),
+    .hist_done            (hist_done),
+    .process_done         (process_done),
+    .boundary_done        (boundary_done),
+    .pending_reg          (pending_reg),
+    .fill_rin_reg         (fill_rin_reg),
+    .ready_rin_reg        (ready_rin_reg),
+    .process_rin_reg      (process_rin_reg),
+    .process_rin_busy_reg (process_rin_busy_reg),
+    .fill_sin_reg         (fill_sin_reg),
+    .ready_sin_reg        (ready_sin_reg),
+    .process_sin_reg      (process_sin_reg),
+    .process_sin_busy_reg (process_sin_busy_reg),
+    .next_kept_valid_reg  (next_kept_valid_reg),
+    .next_kept_bank_reg   (next_kept_bank_reg),
+    .commit_kept_valid_reg(commit_kept_valid_reg),
+    .commit_kept_bank_reg (commit_kept_bank_reg),
+    .rx_req_reg           (rx_req_reg),
+    .rx_busy_reg          (rx_busy_reg),
+    .apply_running        (apply_running),
+    .in_idle              (in_idle)
 );

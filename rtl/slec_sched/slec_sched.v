@@ -50,9 +50,9 @@ module slec_sched #(
   // -------------------------------------------------------------------------
   // Boundary completion
   // -------------------------------------------------------------------------
-  // Slot allocation is not built yet, so its done is a fixed pulse one
-  // cycle after BOUNDARY starts. Both pulses are caught in sticky flags
-  // because they can arrive in any order.
+  // The allocation done is a fixed pulse one cycle after BOUNDARY starts
+  // until the slot allocation is connected here. Both dones are caught in
+  // sticky flags because they can arrive in either order.
   reg  alloc_done_reg;
   reg  alloc_seen_reg;
   reg  unit_seen_reg;

@@ -56,38 +56,41 @@ module slec_sched_seq (
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
   localparam [STATE_W-1:0] ST_KEPT_APPLY = 4'd1;
-  localparam [STATE_W-1:0] ST_KEPT_APPLY_WT = 4'd2;
-  localparam [STATE_W-1:0] ST_KEPT_HIST_WT = 4'd3;
+  localparam [STATE_W-1:0] ST_KEPT_APPLY_WAIT = 4'd2;
+  localparam [STATE_W-1:0] ST_KEPT_HIST_WAIT = 4'd3;
   localparam [STATE_W-1:0] ST_SILENT = 4'd4;
-  localparam [STATE_W-1:0] ST_SILENT_WT = 4'd5;
+  localparam [STATE_W-1:0] ST_SILENT_WAIT = 4'd5;
   localparam [STATE_W-1:0] ST_FRAME_APPLY = 4'd6;
-  localparam [STATE_W-1:0] ST_FRAME_APPLY_WT = 4'd7;
-  localparam [STATE_W-1:0] ST_FRAME_HIST_WT = 4'd8;
-  localparam [STATE_W-1:0] ST_PROCESS_WT = 4'd9;
-  localparam [STATE_W-1:0] ST_BOUNDARY_WT = 4'd10;
+  localparam [STATE_W-1:0] ST_FRAME_APPLY_WAIT = 4'd7;
+  localparam [STATE_W-1:0] ST_FRAME_HIST_WAIT = 4'd8;
+  localparam [STATE_W-1:0] ST_PROCESS_WAIT = 4'd9;
+  localparam [STATE_W-1:0] ST_BOUNDARY_WAIT = 4'd10;
 
   // -------------------------------------------------------------------------
   // Bank rules
   // -------------------------------------------------------------------------
   // Each stream has three banks. The roles are fill (reception open), ready
-  // (held tick), process (COMMIT and PROCESS), and for receive-in only the
-  // kept bank of the first lost period, one accumulating for the next COMMIT
-  // and one being committed. third(a, b) is the bank that is neither a nor b.
+  // (held tick) and process (COMMIT and PROCESS). Receive-in also has a kept
+  // bank, the first lost period of an overrun, both while it waits for the
+  // next COMMIT and while that COMMIT writes it. third(a, b) is the bank
+  // that is neither a nor b.
   //
-  //   event                 receive-in                  send-in
-  //   -------------------   -------------------------   --------------------
-  //   tick taken in IDLE    proc  = fill                proc  = fill
-  //                         fill  = third(fill, proc)   fill  = third(fill,
-  //                                                             proc)
-  //   held tick             ready = fill                ready = fill
-  //                         fill  = third(fill, proc)   fill  = third(fill,
-  //                                                             proc)
-  //   lost tick, first      kept  = ready               fill  = ready
-  //                         ready = fill                ready = fill
-  //                         fill  = third(ready, fill)
-  //   lost tick, later      fill  = ready, ready = fill fill  = ready
-  //                         silent count + 1            ready = fill
-  //   pending tick taken    proc  = ready               proc  = ready
+  //   event               receive-in                 send-in
+  //   ------------------  -------------------------  -------------------------
+  //   tick taken in IDLE  process = fill             process = fill
+  //                       fill    = third(fill,      fill    = third(fill,
+  //                                       process)                   process)
+  //   held tick           ready   = fill             ready   = fill
+  //                       fill    = third(fill,      fill    = third(fill,
+  //                                       process)                   process)
+  //   first lost tick     kept    = ready            fill    = ready
+  //                       ready   = fill             ready   = fill
+  //                       fill    = third(ready,
+  //                                       fill)
+  //   later lost tick     fill    = ready            fill    = ready
+  //                       ready   = fill             ready   = fill
+  //                       silent count + 1
+  //   pending tick taken  process = ready            process = ready
   //
   // The new receive-in fill bank can still be in use by the running COMMIT
   // (a kept bank before its LOST pass, a process bank before its FRAME
@@ -138,29 +141,29 @@ module slec_sched_seq (
 
   reg [       BANK_W-1:0] fill_rin_reg;
   reg [       BANK_W-1:0] ready_rin_reg;
-  reg [       BANK_W-1:0] proc_rin_reg;
-  reg                     proc_rin_busy_reg;
+  reg [       BANK_W-1:0] process_rin_reg;
+  reg                     process_rin_busy_reg;
   reg [       BANK_W-1:0] fill_sin_reg;
   reg [       BANK_W-1:0] ready_sin_reg;
-  reg [       BANK_W-1:0] proc_sin_reg;
-  reg                     proc_sin_busy_reg;
+  reg [       BANK_W-1:0] process_sin_reg;
+  reg                     process_sin_busy_reg;
 
-  reg                     acc_kept_valid_reg;
-  reg [       BANK_W-1:0] acc_kept_bank_reg;
-  reg [     SILENT_W-1:0] acc_silent_reg;
-  reg [     SILENT_W-1:0] post_silent_reg;
-  reg                     acc_lost_reg;
-  reg                     cm_kept_valid_reg;
-  reg [       BANK_W-1:0] cm_kept_bank_reg;
-  reg [     SILENT_W-1:0] cm_silent_reg;
+  reg                     next_kept_valid_reg;
+  reg [       BANK_W-1:0] next_kept_bank_reg;
+  reg [     SILENT_W-1:0] next_silent_reg;
+  reg [     SILENT_W-1:0] trail_silent_reg;
+  reg                     next_lost_reg;
+  reg                     commit_kept_valid_reg;
+  reg [       BANK_W-1:0] commit_kept_bank_reg;
+  reg [     SILENT_W-1:0] commit_silent_reg;
 
   reg                     rx_req_reg;
   reg                     rx_busy_reg;
 
   reg                     frame_lost_reg;
-  reg [          Q_W-1:0] q_count_reg;
-  reg [          Q_W-1:0] q_len_reg;
-  reg                     q_end_reg;
+  reg [          Q_W-1:0] quantum_count_reg;
+  reg [          Q_W-1:0] quantum_len_reg;
+  reg                     quantum_end_reg;
 
   reg                     rx_start_reg;
   reg                     apply_start_reg;
@@ -212,7 +215,7 @@ module slec_sched_seq (
 
   assign rx_complete  = !rx_req_reg && (!rx_busy_reg || rx_done);
   assign in_idle      = (state_reg == ST_IDLE);
-  assign boundary_end = (state_reg == ST_BOUNDARY_WT) && boundary_done;
+  assign boundary_end = (state_reg == ST_BOUNDARY_WAIT) && boundary_done;
 
   assign tick_stale   = tick_reg && !rx_complete;
   assign tick_fresh   = tick_reg && rx_complete && in_idle && !pending_reg;
@@ -234,10 +237,10 @@ module slec_sched_seq (
   wire rx_go;
   wire apply_ok;
 
-  assign rin_fill_busy = (proc_rin_busy_reg && proc_rin_reg == fill_rin_reg) ||
-                           (cm_kept_valid_reg && cm_kept_bank_reg == fill_rin_reg);
-  assign sin_fill_busy = proc_sin_busy_reg && proc_sin_reg == fill_sin_reg;
-  assign apply_running = (state_reg == ST_KEPT_APPLY_WT) || (state_reg == ST_FRAME_APPLY_WT);
+  assign rin_fill_busy = (process_rin_busy_reg && process_rin_reg == fill_rin_reg) ||
+                           (commit_kept_valid_reg && commit_kept_bank_reg == fill_rin_reg);
+  assign sin_fill_busy = process_sin_busy_reg && process_sin_reg == fill_sin_reg;
+  assign apply_running = (state_reg == ST_KEPT_APPLY_WAIT) || (state_reg == ST_FRAME_APPLY_WAIT);
   assign rx_go = rx_req_reg && !rin_fill_busy && !sin_fill_busy && !apply_running;
   assign apply_ok = !rx_busy_reg && !(rx_req_reg && !rin_fill_busy && !sin_fill_busy);
 
@@ -246,41 +249,41 @@ module slec_sched_seq (
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg          <= ST_IDLE;
-      phase_reg          <= `SLEC_PHASE_IDLE;
-      pending_reg        <= 1'b0;
-      fill_rin_reg       <= BANK_0;
-      ready_rin_reg      <= BANK_2;
-      proc_rin_reg       <= BANK_1;
-      proc_rin_busy_reg  <= 1'b0;
-      fill_sin_reg       <= BANK_0;
-      ready_sin_reg      <= BANK_2;
-      proc_sin_reg       <= BANK_1;
-      proc_sin_busy_reg  <= 1'b0;
-      acc_kept_valid_reg <= 1'b0;
-      acc_kept_bank_reg  <= BANK_0;
-      acc_silent_reg     <= {SILENT_W{1'b0}};
-      post_silent_reg    <= {SILENT_W{1'b0}};
-      acc_lost_reg       <= 1'b0;
-      cm_kept_valid_reg  <= 1'b0;
-      cm_kept_bank_reg   <= BANK_0;
-      cm_silent_reg      <= {SILENT_W{1'b0}};
-      rx_req_reg         <= 1'b0;
-      rx_busy_reg        <= 1'b0;
-      frame_lost_reg     <= 1'b0;
-      q_count_reg        <= {Q_W{1'b0}};
-      q_len_reg          <= {Q_W{1'b0}};
-      q_end_reg          <= 1'b0;
-      rx_start_reg       <= 1'b0;
-      apply_start_reg    <= 1'b0;
-      apply_bank_reg     <= BANK_0;
-      hist_start_reg     <= 1'b0;
-      hist_kind_reg      <= `SLEC_HKIND_FRAME;
-      hist_bank_reg      <= BANK_0;
-      process_start_reg  <= 1'b0;
-      boundary_start_reg <= 1'b0;
-      overrun_reg        <= 1'b0;
-      lost_reg           <= 1'b0;
+      state_reg             <= ST_IDLE;
+      phase_reg             <= `SLEC_PHASE_IDLE;
+      pending_reg           <= 1'b0;
+      fill_rin_reg          <= BANK_0;
+      ready_rin_reg         <= BANK_2;
+      process_rin_reg       <= BANK_1;
+      process_rin_busy_reg  <= 1'b0;
+      fill_sin_reg          <= BANK_0;
+      ready_sin_reg         <= BANK_2;
+      process_sin_reg       <= BANK_1;
+      process_sin_busy_reg  <= 1'b0;
+      next_kept_valid_reg   <= 1'b0;
+      next_kept_bank_reg    <= BANK_0;
+      next_silent_reg       <= {SILENT_W{1'b0}};
+      trail_silent_reg      <= {SILENT_W{1'b0}};
+      next_lost_reg         <= 1'b0;
+      commit_kept_valid_reg <= 1'b0;
+      commit_kept_bank_reg  <= BANK_0;
+      commit_silent_reg     <= {SILENT_W{1'b0}};
+      rx_req_reg            <= 1'b0;
+      rx_busy_reg           <= 1'b0;
+      frame_lost_reg        <= 1'b0;
+      quantum_count_reg     <= {Q_W{1'b0}};
+      quantum_len_reg       <= {Q_W{1'b0}};
+      quantum_end_reg       <= 1'b0;
+      rx_start_reg          <= 1'b0;
+      apply_start_reg       <= 1'b0;
+      apply_bank_reg        <= BANK_0;
+      hist_start_reg        <= 1'b0;
+      hist_kind_reg         <= `SLEC_HKIND_FRAME;
+      hist_bank_reg         <= BANK_0;
+      process_start_reg     <= 1'b0;
+      boundary_start_reg    <= 1'b0;
+      overrun_reg           <= 1'b0;
+      lost_reg              <= 1'b0;
     end else begin
       rx_start_reg       <= 1'b0;
       apply_start_reg    <= 1'b0;
@@ -302,38 +305,38 @@ module slec_sched_seq (
       // Tick handling
       if (tick_stale) begin
         if (pending_reg) begin
-          post_silent_reg <= silent_sum(post_silent_reg, 8'd1);
+          trail_silent_reg <= silent_sum(trail_silent_reg, 8'd1);
         end else begin
-          acc_lost_reg   <= 1'b1;
-          acc_silent_reg <= silent_sum(acc_silent_reg, 8'd1);
+          next_lost_reg   <= 1'b1;
+          next_silent_reg <= silent_sum(next_silent_reg, 8'd1);
         end
       end
 
       if (tick_held) begin
         pending_reg   <= 1'b1;
         ready_rin_reg <= fill_rin_reg;
-        fill_rin_reg  <= third(fill_rin_reg, proc_rin_reg);
+        fill_rin_reg  <= third(fill_rin_reg, process_rin_reg);
         ready_sin_reg <= fill_sin_reg;
-        fill_sin_reg  <= third(fill_sin_reg, proc_sin_reg);
+        fill_sin_reg  <= third(fill_sin_reg, process_sin_reg);
         rx_req_reg    <= 1'b1;
       end
 
       if (tick_lost) begin
-        acc_lost_reg  <= 1'b1;
+        next_lost_reg <= 1'b1;
         ready_sin_reg <= fill_sin_reg;
         fill_sin_reg  <= ready_sin_reg;
         ready_rin_reg <= fill_rin_reg;
-        if (acc_kept_valid_reg || acc_silent_reg != {SILENT_W{1'b0}}) begin
-          fill_rin_reg   <= ready_rin_reg;
-          acc_silent_reg <= silent_sum(acc_silent_reg, post_silent_reg + 1'b1);
+        if (next_kept_valid_reg || next_silent_reg != {SILENT_W{1'b0}}) begin
+          fill_rin_reg <= ready_rin_reg;
+          next_silent_reg <= silent_sum(next_silent_reg, trail_silent_reg + 1'b1);
         end else begin
-          acc_kept_valid_reg <= 1'b1;
-          acc_kept_bank_reg  <= ready_rin_reg;
-          fill_rin_reg       <= third(ready_rin_reg, fill_rin_reg);
-          acc_silent_reg     <= post_silent_reg;
+          next_kept_valid_reg <= 1'b1;
+          next_kept_bank_reg  <= ready_rin_reg;
+          fill_rin_reg        <= third(ready_rin_reg, fill_rin_reg);
+          next_silent_reg     <= trail_silent_reg;
         end
-        post_silent_reg <= {SILENT_W{1'b0}};
-        rx_req_reg      <= 1'b1;
+        trail_silent_reg <= {SILENT_W{1'b0}};
+        rx_req_reg       <= 1'b1;
       end
 
       // Phase steps
@@ -346,44 +349,44 @@ module slec_sched_seq (
         end
 
         ST_KEPT_APPLY: begin
-          if (!cm_kept_valid_reg) begin
+          if (!commit_kept_valid_reg) begin
             state_reg <= ST_SILENT;
           end else if (apply_ok) begin
             apply_start_reg <= 1'b1;
-            apply_bank_reg  <= cm_kept_bank_reg;
-            state_reg       <= ST_KEPT_APPLY_WT;
+            apply_bank_reg  <= commit_kept_bank_reg;
+            state_reg       <= ST_KEPT_APPLY_WAIT;
           end
         end
 
-        ST_KEPT_APPLY_WT: begin
+        ST_KEPT_APPLY_WAIT: begin
           if (apply_done) begin
             hist_start_reg <= 1'b1;
             hist_kind_reg  <= `SLEC_HKIND_LOST;
-            hist_bank_reg  <= cm_kept_bank_reg;
-            state_reg      <= ST_KEPT_HIST_WT;
+            hist_bank_reg  <= commit_kept_bank_reg;
+            state_reg      <= ST_KEPT_HIST_WAIT;
           end
         end
 
-        ST_KEPT_HIST_WT: begin
+        ST_KEPT_HIST_WAIT: begin
           if (hist_done) begin
-            cm_kept_valid_reg <= 1'b0;
-            state_reg         <= ST_SILENT;
+            commit_kept_valid_reg <= 1'b0;
+            state_reg             <= ST_SILENT;
           end
         end
 
         ST_SILENT: begin
-          if (cm_silent_reg != {SILENT_W{1'b0}}) begin
-            hist_start_reg <= 1'b1;
-            hist_kind_reg  <= `SLEC_HKIND_SILENT;
-            hist_bank_reg  <= proc_rin_reg;
-            cm_silent_reg  <= cm_silent_reg - 1'b1;
-            state_reg      <= ST_SILENT_WT;
+          if (commit_silent_reg != {SILENT_W{1'b0}}) begin
+            hist_start_reg    <= 1'b1;
+            hist_kind_reg     <= `SLEC_HKIND_SILENT;
+            hist_bank_reg     <= process_rin_reg;
+            commit_silent_reg <= commit_silent_reg - 1'b1;
+            state_reg         <= ST_SILENT_WAIT;
           end else begin
             state_reg <= ST_FRAME_APPLY;
           end
         end
 
-        ST_SILENT_WT: begin
+        ST_SILENT_WAIT: begin
           if (hist_done) begin
             state_reg <= ST_SILENT;
           end
@@ -392,49 +395,49 @@ module slec_sched_seq (
         ST_FRAME_APPLY: begin
           if (apply_ok) begin
             apply_start_reg <= 1'b1;
-            apply_bank_reg  <= proc_rin_reg;
-            state_reg       <= ST_FRAME_APPLY_WT;
+            apply_bank_reg  <= process_rin_reg;
+            state_reg       <= ST_FRAME_APPLY_WAIT;
           end
         end
 
-        ST_FRAME_APPLY_WT: begin
+        ST_FRAME_APPLY_WAIT: begin
           if (apply_done) begin
             hist_start_reg <= 1'b1;
             hist_kind_reg  <= `SLEC_HKIND_FRAME;
-            hist_bank_reg  <= proc_rin_reg;
-            state_reg      <= ST_FRAME_HIST_WT;
+            hist_bank_reg  <= process_rin_reg;
+            state_reg      <= ST_FRAME_HIST_WAIT;
           end
         end
 
-        ST_FRAME_HIST_WT: begin
+        ST_FRAME_HIST_WAIT: begin
           if (hist_done) begin
-            proc_rin_busy_reg <= 1'b0;
-            process_start_reg <= 1'b1;
-            state_reg         <= ST_PROCESS_WT;
-            phase_reg         <= `SLEC_PHASE_PROCESS;
+            process_rin_busy_reg <= 1'b0;
+            process_start_reg    <= 1'b1;
+            state_reg            <= ST_PROCESS_WAIT;
+            phase_reg            <= `SLEC_PHASE_PROCESS;
           end
         end
 
-        ST_PROCESS_WT: begin
+        ST_PROCESS_WAIT: begin
           if (process_done) begin
-            proc_sin_busy_reg  <= 1'b0;
-            boundary_start_reg <= 1'b1;
-            state_reg          <= ST_BOUNDARY_WT;
-            phase_reg          <= `SLEC_PHASE_BOUNDARY;
-            if (q_count_reg == {Q_W{1'b0}}) begin
-              q_len_reg <= quantum_frames;
-              q_end_reg <= ({1'b0, q_count_reg} + 1'b1 >= {1'b0, quantum_frames});
+            process_sin_busy_reg <= 1'b0;
+            boundary_start_reg   <= 1'b1;
+            state_reg            <= ST_BOUNDARY_WAIT;
+            phase_reg            <= `SLEC_PHASE_BOUNDARY;
+            if (quantum_count_reg == {Q_W{1'b0}}) begin
+              quantum_len_reg <= quantum_frames;
+              quantum_end_reg <= ({1'b0, quantum_count_reg} + 1'b1 >= {1'b0, quantum_frames});
             end else begin
-              q_end_reg <= ({1'b0, q_count_reg} + 1'b1 >= {1'b0, q_len_reg});
+              quantum_end_reg <= ({1'b0, quantum_count_reg} + 1'b1 >= {1'b0, quantum_len_reg});
             end
           end
         end
 
-        ST_BOUNDARY_WT: begin
+        ST_BOUNDARY_WAIT: begin
           if (boundary_done) begin
-            frame_lost_reg <= 1'b0;
-            q_end_reg      <= 1'b0;
-            q_count_reg    <= q_end_reg ? {Q_W{1'b0}} : q_count_reg + 1'b1;
+            frame_lost_reg    <= 1'b0;
+            quantum_end_reg   <= 1'b0;
+            quantum_count_reg <= quantum_end_reg ? {Q_W{1'b0}} : quantum_count_reg + 1'b1;
             if (take_pending) begin
               state_reg <= ST_KEPT_APPLY;
               phase_reg <= `SLEC_PHASE_COMMIT;
@@ -453,30 +456,30 @@ module slec_sched_seq (
 
       // Take a tick: the banks move into COMMIT
       if (tick_fresh || take_pending) begin
-        proc_rin_busy_reg  <= 1'b1;
-        proc_sin_busy_reg  <= 1'b1;
-        cm_kept_valid_reg  <= acc_kept_valid_reg;
-        cm_kept_bank_reg   <= acc_kept_bank_reg;
-        cm_silent_reg      <= acc_silent_reg;
-        frame_lost_reg     <= acc_lost_reg;
-        acc_kept_valid_reg <= 1'b0;
-        acc_silent_reg     <= post_silent_reg;
-        acc_lost_reg       <= (post_silent_reg != {SILENT_W{1'b0}});
-        post_silent_reg    <= {SILENT_W{1'b0}};
+        process_rin_busy_reg  <= 1'b1;
+        process_sin_busy_reg  <= 1'b1;
+        commit_kept_valid_reg <= next_kept_valid_reg;
+        commit_kept_bank_reg  <= next_kept_bank_reg;
+        commit_silent_reg     <= next_silent_reg;
+        frame_lost_reg        <= next_lost_reg;
+        next_kept_valid_reg   <= 1'b0;
+        next_silent_reg       <= trail_silent_reg;
+        next_lost_reg         <= (trail_silent_reg != {SILENT_W{1'b0}});
+        trail_silent_reg      <= {SILENT_W{1'b0}};
       end
 
       if (tick_fresh) begin
-        proc_rin_reg <= fill_rin_reg;
-        fill_rin_reg <= third(fill_rin_reg, proc_rin_reg);
-        proc_sin_reg <= fill_sin_reg;
-        fill_sin_reg <= third(fill_sin_reg, proc_sin_reg);
-        rx_req_reg   <= 1'b1;
+        process_rin_reg <= fill_rin_reg;
+        fill_rin_reg <= third(fill_rin_reg, process_rin_reg);
+        process_sin_reg <= fill_sin_reg;
+        fill_sin_reg <= third(fill_sin_reg, process_sin_reg);
+        rx_req_reg <= 1'b1;
       end
 
       if (take_pending) begin
-        pending_reg  <= 1'b0;
-        proc_rin_reg <= ready_rin_reg;
-        proc_sin_reg <= ready_sin_reg;
+        pending_reg <= 1'b0;
+        process_rin_reg <= ready_rin_reg;
+        process_sin_reg <= ready_sin_reg;
       end
     end
   end
@@ -493,9 +496,9 @@ module slec_sched_seq (
   assign seq_hist_kind        = hist_kind_reg;
   assign seq_hist_rin_bank    = hist_bank_reg;
   assign seq_process_start    = process_start_reg;
-  assign seq_process_sin_bank = proc_sin_reg;
+  assign seq_process_sin_bank = process_sin_reg;
   assign seq_boundary_start   = boundary_start_reg;
-  assign seq_quantum_end      = q_end_reg;
+  assign seq_quantum_end      = quantum_end_reg;
   assign seq_frame_lost       = frame_lost_reg;
   assign seq_phase            = phase_reg;
   assign seq_pending          = pending_reg;
