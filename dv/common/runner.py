@@ -89,6 +89,7 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=extra_env or {},
         testcase=testcase,
+        results_xml=str(Path(build_dir) / "results.xml"),
     )
     tree = ElementTree.parse(results)
     cases = tree.findall(".//testcase")
