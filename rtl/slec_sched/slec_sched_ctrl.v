@@ -202,8 +202,9 @@ module slec_sched_ctrl #(
         default: state_reg <= ST_IDLE;
       endcase
 
-      // The tie pointer moves once the release pass has made its picks
-      if (state_reg == ST_RELEASE && pass_done) begin
+      // The last pick of the release pass lands with its pass_done, so the
+      // tie pointer moves one cycle later, before the grant pass reads it.
+      if (state_reg == ST_GRANT_Q && pass_start_reg) begin
         pointer_reg <= cut_last_valid ? cut_last_channel + 1'b1 : pointer_reg + 1'b1;
       end
     end

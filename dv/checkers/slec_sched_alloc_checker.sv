@@ -1,0 +1,376 @@
+// =============================================================================
+// slec_sched_alloc_checker.sv
+// Slot allocation handshake, ownership and sharing assertions
+// =============================================================================
+
+module slec_sched_alloc_checker #(
+    parameter NUM_CHANNELS = 512,
+    parameter NUM_SLOTS    = NUM_CHANNELS / 2,
+    parameter NUM_GROUPS   = 8,
+    parameter CH_W         = $clog2(NUM_CHANNELS),
+    parameter SL_W         = $clog2(NUM_SLOTS),
+    parameter VAL_W        = (CH_W + 1 > 10) ? CH_W + 1 : 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire            apply_valid,
+    input wire [CH_W-1:0] apply_channel,
+    input wire [     2:0] apply_group,
+    input wire            cls_valid,
+    input wire            cls_ready,
+    input wire            alloc_done,
+
+    input wire            slot_valid,
+    input wire            slot_ready,
+    input wire [SL_W-1:0] slot_index,
+    input wire [CH_W-1:0] slot_channel,
+    input wire            slot_occupied,
+    input wire            slot_reset,
+    input wire            slot_last,
+
+    input wire            grant_valid,
+    input wire [CH_W-1:0] grant_channel,
+    input wire [SL_W-1:0] grant_slot,
+    input wire            release_valid,
+    input wire [CH_W-1:0] release_channel,
+    input wire [SL_W-1:0] release_slot,
+
+    input wire        xfer_req_valid,
+    input wire        xfer_req_ready,
+    input wire        copy_cmd_valid,
+    input wire        copy_cmd_ready,
+    input wire [31:0] copy_cmd_bits,
+    input wire        stat_valid,
+    input wire        stat_ready,
+    input wire [47:0] stat_bits,
+
+    input wire [     3:0] ctrl_state,
+    input wire            ctrl_quantum,
+    input wire            cls_busy,
+    input wire            pass_busy,
+    input wire            pass_advance,
+    input wire            bank0_read,
+    input wire            bank0_write,
+    input wire            bank1_read,
+    input wire            bank1_write,
+    input wire            release_step,
+    input wire [     1:0] release_class,
+    input wire            release_hold,
+    input wire            release_pick,
+    input wire [CH_W-1:0] release_channel_step,
+    input wire [  SL_W:0] free_count,
+    input wire            free_push,
+    input wire            free_pop,
+
+    input wire [NUM_GROUPS*9-1:0] reserve,
+    input wire                    hist_clear,
+    input wire                    hist_quantum,
+    input wire                    req_strobe,
+    input wire [             2:0] req_group
+);
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_THRESH_Q = 4'd3;
+  localparam [3:0] ST_RELEASE = 4'd4;
+  localparam PASS_LIMIT = NUM_CHANNELS + 4;
+
+  // -------------------------------------------------------------------------
+  // Armed after the first reset
+  // -------------------------------------------------------------------------
+  reg  armed_reg;
+  wire off = !rst_n || !armed_reg;
+
+  initial armed_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg <= 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Handshakes hold until taken
+  // -------------------------------------------------------------------------
+  a_slot_hold :
+  assert property (@(posedge clk) disable iff (off)
+    slot_valid && !slot_ready |=> slot_valid && $stable(
+      {slot_index, slot_channel, slot_occupied, slot_reset, slot_last}
+  ));
+
+  a_copy_hold :
+  assert property (@(posedge clk) disable iff (off)
+    copy_cmd_valid && !copy_cmd_ready |=> copy_cmd_valid && $stable(
+      copy_cmd_bits
+  ));
+
+  a_stat_hold :
+  assert property (@(posedge clk) disable iff (off)
+    stat_valid && !stat_ready |=> stat_valid && $stable(
+      stat_bits
+  ));
+
+  // -------------------------------------------------------------------------
+  // Input protocol
+  // -------------------------------------------------------------------------
+  a_apply_in_order :
+  assert property (@(posedge clk) disable iff (off)
+    apply_valid && (apply_channel != CH_W'(NUM_CHANNELS - 1)) |=>
+      apply_valid && (apply_channel == $past(
+      apply_channel
+  ) + 1'b1));
+
+  a_apply_quiet :
+  assert property (@(posedge clk) disable iff (off)
+    apply_valid |-> !pass_busy && !cls_busy && (ctrl_state == ST_IDLE));
+
+  a_cls_window :
+  assert property (@(posedge clk) disable iff (off) cls_valid && cls_ready |-> !pass_busy);
+
+  a_xfer_window :
+  assert property (@(posedge clk) disable iff (off)
+    xfer_req_valid && xfer_req_ready |-> !pass_busy);
+
+  // -------------------------------------------------------------------------
+  // Channel table banks and free slots
+  // -------------------------------------------------------------------------
+  a_bank0 :
+  assert property (@(posedge clk) disable iff (off) !(bank0_read && bank0_write));
+  a_bank1 :
+  assert property (@(posedge clk) disable iff (off) !(bank1_read && bank1_write));
+
+  a_free_push :
+  assert property (@(posedge clk) disable iff (off)
+    free_push |-> free_count < (SL_W + 1)'(NUM_SLOTS));
+
+  a_free_pop :
+  assert property (@(posedge clk) disable iff (off) free_pop |-> free_count != 0);
+
+  // -------------------------------------------------------------------------
+  // Exclusive ownership
+  // -------------------------------------------------------------------------
+  reg                slot_used_reg [   0:NUM_SLOTS-1];
+  reg     [CH_W-1:0] slot_owner_reg[   0:NUM_SLOTS-1];
+  reg                chan_holds_reg[0:NUM_CHANNELS-1];
+  reg     [SL_W-1:0] chan_slot_reg [0:NUM_CHANNELS-1];
+  reg     [     2:0] chan_group_reg[0:NUM_CHANNELS-1];
+  integer            i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        slot_used_reg[i] <= 1'b0;
+      end
+      for (i = 0; i < NUM_CHANNELS; i = i + 1) begin
+        chan_holds_reg[i] <= 1'b0;
+        chan_group_reg[i] <= 3'd0;
+      end
+    end else begin
+      if (release_valid) begin
+        slot_used_reg[release_slot]     <= 1'b0;
+        chan_holds_reg[release_channel] <= 1'b0;
+      end
+      if (grant_valid) begin
+        slot_used_reg[grant_slot]     <= 1'b1;
+        slot_owner_reg[grant_slot]    <= grant_channel;
+        chan_holds_reg[grant_channel] <= 1'b1;
+        chan_slot_reg[grant_channel]  <= grant_slot;
+      end
+      if (apply_valid) begin
+        chan_group_reg[apply_channel] <= apply_group;
+      end
+    end
+  end
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (off) !(grant_valid && release_valid));
+
+  a_grant_free_slot :
+  assert property (@(posedge clk) disable iff (off)
+    grant_valid |-> !slot_used_reg[grant_slot] && !chan_holds_reg[grant_channel]);
+
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (off)
+    release_valid |-> slot_used_reg[release_slot] && chan_holds_reg[release_channel] &&
+      (slot_owner_reg[release_slot] == release_channel) &&
+      (chan_slot_reg[release_channel] == release_slot));
+
+  a_stream_matches :
+  assert property (@(posedge clk) disable iff (off)
+    slot_valid |-> (slot_occupied == slot_used_reg[slot_index]) &&
+      (!slot_occupied || slot_owner_reg[slot_index] == slot_channel));
+
+  // -------------------------------------------------------------------------
+  // Passes make progress
+  // -------------------------------------------------------------------------
+  reg [CH_W+1:0] pass_cycles_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !pass_busy) begin
+      pass_cycles_reg <= {(CH_W + 2) {1'b0}};
+    end else if (pass_advance) begin
+      pass_cycles_reg <= pass_cycles_reg + 1'b1;
+    end
+  end
+
+  a_pass_length :
+  assert property (@(posedge clk) disable iff (off) pass_cycles_reg <= (CH_W + 2)'(PASS_LIMIT));
+
+  // -------------------------------------------------------------------------
+  // Reservations after a quantum end
+  // -------------------------------------------------------------------------
+  // Group arrays cover the whole 3-bit group field.
+  localparam GROUP_SPAN = 8;
+
+  reg     [VAL_W-1:0] demand_reg     [0:GROUP_SPAN-1];
+  reg     [VAL_W-1:0] held_count     [0:GROUP_SPAN-1];
+  reg                 reserve_ok;
+  reg                 bound_ok_reg;
+  reg                 bound_prev_reg;
+  integer             g;
+  integer             need_held;
+  integer             need_bound;
+  integer             total;
+
+  // Requesters per group, counted during the quantum-end histogram pass
+  reg     [      3:0] state_prev_reg;
+
+  always @(posedge clk) begin
+    state_prev_reg <= ctrl_state;
+    if (hist_clear && hist_quantum) begin
+      for (g = 0; g < GROUP_SPAN; g = g + 1) begin
+        demand_reg[g] <= {VAL_W{1'b0}};
+      end
+    end else if (req_strobe && ctrl_state == 4'd2) begin
+      demand_reg[req_group] <= demand_reg[req_group] + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    reserve_ok = 1'b1;
+    for (g = 0; g < GROUP_SPAN; g = g + 1) begin
+      held_count[g] = {VAL_W{1'b0}};
+    end
+    if (alloc_done && ctrl_quantum) begin
+      for (i = 0; i < NUM_CHANNELS; i = i + 1) begin
+        if (chan_holds_reg[i]) begin
+          held_count[chan_group_reg[i]] = held_count[chan_group_reg[i]] + 1'b1;
+        end
+      end
+    end
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      need_held = (32'(reserve[g*9+:9]) < 32'(demand_reg[g])) ? 32'(reserve[g*9+:9]) :
+          32'(demand_reg[g]);
+      if (32'(held_count[g]) < need_held) begin
+        reserve_ok = 1'b0;
+      end
+    end
+  end
+
+  // The grant events of the last pass land one cycle after its end, so the
+  // count is taken when alloc_done pulses.
+  a_reserve_held :
+  assert property (@(posedge clk) disable iff (off) alloc_done && ctrl_quantum |-> reserve_ok);
+
+  // -------------------------------------------------------------------------
+  // An urgent channel does not lose two quantum ends in a row
+  // -------------------------------------------------------------------------
+  // The bound is only promised while the sum of max(2 min(R, D), D) over the
+  // groups stays within twice the slot count.
+  reg lost_urgent_reg[0:NUM_CHANNELS-1];
+
+  always @(*) begin
+    total = 0;
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      need_bound = (32'(reserve[g*9+:9]) < 32'(demand_reg[g])) ? 32'(reserve[g*9+:9]) :
+          32'(demand_reg[g]);
+      total = total + ((2 * need_bound > 32'(demand_reg[g])) ? 2 * need_bound : 32'(demand_reg[g]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CHANNELS; i = i + 1) begin
+        lost_urgent_reg[i] <= 1'b0;
+      end
+      bound_ok_reg   <= 1'b0;
+      bound_prev_reg <= 1'b0;
+    end else begin
+      if (ctrl_state == ST_RELEASE && state_prev_reg == ST_THRESH_Q) begin
+        bound_ok_reg   <= (total <= 2 * NUM_SLOTS);
+        bound_prev_reg <= bound_ok_reg;
+      end
+      if (release_step) begin
+        lost_urgent_reg[release_channel_step] <=
+            (release_class == 2'd2) && !release_hold && !release_pick;
+      end
+      if (grant_valid) begin
+        lost_urgent_reg[grant_channel] <= 1'b0;
+      end
+    end
+  end
+
+  a_urgent_two_quanta :
+  assert property (@(posedge clk) disable iff (off)
+    release_step && bound_ok_reg && bound_prev_reg && lost_urgent_reg[release_channel_step] &&
+      (release_class == 2'd2) && !release_hold |-> release_pick);
+
+endmodule
+
+bind slec_sched_alloc slec_sched_alloc_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_SLOTS   (NUM_SLOTS),
+    .NUM_GROUPS  (NUM_GROUPS)
+) u_slec_sched_alloc_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .apply_valid         (apply_valid),
+    .apply_channel       (apply_channel),
+    .apply_group         (apply_cfg[`SLEC_CFG_GROUP_MSB:`SLEC_CFG_GROUP_LSB]),
+    .cls_valid           (cls_valid),
+    .cls_ready           (cls_ready),
+    .alloc_done          (alloc_done),
+    .slot_valid          (slot_valid),
+    .slot_ready          (slot_ready),
+    .slot_index          (slot_index),
+    .slot_channel        (slot_channel),
+    .slot_occupied       (slot_occupied),
+    .slot_reset          (slot_reset),
+    .slot_last           (slot_last),
+    .grant_valid         (grant_valid),
+    .grant_channel       (grant_channel),
+    .grant_slot          (grant_slot),
+    .release_valid       (release_valid),
+    .release_channel     (release_channel),
+    .release_slot        (release_slot),
+    .xfer_req_valid      (xfer_req_valid),
+    .xfer_req_ready      (xfer_req_ready),
+    .copy_cmd_valid      (copy_cmd_valid),
+    .copy_cmd_ready      (copy_cmd_ready),
+    .copy_cmd_bits       (32'({copy_cmd_kind, copy_cmd_channel, copy_cmd_slot, copy_cmd_tail})),
+    .stat_valid          (stat_valid),
+    .stat_ready          (stat_ready),
+    .stat_bits           (48'({stat_channel, stat_id, stat_value})),
+    .ctrl_state          (u_ctrl.state_reg),
+    .ctrl_quantum        (u_ctrl.quantum_reg),
+    .cls_busy            (u_pass.cls_busy),
+    .pass_busy           (u_pass.pass_busy_reg),
+    .pass_advance        (u_pass.advance),
+    .bank0_read          (u_pass.g_bank[0].read_hit),
+    .bank0_write         (u_pass.g_bank[0].write_hit || u_pass.g_bank[0].init_hit),
+    .bank1_read          (u_pass.g_bank[1].read_hit),
+    .bank1_write         (u_pass.g_bank[1].write_hit || u_pass.g_bank[1].init_hit),
+    .release_step        (u_pass.count_step && u_pass.kind_reg == 3'd1),
+    .release_class       (u_pass.s3_class_reg),
+    .release_hold        (u_pass.s3_entry_reg[16]),
+    .release_pick        (u_pass.pick),
+    .release_channel_step(u_pass.s3_channel_reg),
+    .free_count          (u_free.free_count),
+    .free_push           (u_free.push_valid),
+    .free_pop            (u_free.queue_pop),
+    .reserve             (u_ctrl.reserve_reg),
+    .hist_clear          (u_pass.hist_clear),
+    .hist_quantum        (u_pass.pass_kind == 3'd0),
+    .req_strobe          (u_pass.req_valid),
+    .req_group           (3'(u_pass.req_group))
+);

@@ -1,0 +1,537 @@
+# =============================================================================
+# tb_sched.py
+# Slot allocation cocotb tests against the transaction model
+# =============================================================================
+
+import importlib.util
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+MODEL_PATH = Path(__file__).resolve().parents[2] / "model" / "sched.py"
+_spec = importlib.util.spec_from_file_location("sched_model", MODEL_PATH)
+model_lib = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(model_lib)
+
+CFG_ENABLE = 0
+CFG_BYPASS = 3
+CFG_INHIBIT = 10
+CFG_GROUP = 11
+CFG_TAIL = 14
+TIMEOUT = 200000
+
+
+# -----------------------------------------------------------------------------
+# Environment
+# -----------------------------------------------------------------------------
+class Env:
+    def __init__(self, dut, seed, ready_rate=0.7):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.channels = int(os.environ["SCHED_CHANNELS"])
+        self.slots = self.channels // 2
+        self.groups = int(os.environ["SCHED_GROUPS"])
+        self.model = model_lib.SchedModel(self.channels, self.slots, self.groups)
+        self.ready_rate = ready_rate
+        self.cfg = [dict(enable=0, bypass=0, inhibit=0, group=0, tail=1)
+                    for _ in range(self.channels)]
+        self.applied_enable = [0] * self.channels
+        self.applied_tail = [0] * self.channels
+        self.new_call = set()
+        self.reserve = [0] * self.groups
+        self.frame = 0
+        self.quantum = 2
+        self.streak = [0] * self.channels
+        self.worst_streak = 0
+        self.holdings_log = []
+        self.check_bound = True
+        self.reset_state()
+
+    def reset_state(self):
+        self.pulse = {}
+        self.apply_queue = []
+        self.cls_queue = []
+        self.xfer_queue = []
+        self.xfer_done_due = False
+        self.copy_wait = []
+        self.copy_timer = 0
+        self.log = dict(grants=[], releases=[], copies=[], stats=[], clr=[], stream=[])
+        self.alloc_done = False
+        self.stream_done = False
+
+    # -------------------------------------------------------------------------
+    # One clock cycle
+    # -------------------------------------------------------------------------
+    async def cycle(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        rng = self.rng
+
+        # Outputs of this cycle
+        if int(dut.grant_valid.value):
+            self.log["grants"].append((int(dut.grant_channel.value), int(dut.grant_slot.value)))
+        if int(dut.release_valid.value):
+            self.log["releases"].append((int(dut.release_channel.value),
+                                         int(dut.release_slot.value)))
+        if int(dut.bgv_clr_valid.value):
+            self.log["clr"].append(int(dut.bgv_clr_slot.value))
+        if int(dut.alloc_done.value):
+            self.alloc_done = True
+        slot_valid = int(dut.slot_valid.value)
+        copy_valid = int(dut.copy_cmd_valid.value)
+        stat_valid = int(dut.stat_valid.value)
+        cls_ready = int(dut.cls_ready.value)
+        xfer_ready = int(dut.xfer_req_ready.value)
+
+        # Inputs of this cycle
+        for name in ("seq_process_start", "seq_boundary_start", "xfer_done_in", "copy_done"):
+            getattr(dut, name).value = self.pulse.get(name, 0)
+        self.pulse = {}
+
+        if self.apply_queue:
+            channel, cfg, new_call, tail_change = self.apply_queue.pop(0)
+            dut.apply_valid.value = 1
+            dut.apply_channel.value = channel
+            dut.apply_cfg.value = cfg
+            dut.apply_new_call.value = new_call
+            dut.apply_tail_change.value = tail_change
+        else:
+            dut.apply_valid.value = 0
+            dut.apply_new_call.value = 0
+            dut.apply_tail_change.value = 0
+
+        if self.cls_queue:
+            channel, source, urgent, active = self.cls_queue[0]
+            dut.cls_valid.value = 1
+            dut.cls_channel.value = channel
+            dut.cls_source.value = source
+            dut.cls_urgent.value = urgent
+            dut.cls_active.value = active
+            if cls_ready:
+                self.cls_queue.pop(0)
+                self.model.cls(channel, source, urgent, active)
+        else:
+            dut.cls_valid.value = 0
+
+        if self.xfer_queue:
+            channel, slot, tail = self.xfer_queue[0]
+            dut.xfer_req_valid.value = 1
+            dut.xfer_req_channel.value = channel
+            dut.xfer_req_slot.value = slot
+            dut.xfer_req_tail.value = tail
+            if xfer_ready:
+                self.xfer_queue.pop(0)
+                if not self.xfer_queue:
+                    self.pulse["xfer_done_in"] = 1
+        else:
+            dut.xfer_req_valid.value = 0
+            if self.xfer_done_due:
+                self.pulse["xfer_done_in"] = 1
+                self.xfer_done_due = False
+
+        slot_ready = int(rng.random() < self.ready_rate)
+        copy_ready = int(rng.random() < self.ready_rate)
+        stat_ready = int(rng.random() < self.ready_rate)
+        dut.slot_ready.value = slot_ready
+        dut.copy_cmd_ready.value = copy_ready
+        dut.stat_ready.value = stat_ready
+
+        # Transfers at the next edge
+        if slot_valid and slot_ready:
+            entry = (int(dut.slot_index.value), int(dut.slot_occupied.value),
+                     int(dut.slot_channel.value), int(dut.slot_reset.value),
+                     int(dut.slot_last.value))
+            self.log["stream"].append(entry)
+            if entry[4]:
+                self.stream_done = True
+        if copy_valid and copy_ready:
+            self.log["copies"].append((int(dut.copy_cmd_kind.value),
+                                       int(dut.copy_cmd_channel.value),
+                                       int(dut.copy_cmd_slot.value),
+                                       int(dut.copy_cmd_tail.value)))
+            self.copy_wait.append(rng.randint(1, 4))
+        if stat_valid and stat_ready:
+            self.log["stats"].append((int(dut.stat_channel.value), int(dut.stat_id.value),
+                                      int(dut.stat_value.value)))
+
+        # Copy engine, one command after another
+        if self.copy_wait:
+            self.copy_wait[0] -= 1
+            if self.copy_wait[0] <= 0:
+                self.copy_wait.pop(0)
+                self.pulse["copy_done"] = 1
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await self.cycle()
+
+    async def until(self, condition, what):
+        for _ in range(TIMEOUT):
+            if condition():
+                return
+            await self.cycle()
+        raise AssertionError(f"time-out waiting for {what}")
+
+    # -------------------------------------------------------------------------
+    # Reset and initialization stream
+    # -------------------------------------------------------------------------
+    async def reset(self):
+        dut = self.dut
+        for name in ("init_valid", "apply_valid", "apply_new_call", "apply_tail_change",
+                     "seq_process_start", "seq_boundary_start", "seq_quantum_end",
+                     "seq_frame_lost", "cls_valid", "slot_ready", "xfer_req_valid",
+                     "xfer_done_in", "copy_cmd_ready", "copy_done", "stat_ready"):
+            getattr(dut, name).value = 0
+        dut.init_index.value = 0
+        dut.apply_channel.value = 0
+        dut.apply_cfg.value = 0
+        dut.group_reserve.value = 0
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for index in range(self.channels):
+            await FallingEdge(dut.clk)
+            dut.init_valid.value = 1
+            dut.init_index.value = index
+        await FallingEdge(dut.clk)
+        dut.init_valid.value = 0
+        self.model.reset()
+        self.reset_state()
+        self.applied_enable = [0] * self.channels
+        self.applied_tail = [0] * self.channels
+        self.frame = 0
+        self.streak = [0] * self.channels
+
+    # -------------------------------------------------------------------------
+    # One frame period
+    # -------------------------------------------------------------------------
+    def cfg_word(self, cfg):
+        return ((cfg["enable"] << CFG_ENABLE) | (cfg["bypass"] << CFG_BYPASS)
+                | (cfg["inhibit"] << CFG_INHIBIT) | (cfg["group"] << CFG_GROUP)
+                | (cfg["tail"] << CFG_TAIL))
+
+    async def commit(self):
+        beats = []
+        expected = []
+        for c in range(self.channels):
+            cfg = self.cfg[c]
+            new_call = int(cfg["enable"] and (not self.applied_enable[c] or c in self.new_call))
+            tail_change = int(cfg["enable"] and not new_call
+                              and cfg["tail"] != self.applied_tail[c])
+            self.applied_enable[c] = cfg["enable"]
+            self.applied_tail[c] = cfg["tail"]
+            beats.append((c, self.cfg_word(cfg), new_call, tail_change))
+            slot = self.model.apply(c, cfg["enable"], cfg["bypass"], cfg["inhibit"],
+                                    cfg["group"], cfg["tail"], new_call, tail_change)
+            if slot is not None:
+                expected.append(slot)
+        self.new_call.clear()
+        self.log["clr"] = []
+        self.apply_queue = beats
+        await self.until(lambda: not self.apply_queue, "apply pass")
+        await self.cycles(6)
+        assert self.log["clr"] == expected, f"bgv_clr {self.log['clr']} expected {expected}"
+
+    async def process(self, cls_updates=(), frame_lost=False):
+        self.dut.seq_frame_lost.value = int(frame_lost)
+        expected = self.model.slot_stream(frame_lost)
+        self.log["stream"] = []
+        self.stream_done = False
+        self.pulse["seq_process_start"] = 1
+        await self.cycle()
+        self.cls_queue = list(cls_updates)
+        await self.until(lambda: self.stream_done and not self.cls_queue, "slot stream")
+        assert self.log["stream"] == expected, (
+            f"slot stream {self.log['stream']} expected {expected}")
+        self.dut.seq_frame_lost.value = 0
+
+    async def boundary(self, quantum_end, transfers=()):
+        dut = self.dut
+        for key in ("grants", "releases", "copies", "stats"):
+            self.log[key] = []
+        self.alloc_done = False
+        self.frame += 1
+        value = 0
+        for g, r in enumerate(self.reserve):
+            value |= r << (9 * g)
+        dut.group_reserve.value = value
+        dut.seq_quantum_end.value = int(quantum_end)
+        self.pulse["seq_boundary_start"] = 1
+        await self.cycle()
+        self.xfer_queue = list(transfers)
+        self.xfer_done_due = not transfers
+        await self.until(lambda: self.alloc_done, "alloc_done")
+        dut.seq_quantum_end.value = 0
+        result = self.model.boundary(quantum_end, self.reserve, transfers)
+        for key in ("grants", "releases", "copies", "stats"):
+            got = self.log[key]
+            want = getattr(result, key)
+            assert got == want, f"frame {self.frame} {key}: got {got} expected {want}"
+        if quantum_end:
+            self.measure(result.info["quantum"])
+        else:
+            for c in range(self.channels):
+                if self.model.entries[c].hold:
+                    self.streak[c] = 0
+        return result
+
+    async def period(self, quantum_end=None, cls_updates=(), transfers=(), frame_lost=False):
+        if quantum_end is None:
+            quantum_end = (self.frame % self.quantum) == self.quantum - 1
+        await self.commit()
+        await self.process(cls_updates, frame_lost)
+        result = await self.boundary(quantum_end, transfers)
+        await self.cycles(3)
+        return result
+
+    # -------------------------------------------------------------------------
+    # Sharing measurements
+    # -------------------------------------------------------------------------
+    def measure(self, info):
+        holdings = self.model.holdings()
+        self.holdings_log.append(holdings)
+        for g in range(self.groups):
+            need = min(self.reserve[g], info["demand"][g])
+            assert holdings[g] >= need, (
+                f"group {g} holds {holdings[g]} after a quantum end, owed {need}")
+        for c in range(self.channels):
+            if c in info["urgent"] and not self.model.entries[c].hold:
+                self.streak[c] += 1
+            else:
+                self.streak[c] = 0
+        self.worst_streak = max(self.worst_streak, max(self.streak))
+        if self.check_bound:
+            assert max(self.streak) <= 1, f"urgent channel lost two quantum ends: {self.streak}"
+
+    def rule_holds(self):
+        enabled = [0] * self.groups
+        for cfg in self.cfg:
+            if cfg["enable"]:
+                enabled[cfg["group"]] += 1
+        return sum(max(2 * self.reserve[g], enabled[g]) for g in range(self.groups)) \
+            <= 2 * self.slots
+
+    def report(self, name):
+        self.dut._log.info("%s: worst urgent wait %d lost quantum ends in a row (bound 1)",
+                           name, self.worst_streak)
+        for index, holdings in enumerate(self.holdings_log):
+            self.dut._log.info("%s: quantum %d holdings per group %s", name, index, holdings)
+
+
+async def start(dut, seed, ready_rate=0.7):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    env = Env(dut, seed, ready_rate)
+    await env.reset()
+    return env
+
+
+def transfers_for(env, count):
+    holders = [c for c in range(env.channels) if env.model.entries[c].hold]
+    env.rng.shuffle(holders)
+    return [(c, env.model.entries[c].slot, env.model.entries[c].tail)
+            for c in holders[:count]]
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def all_urgent(dut):
+    """Every channel turns urgent at once and stays urgent."""
+    env = await start(dut, 11, ready_rate=1.0)
+    env.quantum = 3
+    per_group = env.channels // env.groups
+    env.reserve = [per_group // 4] * env.groups
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=c % env.groups, tail=1 + c % 4)
+    assert env.rule_holds()
+    urgent = [(c, model_lib.CLS_XFER, 1, 1) for c in range(env.channels)]
+    for _ in range(4 * env.quantum):
+        await env.period(cls_updates=urgent)
+    env.report("all_urgent")
+    assert len(env.holdings_log) >= 3
+
+
+@cocotb.test()
+async def release_before_grant(dut):
+    """Channels 4 to 7 hold every slot and channels 0 to 3 turn urgent."""
+    env = await start(dut, 12)
+    env.quantum = 2
+    env.check_bound = False
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+    for c in range(4, 8):
+        env.cfg[c].update(enable=1)
+    for _ in range(6):
+        await env.period(cls_updates=active)
+    assert all(env.model.entries[c].hold for c in range(4, 8))
+    for c in range(4):
+        env.cfg[c].update(enable=1)
+    await env.period(quantum_end=False, cls_updates=active)
+    result = await env.period(quantum_end=True, cls_updates=active)
+    assert sorted(c for c, _ in result.grants) == [0, 1, 2, 3], result.grants
+    assert sorted(c for c, _ in result.releases) == [4, 5, 6, 7], result.releases
+    env.report("release_before_grant")
+
+
+@cocotb.test()
+async def review_groups(dut):
+    """Groups of 8, 4 and 4 channels reserving 4, 2 and 0 slots, all urgent."""
+    env = await start(dut, 13, ready_rate=0.8)
+    env.quantum = 2
+    env.reserve = [4, 2, 0] + [0] * (env.groups - 3)
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=0 if c < 8 else (1 if c < 12 else 2))
+    assert env.rule_holds()
+    urgent = [(c, model_lib.CLS_XFER, 1, 1) for c in range(env.channels)]
+    for _ in range(8 * env.quantum):
+        await env.period(cls_updates=urgent)
+    env.report("review_groups")
+
+
+@cocotb.test()
+async def caps_case(dut):
+    """A layout where the channels of one group lose two quantum ends without caps."""
+    env = await start(dut, 17, ready_rate=0.8)
+    env.quantum = 1
+    env.reserve = [1, 2, 0]
+    layout = [1, 1, 0, 0, 0, 0, 1, 1, 2, 2, 0, 0, 2, 2, 2, 2]
+    for c in range(env.channels):
+        env.cfg[c].update(enable=int(c != 6), group=layout[c])
+    assert env.rule_holds()
+    for period in range(20):
+        urgent = int(period >= 3)
+        await env.period(cls_updates=[(c, model_lib.CLS_XFER, urgent, 1)
+                                      for c in range(env.channels)])
+    env.report("caps_case")
+
+
+@cocotb.test()
+async def changes_while_holding(dut):
+    """Group, tail, new call, bypass and disable while a slot is held."""
+    env = await start(dut, 14)
+    env.quantum = 3
+    env.check_bound = False
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=c % env.groups)
+    for _ in range(3):
+        await env.period(cls_updates=active)
+    env.cfg[0]["group"] = (env.cfg[0]["group"] + 1) % env.groups
+    env.cfg[1]["tail"] = 3
+    env.new_call.add(2)
+    env.cfg[3]["bypass"] = 1
+    for _ in range(2):
+        await env.period(cls_updates=active, frame_lost=True)
+    env.cfg[0]["enable"] = 0
+    env.cfg[3]["bypass"] = 0
+    env.cfg[1]["inhibit"] = 1
+    for _ in range(2):
+        await env.period(cls_updates=active)
+    tone = [(4, model_lib.CLS_TONE, 0, 0), (5, model_lib.CLS_DTD, 1, 0)]
+    for _ in range(4):
+        await env.period(cls_updates=active + tone, transfers=transfers_for(env, 2))
+    env.report("changes_while_holding")
+
+
+@cocotb.test()
+async def free_slot_latency(dut):
+    """A new call is granted at the BOUNDARY of its first period while a slot is free."""
+    env = await start(dut, 15)
+    env.quantum = 16
+    worst = 0
+    for c in range(env.slots):
+        env.cfg[c].update(enable=1, group=c % env.groups)
+        await env.commit()
+        await env.process()
+        await env.boundary(False)
+        latency = 0 if env.model.entries[c].hold else 1
+        worst = max(worst, latency)
+        assert env.model.entries[c].hold, f"channel {c} not granted a free slot"
+    dut._log.info("free_slot_latency: worst grant latency %d periods", worst)
+
+
+@cocotb.test()
+async def random_groups(dut):
+    """Random configuration, classes, reservations and transfers."""
+    seed = int(os.environ.get("SCHED_SEED", "21"))
+    env = await start(dut, seed)
+    rng = env.rng
+    env.quantum = rng.randint(2, 4)
+    for c in range(env.channels):
+        env.cfg[c].update(enable=int(rng.random() < 0.8), group=rng.randrange(env.groups),
+                          tail=rng.randint(1, 4))
+    for period in range(48):
+        if period % 6 == 0:
+            for _ in range(20):
+                candidate = [rng.randint(0, 3) for _ in range(env.groups)]
+                saved = env.reserve
+                env.reserve = candidate
+                if sum(candidate) <= env.slots and env.rule_holds():
+                    break
+                env.reserve = saved
+        if rng.random() < 0.3:
+            c = rng.randrange(env.channels)
+            change = rng.choice(("group", "tail", "new_call", "bypass", "enable"))
+            saved = dict(env.cfg[c])
+            if change == "group":
+                env.cfg[c]["group"] = rng.randrange(env.groups)
+            elif change == "tail":
+                env.cfg[c]["tail"] = rng.randint(1, 4)
+            elif change == "new_call":
+                env.new_call.add(c)
+            elif change == "bypass":
+                env.cfg[c]["bypass"] ^= 1
+            else:
+                env.cfg[c]["enable"] ^= 1
+            if not env.rule_holds():
+                env.cfg[c] = saved
+        # One group at a time flips between all urgent and all quiet
+        hot = (period // 4) % env.groups
+        updates = []
+        for c in range(env.channels):
+            if env.cfg[c]["group"] == hot:
+                updates.append((c, model_lib.CLS_XFER, int(period % 8 < 4), 1))
+            elif rng.random() < 0.5:
+                updates.append((c, model_lib.CLS_XFER, int(rng.random() < 0.3),
+                                int(rng.random() < 0.9)))
+        if rng.random() < 0.2:
+            updates.append((rng.randrange(env.channels), model_lib.CLS_DTD, 1, 0))
+        if rng.random() < 0.2:
+            updates.append((rng.randrange(env.channels), model_lib.CLS_TONE, 0,
+                            int(rng.random() < 0.5)))
+        rng.shuffle(updates)
+        await env.period(cls_updates=updates, transfers=transfers_for(env, rng.randint(0, 2)),
+                         frame_lost=rng.random() < 0.05)
+    env.report("random_groups")
+
+
+@cocotb.test()
+async def reset_in_boundary(dut):
+    """Reset during a quantum-end BOUNDARY, then a clean restart."""
+    env = await start(dut, 16)
+    env.quantum = 2
+    active = [(c, model_lib.CLS_XFER, 1, 1) for c in range(env.channels)]
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1)
+    for _ in range(3):
+        await env.period(cls_updates=active)
+    await env.commit()
+    await env.process(active)
+    env.dut.seq_quantum_end.value = 1
+    env.pulse["seq_boundary_start"] = 1
+    env.xfer_done_due = True
+    await env.cycles(env.channels + 10)
+    await env.reset()
+    env.cfg = [dict(enable=0, bypass=0, inhibit=0, group=0, tail=1)
+               for _ in range(env.channels)]
+    for c in range(0, env.channels, 2):
+        env.cfg[c].update(enable=1)
+    env.frame = 0
+    for _ in range(4):
+        await env.period(cls_updates=active)
+    env.report("reset_in_boundary")
