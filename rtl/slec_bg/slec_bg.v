@@ -79,35 +79,617 @@ module slec_bg #(
     output wire [`SLEC_LEVEL_W-1:0] fst_level
 );
 
+  // The slot stream carries every reset, and a missing send-in frame already
+  // arrives as silence, so these inputs are not needed here.
   // verilator lint_off UNUSEDSIGNAL
-  // Inputs are sunk until the datapath lands
-  wire unused_inputs = &{1'b0, init_valid, init_index, apply_valid, apply_channel, apply_cfg,
-                         apply_new_call, apply_tail_change, seq_process_start, seq_frame_lost,
-                         slot_valid, slot_index, slot_channel, slot_occupied, slot_reset,
-                         slot_last, bg_sin_req_ready, bg_sin_rsp_valid, bg_sin_rsp_z,
-                         bg_sin_rsp_flags, bg_hist_req_ready, bg_hist_rsp_valid, bg_hist_rsp_data,
-                         bg_coef_rd_rsp_valid, bg_coef_rd_rsp_data, clk, rst_n};
+  wire unused_inputs = &{1'b0, apply_cfg, apply_new_call, apply_tail_change, bg_sin_rsp_flags,
+                         bg_coef_rd_rsp_valid};
   // verilator lint_on UNUSEDSIGNAL
 
-  assign bg_done = 1'b0;
-  assign bg_busy = 1'b0;
-  assign slot_ready = 1'b0;
-  assign bg_sin_req_valid = 1'b0;
-  assign bg_sin_req_channel = {CH_W{1'b0}};
-  assign bg_hist_req_valid = 1'b0;
-  assign bg_hist_req_channel = {CH_W{1'b0}};
-  assign bg_hist_req_lag = {`SLEC_LAG_W{1'b0}};
-  assign bg_coef_rd_req_valid = 1'b0;
-  assign bg_coef_rd_req_slot = {SL_W{1'b0}};
-  assign bg_coef_rd_req_word = 6'd0;
-  assign bg_coef_wr_valid = 1'b0;
-  assign bg_coef_wr_slot = {SL_W{1'b0}};
-  assign bg_coef_wr_word = 6'd0;
-  assign bg_coef_wr_data = {`SLEC_BG_WORD_W{1'b0}};
-  assign bg_bgv_set_valid = 1'b0;
-  assign bg_bgv_set_slot = {SL_W{1'b0}};
-  assign fst_valid = 1'b0;
-  assign fst_channel = {CH_W{1'b0}};
-  assign fst_level = {`SLEC_LEVEL_W{1'b0}};
+  localparam NUM_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
+  localparam WORD_W = $clog2(NUM_WORDS);
+  localparam COUNT_W = 8;
+  localparam COEF_W = `SLEC_BG_COEF_W;
+  localparam SAMPLE_W = `SLEC_SAMPLE_W;
+  localparam LANES = `SLEC_WORD_TAPS;
+  localparam PAIRS = NUM_TAPS / 16 + 1;
+  localparam PAIR_W = $clog2(PAIRS);
+  localparam CFG_BITS = 34;
+  localparam STATE_BITS = 92;
+  localparam integer TAIL_BLOCKS = NUM_TAPS / `SLEC_TAIL_BLOCK;
+
+  // Sweep timing, in cycles from the first read request of a sweep
+  localparam [COUNT_W-1:0] LANE_IN = 8'd5;
+  localparam [COUNT_W-1:0] WRITE_AT = 8'd13;
+  localparam [COUNT_W-1:0] FILTER_SUM_AT = 8'd19;
+  localparam [COUNT_W-1:0] WEIGHTED_SUM_AT = 8'd21;
+
+  // ---------------------------------------------------------------------------
+  // States
+  // ---------------------------------------------------------------------------
+  localparam [2:0] PF_IDLE = 3'd0;
+  localparam [2:0] PF_READ = 3'd1;
+  localparam [2:0] PF_WAIT = 3'd2;
+  localparam [2:0] PF_TAKE = 3'd3;
+  localparam [2:0] PF_LOAD = 3'd4;
+  localparam [2:0] PF_FULL = 3'd5;
+
+  localparam [1:0] RUN_IDLE = 2'd0;
+  localparam [1:0] RUN_SWEEP = 2'd1;
+  localparam [1:0] RUN_STEP = 2'd2;
+  localparam [1:0] RUN_SAVE = 2'd3;
+
+  // ---------------------------------------------------------------------------
+  // Control registers
+  // ---------------------------------------------------------------------------
+  reg busy_reg;
+  reg stream_done_reg;
+  reg done_reg;
+  reg [2:0] pf_state_reg;
+  reg [1:0] run_state_reg;
+  reg run_buffer_reg;
+  reg sin_pending_reg;
+  reg sin_received_reg;
+  reg [7:0] hist_sent_reg;
+  reg [7:0] hist_received_reg;
+  reg [COUNT_W-1:0] count_reg;
+  reg [2:0] sample_reg;
+  reg power_sweep_reg;
+  reg step_start_reg;
+  reg bgv_reg;
+  reg fst_reg;
+
+  // ---------------------------------------------------------------------------
+  // Prefetch context
+  // ---------------------------------------------------------------------------
+  reg [SL_W-1:0] pf_slot_reg;
+  reg [CH_W-1:0] pf_channel_reg;
+  reg pf_reset_reg;
+  reg [CFG_BITS-1:0] pf_cfg_reg;
+  reg [STATE_BITS-1:0] pf_state_word_reg;
+  reg [127:0] pf_z_reg;
+
+  // ---------------------------------------------------------------------------
+  // Sweep context
+  // ---------------------------------------------------------------------------
+  reg [SL_W-1:0] run_slot_reg;
+  reg [CH_W-1:0] run_channel_reg;
+  reg run_reset_reg;
+  reg [7:0] run_mu_reg;
+  reg [3:0] run_proportion_reg;
+  reg [15:0] run_floor_reg;
+  reg [4:0] run_tail_reg;
+  reg run_proportionate_reg;
+  reg [47:0] run_power_reg;
+  reg [15:0] run_step_mantissa_reg;
+  reg [5:0] run_step_shift_reg;
+  reg [15:0] run_gain_mantissa_reg;
+  reg [5:0] run_gain_shift_reg;
+  reg [127:0] run_z_reg;
+  reg [`SLEC_LEVEL_W-1:0] run_level_reg;
+  reg [SAMPLE_W-1:0] sample_new_reg;
+  reg [SAMPLE_W-1:0] sample_old_reg;
+
+  wire [WORD_W:0] run_words = {run_tail_reg, 2'b00};
+  wire [7:0] pf_lags = {pf_cfg_reg[32:28], 3'b000} + 8'd1;
+
+  // ---------------------------------------------------------------------------
+  // Configuration memory
+  // ---------------------------------------------------------------------------
+  wire state_init = init_valid && ({1'b0, init_index} < NUM_SLOTS);
+  wire state_save = (run_state_reg == RUN_SAVE);
+  wire state_write = state_init || state_save;
+  wire [CFG_BITS-1:0] cfg_apply_word = {
+    apply_cfg[`SLEC_CFG_IPNLMS],
+    apply_cfg[`SLEC_CFG_TAIL_MSB:`SLEC_CFG_TAIL_LSB],
+    apply_cfg[`SLEC_CFG_FLOOR_MSB:`SLEC_CFG_FLOOR_LSB],
+    apply_cfg[`SLEC_CFG_A_MSB:`SLEC_CFG_A_LSB],
+    apply_cfg[`SLEC_CFG_MU_MSB:`SLEC_CFG_MU_LSB]
+  };
+  wire [CFG_BITS-1:0] cfg_reset_word = {1'b0, TAIL_BLOCKS[4:0], 16'd16, 4'd0, 8'd128};
+  wire cfg_write = init_valid || apply_valid;
+  wire cfg_read = (pf_state_reg == PF_READ) && !cfg_write && !state_write;
+  wire [CFG_BITS-1:0] cfg_rdata;
+  reg [CFG_BITS-1:0] cfg_rdata_reg;
+
+  slec_ram_sp #(
+      .WIDTH(CFG_BITS),
+      .DEPTH(NUM_CHANNELS)
+  ) u_cfg_ram (
+      .clk  (clk),
+      .ce   (cfg_write || cfg_read),
+      .we   (cfg_write),
+      .addr (init_valid ? init_index : (apply_valid ? apply_channel : pf_channel_reg)),
+      .wdata(init_valid ? cfg_reset_word : cfg_apply_word),
+      .rdata(cfg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot state memory
+  // ---------------------------------------------------------------------------
+  wire [STATE_BITS-1:0] state_save_word = {
+    run_gain_shift_reg,
+    run_gain_mantissa_reg,
+    run_step_shift_reg,
+    run_step_mantissa_reg,
+    run_power_reg
+  };
+  wire [STATE_BITS-1:0] state_rdata;
+  reg [STATE_BITS-1:0] state_rdata_reg;
+
+  slec_ram_sp #(
+      .WIDTH(STATE_BITS),
+      .DEPTH(NUM_SLOTS)
+  ) u_state_ram (
+      .clk  (clk),
+      .ce   (state_write || cfg_read),
+      .we   (state_write),
+      .addr (state_init ? init_index[SL_W-1:0] : (state_save ? run_slot_reg : pf_slot_reg)),
+      .wdata(state_init ? {STATE_BITS{1'b0}} : state_save_word),
+      .rdata(state_rdata)
+  );
+
+  always @(posedge clk) begin
+    cfg_rdata_reg   <= cfg_rdata;
+    state_rdata_reg <= state_rdata;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot stream and prefetch
+  // ---------------------------------------------------------------------------
+  wire slot_take = slot_valid && slot_ready;
+  wire hist_take = bg_hist_req_valid && bg_hist_req_ready;
+  wire sin_take = bg_sin_req_valid && bg_sin_req_ready;
+  wire switch_slot = (pf_state_reg == PF_FULL) && (run_state_reg == RUN_IDLE);
+
+  assign slot_ready = busy_reg && !stream_done_reg && (pf_state_reg == PF_IDLE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_state_reg      <= PF_IDLE;
+      sin_pending_reg   <= 1'b0;
+      sin_received_reg  <= 1'b0;
+      hist_sent_reg     <= 8'd0;
+      hist_received_reg <= 8'd0;
+    end else begin
+      case (pf_state_reg)
+        PF_IDLE: begin
+          if (slot_take && slot_occupied) begin
+            pf_state_reg      <= PF_READ;
+            sin_pending_reg   <= 1'b1;
+            sin_received_reg  <= 1'b0;
+            hist_sent_reg     <= 8'd0;
+            hist_received_reg <= 8'd0;
+          end
+        end
+        PF_READ: begin
+          if (cfg_read) begin
+            pf_state_reg <= PF_WAIT;
+          end
+        end
+        PF_WAIT: pf_state_reg <= PF_TAKE;
+        PF_TAKE: pf_state_reg <= PF_LOAD;
+        PF_LOAD: begin
+          if (sin_received_reg && (hist_received_reg == pf_lags)) begin
+            pf_state_reg <= PF_FULL;
+          end
+        end
+        PF_FULL: begin
+          if (switch_slot) begin
+            pf_state_reg <= PF_IDLE;
+          end
+        end
+        default: pf_state_reg <= PF_IDLE;
+      endcase
+
+      if (sin_take) begin
+        sin_pending_reg <= 1'b0;
+      end
+      if (bg_sin_rsp_valid) begin
+        sin_received_reg <= 1'b1;
+      end
+      if (hist_take) begin
+        hist_sent_reg <= hist_sent_reg + 8'd1;
+      end
+      if (bg_hist_rsp_valid) begin
+        hist_received_reg <= hist_received_reg + 8'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_take && slot_occupied) begin
+      pf_slot_reg    <= slot_index;
+      pf_channel_reg <= slot_channel;
+      pf_reset_reg   <= slot_reset || seq_frame_lost;
+    end
+    if (pf_state_reg == PF_TAKE) begin
+      pf_cfg_reg        <= cfg_rdata_reg;
+      pf_state_word_reg <= state_rdata_reg;
+    end
+    if (bg_sin_rsp_valid) begin
+      pf_z_reg <= bg_sin_rsp_z;
+    end
+  end
+
+  assign bg_sin_req_valid    = sin_pending_reg;
+  assign bg_sin_req_channel  = pf_channel_reg;
+  assign bg_hist_req_valid   = (pf_state_reg == PF_LOAD) && (hist_sent_reg != pf_lags);
+  assign bg_hist_req_channel = pf_channel_reg;
+  assign bg_hist_req_lag     = hist_sent_reg;
+
+  // ---------------------------------------------------------------------------
+  // Window memories: two buffers, even and odd lags
+  // ---------------------------------------------------------------------------
+  wire [PAIR_W-1:0] read_pair = count_reg[PAIR_W-1:0] - {{(PAIR_W - 1) {1'b0}}, 1'b1};
+  wire                     window_read = (run_state_reg == RUN_SWEEP) && (count_reg >= 8'd1) &&
+                                         (count_reg <= {{(COUNT_W - WORD_W - 1) {1'b0}}, run_words} + 8'd1);
+  wire [`SLEC_FRAME_W-1:0] window_rdata[0:3];
+  reg [`SLEC_FRAME_W-1:0] pair_even_reg;
+  reg [`SLEC_FRAME_W-1:0] pair_odd_reg;
+  reg [`SLEC_FRAME_W-1:0] older_even_reg;
+  reg [`SLEC_FRAME_W-1:0] older_odd_reg;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 4; bank = bank + 1) begin : g_window
+      localparam BUFFER = bank / 2;
+      localparam PARITY = bank % 2;
+      wire load_here = bg_hist_rsp_valid && (run_buffer_reg != BUFFER[0]) &&
+                       (hist_received_reg[0] == PARITY[0]);
+      wire read_here = window_read && (run_buffer_reg == BUFFER[0]);
+
+      slec_ram_sp #(
+          .WIDTH(`SLEC_FRAME_W),
+          .DEPTH(PAIRS)
+      ) u_window_ram (
+          .clk  (clk),
+          .ce   (load_here || read_here),
+          .we   (load_here),
+          .addr (load_here ? hist_received_reg[PAIR_W:1] : read_pair),
+          .wdata(bg_hist_rsp_data),
+          .rdata(window_rdata[bank])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    pair_even_reg  <= window_rdata[{run_buffer_reg, 1'b0}];
+    pair_odd_reg   <= window_rdata[{run_buffer_reg, 1'b1}];
+    older_even_reg <= pair_even_reg;
+    older_odd_reg  <= pair_odd_reg;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane samples
+  // ---------------------------------------------------------------------------
+  // Entry r of the span is x(8p + 7 - 16w - r) for word w. The filter sample
+  // of lane t is entry t + 7 - k and its update sample the next one.
+  wire [SAMPLE_W-1:0] span                                   [     0:23];
+  reg  [SAMPLE_W-1:0] update_sample_reg                      [0:LANES-1];
+  reg  [SAMPLE_W-1:0] filter_sample_reg                      [0:LANES-1];
+  wire [         4:0] span_base = 5'd7 - {2'b00, sample_reg};
+
+  genvar r;
+  generate
+    for (r = 0; r < 8; r = r + 1) begin : g_span
+      assign span[r]    = older_even_reg[(7-r)*SAMPLE_W+:SAMPLE_W];
+      assign span[r+8]  = older_odd_reg[(7-r)*SAMPLE_W+:SAMPLE_W];
+      assign span[r+16] = pair_even_reg[(7-r)*SAMPLE_W+:SAMPLE_W];
+    end
+  endgenerate
+
+  integer lane;
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      filter_sample_reg[lane] <= span[span_base+lane[4:0]];
+      update_sample_reg[lane] <= span[span_base+lane[4:0]+5'd1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  reg  [`SLEC_BG_WORD_W-1:0] coef_word_reg;
+  wire [`SLEC_BG_WORD_W-1:0] coef_updated;
+  wire [       32*LANES-1:0] filter_products;
+  wire [       17*LANES-1:0] coef_magnitudes;
+  wire [       32*LANES-1:0] power_terms;
+  wire [                6:0] gain_base = 7'd32 - {run_proportion_reg[3], run_proportion_reg, 2'b00};
+
+  always @(posedge clk) begin
+    coef_word_reg <= bg_coef_rd_rsp_data;
+  end
+
+  genvar t;
+  generate
+    for (t = 0; t < LANES; t = t + 1) begin : g_lane
+      wire [15:0] magnitude;
+
+      slec_bg_lane #(
+          .IPNLMS_EN(IPNLMS_EN)
+      ) u_lane (
+          .clk           (clk),
+          .coef_in       (coef_word_reg[t*COEF_W+:COEF_W]),
+          .sample_update (update_sample_reg[t]),
+          .sample_filter (filter_sample_reg[t]),
+          .step_mantissa (run_step_mantissa_reg),
+          .step_shift    (run_step_shift_reg),
+          .gain_mantissa (run_gain_mantissa_reg),
+          .gain_shift    (run_gain_shift_reg),
+          .gain_base     (gain_base),
+          .proportionate (run_proportionate_reg),
+          .power_sweep   (power_sweep_reg),
+          .coef_out      (coef_updated[t*COEF_W+:COEF_W]),
+          .filter_product(filter_products[t*32+:32]),
+          .coef_magnitude(magnitude),
+          .power_term    (power_terms[t*32+:32])
+      );
+
+      assign coef_magnitudes[t*17+:17] = {1'b0, magnitude};
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Sums over the tail
+  // ---------------------------------------------------------------------------
+  wire [35:0] filter_word_sum;
+  reg [47:0] filter_acc_reg;
+  wire [25:0] magnitude_acc;
+  wire [47:0] weighted_acc;
+
+  wire [COUNT_W-1:0] words_count = {{(COUNT_W - WORD_W - 1) {1'b0}}, run_words};
+  wire [COUNT_W-1:0] filter_word = count_reg - FILTER_SUM_AT;
+  wire [COUNT_W-1:0] weighted_word = count_reg - WEIGHTED_SUM_AT;
+  wire filter_in_range = (count_reg >= FILTER_SUM_AT) && (filter_word < words_count);
+  wire weighted_in_range = (count_reg >= WEIGHTED_SUM_AT) && (weighted_word < words_count);
+
+  slec_bg_sum #(
+      .IN_W(32)
+  ) u_filter_sum (
+      .clk     (clk),
+      .in_terms(filter_products),
+      .out_sum (filter_word_sum)
+  );
+
+  always @(posedge clk) begin
+    if (filter_in_range) begin
+      filter_acc_reg <= ((count_reg == FILTER_SUM_AT) ? 48'd0 : filter_acc_reg) +
+                        {{12{filter_word_sum[35]}}, filter_word_sum};
+    end
+  end
+
+  generate
+    if (IPNLMS_EN != 0) begin : g_weighted
+      wire [20:0] magnitude_word_sum;
+      wire [35:0] weighted_word_sum;
+      reg  [25:0] magnitude_acc_reg;
+      reg  [47:0] weighted_acc_reg;
+
+      slec_bg_sum #(
+          .IN_W(17)
+      ) u_magnitude_sum (
+          .clk     (clk),
+          .in_terms(coef_magnitudes),
+          .out_sum (magnitude_word_sum)
+      );
+
+      slec_bg_sum #(
+          .IN_W(32)
+      ) u_weighted_sum (
+          .clk     (clk),
+          .in_terms(power_terms),
+          .out_sum (weighted_word_sum)
+      );
+
+      always @(posedge clk) begin
+        if (filter_in_range) begin
+          magnitude_acc_reg <= ((count_reg == FILTER_SUM_AT) ? 26'd0 : magnitude_acc_reg) +
+                               {5'd0, magnitude_word_sum};
+        end
+        if (weighted_in_range) begin
+          weighted_acc_reg <= ((count_reg == WEIGHTED_SUM_AT) ? 48'd0 : weighted_acc_reg) +
+                              {12'd0, weighted_word_sum};
+        end
+      end
+
+      assign magnitude_acc = magnitude_acc_reg;
+      assign weighted_acc  = weighted_acc_reg;
+    end else begin : g_no_weighted
+      // verilator lint_off UNUSEDSIGNAL
+      wire unused_terms = &{1'b0, coef_magnitudes, power_terms, weighted_in_range};
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign magnitude_acc = 26'd0;
+      assign weighted_acc  = 48'd0;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Step of each sample
+  // ---------------------------------------------------------------------------
+  wire        step_valid;
+  wire [15:0] step_error;
+  wire [47:0] step_power;
+  wire [15:0] step_mantissa;
+  wire [ 5:0] step_shift;
+  wire [15:0] step_gain_mantissa;
+  wire [ 5:0] step_gain_shift;
+  wire [15:0] error_magnitude = step_error[15] ? (16'd0 - step_error) : step_error;
+
+  slec_bg_step #(
+      .IPNLMS_EN(IPNLMS_EN)
+  ) u_step (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (step_start_reg),
+      .filter_sum    (filter_acc_reg),
+      .magnitude_sum (magnitude_acc),
+      .weighted_sum  (weighted_acc),
+      .power_previous(run_power_reg),
+      .power_direct  (run_reset_reg && (sample_reg == 3'd0)),
+      .sample_new    (sample_new_reg),
+      .sample_old    (sample_old_reg),
+      .send_in       (run_z_reg[sample_reg*SAMPLE_W+:SAMPLE_W]),
+      .mu            (run_mu_reg),
+      .proportion    (run_proportion_reg),
+      .power_floor   (run_floor_reg),
+      .tail          (run_tail_reg),
+      .proportionate (run_proportionate_reg),
+      .out_valid     (step_valid),
+      .error         (step_error),
+      .power         (step_power),
+      .step_mantissa (step_mantissa),
+      .step_shift    (step_shift),
+      .gain_mantissa (step_gain_mantissa),
+      .gain_shift    (step_gain_shift)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sweep sequencing
+  // ---------------------------------------------------------------------------
+  wire sweep_end = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
+                   (count_reg == words_count + WEIGHTED_SUM_AT);
+  wire power_end = (run_state_reg == RUN_SWEEP) && power_sweep_reg &&
+                   (count_reg == words_count + FILTER_SUM_AT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_state_reg   <= RUN_IDLE;
+      run_buffer_reg  <= 1'b0;
+      count_reg       <= {COUNT_W{1'b0}};
+      sample_reg      <= 3'd0;
+      power_sweep_reg <= 1'b0;
+      step_start_reg  <= 1'b0;
+      bgv_reg         <= 1'b0;
+    end else begin
+      step_start_reg <= sweep_end;
+      bgv_reg        <= sweep_end && run_reset_reg && (sample_reg == 3'd0);
+      case (run_state_reg)
+        RUN_IDLE: begin
+          if (switch_slot) begin
+            run_state_reg   <= RUN_SWEEP;
+            run_buffer_reg  <= !run_buffer_reg;
+            count_reg       <= {COUNT_W{1'b0}};
+            sample_reg      <= 3'd0;
+            power_sweep_reg <= pf_reset_reg;
+          end
+        end
+        RUN_SWEEP: begin
+          count_reg <= count_reg + 8'd1;
+          if (power_end) begin
+            power_sweep_reg <= 1'b0;
+            count_reg       <= {COUNT_W{1'b0}};
+          end
+          if (sweep_end) begin
+            run_state_reg <= RUN_STEP;
+          end
+        end
+        RUN_STEP: begin
+          if (step_valid) begin
+            count_reg <= {COUNT_W{1'b0}};
+            if (sample_reg == 3'd7) begin
+              run_state_reg <= RUN_SAVE;
+            end else begin
+              run_state_reg <= RUN_SWEEP;
+              sample_reg    <= sample_reg + 3'd1;
+            end
+          end
+        end
+        RUN_SAVE: run_state_reg <= RUN_IDLE;
+        default:  run_state_reg <= RUN_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sweep context
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (switch_slot) begin
+      run_slot_reg          <= pf_slot_reg;
+      run_channel_reg       <= pf_channel_reg;
+      run_reset_reg         <= pf_reset_reg;
+      run_mu_reg            <= pf_cfg_reg[7:0];
+      run_proportion_reg    <= pf_cfg_reg[11:8];
+      run_floor_reg         <= pf_cfg_reg[27:12];
+      run_tail_reg          <= pf_cfg_reg[32:28];
+      run_proportionate_reg <= pf_cfg_reg[33] && (IPNLMS_EN != 0);
+      run_power_reg         <= pf_state_word_reg[47:0];
+      run_step_mantissa_reg <= pf_reset_reg ? 16'd0 : pf_state_word_reg[63:48];
+      run_step_shift_reg    <= pf_reset_reg ? 6'd0 : pf_state_word_reg[69:64];
+      run_gain_mantissa_reg <= pf_reset_reg ? 16'd0 : pf_state_word_reg[85:70];
+      run_gain_shift_reg    <= pf_reset_reg ? 6'd0 : pf_state_word_reg[91:86];
+      run_z_reg             <= pf_z_reg;
+      run_level_reg         <= {`SLEC_LEVEL_W{1'b0}};
+    end
+    if (power_end) begin
+      run_power_reg <= filter_acc_reg;
+    end
+    if ((run_state_reg == RUN_STEP) && step_valid) begin
+      run_power_reg         <= step_power;
+      run_step_mantissa_reg <= step_mantissa;
+      run_step_shift_reg    <= step_shift;
+      run_gain_mantissa_reg <= step_gain_mantissa;
+      run_gain_shift_reg    <= step_gain_shift;
+      run_level_reg         <= run_level_reg + {3'd0, error_magnitude};
+    end
+    if (count_reg == LANE_IN) begin
+      sample_new_reg <= filter_sample_reg[0];
+    end
+    if (count_reg == words_count + LANE_IN - 8'd1) begin
+      sample_old_reg <= update_sample_reg[LANES-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory ports
+  // ---------------------------------------------------------------------------
+  wire [COUNT_W-1:0] write_word = count_reg - WRITE_AT;
+
+  assign bg_coef_rd_req_valid = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
+                                (count_reg < words_count);
+  assign bg_coef_rd_req_slot = run_slot_reg;
+  assign bg_coef_rd_req_word = count_reg[5:0];
+  assign bg_coef_wr_valid     = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
+                                (count_reg >= WRITE_AT) && (write_word < words_count);
+  assign bg_coef_wr_slot = run_slot_reg;
+  assign bg_coef_wr_word = write_word[5:0];
+  assign bg_coef_wr_data = coef_updated;
+  assign bg_bgv_set_valid = bgv_reg;
+  assign bg_bgv_set_slot = run_slot_reg;
+
+  // ---------------------------------------------------------------------------
+  // Period control
+  // ---------------------------------------------------------------------------
+  wire all_done = busy_reg && stream_done_reg && (pf_state_reg == PF_IDLE) &&
+                  (run_state_reg == RUN_IDLE) && !fst_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg        <= 1'b0;
+      stream_done_reg <= 1'b0;
+      done_reg        <= 1'b0;
+      fst_reg         <= 1'b0;
+    end else begin
+      done_reg <= all_done;
+      fst_reg  <= (run_state_reg == RUN_SAVE);
+      if (seq_process_start) begin
+        busy_reg        <= 1'b1;
+        stream_done_reg <= 1'b0;
+      end else if (all_done) begin
+        busy_reg <= 1'b0;
+      end
+      if (slot_take && slot_last) begin
+        stream_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign bg_done     = done_reg;
+  assign bg_busy     = busy_reg;
+  assign fst_valid   = fst_reg;
+  assign fst_channel = run_channel_reg;
+  assign fst_level   = run_level_reg;
 
 endmodule

@@ -1,0 +1,140 @@
+// =============================================================================
+// slec_bg_checker.sv
+// Assertions on the background engine ports
+// =============================================================================
+
+module slec_bg_checker #(
+    parameter CH_W = 9,
+    parameter SL_W = 8
+) (
+    input wire            clk,
+    input wire            rst_n,
+    input wire            bg_busy,
+    input wire            bg_done,
+    input wire            slot_valid,
+    input wire            slot_ready,
+    input wire            bg_sin_req_valid,
+    input wire            bg_sin_req_ready,
+    input wire [CH_W-1:0] bg_sin_req_channel,
+    input wire            bg_hist_req_valid,
+    input wire            bg_hist_req_ready,
+    input wire [CH_W-1:0] bg_hist_req_channel,
+    input wire [     7:0] bg_hist_req_lag,
+    input wire            bg_coef_rd_req_valid,
+    input wire [SL_W-1:0] bg_coef_rd_req_slot,
+    input wire [     5:0] bg_coef_rd_req_word,
+    input wire            bg_coef_wr_valid,
+    input wire [SL_W-1:0] bg_coef_wr_slot,
+    input wire [     5:0] bg_coef_wr_word,
+    input wire            bg_bgv_set_valid,
+    input wire            fst_valid
+);
+
+  localparam WRITE_DISTANCE = 13;
+
+  // ---------------------------------------------------------------------------
+  // Slot stream from the scheduler holds until taken
+  // ---------------------------------------------------------------------------
+  slot_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && !slot_ready |=> slot_valid);
+
+  // ---------------------------------------------------------------------------
+  // Request handshakes hold until taken
+  // ---------------------------------------------------------------------------
+  sin_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bg_sin_req_valid && !bg_sin_req_ready |=> bg_sin_req_valid && $stable(
+      bg_sin_req_channel
+  ));
+
+  hist_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bg_hist_req_valid && !bg_hist_req_ready |=>
+      bg_hist_req_valid && $stable(
+      bg_hist_req_channel
+  ) && $stable(
+      bg_hist_req_lag
+  ));
+
+  hist_lag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bg_hist_req_valid |-> bg_hist_req_lag <= 8'd128);
+
+  // ---------------------------------------------------------------------------
+  // Coefficient traffic
+  // ---------------------------------------------------------------------------
+  opposite_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bg_coef_rd_req_valid && bg_coef_wr_valid |-> bg_coef_rd_req_word[0] != bg_coef_wr_word[0]);
+
+  // verilator lint_off TICKCOUNT
+  write_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) bg_coef_wr_valid |-> $past(
+      bg_coef_rd_req_valid, WRITE_DISTANCE
+  ) && $past(
+      bg_coef_rd_req_word, WRITE_DISTANCE
+  ) == bg_coef_wr_word && $past(
+      bg_coef_rd_req_slot, WRITE_DISTANCE
+  ) == bg_coef_wr_slot);
+
+  traffic_in_process :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bg_coef_rd_req_valid || bg_coef_wr_valid || bg_bgv_set_valid || fst_valid ||
+      bg_hist_req_valid || bg_sin_req_valid |-> bg_busy);
+
+  // ---------------------------------------------------------------------------
+  // Period control
+  // ---------------------------------------------------------------------------
+  done_single :
+  assert property (@(posedge clk) disable iff (!rst_n) bg_done |=> !bg_done);
+
+  done_ends_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) bg_done |-> !bg_busy);
+
+  ready_in_process :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_ready |-> bg_busy);
+
+  // The first edge of a simulation races the reset drive, so the check waits
+  // for one edge with reset seen low.
+  reg reset_seen_reg;
+
+  initial reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  idle_in_reset :
+  assert property (@(posedge clk)
+    reset_seen_reg && !rst_n |=> !bg_busy && !bg_done && !slot_ready && !bg_coef_wr_valid && !fst_valid);
+
+endmodule
+
+bind slec_bg slec_bg_checker #(
+    .CH_W(CH_W),
+    .SL_W(SL_W)
+) u_slec_bg_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .bg_busy             (bg_busy),
+    .bg_done             (bg_done),
+    .slot_valid          (slot_valid),
+    .slot_ready          (slot_ready),
+    .bg_sin_req_valid    (bg_sin_req_valid),
+    .bg_sin_req_ready    (bg_sin_req_ready),
+    .bg_sin_req_channel  (bg_sin_req_channel),
+    .bg_hist_req_valid   (bg_hist_req_valid),
+    .bg_hist_req_ready   (bg_hist_req_ready),
+    .bg_hist_req_channel (bg_hist_req_channel),
+    .bg_hist_req_lag     (bg_hist_req_lag),
+    .bg_coef_rd_req_valid(bg_coef_rd_req_valid),
+    .bg_coef_rd_req_slot (bg_coef_rd_req_slot),
+    .bg_coef_rd_req_word (bg_coef_rd_req_word),
+    .bg_coef_wr_valid    (bg_coef_wr_valid),
+    .bg_coef_wr_slot     (bg_coef_wr_slot),
+    .bg_coef_wr_word     (bg_coef_wr_word),
+    .bg_bgv_set_valid    (bg_bgv_set_valid),
+    .fst_valid           (fst_valid)
+);

@@ -1,0 +1,509 @@
+# =============================================================================
+# tb_bg.py
+# slec_bg cocotb tests against the background model
+# =============================================================================
+
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import bg  # noqa: E402
+
+CFG_IPNLMS = 9
+CFG_TAIL = 14
+CFG_MU = 19
+CFG_A = 27
+CFG_FLOOR = 31
+RD_LAT = 4
+WRITE_DISTANCE = 13
+TIMEOUT = 20000
+
+
+def params(dut):
+    return {
+        "channels": int(dut.NUM_CHANNELS.value),
+        "taps": int(dut.NUM_TAPS.value),
+        "slots": int(dut.NUM_SLOTS.value),
+        "ipnlms_en": bool(int(dut.IPNLMS_EN.value)),
+    }
+
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (width * index)
+    return word
+
+
+def unpack(word, width, count):
+    values = []
+    for index in range(count):
+        value = (word >> (width * index)) & ((1 << width) - 1)
+        values.append(value - (1 << width) if value >> (width - 1) else value)
+    return values
+
+
+def cfg_word(cfg):
+    return ((int(cfg.ipnlms) << CFG_IPNLMS) | (cfg.tail << CFG_TAIL) | (cfg.mu << CFG_MU)
+            | ((cfg.a & 15) << CFG_A) | (cfg.floor << CFG_FLOOR))
+
+
+# -----------------------------------------------------------------------------
+# Environment: memory, ingress and sequencer models around the engine
+# -----------------------------------------------------------------------------
+class Env:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.p = params(dut)
+        self.rng = random.Random(seed)
+        self.words = self.p["taps"] // 16
+        self.mem = [[[0] * 16 for _ in range(self.words)] for _ in range(self.p["slots"])]
+        self.bgv = [False] * self.p["slots"]
+        self.x = [[] for _ in range(self.p["channels"])]
+        self.z = [[0] * 8 for _ in range(self.p["channels"])]
+        self.frame = -1
+        self.cfg = [bg.ChannelConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
+        self.owner = [None] * self.p["slots"]
+        self.pending_reset = [False] * self.p["slots"]
+        self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
+        self.model_coef = [[0] * self.p["taps"] for _ in range(self.p["slots"])]
+        self.expected_writes = deque()
+        self.expected_levels = deque()
+        self.expected_bgv = deque()
+        self.errors = []
+        self.read_pipe = deque([None] * RD_LAT)
+        self.hist_queue = deque()
+        self.sin_queue = deque()
+        self.slot_queue = deque()
+        self.ready_prob = 0.8
+        self.rsp_prob = 0.7
+        self.slot_prob = 0.8
+        self.slot_offered = False
+        self.frame_lost = False
+        self.process_start = False
+        self.apply_queue = deque()
+        self.cycle = 0
+        self.read_log = deque(maxlen=64)
+        self.levels = []
+        self.writes_seen = 0
+
+    def fail(self, message):
+        if len(self.errors) < 10:
+            self.errors.append(message)
+
+    # -------------------------------------------------------------------------
+    # Start-up
+    # -------------------------------------------------------------------------
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        self.drive_idle()
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for index in range(self.p["channels"]):
+            dut.init_valid.value = 1
+            dut.init_index.value = index
+            await FallingEdge(dut.clk)
+        dut.init_valid.value = 0
+        cocotb.start_soon(self.run())
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("init_valid", "init_index", "apply_valid", "apply_channel", "apply_cfg",
+                     "apply_new_call", "apply_tail_change", "seq_process_start",
+                     "seq_frame_lost", "slot_valid", "slot_index", "slot_channel",
+                     "slot_occupied", "slot_reset", "slot_last", "bg_sin_req_ready",
+                     "bg_sin_rsp_valid", "bg_sin_rsp_z", "bg_sin_rsp_flags",
+                     "bg_hist_req_ready", "bg_hist_rsp_valid", "bg_hist_rsp_data",
+                     "bg_coef_rd_rsp_valid", "bg_coef_rd_rsp_data"):
+            getattr(dut, name).value = 0
+
+    # -------------------------------------------------------------------------
+    # Signal access
+    # -------------------------------------------------------------------------
+    def history_word(self, channel, lag):
+        xs = self.x[channel]
+        values = []
+        for index in range(8):
+            n = 8 * self.frame - 8 * lag + index
+            values.append(xs[n] if 0 <= n < len(xs) else 0)
+        return pack(values, 16)
+
+    # -------------------------------------------------------------------------
+    # Cycle loop, at the falling edge
+    # -------------------------------------------------------------------------
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.step_apply()
+            self.step_sequencer()
+            self.step_slots()
+            self.step_sin()
+            self.step_hist()
+            self.step_coef()
+            self.step_outputs()
+
+    def step_apply(self):
+        dut = self.dut
+        if self.apply_queue:
+            channel, cfg = self.apply_queue.popleft()
+            dut.apply_valid.value = 1
+            dut.apply_channel.value = channel
+            dut.apply_cfg.value = cfg_word(cfg)
+        else:
+            dut.apply_valid.value = 0
+
+    def step_sequencer(self):
+        dut = self.dut
+        dut.seq_process_start.value = int(self.process_start)
+        self.process_start = False
+        dut.seq_frame_lost.value = int(self.frame_lost)
+
+    def step_slots(self):
+        dut = self.dut
+        ready = int(dut.slot_ready.value)
+        if self.slot_queue and (self.slot_offered or self.rng.random() < self.slot_prob):
+            slot, channel, occupied, reset, last = self.slot_queue[0]
+            dut.slot_valid.value = 1
+            dut.slot_index.value = slot
+            dut.slot_channel.value = channel
+            dut.slot_occupied.value = int(occupied)
+            dut.slot_reset.value = int(reset)
+            dut.slot_last.value = int(last)
+            self.slot_offered = not ready
+            if ready:
+                self.slot_queue.popleft()
+        else:
+            dut.slot_valid.value = 0
+
+    def step_sin(self):
+        dut = self.dut
+        ready = int(self.rng.random() < self.ready_prob)
+        dut.bg_sin_req_ready.value = ready
+        if int(dut.bg_sin_req_valid.value) and ready:
+            self.sin_queue.append(int(dut.bg_sin_req_channel.value))
+        if self.sin_queue and self.rng.random() < self.rsp_prob:
+            channel = self.sin_queue.popleft()
+            dut.bg_sin_rsp_valid.value = 1
+            dut.bg_sin_rsp_z.value = pack(self.z[channel], 16)
+            dut.bg_sin_rsp_flags.value = self.rng.randrange(16)
+        else:
+            dut.bg_sin_rsp_valid.value = 0
+
+    def step_hist(self):
+        dut = self.dut
+        ready = int(self.rng.random() < self.ready_prob)
+        dut.bg_hist_req_ready.value = ready
+        if int(dut.bg_hist_req_valid.value) and ready:
+            channel = int(dut.bg_hist_req_channel.value)
+            lag = int(dut.bg_hist_req_lag.value)
+            if lag > 128:
+                self.fail(f"history lag {lag} out of range")
+            self.hist_queue.append(self.history_word(channel, lag))
+        if self.hist_queue and self.rng.random() < self.rsp_prob:
+            dut.bg_hist_rsp_valid.value = 1
+            dut.bg_hist_rsp_data.value = self.hist_queue.popleft()
+        else:
+            dut.bg_hist_rsp_valid.value = 0
+
+    def step_coef(self):
+        dut = self.dut
+        rd = None
+        if int(dut.bg_coef_rd_req_valid.value):
+            slot = int(dut.bg_coef_rd_req_slot.value)
+            word = int(dut.bg_coef_rd_req_word.value)
+            data = self.mem[slot][word] if self.bgv[slot] else [0] * 16
+            rd = (slot, word, pack(data, 24))
+        if int(dut.bg_coef_wr_valid.value):
+            slot = int(dut.bg_coef_wr_slot.value)
+            word = int(dut.bg_coef_wr_word.value)
+            data = unpack(int(dut.bg_coef_wr_data.value), 24, 16)
+            self.writes_seen += 1
+            if rd is not None and (rd[1] & 1) == (word & 1):
+                self.fail(f"read and write in one bank at cycle {self.cycle}")
+            if not self.expected_writes:
+                self.fail(f"unexpected write slot {slot} word {word}")
+            else:
+                exp_slot, exp_word, exp_data = self.expected_writes.popleft()
+                if (slot, word, data) != (exp_slot, exp_word, exp_data):
+                    diff = [(j, d, e) for j, (d, e) in enumerate(zip(data, exp_data)) if d != e]
+                    self.fail(f"frame {self.frame} write slot {slot} word {word}, expected slot "
+                              f"{exp_slot} word {exp_word}, lanes differing {diff[:4]}")
+            self.mem[slot][word] = data
+        self.read_pipe.append(rd)
+        out = self.read_pipe.popleft()
+        dut.bg_coef_rd_rsp_valid.value = int(out is not None)
+        dut.bg_coef_rd_rsp_data.value = out[2] if out else self.rng.getrandbits(384)
+        if int(dut.bg_bgv_set_valid.value):
+            slot = int(dut.bg_bgv_set_slot.value)
+            if not self.expected_bgv or self.expected_bgv[0] != slot:
+                self.fail(f"unexpected BG-valid set of slot {slot}")
+            else:
+                self.expected_bgv.popleft()
+            self.bgv[slot] = True
+
+    def step_outputs(self):
+        dut = self.dut
+        if int(dut.fst_valid.value):
+            channel = int(dut.fst_channel.value)
+            level = int(dut.fst_level.value)
+            self.levels.append((self.frame, channel, level))
+            if not self.expected_levels:
+                self.fail(f"unexpected level of channel {channel}")
+            else:
+                expected = self.expected_levels.popleft()
+                if (channel, level) != expected:
+                    self.fail(f"frame {self.frame} level {(channel, level)} expected {expected}")
+
+    # -------------------------------------------------------------------------
+    # Test actions
+    # -------------------------------------------------------------------------
+    async def apply(self, channel, cfg):
+        self.apply_queue.append((channel, cfg))
+        while self.apply_queue:
+            await FallingEdge(self.dut.clk)
+        self.cfg[channel] = bg.ChannelConfig(**vars(cfg))
+
+    def grant(self, slot, channel, warm=None):
+        """Give a slot to a channel; warm holds coefficients of a warm load."""
+        self.owner[slot] = channel
+        self.pending_reset[slot] = True
+        taps = self.p["taps"]
+        if warm is None:
+            self.bgv[slot] = False
+            self.model_coef[slot] = [0] * taps
+        else:
+            coef = list(warm) + [0] * (taps - len(warm))
+            self.mem[slot] = [coef[16 * w:16 * w + 16] for w in range(self.words)]
+            self.bgv[slot] = True
+            self.model_coef[slot] = coef
+
+    def release(self, slot):
+        self.owner[slot] = None
+
+    async def run_frame(self, x_frames, z_frames, frame_lost=False):
+        """Process one period; x_frames and z_frames map channel to 8 samples."""
+        dut = self.dut
+        self.frame += 1
+        for channel in range(self.p["channels"]):
+            self.x[channel].extend(x_frames.get(channel, [0] * 8))
+            self.z[channel] = list(z_frames.get(channel, [0] * 8))
+
+        # Expected results, slot by slot
+        for slot in range(self.p["slots"]):
+            channel = self.owner[slot]
+            if channel is None:
+                continue
+            cfg = self.cfg[channel]
+            length = 64 * cfg.tail
+            reset = self.pending_reset[slot] or frame_lost
+            coef = self.model_coef[slot][:length]
+            xs = self.x[channel]
+            base = 8 * self.frame
+
+            def x_at(j, xs=xs, base=base):
+                n = base + j
+                return xs[n] if n >= 0 else 0
+
+            e_list, level, writes = bg.run_frame(self.model_state[slot], cfg, coef, x_at,
+                                                 self.z[channel], reset, self.p["ipnlms_en"])
+            self.model_coef[slot][:length] = coef
+            for sweep in writes:
+                for word in range(length // 16):
+                    self.expected_writes.append((slot, word, sweep[16 * word:16 * word + 16]))
+            self.expected_levels.append((channel, level))
+            if reset:
+                self.expected_bgv.append(slot)
+
+        # Slot stream
+        for slot in range(self.p["slots"]):
+            channel = self.owner[slot]
+            occupied = channel is not None
+            self.slot_queue.append((slot, channel if occupied else self.rng.randrange(self.p["channels"]),
+                                    occupied, self.pending_reset[slot] and occupied,
+                                    slot == self.p["slots"] - 1))
+            self.pending_reset[slot] = False
+        self.frame_lost = frame_lost
+        self.process_start = True
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        cycles = 1
+        while not int(dut.bg_done.value):
+            await FallingEdge(dut.clk)
+            cycles += 1
+            if cycles > TIMEOUT:
+                raise AssertionError(
+                    f"frame {self.frame}: bg_done not seen, prefetch state "
+                    f"{int(dut.pf_state_reg.value)}, sweep state {int(dut.run_state_reg.value)}, "
+                    f"errors {self.errors}")
+        self.frame_lost = False
+        await FallingEdge(dut.clk)
+        assert not self.errors, "\n".join(self.errors)
+        assert not self.expected_writes, f"frame {self.frame}: {len(self.expected_writes)} writes missing"
+        assert not self.expected_levels, f"frame {self.frame}: levels missing"
+        assert not self.expected_bgv, f"frame {self.frame}: BG-valid set missing"
+        return cycles
+
+
+# -----------------------------------------------------------------------------
+# Stimulus helpers
+# -----------------------------------------------------------------------------
+def noise(rng, sigma, count=8):
+    return [max(-32768, min(32767, int(rng.gauss(0, sigma)))) for _ in range(count)]
+
+
+def clipped(rng, count=8):
+    return [rng.choice([32767, -32768, rng.randrange(-32768, 32768)]) for _ in range(count)]
+
+
+def random_coefficients(rng, length, scale):
+    return [max(-(1 << 23), min((1 << 23) - 1, int(rng.gauss(0, scale)))) for _ in range(length)]
+
+
+def echo(env, channel, path, noise_level, rng):
+    xs = env.x[channel]
+    base = len(xs)
+    out = []
+    for k in range(8):
+        total = 0.0
+        for i, tap in enumerate(path):
+            n = base - 8 + k - i
+            if n >= 0 and tap:
+                total += tap * xs[n]
+        out.append(max(-32768, min(32767, int(total + rng.gauss(0, noise_level)))))
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def random_modes(dut):
+    """NLMS and IPNLMS slots on random, clipped and floor-held inputs."""
+    env = Env(dut, int(os.environ.get("BG_SEED", "7")))
+    rng = env.rng
+    await env.start()
+    p = env.p
+    max_tail = p["taps"] // 64
+    slots = min(p["slots"], 4)
+
+    for slot in range(slots):
+        channel = 2 * slot + 1
+        cfg = bg.ChannelConfig(mu=rng.choice([32, 128, 255]), a=rng.choice([-8, -4, 0, 4, 7]),
+                               floor=rng.choice([0, 1, 16, 400]),
+                               tail=rng.randrange(1, max_tail + 1), ipnlms=(slot % 2 == 1))
+        await env.apply(channel, cfg)
+        warm = random_coefficients(rng, 64 * cfg.tail, 1 << 19) if slot != 2 else None
+        env.grant(slot, channel, warm)
+
+    for frame in range(12):
+        x_frames = {}
+        z_frames = {}
+        for slot in range(slots):
+            channel = env.owner[slot]
+            if channel is None:
+                continue
+            kind = (frame + slot) % 4
+            if kind == 0:
+                x_frames[channel] = noise(rng, 4000)
+            elif kind == 1:
+                x_frames[channel] = clipped(rng)
+            elif kind == 2:
+                x_frames[channel] = noise(rng, 1.5)
+            else:
+                x_frames[channel] = noise(rng, 300)
+            z_frames[channel] = clipped(rng) if kind == 1 else noise(rng, 2000)
+        if frame == 4:
+            env.release(1)
+        if frame == 5:
+            env.grant(1, 6, random_coefficients(rng, env.p["taps"], 1 << 18))
+            await env.apply(6, bg.ChannelConfig(mu=200, a=2, floor=16, tail=max_tail,
+                                                ipnlms=True))
+        if frame == 7:
+            env.pending_reset[0] = True
+        if frame == 9:
+            cfg = bg.ChannelConfig(**vars(env.cfg[env.owner[3]]))
+            cfg.ipnlms = not cfg.ipnlms
+            cfg.a = -cfg.a if cfg.a > -8 else 3
+            await env.apply(env.owner[3], cfg)
+        await env.run_frame(x_frames, z_frames, frame_lost=(frame == 10))
+    dut._log.info("checked %d coefficient writes", env.writes_seen)
+
+
+@cocotb.test()
+async def empty_period(dut):
+    """A period without an occupied slot still ends with bg_done."""
+    env = Env(dut, 3)
+    await env.start()
+    cycles = await env.run_frame({}, {})
+    assert cycles < 4 * env.p["slots"] + 20, f"empty period took {cycles} cycles"
+
+
+@cocotb.test()
+async def capacity(dut):
+    """Cycles per slot-frame with every slot busy at the longest tail."""
+    env = Env(dut, 11)
+    rng = env.rng
+    await env.start()
+    env.ready_prob = 1.0
+    env.rsp_prob = 1.0
+    env.slot_prob = 1.0
+    tail = env.p["taps"] // 64
+    for slot in range(env.p["slots"]):
+        cfg = bg.ChannelConfig(tail=tail, ipnlms=(slot % 2 == 0), a=0)
+        await env.apply(slot, cfg)
+        env.grant(slot, slot, random_coefficients(rng, 64 * tail, 1 << 18))
+    figures = []
+    for frame in range(3):
+        x_frames = {c: noise(rng, 3000) for c in range(env.p["slots"])}
+        z_frames = {c: noise(rng, 1000) for c in range(env.p["slots"])}
+        cycles = await env.run_frame(x_frames, z_frames)
+        figures.append(cycles / env.p["slots"])
+    dut._log.info("cycles per slot-frame: reset frame %.1f, average %.1f, worst %.1f",
+                  figures[0], sum(figures[1:]) / len(figures[1:]), max(figures))
+    worst = max(figures)
+    assert worst <= 1100, f"capacity target missed: {worst:.1f} cycles per slot-frame"
+
+
+@cocotb.test()
+async def convergence(dut):
+    """Error level falls on a fixed sparse echo path at 64 taps."""
+    env = Env(dut, 5)
+    rng = env.rng
+    await env.start()
+    path = [0.0] * 64
+    path[6], path[9], path[17], path[30] = 0.45, -0.3, 0.12, -0.05
+    results = {}
+    for ipnlms in (False, True):
+        channel = int(ipnlms)
+        await env.apply(channel, bg.ChannelConfig(tail=1, mu=128, ipnlms=ipnlms))
+        env.grant(int(ipnlms), channel)
+    levels = {0: [], 1: []}
+    for frame in range(150):
+        x_frames = {c: noise(rng, 2500) for c in (0, 1)}
+        for c in (0, 1):
+            env.x[c].extend(x_frames[c])
+        z_frames = {c: echo(env, c, path, 2.0, rng) for c in (0, 1)}
+        for c in (0, 1):
+            del env.x[c][-8:]
+        await env.run_frame(x_frames, z_frames)
+    for frame, channel, level in env.levels:
+        levels[channel].append(level)
+    for channel in (0, 1):
+        first = sum(levels[channel][:10])
+        last = sum(levels[channel][-10:])
+        results[channel] = (first, last)
+        dut._log.info("channel %d level first %d last %d", channel, first, last)
+        assert last * 10 < first, f"channel {channel} did not converge: {first} to {last}"
