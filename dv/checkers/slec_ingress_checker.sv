@@ -1,0 +1,216 @@
+// =============================================================================
+// slec_ingress_checker.sv
+// Assertions for slec_ingress and its stream receivers
+// =============================================================================
+
+module slec_ingress_checker #(
+    parameter CH_W = 9
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            init_busy,
+    input logic            s_axis_rin_tready,
+    input logic            s_axis_sin_tready,
+    input logic            seq_tick,
+    input logic            rx_busy,
+    input logic            rx_done,
+    input logic            hist_wr_valid,
+    input logic            hist_wr_ready,
+    input logic [CH_W-1:0] hist_wr_channel,
+    input logic [   127:0] hist_wr_data,
+    input logic            hist_advance,
+    input logic            hist_done,
+    input logic            fg_sin_rsp_valid,
+    input logic            bg_sin_rsp_valid,
+    input logic            ev_valid,
+    input logic            ev_ready,
+    input logic [     8:0] ev_channel,
+    input logic            ev_stream,
+    input logic [     3:0] ev_code
+);
+
+  // Checks start at the first reset, because state before it is random
+  logic armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Stream acceptance
+  // -------------------------------------------------------------------------
+  a_ready_in_reset :
+  assert property (@(posedge clk) disable iff (!armed) (!rst_n || init_busy) |-> !s_axis_rin_tready && !s_axis_sin_tready);
+
+  a_ready_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_busy |-> !s_axis_rin_tready && !s_axis_sin_tready);
+
+  a_no_tick_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_busy && !rx_done |-> !seq_tick);
+
+  a_rx_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_done |=> !rx_done);
+
+  // -------------------------------------------------------------------------
+  // History commit
+  // -------------------------------------------------------------------------
+  a_hist_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) hist_wr_valid && !hist_wr_ready |=> hist_wr_valid && $stable(
+      hist_wr_channel
+  ) && $stable(
+      hist_wr_data
+  ));
+
+  a_hist_done_after_advance :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) hist_advance |=> hist_done);
+
+  a_no_write_at_advance :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) hist_advance |-> !hist_wr_valid);
+
+  // -------------------------------------------------------------------------
+  // Read ports and events
+  // -------------------------------------------------------------------------
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(fg_sin_rsp_valid && bg_sin_rsp_valid));
+
+  a_event_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev_channel
+  ) && $stable(
+      ev_stream
+  ) && $stable(
+      ev_code
+  ));
+
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ev_valid |-> ev_code >= 4'd1 && ev_code <= 4'd5);
+
+endmodule
+
+module slec_ingress_rx_checker #(
+    parameter CH_W = 9
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       init_valid,
+    input logic       rxcfg_valid,
+    input logic [1:0] fill_bank,
+    input logic       read_take,
+    input logic [1:0] read_bank,
+    input logic       word_write,
+    input logic [1:0] job_bank,
+    input logic       rd_valid,
+    input logic [1:0] rd_bank,
+    input logic       hold_load,
+    input logic       hold_valid,
+    input logic       engine_take,
+    input logic       late_set,
+    input logic       late_valid,
+    input logic       event_push,
+    input logic       event_valid,
+    input logic       zero_overflow,
+    input logic       zero_pop,
+    input logic       engine_port
+);
+
+  // Checks start at the first reset, because state before it is random
+  logic armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // One requester per bank memory and cycle
+  // -------------------------------------------------------------------------
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) init_valid |-> !rd_valid && !read_take && !word_write && !rxcfg_valid);
+
+  a_read_vs_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid && rxcfg_valid |-> rd_bank != fill_bank);
+
+  a_read_vs_engine_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid && read_take |-> rd_bank != read_bank);
+
+  a_read_vs_engine_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid && word_write |-> rd_bank != job_bank);
+
+  a_pass_vs_engine_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rxcfg_valid && read_take |-> fill_bank != read_bank);
+
+  a_pass_vs_engine_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rxcfg_valid && word_write |-> fill_bank != job_bank);
+
+  // -------------------------------------------------------------------------
+  // Registers are never overwritten while full
+  // -------------------------------------------------------------------------
+  a_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) hold_load |-> !hold_valid || engine_take);
+
+  a_late_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) late_set |-> !late_valid);
+
+  a_event_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) event_push |-> !event_valid);
+
+  a_zero_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !zero_overflow);
+
+  a_zero_port :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) zero_pop |-> !engine_port);
+
+endmodule
+
+bind slec_ingress slec_ingress_checker #(
+    .CH_W(CH_W)
+) u_slec_ingress_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_busy        (init_busy),
+    .s_axis_rin_tready(s_axis_rin_tready),
+    .s_axis_sin_tready(s_axis_sin_tready),
+    .seq_tick         (seq_tick),
+    .rx_busy          (rx_busy_reg),
+    .rx_done          (rx_done),
+    .hist_wr_valid    (hist_wr_valid),
+    .hist_wr_ready    (hist_wr_ready),
+    .hist_wr_channel  (hist_wr_channel),
+    .hist_wr_data     (hist_wr_data),
+    .hist_advance     (hist_advance),
+    .hist_done        (hist_done),
+    .fg_sin_rsp_valid (fg_sin_rsp_valid),
+    .bg_sin_rsp_valid (bg_sin_rsp_valid),
+    .ev_valid         (ev_valid),
+    .ev_ready         (ev_ready),
+    .ev_channel       (ev_channel),
+    .ev_stream        (ev_stream),
+    .ev_code          (ev_code)
+);
+
+bind slec_ingress_rx slec_ingress_rx_checker #(
+    .CH_W(CH_W)
+) u_slec_ingress_rx_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init_valid (init_valid),
+    .rxcfg_valid(rxcfg_valid),
+    .fill_bank  (fill_bank_reg),
+    .read_take  (read_take),
+    .read_bank  (read_bank),
+    .word_write (word_write),
+    .job_bank   (job_bank_reg),
+    .rd_valid   (rd_valid),
+    .rd_bank    (rd_bank),
+    .hold_load  (hold_load_asm || hold_load_beat),
+    .hold_valid (hold_valid_reg),
+    .engine_take(engine_take),
+    .late_set   (late_check_reg && asm_in_frame_reg && asm_in_range),
+    .late_valid (late_valid_reg),
+    .event_push (range_take || drop_event_push),
+    .event_valid(ev_valid_reg),
+    .zero_overflow(zero_direct && !zero_pop && zero_count_reg[3]),
+    .zero_pop     (zero_pop),
+    .engine_port  (read_take || state_write)
+);
