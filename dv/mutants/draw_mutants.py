@@ -46,9 +46,11 @@ SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|inout|parameter|"
                   r"\$)")
 
 
-def candidates(unit):
+def candidates(unit, files):
     rows = []
-    for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+    paths = [ROOT / f for f in files] if files else \
+        sorted((ROOT / "rtl" / unit).glob("*.v"))
+    for path in paths:
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//")[0]
             if not code.strip() or SKIP.match(code):
@@ -84,6 +86,8 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--test", required=True)
+    parser.add_argument("--files", nargs="*", default=[],
+                        help="draw from these files of the unit only")
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     args = parser.parse_args()
 
@@ -94,7 +98,7 @@ def main():
     taken = {(r[3], r[4]) for r in rows}
     next_id = 1 + max([int(r[0][1:]) for r in rows] or [0])
 
-    pool = [c for c in candidates(args.unit) if (c[1], str(c[2])) not in taken]
+    pool = [c for c in candidates(args.unit, args.files) if (c[1], str(c[2])) not in taken]
     control = [c for c in pool if c[0] == "control"]
     data = [c for c in pool if c[0] == "data"]
     want_control = (args.count + 1) // 2
