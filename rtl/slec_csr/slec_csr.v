@@ -92,7 +92,7 @@ module slec_csr #(
 
   localparam [31:0] BUILD_VALUE = NUM_CHANNELS | (NT << 16) | ((TONE_EN != 0 ? 1 : 0) << 24) |
         ((CNG_EN != 0 ? 1 : 0) << 25) | ((IPNLMS_EN != 0 ? 1 : 0) << 26);
-  localparam [3:0] GROUP_COUNT = NUM_GROUPS;
+  localparam [3:0] GROUP_COUNT = NUM_GROUPS[3:0];
   localparam [`SLEC_TAIL_W-1:0] TAIL_MAX = NT[`SLEC_TAIL_W-1:0];
   localparam [`SLEC_TUSER_W:0] CHANNEL_COUNT = NUM_CHANNELS[`SLEC_TUSER_W:0];
   localparam [`SLEC_TUSER_W:0] SLOT_COUNT = NUM_SLOTS[`SLEC_TUSER_W:0];
@@ -345,7 +345,7 @@ module slec_csr #(
           state_next    = STATE_IDLE;
           respond       = 1'b1;
           respond_error = access_error;
-          respond_data  = (access_error || req_write_reg) ? 32'd0 : global_rdata;
+          respond_data  = global_read ? global_rdata : 32'd0;
         end
       end
       STATE_CONFIG: begin

@@ -112,6 +112,7 @@ module slec_csr_cfg #(
   reg pass_active_reg;
   reg pass_kind_reg;
   reg [CH_W-1:0] pass_channel_reg;
+  reg [`SLEC_BANK_W-1:0] pass_bank_reg;
 
   reg s1_valid_reg;
   reg s1_kind_reg;
@@ -130,6 +131,9 @@ module slec_csr_cfg #(
   wire rx_request = seq_rx_start || rx_wait_reg;
   wire apply_request = seq_apply_start || apply_wait_reg;
   wire pass_begin = pass_drained && (rx_request || apply_request);
+  wire [`SLEC_BANK_W-1:0] rx_bank = seq_rx_start ? seq_rx_rin_bank : rx_bank_reg;
+  wire [`SLEC_BANK_W-1:0] apply_bank = seq_apply_start ? seq_apply_rin_bank : apply_bank_reg;
+  wire [`SLEC_BANK_W-1:0] pass_bank = rx_request ? rx_bank : apply_bank;
   wire pass_issue = pass_active_reg;
   wire pass_end = pass_active_reg && (pass_channel_reg == LAST_CHANNEL);
 
@@ -145,6 +149,7 @@ module slec_csr_cfg #(
       pass_active_reg  <= 1'b0;
       pass_kind_reg    <= PASS_RX;
       pass_channel_reg <= {CH_W{1'b0}};
+      pass_bank_reg    <= {`SLEC_BANK_W{1'b0}};
     end else begin
       if (seq_rx_start) begin
         rx_bank_reg <= seq_rx_rin_bank;
@@ -158,6 +163,7 @@ module slec_csr_cfg #(
         pass_active_reg  <= 1'b1;
         pass_kind_reg    <= rx_request ? PASS_RX : PASS_APPLY;
         pass_channel_reg <= {CH_W{1'b0}};
+        pass_bank_reg    <= pass_bank;
       end else if (pass_end) begin
         pass_active_reg <= 1'b0;
       end else if (pass_active_reg) begin
@@ -366,8 +372,8 @@ module slec_csr_cfg #(
   genvar bank;
   generate
     for (bank = 0; bank < `SLEC_NUM_BANKS; bank = bank + 1) begin : g_bank
-      wire tag_write = wb_write && (wb_kind_reg == PASS_RX) && (rx_bank_reg == bank);
-      wire tag_read = pass_issue && (pass_kind_reg == PASS_APPLY) && (apply_bank_reg == bank);
+      wire tag_write = wb_write && (wb_kind_reg == PASS_RX) && (pass_bank_reg == bank);
+      wire tag_read = pass_issue && (pass_kind_reg == PASS_APPLY) && (pass_bank_reg == bank);
 
       slec_ram_sp #(
           .WIDTH(TAG_W),
@@ -401,7 +407,7 @@ module slec_csr_cfg #(
     time_q_reg    <= time_rdata;
     state_q_reg   <= state_rdata[s1_channel_reg[0]];
     pending_q_reg <= pending_rdata[s1_channel_reg[0]];
-    tag_q_reg     <= (apply_bank_reg < `SLEC_NUM_BANKS) ? tag_rdata[apply_bank_reg] : {TAG_W{1'b0}};
+    tag_q_reg     <= (pass_bank_reg < `SLEC_NUM_BANKS) ? tag_rdata[pass_bank_reg] : {TAG_W{1'b0}};
   end
 
   // -------------------------------------------------------------------------

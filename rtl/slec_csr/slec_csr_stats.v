@@ -67,9 +67,13 @@ module slec_csr_stats #(
   wire acc_count_want = acc_valid && !acc_done_reg && acc_count_use && !acc_count_sent_reg;
   wire acc_stat_want = acc_valid && !acc_done_reg && acc_stat_use && !acc_stat_sent_reg;
 
+  reg gather_valid_reg;
+  reg [CH_W-1:0] gather_channel_reg;
+  reg [4*INC_W-1:0] gather_inc_reg;
+
   wire count_slot;
   wire stat_slot;
-  wire count_acc_issue = acc_count_want && count_slot;
+  wire count_acc_issue = acc_count_want && count_slot && !gather_valid_reg;
   wire stat_acc_issue = acc_stat_want && stat_slot;
 
   // -------------------------------------------------------------------------
@@ -78,19 +82,18 @@ module slec_csr_stats #(
   // Consecutive events of one channel merge into one update, which keeps a
   // channel-ordered event burst near one event per cycle on a port that can
   // take one read-modify-write every two cycles.
-  reg gather_valid_reg;
-  reg [CH_W-1:0] gather_channel_reg;
-  reg [4*INC_W-1:0] gather_inc_reg;
 
   wire ev_counted = (ev_code >= `SLEC_EV_LATE) && (ev_code <= `SLEC_EV_OVERFLOW);
   wire [1:0] ev_field = ev_code[1:0] - 2'd1;
   wire [INC_W-1:0] gather_field_inc = gather_inc_reg[ev_field*INC_W+:INC_W];
-  wire gather_issue = gather_valid_reg && count_slot && !acc_count_want;
+  wire gather_issue = gather_valid_reg && count_slot;
   wire gather_merge = gather_valid_reg && (gather_channel_reg == ev_channel) &&
         (gather_field_inc != INC_MAX);
   wire gather_take = !gather_valid_reg || gather_issue || gather_merge;
 
-  assign ev_ready = !init_busy && (!ev_counted || gather_take);
+  // Events already taken go ahead of an APB operation, and new ones wait for
+  // it, so CLR_STATS clears exactly the events accepted before it.
+  assign ev_ready = !init_busy && (!ev_counted || (gather_take && !acc_count_want));
 
   wire ev_count = ev_valid && ev_ready && ev_counted;
 

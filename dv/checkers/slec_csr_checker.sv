@@ -1,0 +1,217 @@
+// =============================================================================
+// slec_csr_checker.sv
+// APB, pass and stream assertions for slec_csr
+// =============================================================================
+
+module slec_csr_checker #(
+    parameter NUM_CHANNELS = 512,
+    parameter CH_W         = 9
+) (
+    input wire            clk,
+    input wire            rst_n,
+    input wire            s_apb_psel,
+    input wire            s_apb_penable,
+    input wire            s_apb_pready,
+    input wire            s_apb_pslverr,
+    input wire            init_valid,
+    input wire            init_busy,
+    input wire            seq_rx_start,
+    input wire [     1:0] seq_rx_rin_bank,
+    input wire            seq_apply_start,
+    input wire [     1:0] seq_apply_rin_bank,
+    input wire            rxcfg_valid,
+    input wire [CH_W-1:0] rxcfg_channel,
+    input wire            rxcfg_last,
+    input wire            apply_valid,
+    input wire [CH_W-1:0] apply_channel,
+    input wire            apply_last,
+    input wire            apply_done,
+    input wire            ev_valid,
+    input wire            ev_ready,
+    input wire [     8:0] ev_channel,
+    input wire            ev_stream,
+    input wire [     3:0] ev_code,
+    input wire            stat_valid,
+    input wire            stat_ready,
+    input wire [CH_W-1:0] stat_channel,
+    input wire [     2:0] stat_id,
+    input wire [    31:0] stat_value,
+    input wire            rb_req_valid,
+    input wire            rb_req_ready,
+    input wire [     1:0] rb_req_kind,
+    input wire [     8:0] rb_req_index,
+    input wire [    10:0] rb_req_element,
+    input wire            rb_rsp_valid,
+    input wire            rb_waiting,
+    input wire            rx_wait,
+    input wire            apply_wait,
+    input wire            pass_active,
+    input wire            pass_kind,
+    input wire            pass_drained,
+    input wire            acc_grant,
+    input wire [     5:0] event_level,
+    input wire            count_write,
+    input wire            count_issue,
+    input wire            stat_write,
+    input wire            stat_issue
+);
+
+  localparam [CH_W-1:0] LAST = NUM_CHANNELS - 1;
+
+  // Checks start with the first reset, because state before it is random
+  logic armed = 1'b0;
+
+  always @(posedge clk) begin
+    armed <= armed || !rst_n;
+  end
+
+
+  // -------------------------------------------------------------------------
+  // APB
+  // -------------------------------------------------------------------------
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        s_apb_pready |-> s_apb_psel && s_apb_penable);
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) s_apb_pslverr |-> s_apb_pready);
+  a_pready_init :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) init_busy |-> !s_apb_pready);
+  a_pready_reset :
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !s_apb_pready);
+  a_init_valid_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) init_valid |-> init_busy);
+
+  // -------------------------------------------------------------------------
+  // Sequencer contract and passes
+  // -------------------------------------------------------------------------
+  a_no_start_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        init_busy |-> !seq_rx_start && !seq_apply_start);
+  a_rx_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_rx_start |-> seq_rx_rin_bank != 2'd3);
+  a_apply_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        seq_apply_start |-> seq_apply_rin_bank != 2'd3);
+  a_rx_not_stacked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_rx_start |-> !rx_wait);
+  a_apply_not_stacked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_apply_start |-> !apply_wait);
+  a_rx_not_running :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        seq_rx_start |-> !(pass_active && pass_kind == 1'b0));
+  a_apply_not_running :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        seq_apply_start |-> !(pass_active && pass_kind == 1'b1));
+  a_one_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(rxcfg_valid && apply_valid));
+  a_rx_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        rxcfg_valid && !rxcfg_last |=> rxcfg_valid && rxcfg_channel == $past(
+      rxcfg_channel
+  ) + 1'b1);
+  a_rx_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        rxcfg_valid |-> rxcfg_last == (rxcfg_channel == LAST));
+  a_apply_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        apply_valid && !apply_last |=> apply_valid && apply_channel == $past(
+      apply_channel
+  ) + 1'b1);
+  a_apply_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        apply_valid |-> apply_last == (apply_channel == LAST));
+  a_apply_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) apply_last |=> apply_done);
+  a_grant_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        acc_grant |-> pass_drained && !pass_active);
+
+  // -------------------------------------------------------------------------
+  // Streams hold while stalled
+  // -------------------------------------------------------------------------
+  a_ev_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        ev_valid && !ev_ready |=> ev_valid && $stable(
+      {ev_channel, ev_stream, ev_code}
+  ));
+  a_ev_channel :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        ev_valid && ev_code >= 4'd1 && ev_code <= 4'd4 |-> ev_channel < NUM_CHANNELS);
+  a_stat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        stat_valid && !stat_ready |=> stat_valid && $stable(
+      {stat_channel, stat_id, stat_value}
+  ));
+  a_rb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        rb_req_valid && !rb_req_ready |=>
+        rb_req_valid && $stable(
+      {rb_req_kind, rb_req_index, rb_req_element}
+  ));
+  a_rb_response :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rb_rsp_valid |-> rb_waiting);
+
+  // -------------------------------------------------------------------------
+  // Internal invariants
+  // -------------------------------------------------------------------------
+  a_event_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) event_level <= 6'd32);
+  a_count_port :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(count_write && count_issue));
+  a_stat_port :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(stat_write && stat_issue));
+
+endmodule
+
+bind slec_csr slec_csr_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .CH_W        (CH_W)
+) u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pready      (s_apb_pready),
+    .s_apb_pslverr     (s_apb_pslverr),
+    .init_valid        (init_valid),
+    .init_busy         (init_busy),
+    .seq_rx_start      (seq_rx_start),
+    .seq_rx_rin_bank   (seq_rx_rin_bank),
+    .seq_apply_start   (seq_apply_start),
+    .seq_apply_rin_bank(seq_apply_rin_bank),
+    .rxcfg_valid       (rxcfg_valid),
+    .rxcfg_channel     (rxcfg_channel),
+    .rxcfg_last        (rxcfg_last),
+    .apply_valid       (apply_valid),
+    .apply_channel     (apply_channel),
+    .apply_last        (apply_last),
+    .apply_done        (apply_done),
+    .ev_valid          (ev_valid),
+    .ev_ready          (ev_ready),
+    .ev_channel        (ev_channel),
+    .ev_stream         (ev_stream),
+    .ev_code           (ev_code),
+    .stat_valid        (stat_valid),
+    .stat_ready        (stat_ready),
+    .stat_channel      (stat_channel),
+    .stat_id           (stat_id),
+    .stat_value        (stat_value),
+    .rb_req_valid      (rb_req_valid),
+    .rb_req_ready      (rb_req_ready),
+    .rb_req_kind       (rb_req_kind),
+    .rb_req_index      (rb_req_index),
+    .rb_req_element    (rb_req_element),
+    .rb_rsp_valid      (rb_rsp_valid),
+    .rb_waiting        (state_reg == STATE_RB_RSP),
+    .rx_wait           (u_cfg.rx_wait_reg),
+    .apply_wait        (u_cfg.apply_wait_reg),
+    .pass_active       (u_cfg.pass_active_reg),
+    .pass_kind         (u_cfg.pass_kind_reg),
+    .pass_drained      (u_cfg.pass_drained),
+    .acc_grant         (u_cfg.acc_grant),
+    .event_level       (u_events.level_reg),
+    .count_write       (u_stats.u_count_rmw.write_valid_reg),
+    .count_issue       (u_stats.u_count_rmw.issue),
+    .stat_write        (u_stats.u_stat_rmw.write_valid_reg),
+    .stat_issue        (u_stats.u_stat_rmw.issue)
+);

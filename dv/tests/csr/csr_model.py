@@ -1,0 +1,403 @@
+# =============================================================================
+# csr_model.py
+# Register-level reference model of slec_csr
+# =============================================================================
+
+from collections import deque
+
+# -----------------------------------------------------------------------------
+# Register map
+# -----------------------------------------------------------------------------
+ID = 0x00000
+BUILD = 0x00004
+SLOTS = 0x00008
+FRAME_CYCLES = 0x0000C
+QUANTUM = 0x00010
+STATUS = 0x00014
+IRQ_STATUS = 0x00018
+IRQ_ENABLE = 0x0001C
+EVENT = 0x00020
+EVENT_STATUS = 0x00024
+OVERRUN_COUNT = 0x00028
+LOST_COUNT = 0x0002C
+RANGE_COUNT = 0x00030
+GROUP_RESERVE = 0x00040
+RB_ADDR = 0x00080
+RB_DATA = 0x00084
+
+CFG_BASE = 0x10000
+STAT_BASE = 0x20000
+STRIDE = 32
+
+CH_CTRL, CH_ADAPT, CH_XFER, CH_TIME, CH_CMD = 0x00, 0x04, 0x08, 0x0C, 0x10
+ST_STATE, ST_ERL, ST_ERLE, ST_SLOT_TIME, ST_XFER_COUNT = 0x00, 0x04, 0x08, 0x0C, 0x10
+ST_FRAMES, ST_ERRORS = 0x14, 0x18
+
+ID_VALUE = 0x534C4543
+FRAME_MIN = 2048
+
+CTRL_MASK = 0x001F77FF
+ADAPT_MASK = 0xFFFF0FFF
+XFER_MASK = 0x00F3FFFF
+TIME_MASK = 0x00FF03FF
+STATE_MASK = 0x0000FF3F
+
+# Event codes and interrupt bits
+EV_LATE, EV_MISSING, EV_MALFORMED, EV_OVERFLOW = 1, 2, 3, 4
+EV_RANGE, EV_TRANSFER, EV_PATH_CHANGE, EV_TONE = 5, 6, 7, 8
+IRQ_OVERRUN, IRQ_FRAME_LOST, IRQ_EVENT_OVERFLOW, IRQ_RANGE = 0, 1, 7, 6
+IRQ_OF_CODE = {1: 2, 2: 3, 3: 4, 4: 5, 5: 6, 6: 8, 7: 9, 8: 10}
+IRQ_BITS = 11
+FIFO_DEPTH = 32
+
+# Statistics stream identifiers
+STAT_STATE, STAT_ERL, STAT_ERLE, STAT_SLOT_TIME, STAT_XFER_COUNT = range(5)
+
+RB_FG, RB_BG, RB_HIST, RB_PARK = range(4)
+
+U32 = 0xFFFFFFFF
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+class Channel:
+    def __init__(self, nt):
+        self.ctrl = (nt << 16) | (1 << 5) | (1 << 6) | (1 << 7) | (1 << 8)
+        self.adapt = 128 | (16 << 16)
+        self.xfer = 224 | (32 << 8) | (1 << 16) | (3 << 20)
+        self.time = 128 | (8 << 16)
+        self.new_call = False
+        self.last_enable = False
+        self.applied_tail = nt
+        self.state = 0
+        self.erl = 0
+        self.erle = 0
+        self.slot_time = 0
+        self.xfer_count = 0
+        self.late = 0
+        self.missing = 0
+        self.malformed = 0
+        self.overflow = 0
+
+    def cfg_word(self, enable, law):
+        """Configuration in the apply broadcast layout."""
+        ctrl = (self.ctrl & 0x7F8) | enable | (law << 1)
+        cfg = ctrl
+        cfg |= field(self.ctrl, 12, 3) << 11
+        cfg |= field(self.ctrl, 16, 5) << 14
+        cfg |= field(self.adapt, 0, 8) << 19
+        cfg |= field(self.adapt, 8, 4) << 27
+        cfg |= field(self.adapt, 16, 16) << 31
+        cfg |= field(self.xfer, 0, 8) << 47
+        cfg |= field(self.xfer, 8, 8) << 55
+        cfg |= field(self.xfer, 16, 2) << 63
+        cfg |= field(self.xfer, 20, 4) << 65
+        cfg |= field(self.time, 0, 10) << 69
+        cfg |= field(self.time, 16, 8) << 79
+        return cfg
+
+
+class CsrModel:
+    def __init__(self, channels, taps, slots, groups, tone, cng, ipnlms,
+                 frame_init, quantum_init):
+        self.channels = channels
+        self.taps = taps
+        self.slots = slots
+        self.groups = groups
+        self.nt = taps // 64
+        self.build = (channels | (self.nt << 16) | (tone << 24) |
+                      (cng << 25) | (ipnlms << 26))
+        self.slots_value = slots | (groups << 16)
+        self.frame_init = frame_init
+        self.quantum_init = quantum_init
+        self.reset()
+
+    def reset(self):
+        self.frame = self.frame_init
+        self.quantum = self.quantum_init
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.reserve = [0] * 8
+        self.rb_kind = 0
+        self.rb_index = 0
+        self.rb_element = 0
+        self.fifo = deque()
+        self.fifo_overflow = False
+        self.overrun_count = 0
+        self.lost_count = 0
+        self.range_count = 0
+        self.phase = 0
+        self.pending = False
+        self.ch = [Channel(self.nt) for _ in range(self.channels)]
+        self.tags = [[(0, 0, 0)] * self.channels for _ in range(3)]
+
+    # -------------------------------------------------------------------------
+    # Address decode
+    # -------------------------------------------------------------------------
+    def decode(self, addr):
+        """Return (region, channel, offset) or None for an unmapped address."""
+        if addr & 3:
+            return None
+        region = addr >> 16
+        if region == 0:
+            return ("global", None, addr)
+        if region in (1, 2):
+            channel = (addr & 0xFFFF) // STRIDE
+            offset = addr & (STRIDE - 1)
+            limit = CH_CMD if region == 1 else ST_ERRORS
+            if offset > limit:
+                return None
+            return ("cfg" if region == 1 else "stat", channel, offset)
+        return None
+
+    def readback_ok(self):
+        index_limit = self.slots if self.rb_kind == RB_BG else self.channels
+        element_limit = self.taps + 8 if self.rb_kind == RB_HIST else self.taps
+        return self.rb_index < index_limit and self.rb_element < element_limit
+
+    # -------------------------------------------------------------------------
+    # Writes
+    # -------------------------------------------------------------------------
+    def write_error(self, addr, data, strb=0xF):
+        """PSLVERR of a write, without applying it."""
+        if strb != 0xF:
+            return True
+        where = self.decode(addr)
+        if where is None:
+            return True
+        region, channel, offset = where
+        if region == "stat":
+            return True
+        if region == "cfg":
+            if channel >= self.channels:
+                return True
+            if offset == CH_CTRL:
+                law = field(data, 1, 2)
+                group = field(data, 12, 3)
+                tail = field(data, 16, 5)
+                return law == 3 or tail == 0 or tail > self.nt or group >= self.groups
+            if offset == CH_XFER:
+                return field(data, 20, 4) == 0
+            return False
+        if GROUP_RESERVE <= addr < GROUP_RESERVE + 32:
+            group = (addr - GROUP_RESERVE) // 4
+            if group >= self.groups:
+                return True
+            total = sum(self.reserve) - self.reserve[group] + (data & 0x1FF)
+            return total > self.slots
+        if addr == FRAME_CYCLES:
+            return (data & 0xFFFFF) < FRAME_MIN
+        if addr == QUANTUM:
+            return (data & 0xFFFF) == 0
+        return addr not in (IRQ_STATUS, IRQ_ENABLE, RB_ADDR)
+
+    def write(self, addr, data, strb=0xF):
+        """Apply a completed write and return its PSLVERR."""
+        if self.write_error(addr, data, strb):
+            return True
+        region, channel, offset = self.decode(addr)
+        if region == "cfg":
+            ch = self.ch[channel]
+            if offset == CH_CTRL:
+                ch.ctrl = data & CTRL_MASK
+            elif offset == CH_ADAPT:
+                ch.adapt = data & ADAPT_MASK
+            elif offset == CH_XFER:
+                ch.xfer = data & XFER_MASK
+            elif offset == CH_TIME:
+                ch.time = data & TIME_MASK
+            else:
+                if data & 1:
+                    ch.new_call = True
+                if data & 2:
+                    self.clear_stats(channel)
+            return False
+        if GROUP_RESERVE <= addr < GROUP_RESERVE + 32:
+            self.reserve[(addr - GROUP_RESERVE) // 4] = data & 0x1FF
+        elif addr == FRAME_CYCLES:
+            self.frame = data & 0xFFFFF
+        elif addr == QUANTUM:
+            self.quantum = data & 0xFFFF
+        elif addr == IRQ_STATUS:
+            self.irq_status &= ~data
+        elif addr == IRQ_ENABLE:
+            self.irq_enable = data & ((1 << IRQ_BITS) - 1)
+        elif addr == RB_ADDR:
+            self.rb_kind = field(data, 30, 2)
+            self.rb_index = field(data, 16, 9)
+            self.rb_element = field(data, 0, 11)
+        return False
+
+    # -------------------------------------------------------------------------
+    # Reads
+    # -------------------------------------------------------------------------
+    def read_error(self, addr):
+        where = self.decode(addr)
+        if where is None:
+            return True
+        region, channel, offset = where
+        if region in ("cfg", "stat"):
+            return channel >= self.channels
+        if GROUP_RESERVE <= addr < GROUP_RESERVE + 32:
+            return False
+        if addr == RB_DATA:
+            return not self.readback_ok()
+        return addr not in self.global_values()
+
+    def global_values(self):
+        return {
+            ID: ID_VALUE,
+            BUILD: self.build,
+            SLOTS: self.slots_value,
+            FRAME_CYCLES: self.frame,
+            QUANTUM: self.quantum,
+            STATUS: self.phase | (self.pending << 2),
+            IRQ_STATUS: self.irq_status,
+            IRQ_ENABLE: self.irq_enable,
+            EVENT: 0,
+            EVENT_STATUS: len(self.fifo) | (self.fifo_overflow << 16),
+            OVERRUN_COUNT: self.overrun_count,
+            LOST_COUNT: self.lost_count,
+            RANGE_COUNT: self.range_count,
+            RB_ADDR: (self.rb_kind << 30) | (self.rb_index << 16) | self.rb_element,
+            RB_DATA: 0,
+        }
+
+    def read(self, addr, rb_value=None):
+        """Expected (data, PSLVERR) of a completed read, with its side effects.
+
+        EVENT returns None for the data: the caller matches it with pop_event.
+        """
+        if self.read_error(addr):
+            return 0, True
+        region, channel, offset = self.decode(addr)
+        if region == "cfg":
+            ch = self.ch[channel]
+            return {CH_CTRL: ch.ctrl, CH_ADAPT: ch.adapt, CH_XFER: ch.xfer,
+                    CH_TIME: ch.time, CH_CMD: 0}[offset], False
+        if region == "stat":
+            ch = self.ch[channel]
+            return {
+                ST_STATE: ch.state & STATE_MASK,
+                ST_ERL: ch.erl,
+                ST_ERLE: ch.erle,
+                ST_SLOT_TIME: ch.slot_time,
+                ST_XFER_COUNT: ch.xfer_count,
+                ST_FRAMES: ch.late | (ch.missing << 16),
+                ST_ERRORS: ch.malformed | (ch.overflow << 16),
+            }[offset], False
+        if GROUP_RESERVE <= addr < GROUP_RESERVE + 32:
+            group = (addr - GROUP_RESERVE) // 4
+            return (self.reserve[group] if group < self.groups else 0), False
+        if addr == EVENT:
+            return None, False
+        if addr == EVENT_STATUS:
+            value = self.global_values()[EVENT_STATUS]
+            self.fifo_overflow = False
+            return value, False
+        if addr == RB_DATA:
+            self.rb_element = (self.rb_element + 1) & 0x7FF
+            value = rb_value & 0xFFFFFF
+            if value & 0x800000:
+                value |= 0xFF000000
+            return value, False
+        return self.global_values()[addr], False
+
+    # -------------------------------------------------------------------------
+    # Event FIFO
+    # -------------------------------------------------------------------------
+    def push_event(self, channel, stream, code):
+        if len(self.fifo) == FIFO_DEPTH:
+            self.fifo_overflow = True
+            self.irq_status |= 1 << IRQ_EVENT_OVERFLOW
+        else:
+            self.fifo.append((1 << 31) | (stream << 28) | (code << 24) | channel)
+
+    def pop_event(self, value):
+        """Check a value read from EVENT against the model FIFO."""
+        if not self.fifo:
+            assert value == 0, f"EVENT read 0x{value:08x} from an empty FIFO"
+            return
+        # Transfers are not a frame stream, so they may pass frame events
+        stream_of = lambda v: "transfer" if field(v, 24, 4) == EV_TRANSFER else field(v, 28, 1)
+        for position, entry in enumerate(self.fifo):
+            if stream_of(entry) == stream_of(value):
+                assert entry == value, f"EVENT 0x{value:08x}, expected 0x{entry:08x}"
+                del self.fifo[position]
+                return
+        raise AssertionError(f"EVENT 0x{value:08x} not in the model FIFO")
+
+    # -------------------------------------------------------------------------
+    # Inputs from the other units
+    # -------------------------------------------------------------------------
+    def frame_event(self, channel, stream, code):
+        if code in IRQ_OF_CODE:
+            self.irq_status |= 1 << IRQ_OF_CODE[code]
+        if code == EV_RANGE:
+            self.range_count = min(self.range_count + 1, U32)
+            return
+        if code not in IRQ_OF_CODE:
+            return
+        if EV_LATE <= code <= EV_OVERFLOW:
+            ch = self.ch[channel]
+            name = {EV_LATE: "late", EV_MISSING: "missing",
+                    EV_MALFORMED: "malformed", EV_OVERFLOW: "overflow"}[code]
+            setattr(ch, name, min(getattr(ch, name) + 1, 0xFFFF))
+        self.push_event(channel, stream, code)
+
+    def statistic(self, channel, ident, value):
+        ch = self.ch[channel]
+        if ident == STAT_STATE:
+            ch.state = value & 0xFFFF
+        elif ident == STAT_ERL:
+            ch.erl = value & 0xFFFF
+        elif ident == STAT_ERLE:
+            ch.erle = value & 0xFFFF
+        elif ident == STAT_SLOT_TIME:
+            ch.slot_time = min(ch.slot_time + value, U32)
+        elif ident == STAT_XFER_COUNT:
+            ch.xfer_count = min(ch.xfer_count + value, U32)
+            if value:
+                self.irq_status |= 1 << IRQ_OF_CODE[EV_TRANSFER]
+                self.push_event(channel, 0, EV_TRANSFER)
+
+    def clear_stats(self, channel):
+        ch = self.ch[channel]
+        ch.slot_time = ch.xfer_count = 0
+        ch.late = ch.missing = ch.malformed = ch.overflow = 0
+
+    def overrun(self):
+        self.irq_status |= 1 << IRQ_OVERRUN
+        self.overrun_count = min(self.overrun_count + 1, U32)
+
+    def lost(self):
+        self.irq_status |= 1 << IRQ_FRAME_LOST
+        self.lost_count = min(self.lost_count + 1, U32)
+
+    def irq(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    # -------------------------------------------------------------------------
+    # Configuration passes
+    # -------------------------------------------------------------------------
+    def reception(self, channel, bank):
+        """Expected (enable, law, hpf, new_call) of one reception pass entry."""
+        ch = self.ch[channel]
+        enable = ch.ctrl & 1
+        law = field(ch.ctrl, 1, 2)
+        new_call = int(bool(enable) and (not ch.last_enable or ch.new_call))
+        ch.new_call = False
+        ch.last_enable = bool(enable)
+        self.tags[bank][channel] = (enable, law, new_call)
+        return enable, law, field(ch.ctrl, 5, 1), new_call
+
+    def apply(self, channel, bank):
+        """Expected (cfg, new_call, tail_change) of one apply pass entry."""
+        ch = self.ch[channel]
+        enable, law, new_call = self.tags[bank][channel]
+        tail = field(ch.ctrl, 16, 5)
+        tail_change = int(bool(enable) and not new_call and tail != ch.applied_tail)
+        ch.applied_tail = tail
+        return ch.cfg_word(enable, law), int(bool(enable and new_call)), tail_change

@@ -1,0 +1,857 @@
+# =============================================================================
+# tb_csr.py
+# slec_csr cocotb tests
+# =============================================================================
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotbext.apb import Apb4Bus, ApbMaster
+
+import csr_model as m
+
+TIMEOUT_CYCLES = 400000
+STAT_WINDOW = 24
+
+
+def param(name, default):
+    return int(os.environ.get(name, default))
+
+
+# -----------------------------------------------------------------------------
+# Testbench
+# -----------------------------------------------------------------------------
+class Testbench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.channels = param("CSR_CHANNELS", 8)
+        self.taps = param("CSR_TAPS", 64)
+        self.groups = param("CSR_GROUPS", 8)
+        self.slots = self.channels // 2
+        options = param("CSR_OPTIONS", 1)
+        self.frame_init = param("CSR_FRAME_INIT", 450000)
+        self.quantum_init = param("CSR_QUANTUM_INIT", 256)
+        self.model = m.CsrModel(self.channels, self.taps, self.slots, self.groups,
+                                options, options, options, self.frame_init,
+                                self.quantum_init)
+        self.rng = random.Random(param("CSR_SEED", 1))
+        self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "s_apb"), dut.clk,
+                             timeout_max=20000)
+        self.apb.return_int = True
+        self.apb.log.setLevel("WARNING")
+        self.cycle = 0
+        self.in_reset = True
+        self.init_seen = 0
+        self.rx_banks = deque()
+        self.apply_banks = deque()
+        self.rx_next = 0
+        self.apply_next = 0
+        self.rx_passes = 0
+        self.apply_passes = 0
+        self.apply_done = 0
+        self.pass_window = False
+        self.access_cycles = 0
+        self.worst_config_wait = 0
+        self.irq_stable = 0
+        self.irq_last = False
+        self.rb_value = None
+        self.rb_requests = 0
+        self.rb_pending = deque()
+        self.ev_accepted = 0
+        self.ev_stall = 0
+        self.errors = []
+        self.stat_history = deque()
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.idle_inputs()
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.readback_memory())
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("seq_rx_start", "seq_apply_start", "seq_pending",
+                     "seq_overrun", "seq_lost", "ev_valid", "stat_valid",
+                     "rb_req_ready", "rb_rsp_valid", "ev_stream"):
+            getattr(dut, name).value = 0
+        dut.seq_rx_rin_bank.value = 0
+        dut.seq_apply_rin_bank.value = 0
+        dut.seq_phase.value = 0
+        dut.ev_channel.value = 0
+        dut.ev_code.value = 0
+        dut.stat_channel.value = 0
+        dut.stat_id.value = 0
+        dut.stat_value.value = 0
+        dut.rb_rsp_data.value = 0
+
+    async def reset(self, cycles=5, wait_init=True):
+        dut = self.dut
+        # Reset is driven just after a rising edge so that the mid-cycle
+        # monitor always sees the level that the next edge will sample
+        await RisingEdge(dut.clk)
+        self.in_reset = True
+        dut.rst_n.value = 0
+        self.idle_inputs()
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        self.model.reset()
+        self.rx_banks.clear()
+        self.apply_banks.clear()
+        self.rx_next = 0
+        self.apply_next = 0
+        self.init_seen = 0
+        self.pass_window = False
+        dut.rst_n.value = 1
+        self.in_reset = False
+        if wait_init:
+            await self.wait_init()
+
+    async def wait_init(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            if not int(self.dut.init_busy.value):
+                break
+        self.check(self.init_seen == self.channels,
+                   f"init stream covered {self.init_seen} channels")
+
+    def check(self, condition, message):
+        if not condition:
+            self.errors.append(f"cycle {self.cycle}: {message}")
+            raise AssertionError(f"cycle {self.cycle}: {message}")
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    # -------------------------------------------------------------------------
+    # Monitor, sampled in the middle of every cycle
+    # -------------------------------------------------------------------------
+    async def monitor(self):
+        dut = self.dut
+        init_cycles = 0
+        reset_cycles = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                # Outputs are checked once the first reset edge has been taken
+                if reset_cycles:
+                    self.check(int(dut.s_apb_pready.value) == 0, "PREADY high in reset")
+                    self.check(int(dut.irq.value) == 0, "irq high in reset")
+                    self.check(int(dut.init_busy.value) == 1, "init_busy low in reset")
+                reset_cycles += 1
+                init_cycles = 0
+                continue
+            reset_cycles = 0
+
+            # Initialization stream
+            if int(dut.init_busy.value):
+                init_cycles += 1
+                self.check(int(dut.s_apb_pready.value) == 0, "PREADY high during init")
+                if int(dut.init_valid.value):
+                    self.check(int(dut.init_index.value) == self.init_seen,
+                               f"init_index {int(dut.init_index.value)}")
+                    self.init_seen += 1
+                self.check(init_cycles <= self.channels + 8, "init stream too long")
+            else:
+                self.check(int(dut.init_valid.value) == 0, "init_valid after init")
+
+            self.sample_apb()
+            self.sample_streams()
+            self.sample_passes()
+            self.sample_irq()
+
+    def sample_apb(self):
+        dut = self.dut
+        if not (int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value)):
+            self.access_cycles = 0
+            return
+        self.access_cycles += 1
+        if not int(dut.s_apb_pready.value):
+            return
+        addr = int(dut.s_apb_paddr.value)
+        error = int(dut.s_apb_pslverr.value)
+        if addr >> 16 == 1:
+            self.worst_config_wait = max(self.worst_config_wait, self.access_cycles)
+            self.check(self.access_cycles <= 2 * self.channels + 32,
+                       f"channel access took {self.access_cycles} cycles")
+        if int(dut.s_apb_pwrite.value):
+            data = int(dut.s_apb_pwdata.value)
+            strb = int(dut.s_apb_pstrb.value)
+            if addr >> 16 == 1 and not self.model.write_error(addr, data, strb):
+                self.check(not self.pass_window, "shadow write completed inside a pass")
+            expected = self.model.write(addr, data, strb)
+            self.check(error == expected,
+                       f"write 0x{addr:05x} PSLVERR {error}, expected {expected}")
+            return
+        value = int(dut.s_apb_prdata.value)
+        if addr == m.RB_DATA and not self.model.read_error(addr):
+            self.check(self.rb_value is not None, "RB_DATA completed without a response")
+        expected, expected_error = self.model.read(addr, self.rb_value)
+        self.rb_value = None
+        self.check(error == expected_error,
+                   f"read 0x{addr:05x} PSLVERR {error}, expected {expected_error}")
+        if expected is None:
+            self.model.pop_event(value)
+        elif not (addr >> 16 == 2 and self.stat_read_ok(addr, value)):
+            self.check(value == expected,
+                       f"read 0x{addr:05x} = 0x{value:08x}, expected 0x{expected:08x}")
+
+    def stat_snapshot(self, channel):
+        """Remember a channel's statistics before an update changes them."""
+        if 0 <= channel < self.channels:
+            values = {offset: self.model.read(self.stat_addr(channel, offset))[0]
+                      for offset in range(0, m.ST_ERRORS + 4, 4)}
+            self.stat_history.append((self.cycle, channel, values))
+        while self.stat_history and self.stat_history[0][0] < self.cycle - STAT_WINDOW:
+            self.stat_history.popleft()
+
+    def stat_read_ok(self, addr, value):
+        """A read that meets an update may return the value before it."""
+        channel = (addr & 0xFFFF) // m.STRIDE
+        offset = addr & (m.STRIDE - 1)
+        return any(c == channel and values[offset] == value
+                   for _, c, values in self.stat_history)
+
+    def sample_streams(self):
+        dut = self.dut
+        if int(dut.ev_valid.value):
+            if int(dut.ev_ready.value):
+                self.ev_accepted += 1
+                self.stat_snapshot(int(dut.ev_channel.value))
+                self.model.frame_event(int(dut.ev_channel.value),
+                                       int(dut.ev_stream.value),
+                                       int(dut.ev_code.value))
+            else:
+                self.ev_stall += 1
+        if int(dut.stat_valid.value) and int(dut.stat_ready.value):
+            self.stat_snapshot(int(dut.stat_channel.value))
+            self.model.statistic(int(dut.stat_channel.value), int(dut.stat_id.value),
+                                 int(dut.stat_value.value))
+        if int(dut.seq_overrun.value):
+            self.model.overrun()
+        if int(dut.seq_lost.value):
+            self.model.lost()
+
+    def sample_passes(self):
+        dut = self.dut
+        if int(dut.rxcfg_valid.value):
+            channel = int(dut.rxcfg_channel.value)
+            self.check(channel == self.rx_next, f"reception channel {channel}")
+            self.check(not int(dut.apply_valid.value), "both passes at once")
+            if channel == 0:
+                self.check(bool(self.rx_banks), "reception pass without a start")
+                self.rx_bank = self.rx_banks.popleft()
+                self.pass_window = True
+            got = (int(dut.rxcfg_enable.value), int(dut.rxcfg_law.value),
+                   int(dut.rxcfg_hpf.value), int(dut.rxcfg_new_call.value))
+            expected = self.model.reception(channel, self.rx_bank)
+            self.check(got == expected, f"reception ch {channel} {got}, expected {expected}")
+            last = channel == self.channels - 1
+            self.check(int(dut.rxcfg_last.value) == last, "rxcfg_last")
+            self.rx_next = 0 if last else channel + 1
+            if last:
+                self.rx_passes += 1
+                self.pass_window = False
+        if int(dut.apply_valid.value):
+            channel = int(dut.apply_channel.value)
+            self.check(channel == self.apply_next, f"apply channel {channel}")
+            if channel == 0:
+                self.check(bool(self.apply_banks), "apply pass without a start")
+                self.apply_bank = self.apply_banks.popleft()
+                self.pass_window = True
+            got = (int(dut.apply_cfg.value), int(dut.apply_new_call.value),
+                   int(dut.apply_tail_change.value))
+            expected = self.model.apply(channel, self.apply_bank)
+            self.check(got == expected,
+                       f"apply ch {channel} (0x{got[0]:x}, {got[1]}, {got[2]}), expected "
+                       f"(0x{expected[0]:x}, {expected[1]}, {expected[2]})")
+            last = channel == self.channels - 1
+            self.check(int(dut.apply_last.value) == last, "apply_last")
+            self.apply_next = 0 if last else channel + 1
+            if last:
+                self.apply_passes += 1
+                self.pass_window = False
+        if int(dut.apply_done.value):
+            self.apply_done += 1
+            self.check(self.apply_done == self.apply_passes, "apply_done without a pass")
+
+    def sample_irq(self):
+        expected = self.model.irq()
+        if expected != self.irq_last:
+            self.irq_stable = 0
+        self.irq_last = expected
+        self.irq_stable += 1
+        if self.irq_stable > 4:
+            self.check(int(self.dut.irq.value) == expected,
+                       f"irq {int(self.dut.irq.value)}, expected {int(expected)}")
+
+    # -------------------------------------------------------------------------
+    # Readback memory stub
+    # -------------------------------------------------------------------------
+    async def readback_memory(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            dut.rb_req_ready.value = 0
+            dut.rb_rsp_valid.value = 0
+            if self.in_reset:
+                self.rb_pending.clear()
+                continue
+            if self.rb_pending:
+                due, value = self.rb_pending[0]
+                if self.cycle >= due:
+                    self.rb_pending.popleft()
+                    dut.rb_rsp_valid.value = 1
+                    dut.rb_rsp_data.value = value
+                    self.rb_value = value
+            if int(dut.rb_req_valid.value) and self.rng.random() < 0.4:
+                kind = int(dut.rb_req_kind.value)
+                index = int(dut.rb_req_index.value)
+                element = int(dut.rb_req_element.value)
+                model = self.model
+                self.check((kind, index, element) ==
+                           (model.rb_kind, model.rb_index, model.rb_element),
+                           f"readback request {(kind, index, element)}")
+                self.check(model.readback_ok(), "readback request outside the build")
+                self.check(not self.rb_pending, "second readback request in flight")
+                dut.rb_req_ready.value = 1
+                self.rb_requests += 1
+                value = self.rng.randrange(1 << 24)
+                self.rb_pending.append((self.cycle + self.rng.randint(1, 12), value))
+
+    # -------------------------------------------------------------------------
+    # Stimulus
+    # -------------------------------------------------------------------------
+    async def write(self, addr, data, strb=0xF):
+        error = self.model.write_error(addr, data, strb)
+        await self.apb.write(addr, data, strb=strb, error_expected=error)
+
+    async def read(self, addr):
+        error = self.model.read_error(addr)
+        return await self.apb.read(addr, error_expected=error)
+
+    def cfg_addr(self, channel, offset):
+        return m.CFG_BASE + m.STRIDE * channel + offset
+
+    def stat_addr(self, channel, offset):
+        return m.STAT_BASE + m.STRIDE * channel + offset
+
+    def random_ctrl(self, legal=True):
+        rng = self.rng
+        value = rng.getrandbits(32)
+        nt = self.taps // 64
+        value &= ~((0x3 << 1) | (0x7 << 12) | (0x1F << 16))
+        value |= rng.randrange(3) << 1
+        value |= rng.randrange(self.groups) << 12
+        value |= rng.randint(1, nt) << 16
+        if not legal:
+            pick = rng.randrange(4)
+            if pick == 0:
+                value |= 3 << 1
+            elif pick == 1:
+                value &= ~(0x1F << 16)
+            elif pick == 2:
+                value = (value & ~(0x1F << 16)) | (rng.randint(nt + 1, 31) << 16)
+            elif self.groups < 8:
+                value = (value & ~(0x7 << 12)) | (rng.randint(self.groups, 7) << 12)
+            else:
+                value |= 3 << 1
+        return value
+
+    def random_xfer(self, legal=True):
+        value = self.rng.getrandbits(32)
+        value &= ~(0xF << 20)
+        if legal:
+            value |= self.rng.randint(1, 15) << 20
+        return value
+
+    async def random_config_write(self, channel=None):
+        rng = self.rng
+        channel = rng.randrange(self.channels) if channel is None else channel
+        pick = rng.randrange(10)
+        if pick < 4:
+            await self.write(self.cfg_addr(channel, m.CH_CTRL),
+                             self.random_ctrl(rng.random() < 0.85))
+        elif pick == 4:
+            await self.write(self.cfg_addr(channel, m.CH_ADAPT), rng.getrandbits(32))
+        elif pick == 5:
+            await self.write(self.cfg_addr(channel, m.CH_XFER),
+                             self.random_xfer(rng.random() < 0.85))
+        elif pick == 6:
+            await self.write(self.cfg_addr(channel, m.CH_TIME), rng.getrandbits(32))
+        elif pick == 7:
+            await self.write(self.cfg_addr(channel, m.CH_CMD), 1)
+        else:
+            offset = rng.choice([m.CH_CTRL, m.CH_ADAPT, m.CH_XFER, m.CH_TIME, m.CH_CMD])
+            await self.read(self.cfg_addr(channel, offset))
+
+    async def pulse(self, name, bank_name=None, bank=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        getattr(dut, name).value = 1
+        if bank_name is not None:
+            getattr(dut, bank_name).value = bank
+        await FallingEdge(dut.clk)
+        getattr(dut, name).value = 0
+
+    async def rx_start(self, bank):
+        self.rx_banks.append(bank)
+        await self.pulse("seq_rx_start", "seq_rx_rin_bank", bank)
+
+    async def apply_start(self, bank):
+        self.apply_banks.append(bank)
+        await self.pulse("seq_apply_start", "seq_apply_rin_bank", bank)
+
+    async def wait_until(self, condition, limit=TIMEOUT_CYCLES, what="condition"):
+        for _ in range(limit):
+            if condition():
+                return
+            await FallingEdge(self.dut.clk)
+        raise AssertionError(f"time-out waiting for {what}")
+
+    async def wait_passes(self):
+        await self.wait_until(lambda: not self.rx_banks and not self.apply_banks and
+                              self.rx_next == 0 and self.apply_next == 0 and
+                              self.apply_done == self.apply_passes, what="passes")
+        await self.cycles(8)
+
+    async def send_events(self, events, gap=0.3):
+        await self.send(events, gap, "ev_valid", "ev_ready",
+                        ("ev_channel", "ev_stream", "ev_code"))
+
+    async def send_stats(self, updates, gap=0.3):
+        await self.send(updates, gap, "stat_valid", "stat_ready",
+                        ("stat_channel", "stat_id", "stat_value"))
+
+    async def send(self, items, gap, valid_name, ready_name, fields):
+        """Drive a valid/ready stream, changing inputs just after rising edges."""
+        dut = self.dut
+        valid = getattr(dut, valid_name)
+        await RisingEdge(dut.clk)
+        for item in items:
+            while self.rng.random() < gap:
+                valid.value = 0
+                await RisingEdge(dut.clk)
+            valid.value = 1
+            for name, value in zip(fields, item):
+                getattr(dut, name).value = value
+            while True:
+                await FallingEdge(dut.clk)
+                ready = int(getattr(dut, ready_name).value)
+                await RisingEdge(dut.clk)
+                if ready:
+                    break
+        valid.value = 0
+
+    async def check_all_registers(self):
+        for addr in sorted(self.model.global_values()):
+            if addr not in (m.EVENT, m.RB_DATA):
+                await self.read(addr)
+        for group in range(8):
+            await self.read(m.GROUP_RESERVE + 4 * group)
+        for channel in range(self.channels):
+            for offset in (m.CH_CTRL, m.CH_ADAPT, m.CH_XFER, m.CH_TIME, m.CH_CMD):
+                await self.read(self.cfg_addr(channel, offset))
+            for offset in range(0, m.ST_ERRORS + 4, 4):
+                await self.read(self.stat_addr(channel, offset))
+
+    def finish(self):
+        assert not self.errors, self.errors[0]
+
+
+async def setup(dut):
+    tb = Testbench(dut)
+    await tb.start()
+    return tb
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def init_and_first_access(dut):
+    """Accesses in the first cycle after reset and after the init stream."""
+    tb = await setup(dut)
+    await tb.reset(wait_init=False)
+
+    # The read is presented in the first cycle after reset and must wait
+    start = tb.cycle
+    value = await tb.read(m.ID)
+    assert value == m.ID_VALUE, f"ID 0x{value:08x}"
+    assert tb.cycle - start >= tb.channels + 8, "PREADY rose before the init stream ended"
+
+    # Access launched in the first cycle after the init stream
+    await tb.reset(wait_init=False)
+    await tb.wait_init()
+    await tb.write(tb.cfg_addr(tb.channels - 1, m.CH_CTRL), tb.random_ctrl())
+    await tb.read(tb.cfg_addr(tb.channels - 1, m.CH_CTRL))
+
+    await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def register_rules(dut):
+    """Access types, strobes, unmapped addresses, ranges and illegal values."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+
+    # Read-only registers refuse writes
+    for addr in (m.ID, m.BUILD, m.SLOTS, m.STATUS, m.EVENT, m.EVENT_STATUS,
+                 m.OVERRUN_COUNT, m.LOST_COUNT, m.RANGE_COUNT, m.RB_DATA):
+        await tb.write(addr, rng.getrandbits(32))
+    for offset in range(0, m.ST_ERRORS + 4, 4):
+        await tb.write(tb.stat_addr(rng.randrange(tb.channels), offset), 0)
+
+    # Partial strobes write nothing
+    for strb in (0x0, 0x1, 0x7, 0xE, 0x8):
+        await tb.write(m.IRQ_ENABLE, 0x7FF, strb=strb)
+        await tb.write(tb.cfg_addr(0, m.CH_ADAPT), 0x12345678, strb=strb)
+
+    # Unmapped and unaligned addresses
+    for addr in (0x00034, 0x0003C, 0x00060, 0x0007C, 0x00088, 0x000FC, 0x00100,
+                 0x0FFFC, 0x00002, 0x00085, 0x30000, 0x3FFFC, 0x10014, 0x1001C,
+                 0x2001C, 0x10001):
+        await tb.read(addr)
+        await tb.write(addr, rng.getrandbits(32))
+
+    # Channels outside the build
+    for channel in (tb.channels, tb.channels + 1, 2047):
+        await tb.read(tb.cfg_addr(channel, m.CH_CTRL))
+        await tb.write(tb.cfg_addr(channel, m.CH_CTRL), tb.random_ctrl())
+        await tb.write(tb.cfg_addr(channel, m.CH_CMD), 3)
+        await tb.read(tb.stat_addr(channel, m.ST_FRAMES))
+
+    # Illegal field values
+    for _ in range(20):
+        channel = rng.randrange(tb.channels)
+        await tb.write(tb.cfg_addr(channel, m.CH_CTRL), tb.random_ctrl(legal=False))
+        await tb.write(tb.cfg_addr(channel, m.CH_XFER), tb.random_xfer(legal=False))
+    for value in (0, 1, 2047, 0xFFF00000, 2048, 0xFFFFF, 5000, 0x123456):
+        await tb.write(m.FRAME_CYCLES, value)
+        await tb.read(m.FRAME_CYCLES)
+    for value in (0, 0xFFFF0000, 1, 0xFFFF, 7):
+        await tb.write(m.QUANTUM, value)
+        await tb.read(m.QUANTUM)
+
+    # Group reservations up to and past the slot count
+    for _ in range(40):
+        group = rng.randrange(8)
+        value = rng.choice([0, 1, tb.slots // 4, tb.slots, tb.slots + 1, 511,
+                            rng.getrandbits(32)])
+        await tb.write(m.GROUP_RESERVE + 4 * group, value)
+        await tb.read(m.GROUP_RESERVE + 4 * group)
+
+    # Random legal traffic on every writable register
+    for _ in range(120):
+        await tb.random_config_write()
+    await tb.write(m.RB_ADDR, rng.getrandbits(32))
+    await tb.write(m.IRQ_ENABLE, rng.getrandbits(32))
+    await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def configuration_passes(dut):
+    """Reception and apply passes against APB writes, in every order."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+    stop = False
+
+    async def writer():
+        while not stop:
+            await tb.random_config_write()
+            if rng.random() < 0.2:
+                await tb.cycles(rng.randint(1, 2 * tb.channels))
+
+    writers = cocotb.start_soon(writer())
+    fill = 0
+    for period in range(60):
+        order = rng.randrange(4)
+        apply_bank = fill
+        fill = (fill + 1) % 3
+        if order == 0:
+            # Tick taken in IDLE: both starts back to back
+            await tb.rx_start(fill)
+            await tb.apply_start(apply_bank)
+        elif order == 1:
+            # Reception start while an apply pass runs
+            await tb.apply_start(apply_bank)
+            await tb.cycles(rng.randint(0, tb.channels))
+            await tb.rx_start(fill)
+        elif order == 2:
+            # Held tick: reception only, apply later
+            await tb.rx_start(fill)
+            await tb.cycles(rng.randint(0, 3 * tb.channels))
+            await tb.apply_start(apply_bank)
+        else:
+            # Two apply passes in one COMMIT (a lost period kept)
+            await tb.rx_start(fill)
+            await tb.wait_until(lambda: tb.rx_next == 0 and not tb.rx_banks,
+                                what="reception pass")
+            await tb.apply_start(rng.randrange(3))
+            await tb.wait_until(lambda: tb.apply_done == tb.apply_passes and
+                                not tb.apply_banks and tb.apply_next == 0,
+                                what="apply pass")
+            await tb.apply_start(apply_bank)
+        await tb.wait_passes()
+        await tb.cycles(rng.randint(0, 2 * tb.channels))
+
+    stop = True
+    await writers
+    await tb.wait_passes()
+    assert tb.rx_passes == 60, f"{tb.rx_passes} reception passes"
+    dut._log.info(f"worst channel access {tb.worst_config_wait} cycles")
+    await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def new_call_rules(dut):
+    """Enable edges, NEW_CALL commands and tail changes across passes."""
+    tb = await setup(dut)
+    await tb.reset()
+    nt = tb.taps // 64
+    channel = 1
+
+    async def period(bank):
+        await tb.rx_start(bank)
+        await tb.apply_start(bank)
+        await tb.wait_passes()
+
+    ctrl = (nt << 16) | 1
+    await tb.write(tb.cfg_addr(channel, m.CH_CTRL), ctrl)
+    await period(0)
+    await period(1)
+    await tb.write(tb.cfg_addr(channel, m.CH_CMD), 1)
+    await period(2)
+    # NEW_CALL and ENABLE cleared in one period start no call
+    await tb.write(tb.cfg_addr(channel, m.CH_CMD), 1)
+    await tb.write(tb.cfg_addr(channel, m.CH_CTRL), ctrl & ~1)
+    await period(0)
+    await tb.write(tb.cfg_addr(channel, m.CH_CTRL), ctrl)
+    await period(1)
+    if nt > 1:
+        await tb.write(tb.cfg_addr(channel, m.CH_CTRL), ctrl & ~(0x1F << 16) | (1 << 16))
+        await period(2)
+        await period(0)
+    tb.finish()
+
+
+@cocotb.test()
+async def statistics(dut):
+    """Event counts, engine statistics, saturation and CLR_STATS."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+    counted = [m.EV_LATE, m.EV_MISSING, m.EV_MALFORMED, m.EV_OVERFLOW]
+
+    # Channel-ordered burst of both streams, as at a tick, without gaps
+    burst = [(c, s, m.EV_MISSING) for c in range(tb.channels) for s in (0, 1)]
+    start = tb.cycle
+    await tb.send_events(burst, gap=0.0)
+    dut._log.info(f"ordered burst of {len(burst)} events took {tb.cycle - start} cycles")
+    for c in range(tb.channels):
+        await tb.read(m.EVENT)
+        await tb.read(m.EVENT)
+
+    # Random events and statistics on every channel
+    events = [(rng.randrange(tb.channels), rng.randrange(2), rng.choice(counted))
+              for _ in range(200)]
+    updates = [(rng.randrange(tb.channels), rng.randrange(5),
+                rng.getrandbits(rng.choice([4, 16, 32]))) for _ in range(100)]
+    ev_task = cocotb.start_soon(tb.send_events(events, gap=0.2))
+    await tb.send_stats(updates, gap=0.2)
+    await ev_task
+
+    # Traffic on the low half while the high half is cleared and any channel
+    # is read, so reads meet updates and clears meet the pipelines
+    half = tb.channels // 2
+    events = [(rng.randrange(half), rng.randrange(2), rng.choice(counted))
+              for _ in range(300)]
+    updates = [(rng.randrange(half), rng.randrange(5),
+                rng.getrandbits(rng.choice([4, 16, 32]))) for _ in range(200)]
+    ev_task = cocotb.start_soon(tb.send_events(events, gap=0.1))
+    stat_task = cocotb.start_soon(tb.send_stats(updates, gap=0.1))
+    for _ in range(40):
+        if rng.random() < 0.3:
+            await tb.write(tb.cfg_addr(rng.randrange(half, tb.channels), m.CH_CMD), 2)
+        else:
+            offset = rng.choice([m.ST_FRAMES, m.ST_ERRORS, m.ST_SLOT_TIME, m.ST_ERL])
+            await tb.read(tb.stat_addr(rng.randrange(tb.channels), offset))
+    await ev_task
+    await stat_task
+    await tb.cycles(10)
+    for channel in range(tb.channels):
+        for offset in range(0, m.ST_ERRORS + 4, 4):
+            await tb.read(tb.stat_addr(channel, offset))
+
+    # Events accepted just before a clear are cleared with it
+    await tb.send_events([(1, 0, m.EV_LATE), (1, 1, m.EV_MISSING)], gap=0.0)
+    await tb.write(tb.cfg_addr(1, m.CH_CMD), 2)
+    await tb.read(tb.stat_addr(1, m.ST_FRAMES))
+
+    # Saturation
+    await tb.send_stats([(2, m.STAT_SLOT_TIME, 0xFFFFFFF0), (2, m.STAT_SLOT_TIME, 0x100),
+                         (3, m.STAT_XFER_COUNT, 0xFFFFFFFF), (3, m.STAT_XFER_COUNT, 1)])
+    await tb.read(tb.stat_addr(2, m.ST_SLOT_TIME))
+    await tb.read(tb.stat_addr(3, m.ST_XFER_COUNT))
+    await tb.send_events([(5 % tb.channels, 1, m.EV_LATE)] * 65540, gap=0.0)
+    await tb.cycles(10)
+    await tb.read(tb.stat_addr(5 % tb.channels, m.ST_FRAMES))
+    await tb.write(tb.cfg_addr(5 % tb.channels, m.CH_CMD), 3)
+    await tb.read(tb.stat_addr(5 % tb.channels, m.ST_FRAMES))
+    await tb.read(tb.stat_addr(3, m.ST_XFER_COUNT))
+    tb.finish()
+
+
+@cocotb.test()
+async def events_and_interrupts(dut):
+    """Event FIFO order and overflow, sticky status, enables and irq."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+
+    await tb.write(m.IRQ_ENABLE, 0x7FF)
+    codes = [m.EV_LATE, m.EV_MISSING, m.EV_MALFORMED, m.EV_OVERFLOW,
+             m.EV_PATH_CHANGE, m.EV_TONE, m.EV_TRANSFER]
+    events = [(rng.randrange(tb.channels), rng.randrange(2), rng.choice(codes))
+              for _ in range(20)]
+    events += [(rng.randrange(tb.channels, 512), 0, m.EV_RANGE) for _ in range(5)]
+    await tb.send_events(events)
+    await tb.cycles(6)
+    await tb.read(m.IRQ_STATUS)
+    await tb.read(m.EVENT_STATUS)
+    await tb.read(m.RANGE_COUNT)
+    for _ in range(22):
+        await tb.read(m.EVENT)
+
+    # Transfers arrive through the statistics stream
+    await tb.send_stats([(c, m.STAT_XFER_COUNT, 1) for c in range(tb.channels)])
+    await tb.cycles(6)
+    await tb.read(m.EVENT_STATUS)
+    for _ in range(tb.channels + 1):
+        await tb.read(m.EVENT)
+
+    # Overflow: 40 events into 32 entries
+    await tb.send_events([(c % tb.channels, c & 1, m.EV_MALFORMED) for c in range(40)],
+                         gap=0.0)
+    await tb.cycles(6)
+    await tb.read(m.IRQ_STATUS)
+    await tb.read(m.EVENT_STATUS)
+    await tb.read(m.EVENT_STATUS)
+    for _ in range(34):
+        await tb.read(m.EVENT)
+
+    # W1C clears, and enables gate irq
+    await tb.write(m.IRQ_STATUS, 0x7FF)
+    await tb.cycles(6)
+    await tb.read(m.IRQ_STATUS)
+    await tb.write(m.IRQ_ENABLE, 1 << m.IRQ_OVERRUN)
+    await tb.pulse("seq_lost")
+    await tb.cycles(6)
+    await tb.read(m.IRQ_STATUS)
+    await tb.pulse("seq_overrun")
+    await tb.cycles(6)
+    assert int(dut.irq.value) == 1, "irq low with an enabled event"
+
+    # An event in every cycle around the clearing write keeps its bit
+    await FallingEdge(dut.clk)
+    dut.seq_overrun.value = 1
+    await tb.write(m.IRQ_STATUS, 1 << m.IRQ_OVERRUN)
+    await FallingEdge(dut.clk)
+    dut.seq_overrun.value = 0
+    await tb.cycles(6)
+    await tb.read(m.IRQ_STATUS)
+    await tb.read(m.OVERRUN_COUNT)
+    await tb.read(m.LOST_COUNT)
+    await tb.write(m.IRQ_STATUS, 0x7FF)
+    await tb.cycles(6)
+    assert int(dut.irq.value) == 0, "irq high after clearing"
+
+    # Phase and pending tick
+    for phase in range(4):
+        dut.seq_phase.value = phase
+        dut.seq_pending.value = phase & 1
+        tb.model.phase = phase
+        tb.model.pending = bool(phase & 1)
+        await tb.cycles(2)
+        await tb.read(m.STATUS)
+    tb.finish()
+
+
+@cocotb.test()
+async def readback_window(dut):
+    """Readback through a stub memory, ranges and element increment."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+
+    # Every kind across the end of its element range
+    for kind in range(4):
+        elements = tb.taps + 8 if kind == m.RB_HIST else tb.taps
+        await tb.write(m.RB_ADDR, (kind << 30) | (1 << 16) | (elements - 3))
+        for _ in range(4):
+            await tb.read(m.RB_DATA)
+        await tb.read(m.RB_ADDR)
+
+    for _ in range(40):
+        kind = rng.randrange(4)
+        limit = tb.slots if kind == m.RB_BG else tb.channels
+        index = rng.choice([rng.randrange(limit), limit, rng.randrange(512)])
+        elements = tb.taps + 8 if kind == m.RB_HIST else tb.taps
+        element = rng.choice([0, rng.randrange(elements), elements - 2, elements - 1,
+                              elements, rng.randrange(2048)])
+        await tb.write(m.RB_ADDR, (kind << 30) | (index << 16) | element |
+                       (rng.getrandbits(1) << 13))
+        for _ in range(rng.randint(1, 4)):
+            await tb.read(m.RB_DATA)
+        await tb.read(m.RB_ADDR)
+    assert tb.rb_requests >= 20, f"only {tb.rb_requests} readback requests"
+    tb.finish()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in the middle of passes, events and an APB access."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+    for _ in range(4):
+        for channel in range(tb.channels):
+            await tb.write(tb.cfg_addr(channel, m.CH_CTRL), tb.random_ctrl())
+        sender = cocotb.start_soon(tb.send_events(
+            [(rng.randrange(tb.channels), 0, m.EV_LATE) for _ in range(50)]))
+        await tb.rx_start(rng.randrange(3))
+
+        # A shadow write presented by hand waits behind the pass
+        await RisingEdge(dut.clk)
+        dut.s_apb_psel.value = 1
+        dut.s_apb_paddr.value = tb.cfg_addr(0, m.CH_ADAPT)
+        dut.s_apb_pwrite.value = 1
+        dut.s_apb_pwdata.value = 5
+        dut.s_apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        await tb.cycles(rng.randint(0, 2))
+        assert int(dut.s_apb_pready.value) == 0, "shadow write overtook the pass"
+        # The event stream is dropped in the cycle that reset is asserted
+        sender.cancel()
+        await tb.reset(wait_init=False)
+        dut.s_apb_psel.value = 0
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = 0
+
+        # First access right after reset, then everything at reset value
+        await tb.read(tb.cfg_addr(0, m.CH_ADAPT))
+        await tb.check_all_registers()
+    tb.finish()
