@@ -218,7 +218,12 @@ Ingress sends frame events to csr on ``ev_valid``, ``ev_ready``,
 ``ev_channel``, ``ev_stream`` and ``ev_code``. Other units send statistics on
 ``stat_valid``, ``stat_ready``, ``stat_channel``, ``stat_id`` and
 ``stat_value`` (32 bits); a value replaces the register, except SLOT_TIME and
-XFER_COUNT, which are incremented by it.
+XFER_COUNT, which are incremented by it. A nonzero XFER_COUNT update also
+raises the TRANSFER event of its channel (stream 0). The event stream accepts
+every code of section 7.5 of the interface specification, so PATH_CHANGE and
+TONE events can be merged into it. csr takes one event per cycle while
+consecutive events belong to one channel, and at least one every two cycles
+otherwise.
 
 4.11 Readback
 -------------
@@ -525,6 +530,269 @@ Normal (average of two periods)      948
 Every slot reset (worst)             1,032
 Target                               1,100
 ==================================== ===================================
+
+7. Transfer control
+===================
+
+7.1 Operation
+-------------
+
+slec_xfer decides when a background model is copied into its channel's
+foreground. For every channel it sums the absolute values of x, z, e_f and
+e_b over intervals of M = 64 x 2^MSEL samples (M / 8 frames), evaluates the
+three conditions at the end of each interval and requests a transfer after D
+consecutive qualifying intervals. At the same interval ends it reports ERL,
+ERLE and the channel's class to slec_csr and slec_sched.
+
+The frame levels of one period arrive as strobes and are stored as they come,
+one word per channel and source. Nothing is added at strobe time, so every
+source can deliver one strobe a cycle. In every BOUNDARY an evaluation pass
+then visits every channel in ascending order, one channel a cycle. It adds
+the frame levels to the interval sums, evaluates the channels whose interval
+ends in this frame and writes the state back. Evaluation results are queued
+and sent on the output ports in channel order. ``xfer_done`` pulses once the
+pass has finished and every queued output has been accepted, including a
+BOUNDARY with no output.
+
+Interval ends are staggered by channel number. Let F be the number of
+BOUNDARY phases since reset, modulo 64 (F is 0 in the first BOUNDARY). The
+interval of channel c ends in the BOUNDARY where (F + c) mod (M / 8) = 0.
+Because M / 8 is a multiple of 8 for every MSEL, at most one channel in any
+eight consecutive channels ends an interval in one BOUNDARY, whatever the
+channels' MSEL values.
+
+7.2 Ports
+---------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH and SL are the
+widths of a channel and a slot number.
+
+===================== ====== ==== ============================================
+Port                  Width  Dir  Description
+===================== ====== ==== ============================================
+init_valid            1      in   Initialization stream (section 4.1)
+init_index            CH     in   Channel to initialize
+apply_valid           1      in   Apply broadcast (section 4.4)
+apply_channel         CH     in   Channel of the apply beat
+apply_cfg             87     in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call        1      in   The channel starts a new call
+apply_tail_change     1      in   The channel's tail changes
+seq_boundary_start    1      in   Start of BOUNDARY
+seq_frame_lost        1      in   A period was lost, sampled at
+                                  ``seq_boundary_start``
+xfer_done             1      out  Pulse, the BOUNDARY work is complete
+ingress_fst_valid     1      in   x and z frame levels of one channel
+ingress_fst_channel   CH     in   Channel of the levels
+ingress_fst_x_level   19     in   Sum of the eight values of abs(x)
+ingress_fst_z_level   19     in   Sum of the eight values of abs(z)
+fg_fst_valid          1      in   e_f frame level of one channel
+fg_fst_channel        CH     in   Channel of the level
+fg_fst_level          19     in   Sum of the eight values of abs(e_f)
+bg_fst_valid          1      in   e_b frame level of one channel
+bg_fst_channel        CH     in   Channel of the level
+bg_fst_level          19     in   Sum of the eight values of abs(e_b)
+grant_valid           1      in   Grant event
+grant_channel         CH     in   Channel granted
+grant_slot            SL     in   Slot granted
+release_valid         1      in   Release event
+release_channel       CH     in   Channel released
+release_slot          SL     in   Slot released
+xfer_req_valid        1      out  Transfer request
+xfer_req_ready        1      in   Transfer request accepted
+xfer_req_channel      CH     out  Channel to transfer into
+xfer_req_slot         SL     out  Slot to transfer from
+xfer_req_tail         5      out  Tail of the channel in blocks of 64 taps
+cls_valid             1      out  Class update
+cls_ready             1      in   Class update accepted
+cls_channel           CH     out  Channel of the update
+cls_source            2      out  Always ``SLEC_CLS_XFER``
+cls_urgent            1      out  Foreground ERLE below threshold
+cls_active            1      out  Far-end activity in the interval
+stat_valid            1      out  Statistics update (section 4.10)
+stat_ready            1      in   Statistics update accepted
+stat_channel          CH     out  Channel of the update
+stat_id               3      out  ``SLEC_STAT_ERL``, ``SLEC_STAT_ERLE`` or
+                                  ``SLEC_STAT_XFER_COUNT``
+stat_value            32     out  Value of the update
+ev_valid              1      out  Transfer event
+ev_ready              1      in   Transfer event accepted
+ev_channel            9      out  Channel of the event
+ev_stream             1      out  Always 0
+ev_code               4      out  Always ``SLEC_EV_TRANSFER``
+===================== ====== ==== ============================================
+
+The strobe, grant and release ports have no backpressure. A strobe writes the
+stored level of its channel, so a second strobe of one source for one channel
+in a period replaces the first. Strobes arrive only in COMMIT and PROCESS, and
+grant and release events only after ``xfer_done``. A grant and a release in
+the same cycle must name the same channel, and the grant then wins. The
+output ports hold their payload stable while valid is high and not accepted.
+
+7.3 State
+---------
+
+Each channel keeps the fields listed below. The initialization stream writes
+the reset values. The fields are split over several single-port RAM wrappers
+by writer, and every RAM that the pass both reads and writes is split into two
+banks by channel parity.
+
+========== ===== ======= ======================================================
+Field      Bits  Reset   Meaning
+========== ===== ======= ======================================================
+FX, FZ     19    0       x and z levels of the current period
+FEF        19    0       e_f level of the current period
+FEB        19    0       e_b level of the current period
+NC         1     0       A new call was applied since the last pass
+CFG        48    note 1  ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D, HANG,
+                         ERLE and the tail-change flag of the last apply beat
+HOLD       1     0       The channel holds a slot
+SLOT       SL    0       Slot held
+CHG        1     0       A grant or release reached the channel since the
+                         last pass
+LX, LZ     28    0       Interval sums of abs(x) and abs(z)
+LEF, LEB   28    0       Interval sums of abs(e_f) and abs(e_b)
+SP         1     1       The running interval cannot qualify
+FIRST      1     0       The last pass ended the channel's interval
+MR         2     1       MSEL that the running interval started with
+CNT        4     0       Consecutive qualifying intervals
+HG         10    0       Hangover frames remaining
+========== ===== ======= ======================================================
+
+Note 1: the reset configuration of the Stint-LEC Interface Specification
+(section 7.3), with ENABLE clear and the tail-change flag clear.
+
+A strobe writes FX and FZ, FEF or FEB. An apply beat writes CFG, and with
+``apply_new_call`` it also sets NC. A grant writes HOLD = 1, SLOT and CHG = 1,
+and a release writes HOLD = 0 and CHG = 1. Only the pass writes the other
+fields, and it clears FX, FZ, FEF, FEB, NC and CHG of every channel it visits.
+
+7.4 Evaluation pass
+-------------------
+
+In the pass of BOUNDARY F, channel c is updated as below. All values are
+integers, ``lost`` is ``seq_frame_lost`` sampled at ``seq_boundary_start``,
+and primed names are the values written back::
+
+    K     = 8 << MSEL
+    end   = ((F + c) mod K) = 0
+    S     = 0 if NC, else (LX, LZ, LEF, LEB)
+    lx    = S.LX + FX,   lz  = S.LZ + FZ
+    lef   = S.LEF + FEF, leb = S.LEB + FEB
+    h     = 0 if NC, else HG
+    bad   = SP or NC or TC or lost or not ENABLE or INHIBIT
+            or MSEL != MR or not HOLD or (CHG and not FIRST)
+    c1    = 256 leb < THETA lef
+    c2    = 256 leb < GAMMA lz
+    c3raw = lz < lx
+    qual  = not bad and c1 and c2 and c3raw and h = 0
+
+    if end:
+        xfer   = qual and CNT + 1 >= D
+        CNT'   = CNT + 1 if qual and not xfer, else 0
+        HG'    = HANG if ENABLE and not c3raw, else max(h - 1, 0)
+        sums'  = 0,  SP' = 0,  FIRST' = 1
+    else:
+        xfer   = 0
+        CNT'   = CNT
+        HG'    = max(h - 1, 0)
+        sums'  = (lx, lz, lef, leb),  SP' = bad,  FIRST' = 0
+    MR' = MSEL
+
+TC is the tail-change flag in CFG. The configuration fields are those of the
+last apply beat, so THETA, GAMMA, D and the others take effect at the next
+interval end after they are applied. A change of MSEL spoils the running
+interval, which then ends at the first BOUNDARY that meets the new K.
+
+An interval qualifies only when the channel held one slot through every
+PROCESS of the interval. HOLD read by the pass of frame f tells whether the
+channel held a slot during PROCESS of frame f. A grant or a release in the
+BOUNDARY that ended the previous interval leaves FIRST and CHG set together
+and does not spoil the new interval, whereas one in any later BOUNDARY does.
+A transfer that qualifies in the BOUNDARY where its slot is evicted is
+therefore requested from that slot, because the pass runs before the
+allocation passes.
+
+A failure of (iii) at an interval end of an enabled channel loads HG with
+HANG, also when a hangover is running. The hangover counts down by one in
+every pass, so (iii) counts as failed at every interval end in the HANG
+frames that follow. A new call clears the hangover and the sums of the old
+call. A transfer returns CNT to zero, so the next transfer needs D new
+qualifying intervals.
+
+The sums never saturate. An interval spans at most 64 frames, so a sum stays
+below 2^25.
+
+7.5 Levels in decibels
+----------------------
+
+ERL and ERLE are formed from the interval sums of every interval end of an
+enabled channel, whether or not the interval qualifies. The logarithm is an
+integer approximation of 256 log2(v) for v from 1 to 2^28 - 1::
+
+    e   = lz(v)
+    m   = v << (15 - e)   if e <= 15,  else v >> (e - 15)
+    f   = (m >> 7) & 255
+    lg  = 256 e + f + TL[f >> 4]
+
+where lz(v) = floor(log2(v)) as in section 6.4. The table TL corrects the
+straight line between the powers of two at the middle of each sixteenth,
+TL[j] = round(256 (log2(1 + (2j + 1) / 32) - (2j + 1) / 32)). Its values for
+j = 0 to 15 are listed below.
+
+=== === === === === === === === === === === === === === === ===
+0   1   2   3   4   5   6   7   8   9   10  11  12  13  14  15
+=== === === === === === === === === === === === === === === ===
+3   9   14  17  20  21  22  22  21  20  18  16  13  10  6   2
+=== === === === === === === === === === === === === === === ===
+
+The error of lg is below 0.02 in units of log2, or 0.1 dB. With a zero sum
+replaced by 1, the two values in Q8.8 dB are::
+
+    erl   = sat16((1541 (lg(max(lx, 1)) - lg(max(lz, 1))) + 128) >> 8)
+    erle  = sat16((1541 (lg(max(lz, 1)) - lg(max(lef, 1))) + 128) >> 8)
+
+1541 is 20 log10(2) in units of 2^-8, and ``>>`` is an arithmetic shift.
+
+7.6 Outputs
+-----------
+
+Every interval end of an enabled channel produces one record. The record
+drives the outputs listed below.
+
+==================== ======================================================
+Output               Content
+==================== ======================================================
+Statistics           ERL, then ERLE, then XFER_COUNT with value 1 when xfer
+                     is set. ERL and ERLE are sign-extended to 32 bits.
+Class update         ``cls_active`` = active, ``cls_urgent`` = active and
+                     lz < ERLE x lef
+Transfer request     When xfer is set, the channel, SLOT and TAIL
+Event                When xfer is set, the channel with ``SLEC_EV_TRANSFER``
+==================== ======================================================
+
+The far end is active when lx >= 2^(12 + MSEL), an average absolute sample of
+at least 64 over the interval. The four output ports run independently. Each
+port carries its parts of the records in channel order, and a record leaves
+the queue once every part has been accepted. The queue holds four records, and
+the pass stalls while it is full.
+
+7.7 Timing
+----------
+
+The pass reads a channel in its first stage and writes it back five cycles
+later, so a read and a write in one cycle always fall in opposite banks. A
+stall holds every stage, which keeps that distance. The cycle counts are
+listed below.
+
+=================================== ========================================
+Item                                Cycles
+=================================== ========================================
+Evaluation pass without stalls      NUM_CHANNELS + 9
+``xfer_done`` after                 at most NUM_CHANNELS + 16
+``seq_boundary_start``, outputs
+always ready
+Strobes                             one per source per cycle
+=================================== ========================================
 
 8. Slot scheduler
 =================
