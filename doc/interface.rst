@@ -341,8 +341,9 @@ scheduler are specified in the Stint-LEC Microarchitecture document, sections
 7.1 Access rules
 ----------------
 
-Registers are 32 bits wide at word-aligned byte addresses. Writes must set all
-four PSTRB bits. The outcome of each access is listed below.
+Registers are 32 bits wide at word-aligned byte addresses, and an address with
+bits 1:0 not zero is unmapped. Writes must set all four PSTRB bits. The outcome
+of each access is listed below.
 
 ================================================ ===========================
 Access                                           Outcome
@@ -403,7 +404,7 @@ Offset  Name           Type Reset        Fields
 A FRAME_CYCLES value below 2,048, a QUANTUM of zero, or a GROUP_RESERVE write
 that would make the sum of all eight reservations exceed NUM_SLOTS is refused
 with PSLVERR. A GROUP_RESERVE write for a group at or above NUM_GROUPS is
-refused the same way.
+refused the same way, and a read of such a group returns zero without error.
 
 7.3 Channel configuration
 -------------------------
@@ -469,7 +470,9 @@ Offset Register       Fields
 0x18   ST_ERRORS      [15:0] malformed frames, [31:16] overflow frames
 ====== ============== ======================================================
 
-Late, missing, malformed and overflow counts add both streams.
+Late, missing, malformed and overflow counts add both streams. ST_STATE, ST_ERL
+and ST_ERLE are not counts, so CLR_STATS leaves them unchanged. Every event
+accepted before a CLR_STATS write completes is cleared by it.
 
 7.5 Interrupts and events
 -------------------------
@@ -510,14 +513,15 @@ Kind Memory       Index    Element                       Value
 ==== ============ ======== ============================= ===================
 0    Foreground   channel  tap 0 to NUM_TAPS-1           Q1.15 coefficient
 1    Background   slot     tap 0 to NUM_TAPS-1           Q1.23 coefficient
-2    History      channel  lag 0 to 1,031 (0 newest)     16-bit sample
+2    History      channel  lag 0 to NUM_TAPS+7 (0 newest) 16-bit sample
 3    Park         channel  tap 0 to NUM_TAPS-1           Q1.15 coefficient
 ==== ============ ======== ============================= ===================
 
 Invalid data reads as zero: the foreground of a channel that has not had a
 transfer in its call, a park region without park-valid, a background slot
 without valid contents, and history older than the channel's call. An element
-or index outside the build reads as zero with PSLVERR. History element e is
+or index outside the build reads as zero with PSLVERR, makes no memory access
+and leaves the element field unchanged. History element e is
 x(8p + 7 - e) of the most recently committed frame p.
 
 8. Reset and initialization
