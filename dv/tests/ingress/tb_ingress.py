@@ -227,9 +227,13 @@ class Bench:
 
         # Cover points inside the receivers
         for unit in (dut.u_rin, dut.u_sin):
-            for name in COVER_POINTS:
-                if int(getattr(unit, name).value):
-                    self.cover[name] = self.cover.get(name, 0) + 1
+            hits = [name for name in COVER_POINTS if int(getattr(unit, name).value)]
+            if int(unit.zero_hit_hold.value) and int(unit.engine_take.value):
+                hits.append("zero_at_take")
+            if int(unit.asm_complete_reg.value) and tick:
+                hits.append("complete_at_tick")
+            for name in hits:
+                self.cover[name] = self.cover.get(name, 0) + 1
 
         # Outputs
         if int(dut.hist_wr_valid.value) and int(dut.hist_wr_ready.value):
@@ -648,8 +652,8 @@ async def test_new_call_at_tick(dut):
     """New calls at a tick that meets frames still waiting to be filtered."""
     bench = await start(dut, 17)
     cfg = random_cfg(bench, new_call_all=True, enable_prob=1.0)
-    for round_index in range(6):
-        await bench.tick(cfg)
+    for round_index in range(24):
+        await bench.tick(cfg, gap=bench.rng.randint(1, 4))
         period = bench.period
         ended = dict(bench.frames_ended)
         for agent in (bench.rin, bench.sin):
@@ -661,13 +665,44 @@ async def test_new_call_at_tick(dut):
         target = bench.n - 2 - round_index % 3
         await bench.until(lambda: bench.frames_ended["rin"] - ended["rin"] >= target and
                           bench.frames_ended["sin"] - ended["sin"] >= target, "frames ended")
+        await bench.cycles(bench.rng.randint(0, 12))
         cfg = {c: dict(v, new_call=True, hpf=True) for c, v in cfg.items()}
     await bench.tick(cfg)
     await bench.until(lambda: bench.rin.idle() and bench.sin.idle(), "streams idle")
     await finish(bench, cfg)
     dut._log.info("cover %s", bench.cover)
-    assert bench.cover.get("zero_hit_hold", 0) and bench.cover.get("zero_hit_job", 0), \
-        f"new call never met a pending frame: {bench.cover}"
+    for name in ("zero_hit_hold", "zero_hit_job", "zero_at_take"):
+        assert bench.cover.get(name, 0), f"new call never reached {name}: {bench.cover}"
+
+
+@cocotb.test()
+async def test_abort_at_tick(dut):
+    """A TUSER change and a one-beat frame that wait for the engine across a tick."""
+    bench = await start(dut, 18)
+    cfg = {c: {"enable": True, "law": LAW_LINEAR, "hpf": True, "new_call": True}
+           for c in range(bench.n)}
+    aborted, single = 2, 3
+    for round_index in range(8):
+        await bench.tick(cfg)
+        period = bench.period
+        if period > 1:
+            await bench.frame_pass(period - 1)
+            await bench.read_ports(period - 1)
+        ended = dict(bench.frames_ended)
+        for agent in (bench.rin, bench.sin):
+            agent.items.extend(bench.frame_beats(cfg[0]["law"], 0))
+            agent.items.extend(bench.frame_beats(cfg[1]["law"], 1))
+            agent.items.extend(bench.beats_of(2, aborted, last=False))
+            agent.items.extend(bench.beats_of(1, single))
+        await bench.until(lambda: bench.frames_ended["rin"] - ended["rin"] >= 3 and
+                          bench.frames_ended["sin"] - ended["sin"] >= 3, "frames ended")
+        cfg = {c: dict(v, new_call=False) for c, v in cfg.items()}
+        for channel in (aborted, single):
+            enable = (round_index % 2 == 1)
+            cfg[channel] = dict(cfg[channel], enable=enable, new_call=enable)
+    await finish(bench, cfg)
+    dut._log.info("cover %s", bench.cover)
+    assert bench.cover.get("complete_at_tick", 0), f"no one-beat frame met a tick: {bench.cover}"
 
 
 @cocotb.test()
