@@ -1,0 +1,1 @@
+rtl/slec_xfer/slec_xfer.v
