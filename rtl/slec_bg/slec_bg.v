@@ -86,8 +86,6 @@ module slec_bg #(
                          bg_coef_rd_rsp_valid};
   // verilator lint_on UNUSEDSIGNAL
 
-  localparam NUM_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
-  localparam WORD_W = $clog2(NUM_WORDS);
   localparam COUNT_W = 8;
   localparam COEF_W = `SLEC_BG_COEF_W;
   localparam SAMPLE_W = `SLEC_SAMPLE_W;
@@ -170,13 +168,13 @@ module slec_bg #(
   reg [SAMPLE_W-1:0] sample_new_reg;
   reg [SAMPLE_W-1:0] sample_old_reg;
 
-  wire [WORD_W:0] run_words = {run_tail_reg, 2'b00};
+  wire [6:0] run_words = {run_tail_reg, 2'b00};
   wire [7:0] pf_lags = {pf_cfg_reg[32:28], 3'b000} + 8'd1;
 
   // ---------------------------------------------------------------------------
   // Configuration memory
   // ---------------------------------------------------------------------------
-  wire state_init = init_valid && ({1'b0, init_index} < NUM_SLOTS);
+  wire state_init = init_valid && ({{(32 - CH_W) {1'b0}}, init_index} < NUM_SLOTS);
   wire state_save = (run_state_reg == RUN_SAVE);
   wire state_write = state_init || state_save;
   wire [CFG_BITS-1:0] cfg_apply_word = {
@@ -323,7 +321,7 @@ module slec_bg #(
   // ---------------------------------------------------------------------------
   wire [PAIR_W-1:0] read_pair = count_reg[PAIR_W-1:0] - {{(PAIR_W - 1) {1'b0}}, 1'b1};
   wire                     window_read = (run_state_reg == RUN_SWEEP) && (count_reg >= 8'd1) &&
-                                         (count_reg <= {{(COUNT_W - WORD_W - 1) {1'b0}}, run_words} + 8'd1);
+                                         (count_reg <= {1'b0, run_words} + 8'd1);
   wire [`SLEC_FRAME_W-1:0] window_rdata[0:3];
   reg [`SLEC_FRAME_W-1:0] pair_even_reg;
   reg [`SLEC_FRAME_W-1:0] pair_odd_reg;
@@ -438,7 +436,7 @@ module slec_bg #(
   wire [25:0] magnitude_acc;
   wire [47:0] weighted_acc;
 
-  wire [COUNT_W-1:0] words_count = {{(COUNT_W - WORD_W - 1) {1'b0}}, run_words};
+  wire [COUNT_W-1:0] words_count = {1'b0, run_words};
   wire [COUNT_W-1:0] filter_word = count_reg - FILTER_SUM_AT;
   wire [COUNT_W-1:0] weighted_word = count_reg - WEIGHTED_SUM_AT;
   wire filter_in_range = (count_reg >= FILTER_SUM_AT) && (filter_word < words_count);

@@ -86,6 +86,7 @@ class Env:
         self.rsp_prob = 0.7
         self.slot_prob = 0.8
         self.slot_offered = False
+        self.in_reset = False
         self.frame_lost = False
         self.process_start = False
         self.apply_queue = deque()
@@ -109,13 +110,46 @@ class Env:
         for _ in range(5):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
+        await self.initialize()
+        cocotb.start_soon(self.run())
+
+    async def initialize(self):
+        """Release reset and run the initialization stream from the first cycle."""
+        dut = self.dut
         dut.rst_n.value = 1
         for index in range(self.p["channels"]):
             dut.init_valid.value = 1
             dut.init_index.value = index
             await FallingEdge(dut.clk)
         dut.init_valid.value = 0
-        cocotb.start_soon(self.run())
+
+    async def reset(self, cycles):
+        """Reset in mid-traffic: every queue is dropped and every slot loses
+        its BG-valid bit, as slec_mem does."""
+        dut = self.dut
+        self.in_reset = True
+        dut.rst_n.value = 0
+        self.drive_idle()
+        for queue in (self.expected_writes, self.expected_levels, self.expected_bgv,
+                      self.hist_queue, self.sin_queue, self.slot_queue, self.apply_queue):
+            queue.clear()
+        self.read_pipe = deque([None] * RD_LAT)
+        self.slot_offered = False
+        self.process_start = False
+        self.frame_lost = False
+        self.bgv = [False] * self.p["slots"]
+        self.owner = [None] * self.p["slots"]
+        self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
+        self.cfg = [bg.ChannelConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            quiet = (int(dut.slot_ready.value), int(dut.bg_sin_req_valid.value),
+                     int(dut.bg_hist_req_valid.value), int(dut.bg_coef_rd_req_valid.value),
+                     int(dut.bg_coef_wr_valid.value), int(dut.fst_valid.value),
+                     int(dut.bg_done.value))
+            assert not any(quiet), f"port active in reset: {quiet}"
+        self.in_reset = False
+        await self.initialize()
 
     def drive_idle(self):
         dut = self.dut
@@ -147,6 +181,8 @@ class Env:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if self.in_reset:
+                continue
             self.step_apply()
             self.step_sequencer()
             self.step_slots()
@@ -293,7 +329,7 @@ class Env:
     def release(self, slot):
         self.owner[slot] = None
 
-    async def run_frame(self, x_frames, z_frames, frame_lost=False):
+    async def run_frame(self, x_frames, z_frames, frame_lost=False, abort_after=None):
         """Process one period; x_frames and z_frames map channel to 8 samples."""
         dut = self.dut
         self.frame += 1
@@ -339,6 +375,10 @@ class Env:
         self.process_start = True
         await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
+        if abort_after is not None:
+            for _ in range(abort_after):
+                await FallingEdge(dut.clk)
+            return None
         cycles = 1
         while not int(dut.bg_done.value):
             await FallingEdge(dut.clk)
@@ -507,3 +547,29 @@ async def convergence(dut):
         results[channel] = (first, last)
         dut._log.info("channel %d level first %d last %d", channel, first, last)
         assert last * 10 < first, f"channel {channel} did not converge: {first} to {last}"
+
+
+@cocotb.test()
+async def reset_mid_period(dut):
+    """Reset while slots are being adapted, then new calls from the first cycle."""
+    env = Env(dut, 13)
+    rng = env.rng
+    await env.start()
+    tail = env.p["taps"] // 64
+
+    async def grant_all(warm_slot):
+        for slot in range(2):
+            cfg = bg.ChannelConfig(tail=tail, ipnlms=(slot == 1), a=3, mu=160)
+            await env.apply(slot + 4, cfg)
+            warm = random_coefficients(rng, 64 * tail, 1 << 19) if slot == warm_slot else None
+            env.grant(slot, slot + 4, warm)
+
+    await grant_all(0)
+    for frame in range(2):
+        await env.run_frame({4: noise(rng, 3000), 5: clipped(rng)}, {4: noise(rng, 900), 5: clipped(rng)})
+    await env.run_frame({4: noise(rng, 3000), 5: noise(rng, 3000)}, {4: noise(rng, 900), 5: noise(rng, 900)},
+                        abort_after=rng.randrange(100, 600))
+    await env.reset(4)
+    await grant_all(1)
+    for frame in range(3):
+        await env.run_frame({4: noise(rng, 2000), 5: noise(rng, 50)}, {4: noise(rng, 700), 5: noise(rng, 40)})
