@@ -57,3 +57,49 @@ def test_csr(channels, taps, groups, options):
         test_dir=HERE,
         extra_env=environment,
     )
+
+
+def test_register_header():
+    """The C register header agrees with the register model."""
+    sys.path.insert(0, str(HERE))
+    import re
+
+    import csr_model as m
+
+    text = (ROOT / "include" / "slec_regs.h").read_text()
+    defines = {name: int(value, 16) for name, value in
+               re.findall(r"#define\s+(SLEC_\w+)\s+0x([0-9A-Fa-f]+)u\b", text)}
+    expected = {
+        "SLEC_ID": m.ID, "SLEC_BUILD": m.BUILD, "SLEC_SLOTS": m.SLOTS,
+        "SLEC_FRAME_CYCLES": m.FRAME_CYCLES, "SLEC_QUANTUM": m.QUANTUM,
+        "SLEC_STATUS": m.STATUS, "SLEC_IRQ_STATUS": m.IRQ_STATUS,
+        "SLEC_IRQ_ENABLE": m.IRQ_ENABLE, "SLEC_EVENT": m.EVENT,
+        "SLEC_EVENT_STATUS": m.EVENT_STATUS, "SLEC_OVERRUN_COUNT": m.OVERRUN_COUNT,
+        "SLEC_LOST_COUNT": m.LOST_COUNT, "SLEC_RANGE_COUNT": m.RANGE_COUNT,
+        "SLEC_RB_ADDR": m.RB_ADDR, "SLEC_RB_DATA": m.RB_DATA,
+        "SLEC_ID_VALUE": m.ID_VALUE,
+        "SLEC_CH_CFG_BASE": m.CFG_BASE, "SLEC_CH_STAT_BASE": m.STAT_BASE,
+        "SLEC_CH_CTRL": m.CH_CTRL, "SLEC_CH_ADAPT": m.CH_ADAPT,
+        "SLEC_CH_XFER": m.CH_XFER, "SLEC_CH_TIME": m.CH_TIME, "SLEC_CH_CMD": m.CH_CMD,
+        "SLEC_ST_STATE": m.ST_STATE, "SLEC_ST_ERL": m.ST_ERL, "SLEC_ST_ERLE": m.ST_ERLE,
+        "SLEC_ST_SLOT_TIME": m.ST_SLOT_TIME, "SLEC_ST_XFER_COUNT": m.ST_XFER_COUNT,
+        "SLEC_ST_FRAMES": m.ST_FRAMES, "SLEC_ST_ERRORS": m.ST_ERRORS,
+    }
+    channel = m.Channel(1024 // 64)
+    expected["SLEC_CH_ADAPT_RESET"] = channel.adapt
+    expected["SLEC_CH_XFER_RESET"] = channel.xfer
+    expected["SLEC_CH_TIME_RESET"] = channel.time
+    for name, value in expected.items():
+        assert name in defines, f"{name} missing from the header"
+        assert defines[name] == value, f"{name} = 0x{defines[name]:x}, expected 0x{value:x}"
+
+    # Field masks of each channel register cover exactly its writable bits
+    for register, mask in (("CTRL", m.CTRL_MASK), ("ADAPT", m.ADAPT_MASK),
+                           ("XFER", m.XFER_MASK), ("TIME", m.TIME_MASK)):
+        fields = [v for n, v in defines.items()
+                  if n.startswith(f"SLEC_CH_{register}_") and n.endswith("_MASK")]
+        union = 0
+        for value in fields:
+            assert not union & value, f"CH_{register} fields overlap"
+            union |= value
+        assert union == mask, f"CH_{register} fields 0x{union:x}, expected 0x{mask:x}"
