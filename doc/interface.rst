@@ -193,7 +193,9 @@ copies models and reassigns slots. The phase can be read in STATUS.
 --------------------------
 
 Both slave ports hold TREADY low from each tick until the reception pass of
-that tick has visited every channel (NUM_CHANNELS + 8 cycles at most). After
+that tick has visited every channel and the frames that ended before the tick
+have been filtered (NUM_CHANNELS + 8 cycles or 40 cycles, whichever is more,
+unless csr holds back frame events). After
 a held or lost tick the pass can start later, while a COMMIT configuration
 pass runs or while COMMIT still writes the receive-in bank that the pass
 needs. At
@@ -570,6 +572,11 @@ Tick while a tick is pending                    Period lost, FRAME_LOST
 
 A frame longer than its law allows is malformed at the beat after the last
 allowed one, and the rest of it up to TLAST is dropped with no further event.
+A frame for a channel that is not enabled is dropped without an event whatever
+its length. A frame with a channel at or above NUM_CHANNELS gives exactly one
+RANGE event whatever its length. Only a well-formed frame counts as the
+channel's frame of the period, so a malformed frame followed by a good one
+gives one MALFORMED event and no OVERFLOW event.
 
 10. Concurrent requests
 =======================

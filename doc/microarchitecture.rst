@@ -155,7 +155,8 @@ At every tick csr reads the shadow of each channel in order and sends
 It records the same fields as the tags of ``seq_rx_rin_bank``. Ingress clears
 the channel's present bits in its new fill banks, stores the tags, zeroes the
 filter state on a new call, and keeps TREADY low until it has handled
-``rxcfg_last``.
+``rxcfg_last`` and has stored every frame that ended before the tick. It then
+pulses ``rx_done``. ``seq_rx_start`` may come later than ``seq_tick``.
 
 4.4 Apply broadcast (csr to every unit)
 ---------------------------------------
@@ -185,7 +186,8 @@ Ingress serves two request ports, ``fg_sin_*`` and ``bg_sin_*``, from the send-i
 bank ``seq_process_sin_bank``. A request carries a channel. The response, in
 request order, carries ``z`` (filtered, 128 bits), ``raw`` (as received,
 128 bits, foreground port only) and the frame flags. The foreground port has
-priority.
+priority. The response comes two cycles after the request is accepted, and the
+two ports together take one request per cycle.
 
 4.7 Foreground memory ports (fg to mem)
 ---------------------------------------
@@ -209,7 +211,8 @@ A frame is one transfer. Low ``cf_ready`` stalls the foreground engine.
 ``fst_valid``, ``fst_channel``, ``fst_source`` and ``fst_level`` carry the
 level of one frame: X and Z from ingress during the FRAME history pass, EF from
 fg and EB from bg during PROCESS. There is no backpressure. Each source has its
-own port into slec_xfer.
+own port into slec_xfer. Ingress sends X and Z of a channel in one strobe
+(``fst_x_level`` and ``fst_z_level``), once per enabled channel.
 
 4.10 Events and statistics
 --------------------------

@@ -21,6 +21,7 @@ HKIND_SILENT = 2
 PASS_CODES = (EV_LATE, EV_MISSING)
 TIMEOUT = 5000
 TREADY_LOW_LIMIT = 16
+RX_PASS_FLOOR = 40
 COVER_POINTS = ("zero_hit_hold", "zero_hit_job", "zero_direct", "late_take", "range_take",
                 "move_complete")
 
@@ -156,6 +157,9 @@ class Bench:
         self.tready_low = {"rin": 0, "sin": 0}
         self.tready_low_max = {"rin": 0, "sin": 0}
         self.cover = {}
+        self.tick_cycle = 0
+        self.rx_done_cycle = 0
+        self.pass_cycles_max = 0
         self.errors = []
 
     # -------------------------------------------------------------------------
@@ -198,6 +202,7 @@ class Bench:
 
         # TREADY may rise in the cycle that shows rx_done
         if int(dut.rx_done.value):
+            self.rx_done_cycle = self.cycle
             self.rx_done_count += 1
             self.rx_window = False
 
@@ -221,6 +226,7 @@ class Bench:
             else:
                 self.tready_low[name] = 0
         if tick:
+            self.tick_cycle = self.cycle
             self.period += 1
             self.rx_window = True
             self.model.tick(self.period)
@@ -306,13 +312,19 @@ class Bench:
     def bank(self, period):
         return period % 3
 
-    async def tick(self, cfg, gap=2):
+    async def tick(self, cfg, gap=2, start_delay=0):
         """Open the next period with the given reception configuration."""
         period = self.period + 1
         self.model.set_cfg(period, cfg)
         bank = self.bank(period)
-        self.pulses.steps.append({"seq_tick": 1, "seq_rx_start": 1, "seq_rx_rin_bank": bank,
-                                  "seq_rx_sin_bank": bank})
+        start = {"seq_rx_start": 1, "seq_rx_rin_bank": bank, "seq_rx_sin_bank": bank}
+        if start_delay:
+            self.pulses.steps.append({"seq_tick": 1})
+            for _ in range(start_delay - 1):
+                self.pulses.steps.append({})
+            self.pulses.steps.append(start)
+        else:
+            self.pulses.steps.append(dict(start, seq_tick=1))
         for _ in range(gap):
             self.pulses.steps.append({})
         for channel in range(self.n):
@@ -327,6 +339,11 @@ class Bench:
         done = self.rx_done_count
         await self.until(lambda: self.rx_done_count > done, "rx_done")
         assert self.period == period
+        spent = self.rx_done_cycle - self.tick_cycle - start_delay
+        self.pass_cycles_max = max(self.pass_cycles_max, spent)
+        if self.ev_ready_prob == 1.0 and not self.ev_hold_low:
+            assert spent <= max(self.n + 8, RX_PASS_FLOOR), \
+                f"reception pass took {spent} cycles from the tick"
 
     # -------------------------------------------------------------------------
     # History pass
@@ -467,6 +484,8 @@ async def finish(bench, cfg):
     await bench.cycles(40)
     bench.check_events()
     bench.check_errors()
+    bench.dut._log.info("longest reception pass from the tick: %d cycles",
+                        bench.pass_cycles_max)
 
 
 # -----------------------------------------------------------------------------
@@ -537,7 +556,7 @@ async def test_input_errors(dut):
     bench.sin.gap_prob = 0.2
     cfg = random_cfg(bench, new_call_all=True, enable_prob=0.75)
     for _ in range(10):
-        await bench.tick(cfg)
+        await bench.tick(cfg, start_delay=bench.rng.choice([0, 0, 1, 3, 6]))
         period = bench.period
         late_items = {}
         for agent in (bench.rin, bench.sin):
