@@ -257,6 +257,110 @@ bg memory       bg, mem       coefficient read (slot, word), coefficient
                               history read (channel, lag)
 =============== ============= ==============================================
 
+5. Foreground engine
+====================
+
+5.1 Operation
+-------------
+
+slec_fg forms the replica and the error e_f of every enabled channel once per
+period, as section 6.3 of the Stint-LEC Interface Specification defines them.
+At ``seq_process_start`` it reads its own channel table in channel order, one
+channel per cycle, and every enabled channel becomes a job. ``fg_done`` pulses
+once the frame of the last job has been accepted on ``cf_*`` and its level has
+been sent, and also in a period with no enabled channel.
+
+A job first sends the send-in request and the FG-valid query. With FG-valid
+clear no coefficient or history word is read and y is zero. Otherwise, for a
+tail of T blocks (L = 64 T taps), the engine reads coefficient words 0 to
+4 T - 1 and history lags 0 to 8 T, and the MAC array runs 32 T cycles. In cycle
+j the 16 lanes multiply taps 2j and 2j+1 with a window of nine samples, so that
+output o takes x(8p+o-2j) and x(8p+o-2j-1), and two older samples shift into
+the window. A coefficient word lasts eight cycles and a history word four.
+
+The stages work on consecutive jobs at the same time. The address generator
+runs ahead of the MAC array by the depth of its word queues, so the first
+words of the next channel arrive while the current one finishes. The
+accumulators hand their sums to a second bank in the last cycle of a job, and
+the next job starts in the following cycle. In steady state a channel-frame
+therefore takes 32 T cycles, and a channel with FG-valid clear takes one. When
+four frames wait for ``cf_ready``, no new job starts until one is accepted.
+
+5.2 Ports
+---------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH is the width of a
+channel number.
+
+======================= ========= ==== ========================================
+Port                    Width     Dir  Description
+======================= ========= ==== ========================================
+init_valid, init_index  1, CH     in   Initialization stream (section 4.1)
+apply_*                           in   Apply broadcast (section 4.4). ENABLE,
+                                       LAW, BYPASS, MUTE and TAIL are kept.
+seq_process_start       1         in   Start of PROCESS
+fg_done                 1         out  Pulse, every enabled channel is done
+fg_busy                 1         out  High from ``seq_process_start`` to
+                                       ``fg_done``
+fg_sin_req_*            1, 1, CH  out, Send-in request (valid, ready,
+                                  in,  channel)
+                                  out
+fg_sin_rsp_*            1, 128,   in   Send-in response (valid, z, raw,
+                        128, 4         flags), in request order, any latency
+fg_fgv_req_*            1, CH     out  FG-valid query (section 4.7)
+fg_fgv_rsp_*            1, 1      in   FG-valid response
+fg_coef_req_*           1, CH, 6  out  Coefficient word request (section 4.7)
+fg_coef_rsp_*           1, 256    in   Coefficient word response
+fg_hist_req_*           1, CH, 8  out  History word request (section 4.7)
+fg_hist_rsp_*           1, 128    in   History word response
+cf_*                                   Cancelled frame (section 4.8)
+fst_valid, fst_channel  1, CH     out  e_f frame level of a channel
+fst_level               19        out  Sum of the eight values of abs(e_f)
+======================= ========= ==== ========================================
+
+The new-call and tail-change flags of the apply broadcast are not used,
+because slec_mem keeps FG-valid and the history fill count. The channel table
+is written only by the initialization stream and the apply broadcast, and
+PROCESS must not overlap either of them.
+
+5.3 Pipeline
+------------
+
+The pipeline stages from the operand registers to the frame level are listed
+below.
+
+=========== ==============================================================
+Stage       Work
+=========== ==============================================================
+Operands    Window of ten samples (one waits to shift in) and two taps
+Multiply    16 products of 16 x 16 bits
+Pair sum    8 sums of two products, 33 bits
+Accumulate  8 accumulators of 48 bits, copied to the result bank on the
+            last cycle of a job
+Round       Bits 47:15 of the sum plus bit 14
+Subtract    sat16 of the replica, then z minus the replica
+Error       sat16 of the difference, written to the cancelled-frame queue,
+            and its magnitude
+Level       Three adder stages to the 19-bit sum
+=========== ==============================================================
+
+5.4 Measured capacity
+---------------------
+
+The unit testbench measures PROCESS with every channel enabled at the longest
+tail of the build, FG-valid set and no backpressure. The results are listed
+below.
+
+============ ====== ============= ====================== =================
+Channels     Taps   PROCESS       Per channel-frame      Steady state
+============ ====== ============= ====================== =================
+8            1,024  4,125 cycles  515.6 cycles           512 cycles
+16           256    2,077 cycles  129.8 cycles           128 cycles
+============ ====== ============= ====================== =================
+
+The steady-state figure is the largest spacing between consecutive accepted
+frames. Copy traffic is not included.
+
 6. Background engine
 ====================
 

@@ -108,7 +108,7 @@ module slec_fg #(
   localparam MAC_DEPTH = 2;
   localparam COEF_DEPTH = 2;
   localparam HIST_DEPTH = 4;
-  localparam SIN_DEPTH = 8;
+  localparam SIN_DEPTH = 4;
   localparam CF_DEPTH = 4;
 
   localparam JOB_COUNT_W = $clog2(JOB_DEPTH + 1);

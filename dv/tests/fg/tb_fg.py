@@ -104,6 +104,9 @@ class Environment:
         self.cycle = 0
         self.in_reset = True
         self.cf_ready_rate = 1.0
+        self.cf_stall_rate = 0.0
+        self.cf_stall_max = 0
+        self.cf_stall_left = 0
         self.sin_ready_rate = 1.0
         self.sin_latency = (1, 1)
         self.state = [self.blank_channel() for _ in range(self.channels)]
@@ -188,8 +191,14 @@ class Environment:
                 self.sin_due.append((release, channel))
             dut.fg_sin_req_ready.value = int(ready)
 
-            # Cancelled frames and levels
-            ready = self.rng.random() < self.cf_ready_rate
+            # Cancelled frames and levels, with random gaps and long stalls
+            if self.cf_stall_left == 0 and self.rng.random() < self.cf_stall_rate:
+                self.cf_stall_left = self.rng.randint(1, self.cf_stall_max)
+            if self.cf_stall_left:
+                self.cf_stall_left -= 1
+                ready = False
+            else:
+                ready = self.rng.random() < self.cf_ready_rate
             if ready and int(dut.cf_valid.value):
                 self.frames.append({
                     "cycle": now,
@@ -420,6 +429,8 @@ async def test_tails_random(dut):
     """Tails of 64, 256 and 1,024 taps, random data, backpressure."""
     env = await start(dut, test_seed() + 11)
     env.cf_ready_rate = 0.6
+    env.cf_stall_rate = 0.002
+    env.cf_stall_max = 1500
     env.sin_ready_rate = 0.5
     env.sin_latency = (1, 20)
     tails = tails_available(env, (1, 4, 16))
@@ -477,6 +488,8 @@ async def test_fgv_clear(dut):
     """Channels whose FG-valid bit is clear pass send-in through unchanged."""
     env = await start(dut, test_seed() + 37)
     env.cf_ready_rate = 0.7
+    env.cf_stall_rate = 0.02
+    env.cf_stall_max = 120
     env.sin_latency = (1, 10)
     for frame in range(4):
         configs = []
@@ -500,6 +513,8 @@ async def test_sparse(dut):
     """Sparse enables, including none at all and only the last channel."""
     env = await start(dut, test_seed() + 41)
     env.cf_ready_rate = 0.5
+    env.cf_stall_rate = 0.01
+    env.cf_stall_max = 300
     env.sin_latency = (1, 15)
     last = env.channels - 1
     patterns = [[], [last], [0], [1, last], [3]]
