@@ -153,7 +153,7 @@ module slec_csr_events (
         `SLEC_EV_TRANSFER:    status_set[`SLEC_IRQ_TRANSFER] = 1'b1;
         `SLEC_EV_PATH_CHANGE: status_set[`SLEC_IRQ_PATH_CHANGE] = 1'b1;
         `SLEC_EV_TONE:        status_set[`SLEC_IRQ_TONE] = 1'b1;
-        default:              status_set = status_set;
+        default:              ;
       endcase
     end
   end
