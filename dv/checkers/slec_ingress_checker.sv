@@ -26,7 +26,22 @@ module slec_ingress_checker #(
     input logic            ev_ready,
     input logic [     8:0] ev_channel,
     input logic            ev_stream,
-    input logic [     3:0] ev_code
+    input logic [     3:0] ev_code,
+    input logic            rin_tvalid,
+    input logic            rin_tlast,
+    input logic [    31:0] rin_tdata,
+    input logic [     8:0] rin_tuser,
+    input logic            sin_tvalid,
+    input logic            sin_tlast,
+    input logic [    31:0] sin_tdata,
+    input logic [     8:0] sin_tuser,
+    input logic            seq_hist_start,
+    input logic            fg_req_valid,
+    input logic            fg_req_ready,
+    input logic [CH_W-1:0] fg_req_channel,
+    input logic            bg_req_valid,
+    input logic            bg_req_ready,
+    input logic [CH_W-1:0] bg_req_channel
 );
 
   // Checks start at the first reset, because state before it is random
@@ -49,6 +64,25 @@ module slec_ingress_checker #(
   a_no_tick_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_busy && !rx_done |-> !seq_tick);
 
+  // Input side of the streams, as the sources must behave
+  a_rin_source_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rin_tvalid && !s_axis_rin_tready |=> rin_tvalid && $stable(
+      rin_tdata
+  ) && $stable(
+      rin_tuser
+  ) && $stable(
+      rin_tlast
+  ));
+
+  a_sin_source_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) sin_tvalid && !s_axis_sin_tready |=> sin_tvalid && $stable(
+      sin_tdata
+  ) && $stable(
+      sin_tuser
+  ) && $stable(
+      sin_tlast
+  ));
+
   a_rx_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_done |=> !rx_done);
 
@@ -62,6 +96,24 @@ module slec_ingress_checker #(
       hist_wr_data
   ));
 
+  // One history pass at a time
+  logic pass_active;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_active <= 1'b0;
+    end else if (seq_hist_start) begin
+      pass_active <= 1'b1;
+    end else if (hist_done) begin
+      pass_active <= 1'b0;
+    end
+  end
+
+  a_pass_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_hist_start |-> !pass_active);
+
+  a_write_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) hist_wr_valid |-> pass_active);
+
   a_hist_done_after_advance :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) hist_advance |=> hist_done);
 
@@ -71,6 +123,19 @@ module slec_ingress_checker #(
   // -------------------------------------------------------------------------
   // Read ports and events
   // -------------------------------------------------------------------------
+  a_fg_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fg_req_valid && !fg_req_ready |=> fg_req_valid && $stable(
+      fg_req_channel
+  ));
+
+  a_bg_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) bg_req_valid && !bg_req_ready |=> bg_req_valid && $stable(
+      bg_req_channel
+  ));
+
+  a_ports_in_reset :
+  assert property (@(posedge clk) disable iff (!armed) (!rst_n || init_busy) |-> !fg_req_ready && !bg_req_ready);
+
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(fg_sin_rsp_valid && bg_sin_rsp_valid));
 
@@ -163,6 +228,43 @@ module slec_ingress_rx_checker #(
 
 endmodule
 
+module slec_ingress_commit_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] count,
+    input logic       push,
+    input logic       pop
+);
+
+  logic armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Result queue
+  // -------------------------------------------------------------------------
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) count <= 3'd4);
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) count == 3'd4 |-> !push || pop);
+
+  a_queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) pop |-> count != 3'd0);
+
+endmodule
+
+bind slec_ingress_commit slec_ingress_commit_checker u_slec_ingress_commit_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(count_reg),
+    .push (push),
+    .pop  (pop)
+);
+
 bind slec_ingress slec_ingress_checker #(
     .CH_W(CH_W)
 ) u_slec_ingress_checker (
@@ -186,30 +288,45 @@ bind slec_ingress slec_ingress_checker #(
     .ev_ready         (ev_ready),
     .ev_channel       (ev_channel),
     .ev_stream        (ev_stream),
-    .ev_code          (ev_code)
+    .ev_code          (ev_code),
+    .rin_tvalid       (s_axis_rin_tvalid),
+    .rin_tlast        (s_axis_rin_tlast),
+    .rin_tdata        (s_axis_rin_tdata),
+    .rin_tuser        (s_axis_rin_tuser),
+    .sin_tvalid       (s_axis_sin_tvalid),
+    .sin_tlast        (s_axis_sin_tlast),
+    .sin_tdata        (s_axis_sin_tdata),
+    .sin_tuser        (s_axis_sin_tuser),
+    .seq_hist_start   (seq_hist_start),
+    .fg_req_valid     (fg_sin_req_valid),
+    .fg_req_ready     (fg_sin_req_ready),
+    .fg_req_channel   (fg_sin_req_channel),
+    .bg_req_valid     (bg_sin_req_valid),
+    .bg_req_ready     (bg_sin_req_ready),
+    .bg_req_channel   (bg_sin_req_channel)
 );
 
 bind slec_ingress_rx slec_ingress_rx_checker #(
     .CH_W(CH_W)
 ) u_slec_ingress_rx_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .init_valid (init_valid),
-    .rxcfg_valid(rxcfg_valid),
-    .fill_bank  (fill_bank_reg),
-    .read_take  (read_take),
-    .read_bank  (read_bank),
-    .word_write (word_write),
-    .job_bank   (job_bank_reg),
-    .rd_valid   (rd_valid),
-    .rd_bank    (rd_bank),
-    .hold_load  (hold_load_asm || hold_load_beat),
-    .hold_valid (hold_valid_reg),
-    .engine_take(engine_take),
-    .late_set   (late_check_reg && asm_in_frame_reg && asm_in_range),
-    .late_valid (late_valid_reg),
-    .event_push (range_take || drop_event_push),
-    .event_valid(ev_valid_reg),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_valid   (init_valid),
+    .rxcfg_valid  (rxcfg_valid),
+    .fill_bank    (fill_bank_reg),
+    .read_take    (read_take),
+    .read_bank    (read_bank),
+    .word_write   (word_write),
+    .job_bank     (job_bank_reg),
+    .rd_valid     (rd_valid),
+    .rd_bank      (rd_bank),
+    .hold_load    (hold_load_asm || hold_load_beat),
+    .hold_valid   (hold_valid_reg),
+    .engine_take  (engine_take),
+    .late_set     (late_check_reg && asm_in_frame_reg && asm_in_range),
+    .late_valid   (late_valid_reg),
+    .event_push   (range_take || drop_event_push),
+    .event_valid  (ev_valid_reg),
     .zero_overflow(zero_direct && !zero_pop && zero_count_reg[3]),
     .zero_pop     (zero_pop),
     .engine_port  (read_take || state_write)

@@ -322,7 +322,7 @@ module slec_ingress #(
   reg [1:0] owner_d2_reg;
   reg [FLAG_W-1:0] rin_flags_reg;
 
-  wire port_blocked = pass_sin_rd || flags_write || init_valid;
+  wire port_blocked = !rst_n || init_busy || pass_sin_rd || flags_write || init_valid;
   wire fg_fire = fg_sin_req_valid && fg_sin_req_ready;
   wire bg_fire = bg_sin_req_valid && bg_sin_req_ready;
   wire flags_ce = init_valid || flags_write || fg_fire || bg_fire;
