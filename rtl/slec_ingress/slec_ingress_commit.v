@@ -139,12 +139,12 @@ module slec_ingress_commit #(
   // -------------------------------------------------------------------------
   // Result queue
   // -------------------------------------------------------------------------
-  reg  [   CH_W-1:0] q_channel_reg       [0:DEPTH-1];
-  reg  [FRAME_W-1:0] q_z_reg             [0:DEPTH-1];
-  reg  [LEVEL_W-1:0] q_x_level_reg       [0:DEPTH-1];
-  reg  [LEVEL_W-1:0] q_z_level_reg       [0:DEPTH-1];
-  reg  [        2:0] q_rin_flags_reg     [0:DEPTH-1];
-  reg  [        2:0] q_sin_flags_reg     [0:DEPTH-1];
+  reg  [   CH_W-1:0] queue_channel_reg   [0:DEPTH-1];
+  reg  [FRAME_W-1:0] queue_z_reg         [0:DEPTH-1];
+  reg  [LEVEL_W-1:0] queue_x_level_reg   [0:DEPTH-1];
+  reg  [LEVEL_W-1:0] queue_z_level_reg   [0:DEPTH-1];
+  reg  [        2:0] queue_rin_flags_reg [0:DEPTH-1];
+  reg  [        2:0] queue_sin_flags_reg [0:DEPTH-1];
   reg  [  PTR_W-1:0] wr_ptr_reg;
   reg  [  PTR_W-1:0] rd_ptr_reg;
 
@@ -168,12 +168,12 @@ module slec_ingress_commit #(
 
   always @(posedge clk) begin
     if (push) begin
-      q_channel_reg[wr_ptr_reg]   <= channel_d2_reg;
-      q_z_reg[wr_ptr_reg]         <= silent_pass ? {FRAME_W{1'b0}} : rin_z;
-      q_x_level_reg[wr_ptr_reg]   <= rin_level;
-      q_z_level_reg[wr_ptr_reg]   <= sin_level;
-      q_rin_flags_reg[wr_ptr_reg] <= {rin_enable, rin_present, rin_late};
-      q_sin_flags_reg[wr_ptr_reg] <= {sin_enable, sin_present, sin_late};
+      queue_channel_reg[wr_ptr_reg]   <= channel_d2_reg;
+      queue_z_reg[wr_ptr_reg]         <= silent_pass ? {FRAME_W{1'b0}} : rin_z;
+      queue_x_level_reg[wr_ptr_reg]   <= rin_level;
+      queue_z_level_reg[wr_ptr_reg]   <= sin_level;
+      queue_rin_flags_reg[wr_ptr_reg] <= {rin_enable, rin_present, rin_late};
+      queue_sin_flags_reg[wr_ptr_reg] <= {sin_enable, sin_present, sin_late};
     end
   end
 
@@ -185,8 +185,8 @@ module slec_ingress_commit #(
   reg        sin_ev_done_reg;
 
   wire       head_valid = (count_reg != 0);
-  wire [2:0] head_rin = q_rin_flags_reg[rd_ptr_reg];
-  wire [2:0] head_sin = q_sin_flags_reg[rd_ptr_reg];
+  wire [2:0] head_rin = queue_rin_flags_reg[rd_ptr_reg];
+  wire [2:0] head_sin = queue_sin_flags_reg[rd_ptr_reg];
   wire       rin_absent = head_rin[2] && !head_rin[1];
   wire       sin_absent = head_sin[2] && !head_sin[1];
   wire       rin_ev_need = frame_pass && rin_absent && !rin_ev_done_reg;
@@ -223,15 +223,15 @@ module slec_ingress_commit #(
   end
 
   assign hist_wr_valid = head_valid && !wr_done_reg;
-  assign hist_wr_channel = q_channel_reg[rd_ptr_reg];
-  assign hist_wr_data = q_z_reg[rd_ptr_reg];
+  assign hist_wr_channel = queue_channel_reg[rd_ptr_reg];
+  assign hist_wr_data = queue_z_reg[rd_ptr_reg];
   assign hist_advance = (pass_state_reg == P_ADVANCE);
   assign hist_done = (pass_state_reg == P_DONE);
 
   assign fst_valid = wr_fire && frame_pass && head_rin[2];
-  assign fst_channel = q_channel_reg[rd_ptr_reg];
-  assign fst_x_level = q_x_level_reg[rd_ptr_reg];
-  assign fst_z_level = q_z_level_reg[rd_ptr_reg];
+  assign fst_channel = queue_channel_reg[rd_ptr_reg];
+  assign fst_x_level = queue_x_level_reg[rd_ptr_reg];
+  assign fst_z_level = queue_z_level_reg[rd_ptr_reg];
 
   assign flags_write = push && frame_pass;
   assign flags_channel = channel_d2_reg;
@@ -239,7 +239,7 @@ module slec_ingress_commit #(
   assign flags_missing = rin_enable && !rin_present && !rin_late;
 
   assign ev_valid = head_valid && (rin_ev_need || sin_ev_need);
-  assign ev_channel = q_channel_reg[rd_ptr_reg];
+  assign ev_channel = queue_channel_reg[rd_ptr_reg];
   assign ev_stream = ev_is_rin ? `SLEC_STREAM_RIN : `SLEC_STREAM_SIN;
   assign ev_code = (ev_is_rin ? head_rin[0] : head_sin[0]) ? `SLEC_EV_LATE : `SLEC_EV_MISSING;
 

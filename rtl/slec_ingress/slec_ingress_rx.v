@@ -123,14 +123,14 @@ module slec_ingress_rx #(
   // -------------------------------------------------------------------------
   // Frame assembly
   // -------------------------------------------------------------------------
-  reg asm_in_frame_reg;
-  reg asm_complete_reg;
-  reg asm_long_reg;
-  reg [2:0] asm_count_reg;
-  reg [TUSER_W-1:0] asm_tuser_reg;
-  reg [BANK_W-1:0] asm_bank_reg;
-  reg asm_zero_reg;
-  reg [FRAME_W-1:0] asm_beats_reg;
+  reg assembly_in_frame_reg;
+  reg assembly_complete_reg;
+  reg assembly_long_reg;
+  reg [2:0] assembly_count_reg;
+  reg [TUSER_W-1:0] assembly_tuser_reg;
+  reg [BANK_W-1:0] assembly_bank_reg;
+  reg assembly_zero_reg;
+  reg [FRAME_W-1:0] assembly_beats_reg;
 
   reg hold_valid_reg;
   reg hold_bad_reg;
@@ -141,69 +141,69 @@ module slec_ingress_rx #(
   reg [FRAME_W-1:0] hold_beats_reg;
 
   wire beat = s_axis_tvalid && s_axis_tready;
-  wire tuser_change = asm_in_frame_reg && (s_axis_tuser != asm_tuser_reg);
-  wire continues = asm_in_frame_reg && !tuser_change;
-  wire [2:0]         next_count = continues ? ((asm_count_reg == LONG_BEATS) ? LONG_BEATS :
-                                                 asm_count_reg + 3'd1) : 3'd1;
-  wire next_long = continues && (asm_long_reg || (next_count == LONG_BEATS));
-  wire [1:0] beat_slot = continues ? asm_count_reg[1:0] : 2'd0;
-  wire beat_stored = !continues || (asm_count_reg < LINEAR_BEATS);
+  wire tuser_change = assembly_in_frame_reg && (s_axis_tuser != assembly_tuser_reg);
+  wire continues = assembly_in_frame_reg && !tuser_change;
+  wire [2:0]         next_count = continues ? ((assembly_count_reg == LONG_BEATS) ? LONG_BEATS :
+                                                 assembly_count_reg + 3'd1) : 3'd1;
+  wire next_long = continues && (assembly_long_reg || (next_count == LONG_BEATS));
+  wire [1:0] beat_slot = continues ? assembly_count_reg[1:0] : 2'd0;
+  wire beat_stored = !continues || (assembly_count_reg < LINEAR_BEATS);
 
   wire close_by_tlast = beat && s_axis_tlast && continues;
   wire close_by_change = beat && tuser_change;
   wire single_beat_frame = beat && !continues && s_axis_tlast;
-  wire move_complete = asm_complete_reg && !hold_valid_reg;
+  wire move_complete = assembly_complete_reg && !hold_valid_reg;
 
   wire engine_take;
   wire zero_req;
   wire [CH_W-1:0] zero_channel;
   wire zero_hit_hold;
-  wire zero_hit_asm;
+  wire zero_hit_assembly;
 
-  assign s_axis_tready = accept_en && !hold_valid_reg && !asm_complete_reg;
+  assign s_axis_tready = accept_en && !hold_valid_reg && !assembly_complete_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      asm_in_frame_reg <= 1'b0;
-      asm_complete_reg <= 1'b0;
-      asm_long_reg     <= 1'b0;
-      asm_count_reg    <= 3'd0;
-      asm_zero_reg     <= 1'b0;
+      assembly_in_frame_reg <= 1'b0;
+      assembly_complete_reg <= 1'b0;
+      assembly_long_reg     <= 1'b0;
+      assembly_count_reg    <= 3'd0;
+      assembly_zero_reg     <= 1'b0;
     end else if (beat) begin
-      asm_in_frame_reg <= !s_axis_tlast;
-      asm_complete_reg <= single_beat_frame && tuser_change;
-      asm_long_reg     <= next_long;
-      asm_count_reg    <= next_count;
-      asm_zero_reg     <= 1'b0;
+      assembly_in_frame_reg <= !s_axis_tlast;
+      assembly_complete_reg <= single_beat_frame && tuser_change;
+      assembly_long_reg     <= next_long;
+      assembly_count_reg    <= next_count;
+      assembly_zero_reg     <= 1'b0;
     end else if (move_complete) begin
-      asm_complete_reg <= 1'b0;
-      asm_zero_reg     <= 1'b0;
-    end else if (zero_hit_asm) begin
-      asm_zero_reg <= 1'b1;
+      assembly_complete_reg <= 1'b0;
+      assembly_zero_reg     <= 1'b0;
+    end else if (zero_hit_assembly) begin
+      assembly_zero_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (beat) begin
-      asm_tuser_reg <= s_axis_tuser;
-      asm_bank_reg  <= fill_bank_reg;
+      assembly_tuser_reg <= s_axis_tuser;
+      assembly_bank_reg  <= fill_bank_reg;
       if (beat_stored) begin
-        asm_beats_reg[beat_slot*AXIS_W+:AXIS_W] <= s_axis_tdata;
+        assembly_beats_reg[beat_slot*AXIS_W+:AXIS_W] <= s_axis_tdata;
       end
     end
   end
 
   // Hold register in front of the engine
-  wire hold_load_asm = close_by_tlast || close_by_change || move_complete;
+  wire hold_load_frame = close_by_tlast || close_by_change || move_complete;
   wire hold_load_beat = single_beat_frame && !tuser_change;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_valid_reg <= 1'b0;
       hold_zero_reg  <= 1'b0;
-    end else if (hold_load_asm || hold_load_beat) begin
+    end else if (hold_load_frame || hold_load_beat) begin
       hold_valid_reg <= 1'b1;
-      hold_zero_reg  <= move_complete && (asm_zero_reg || zero_hit_asm);
+      hold_zero_reg  <= move_complete && (assembly_zero_reg || zero_hit_assembly);
     end else if (engine_take) begin
       hold_valid_reg <= 1'b0;
       hold_zero_reg  <= 1'b0;
@@ -216,18 +216,18 @@ module slec_ingress_rx #(
     if (close_by_tlast) begin
       hold_bad_reg   <= next_long;
       hold_count_reg <= next_count;
-      hold_tuser_reg <= asm_tuser_reg;
+      hold_tuser_reg <= assembly_tuser_reg;
       hold_bank_reg  <= fill_bank_reg;
-      hold_beats_reg <= asm_beats_reg;
+      hold_beats_reg <= assembly_beats_reg;
       if (beat_stored) begin
         hold_beats_reg[beat_slot*AXIS_W+:AXIS_W] <= s_axis_tdata;
       end
     end else if (close_by_change || move_complete) begin
-      hold_bad_reg   <= close_by_change || asm_long_reg;
-      hold_count_reg <= asm_count_reg;
-      hold_tuser_reg <= asm_tuser_reg;
-      hold_bank_reg  <= close_by_change ? fill_bank_reg : asm_bank_reg;
-      hold_beats_reg <= asm_beats_reg;
+      hold_bad_reg   <= close_by_change || assembly_long_reg;
+      hold_count_reg <= assembly_count_reg;
+      hold_tuser_reg <= assembly_tuser_reg;
+      hold_bank_reg  <= close_by_change ? fill_bank_reg : assembly_bank_reg;
+      hold_beats_reg <= assembly_beats_reg;
     end else if (hold_load_beat) begin
       hold_bad_reg   <= 1'b0;
       hold_count_reg <= 3'd1;
@@ -245,7 +245,7 @@ module slec_ingress_rx #(
   reg  [  CH_W-1:0] late_channel_reg;
   reg  [BANK_W-1:0] late_bank_reg;
 
-  wire              asm_in_range = ((asm_tuser_reg >> CH_W) == 0);
+  wire              assembly_in_range = ((assembly_tuser_reg >> CH_W) == 0);
   wire              late_take;
 
   always @(posedge clk) begin
@@ -254,7 +254,7 @@ module slec_ingress_rx #(
       late_valid_reg <= 1'b0;
     end else begin
       late_check_reg <= seq_tick;
-      if (late_check_reg && asm_in_frame_reg && asm_in_range) begin
+      if (late_check_reg && assembly_in_frame_reg && assembly_in_range) begin
         late_valid_reg <= 1'b1;
       end else if (late_take) begin
         late_valid_reg <= 1'b0;
@@ -264,7 +264,7 @@ module slec_ingress_rx #(
 
   always @(posedge clk) begin
     if (late_check_reg) begin
-      late_channel_reg <= asm_tuser_reg[CH_W-1:0];
+      late_channel_reg <= assembly_tuser_reg[CH_W-1:0];
       late_bank_reg    <= closing_bank_reg;
     end
   end
@@ -300,7 +300,7 @@ module slec_ingress_rx #(
   wire                  event_free = !ev_valid_reg;
 
   assign engine_take = engine_idle && hold_valid_reg && (hold_in_range || event_free);
-  assign late_take   = engine_idle && !hold_valid_reg && !asm_complete_reg && late_valid_reg;
+  assign late_take   = engine_idle && !hold_valid_reg && !assembly_complete_reg && late_valid_reg;
 
   wire [   CH_W-1:0] job_channel = job_tuser_reg[CH_W-1:0];
   wire               range_take = engine_take && !hold_in_range;
@@ -522,9 +522,9 @@ module slec_ingress_rx #(
   assign zero_channel = rxcfg_channel;
   assign zero_hit_hold = zero_req && hold_valid_reg && hold_in_range &&
                            (hold_tuser_reg[CH_W-1:0] == zero_channel);
-  assign zero_hit_asm  = zero_req && asm_complete_reg && asm_in_range &&
-                           (asm_tuser_reg[CH_W-1:0] == zero_channel);
-  assign zero_direct = zero_req && !zero_hit_hold && !zero_hit_asm && !zero_hit_job;
+  assign zero_hit_assembly  = zero_req && assembly_complete_reg && assembly_in_range &&
+                           (assembly_tuser_reg[CH_W-1:0] == zero_channel);
+  assign zero_direct = zero_req && !zero_hit_hold && !zero_hit_assembly && !zero_hit_job;
 
   // Other zeros wait in a queue while the engine uses the port. Only the
   // few jobs pending at the tick touch the port during a pass, so the queue
@@ -677,7 +677,7 @@ module slec_ingress_rx #(
     end
   endgenerate
 
-  assign drained = !hold_valid_reg && !asm_complete_reg && engine_idle && !late_valid_reg &&
+  assign drained = !hold_valid_reg && !assembly_complete_reg && engine_idle && !late_valid_reg &&
                      !zero_pending &&
                      !late_check_reg;
 

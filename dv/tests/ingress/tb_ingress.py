@@ -236,7 +236,7 @@ class Bench:
             hits = [name for name in COVER_POINTS if int(getattr(unit, name).value)]
             if int(unit.zero_hit_hold.value) and int(unit.engine_take.value):
                 hits.append("zero_at_take")
-            if int(unit.asm_complete_reg.value) and tick:
+            if int(unit.assembly_complete_reg.value) and tick:
                 hits.append("complete_at_tick")
             for name in hits:
                 self.cover[name] = self.cover.get(name, 0) + 1
