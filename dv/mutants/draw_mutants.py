@@ -24,7 +24,7 @@ OPERATORS = [
     (r"!=", "=="),
     (r"&&", "||"),
     (r"\|\|", "&&"),
-    (r"<=(?=\s*[\w(~{-])(?![^;]*<=)", "<"),
+    (r"<=", "<"),
     (r">=", ">"),
     (r"(?<![<>=!])<(?![<=])", "<="),
     (r"(?<![<>=-])>(?![>=])", ">="),
@@ -55,7 +55,7 @@ def candidates(unit, files):
             code = text.split("//")[0]
             if not code.strip() or SKIP.match(code):
                 continue
-            if any(re.search(p, code) for p, _ in OPERATORS):
+            if mutate(code) is not None:
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
                 rows.append((kind, path.relative_to(ROOT).as_posix(), number,
                              code.rstrip()))
@@ -72,9 +72,21 @@ def shuf(lines, count, seed):
     return [line for line in out.stdout.splitlines() if line]
 
 
+ASSIGN = re.compile(r"^\s*(assign\s+)?[\w\[\]:.{}, ]+?\s*(<=|=)(?!=)")
+
+
+def region(code):
+    """Start of the mutable text: after the assignment operator, if any."""
+    if re.match(r"^\s*(if|else|case|end)\b", code):
+        return 0
+    match = ASSIGN.match(code)
+    return match.end() if match else 0
+
+
 def mutate(code):
+    start = region(code)
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
+        match = re.compile(pattern).search(code, start)
         if match:
             return code[:match.start()] + replacement + code[match.end():]
     return None
