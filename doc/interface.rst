@@ -510,14 +510,14 @@ EVENT with the FIFO empty returns zero.
 RB_ADDR selects one element. A read of RB_DATA returns it sign-extended to 32
 bits and then increments the element field. The kinds are listed below.
 
-==== ============ ======== ============================= ===================
-Kind Memory       Index    Element                       Value
-==== ============ ======== ============================= ===================
-0    Foreground   channel  tap 0 to NUM_TAPS-1           Q1.15 coefficient
-1    Background   slot     tap 0 to NUM_TAPS-1           Q1.23 coefficient
-2    History      channel  lag 0 to NUM_TAPS+7 (0 newest) 16-bit sample
-3    Park         channel  tap 0 to NUM_TAPS-1           Q1.15 coefficient
-==== ============ ======== ============================= ===================
+==== ============ ======== ================================ ===================
+Kind Memory       Index    Element                          Value
+==== ============ ======== ================================ ===================
+0    Foreground   channel  tap 0 to NUM_TAPS-1              Q1.15 coefficient
+1    Background   slot     tap 0 to NUM_TAPS-1              Q1.23 coefficient
+2    History      channel  lag 0 to NUM_TAPS+7 (0 newest)   16-bit sample
+3    Park         channel  tap 0 to NUM_TAPS-1              Q1.15 coefficient
+==== ============ ======== ================================ ===================
 
 Invalid data reads as zero: the foreground of a channel that has not had a
 transfer in its call, a park region without park-valid, a background slot
