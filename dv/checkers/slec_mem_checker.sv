@@ -78,7 +78,26 @@ module slec_mem_checker #(
     input logic            bgr_bank1,
     input logic            bgw_v1_reg,
     input logic [SL_W-1:0] bgw_slot1_reg,
-    input logic            bgw_bank1
+    input logic            bgw_bank1,
+
+    // Copy engine
+    input logic                                copy_fg_ce,
+    input logic                                copy_fg_we,
+    input logic [CH_W+$clog2(NUM_TAPS/16)-1:0] copy_fg_addr,
+    input logic                                copy_park_ce,
+    input logic                                copy_park_we,
+    input logic [CH_W+$clog2(NUM_TAPS/16)-1:0] copy_park_addr,
+    input logic [                         1:0] copy_bg_ce,
+    input logic                                copy_bg_we,
+    input logic [SL_W+$clog2(NUM_TAPS/16)-2:0] copy_bg_addr,
+    input logic                                copy_fgv_set_valid,
+    input logic [                    CH_W-1:0] copy_fgv_set_channel,
+    input logic                                copy_parkv_set_valid,
+    input logic [                    CH_W-1:0] copy_parkv_set_channel,
+    input logic                                copy_bgv_set_valid,
+    input logic [                    SL_W-1:0] copy_bgv_set_slot,
+    input logic                                copy_done,
+    input logic                                copy_idle
 );
 
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
@@ -93,8 +112,10 @@ module slec_mem_checker #(
   // ---------------------------------------------------------------------------
   // Counts cycles since the end of the last reset, so that the properties
   // looking back across a reset or the start of simulation stay quiet.
+  /* verilator lint_off PROCASSINIT */
   int unsigned since_reset = 0;
   logic        seen_reset = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -244,7 +265,142 @@ module slec_mem_checker #(
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     bgw_v1_reg |-> bg_ce[bgw_bank1] && bg_addr[bgw_bank1*BG_AW+WORD_W-1+:SL_W] == bgw_slot1_reg);
 
+  // ---------------------------------------------------------------------------
+  // Copy engine
+  // ---------------------------------------------------------------------------
+  localparam NT = NUM_TAPS / 64;
+  localparam QUEUE = 8;
+
+  wire copy_any = copy_fg_ce || copy_park_ce || (|copy_bg_ce);
+
+  a_copy_in_boundary :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_any |-> seq_phase == `SLEC_PHASE_BOUNDARY);
+  a_copy_cmd_in_boundary :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_cmd_valid |-> seq_phase == `SLEC_PHASE_BOUNDARY);
+  a_copy_tail_legal :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_cmd_valid |-> copy_cmd_tail >= 1 && int'(copy_cmd_tail) <= NT);
+  a_copy_idle_in_boundary_end :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    $past(seq_phase) == `SLEC_PHASE_BOUNDARY && seq_phase != `SLEC_PHASE_BOUNDARY
+    |-> $past(copy_idle));
+  a_copy_no_engine_fg :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    !(copy_fg_ce && coef_v1_reg));
+  a_copy_no_engine_bg :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    !((|copy_bg_ce) && (bgr_v1_reg || bgw_v1_reg)));
+
+  // Accepted commands, oldest first, and the writes of the oldest
+  logic [`SLEC_COPY_W-1:0] q_kind   [QUEUE];
+  logic [        CH_W-1:0] q_channel[QUEUE];
+  logic [        SL_W-1:0] q_slot   [QUEUE];
+  logic [             6:0] q_words  [QUEUE];
+  int unsigned             q_head;
+  int unsigned             q_tail;
+  int unsigned             written;
+  int unsigned             open_done;
+
+  wire                     copy_write = (copy_fg_ce && copy_fg_we) || (copy_park_ce && copy_park_we)
+                                      || ((|copy_bg_ce) && copy_bg_we);
+  wire [`SLEC_COPY_W-1:0]  w_kind = q_kind[q_head%QUEUE];
+  wire [        CH_W-1:0]  w_channel = q_channel[q_head%QUEUE];
+  wire [        SL_W-1:0]  w_slot = q_slot[q_head%QUEUE];
+  wire [             6:0]  w_words = q_words[q_head%QUEUE];
+  wire                     w_last = written + 1 == int'(w_words);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q_head    <= 0;
+      q_tail    <= 0;
+      written   <= 0;
+      open_done <= 0;
+    end else begin
+      if (copy_cmd_valid && copy_cmd_ready) begin
+        q_kind[q_tail%QUEUE]    <= copy_cmd_kind;
+        q_channel[q_tail%QUEUE] <= copy_cmd_channel;
+        q_slot[q_tail%QUEUE]    <= copy_cmd_slot;
+        q_words[q_tail%QUEUE]   <= 7'(copy_cmd_tail) * 4;
+        q_tail                  <= q_tail + 1;
+      end
+      if (copy_write) begin
+        if (w_last) begin
+          q_head  <= q_head + 1;
+          written <= 0;
+        end else begin
+          written <= written + 1;
+        end
+      end
+      open_done <= open_done + (copy_write && w_last) - copy_done;
+    end
+  end
+
+  a_copy_write_owed :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_write |-> q_head != q_tail);
+  a_copy_one_write :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    $onehot0({copy_fg_ce && copy_fg_we, copy_park_ce && copy_park_we, (|copy_bg_ce) && copy_bg_we}));
+  a_copy_fg_write_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_fg_ce && copy_fg_we |-> w_kind == `SLEC_COPY_TRANSFER
+                                 && copy_fg_addr == {w_channel, WORD_W'(written)});
+  a_copy_park_write_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_park_ce && copy_park_we |-> w_kind == `SLEC_COPY_PARK
+                                     && copy_park_addr == {w_channel, WORD_W'(written)});
+  a_copy_bg_write_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    (|copy_bg_ce) && copy_bg_we |-> w_kind == `SLEC_COPY_WARM
+                                    && copy_bg_ce == (written[0] ? 2'b10 : 2'b01)
+                                    && copy_bg_addr == {w_slot, (WORD_W - 1)'(written >> 1)});
+  a_copy_fgv_after_whole_transfer :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_fgv_set_valid |-> copy_fg_ce && copy_fg_we && w_last
+                           && copy_fgv_set_channel == w_channel);
+  a_copy_parkv_after_whole_park :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_parkv_set_valid |-> copy_park_ce && copy_park_we && w_last
+                             && copy_parkv_set_channel == w_channel);
+  a_copy_bgv_after_whole_warm :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_bgv_set_valid |-> (|copy_bg_ce) && copy_bg_we && w_last && copy_bgv_set_slot == w_slot);
+  a_copy_done_owed :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_done |-> open_done != 0);
+  a_copy_idle_means_done :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_idle |-> q_head == q_tail && open_done == 0);
+
+  // Reads of a running copy stay in the region of the commands in the queue
+  function automatic logic queued_channel(logic [CH_W-1:0] channel);
+    for (int i = 0; i < QUEUE; i++) begin
+      if (q_head + i < q_tail && q_channel[(q_head+i)%QUEUE] == channel) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic queued_slot(logic [SL_W-1:0] slot);
+    for (int i = 0; i < QUEUE; i++) begin
+      if (q_head + i < q_tail && q_slot[(q_head+i)%QUEUE] == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_copy_fg_read_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_fg_ce && !copy_fg_we |-> queued_channel(copy_fg_addr[CH_W+WORD_W-1:WORD_W]));
+  a_copy_park_read_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_park_ce && !copy_park_we |-> queued_channel(copy_park_addr[CH_W+WORD_W-1:WORD_W]));
+  a_copy_bg_read_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    (|copy_bg_ce) && !copy_bg_we |-> queued_slot(copy_bg_addr[SL_W+WORD_W-2:WORD_W-1]));
+
 endmodule
+
 
 bind slec_mem slec_mem_checker #(
     .NUM_CHANNELS(NUM_CHANNELS),
@@ -309,5 +465,22 @@ bind slec_mem slec_mem_checker #(
     .bgr_bank1            (bgr_word1_reg[0]),
     .bgw_v1_reg           (bgw_v1_reg),
     .bgw_slot1_reg        (bgw_slot1_reg),
-    .bgw_bank1            (bgw_word1_reg[0])
+    .bgw_bank1            (bgw_word1_reg[0]),
+    .copy_fg_ce           (copy_fg_ce),
+    .copy_fg_we           (copy_fg_we),
+    .copy_fg_addr         (copy_fg_addr),
+    .copy_park_ce         (copy_park_ce),
+    .copy_park_we         (copy_park_we),
+    .copy_park_addr       (copy_park_addr),
+    .copy_bg_ce           (copy_bg_ce),
+    .copy_bg_we           (copy_bg_we),
+    .copy_bg_addr         (copy_bg_addr),
+    .copy_fgv_set_valid   (copy_fgv_set_valid),
+    .copy_fgv_set_channel (copy_fgv_set_channel),
+    .copy_parkv_set_valid (copy_parkv_set_valid),
+    .copy_parkv_set_channel(copy_parkv_set_channel),
+    .copy_bgv_set_valid   (copy_bgv_set_valid),
+    .copy_bgv_set_slot    (copy_bgv_set_slot),
+    .copy_done            (copy_done),
+    .copy_idle            (copy_idle)
 );

@@ -58,35 +58,271 @@ module slec_mem_copy #(
     input wire [`SLEC_BG_WORD_W-1:0] bg1_rdata
 );
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The engine is not built yet: commands are taken and never completed.
-  wire unused_inputs = ^{
-    rst_n, seq_phase, copy_cmd_valid, copy_cmd_kind, copy_cmd_channel,
-    copy_cmd_slot, copy_cmd_tail, fgv_bits, parkv_bits, bgv_bits, fg_rdata,
-    park_rdata, bg0_rdata, bg1_rdata, clk
-  };
-  // verilator lint_on UNUSEDSIGNAL
 
-  assign copy_cmd_ready    = accept_enable;
-  assign copy_done         = 1'b0;
-  assign copy_idle         = 1'b1;
-  assign fgv_set_valid     = 1'b0;
-  assign fgv_set_channel   = {CH_W{1'b0}};
-  assign parkv_set_valid   = 1'b0;
-  assign parkv_set_channel = {CH_W{1'b0}};
-  assign bgv_set_valid     = 1'b0;
-  assign bgv_set_slot      = {SL_W{1'b0}};
-  assign fg_ce             = 1'b0;
-  assign fg_we             = 1'b0;
-  assign fg_addr           = {(CH_W + WORD_W) {1'b0}};
-  assign fg_wdata          = {`SLEC_FG_WORD_W{1'b0}};
-  assign park_ce           = 1'b0;
-  assign park_we           = 1'b0;
-  assign park_addr         = {(CH_W + WORD_W) {1'b0}};
-  assign park_wdata        = {`SLEC_FG_WORD_W{1'b0}};
-  assign bg_ce             = 2'b00;
-  assign bg_we             = 1'b0;
-  assign bg_addr           = {(SL_W + WORD_W - 1) {1'b0}};
-  assign bg_wdata          = {`SLEC_BG_WORD_W{1'b0}};
+  // ---------------------------------------------------------------------------
+  // Sizes and encodings
+  // ---------------------------------------------------------------------------
+  localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
+  localparam FIFO_DEPTH = 4;
+  localparam FIFO_AW = 2;
+  localparam CMD_W = `SLEC_COPY_W + CH_W + SL_W + `SLEC_TAIL_W;
+  localparam COUNT_W = `SLEC_TAIL_W + 2;
+  localparam LANES = `SLEC_WORD_TAPS;
+  localparam FG_BITS = `SLEC_FG_COEF_W;
+  localparam BG_BITS = `SLEC_BG_COEF_W;
+
+  localparam SRC_W = 2;
+  localparam [SRC_W-1:0] SRC_BG = 2'd0;
+  localparam [SRC_W-1:0] SRC_FG = 2'd1;
+  localparam [SRC_W-1:0] SRC_PARK = 2'd2;
+  localparam [SRC_W-1:0] SRC_ZERO = 2'd3;
+
+  // verilator lint_off WIDTHTRUNC
+  // FG_WORDS is at most 64, so it fits in COUNT_W bits.
+  localparam [COUNT_W-1:0] WORDS_MAX = FG_WORDS;
+  // verilator lint_on WIDTHTRUNC
+
+  // ---------------------------------------------------------------------------
+  // Command queue
+  // ---------------------------------------------------------------------------
+  reg  [  CMD_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
+  reg  [FIFO_AW-1:0] fifo_rd_reg;
+  reg  [FIFO_AW-1:0] fifo_wr_reg;
+  reg  [  FIFO_AW:0] fifo_count_reg;
+  wire               fifo_push;
+  wire               fifo_pop;
+  wire [  CMD_W-1:0] fifo_head;
+
+  assign copy_cmd_ready = accept_enable && (fifo_count_reg != FIFO_DEPTH);
+  assign fifo_push      = copy_cmd_valid && copy_cmd_ready;
+  assign fifo_head      = fifo_mem[fifo_rd_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_rd_reg    <= {FIFO_AW{1'b0}};
+      fifo_wr_reg    <= {FIFO_AW{1'b0}};
+      fifo_count_reg <= {(FIFO_AW + 1) {1'b0}};
+    end else begin
+      if (fifo_push) begin
+        fifo_wr_reg <= fifo_wr_reg + 1'b1;
+      end
+      if (fifo_pop) begin
+        fifo_rd_reg <= fifo_rd_reg + 1'b1;
+      end
+      fifo_count_reg <= fifo_count_reg + {{FIFO_AW{1'b0}}, fifo_push} - {{FIFO_AW{1'b0}}, fifo_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fifo_push) begin
+      fifo_mem[fifo_wr_reg] <= {copy_cmd_kind, copy_cmd_channel, copy_cmd_slot, copy_cmd_tail};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command start
+  // ---------------------------------------------------------------------------
+  // A command that reverses the direction of the previous one (to or from the
+  // background) waits for the previous writes to drain, so that it reads
+  // what they wrote and sees the flags they set.
+  wire [`SLEC_COPY_W-1:0] head_kind = fifo_head[CMD_W-1-:`SLEC_COPY_W];
+  wire [        CH_W-1:0] head_channel = fifo_head[SL_W+`SLEC_TAIL_W+:CH_W];
+  wire [        SL_W-1:0] head_slot = fifo_head[`SLEC_TAIL_W+:SL_W];
+  wire [`SLEC_TAIL_W-1:0] head_tail = fifo_head[`SLEC_TAIL_W-1:0];
+  wire                    head_to_bg = (head_kind == `SLEC_COPY_WARM);
+  wire [     COUNT_W-1:0] head_words_full = {head_tail, 2'b00};
+  wire [     COUNT_W-1:0] head_words;
+
+  reg                     busy_reg;
+  reg  [`SLEC_COPY_W-1:0] kind_reg;
+  reg  [        CH_W-1:0] channel_reg;
+  reg  [        SL_W-1:0] slot_reg;
+  reg  [     COUNT_W-1:0] words_reg;
+  reg  [     COUNT_W-1:0] word_reg;
+  reg  [       SRC_W-1:0] src_reg;
+  reg                     to_bg_reg;
+  reg                     v1_reg;
+  reg                     v2_reg;
+  reg                     v3_reg;
+  reg                     done_reg;
+  wire                    pipe_busy = v1_reg || v2_reg || v3_reg;
+  wire                    issue;
+  wire                    last_issue;
+  wire                    start;
+
+  // Tails beyond the build are clipped so that no access leaves the region
+  assign head_words = (head_words_full > WORDS_MAX) ? WORDS_MAX : head_words_full;
+
+  assign start = !busy_reg && (fifo_count_reg != 0) && (seq_phase == `SLEC_PHASE_BOUNDARY)
+               && !(pipe_busy && (head_to_bg != to_bg_reg));
+  assign fifo_pop = start;
+  assign issue = busy_reg;
+  assign last_issue = busy_reg && (word_reg == words_reg - 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= 1'b0;
+      to_bg_reg <= 1'b0;
+    end else if (start) begin
+      busy_reg  <= (head_words != {COUNT_W{1'b0}});
+      to_bg_reg <= head_to_bg;
+    end else if (last_issue) begin
+      busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      kind_reg    <= head_kind;
+      channel_reg <= head_channel;
+      slot_reg    <= head_slot;
+      words_reg   <= head_words;
+      word_reg    <= {COUNT_W{1'b0}};
+      if (!head_to_bg) begin
+        src_reg <= bgv_bits[head_slot] ? SRC_BG : SRC_ZERO;
+      end else if (parkv_bits[head_channel]) begin
+        src_reg <= SRC_PARK;
+      end else if (fgv_bits[head_channel]) begin
+        src_reg <= SRC_FG;
+      end else begin
+        src_reg <= SRC_ZERO;
+      end
+    end else if (issue) begin
+      word_reg <= word_reg + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read issue
+  // ---------------------------------------------------------------------------
+  wire [      WORD_W-1:0] issue_word = word_reg[WORD_W-1:0];
+  wire                    read_bg = issue && (src_reg == SRC_BG);
+  wire                    read_fg = issue && (src_reg == SRC_FG);
+  wire                    read_park = issue && (src_reg == SRC_PARK);
+
+  // ---------------------------------------------------------------------------
+  // Pipeline tags
+  // ---------------------------------------------------------------------------
+  // Stage 1 has the word in the RAM, stage 2 has it registered and converts
+  // it, stage 3 writes it.
+  reg  [`SLEC_COPY_W-1:0] kind1_reg;
+  reg  [`SLEC_COPY_W-1:0] kind2_reg;
+  reg  [`SLEC_COPY_W-1:0] kind3_reg;
+  reg  [        CH_W-1:0] channel1_reg;
+  reg  [        CH_W-1:0] channel2_reg;
+  reg  [        CH_W-1:0] channel3_reg;
+  reg  [        SL_W-1:0] slot1_reg;
+  reg  [        SL_W-1:0] slot2_reg;
+  reg  [        SL_W-1:0] slot3_reg;
+  reg  [      WORD_W-1:0] word1_reg;
+  reg  [      WORD_W-1:0] word2_reg;
+  reg  [      WORD_W-1:0] word3_reg;
+  reg  [       SRC_W-1:0] src1_reg;
+  reg  [       SRC_W-1:0] src2_reg;
+  reg                     last1_reg;
+  reg                     last2_reg;
+  reg                     last3_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      v1_reg   <= 1'b0;
+      v2_reg   <= 1'b0;
+      v3_reg   <= 1'b0;
+      done_reg <= 1'b0;
+    end else begin
+      v1_reg   <= issue;
+      v2_reg   <= v1_reg;
+      v3_reg   <= v2_reg;
+      done_reg <= v3_reg && last3_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    kind1_reg    <= kind_reg;
+    channel1_reg <= channel_reg;
+    slot1_reg    <= slot_reg;
+    word1_reg    <= issue_word;
+    src1_reg     <= src_reg;
+    last1_reg    <= last_issue;
+    kind2_reg    <= kind1_reg;
+    channel2_reg <= channel1_reg;
+    slot2_reg    <= slot1_reg;
+    word2_reg    <= word1_reg;
+    src2_reg     <= src1_reg;
+    last2_reg    <= last1_reg;
+    kind3_reg    <= kind2_reg;
+    channel3_reg <= channel2_reg;
+    slot3_reg    <= slot2_reg;
+    word3_reg    <= word2_reg;
+    last3_reg    <= last2_reg;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Conversion
+  // ---------------------------------------------------------------------------
+  // Background to foreground rounds (b + 128) >> 8 and saturates to 16 bits,
+  // foreground to background shifts left by 8.
+  wire [`SLEC_BG_WORD_W-1:0] bg_source = word2_reg[0] ? bg1_rdata : bg0_rdata;
+  wire [`SLEC_FG_WORD_W-1:0] fg_source = (src2_reg == SRC_PARK) ? park_rdata : fg_rdata;
+  reg  [`SLEC_FG_WORD_W-1:0] narrow_reg;
+  reg  [`SLEC_BG_WORD_W-1:0] wide_reg;
+
+  genvar j;
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_lane
+      // verilator lint_off UNUSEDSIGNAL
+      // The low byte is dropped by the rounding shift.
+      wire signed [BG_BITS:0] rounded = $signed(
+          {bg_source[j*BG_BITS+BG_BITS-1], bg_source[j*BG_BITS+:BG_BITS]}
+      ) + 25'sd128;
+      // verilator lint_on UNUSEDSIGNAL
+      wire signed [BG_BITS-8:0] shifted = rounded[BG_BITS:8];
+      wire [1:0] top = shifted[BG_BITS-8:FG_BITS-1];
+      wire too_high = (top == 2'b01);
+      wire too_low = (top == 2'b10);
+      wire [FG_BITS-1:0] narrow = too_high ? 16'h7FFF : too_low ? 16'h8000 : shifted[FG_BITS-1:0];
+
+      always @(posedge clk) begin
+        if (v2_reg) begin
+          narrow_reg[j*FG_BITS+:FG_BITS] <= (src2_reg == SRC_BG) ? narrow : {FG_BITS{1'b0}};
+          wide_reg[j*BG_BITS+:BG_BITS] <= (src2_reg == SRC_FG || src2_reg == SRC_PARK)
+                                        ? {fg_source[j*FG_BITS+:FG_BITS], 8'h00}
+                                        : {BG_BITS{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Writes and flags
+  // ---------------------------------------------------------------------------
+  wire write_fg = v3_reg && (kind3_reg == `SLEC_COPY_TRANSFER);
+  wire write_park = v3_reg && (kind3_reg == `SLEC_COPY_PARK);
+  wire write_bg = v3_reg && (kind3_reg == `SLEC_COPY_WARM);
+
+  assign fg_ce = read_fg || write_fg;
+  assign fg_we = write_fg;
+  assign fg_addr = write_fg ? {channel3_reg, word3_reg} : {channel_reg, issue_word};
+  assign fg_wdata = narrow_reg;
+  assign park_ce = read_park || write_park;
+  assign park_we = write_park;
+  assign park_addr = write_park ? {channel3_reg, word3_reg} : {channel_reg, issue_word};
+  assign park_wdata = narrow_reg;
+  assign bg_ce[0] = (read_bg && !issue_word[0]) || (write_bg && !word3_reg[0]);
+  assign bg_ce[1] = (read_bg && issue_word[0]) || (write_bg && word3_reg[0]);
+  assign bg_we = write_bg;
+  assign bg_addr           = write_bg ? {slot3_reg, word3_reg[WORD_W-1:1]}
+                                      : {slot_reg, issue_word[WORD_W-1:1]};
+  assign bg_wdata = wide_reg;
+
+  assign fgv_set_valid = write_fg && last3_reg;
+  assign fgv_set_channel = channel3_reg;
+  assign parkv_set_valid = write_park && last3_reg;
+  assign parkv_set_channel = channel3_reg;
+  assign bgv_set_valid = write_bg && last3_reg;
+  assign bgv_set_slot = slot3_reg;
+
+  assign copy_done = done_reg;
+  assign copy_idle = (fifo_count_reg == 0) && !busy_reg && !pipe_busy && !done_reg;
 
 endmodule

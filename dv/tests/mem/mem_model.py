@@ -136,6 +136,49 @@ class MemModel:
         word = self._known(self.hist[index][lag])
         return lane(word, FRAME_SAMPLES - 1 - element % FRAME_SAMPLES, SAMPLE_BITS)
 
+    # -------------------------------------------------------------------------
+    # Copies
+    # -------------------------------------------------------------------------
+    def copy(self, kind, channel, slot, tail):
+        words = min(tail * 64 // WORD_TAPS, self.fg_words)
+        if kind in (COPY_TRANSFER, COPY_PARK):
+            target = self.fg if kind == COPY_TRANSFER else self.park
+            for w in range(words):
+                if self.bgv[slot]:
+                    source = self._known(self.bg[slot][w])
+                    lanes = [round_to_fg(lane(source, j, BG_COEF_BITS)) for j in range(WORD_TAPS)]
+                else:
+                    lanes = [0] * WORD_TAPS
+                target[channel][w] = pack(lanes, FG_COEF_BITS)
+            if kind == COPY_TRANSFER:
+                self.fgv[channel] = True
+                self.parkv[channel] = False
+            else:
+                self.parkv[channel] = True
+            return
+        if self.parkv[channel]:
+            source = self.park[channel]
+        elif self.fgv[channel]:
+            source = self.fg[channel]
+        else:
+            source = None
+        for w in range(words):
+            if source is None:
+                self.bg[slot][w] = 0
+            else:
+                word = self._known(source[w])
+                self.bg[slot][w] = pack([lane(word, j, FG_COEF_BITS) << 8
+                                         for j in range(WORD_TAPS)], BG_COEF_BITS)
+        self.bgv[slot] = True
+
+    def clone(self):
+        other = MemModel.__new__(MemModel)
+        other.__dict__ = {key: ([list(row) for row in value]
+                                if key in ("fg", "park", "bg", "hist") else
+                                (list(value) if isinstance(value, list) else value))
+                          for key, value in self.__dict__.items()}
+        return other
+
     @staticmethod
     def _known(value):
         if value is None:

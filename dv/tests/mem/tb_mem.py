@@ -51,6 +51,7 @@ class Bench:
         self.counts = {}
         self.copy_queue = []
         self.copy_open = 0
+        self.trace = []
 
     def count(self, name, amount=1):
         self.counts[name] = self.counts.get(name, 0) + amount
@@ -116,6 +117,9 @@ class Bench:
             }[port]
             assert to_int(valid) == 1, f"cycle {self.cycle}: no {port} response"
             got = to_int(data)
+            if got != value and os.environ.get("MEM_TRACE"):
+                for line in self.trace[-60:]:
+                    self.dut._log.info(line)
             assert got == value, (f"cycle {self.cycle}: {port} returned "
                                   f"{got:#x}, expected {value:#x}")
             self.count(port)
@@ -130,7 +134,7 @@ class Bench:
                 assert to_int(valid) == 0, f"cycle {self.cycle}: stray {port} response"
 
         if self.rb_open is not None:
-            self.rb_open["candidates"].add(self.model.readback(*self.rb_open["request"]) & MASK24)
+            self.rb_open["candidates"] |= self.rb_values(self.rb_open["request"])
             if to_int(d.rb_rsp_valid):
                 got = to_int(d.rb_rsp_data)
                 assert got in self.rb_open["candidates"], (
@@ -147,10 +151,21 @@ class Bench:
             assert to_int(d.rb_rsp_valid) == 0, f"cycle {self.cycle}: stray readback response"
         self.reset_edge_pending = False
 
-        if to_int(d.copy_done):
+        if to_int(d.copy_done) and not self.reset_edge_pending:
             assert self.copy_open > 0, f"cycle {self.cycle}: stray copy_done"
             self.copy_open -= 1
+            self.model.copy(*self.copy_queue.pop(0))
             self.count("copy_done")
+
+    def rb_values(self, request):
+        """Readback values allowed now: before and after each queued copy."""
+        values = {self.model.readback(*request) & MASK24}
+        if self.copy_queue:
+            future = self.model.clone()
+            for command in self.copy_queue:
+                future.copy(*command)
+                values.add(future.readback(*request) & MASK24)
+        return values
 
     def settle(self, actions):
         """Handshakes of this cycle, in the order the interface defines."""
@@ -160,8 +175,8 @@ class Bench:
                 assert to_int(getattr(d, name)) == 0, f"{name} high in reset"
             return
         m = self.model
-        if "init" in actions:
-            m.init(actions["init"])
+        if os.environ.get("MEM_TRACE"):
+            self.trace.append(f"{self.cycle} phase {self.phase} {actions} bgv {m.bgv}")
         if "apply" in actions:
             m.apply(*actions["apply"])
         if "hist_wr" in actions and to_int(d.hist_wr_ready):
@@ -173,6 +188,8 @@ class Bench:
             m.bgv_set(actions["bgv_set"])
         if "bgv_clr" in actions:
             m.bgv_clear(actions["bgv_clr"])
+        if "init" in actions:
+            m.init(actions["init"])
         if "fg_hist" in actions:
             assert to_int(d.hist_wr_ready) == 0 and to_int(d.bg_hist_req_ready) == 0
         if "copy" in actions and to_int(d.copy_cmd_ready):
@@ -196,7 +213,7 @@ class Bench:
         if self.rb_pending is not None and to_int(d.rb_req_ready):
             assert self.rb_open is None
             self.rb_open = {"request": self.rb_pending, "start": self.cycle,
-                            "candidates": {m.readback(*self.rb_pending) & MASK24}}
+                            "candidates": self.rb_values(self.rb_pending)}
             self.rb_pending = None
         self.actions = actions
 
@@ -248,8 +265,11 @@ class Bench:
             d.fg_fgv_req_valid.value = 1
             d.fg_fgv_req_channel.value = ch
             actions["fgv"] = ch
-        if rng.random() < 0.4:
-            ch, word = rng.randrange(self.channels), rng.randrange(self.fg_words)
+        ch = rng.randrange(self.channels)
+        known = [w for w in range(self.fg_words)
+                 if not self.model.fgv[ch] or self.model.fg[ch][w] is not None]
+        if known and rng.random() < 0.4:
+            word = rng.choice(known)
             d.fg_coef_req_valid.value = 1
             d.fg_coef_req_channel.value = ch
             d.fg_coef_req_word.value = word
@@ -273,7 +293,7 @@ class Bench:
             slot, word = rng.randrange(self.slots), rng.randrange(self.fg_words)
             if read_word is not None and (word ^ read_word) & 1 == 0:
                 word ^= 1
-            data = rng.getrandbits(384)
+            data = self.background_word()
             d.bg_coef_wr_valid.value = 1
             d.bg_coef_wr_slot.value = slot
             d.bg_coef_wr_word.value = word
@@ -296,8 +316,8 @@ class Bench:
     def drive_apply(self, actions, channel):
         d, rng = self.dut, self.rng
         enable = rng.random() < 0.85
-        new_call = rng.random() < 0.15
-        tail_change = rng.random() < 0.1
+        new_call = rng.random() < 0.06
+        tail_change = rng.random() < 0.04
         tail = rng.randint(1, self.max_tail) if tail_change or self.model.tail[channel] == 0 \
             else self.model.tail[channel]
         noise = rng.getrandbits(CFG_W)
@@ -310,6 +330,11 @@ class Bench:
         d.apply_tail_change.value = int(tail_change)
         actions["apply"] = (channel, enable, tail, new_call or tail_change)
         self.count("apply_reset", int(new_call or tail_change))
+
+    def drive_bgv(self, slot):
+        self.dut.bg_bgv_set_valid.value = 1
+        self.dut.bg_bgv_set_slot.value = slot
+        return {"bgv_set": slot}
 
     def drive_hist_write(self, actions, channel, data):
         d = self.dut
@@ -350,13 +375,24 @@ class Bench:
                 return actions
             await self.step(drive)
 
+    def background_word(self):
+        """Random coefficients with the rounding and saturation edges mixed in."""
+        edges = [0x7FFFFF, 0x7FFF80, 0x7FFF7F, 0x800000, 0x800080, 0xFFFF80,
+                 0xFFFF7F, 0x000080, 0x00007F, 0x000000, 0xFFFFFF]
+        lanes = [self.rng.choice(edges) if self.rng.random() < 0.3
+                 else self.rng.getrandbits(24) for _ in range(16)]
+        word = 0
+        for j, value in enumerate(lanes):
+            word |= value << (24 * j)
+        return word
+
     async def fill_background(self):
         """Write every background word once so that later reads have known data."""
         self.phase = PROCESS
         for slot in range(self.slots):
             for word in range(self.fg_words):
                 def drive(slot=slot, word=word):
-                    data = self.rng.getrandbits(384)
+                    data = self.background_word()
                     d = self.dut
                     d.bg_coef_wr_valid.value = 1
                     d.bg_coef_wr_slot.value = slot
@@ -439,6 +475,41 @@ class Bench:
                 return actions
             await self.step(drive or default)
 
+    def copy_tail(self, channel):
+        return self.model.tail[channel] or self.max_tail
+
+    def random_copy(self):
+        rng = self.rng
+        kind = rng.choice([COPY_TRANSFER, COPY_TRANSFER, COPY_PARK, COPY_WARM, COPY_WARM])
+        channel = rng.randrange(self.channels)
+        slot = rng.randrange(self.slots)
+        return (kind, channel, slot, self.copy_tail(channel))
+
+    async def boundary_copies(self, commands, readback_rate=0.3):
+        """Queue copy commands in BOUNDARY and stay there until the engine is idle."""
+        self.phase = BOUNDARY
+        waiting = list(commands)
+        for _ in range(4000):
+            def drive():
+                actions = {}
+                if waiting:
+                    command = waiting[0]
+                    d = self.dut
+                    d.copy_cmd_valid.value = 1
+                    d.copy_cmd_kind.value = command[0]
+                    d.copy_cmd_channel.value = command[1]
+                    d.copy_cmd_slot.value = command[2]
+                    d.copy_cmd_tail.value = command[3]
+                    actions["copy"] = command
+                self.new_readback(readback_rate)
+                return actions
+            await self.step(drive)
+            if self.actions.get("copy_fire"):
+                waiting.pop(0)
+            if not waiting and self.copy_open == 0 and to_int(self.dut.copy_idle):
+                return
+        raise AssertionError("copy engine never became idle")
+
     async def drain(self):
         self.phase = IDLE
         for _ in range(RB_TIMEOUT):
@@ -481,7 +552,8 @@ async def test_random_traffic(dut):
         passes = 2 if frame % 7 == 5 else 1
         await bench.commit(passes=passes, overlap=overlap)
         await bench.process(60)
-        await bench.boundary(20)
+        await bench.boundary_copies([bench.random_copy() for _ in range(bench.rng.randrange(2, 8))])
+        await bench.boundary(5)
         if frame == frames // 2:
             await bench.reset(3)
             await bench.init_stream()
@@ -490,7 +562,8 @@ async def test_random_traffic(dut):
                     "bg_hist": 200, "bg_hist_nonzero": 100, "bg_coef": 200,
                     "bg_coef_nonzero": 50, "rb": 100, "rb_nonzero": 20,
                     "rb_kind0": 5, "rb_kind1": 5, "rb_kind2": 5, "rb_kind3": 5,
-                    "overlap_write": 8, "apply_reset": 10})
+                    "overlap_write": 8, "apply_reset": 10, "copy_done": 40,
+                    "coef_nonzero": 20})
 
 
 @cocotb.test()
@@ -536,3 +609,42 @@ async def test_fill_saturation(dut):
     await bench.drain()
     assert bench.model.fill == [bench.hist_words] * bench.channels
     require(bench, {"fg_hist": 100, "fg_hist_nonzero": 70})
+
+
+@cocotb.test()
+async def test_copy_sequences(dut):
+    """Back-to-back copies that reverse direction on the same channel and slot."""
+    bench = await start(dut)
+    await bench.init_stream(with_traffic=False)
+    await bench.fill_background()
+    rng = bench.rng
+    for round_index in range(12):
+        await bench.commit()
+        for slot in range(bench.slots):
+            if rng.random() < 0.7:
+                await bench.step(lambda slot=slot: bench.drive_bgv(slot))
+        channel = rng.randrange(bench.channels)
+        slot = rng.randrange(bench.slots)
+        other = rng.randrange(bench.channels)
+        tail = bench.copy_tail(channel)
+        script = rng.choice([
+            [(COPY_TRANSFER, channel, slot, tail), (COPY_WARM, channel, slot, tail)],
+            [(COPY_PARK, channel, slot, tail), (COPY_WARM, channel, slot, tail),
+             (COPY_TRANSFER, channel, slot, tail)],
+            [(COPY_WARM, channel, slot, tail), (COPY_PARK, other, slot, bench.copy_tail(other)),
+             (COPY_WARM, other, slot, bench.copy_tail(other))],
+            [(COPY_TRANSFER, channel, slot, tail), (COPY_PARK, channel, slot, tail),
+             (COPY_WARM, channel, (slot + 1) % bench.slots, tail),
+             (COPY_TRANSFER, channel, (slot + 1) % bench.slots, tail)],
+        ])
+        await bench.boundary_copies(script, readback_rate=0.5)
+        # Read back every coefficient that the script touched
+        for kind, index, limit in ((RB_FG, channel, bench.taps), (RB_PARK, channel, bench.taps),
+                                   (RB_BG, slot, bench.taps)):
+            for element in range(0, limit, 5):
+                bench.rb_pending = (kind, index, element)
+                while bench.rb_pending is not None or bench.rb_open is not None:
+                    await bench.step(lambda: {})
+        await bench.process(20)
+    await bench.drain()
+    require(bench, {"copy_done": 30, "rb": 200, "rb_nonzero": 100})
