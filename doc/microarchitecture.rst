@@ -750,7 +750,7 @@ FX, FZ     19    0       x and z levels of the current period
 FEF        19    0       e_f level of the current period
 FEB        19    0       e_b level of the current period
 NC         1     0       A new call was applied since the last pass
-CFG        48    note 1  ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D, HANG,
+CFG        48    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D, HANG,
                          ERLE and the tail-change flag of the last apply beat
 HOLD       1     0       The channel holds a slot
 SLOT       SL    0       Slot held
@@ -760,13 +760,13 @@ LX, LZ     28    0       Interval sums of abs(x) and abs(z)
 LEF, LEB   28    0       Interval sums of abs(e_f) and abs(e_b)
 SP         1     1       The running interval cannot qualify
 FIRST      1     0       The last pass ended the channel's interval
-MR         2     1       MSEL that the running interval started with
+MR         2     0       MSEL of the last pass
 CNT        4     0       Consecutive qualifying intervals
 HG         10    0       Hangover frames remaining
 ========== ===== ======= ======================================================
 
-Note 1: the reset configuration of the Stint-LEC Interface Specification
-(section 7.3), with ENABLE clear and the tail-change flag clear.
+A channel is disabled after the stream and produces no output until an apply
+beat enables it, so the zero configuration is never used.
 
 A strobe writes FX and FZ, FEF or FEB. An apply beat writes CFG, and with
 ``apply_new_call`` it also sets NC. A grant writes HOLD = 1, SLOT and CHG = 1,
@@ -852,7 +852,7 @@ j = 0 to 15 are listed below.
 3   9   14  17  20  21  22  22  21  20  18  16  13  10  6   2
 === === === === === === === === === === === === === === === ===
 
-The error of lg is below 0.02 in units of log2, or 0.1 dB. With a zero sum
+The error of lg is below 0.018 in units of log2, or 0.11 dB. With a zero sum
 replaced by 1, the two values in Q8.8 dB are::
 
     erl   = sat16((1541 (lg(max(lx, 1)) - lg(max(lz, 1))) + 128) >> 8)
@@ -895,8 +895,8 @@ listed below.
 Item                                Cycles
 =================================== ========================================
 Evaluation pass without stalls      NUM_CHANNELS + 9
-``xfer_done`` after                 at most NUM_CHANNELS + 16
-``seq_boundary_start``, outputs
+``xfer_done`` after                 at most NUM_CHANNELS + 16, measured
+``seq_boundary_start``, outputs     NUM_CHANNELS + 13
 always ready
 Strobes                             one per source per cycle
 =================================== ========================================

@@ -1,0 +1,53 @@
+# =============================================================================
+# test_xfer.py
+# Transfer control unit test entry points
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+
+import runner  # noqa: E402
+
+SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
+           + runner.read_filelist(ROOT / "rtl" / "slec_xfer" / "slec_xfer.f")
+           + [ROOT / "dv" / "checkers" / "slec_xfer_checker.sv"])
+
+
+def run(name, channels, testcase=None, seed=1, frames=600):
+    runner.run(
+        f"xfer_{name}",
+        "slec_xfer",
+        SOURCES,
+        "tb_xfer",
+        parameters={"NUM_CHANNELS": channels},
+        seed=seed,
+        test_dir=HERE,
+        extra_env={"XFER_CHANNELS": str(channels), "XFER_SEED": str(seed),
+                   "XFER_FRAMES": str(frames)},
+        testcase=testcase,
+    )
+
+
+DIRECTED = ["conditions_alone", "hangover_path_change", "count_resets_after_transfer",
+            "partial_interval_after_grant", "eviction_mid_interval", "transfer_at_eviction",
+            "inhibit_blocks", "new_call_and_tail_change", "lost_period", "every_msel",
+            "output_backpressure", "reset_mid_boundary", "boundary_budget"]
+
+
+def test_xfer_directed():
+    run("directed", 8, testcase=DIRECTED)
+
+
+@pytest.mark.parametrize("seed", [31, 32])
+def test_xfer_random(seed):
+    run(f"random_{seed}", 16, testcase="random_traffic", seed=seed)
+
+
+def test_xfer_full_size():
+    run("full_size", 512, testcase="boundary_budget")
