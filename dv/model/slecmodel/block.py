@@ -429,7 +429,7 @@ class SlecModel:
         if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32 and addr % 4 == 0:
             group = (addr - rm.GROUP_BASE) // 4
             if group >= self.num_groups:
-                return 0, 0, None
+                return 0, COUNT32, False
             return self.group_reserve[group], COUNT32, False
         if addr == rm.RB_DATA:
             return self._read_readback()
@@ -449,14 +449,9 @@ class SlecModel:
                 return offset > rm.ST_ERRORS
             return offset not in rm.CFG_MASK and offset != rm.CH_CMD
         if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32:
-            return None if (addr - rm.GROUP_BASE) // 4 >= self.num_groups else False
+            return False
         if addr == rm.RB_DATA:
-            kind = self.rb_addr >> 30
-            index = (self.rb_addr >> 16) & 0x1FF
-            element = self.rb_addr & 0x7FF
-            limit = rm.RB_HIST_ELEMENTS if kind == rm.RB_HIST else self.num_taps
-            count = self.num_slots if kind == rm.RB_BG else self.num_channels
-            return index >= count or element >= limit
+            return self._readback_target()[3]
         return addr not in (rm.ID, rm.BUILD, rm.SLOTS, rm.FRAME_CYCLES, rm.QUANTUM,
                             rm.STATUS, rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.EVENT,
                             rm.EVENT_STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT,
@@ -490,15 +485,19 @@ class SlecModel:
             return 0, COUNT32, False
         return 0, COUNT32 if fresh else 0, False
 
-    def _read_readback(self):
+    def _readback_target(self):
         kind = self.rb_addr >> 30
         index = (self.rb_addr >> 16) & 0x1FF
         element = self.rb_addr & 0x7FF
-        self.rb_addr = (self.rb_addr & ~0x7FF) | ((element + 1) & 0x7FF)
-        limit = rm.RB_HIST_ELEMENTS if kind == rm.RB_HIST else self.num_taps
+        limit = self.num_taps + FRAME_SAMPLES if kind == rm.RB_HIST else self.num_taps
         count = self.num_slots if kind == rm.RB_BG else self.num_channels
-        if index >= count or element >= limit:
+        return kind, index, element, index >= count or element >= limit
+
+    def _read_readback(self):
+        kind, index, element, outside = self._readback_target()
+        if outside:
             return 0, COUNT32, True
+        self.rb_addr = (self.rb_addr & ~0x7FF) | ((element + 1) & 0x7FF)
         if kind == rm.RB_FG:
             canceller = self.cancellers[index]
             if not canceller.fg_valid:

@@ -117,7 +117,6 @@ RB_FG = 0
 RB_BG = 1
 RB_HIST = 2
 RB_PARK = 3
-RB_HIST_ELEMENTS = 1032
 
 
 def ctrl_reset(num_taps):

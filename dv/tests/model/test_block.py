@@ -364,9 +364,31 @@ def test_readback_errors():
     model = make_model()
     model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_FG, 0, 64))
     assert model.read(rm.RB_DATA)[2] is True
+    assert model.read(rm.RB_ADDR)[0] == rm.rb_addr(rm.RB_FG, 0, 64)
     model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_BG, 4, 0))
     assert model.read(rm.RB_DATA)[2] is True
-    model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_HIST, 0, 1032))
+    model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_HIST, 0, 72))
+    assert model.read_error(rm.RB_DATA) is True
     assert model.read(rm.RB_DATA)[2] is True
+    model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_HIST, 0, 71))
+    assert model.read(rm.RB_DATA)[2] is False
+    assert model.read(rm.RB_ADDR)[0] == rm.rb_addr(rm.RB_HIST, 0, 72)
     model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_FG, 7, 63))
     assert model.read(rm.RB_DATA) == (0, 0xFFFFFFFF, False)
+
+
+def test_read_error_matches_read():
+    model = make_model()
+    addresses = list(range(0, 0x100, 2)) + [rm.cfg_addr(c, o) for c in (0, 7, 8, 2047)
+                                           for o in range(0, 32, 4)]
+    addresses += [rm.stat_addr(c, o) for c in (0, 8) for o in range(0, 32, 4)]
+    addresses += [0x30000, 0x3FFFC]
+    for addr in addresses:
+        expected = model.read_error(addr)
+        assert model.read(addr)[2] == expected, hex(addr)
+
+
+def test_absent_group_reads_zero():
+    model = SlecModel(num_channels=8, num_taps=64, num_groups=4)
+    assert model.read(rm.GROUP_BASE + 4 * 6) == (0, 0xFFFFFFFF, False)
+    assert model.write(rm.GROUP_BASE + 4 * 6, 1) is True

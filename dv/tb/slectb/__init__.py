@@ -1,0 +1,12 @@
+# =============================================================================
+# __init__.py
+# Top-level testbench components
+# =============================================================================
+
+from .env import TopEnv
+from .framer import Item, StreamDriver, Traffic, item, random_words
+from .monitor import CheckError, PortMonitor
+from .registers import RegisterHelper
+
+__all__ = ["TopEnv", "Item", "StreamDriver", "Traffic", "item", "random_words",
+           "CheckError", "PortMonitor", "RegisterHelper"]

@@ -1,0 +1,75 @@
+# =============================================================================
+# registers.py
+# APB register access checked against the model
+# =============================================================================
+
+from cocotbext.apb import ApbBus, ApbHost
+
+from slecmodel import regmap as rm
+
+
+class RegisterHelper:
+    """Every access is checked against the model: PSLVERR, and the read data
+    under the model's mask."""
+
+    def __init__(self, env, timeout_cycles):
+        self.env = env
+        self.dut = env.dut
+        # PSLVERR is left out of the host's bus and sampled here, so that a
+        # mismatch can name the access.
+        bus = ApbBus.from_prefix(env.dut, "s_apb",
+                                 optional_signals=["penable", "pstrb", "pprot"])
+        self.host = ApbHost(bus, env.dut.clk, timeout_max=timeout_cycles)
+        self.host.log.setLevel("WARNING")
+        self.accesses = 0
+
+    @property
+    def idle(self):
+        return self.host.idle
+
+    def _where(self, addr):
+        text = f"APB 0x{addr:05x} at cycle {self.env.cycle}"
+        if addr == rm.RB_DATA:
+            text += f" with RB_ADDR 0x{self.env.model.rb_addr:08x}"
+        return text
+
+    def _check_error(self, kind, addr, data, expected):
+        seen = bool(int(self.dut.s_apb_pslverr.value))
+        if seen != expected:
+            raise AssertionError(
+                f"{self._where(addr)}, {kind} data 0x{data:08x}: "
+                f"PSLVERR {int(seen)}, expected {int(expected)}")
+
+    async def write(self, addr, data, strb=0xF):
+        model = self.env.model
+        data &= 0xFFFFFFFF
+        error = model.write_error(addr, data, strb)
+        await self.host.write(addr, data, strb=strb)
+        self._check_error(f"write (strobes 0x{strb:x})", addr, data, error)
+        model.write(addr, data, strb)
+        self.accesses += 1
+        return error
+
+    async def read(self, addr):
+        model = self.env.model
+        error = model.read_error(addr)
+        if error is None:
+            raise ValueError(f"read of 0x{addr:05x} has no defined outcome")
+        raw = await self.host.read(addr)
+        observed = int.from_bytes(raw, "little")
+        self._check_error("read", addr, observed, error)
+        where = self._where(addr)
+        value, mask, _ = model.read(addr, observed)
+        self.accesses += 1
+        if (observed ^ value) & mask:
+            raise AssertionError(f"{where}, read: expected 0x{value:08x} "
+                                 f"(mask 0x{mask:08x}), seen 0x{observed:08x}")
+        return observed
+
+    def write_nowait(self, addr, data):
+        """Offer a write at once. The caller applies it to the model and
+        checks the register afterwards."""
+        self.host.write_nowait(addr, data & 0xFFFFFFFF)
+
+    async def wait(self):
+        await self.host.wait()
