@@ -83,13 +83,6 @@ module slec_xfer #(
   localparam HANG_W = 10;
   localparam FRAME_W = 6;
   localparam PROD_W = SUM_W + 8;
-  localparam LOG_W = 13;
-  localparam DIFF_W = LOG_W + 1;
-  localparam SCALED_W = DIFF_W + 12;
-
-  // 20 log10(2) in units of 2^-8
-  localparam signed [11:0] DB_PER_OCTAVE = 12'sd1541;
-  localparam signed [SCALED_W-1:0] ROUND_HALF = 128;
 
   // Configuration word
   localparam CF_ENABLE = 0;
@@ -178,7 +171,7 @@ module slec_xfer #(
   // ===========================================================================
   wire [     CH_W-1:0] write_channel;
 
-  // Frame levels: strobes write, the pass reads and clears
+  // Frame levels of the period
   wire [2*LEVEL_W-1:0] fxz_rdata;
   wire [  LEVEL_W-1:0] fef_rdata;
   wire [  LEVEL_W-1:0] feb_rdata;
@@ -229,7 +222,7 @@ module slec_xfer #(
       .rd_data   (feb_rdata)
   );
 
-  // New-call flag: set by the apply broadcast, cleared by the pass
+  // New-call flags
   wire nc_rdata;
 
   slec_xfer_bank #(
@@ -247,7 +240,7 @@ module slec_xfer #(
       .rd_data   (nc_rdata)
   );
 
-  // Slot held: grant and release events write, the pass clears the change bit
+  // Slot held and change bits
   wire [SLOTW_W-1:0] slot_rdata;
   wire [SLOTW_W-1:0] slot_pass_data;
   wire [SLOTW_W-1:0] slot_write_data = init_valid ? {SLOTW_W{1'b0}} :
@@ -269,7 +262,7 @@ module slec_xfer #(
       .rd_data   (slot_rdata)
   );
 
-  // Interval state: read and written by the pass only
+  // Interval state
   wire [STATE_W-1:0] state_rdata;
   wire [STATE_W-1:0] state_pass_data;
 
@@ -288,7 +281,7 @@ module slec_xfer #(
       .rd_data   (state_rdata)
   );
 
-  // Configuration: written by the apply broadcast, read by the pass
+  // Transfer configuration
   wire [CFG_W-1:0] apply_word;
   wire [CFG_W-1:0] cfg_rdata;
   wire             cfg_write = init_valid || apply_valid;
@@ -550,48 +543,31 @@ module slec_xfer #(
     s5_sums_next
   };
   assign slot_pass_data = {1'b0, s5_slot_reg};
+
+  // Five cycles after the read, so always in the other bank
   assign pass_write = s5_valid_reg && advance;
   assign write_channel = init_valid ? init_index : s5_channel_reg;
 
   // ---------------------------------------------------------------------------
-  // Logarithms of the sums, ready in stage 6
+  // ERL and ERLE, ready in stage 8
   // ---------------------------------------------------------------------------
-  wire [LOG_W-1:0] log_x;
-  wire [LOG_W-1:0] log_z;
-  wire [LOG_W-1:0] log_ef;
+  wire [15:0] s8_erl;
+  wire [15:0] s8_erle;
 
-  slec_xfer_log #(
-      .VALUE_W(SUM_W),
-      .LOG_W  (LOG_W)
-  ) u_log_x (
-      .clk      (clk),
-      .advance  (advance),
-      .value    (s3_lx_reg),
-      .log_value(log_x)
-  );
-
-  slec_xfer_log #(
-      .VALUE_W(SUM_W),
-      .LOG_W  (LOG_W)
-  ) u_log_z (
-      .clk      (clk),
-      .advance  (advance),
-      .value    (s3_lz_reg),
-      .log_value(log_z)
-  );
-
-  slec_xfer_log #(
-      .VALUE_W(SUM_W),
-      .LOG_W  (LOG_W)
-  ) u_log_ef (
-      .clk      (clk),
-      .advance  (advance),
-      .value    (s3_lef_reg),
-      .log_value(log_ef)
+  slec_xfer_db #(
+      .SUM_W(SUM_W)
+  ) u_db (
+      .clk     (clk),
+      .advance (advance),
+      .level_x (s3_lx_reg),
+      .level_z (s3_lz_reg),
+      .level_ef(s3_lef_reg),
+      .erl     (s8_erl),
+      .erle    (s8_erle)
   );
 
   // ---------------------------------------------------------------------------
-  // Stages 6 to 8: record, level differences and scaling to dB
+  // Stages 6 to 8: record fields
   // ---------------------------------------------------------------------------
   reg                    s6_valid_reg;
   reg [        CH_W-1:0] s6_channel_reg;
@@ -614,81 +590,47 @@ module slec_xfer #(
     end
   end
 
-  wire signed [      DIFF_W-1:0] s6_diff_erl = $signed({1'b0, log_x}) - $signed({1'b0, log_z});
-  wire signed [      DIFF_W-1:0] s6_diff_erle = $signed({1'b0, log_z}) - $signed({1'b0, log_ef});
-
-  reg                            s7_valid_reg;
-  reg         [        CH_W-1:0] s7_channel_reg;
-  reg                            s7_record_reg;
-  reg                            s7_xfer_reg;
-  reg                            s7_urgent_reg;
-  reg                            s7_active_reg;
-  reg         [        SL_W-1:0] s7_slot_reg;
-  reg         [`SLEC_TAIL_W-1:0] s7_tail_reg;
-  reg signed  [      DIFF_W-1:0] s7_diff_erl_reg;
-  reg signed  [      DIFF_W-1:0] s7_diff_erle_reg;
+  reg                    s7_valid_reg;
+  reg [        CH_W-1:0] s7_channel_reg;
+  reg                    s7_record_reg;
+  reg                    s7_xfer_reg;
+  reg                    s7_urgent_reg;
+  reg                    s7_active_reg;
+  reg [        SL_W-1:0] s7_slot_reg;
+  reg [`SLEC_TAIL_W-1:0] s7_tail_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      s7_channel_reg   <= s6_channel_reg;
-      s7_record_reg    <= s6_record_reg;
-      s7_xfer_reg      <= s6_xfer_reg;
-      s7_urgent_reg    <= s6_urgent_reg;
-      s7_active_reg    <= s6_active_reg;
-      s7_slot_reg      <= s6_slot_reg;
-      s7_tail_reg      <= s6_tail_reg;
-      s7_diff_erl_reg  <= s6_diff_erl;
-      s7_diff_erle_reg <= s6_diff_erle;
+      s7_channel_reg <= s6_channel_reg;
+      s7_record_reg  <= s6_record_reg;
+      s7_xfer_reg    <= s6_xfer_reg;
+      s7_urgent_reg  <= s6_urgent_reg;
+      s7_active_reg  <= s6_active_reg;
+      s7_slot_reg    <= s6_slot_reg;
+      s7_tail_reg    <= s6_tail_reg;
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The bits below 2^8 are dropped by the shift
-  wire signed [    SCALED_W-1:0] s7_scaled_erl = s7_diff_erl_reg * DB_PER_OCTAVE + ROUND_HALF;
-  wire signed [    SCALED_W-1:0] s7_scaled_erle = s7_diff_erle_reg * DB_PER_OCTAVE + ROUND_HALF;
-  // verilator lint_on UNUSEDSIGNAL
-
-  reg                            s8_valid_reg;
-  reg         [        CH_W-1:0] s8_channel_reg;
-  reg                            s8_record_reg;
-  reg                            s8_xfer_reg;
-  reg                            s8_urgent_reg;
-  reg                            s8_active_reg;
-  reg         [        SL_W-1:0] s8_slot_reg;
-  reg         [`SLEC_TAIL_W-1:0] s8_tail_reg;
-  reg signed  [    SCALED_W-9:0] s8_scaled_erl_reg;
-  reg signed  [    SCALED_W-9:0] s8_scaled_erle_reg;
+  reg                    s8_valid_reg;
+  reg [        CH_W-1:0] s8_channel_reg;
+  reg                    s8_record_reg;
+  reg                    s8_xfer_reg;
+  reg                    s8_urgent_reg;
+  reg                    s8_active_reg;
+  reg [        SL_W-1:0] s8_slot_reg;
+  reg [`SLEC_TAIL_W-1:0] s8_tail_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      s8_channel_reg     <= s7_channel_reg;
-      s8_record_reg      <= s7_record_reg;
-      s8_xfer_reg        <= s7_xfer_reg;
-      s8_urgent_reg      <= s7_urgent_reg;
-      s8_active_reg      <= s7_active_reg;
-      s8_slot_reg        <= s7_slot_reg;
-      s8_tail_reg        <= s7_tail_reg;
-      s8_scaled_erl_reg  <= s7_scaled_erl[SCALED_W-1:8];
-      s8_scaled_erle_reg <= s7_scaled_erle[SCALED_W-1:8];
+      s8_channel_reg <= s7_channel_reg;
+      s8_record_reg  <= s7_record_reg;
+      s8_xfer_reg    <= s7_xfer_reg;
+      s8_urgent_reg  <= s7_urgent_reg;
+      s8_active_reg  <= s7_active_reg;
+      s8_slot_reg    <= s7_slot_reg;
+      s8_tail_reg    <= s7_tail_reg;
     end
   end
-
-  wire [15:0] s8_erl;
-  wire [15:0] s8_erle;
-
-  slec_xfer_sat #(
-      .IN_W(SCALED_W - 8)
-  ) u_sat_erl (
-      .value    (s8_scaled_erl_reg),
-      .saturated(s8_erl)
-  );
-
-  slec_xfer_sat #(
-      .IN_W(SCALED_W - 8)
-  ) u_sat_erle (
-      .value    (s8_scaled_erle_reg),
-      .saturated(s8_erle)
-  );
 
   // ---------------------------------------------------------------------------
   // Stage valid bits and stall
