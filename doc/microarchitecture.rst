@@ -805,16 +805,19 @@ and primed names are the values written back::
         sums'  = (lx, lz, lef, leb),  SP' = bad,  FIRST' = 0
     MR' = MSEL
 
-TC is the tail-change flag in CFG. The configuration fields are those of the
+TC is the tail-change flag in CFG. Unlike NC it is not sticky, but a COMMIT
+with two apply passes always has ``lost`` set, so a tail change in the first
+of them still spoils the interval. The configuration fields are those of the
 last apply beat, so THETA, GAMMA, D and the others take effect at the next
 interval end after they are applied. A change of MSEL spoils the running
 interval, which then ends at the first BOUNDARY that meets the new K.
 
 An interval qualifies only when the channel held one slot through every
 PROCESS of the interval. HOLD read by the pass of frame f tells whether the
-channel held a slot during PROCESS of frame f. A grant or a release in the
-BOUNDARY that ended the previous interval leaves FIRST and CHG set together
-and does not spoil the new interval, whereas one in any later BOUNDARY does.
+channel held a slot during PROCESS of frame f. A grant in the BOUNDARY that
+ended the previous interval leaves FIRST and CHG set together and does not
+spoil the new interval, whereas a grant or a release in any later BOUNDARY of
+the interval does.
 A transfer that qualifies in the BOUNDARY where its slot is evicted is
 therefore requested from that slot, because the pass runs before the
 allocation passes.
