@@ -54,6 +54,14 @@ def rtl_path(relative):
     return ROOT / relative
 
 
+def redirect(source):
+    """Map a source under rtl/ onto the mutated copy when one is active."""
+    path = Path(source).resolve()
+    if RTL_COPY and path.is_relative_to(ROOT / "rtl"):
+        return Path(RTL_COPY) / path.relative_to(ROOT / "rtl")
+    return path
+
+
 def _build(runner, sources, parameters, defines, toplevel, build_dir):
     runner.build(
         sources=[str(s) for s in sources],
@@ -75,6 +83,7 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
     Fails the calling pytest test when any cocotb test fails or none ran.
     """
     build_dir = BUILD / (name + ("_mutant" if RTL_COPY else ""))
+    sources = [redirect(s) for s in sources]
     runner = get_runner("verilator")
     try:
         _build(runner, sources, parameters, defines, toplevel, build_dir)

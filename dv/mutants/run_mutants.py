@@ -50,7 +50,7 @@ def run_one(row):
         return row, "timeout", ""
     log = result.stdout + result.stderr
     (work / "test.log").write_text(log)
-    if "BUILD_FAILED" in log:
+    if "RuntimeError: BUILD_FAILED" in log:
         return row, "no-build", ""
     if result.returncode == 0:
         return row, "survived", ""
