@@ -596,9 +596,16 @@ async def boundary_budget(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def random_traffic(dut):
-    seed = int(os.environ.get("XFER_SEED", "1"))
+    """Random levels, configuration, calls, slot churn, losses and backpressure."""
+    seeds = [int(s) for s in os.environ.get("XFER_SEEDS", "1").split(",")]
     frames = int(os.environ.get("XFER_FRAMES", "600"))
-    env = await start(dut, seed=seed, ready_rate=1.0, gap_rate=0.3)
+    for index, seed in enumerate(seeds):
+        await random_run(dut, seed, frames, start_clock=(index == 0))
+
+
+async def random_run(dut, seed, frames, start_clock):
+    env = Env(dut, seed, ready_rate=1.0, gap_rate=0.3)
+    await env.reset(start_clock)
     rng = env.rng
     for port in PORTS:
         env.ready_rate[port] = rng.choice((1.0, 0.7, 0.3))
@@ -652,6 +659,6 @@ async def random_traffic(dut):
                              lost=int(rng.random() < 0.005), after=after)
 
     evaluated = len(env.records)
-    dut._log.info("random: %d frames, %d records, %d transfers", frames, evaluated,
-                  len(env.transfers))
+    dut._log.info("random seed %d: %d frames, %d records, %d transfers", seed, frames,
+                  evaluated, len(env.transfers))
     assert evaluated > frames // 8 and env.transfers, "random run exercised too little"

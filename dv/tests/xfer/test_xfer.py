@@ -6,8 +6,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "common"))
@@ -19,16 +17,17 @@ SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
            + [ROOT / "dv" / "checkers" / "slec_xfer_checker.sv"])
 
 
-def run(name, channels, testcase=None, seed=1, frames=600):
+def run(name, channels, testcase=None, seeds=(1,), frames=600):
     runner.run(
         f"xfer_{name}",
         "slec_xfer",
         SOURCES,
         "tb_xfer",
         parameters={"NUM_CHANNELS": channels},
-        seed=seed,
+        seed=seeds[0],
         test_dir=HERE,
-        extra_env={"XFER_CHANNELS": str(channels), "XFER_SEED": str(seed),
+        extra_env={"XFER_CHANNELS": str(channels),
+                   "XFER_SEEDS": ",".join(str(s) for s in seeds),
                    "XFER_FRAMES": str(frames)},
         testcase=testcase,
     )
@@ -44,9 +43,8 @@ def test_xfer_directed():
     run("directed", 8, testcase=DIRECTED)
 
 
-@pytest.mark.parametrize("seed", [31, 32])
-def test_xfer_random(seed):
-    run(f"random_{seed}", 16, testcase="random_traffic", seed=seed)
+def test_xfer_random():
+    run("random", 16, testcase="random_traffic", seeds=(31, 32, 33))
 
 
 def test_xfer_full_size():
