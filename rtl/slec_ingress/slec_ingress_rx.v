@@ -354,8 +354,10 @@ module slec_ingress_rx #(
 
   wire               zero_hit_job = zero_req && !engine_idle && (job_kind_reg == JOB_FRAME) &&
                                       !job_state_done_reg && (job_channel == zero_channel);
+  // A zero that arrives in the last cycle of a dropped job is written now
+  wire drop_zero = job_zero_reg || zero_hit_job;
   wire               state_write = (((state_reg == E_WRITE) && !job_state_done_reg) ||
-                                      ((state_reg == E_DROP) && job_zero_reg &&
+                                      ((state_reg == E_DROP) && drop_zero &&
                                        !job_state_done_reg));
   wire               word_write = (state_reg == E_WRITE) ||
                                     ((state_reg == E_CHECK) && (job_kind_reg == JOB_LATE) &&
@@ -363,7 +365,7 @@ module slec_ingress_rx #(
   wire drop_event_push = (state_reg == E_DROP) && drop_event_reg && event_free;
   wire               drop_finished = (state_reg == E_DROP) &&
                                        (!drop_event_reg || event_free) &&
-                                       (!job_zero_reg || job_state_done_reg || state_write);
+                                       (!drop_zero || job_state_done_reg || state_write);
   wire write_finished = (state_reg == E_WRITE) && (job_state_done_reg || state_write);
 
   always @(posedge clk) begin

@@ -3,6 +3,7 @@
 # Cocotb tests of slec_ingress
 # =============================================================================
 
+import os
 import random
 from collections import deque
 
@@ -22,6 +23,9 @@ PASS_CODES = (EV_LATE, EV_MISSING)
 TIMEOUT = 5000
 TREADY_LOW_LIMIT = 16
 RX_PASS_FLOOR = 40
+# SLEC_SEED_OFFSET moves every test to other fixed seeds for longer runs. Cover
+# points are required only on the default seeds, which CI runs.
+SEED_OFFSET = int(os.environ.get("SLEC_SEED_OFFSET", "0"))
 COVER_POINTS = ("zero_hit_hold", "zero_hit_job", "zero_direct", "late_take", "range_take",
                 "move_complete")
 
@@ -157,6 +161,7 @@ class Bench:
         self.tready_low = {"rin": 0, "sin": 0}
         self.tready_low_max = {"rin": 0, "sin": 0}
         self.cover = {}
+        self.strict_cover = SEED_OFFSET == 0
         self.tick_cycle = 0
         self.rx_done_cycle = 0
         self.pass_cycles_max = 0
@@ -430,7 +435,7 @@ class Bench:
 
 
 async def start(dut, seed):
-    bench = Bench(dut, seed)
+    bench = Bench(dut, seed + 1000 * SEED_OFFSET)
     bench.expected_pass_events = []
     dut.rst_n.value = 0
     dut.init_busy.value = 1
@@ -605,7 +610,8 @@ async def test_input_errors(dut):
     await finish(bench, cfg)
     dut._log.info("cover %s", bench.cover)
     for name in ("late_take", "range_take", "move_complete"):
-        assert bench.cover.get(name, 0), f"{name} never reached: {bench.cover}"
+        assert bench.cover.get(name, 0) or not bench.strict_cover, \
+            f"{name} never reached: {bench.cover}"
 
 
 @cocotb.test()
@@ -691,7 +697,8 @@ async def test_new_call_at_tick(dut):
     await finish(bench, cfg)
     dut._log.info("cover %s", bench.cover)
     for name in ("zero_hit_hold", "zero_hit_job", "zero_at_take"):
-        assert bench.cover.get(name, 0), f"new call never reached {name}: {bench.cover}"
+        assert bench.cover.get(name, 0) or not bench.strict_cover, \
+            f"new call never reached {name}: {bench.cover}"
 
 
 @cocotb.test()
@@ -721,7 +728,8 @@ async def test_abort_at_tick(dut):
             cfg[channel] = dict(cfg[channel], enable=enable, new_call=enable)
     await finish(bench, cfg)
     dut._log.info("cover %s", bench.cover)
-    assert bench.cover.get("complete_at_tick", 0), f"no one-beat frame met a tick: {bench.cover}"
+    assert bench.cover.get("complete_at_tick", 0) or not bench.strict_cover, \
+        f"no one-beat frame met a tick: {bench.cover}"
 
 
 @cocotb.test()
