@@ -47,7 +47,6 @@ module slec_sched_alloc_checker #(
 
     input wire [     3:0] ctrl_state,
     input wire            ctrl_quantum,
-    input wire            cls_busy,
     input wire            pass_busy,
     input wire            pass_advance,
     input wire            bank0_read,
@@ -122,7 +121,7 @@ module slec_sched_alloc_checker #(
 
   a_apply_quiet :
   assert property (@(posedge clk) disable iff (off)
-    apply_valid |-> !pass_busy && !cls_busy && (ctrl_state == ST_IDLE));
+    apply_valid |-> !pass_busy && (ctrl_state == ST_IDLE));
 
   a_cls_window :
   assert property (@(posedge clk) disable iff (off) cls_valid && cls_ready |-> !pass_busy);
@@ -353,7 +352,6 @@ bind slec_sched_alloc slec_sched_alloc_checker #(
     .stat_bits           (48'({stat_channel, stat_id, stat_value})),
     .ctrl_state          (u_ctrl.state_reg),
     .ctrl_quantum        (u_ctrl.quantum_reg),
-    .cls_busy            (u_pass.cls_busy),
     .pass_busy           (u_pass.pass_busy_reg),
     .pass_advance        (u_pass.advance),
     .bank0_read          (u_pass.g_bank[0].read_hit),

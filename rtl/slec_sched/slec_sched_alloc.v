@@ -93,7 +93,7 @@ module slec_sched_alloc #(
   wire [      NUM_GROUPS*9-1:0] reserve;
   wire                          xfer_push;
   wire                          cls_open;
-  wire                          cls_busy;
+  wire                          pipe_busy;
   wire                          pass_start;
   wire [                   2:0] pass_kind;
   wire                          pass_quantum;
@@ -180,7 +180,7 @@ module slec_sched_alloc #(
       .copy_accept       (copy_cmd_valid && copy_cmd_ready),
       .copy_done         (copy_done),
       .cls_open          (cls_open),
-      .cls_busy          (cls_busy),
+      .pipe_busy         (pipe_busy),
       .pass_start        (pass_start),
       .pass_kind         (pass_kind),
       .pass_quantum      (pass_quantum),
@@ -224,7 +224,7 @@ module slec_sched_alloc #(
       .cls_source           (cls_source),
       .cls_urgent           (cls_urgent),
       .cls_active           (cls_active),
-      .cls_busy             (cls_busy),
+      .pipe_busy            (pipe_busy),
       .pass_start           (pass_start),
       .pass_kind            (pass_kind),
       .pass_quantum         (pass_quantum),

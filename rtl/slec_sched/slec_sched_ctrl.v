@@ -28,7 +28,7 @@ module slec_sched_ctrl #(
     input  wire copy_done,
 
     output wire cls_open,
-    input  wire cls_busy,
+    input  wire pipe_busy,
 
     output wire       pass_start,
     output wire [2:0] pass_kind,
@@ -125,7 +125,7 @@ module slec_sched_ctrl #(
           if (xfer_seen) begin
             cls_open_reg <= 1'b0;
           end
-          if (xfer_seen_reg && !cls_open_reg && !cls_busy) begin
+          if (xfer_seen_reg && !cls_open_reg && !pipe_busy) begin
             pass_start_reg <= 1'b1;
             if (quantum_reg) begin
               pass_kind_reg <= PASS_HIST;

@@ -37,7 +37,7 @@ module slec_sched_pass #(
     input  wire [`SLEC_CLS_SRC_W-1:0] cls_source,
     input  wire                       cls_urgent,
     input  wire                       cls_active,
-    output wire                       cls_busy,
+    output wire                       pipe_busy,
 
     input  wire            pass_start,
     input  wire [     2:0] pass_kind,
@@ -187,9 +187,10 @@ module slec_sched_pass #(
   reg s3_last_reg;
   reg [PAYLOAD_W-1:0] s3_payload_reg;
 
-  assign cls_busy = (s1_valid_reg && s1_op_reg == OP_CLS) || (s2_valid_reg && s2_op_reg == OP_CLS) ||
-      (s3_valid_reg && s3_op_reg == OP_CLS);
-  assign cls_ready = cls_open && !cls_busy;
+  // A class update waits for an empty pipeline, so it never meets the
+  // write-back of an apply beat or reads an entry that is still in flight.
+  assign pipe_busy = s1_valid_reg || s2_valid_reg || s3_valid_reg;
+  assign cls_ready = cls_open && !pipe_busy;
 
   wire                 cls_take = cls_valid && cls_ready && !apply_valid;
   wire                 pass_issue = pass_active_reg && advance;
