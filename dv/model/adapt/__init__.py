@@ -1,0 +1,15 @@
+# =============================================================================
+# __init__.py
+# Adaptation units of the bit-exact model
+# =============================================================================
+
+from .background import AdaptConfig, SlotState, run_slot
+from .memory import PARK, TRANSFER, WARM, ModelMemory
+from .scheduler import IDLE, TRACKING, URGENT, SlotScheduler
+from .system import AdaptSystem, ChannelConfig, FrameOutput
+from .transfer import TransferConfig, TransferControl
+
+__all__ = ["AdaptConfig", "SlotState", "run_slot", "ModelMemory", "TRANSFER",
+           "PARK", "WARM", "SlotScheduler", "IDLE", "TRACKING", "URGENT",
+           "AdaptSystem", "ChannelConfig", "FrameOutput", "TransferConfig",
+           "TransferControl"]

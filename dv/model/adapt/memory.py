@@ -1,0 +1,62 @@
+# =============================================================================
+# memory.py
+# Model memories, validity flags and the copy engine
+# =============================================================================
+
+import numpy as np
+
+from .fixed import rnd16_array
+
+TRANSFER, PARK, WARM = "transfer", "park", "warm"
+
+
+class ModelMemory:
+    """Foreground, park and background models with their validity flags.
+
+    A region whose flag is clear is kept as zeros, which reads the same as
+    the flag gating every read inside the channel's tail.
+    """
+
+    def __init__(self, num_channels, num_taps, num_slots):
+        self.num_taps = num_taps
+        self.foreground = np.zeros((num_channels, num_taps), dtype=np.int64)
+        self.park = np.zeros((num_channels, num_taps), dtype=np.int64)
+        self.background = np.zeros((num_slots, num_taps), dtype=np.int64)
+        self.fg_valid = [False] * num_channels
+        self.park_valid = [False] * num_channels
+        self.bg_valid = [False] * num_slots
+        self.copies = []
+
+    def reset_channel(self, channel):
+        self.fg_valid[channel] = False
+        self.park_valid[channel] = False
+        self.foreground[channel] = 0
+        self.park[channel] = 0
+
+    def clear_slot(self, slot):
+        self.bg_valid[slot] = False
+        self.background[slot] = 0
+
+    def set_slot(self, slot):
+        self.bg_valid[slot] = True
+
+    def copy(self, kind, channel, slot, tail_blocks):
+        taps = tail_blocks * 64
+        self.copies.append((kind, channel, slot, tail_blocks))
+        if kind == TRANSFER:
+            self.foreground[channel, :taps] = rnd16_array(self.background[slot, :taps])
+            self.fg_valid[channel] = True
+        elif kind == PARK:
+            self.park[channel, :taps] = rnd16_array(self.background[slot, :taps])
+            self.park_valid[channel] = True
+        elif kind == WARM:
+            if self.park_valid[channel]:
+                source = self.park[channel, :taps]
+            elif self.fg_valid[channel]:
+                source = self.foreground[channel, :taps]
+            else:
+                source = np.zeros(taps, dtype=np.int64)
+            self.background[slot, :taps] = source << 8
+            self.bg_valid[slot] = True
+        else:
+            raise ValueError(f"unknown copy kind {kind}")

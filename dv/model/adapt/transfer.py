@@ -1,0 +1,168 @@
+# =============================================================================
+# transfer.py
+# Transfer control, interval sums and the three conditions
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+from .fixed import level_ratio_db_q88
+
+HISTORY_BOUNDARIES = 64
+
+
+@dataclass
+class TransferConfig:
+    enable: bool = False
+    inhibit: bool = False
+    tail: int = 16
+    theta: int = 224
+    gamma: int = 32
+    msel: int = 1
+    qualify_count: int = 3
+    hangover: int = 128
+    erle_threshold: int = 8
+    tail_change: bool = False
+
+
+@dataclass
+class IntervalRecord:
+    channel: int
+    erl: int
+    erle: int
+    active: bool
+    urgent: bool
+    transfer: bool
+    slot: int
+    tail: int
+    qualified: bool
+    sums: tuple
+
+
+@dataclass
+class ChannelTransfer:
+    config: TransferConfig = field(default_factory=TransferConfig)
+    frame_x: int = 0
+    frame_z: int = 0
+    frame_ef: int = 0
+    frame_eb: int = 0
+    new_call: bool = False
+    hold: bool = False
+    slot: int = 0
+    changed: bool = False
+    sum_x: int = 0
+    sum_z: int = 0
+    sum_ef: int = 0
+    sum_eb: int = 0
+    spoiled: bool = True
+    first: bool = False
+    running_msel: int = 1
+    count: int = 0
+    hang: int = 0
+
+
+class TransferControl:
+    def __init__(self, num_channels, num_taps):
+        self.num_channels = num_channels
+        self.channels = [ChannelTransfer(TransferConfig(tail=num_taps // 64))
+                         for _ in range(num_channels)]
+        self.boundaries = 0
+
+    # -------------------------------------------------------------------------
+    # Inputs between passes
+    # -------------------------------------------------------------------------
+    def apply(self, channel, config, new_call):
+        state = self.channels[channel]
+        state.config = config
+        if new_call:
+            state.new_call = True
+
+    def levels(self, channel, x=None, z=None, ef=None, eb=None):
+        state = self.channels[channel]
+        if x is not None:
+            state.frame_x, state.frame_z = x, z
+        if ef is not None:
+            state.frame_ef = ef
+        if eb is not None:
+            state.frame_eb = eb
+
+    def grant(self, channel, slot):
+        state = self.channels[channel]
+        state.hold, state.slot, state.changed = True, slot, True
+
+    def release(self, channel):
+        state = self.channels[channel]
+        state.hold, state.changed = False, True
+
+    # -------------------------------------------------------------------------
+    # Evaluation pass
+    # -------------------------------------------------------------------------
+    def evaluate(self, lost=False):
+        """One BOUNDARY pass over every channel; returns the interval records."""
+        frame = self.boundaries % HISTORY_BOUNDARIES
+        records = []
+        for channel, state in enumerate(self.channels):
+            record = self._evaluate_channel(channel, state, frame, lost)
+            if record is not None:
+                records.append(record)
+        self.boundaries += 1
+        return records
+
+    def _evaluate_channel(self, channel, state, frame, lost):
+        config = state.config
+        length = 8 << config.msel
+        end = (frame + channel) % length == 0
+        if state.new_call:
+            sums = (0, 0, 0, 0)
+            hang = 0
+        else:
+            sums = (state.sum_x, state.sum_z, state.sum_ef, state.sum_eb)
+            hang = state.hang
+        lx = sums[0] + state.frame_x
+        lz = sums[1] + state.frame_z
+        lef = sums[2] + state.frame_ef
+        leb = sums[3] + state.frame_eb
+
+        bad = (state.spoiled or state.new_call or config.tail_change or lost
+               or not config.enable or config.inhibit
+               or config.msel != state.running_msel or not state.hold
+               or (state.changed and not state.first))
+        below_f = 256 * leb < config.theta * lef
+        below_z = 256 * leb < config.gamma * lz
+        loss = lz < lx
+        qualified = not bad and below_f and below_z and loss and hang == 0
+
+        record = None
+        if end:
+            transfer = qualified and state.count + 1 >= config.qualify_count
+            state.count = state.count + 1 if qualified and not transfer else 0
+            if config.enable and not loss:
+                state.hang = config.hangover
+            else:
+                state.hang = max(hang - 1, 0)
+            state.sum_x = state.sum_z = state.sum_ef = state.sum_eb = 0
+            state.spoiled = False
+            state.first = True
+            if config.enable:
+                active = lx >= 1 << (12 + config.msel)
+                record = IntervalRecord(
+                    channel=channel,
+                    erl=level_ratio_db_q88(lx, lz),
+                    erle=level_ratio_db_q88(lz, lef),
+                    active=active,
+                    urgent=active and lz < config.erle_threshold * lef,
+                    transfer=transfer,
+                    slot=state.slot,
+                    tail=config.tail,
+                    qualified=qualified,
+                    sums=(lx, lz, lef, leb))
+        else:
+            state.hang = max(hang - 1, 0)
+            state.sum_x, state.sum_z, state.sum_ef, state.sum_eb = lx, lz, lef, leb
+            state.spoiled = bad
+            state.first = False
+        state.running_msel = config.msel
+
+        state.frame_x = state.frame_z = state.frame_ef = state.frame_eb = 0
+        state.new_call = False
+        state.changed = False
+        return record
