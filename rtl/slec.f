@@ -4,5 +4,7 @@
 -f rtl/slec_ingress/slec_ingress.f
 -f rtl/slec_mem/slec_mem.f
 -f rtl/slec_fg/slec_fg.f
+-f rtl/slec_bg/slec_bg.f
+-f rtl/slec_xfer/slec_xfer.f
 -f rtl/slec_egress/slec_egress.f
 -f rtl/slec_top/slec_top.f

@@ -71,6 +71,11 @@ module slec_csr #(
     input  wire [                CH_W-1:0] stat_channel,
     input  wire [     `SLEC_STAT_ID_W-1:0] stat_id,
     input  wire [                    31:0] stat_value,
+    input  wire                            xfer_stat_valid,
+    output wire                            xfer_stat_ready,
+    input  wire [                CH_W-1:0] xfer_stat_channel,
+    input  wire [     `SLEC_STAT_ID_W-1:0] xfer_stat_id,
+    input  wire [                    31:0] xfer_stat_value,
     output wire                            rb_req_valid,
     input  wire                            rb_req_ready,
     output wire [     `SLEC_RB_KIND_W-1:0] rb_req_kind,
@@ -505,6 +510,38 @@ module slec_csr #(
   assign stats_acc_valid = (state_reg == STATE_STATS);
   assign stats_acc_clear = config_region;
 
+
+  // -------------------------------------------------------------------------
+  // Statistics sources
+  // -------------------------------------------------------------------------
+  wire                       merged_stat_valid;
+  wire                       merged_stat_ready;
+  wire [           CH_W-1:0] merged_stat_channel;
+  wire [`SLEC_STAT_ID_W-1:0] merged_stat_id;
+  wire [               31:0] merged_stat_value;
+
+  slec_csr_stat_merge #(
+      .CH_W(CH_W)
+  ) u_stat_merge (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .a_valid    (stat_valid),
+      .a_ready    (stat_ready),
+      .a_channel  (stat_channel),
+      .a_id       (stat_id),
+      .a_value    (stat_value),
+      .b_valid    (xfer_stat_valid),
+      .b_ready    (xfer_stat_ready),
+      .b_channel  (xfer_stat_channel),
+      .b_id       (xfer_stat_id),
+      .b_value    (xfer_stat_value),
+      .out_valid  (merged_stat_valid),
+      .out_ready  (merged_stat_ready),
+      .out_channel(merged_stat_channel),
+      .out_id     (merged_stat_id),
+      .out_value  (merged_stat_value)
+  );
+
   slec_csr_stats #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W)
@@ -518,11 +555,11 @@ module slec_csr #(
       .ev_ready      (ev_ready),
       .ev_channel    (ev_channel[CH_W-1:0]),
       .ev_code       (ev_code),
-      .stat_valid    (stat_valid),
-      .stat_ready    (stat_ready),
-      .stat_channel  (stat_channel),
-      .stat_id       (stat_id),
-      .stat_value    (stat_value),
+      .stat_valid    (merged_stat_valid),
+      .stat_ready    (merged_stat_ready),
+      .stat_channel  (merged_stat_channel),
+      .stat_id       (merged_stat_id),
+      .stat_value    (merged_stat_value),
       .transfer_ready(transfer_ready),
       .acc_valid     (stats_acc_valid),
       .acc_clear     (stats_acc_clear),
@@ -535,8 +572,8 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   // Interrupts and events
   // -------------------------------------------------------------------------
-  wire transfer_valid = stat_valid && stat_ready && (stat_id == `SLEC_STAT_XFER_COUNT) &&
-        (stat_value != 32'd0);
+  wire transfer_valid = merged_stat_valid && merged_stat_ready &&
+        (merged_stat_id == `SLEC_STAT_XFER_COUNT) && (merged_stat_value != 32'd0);
 
   slec_csr_events u_events (
       .clk              (clk),
@@ -546,7 +583,7 @@ module slec_csr #(
       .ev_stream        (ev_stream),
       .ev_code          (ev_code),
       .transfer_valid   (transfer_valid),
-      .transfer_channel ({{(`SLEC_TUSER_W - CH_W) {1'b0}}, stat_channel}),
+      .transfer_channel ({{(`SLEC_TUSER_W - CH_W) {1'b0}}, merged_stat_channel}),
       .transfer_ready   (transfer_ready),
       .seq_overrun      (seq_overrun),
       .seq_lost         (seq_lost),

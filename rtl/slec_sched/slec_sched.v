@@ -7,18 +7,20 @@
 
 module slec_sched #(
     parameter NUM_CHANNELS = 512,
-    // verilator lint_off UNUSEDPARAM
-    // Sized for the slot allocation, which is placed beside the sequencer.
     parameter NUM_SLOTS    = NUM_CHANNELS / 2,
-    parameter NUM_GROUPS   = 8
-    // verilator lint_on UNUSEDPARAM
+    parameter NUM_GROUPS   = 8,
+    parameter CH_W         = $clog2(NUM_CHANNELS),
+    parameter SL_W         = $clog2(NUM_SLOTS)
 ) (
     input wire clk,
     input wire rst_n,
 
+    input wire                            init_valid,
+    input wire [                CH_W-1:0] init_index,
     input wire                            init_busy,
     input wire [`SLEC_FRAME_CYCLES_W-1:0] frame_cycles,
     input wire [     `SLEC_QUANTUM_W-1:0] quantum_frames,
+    input wire [        NUM_GROUPS*9-1:0] group_reserve,
 
     output wire                     frame_tick,
     output wire                     seq_tick,
@@ -43,43 +45,88 @@ module slec_sched #(
     input wire rx_done,
     input wire apply_done,
     input wire hist_done,
-    input wire process_done,
-    input wire boundary_done
+    input wire fg_done,
+    input wire bg_done,
+    input wire xfer_done,
+
+    input wire                   apply_valid,
+    input wire [       CH_W-1:0] apply_channel,
+    input wire [`SLEC_CFG_W-1:0] apply_cfg,
+    input wire                   apply_new_call,
+    input wire                   apply_tail_change,
+
+    input  wire                       cls_valid,
+    output wire                       cls_ready,
+    input  wire [           CH_W-1:0] cls_channel,
+    input  wire [`SLEC_CLS_SRC_W-1:0] cls_source,
+    input  wire                       cls_urgent,
+    input  wire                       cls_active,
+
+    output wire            slot_valid,
+    input  wire            slot_ready,
+    output wire [SL_W-1:0] slot_index,
+    output wire [CH_W-1:0] slot_channel,
+    output wire            slot_occupied,
+    output wire            slot_reset,
+    output wire            slot_last,
+
+    output wire            grant_valid,
+    output wire [CH_W-1:0] grant_channel,
+    output wire [SL_W-1:0] grant_slot,
+    output wire            release_valid,
+    output wire [CH_W-1:0] release_channel,
+    output wire [SL_W-1:0] release_slot,
+
+    input  wire                    xfer_req_valid,
+    output wire                    xfer_req_ready,
+    input  wire [        CH_W-1:0] xfer_req_channel,
+    input  wire [        SL_W-1:0] xfer_req_slot,
+    input  wire [`SLEC_TAIL_W-1:0] xfer_req_tail,
+
+    output wire                    copy_cmd_valid,
+    input  wire                    copy_cmd_ready,
+    output wire [`SLEC_COPY_W-1:0] copy_cmd_kind,
+    output wire [        CH_W-1:0] copy_cmd_channel,
+    output wire [        SL_W-1:0] copy_cmd_slot,
+    output wire [`SLEC_TAIL_W-1:0] copy_cmd_tail,
+    input  wire                    copy_done,
+
+    output wire            bgv_clr_valid,
+    output wire [SL_W-1:0] bgv_clr_slot,
+
+    output wire                       stat_valid,
+    input  wire                       stat_ready,
+    output wire [           CH_W-1:0] stat_channel,
+    output wire [`SLEC_STAT_ID_W-1:0] stat_id,
+    output wire [               31:0] stat_value
 );
 
   // -------------------------------------------------------------------------
-  // Boundary completion
+  // Phase completion
   // -------------------------------------------------------------------------
-  // The allocation done is a fixed pulse one cycle after BOUNDARY starts
-  // until the slot allocation is connected here. Both dones are caught in
-  // sticky flags because they can arrive in either order.
-  reg  alloc_done_reg;
-  reg  alloc_seen_reg;
-  reg  unit_seen_reg;
-  wire in_boundary;
-  wire alloc_seen;
-  wire unit_seen;
-  wire seq_boundary_done;
+  // Engine done pulses arrive in any order, so each is held in a sticky flag
+  // until the phase it belongs to completes.
+  reg  fg_seen_reg;
+  reg  bg_seen_reg;
+  wire fg_seen;
+  wire bg_seen;
+  wire seq_process_done;
+  wire alloc_done;
 
-  assign in_boundary       = (seq_phase == `SLEC_PHASE_BOUNDARY);
-  assign alloc_seen        = alloc_seen_reg | (alloc_done_reg & in_boundary);
-  assign unit_seen         = unit_seen_reg | (boundary_done & in_boundary);
-  assign seq_boundary_done = in_boundary & alloc_seen & unit_seen;
+  assign fg_seen          = fg_seen_reg | fg_done;
+  assign bg_seen          = bg_seen_reg | bg_done;
+  assign seq_process_done = (seq_phase == `SLEC_PHASE_PROCESS) & fg_seen & bg_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      alloc_done_reg <= 1'b0;
-      alloc_seen_reg <= 1'b0;
-      unit_seen_reg  <= 1'b0;
+      fg_seen_reg <= 1'b0;
+      bg_seen_reg <= 1'b0;
+    end else if (seq_process_done) begin
+      fg_seen_reg <= 1'b0;
+      bg_seen_reg <= 1'b0;
     end else begin
-      alloc_done_reg <= seq_boundary_start;
-      if (seq_boundary_done) begin
-        alloc_seen_reg <= 1'b0;
-        unit_seen_reg  <= 1'b0;
-      end else begin
-        alloc_seen_reg <= alloc_seen;
-        unit_seen_reg  <= unit_seen;
-      end
+      fg_seen_reg <= fg_seen;
+      bg_seen_reg <= bg_seen;
     end
   end
 
@@ -114,8 +161,73 @@ module slec_sched #(
       .rx_done             (rx_done),
       .apply_done          (apply_done),
       .hist_done           (hist_done),
-      .process_done        (process_done),
-      .boundary_done       (seq_boundary_done)
+      .process_done        (seq_process_done),
+      .boundary_done       (alloc_done)
+  );
+
+
+  // -------------------------------------------------------------------------
+  // Slot allocation
+  // -------------------------------------------------------------------------
+  slec_sched_alloc #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .NUM_GROUPS  (NUM_GROUPS)
+  ) u_alloc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid        (init_valid),
+      .init_index        (init_index),
+      .apply_valid       (apply_valid),
+      .apply_channel     (apply_channel),
+      .apply_cfg         (apply_cfg),
+      .apply_new_call    (apply_new_call),
+      .apply_tail_change (apply_tail_change),
+      .group_reserve     (group_reserve),
+      .seq_process_start (seq_process_start),
+      .seq_boundary_start(seq_boundary_start),
+      .seq_quantum_end   (seq_quantum_end),
+      .seq_frame_lost    (seq_frame_lost),
+      .alloc_done        (alloc_done),
+      .cls_valid         (cls_valid),
+      .cls_ready         (cls_ready),
+      .cls_channel       (cls_channel),
+      .cls_source        (cls_source),
+      .cls_urgent        (cls_urgent),
+      .cls_active        (cls_active),
+      .slot_valid        (slot_valid),
+      .slot_ready        (slot_ready),
+      .slot_index        (slot_index),
+      .slot_channel      (slot_channel),
+      .slot_occupied     (slot_occupied),
+      .slot_reset        (slot_reset),
+      .slot_last         (slot_last),
+      .grant_valid       (grant_valid),
+      .grant_channel     (grant_channel),
+      .grant_slot        (grant_slot),
+      .release_valid     (release_valid),
+      .release_channel   (release_channel),
+      .release_slot      (release_slot),
+      .xfer_req_valid    (xfer_req_valid),
+      .xfer_req_ready    (xfer_req_ready),
+      .xfer_req_channel  (xfer_req_channel),
+      .xfer_req_slot     (xfer_req_slot),
+      .xfer_req_tail     (xfer_req_tail),
+      .xfer_done_in      (xfer_done),
+      .copy_cmd_valid    (copy_cmd_valid),
+      .copy_cmd_ready    (copy_cmd_ready),
+      .copy_cmd_kind     (copy_cmd_kind),
+      .copy_cmd_channel  (copy_cmd_channel),
+      .copy_cmd_slot     (copy_cmd_slot),
+      .copy_cmd_tail     (copy_cmd_tail),
+      .copy_done         (copy_done),
+      .bgv_clr_valid     (bgv_clr_valid),
+      .bgv_clr_slot      (bgv_clr_slot),
+      .stat_valid        (stat_valid),
+      .stat_ready        (stat_ready),
+      .stat_channel      (stat_channel),
+      .stat_id           (stat_id),
+      .stat_value        (stat_value)
   );
 
 endmodule

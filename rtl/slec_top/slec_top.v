@@ -235,35 +235,54 @@ module slec_top #(
   wire [     `SLEC_RB_DATA_W-1:0] rb_rsp_data;
 
   // ---------------------------------------------------------------------------
-  // Units still to be placed at the top level
+  // Slots, classes and transfers
   // ---------------------------------------------------------------------------
-  // The background engine, transfer control and slot allocation drive these
-  // ports once they are instantiated here.
-  assign bg_sin_req_valid     = 1'b0;
-  assign bg_sin_req_channel   = {CH_W{1'b0}};
-  assign bg_hist_req_valid    = 1'b0;
-  assign bg_hist_req_channel  = {CH_W{1'b0}};
-  assign bg_hist_req_lag      = {`SLEC_LAG_W{1'b0}};
-  assign bg_coef_rd_req_valid = 1'b0;
-  assign bg_coef_rd_req_slot  = {SL_W{1'b0}};
-  assign bg_coef_rd_req_word  = 6'd0;
-  assign bg_coef_wr_valid     = 1'b0;
-  assign bg_coef_wr_slot      = {SL_W{1'b0}};
-  assign bg_coef_wr_word      = 6'd0;
-  assign bg_coef_wr_data      = {`SLEC_BG_WORD_W{1'b0}};
-  assign bg_bgv_set_valid     = 1'b0;
-  assign bg_bgv_set_slot      = {SL_W{1'b0}};
-  assign bgv_clr_valid        = 1'b0;
-  assign bgv_clr_slot         = {SL_W{1'b0}};
-  assign copy_cmd_valid       = 1'b0;
-  assign copy_cmd_kind        = `SLEC_COPY_TRANSFER;
-  assign copy_cmd_channel     = {CH_W{1'b0}};
-  assign copy_cmd_slot        = {SL_W{1'b0}};
-  assign copy_cmd_tail        = {`SLEC_TAIL_W{1'b0}};
-  assign stat_valid           = 1'b0;
-  assign stat_channel         = {CH_W{1'b0}};
-  assign stat_id              = `SLEC_STAT_STATE;
-  assign stat_value           = 32'd0;
+  wire                            bg_done;
+  wire                            bg_busy;
+  wire                            xfer_done;
+
+  wire                            slot_valid;
+  wire                            slot_ready;
+  wire [                SL_W-1:0] slot_index;
+  wire [                CH_W-1:0] slot_channel;
+  wire                            slot_occupied;
+  wire                            slot_reset;
+  wire                            slot_last;
+
+  wire                            grant_valid;
+  wire [                CH_W-1:0] grant_channel;
+  wire [                SL_W-1:0] grant_slot;
+  wire                            release_valid;
+  wire [                CH_W-1:0] release_channel;
+  wire [                SL_W-1:0] release_slot;
+
+  wire                            xfer_req_valid;
+  wire                            xfer_req_ready;
+  wire [                CH_W-1:0] xfer_req_channel;
+  wire [                SL_W-1:0] xfer_req_slot;
+  wire [        `SLEC_TAIL_W-1:0] xfer_req_tail;
+
+  wire                            cls_valid;
+  wire                            cls_ready;
+  wire [                CH_W-1:0] cls_channel;
+  wire [     `SLEC_CLS_SRC_W-1:0] cls_source;
+  wire                            cls_urgent;
+  wire                            cls_active;
+
+  wire                            bg_fst_valid;
+  wire [                CH_W-1:0] bg_fst_channel;
+  wire [       `SLEC_LEVEL_W-1:0] bg_fst_level;
+
+  wire                            xfer_stat_valid;
+  wire                            xfer_stat_ready;
+  wire [                CH_W-1:0] xfer_stat_channel;
+  wire [     `SLEC_STAT_ID_W-1:0] xfer_stat_id;
+  wire [                    31:0] xfer_stat_value;
+
+  wire                            xfer_ev_valid;
+  wire [       `SLEC_TUSER_W-1:0] xfer_ev_channel;
+  wire                            xfer_ev_stream;
+  wire [          `SLEC_EV_W-1:0] xfer_ev_code;
 
   // ---------------------------------------------------------------------------
   // Configuration and status
@@ -330,6 +349,11 @@ module slec_top #(
       .stat_channel      (stat_channel),
       .stat_id           (stat_id),
       .stat_value        (stat_value),
+      .xfer_stat_valid   (xfer_stat_valid),
+      .xfer_stat_ready   (xfer_stat_ready),
+      .xfer_stat_channel (xfer_stat_channel),
+      .xfer_stat_id      (xfer_stat_id),
+      .xfer_stat_value   (xfer_stat_value),
       .rb_req_valid      (rb_req_valid),
       .rb_req_ready      (rb_req_ready),
       .rb_req_kind       (rb_req_kind),
@@ -349,9 +373,12 @@ module slec_top #(
   ) u_sched (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .init_valid          (init_valid),
+      .init_index          (init_index),
       .init_busy           (init_busy),
       .frame_cycles        (frame_cycles),
       .quantum_frames      (quantum_frames),
+      .group_reserve       (group_reserve),
       .frame_tick          (frame_tick),
       .seq_tick            (seq_tick),
       .seq_rx_start        (seq_rx_start),
@@ -374,8 +401,52 @@ module slec_top #(
       .rx_done             (rx_done),
       .apply_done          (apply_done),
       .hist_done           (hist_done),
-      .process_done        (fg_done),
-      .boundary_done       (seq_boundary_start)
+      .fg_done             (fg_done),
+      .bg_done             (bg_done),
+      .xfer_done           (xfer_done),
+      .apply_valid         (apply_valid),
+      .apply_channel       (apply_channel),
+      .apply_cfg           (apply_cfg),
+      .apply_new_call      (apply_new_call),
+      .apply_tail_change   (apply_tail_change),
+      .cls_valid           (cls_valid),
+      .cls_ready           (cls_ready),
+      .cls_channel         (cls_channel),
+      .cls_source          (cls_source),
+      .cls_urgent          (cls_urgent),
+      .cls_active          (cls_active),
+      .slot_valid          (slot_valid),
+      .slot_ready          (slot_ready),
+      .slot_index          (slot_index),
+      .slot_channel        (slot_channel),
+      .slot_occupied       (slot_occupied),
+      .slot_reset          (slot_reset),
+      .slot_last           (slot_last),
+      .grant_valid         (grant_valid),
+      .grant_channel       (grant_channel),
+      .grant_slot          (grant_slot),
+      .release_valid       (release_valid),
+      .release_channel     (release_channel),
+      .release_slot        (release_slot),
+      .xfer_req_valid      (xfer_req_valid),
+      .xfer_req_ready      (xfer_req_ready),
+      .xfer_req_channel    (xfer_req_channel),
+      .xfer_req_slot       (xfer_req_slot),
+      .xfer_req_tail       (xfer_req_tail),
+      .copy_cmd_valid      (copy_cmd_valid),
+      .copy_cmd_ready      (copy_cmd_ready),
+      .copy_cmd_kind       (copy_cmd_kind),
+      .copy_cmd_channel    (copy_cmd_channel),
+      .copy_cmd_slot       (copy_cmd_slot),
+      .copy_cmd_tail       (copy_cmd_tail),
+      .copy_done           (copy_done),
+      .bgv_clr_valid       (bgv_clr_valid),
+      .bgv_clr_slot        (bgv_clr_slot),
+      .stat_valid          (stat_valid),
+      .stat_ready          (stat_ready),
+      .stat_channel        (stat_channel),
+      .stat_id             (stat_id),
+      .stat_value          (stat_value)
   );
 
   // ---------------------------------------------------------------------------
@@ -573,6 +644,121 @@ module slec_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // Background engine
+  // ---------------------------------------------------------------------------
+  slec_bg #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .IPNLMS_EN   (IPNLMS_EN)
+  ) u_bg (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_valid          (init_valid),
+      .init_index          (init_index),
+      .apply_valid         (apply_valid),
+      .apply_channel       (apply_channel),
+      .apply_cfg           (apply_cfg),
+      .apply_new_call      (apply_new_call),
+      .apply_tail_change   (apply_tail_change),
+      .seq_process_start   (seq_process_start),
+      .seq_frame_lost      (seq_frame_lost),
+      .bg_done             (bg_done),
+      .bg_busy             (bg_busy),
+      .slot_valid          (slot_valid),
+      .slot_ready          (slot_ready),
+      .slot_index          (slot_index),
+      .slot_channel        (slot_channel),
+      .slot_occupied       (slot_occupied),
+      .slot_reset          (slot_reset),
+      .slot_last           (slot_last),
+      .bg_sin_req_valid    (bg_sin_req_valid),
+      .bg_sin_req_ready    (bg_sin_req_ready),
+      .bg_sin_req_channel  (bg_sin_req_channel),
+      .bg_sin_rsp_valid    (bg_sin_rsp_valid),
+      .bg_sin_rsp_z        (bg_sin_rsp_z),
+      .bg_sin_rsp_flags    (bg_sin_rsp_flags),
+      .bg_hist_req_valid   (bg_hist_req_valid),
+      .bg_hist_req_ready   (bg_hist_req_ready),
+      .bg_hist_req_channel (bg_hist_req_channel),
+      .bg_hist_req_lag     (bg_hist_req_lag),
+      .bg_hist_rsp_valid   (bg_hist_rsp_valid),
+      .bg_hist_rsp_data    (bg_hist_rsp_data),
+      .bg_coef_rd_req_valid(bg_coef_rd_req_valid),
+      .bg_coef_rd_req_slot (bg_coef_rd_req_slot),
+      .bg_coef_rd_req_word (bg_coef_rd_req_word),
+      .bg_coef_rd_rsp_valid(bg_coef_rd_rsp_valid),
+      .bg_coef_rd_rsp_data (bg_coef_rd_rsp_data),
+      .bg_coef_wr_valid    (bg_coef_wr_valid),
+      .bg_coef_wr_slot     (bg_coef_wr_slot),
+      .bg_coef_wr_word     (bg_coef_wr_word),
+      .bg_coef_wr_data     (bg_coef_wr_data),
+      .bg_bgv_set_valid    (bg_bgv_set_valid),
+      .bg_bgv_set_slot     (bg_bgv_set_slot),
+      .fst_valid           (bg_fst_valid),
+      .fst_channel         (bg_fst_channel),
+      .fst_level           (bg_fst_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Transfer control
+  // ---------------------------------------------------------------------------
+  slec_xfer #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_SLOTS   (NUM_SLOTS)
+  ) u_xfer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_valid         (init_valid),
+      .init_index         (init_index),
+      .apply_valid        (apply_valid),
+      .apply_channel      (apply_channel),
+      .apply_cfg          (apply_cfg),
+      .apply_new_call     (apply_new_call),
+      .apply_tail_change  (apply_tail_change),
+      .seq_boundary_start (seq_boundary_start),
+      .seq_frame_lost     (seq_frame_lost),
+      .xfer_done          (xfer_done),
+      .ingress_fst_valid  (ingress_fst_valid),
+      .ingress_fst_channel(ingress_fst_channel),
+      .ingress_fst_x_level(ingress_fst_x_level),
+      .ingress_fst_z_level(ingress_fst_z_level),
+      .fg_fst_valid       (fg_fst_valid),
+      .fg_fst_channel     (fg_fst_channel),
+      .fg_fst_level       (fg_fst_level),
+      .bg_fst_valid       (bg_fst_valid),
+      .bg_fst_channel     (bg_fst_channel),
+      .bg_fst_level       (bg_fst_level),
+      .grant_valid        (grant_valid),
+      .grant_channel      (grant_channel),
+      .grant_slot         (grant_slot),
+      .release_valid      (release_valid),
+      .release_channel    (release_channel),
+      .release_slot       (release_slot),
+      .xfer_req_valid     (xfer_req_valid),
+      .xfer_req_ready     (xfer_req_ready),
+      .xfer_req_channel   (xfer_req_channel),
+      .xfer_req_slot      (xfer_req_slot),
+      .xfer_req_tail      (xfer_req_tail),
+      .cls_valid          (cls_valid),
+      .cls_ready          (cls_ready),
+      .cls_channel        (cls_channel),
+      .cls_source         (cls_source),
+      .cls_urgent         (cls_urgent),
+      .cls_active         (cls_active),
+      .stat_valid         (xfer_stat_valid),
+      .stat_ready         (xfer_stat_ready),
+      .stat_channel       (xfer_stat_channel),
+      .stat_id            (xfer_stat_id),
+      .stat_value         (xfer_stat_value),
+      .ev_valid           (xfer_ev_valid),
+      .ev_ready           (1'b1),
+      .ev_channel         (xfer_ev_channel),
+      .ev_stream          (xfer_ev_stream),
+      .ev_code            (xfer_ev_code)
+  );
+
+  // ---------------------------------------------------------------------------
   // Send-out
   // ---------------------------------------------------------------------------
   slec_egress #(
@@ -597,17 +783,14 @@ module slec_top #(
   );
 
   // ---------------------------------------------------------------------------
-  // Outputs awaiting their consumers
+  // Outputs without a consumer
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
-  // The background engine, transfer control and slot allocation consume these.
-  wire unused_pending = &{1'b0, group_reserve, seq_quantum_end, seq_frame_lost, apply_last,
-                          bg_sin_req_ready, bg_sin_rsp_valid, bg_sin_rsp_z, bg_sin_rsp_flags,
-                          bg_hist_req_ready, bg_hist_rsp_valid, bg_hist_rsp_data,
-                          bg_coef_rd_rsp_valid, bg_coef_rd_rsp_data, copy_cmd_ready, copy_done,
-                          copy_idle, ingress_fst_valid, ingress_fst_channel,
-                          ingress_fst_x_level, ingress_fst_z_level, fg_fst_valid,
-                          fg_fst_channel, fg_fst_level, stat_ready, fg_busy};
+  // The busy levels are observed by the capacity measurement. slec_csr raises
+  // the TRANSFER event from the transfer count statistic, so the transfer
+  // control's own event port is left open.
+  wire unused_outputs = &{1'b0, seq_quantum_end, apply_last, copy_idle, fg_busy, bg_busy, xfer_ev_valid,
+                          xfer_ev_channel, xfer_ev_stream, xfer_ev_code};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

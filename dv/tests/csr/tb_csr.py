@@ -77,7 +77,7 @@ class Testbench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("seq_rx_start", "seq_apply_start", "seq_pending",
-                     "seq_overrun", "seq_lost", "ev_valid", "stat_valid",
+                     "seq_overrun", "seq_lost", "ev_valid", "stat_valid", "xfer_stat_valid",
                      "rb_req_ready", "rb_rsp_valid", "ev_stream"):
             getattr(dut, name).value = 0
         dut.seq_rx_rin_bank.value = 0

@@ -30,14 +30,3 @@ def test_seq():
         test_dir=HERE,
     )
 
-
-def test_sched_wrapper():
-    runner.run(
-        "sched_wrapper",
-        "slec_sched",
-        SOURCES + [CHECKER],
-        "tb_seq",
-        parameters={"NUM_CHANNELS": 16},
-        seed=12,
-        test_dir=HERE,
-    )
