@@ -643,11 +643,14 @@ async def test_pass_kinds_and_backpressure(dut):
             assert writes == [(c, 0) for c in range(bench.n)], "SILENT pass data"
             assert levels == [], "SILENT pass sent frame levels"
         if period > 1:
-            if period == 4:
+            # One event fits in the output register, so a stall needs two
+            stall = period == 4 and len(bench.model.frame_pass(period - 1)[2]) >= 2
+            assert stall or period != 4 or not bench.strict_cover, "no events to hold back"
+            if stall:
                 bench.ev_hold_low = 300
                 pass_start = bench.cycle
             await bench.frame_pass(period - 1)
-            if period == 4:
+            if stall:
                 assert bench.cycle - pass_start >= 200, "pass did not wait for ev_ready"
             await bench.read_ports(period - 1)
         await bench.until(lambda: bench.rin.idle() and bench.sin.idle(), "streams idle")
