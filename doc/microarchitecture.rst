@@ -928,7 +928,9 @@ completed.
 At ``seq_process_start`` the slot table is streamed to slec_bg in slot order.
 During COMMIT the apply broadcast updates the channel table. Class updates
 from slec_xfer, slec_dtd and slec_tone are accepted from
-``seq_process_start`` until the passes start.
+``seq_process_start`` until the passes start, one at a time and only while no
+other table access is in flight. ``seq_quantum_end`` and ``group_reserve`` are
+sampled at ``seq_boundary_start``. NUM_SLOTS must be at least 4.
 
 8.2 Ports
 ---------
@@ -977,8 +979,9 @@ xfer_req_ready        1      out  Transfer request accepted
 xfer_req_channel      CH     in   Channel to transfer into
 xfer_req_slot         SL     in   Slot to transfer from
 xfer_req_tail         5      in   Tail of the channel in blocks of 64 taps
-xfer_done_in          1      in   Pulse, every transfer request of this
-                                  BOUNDARY has been accepted
+xfer_done_in          1      in   Every transfer request of this BOUNDARY
+                                  has been accepted (pulse or level, taken
+                                  from ``seq_boundary_start`` on)
 copy_cmd_valid        1      out  Copy command valid
 copy_cmd_ready        1      in   Copy command accepted
 copy_cmd_kind         2      out  ``SLEC_COPY_TRANSFER``, ``_PARK`` or
@@ -1125,14 +1128,17 @@ Winners are the reserved and general picks. A release pass then visits every
 channel. A holder that did not win releases its slot, which is pushed into the
 free-slot FIFO, sent as a release event and parked. A holder that won keeps
 its slot with no copy and takes its current group as GRANT_GROUP. A waiting
-winner is marked with WIN. AGE becomes min(AGE + 1, 3) for a requester that
+winner is marked with WIN. The release pass runs in walk order, so the slots
+enter the FIFO in that order. AGE becomes min(AGE + 1, 3) for a requester that
 did not win and zero for every other channel. HELD_FULL is set for winners and
 cleared for the rest. ACT_PREV takes ACT_CUR and ACT_CUR is cleared. A grant
 pass then pops a slot for every channel marked WIN. Because every loser was
 released first, the FIFO holds a slot for every such winner.
 
-The tie pointer then moves to one past the channel of the last general pick,
-when G general picks were made, and one place up otherwise.
+The tie pointer moves between the release pass and the grant pass. It moves
+to one past the channel of the last general pick when G general picks were
+made, and one place up otherwise. Every later pass of the BOUNDARY walks from
+the new value, and every grant pass pops slots in its walk order.
 
 8.7 Frame-boundary allocation
 -----------------------------
@@ -1190,8 +1196,10 @@ for every winner that keeps its slot, at every quantum end. A grant sets STAMP.
 A STATE update carries the fields of ST_STATE that slec_sched owns: class in
 bits 1:0, holding in bit 2 and the slot in bits 15:8. It is sent by the
 release, scan and grant passes for a channel whose holding changes, and by the
-scan pass for a channel whose class differs from REP_CLASS. The other bits of
-ST_STATE are sent as zero and must be merged by slec_csr.
+scan pass for a channel whose class differs from REP_CLASS. Updates leave in
+walk order, and a SLOT_TIME update precedes the STATE update of the same
+channel. The other bits of ST_STATE are sent as zero and must be merged by
+slec_csr.
 
 8.11 Sharing guarantee
 ----------------------
@@ -1219,17 +1227,19 @@ state) the rule always holds.
 8.12 Timing
 -----------
 
-A pass takes NUM_CHANNELS + 4 cycles when it does not stall, and a threshold
-computation takes 24 cycles. A pass stalls while the copy command queue or the
+A pass takes NUM_CHANNELS + 5 cycles when it does not stall, and a threshold
+computation takes 36 cycles. A pass stalls while the copy command queue or the
 statistics queue is full. The cycle counts are listed below.
 
 =================================== ========================================
 Item                                Cycles without stalls
 =================================== ========================================
-Frame boundary                      2 (NUM_CHANNELS + 4) + 24 + 8
-Quantum end                         5 (NUM_CHANNELS + 4) + 2 x 24 + 8
+Frame boundary                      2 (NUM_CHANNELS + 5) + 36 + 8
+Quantum end                         5 (NUM_CHANNELS + 5) + 2 x 36 + 8
 Class update                        4 per update
 Slot stream                         one entry per cycle while ready
 =================================== ========================================
 
-At 512 channels a quantum end takes about 2,700 cycles plus the copy commands.
+At 512 channels a frame boundary takes about 1,100 cycles and a quantum end
+about 2,700 cycles, plus the copy commands. Every allocation state ends within
+NUM_CHANNELS + 5 cycles plus its stalls.

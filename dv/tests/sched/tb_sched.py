@@ -456,6 +456,31 @@ async def free_slot_latency(dut):
 
 
 @cocotb.test()
+async def boundary_cycles(dut):
+    """BOUNDARY length without copies or stalls, against the specified counts."""
+    env = await start(dut, 18, ready_rate=1.0)
+    n = env.channels
+    limits = {False: 2 * (n + 5) + 36 + 8, True: 5 * (n + 5) + 2 * 36 + 8}
+    for quantum_end in (False, True, False, True):
+        await env.commit()
+        await env.process()
+        cycles = 0
+        env.pulse["seq_boundary_start"] = 1
+        env.dut.seq_quantum_end.value = int(quantum_end)
+        env.alloc_done = False
+        env.xfer_done_due = True
+        while not env.alloc_done:
+            await env.cycle()
+            cycles += 1
+            assert cycles < 10 * limits[quantum_end], "time-out waiting for alloc_done"
+        env.dut.seq_quantum_end.value = 0
+        env.model.boundary(quantum_end, env.reserve)
+        dut._log.info("boundary_cycles: %s boundary took %d cycles (limit %d)",
+                      "quantum-end" if quantum_end else "frame", cycles, limits[quantum_end])
+        assert cycles <= limits[quantum_end]
+
+
+@cocotb.test()
 async def random_groups(dut):
     """Random configuration, classes, reservations and transfers."""
     seed = int(os.environ.get("SCHED_SEED", "21"))

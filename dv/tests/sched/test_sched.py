@@ -19,7 +19,7 @@ SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
            + [ROOT / "dv" / "checkers" / "slec_sched_alloc_checker.sv"])
 
 SMALL = ["release_before_grant", "changes_while_holding", "free_slot_latency",
-         "reset_in_boundary"]
+         "reset_in_boundary", "boundary_cycles"]
 
 
 def run(name, channels, groups, testcase, seed=1):
@@ -52,5 +52,6 @@ def test_sched_random(seed):
     run(f"random_{seed}", 16, 4, "random_groups", seed)
 
 
-def test_sched_all_urgent():
-    run("all_urgent", 512, 8, "all_urgent")
+@pytest.mark.parametrize("testcase", ["all_urgent", "boundary_cycles"])
+def test_sched_full_size(testcase):
+    run(f"full_{testcase}", 512, 8, testcase)
