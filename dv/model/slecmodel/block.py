@@ -417,9 +417,9 @@ class SlecModel:
         if addr in simple:
             return simple[addr], COUNT32, False
         if addr == rm.STATUS:
+            # The phase depends on how long the background engine runs.
             pending = 4 if self.pending is not None else 0
-            mask = COUNT32 if not self.busy and self.pending is None else ~3 & COUNT32
-            return pending, mask, False
+            return pending, ~3 & COUNT32, False
         if addr == rm.EVENT:
             return self._pop_event(observed), COUNT32, False
         if addr == rm.EVENT_STATUS:

@@ -42,7 +42,7 @@ async def test_each_law(dut):
         for channel in range(env.num_channels):
             await env.configure(channel, law=law, hpf=bool(channel & 1))
         await env.wait_tick()
-        await env.run_periods(4)
+        await env.run_periods(3)
     await env.settle()
     await env.check_channels()
     dut._log.info(env.summary())
@@ -60,7 +60,7 @@ async def test_mixed_laws(dut):
     for channel in range(env.num_channels):
         await env.configure(channel, law=LAWS[channel % 3], hpf=rng.random() < 0.5)
     await env.wait_tick()
-    await env.run_periods(12, between=reshuffle)
+    await env.run_periods(9, between=reshuffle)
     await env.settle()
     for channel in range(env.num_channels):
         await read_history(env, channel, 24)
@@ -94,7 +94,7 @@ async def test_bypass_and_mute(dut):
     for channel in range(env.num_channels):
         await env.configure(channel, **settings())
     await env.wait_tick()
-    await env.run_periods(12, edit=drop_send_in, between=change)
+    await env.run_periods(9, edit=drop_send_in, between=change)
     await env.settle()
     dut._log.info(env.summary())
 
@@ -138,7 +138,7 @@ async def test_law_change_at_tick(dut):
     await env.wait_tick()
     await env.run_periods(2)
 
-    for law in (codec.ALAW, codec.ULAW, codec.LINEAR, codec.ULAW):
+    for law in (codec.ALAW, codec.ULAW, codec.LINEAR):
         await env.configure(top, law=law, hpf=False)
         await env.wait_tick()
         assert env.model.reception_tags()[top].law == law

@@ -159,8 +159,8 @@ async def test_out_of_range_and_disabled(dut):
             for _ in range(2):
                 channel = rng.choice([env.num_channels, env.num_channels + 1, 255, 511])
                 offset = rng.randrange(int(0.45 * env.model.period_cycles))
-                law = rng.choice(LAWS)
-                plan[stream].append(item(offset, channel, random_words(rng, law)))
+                words = [rng.getrandbits(32) for _ in range(rng.randint(1, 6))]
+                plan[stream].append(item(offset, channel, words))
             for channel in (1, 6):
                 offset = rng.randrange(int(0.45 * env.model.period_cycles))
                 words = random_words(rng, codec.ALAW)[:rng.randint(1, 5)]

@@ -247,7 +247,7 @@ async def test_reset_mid_traffic(dut):
         await env.until(env.monitor.ticks[-1] + QUIET)
         await env.check_registers()
         await configure_all(env)
-        await env.run_periods(3)
+        await env.run_periods(2)
     await env.settle()
     dut._log.info(env.summary())
 

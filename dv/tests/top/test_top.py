@@ -15,10 +15,12 @@ import runner  # noqa: E402
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-CANCEL = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_GROUPS=8, FRAME_INIT=4096, QUANTUM_INIT=4)
-OVERRUN = dict(NUM_CHANNELS=16, NUM_TAPS=256, NUM_GROUPS=8, FRAME_INIT=6144, QUANTUM_INIT=4)
-REDUCED = dict(NUM_CHANNELS=8, NUM_TAPS=128, NUM_GROUPS=4, TONE_EN=0, CNG_EN=0,
-               IPNLMS_EN=0, FRAME_INIT=4096, QUANTUM_INIT=2)
+# The default build, and the build with the three options left out, which
+# also runs 16 channels so that one period of send-out outgrows the egress
+# FIFO when the overrun tests stall it.
+DEFAULT = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_GROUPS=8, FRAME_INIT=4096, QUANTUM_INIT=4)
+REDUCED = dict(NUM_CHANNELS=16, NUM_TAPS=128, NUM_GROUPS=4, TONE_EN=0, CNG_EN=0,
+               IPNLMS_EN=0, FRAME_INIT=6144, QUANTUM_INIT=2)
 
 
 def sources():
@@ -26,23 +28,14 @@ def sources():
     return runner.read_filelist(runner.ROOT / "rtl" / "slec.f") + checkers
 
 
-# Each build runs in its own directory, because results.xml is written to the
-# test directory and the builds run in parallel.
-def test_top_cancel():
-    runner.run("top_cancel", "slec_top", sources(), "tb_top_cancel",
-               parameters=CANCEL, seed=1101)
+# Each build runs in its own directory because results.xml is written to the
+# test directory and the builds run in parallel. Two modules share a build to
+# keep the suite within its time budget.
+def test_top_default():
+    runner.run("top_default", "slec_top", sources(), ["tb_top_cancel", "tb_top_errors"],
+               parameters=DEFAULT, seed=1101)
 
 
-def test_top_errors():
-    runner.run("top_errors", "slec_top", sources(), "tb_top_errors",
-               parameters=CANCEL, seed=2203)
-
-
-def test_top_overrun():
-    runner.run("top_overrun", "slec_top", sources(), "tb_top_overrun",
-               parameters=OVERRUN, seed=3307)
-
-
-def test_top_reset():
-    runner.run("top_reset", "slec_top", sources(), "tb_top_reset",
-               parameters=REDUCED, seed=4409)
+def test_top_reduced():
+    runner.run("top_reduced", "slec_top", sources(), ["tb_top_overrun", "tb_top_reset"],
+               parameters=REDUCED, seed=3307)
