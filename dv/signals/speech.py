@@ -16,7 +16,7 @@ def _syllable(rng, length, pitch):
     excitation = np.zeros(length)
     glide = np.linspace(1.0, rng.uniform(0.85, 1.15), length)
     phase = np.cumsum(pitch * glide / SAMPLE_RATE)
-    excitation[np.flatnonzero(np.diff(np.floor(phase), prepend=0.0) > 0)] = 1.0
+    excitation[np.flatnonzero(np.diff(np.floor(phase), prepend=-1.0) > 0)] = 1.0
     excitation = signal.lfilter([1.0], [1.0, -0.9], excitation)
 
     voiced = np.zeros(length)
@@ -49,7 +49,7 @@ def speech_like(rng, length, level_dbfs=-20.0, talk_spurt=(0.8, 2.5), pause=(0.3
             duration = int(rng.uniform(0.12, 0.30) * SAMPLE_RATE)
             end = min(length, position + duration)
             count = end - position
-            if count > 16:
+            if count >= SAMPLE_RATE // 50:
                 envelope = np.ones(count)
                 attack = min(count // 2, int(rng.uniform(0.02, 0.04) * SAMPLE_RATE))
                 decay = min(count - attack, int(rng.uniform(0.04, 0.08) * SAMPLE_RATE))
@@ -61,6 +61,8 @@ def speech_like(rng, length, level_dbfs=-20.0, talk_spurt=(0.8, 2.5), pause=(0.3
             position = end + int(rng.uniform(0.03, 0.15) * SAMPLE_RATE)
         position = spurt_end + int(rng.uniform(*pause) * SAMPLE_RATE)
 
+    # Telephone band, which also removes the DC of the pulse train
+    out = signal.sosfilt(band_filter(), out)
     if active.any():
         out *= level_to_rms(level_dbfs) / np.sqrt(np.mean(out[active] ** 2))
     return out, active
