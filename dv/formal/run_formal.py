@@ -29,7 +29,6 @@ def main():
             ["sby", "-f", "-d", str(work), job.name],
             cwd=job.parent, capture_output=True, text=True)
         log = result.stdout + result.stderr
-        tasks = re.findall(r"summary: engine_\d+ \(([^)]*)\) returned (\w+)", log)
         statuses = re.findall(r"DONE \((\w+), rc=\d+\)", log)
         depths = re.findall(r"^\s*(\w+): depth (\d+)", job.read_text(), re.M)
         ok = result.returncode == 0 and statuses and all(s == "PASS" for s in statuses)
