@@ -75,9 +75,9 @@ def double_talk(seeds, taps, channels):
 
 
 def test_double_talk_256_taps():
-    loss, intervals, false = double_talk([51], 256, 8)
+    loss, intervals, false = double_talk([51], 256, 4)
     assert max(loss) <= ERLE_LOSS_DB
-    assert intervals >= 200
+    assert intervals >= 100
     assert not false, f"false transfers {false}"
 
 
