@@ -524,7 +524,8 @@ transfer in its call, a park region without park-valid, a background slot
 without valid contents, and history older than the channel's call. An element
 or index outside the build reads as zero with PSLVERR, makes no memory access
 and leaves the element field unchanged. History element e is
-x(8p + 7 - e) of the most recently committed frame p.
+x(8p + 7 - e) of the most recently committed frame p. Foreground and park taps at
+or above the channel's tail read as zero.
 
 8. Reset and initialization
 ===========================
@@ -598,6 +599,9 @@ Statistics update and APB read of it            Old or new value
 Event and IRQ_STATUS clearing write             Bit stays set
 Readback and an engine on one memory            The engine first; the read
                                                 waits (section 7.1)
+Readback and a copy on one memory               The copy first; the read
+                                                returns the element as it
+                                                was before or after the copy
 A frame's last beat and the tick in one cycle   The frame belongs to the
                                                 period that the tick ends
 Receive-in and send-in of one channel           Independent; the order is

@@ -196,7 +196,8 @@ The foreground engine has three request ports with a fixed latency of
 ``SLEC_FG_RD_LAT`` cycles and no backpressure: ``fg_fgv_req`` (channel, returns
 FG-valid), ``fg_coef_req`` (channel, word 0 to 63, returns 256 bits) and
 ``fg_hist_req`` (channel, lag 0 to 128, returns 128 bits). mem serves them
-ahead of every other requester.
+ahead of every other requester. History must not be requested during COMMIT
+(section 9.1).
 
 4.8 Cancelled frames (fg to egress)
 -----------------------------------
@@ -1243,3 +1244,205 @@ Slot stream                         one entry per cycle while ready
 At 512 channels a frame boundary takes about 1,100 cycles and a quantum end
 about 2,700 cycles, plus the copy commands. Every allocation state ends within
 NUM_CHANNELS + 5 cycles plus its stalls.
+
+9. Memory unit
+==============
+
+9.1 Operation
+-------------
+
+slec_mem holds the foreground, park, history and background memories, the
+validity flags, the readback path and the copy engine. Every request is
+registered when it is accepted and drives its memory in the next cycle, so at
+most one access reaches each memory in a cycle. Read data are registered once
+after the memory and the response is registered again, which gives every read
+port a fixed latency of four cycles (``SLEC_FG_RD_LAT`` and
+``SLEC_BG_RD_LAT``).
+
+The requesters of each memory are listed below in priority order. A
+requester with no backpressure is always served, and the valid/ready ports
+are refused in the cycle in which a higher one asks for the same memory.
+
+============== ==============================================================
+Memory         Requesters, highest first
+============== ==============================================================
+Foreground     fg coefficient read, copy engine, readback
+Park           copy engine, readback
+History        fg history read, history write, bg history read, readback
+Background     bg coefficient write, bg coefficient read, copy engine,
+(each bank)    readback
+============== ==============================================================
+
+The engines and the copy engine never meet on a memory in a legal frame,
+because the engines run in PROCESS and the copy engine in BOUNDARY. The bound
+checker asserts this, and it asserts that a bg read and a bg write of one
+cycle fall in opposite banks.
+
+A read sees every write accepted in an earlier cycle and every flag change up
+to and including the cycle of its request. History is not read during COMMIT,
+where the fill counts of written channels run ahead of the head until
+``hist_advance``. fg must not request history then, and mem holds
+``bg_hist_req_ready`` low and delays readback of history until COMMIT ends.
+
+9.2 Ports
+---------
+
+The ports are those of the interfaces in sections 4.4, 4.5, 4.7, 4.11 and
+4.12, with the widths below. CH is log2(NUM_CHANNELS) and SL is
+log2(NUM_SLOTS).
+
+====================== ============ ==== =====================================
+Port group             Widths       Dir  Handshake and latency
+====================== ============ ==== =====================================
+init_valid, _index     1, CH        in   none
+seq_phase              2            in   level
+apply_*                1, CH, 87,   in   none
+                       1, 1
+hist_wr_*              1, CH, 128   in   valid/ready; ready is low while
+                                         fg requests history
+hist_advance           1            in   pulse
+fg_fgv_req/rsp         1, CH / 1    in   none, response after 4 cycles
+fg_coef_req/rsp        1, CH, 6 /   in   none, response after 4 cycles
+                       256
+fg_hist_req/rsp        1, CH, 8 /   in   none, response after 4 cycles
+                       128
+bg_hist_req/rsp        1, CH, 8 /   in   valid/ready, response 4 cycles
+                       128               after acceptance
+bg_coef_rd_req/rsp     1, SL, 6 /   in   none, response after 4 cycles
+                       384
+bg_coef_wr_*           1, SL, 6,    in   none
+                       384
+bg_bgv_set_*,          1, SL        in   none
+bgv_clr_*
+copy_cmd_*             1, 2, CH,    in   valid/ready
+                       SL, 5
+copy_done, copy_idle   1, 1         out  pulse, level
+rb_req/rsp             1, 2, 9, 11  in   valid/ready, one request open
+                       / 24
+====================== ============ ==== =====================================
+
+Every ready output is low while ``rst_n`` is low.
+
+9.3 Validity flags
+------------------
+
+FG-valid, park-valid, the fill count, ENABLE and TAIL of every channel and
+BG-valid of every slot are kept in flops, because several ports look them up
+in the same cycle. Their updates are listed below.
+
+===================== ======================================================
+Event                 Effect
+===================== ======================================================
+Reset, init stream    Every flag and count of the channel (and of the slot
+                      with the same index) cleared
+Apply                 ENABLE and TAIL stored. With ``apply_new_call`` or
+                      ``apply_tail_change``: fill count, FG-valid and
+                      park-valid cleared
+History write         Fill count incremented if ENABLE is set, saturating
+                      at NUM_TAPS / 8 + 1
+Transfer done         FG-valid set, park-valid cleared
+Park done             park-valid set
+Warm load done,       BG-valid set
+``bg_bgv_set``
+``bgv_clr``           BG-valid cleared
+===================== ======================================================
+
+An apply and a history write of one channel in the same cycle act in that
+order, so the write uses the new ENABLE and counts from zero after a reset.
+A clear of BG-valid wins over a set in the same cycle, and the init stream
+wins over every other event.
+
+9.4 History addressing
+----------------------
+
+A build keeps NUM_TAPS / 8 + 1 history words per channel (129 at full size).
+The word of lag L is (head - L) mod (NUM_TAPS / 8 + 1), and the address is
+``(channel << log2(NUM_TAPS / 8)) + channel + word``. A lag at or beyond the
+fill count returns zero. A lag beyond the history is read as lag 0, so the
+access stays inside the channel's region, and returns zero.
+
+9.5 Readback
+------------
+
+Readback takes one request at a time. The request is decoded in the cycle
+after acceptance and issued in the first cycle in which its memory is free
+(and, for history, COMMIT has ended). The response follows three cycles after
+the issue, and the next request can be accepted in the cycle of the response.
+Invalid data read as zero as in section 7.6 of the Stint-LEC Interface
+Specification, and foreground and park taps at or above the channel's applied
+TAIL also read as zero. A read that meets a copy returns the word as it was
+before or after the copy.
+
+9.6 Copy engine
+---------------
+
+Commands are queued in a four-entry FIFO and executed in the order they are
+accepted, only in BOUNDARY. A command moves TAIL x 4 words, one word a cycle,
+from word 0 upwards. A read is issued in the cycle after the command starts,
+the word is converted two cycles after its read, and it is written in the
+next cycle. The kinds are listed below.
+
+========= ====================== =================== ========================
+Kind      Source                 Destination         Conversion
+========= ====================== =================== ========================
+TRANSFER  Background of the slot Foreground of the   (b + 128) >> 8,
+          (zero without          channel             saturated to 16 bits
+          BG-valid)
+PARK      as TRANSFER            Park region of the  as TRANSFER
+                                 channel
+WARM      Park region with       Background of the   h << 8
+          park-valid, else       slot
+          foreground with
+          FG-valid, else zero
+========= ====================== =================== ========================
+
+The source of a command is chosen from the flags when it starts. The flag of
+a command changes with its last write, and ``copy_done`` pulses in the next
+cycle. ``copy_idle`` is high when no command is offered, queued or in flight.
+
+A command starts one cycle after the previous one has issued its last read.
+A command that reverses the direction of the previous one (WARM after TRANSFER
+or PARK, or the reverse) waits until the previous writes have finished, so
+that it reads what they wrote and sees the flags they set. A command
+therefore takes TAIL x 4 + 1 cycles, and 3 more after a change of direction.
+TAIL must be 1 to NUM_TAPS / 64, and a larger value is clipped to the build.
+
+9.7 RAM tiling
+--------------
+
+Under ``SYNTHESIS`` the RAM wrapper tiles each memory onto one kind of ASAP7
+fakeram macro in rows (by address) and columns (by bit), and a memory under
+4,096 bits stays in flops. The kind is the one with the smallest total area,
+where each macro is charged 1,500 square microns on top of its own area for
+halo and pin access. The macros drive undefined data except in the cycle
+after a read, so the wrapper selects the row read in that cycle and holds the
+word in flops until the next read.
+
+The tilings of the memories are listed below.
+
+============= ================= ================== ==========================
+Memory        Full size         16 channels,       Macros (full, reduced)
+                                256 taps
+============= ================= ================== ==========================
+Foreground    32,768 x 256      256 x 256          2048x39 16 x 7,
+                                                   256x256 1 x 1
+Park          32,768 x 256      256 x 256          as foreground
+History       66,048 x 128      528 x 128          2048x39 33 x 4,
+                                                   256x128 3 x 1
+Background    2 x 8,192 x 384   2 x 64 x 384       2048x39 4 x 10,
+                                                   64x256 1 x 2 per bank
+============= ================= ================== ==========================
+
+9.8 Verification
+----------------
+
+The unit testbench drives every port at once from a reference model of the
+rules above: random traffic in COMMIT, PROCESS and BOUNDARY, history
+wrap-around, same-cycle apply and history write, readback of every kind,
+copies in every order of direction, and a reset in mid-traffic followed by
+requests in the first cycle after it. It runs at 8 channels and 64 taps, at
+16 channels and 128 taps, and at 16 channels and 256 taps on the macro array
+of the synthesis path with macro models. The wrapper is also tested alone on
+five tilings. A SymbiYosys run on the copy engine at 2 channels, 2 slots and
+4 words checks the copy properties of the bound checker as immediate
+assertions.

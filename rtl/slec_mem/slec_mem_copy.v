@@ -323,6 +323,6 @@ module slec_mem_copy #(
   assign bgv_set_slot = slot3_reg;
 
   assign copy_done = done_reg;
-  assign copy_idle = (fifo_count_reg == 0) && !busy_reg && !pipe_busy && !done_reg;
+  assign copy_idle = !copy_cmd_valid && (fifo_count_reg == 0) && !busy_reg && !pipe_busy && !done_reg;
 
 endmodule
