@@ -3,6 +3,8 @@
 # Slot allocation unit test entry points
 # =============================================================================
 
+import importlib.util
+import random
 import sys
 from pathlib import Path
 
@@ -55,3 +57,73 @@ def test_sched_random(seed):
 @pytest.mark.parametrize("testcase", ["all_urgent", "boundary_cycles"])
 def test_sched_full_size(testcase):
     run(f"full_{testcase}", 512, 8, testcase)
+
+
+# -----------------------------------------------------------------------------
+# Sharing rule on the model alone
+# -----------------------------------------------------------------------------
+def load_model():
+    spec = importlib.util.spec_from_file_location("sched_model",
+                                                  ROOT / "dv" / "model" / "sched.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def sharing_scenario(lib, seed, caps, channels=16, groups=3, periods=48):
+    """Worst run of quantum ends lost in a row by an urgent channel."""
+    rng = random.Random(seed)
+    slots = channels // 2
+    model = lib.SchedModel(channels, slots, groups)
+    if not caps:
+        select = model.select
+        model.select = lambda c, l, q, on, cap, ex, gen: select(c, l, q, False, cap, ex, gen)
+    group = [rng.randrange(groups) for _ in range(channels)]
+    enable = [int(rng.random() < 0.9) for _ in range(channels)]
+    enabled = [sum(1 for c in range(channels) if enable[c] and group[c] == g)
+               for g in range(groups)]
+    reserve = [0] * groups
+    for _ in range(50):
+        trial = [rng.randint(0, 4) for _ in range(groups)]
+        if sum(trial) <= slots and \
+                sum(max(2 * trial[g], enabled[g]) for g in range(groups)) <= 2 * slots:
+            reserve = trial
+            break
+    quantum = rng.randint(1, 4)
+    pattern = rng.randrange(3)
+    streak = [0] * channels
+    worst = 0
+    for frame in range(periods):
+        for c in range(channels):
+            model.apply(c, enable[c], 0, 0, group[c], 1, int(frame == 0 and enable[c]), 0)
+        for c in range(channels):
+            if pattern == 0:
+                urgent = int(rng.random() < 0.5)
+            elif pattern == 1:
+                urgent = int((frame // quantum + group[c]) % 2 == 0)
+            else:
+                urgent = int(frame >= 3 * quantum)
+            model.cls(c, lib.CLS_XFER, urgent, 1)
+        model.slot_stream(False)
+        quantum_end = frame % quantum == quantum - 1
+        result = model.boundary(quantum_end, reserve)
+        for c in range(channels):
+            if model.entries[c].hold:
+                streak[c] = 0
+            elif quantum_end and c in result.info["quantum"]["urgent"]:
+                streak[c] += 1
+            elif quantum_end:
+                streak[c] = 0
+        worst = max(worst, max(streak))
+    return worst
+
+
+def test_sched_sharing_rule():
+    lib = load_model()
+    with_caps = [sharing_scenario(lib, seed, True) for seed in range(400)]
+    without_caps = [sharing_scenario(lib, seed, False) for seed in range(400)]
+    broken = sum(1 for worst in without_caps if worst > 1)
+    print(f"sharing rule: worst run with caps {max(with_caps)}, "
+          f"{broken} of 400 scenarios break the bound without caps")
+    assert max(with_caps) <= 1
+    assert broken > 0
