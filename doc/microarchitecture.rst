@@ -525,7 +525,7 @@ P(8p) without the update above.
 --------------
 
 Every reciprocal is formed by recip(X) for X >= 1 below 2^48. It returns r,
-close to 2^(31+b) / X, and b::
+close to 2^(16+b) / X, and b::
 
     b  = lz(X)
     m  = X >> (b - 15)   if b >= 15,  else X << (15 - b)
