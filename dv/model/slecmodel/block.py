@@ -131,11 +131,14 @@ class SlecModel:
     # -------------------------------------------------------------------------
     def beat(self, stream, data, channel, last):
         """One beat accepted on receive-in (stream 0) or send-in (stream 1)."""
+        # A TUSER change inside the dropped tail of a long frame starts a new
+        # frame without a second event.
         current = self.assembly[stream]
         if current is not None and channel != current.channel:
             if not current.dropping:
                 self._malformed(stream, current.channel)
             current = None
+        # An out-of-range frame is counted at its first beat.
         if current is None:
             current = Assembly(channel)
             if channel >= self.num_channels:
@@ -146,6 +149,8 @@ class SlecModel:
 
         if channel >= self.num_channels or current.dropping:
             return
+        # A late frame is checked and decoded with the reception fields of the
+        # period it ends in, the one it belongs to.
         tags = self.fill.tags[channel]
         if not tags.enable:
             current.dropping = True
@@ -178,6 +183,7 @@ class SlecModel:
         frames[channel] = (list(words), filtered)
 
     def _flag_missing(self, period):
+        # Events of one tick enter the FIFO in channel order.
         for channel in range(self.num_channels):
             if not period.tags[channel].enable:
                 continue
@@ -243,7 +249,11 @@ class SlecModel:
         self.fill = Period(closing.index + 1, tags)
 
     def boundary_done(self):
-        """The processed period's send-out is complete, so BOUNDARY ends."""
+        """The processed period's send-out is complete, so BOUNDARY ends.
+
+        This takes the foreground engine as the last to finish and an egress
+        FIFO smaller than one period of frames, so that a stalled port holds
+        PROCESS."""
         self.busy = False
         if self.pending is not None:
             period = self.pending
@@ -292,6 +302,8 @@ class SlecModel:
             tags = period.tags[channel]
             if not tags.enable:
                 continue
+            # NLP, CNG and TONE have no effect on send-out here, as section 6.5
+            # of the interface lists none.
             frame = period.frames[rm.STREAM_SIN].get(channel)
             if self.active_mute[channel]:
                 words = silence_words(tags.law)
@@ -348,7 +360,7 @@ class SlecModel:
         return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR)
 
     def write(self, addr, data, strb=0xF):
-        """APB write. Returns the expected PSLVERR."""
+        """APB write. Returns the PSLVERR it should see."""
         data &= 0xFFFFFFFF
         if self.write_error(addr, data, strb):
             return True
@@ -380,8 +392,8 @@ class SlecModel:
     # Register reads
     # -------------------------------------------------------------------------
     def read(self, addr, observed=None):
-        """APB read. Returns (value, mask, pslverr); a clear mask bit or a
-        pslverr of None marks what the specification leaves open.
+        """APB read. Returns (value, mask, pslverr), where a clear mask bit
+        marks what the model cannot predict.
 
         observed is the value the block returned; it only selects the stream
         of an EVENT pop, because the order across streams is free.
@@ -436,7 +448,7 @@ class SlecModel:
         return 0, COUNT32, True
 
     def read_error(self, addr):
-        """PSLVERR that a read would see, or None where it is undefined."""
+        """PSLVERR that a read would see, without changing any state."""
         if addr % 4 or addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
             return True
         if addr >= rm.CH_CFG_BASE:

@@ -53,8 +53,6 @@ class RegisterHelper:
     async def read(self, addr):
         model = self.env.model
         error = model.read_error(addr)
-        if error is None:
-            raise ValueError(f"read of 0x{addr:05x} has no defined outcome")
         raw = await self.host.read(addr)
         observed = int.from_bytes(raw, "little")
         self._check_error("read", addr, observed, error)

@@ -42,7 +42,6 @@ def find(plan, stream, channel):
 async def test_missing_and_late(dut):
     env = await open_env(dut)
     rng = env.rng
-    late_seen = 0
 
     def edit(index, tick, plan):
         for stream in STREAMS:
