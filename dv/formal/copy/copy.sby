@@ -1,0 +1,20 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I. slec_mem_copy.v slec_mem_copy_formal.sv --top slec_mem_copy_formal
+prep -flatten -top slec_mem_copy_formal
+memory_map
+opt -fast
+
+[files]
+../../../rtl/include/slec_defs.vh
+../../../rtl/slec_mem/slec_mem_copy.v
+slec_mem_copy_formal.sv
