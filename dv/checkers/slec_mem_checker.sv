@@ -65,20 +65,20 @@ module slec_mem_checker #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Request stage
-    input logic            coef_v1_reg,
-    input logic [CH_W-1:0] coef_ch1_reg,
-    input logic            fgh_v1_reg,
-    input logic [CH_W-1:0] fgh_ch1_reg,
-    input logic            hw_v1_reg,
-    input logic [CH_W-1:0] hw_ch1_reg,
-    input logic            bgh_v1_reg,
-    input logic [CH_W-1:0] bgh_ch1_reg,
-    input logic            bgr_v1_reg,
-    input logic [SL_W-1:0] bgr_slot1_reg,
-    input logic            bgr_bank1,
-    input logic            bgw_v1_reg,
-    input logic [SL_W-1:0] bgw_slot1_reg,
-    input logic            bgw_bank1,
+    input logic            coef_valid1_reg,
+    input logic [CH_W-1:0] coef_channel1_reg,
+    input logic            fg_hist_valid1_reg,
+    input logic [CH_W-1:0] fg_hist_channel1_reg,
+    input logic            hist_wr_valid1_reg,
+    input logic [CH_W-1:0] hist_wr_channel1_reg,
+    input logic            bg_hist_valid1_reg,
+    input logic [CH_W-1:0] bg_hist_channel1_reg,
+    input logic            bg_rd_valid1_reg,
+    input logic [SL_W-1:0] bg_rd_slot1_reg,
+    input logic            bg_rd_bank1,
+    input logic            bg_wr_valid1_reg,
+    input logic [SL_W-1:0] bg_wr_slot1_reg,
+    input logic            bg_wr_bank1,
 
     // Copy engine
     input logic                                copy_fg_ce,
@@ -232,7 +232,7 @@ module slec_mem_checker #(
   // ---------------------------------------------------------------------------
   a_fg_coef_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    coef_v1_reg |-> fg_ce && fg_addr[CH_W+WORD_W-1:WORD_W] == coef_ch1_reg);
+    coef_valid1_reg |-> fg_ce && fg_addr[CH_W+WORD_W-1:WORD_W] == coef_channel1_reg);
 
   function automatic logic in_hist_region(logic [CH_W-1:0] channel, int unsigned addr);
     int unsigned base = channel * HIST_WORDS;
@@ -241,29 +241,29 @@ module slec_mem_checker #(
 
   a_fg_hist_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    fgh_v1_reg |-> hist_ce && !hist_we && in_hist_region(
-      fgh_ch1_reg, int'(hist_addr)
+    fg_hist_valid1_reg |-> hist_ce && !hist_we && in_hist_region(
+      fg_hist_channel1_reg, int'(hist_addr)
   ));
   a_hist_wr_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    !fgh_v1_reg && hw_v1_reg |-> hist_ce && hist_we && in_hist_region(
-      hw_ch1_reg, int'(hist_addr)
+    !fg_hist_valid1_reg && hist_wr_valid1_reg |-> hist_ce && hist_we && in_hist_region(
+      hist_wr_channel1_reg, int'(hist_addr)
   ));
   a_bg_hist_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    !fgh_v1_reg && !hw_v1_reg && bgh_v1_reg |-> hist_ce && !hist_we
+    !fg_hist_valid1_reg && !hist_wr_valid1_reg && bg_hist_valid1_reg |-> hist_ce && !hist_we
                                                 && in_hist_region(
-      bgh_ch1_reg, int'(hist_addr)
+      bg_hist_channel1_reg, int'(hist_addr)
   ));
   a_fg_hist_no_write :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) !(fgh_v1_reg && hw_v1_reg));
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) !(fg_hist_valid1_reg && hist_wr_valid1_reg));
 
   a_bg_read_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    bgr_v1_reg |-> bg_ce[bgr_bank1] && bg_addr[bgr_bank1*BG_AW+WORD_W-1+:SL_W] == bgr_slot1_reg);
+    bg_rd_valid1_reg |-> bg_ce[bg_rd_bank1] && bg_addr[bg_rd_bank1*BG_AW+WORD_W-1+:SL_W] == bg_rd_slot1_reg);
   a_bg_write_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    bgw_v1_reg |-> bg_ce[bgw_bank1] && bg_addr[bgw_bank1*BG_AW+WORD_W-1+:SL_W] == bgw_slot1_reg);
+    bg_wr_valid1_reg |-> bg_ce[bg_wr_bank1] && bg_addr[bg_wr_bank1*BG_AW+WORD_W-1+:SL_W] == bg_wr_slot1_reg);
 
   // ---------------------------------------------------------------------------
   // Copy engine
@@ -288,10 +288,10 @@ module slec_mem_checker #(
     |-> $past(copy_idle));
   a_copy_no_engine_fg :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    !(copy_fg_ce && coef_v1_reg));
+    !(copy_fg_ce && coef_valid1_reg));
   a_copy_no_engine_bg :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    !((|copy_bg_ce) && (bgr_v1_reg || bgw_v1_reg)));
+    !((|copy_bg_ce) && (bg_rd_valid1_reg || bg_wr_valid1_reg)));
 
   // Accepted commands, oldest first, and the writes of the oldest
   logic [`SLEC_COPY_W-1:0] q_kind   [QUEUE];
@@ -452,20 +452,20 @@ bind slec_mem slec_mem_checker #(
     .hist_addr            (hist_addr),
     .bg_ce                (bg_ce),
     .bg_addr              (bg_addr),
-    .coef_v1_reg          (coef_v1_reg),
-    .coef_ch1_reg         (coef_ch1_reg),
-    .fgh_v1_reg           (fgh_v1_reg),
-    .fgh_ch1_reg          (fgh_ch1_reg),
-    .hw_v1_reg            (hw_v1_reg),
-    .hw_ch1_reg           (hw_ch1_reg),
-    .bgh_v1_reg           (bgh_v1_reg),
-    .bgh_ch1_reg          (bgh_ch1_reg),
-    .bgr_v1_reg           (bgr_v1_reg),
-    .bgr_slot1_reg        (bgr_slot1_reg),
-    .bgr_bank1            (bgr_word1_reg[0]),
-    .bgw_v1_reg           (bgw_v1_reg),
-    .bgw_slot1_reg        (bgw_slot1_reg),
-    .bgw_bank1            (bgw_word1_reg[0]),
+    .coef_valid1_reg          (coef_valid1_reg),
+    .coef_channel1_reg         (coef_channel1_reg),
+    .fg_hist_valid1_reg           (fg_hist_valid1_reg),
+    .fg_hist_channel1_reg          (fg_hist_channel1_reg),
+    .hist_wr_valid1_reg            (hist_wr_valid1_reg),
+    .hist_wr_channel1_reg           (hist_wr_channel1_reg),
+    .bg_hist_valid1_reg           (bg_hist_valid1_reg),
+    .bg_hist_channel1_reg          (bg_hist_channel1_reg),
+    .bg_rd_valid1_reg           (bg_rd_valid1_reg),
+    .bg_rd_slot1_reg        (bg_rd_slot1_reg),
+    .bg_rd_bank1            (bg_rd_word1_reg[0]),
+    .bg_wr_valid1_reg           (bg_wr_valid1_reg),
+    .bg_wr_slot1_reg        (bg_wr_slot1_reg),
+    .bg_wr_bank1            (bg_wr_word1_reg[0]),
     .copy_fg_ce           (copy_fg_ce),
     .copy_fg_we           (copy_fg_we),
     .copy_fg_addr         (copy_fg_addr),

@@ -100,7 +100,6 @@ module slec_mem #(
     output wire [`SLEC_RB_DATA_W-1:0] rb_rsp_data
 );
 
-
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
@@ -225,30 +224,30 @@ module slec_mem #(
   wire                   bg_hist_fire;
   wire                   rb_accept_enable = active;
 
-  reg                    fgv_v1_reg;
-  reg  [       CH_W-1:0] fgv_ch1_reg;
-  reg                    coef_v1_reg;
-  reg  [       CH_W-1:0] coef_ch1_reg;
+  reg                    fgv_valid1_reg;
+  reg  [       CH_W-1:0] fgv_channel1_reg;
+  reg                    coef_valid1_reg;
+  reg  [       CH_W-1:0] coef_channel1_reg;
   reg  [     WORD_W-1:0] coef_word1_reg;
-  reg                    fgh_v1_reg;
-  reg  [       CH_W-1:0] fgh_ch1_reg;
-  reg  [     HEAD_W-1:0] fgh_word1_reg;
-  reg  [`SLEC_LAG_W-1:0] fgh_lag1_reg;
-  reg                    bgh_v1_reg;
-  reg  [       CH_W-1:0] bgh_ch1_reg;
-  reg  [     HEAD_W-1:0] bgh_word1_reg;
-  reg  [`SLEC_LAG_W-1:0] bgh_lag1_reg;
-  reg                    hw_v1_reg;
-  reg  [       CH_W-1:0] hw_ch1_reg;
-  reg  [     HEAD_W-1:0] hw_word1_reg;
-  reg  [     HIST_W-1:0] hw_data1_reg;
-  reg                    bgr_v1_reg;
-  reg  [       SL_W-1:0] bgr_slot1_reg;
-  reg  [     WORD_W-1:0] bgr_word1_reg;
-  reg                    bgw_v1_reg;
-  reg  [       SL_W-1:0] bgw_slot1_reg;
-  reg  [     WORD_W-1:0] bgw_word1_reg;
-  reg  [       BG_W-1:0] bgw_data1_reg;
+  reg                    fg_hist_valid1_reg;
+  reg  [       CH_W-1:0] fg_hist_channel1_reg;
+  reg  [     HEAD_W-1:0] fg_hist_word1_reg;
+  reg  [`SLEC_LAG_W-1:0] fg_hist_lag1_reg;
+  reg                    bg_hist_valid1_reg;
+  reg  [       CH_W-1:0] bg_hist_channel1_reg;
+  reg  [     HEAD_W-1:0] bg_hist_word1_reg;
+  reg  [`SLEC_LAG_W-1:0] bg_hist_lag1_reg;
+  reg                    hist_wr_valid1_reg;
+  reg  [       CH_W-1:0] hist_wr_channel1_reg;
+  reg  [     HEAD_W-1:0] hist_wr_word1_reg;
+  reg  [     HIST_W-1:0] hist_wr_data1_reg;
+  reg                    bg_rd_valid1_reg;
+  reg  [       SL_W-1:0] bg_rd_slot1_reg;
+  reg  [     WORD_W-1:0] bg_rd_word1_reg;
+  reg                    bg_wr_valid1_reg;
+  reg  [       SL_W-1:0] bg_wr_slot1_reg;
+  reg  [     WORD_W-1:0] bg_wr_word1_reg;
+  reg  [       BG_W-1:0] bg_wr_data1_reg;
 
   assign hist_wr_ready = active && !fg_hist_req_valid;
   assign hist_wr_fire = hist_wr_valid && hist_wr_ready;
@@ -258,47 +257,47 @@ module slec_mem #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fgv_v1_reg  <= 1'b0;
-      coef_v1_reg <= 1'b0;
-      fgh_v1_reg  <= 1'b0;
-      bgh_v1_reg  <= 1'b0;
-      hw_v1_reg   <= 1'b0;
-      bgr_v1_reg  <= 1'b0;
-      bgw_v1_reg  <= 1'b0;
+      fgv_valid1_reg <= 1'b0;
+      coef_valid1_reg <= 1'b0;
+      fg_hist_valid1_reg <= 1'b0;
+      bg_hist_valid1_reg <= 1'b0;
+      hist_wr_valid1_reg <= 1'b0;
+      bg_rd_valid1_reg <= 1'b0;
+      bg_wr_valid1_reg <= 1'b0;
     end else begin
-      fgv_v1_reg  <= fg_fgv_req_valid;
-      coef_v1_reg <= fg_coef_req_valid;
-      fgh_v1_reg  <= fg_hist_req_valid;
-      bgh_v1_reg  <= bg_hist_fire;
-      hw_v1_reg   <= hist_wr_fire;
-      bgr_v1_reg  <= bg_coef_rd_req_valid;
-      bgw_v1_reg  <= bg_coef_wr_valid;
+      fgv_valid1_reg <= fg_fgv_req_valid;
+      coef_valid1_reg <= fg_coef_req_valid;
+      fg_hist_valid1_reg <= fg_hist_req_valid;
+      bg_hist_valid1_reg <= bg_hist_fire;
+      hist_wr_valid1_reg <= hist_wr_fire;
+      bg_rd_valid1_reg <= bg_coef_rd_req_valid;
+      bg_wr_valid1_reg <= bg_coef_wr_valid;
     end
   end
 
   always @(posedge clk) begin
-    fgv_ch1_reg    <= fg_fgv_req_channel;
-    coef_ch1_reg   <= fg_coef_req_channel;
+    fgv_channel1_reg    <= fg_fgv_req_channel;
+    coef_channel1_reg   <= fg_coef_req_channel;
     coef_word1_reg <= fg_coef_req_word[WORD_W-1:0];
-    fgh_ch1_reg    <= fg_hist_req_channel;
-    fgh_word1_reg  <= lag_word(head, fg_hist_req_lag);
-    fgh_lag1_reg   <= fg_hist_req_lag;
-    bgr_slot1_reg  <= bg_coef_rd_req_slot;
-    bgr_word1_reg  <= bg_coef_rd_req_word[WORD_W-1:0];
+    fg_hist_channel1_reg    <= fg_hist_req_channel;
+    fg_hist_word1_reg  <= lag_word(head, fg_hist_req_lag);
+    fg_hist_lag1_reg   <= fg_hist_req_lag;
+    bg_rd_slot1_reg  <= bg_coef_rd_req_slot;
+    bg_rd_word1_reg  <= bg_coef_rd_req_word[WORD_W-1:0];
     if (bg_hist_fire) begin
-      bgh_ch1_reg   <= bg_hist_req_channel;
-      bgh_word1_reg <= lag_word(head, bg_hist_req_lag);
-      bgh_lag1_reg  <= bg_hist_req_lag;
+      bg_hist_channel1_reg <= bg_hist_req_channel;
+      bg_hist_word1_reg <= lag_word(head, bg_hist_req_lag);
+      bg_hist_lag1_reg <= bg_hist_req_lag;
     end
     if (hist_wr_fire) begin
-      hw_ch1_reg   <= hist_wr_channel;
-      hw_word1_reg <= head_next;
-      hw_data1_reg <= hist_wr_data;
+      hist_wr_channel1_reg <= hist_wr_channel;
+      hist_wr_word1_reg <= head_next;
+      hist_wr_data1_reg <= hist_wr_data;
     end
     if (bg_coef_wr_valid) begin
-      bgw_slot1_reg <= bg_coef_wr_slot;
-      bgw_word1_reg <= bg_coef_wr_word[WORD_W-1:0];
-      bgw_data1_reg <= bg_coef_wr_data;
+      bg_wr_slot1_reg <= bg_coef_wr_slot;
+      bg_wr_word1_reg <= bg_coef_wr_word[WORD_W-1:0];
+      bg_wr_data1_reg <= bg_coef_wr_data;
     end
   end
 
@@ -442,15 +441,15 @@ module slec_mem #(
   reg  [ FG_W-1:0] fg_wdata;
   wire [ FG_W-1:0] fg_rdata;
 
-  assign fg_free = !coef_v1_reg && !copy_fg_ce;
+  assign fg_free = !coef_valid1_reg && !copy_fg_ce;
 
   always @(*) begin
     fg_ce    = 1'b1;
     fg_we    = 1'b0;
-    fg_addr  = {coef_ch1_reg, coef_word1_reg};
+    fg_addr  = {coef_channel1_reg, coef_word1_reg};
     fg_wdata = copy_fg_wdata;
-    if (coef_v1_reg) begin
-      fg_addr = {coef_ch1_reg, coef_word1_reg};
+    if (coef_valid1_reg) begin
+      fg_addr = {coef_channel1_reg, coef_word1_reg};
     end else if (copy_fg_ce) begin
       fg_we   = copy_fg_we;
       fg_addr = copy_fg_addr;
@@ -515,19 +514,22 @@ module slec_mem #(
   reg  [HIST_AW-1:0] hist_addr;
   wire [ HIST_W-1:0] hist_rdata;
 
-  assign hist_free = !fgh_v1_reg && !hw_v1_reg && !bgh_v1_reg;
+  assign hist_free = !fg_hist_valid1_reg && !hist_wr_valid1_reg && !bg_hist_valid1_reg;
 
   always @(*) begin
     hist_ce   = 1'b1;
     hist_we   = 1'b0;
     hist_addr = rb_hist_addr;
-    if (fgh_v1_reg) begin
-      hist_addr = hist_base(fgh_ch1_reg) + {{(HIST_AW - HEAD_W) {1'b0}}, fgh_word1_reg};
-    end else if (hw_v1_reg) begin
-      hist_we   = 1'b1;
-      hist_addr = hist_base(hw_ch1_reg) + {{(HIST_AW - HEAD_W) {1'b0}}, hw_word1_reg};
-    end else if (bgh_v1_reg) begin
-      hist_addr = hist_base(bgh_ch1_reg) + {{(HIST_AW - HEAD_W) {1'b0}}, bgh_word1_reg};
+    if (fg_hist_valid1_reg) begin
+      hist_addr = hist_base(fg_hist_channel1_reg) +
+          {{(HIST_AW - HEAD_W) {1'b0}}, fg_hist_word1_reg};
+    end else if (hist_wr_valid1_reg) begin
+      hist_we = 1'b1;
+      hist_addr = hist_base(hist_wr_channel1_reg) +
+          {{(HIST_AW - HEAD_W) {1'b0}}, hist_wr_word1_reg};
+    end else if (bg_hist_valid1_reg) begin
+      hist_addr = hist_base(bg_hist_channel1_reg) +
+          {{(HIST_AW - HEAD_W) {1'b0}}, bg_hist_word1_reg};
     end else if (!rb_hist_ce) begin
       hist_ce = 1'b0;
     end
@@ -541,7 +543,7 @@ module slec_mem #(
       .ce   (hist_ce),
       .we   (hist_we),
       .addr (hist_addr),
-      .wdata(hw_data1_reg),
+      .wdata(hist_wr_data1_reg),
       .rdata(hist_rdata)
   );
 
@@ -559,8 +561,8 @@ module slec_mem #(
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bg_bank
-      wire             read_hit = bgr_v1_reg && (bgr_word1_reg[0] == b);
-      wire             write_hit = bgw_v1_reg && (bgw_word1_reg[0] == b);
+      wire             read_hit = bg_rd_valid1_reg && (bg_rd_word1_reg[0] == b);
+      wire             write_hit = bg_wr_valid1_reg && (bg_wr_word1_reg[0] == b);
       reg              bank_ce;
       reg              bank_we;
       reg  [BG_AW-1:0] bank_addr;
@@ -572,12 +574,12 @@ module slec_mem #(
         bank_ce    = 1'b1;
         bank_we    = 1'b0;
         bank_addr  = rb_bg_addr;
-        bank_wdata = bgw_data1_reg;
+        bank_wdata = bg_wr_data1_reg;
         if (write_hit) begin
           bank_we   = 1'b1;
-          bank_addr = {bgw_slot1_reg, bgw_word1_reg[WORD_W-1:1]};
+          bank_addr = {bg_wr_slot1_reg, bg_wr_word1_reg[WORD_W-1:1]};
         end else if (read_hit) begin
-          bank_addr = {bgr_slot1_reg, bgr_word1_reg[WORD_W-1:1]};
+          bank_addr = {bg_rd_slot1_reg, bg_rd_word1_reg[WORD_W-1:1]};
         end else if (copy_bg_ce[b]) begin
           bank_we    = copy_bg_we;
           bank_addr  = copy_bg_addr;
@@ -621,121 +623,121 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Stage 2 samples the validity of the data read in stage 1, stage 3 holds
   // the registered read data, and stage 4 drives the response.
-  reg fgv_v2_reg;
-  reg fgv_v3_reg;
-  reg fgv_v4_reg;
+  reg fgv_valid2_reg;
+  reg fgv_valid3_reg;
+  reg fgv_valid4_reg;
   reg fgv_set2_reg;
   reg fgv_set3_reg;
   reg fgv_set4_reg;
-  reg coef_v2_reg;
-  reg coef_v3_reg;
-  reg coef_v4_reg;
+  reg coef_valid2_reg;
+  reg coef_valid3_reg;
+  reg coef_valid4_reg;
   reg coef_ok2_reg;
   reg coef_ok3_reg;
-  reg fgh_v2_reg;
-  reg fgh_v3_reg;
-  reg fgh_v4_reg;
-  reg fgh_ok2_reg;
-  reg fgh_ok3_reg;
-  reg bgh_v2_reg;
-  reg bgh_v3_reg;
-  reg bgh_v4_reg;
-  reg bgh_ok2_reg;
-  reg bgh_ok3_reg;
-  reg bgr_v2_reg;
-  reg bgr_v3_reg;
-  reg bgr_v4_reg;
-  reg bgr_ok2_reg;
-  reg bgr_ok3_reg;
-  reg bgr_bank2_reg;
-  reg bgr_bank3_reg;
+  reg fg_hist_valid2_reg;
+  reg fg_hist_valid3_reg;
+  reg fg_hist_valid4_reg;
+  reg fg_hist_ok2_reg;
+  reg fg_hist_ok3_reg;
+  reg bg_hist_valid2_reg;
+  reg bg_hist_valid3_reg;
+  reg bg_hist_valid4_reg;
+  reg bg_hist_ok2_reg;
+  reg bg_hist_ok3_reg;
+  reg bg_rd_valid2_reg;
+  reg bg_rd_valid3_reg;
+  reg bg_rd_valid4_reg;
+  reg bg_rd_ok2_reg;
+  reg bg_rd_ok3_reg;
+  reg bg_rd_bank2_reg;
+  reg bg_rd_bank3_reg;
   reg [FG_W-1:0] coef_data4_reg;
-  reg [HIST_W-1:0] fgh_data4_reg;
-  reg [HIST_W-1:0] bgh_data4_reg;
-  reg [BG_W-1:0] bgr_data4_reg;
+  reg [HIST_W-1:0] fg_hist_data4_reg;
+  reg [HIST_W-1:0] bg_hist_data4_reg;
+  reg [BG_W-1:0] bg_rd_data4_reg;
 
-  wire [FILL_W-1:0] fgh_fill = fill_bits[fgh_ch1_reg*FILL_W+:FILL_W];
-  wire [FILL_W-1:0] bgh_fill = fill_bits[bgh_ch1_reg*FILL_W+:FILL_W];
+  wire [FILL_W-1:0] fg_hist_fill = fill_bits[fg_hist_channel1_reg*FILL_W+:FILL_W];
+  wire [FILL_W-1:0] bg_hist_fill = fill_bits[bg_hist_channel1_reg*FILL_W+:FILL_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fgv_v2_reg  <= 1'b0;
-      fgv_v3_reg  <= 1'b0;
-      fgv_v4_reg  <= 1'b0;
-      coef_v2_reg <= 1'b0;
-      coef_v3_reg <= 1'b0;
-      coef_v4_reg <= 1'b0;
-      fgh_v2_reg  <= 1'b0;
-      fgh_v3_reg  <= 1'b0;
-      fgh_v4_reg  <= 1'b0;
-      bgh_v2_reg  <= 1'b0;
-      bgh_v3_reg  <= 1'b0;
-      bgh_v4_reg  <= 1'b0;
-      bgr_v2_reg  <= 1'b0;
-      bgr_v3_reg  <= 1'b0;
-      bgr_v4_reg  <= 1'b0;
+      fgv_valid2_reg <= 1'b0;
+      fgv_valid3_reg <= 1'b0;
+      fgv_valid4_reg <= 1'b0;
+      coef_valid2_reg <= 1'b0;
+      coef_valid3_reg <= 1'b0;
+      coef_valid4_reg <= 1'b0;
+      fg_hist_valid2_reg <= 1'b0;
+      fg_hist_valid3_reg <= 1'b0;
+      fg_hist_valid4_reg <= 1'b0;
+      bg_hist_valid2_reg <= 1'b0;
+      bg_hist_valid3_reg <= 1'b0;
+      bg_hist_valid4_reg <= 1'b0;
+      bg_rd_valid2_reg <= 1'b0;
+      bg_rd_valid3_reg <= 1'b0;
+      bg_rd_valid4_reg <= 1'b0;
     end else begin
-      fgv_v2_reg  <= fgv_v1_reg;
-      fgv_v3_reg  <= fgv_v2_reg;
-      fgv_v4_reg  <= fgv_v3_reg;
-      coef_v2_reg <= coef_v1_reg;
-      coef_v3_reg <= coef_v2_reg;
-      coef_v4_reg <= coef_v3_reg;
-      fgh_v2_reg  <= fgh_v1_reg;
-      fgh_v3_reg  <= fgh_v2_reg;
-      fgh_v4_reg  <= fgh_v3_reg;
-      bgh_v2_reg  <= bgh_v1_reg;
-      bgh_v3_reg  <= bgh_v2_reg;
-      bgh_v4_reg  <= bgh_v3_reg;
-      bgr_v2_reg  <= bgr_v1_reg;
-      bgr_v3_reg  <= bgr_v2_reg;
-      bgr_v4_reg  <= bgr_v3_reg;
+      fgv_valid2_reg <= fgv_valid1_reg;
+      fgv_valid3_reg <= fgv_valid2_reg;
+      fgv_valid4_reg <= fgv_valid3_reg;
+      coef_valid2_reg <= coef_valid1_reg;
+      coef_valid3_reg <= coef_valid2_reg;
+      coef_valid4_reg <= coef_valid3_reg;
+      fg_hist_valid2_reg <= fg_hist_valid1_reg;
+      fg_hist_valid3_reg <= fg_hist_valid2_reg;
+      fg_hist_valid4_reg <= fg_hist_valid3_reg;
+      bg_hist_valid2_reg <= bg_hist_valid1_reg;
+      bg_hist_valid3_reg <= bg_hist_valid2_reg;
+      bg_hist_valid4_reg <= bg_hist_valid3_reg;
+      bg_rd_valid2_reg <= bg_rd_valid1_reg;
+      bg_rd_valid3_reg <= bg_rd_valid2_reg;
+      bg_rd_valid4_reg <= bg_rd_valid3_reg;
     end
   end
 
   always @(posedge clk) begin
-    fgv_set2_reg  <= fgv_bits[fgv_ch1_reg];
-    fgv_set3_reg  <= fgv_set2_reg;
-    fgv_set4_reg  <= fgv_set3_reg;
-    coef_ok2_reg  <= fgv_bits[coef_ch1_reg];
-    coef_ok3_reg  <= coef_ok2_reg;
-    fgh_ok2_reg   <= {1'b0, fgh_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, fgh_fill};
-    fgh_ok3_reg   <= fgh_ok2_reg;
-    bgh_ok2_reg   <= {1'b0, bgh_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, bgh_fill};
-    bgh_ok3_reg   <= bgh_ok2_reg;
-    bgr_ok2_reg   <= bgv_bits[bgr_slot1_reg];
-    bgr_ok3_reg   <= bgr_ok2_reg;
-    bgr_bank2_reg <= bgr_word1_reg[0];
-    bgr_bank3_reg <= bgr_bank2_reg;
-    if (coef_v3_reg) begin
+    fgv_set2_reg <= fgv_bits[fgv_channel1_reg];
+    fgv_set3_reg <= fgv_set2_reg;
+    fgv_set4_reg <= fgv_set3_reg;
+    coef_ok2_reg <= fgv_bits[coef_channel1_reg];
+    coef_ok3_reg <= coef_ok2_reg;
+    fg_hist_ok2_reg   <= {1'b0, fg_hist_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, fg_hist_fill};
+    fg_hist_ok3_reg <= fg_hist_ok2_reg;
+    bg_hist_ok2_reg   <= {1'b0, bg_hist_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, bg_hist_fill};
+    bg_hist_ok3_reg <= bg_hist_ok2_reg;
+    bg_rd_ok2_reg <= bgv_bits[bg_rd_slot1_reg];
+    bg_rd_ok3_reg <= bg_rd_ok2_reg;
+    bg_rd_bank2_reg <= bg_rd_word1_reg[0];
+    bg_rd_bank3_reg <= bg_rd_bank2_reg;
+    if (coef_valid3_reg) begin
       coef_data4_reg <= coef_ok3_reg ? fg_rdata_reg : {FG_W{1'b0}};
     end
-    if (fgh_v3_reg) begin
-      fgh_data4_reg <= fgh_ok3_reg ? hist_rdata_reg : {HIST_W{1'b0}};
+    if (fg_hist_valid3_reg) begin
+      fg_hist_data4_reg <= fg_hist_ok3_reg ? hist_rdata_reg : {HIST_W{1'b0}};
     end
-    if (bgh_v3_reg) begin
-      bgh_data4_reg <= bgh_ok3_reg ? hist_rdata_reg : {HIST_W{1'b0}};
+    if (bg_hist_valid3_reg) begin
+      bg_hist_data4_reg <= bg_hist_ok3_reg ? hist_rdata_reg : {HIST_W{1'b0}};
     end
-    if (bgr_v3_reg) begin
-      if (!bgr_ok3_reg) begin
-        bgr_data4_reg <= {BG_W{1'b0}};
-      end else if (bgr_bank3_reg) begin
-        bgr_data4_reg <= bg1_rdata_reg;
+    if (bg_rd_valid3_reg) begin
+      if (!bg_rd_ok3_reg) begin
+        bg_rd_data4_reg <= {BG_W{1'b0}};
+      end else if (bg_rd_bank3_reg) begin
+        bg_rd_data4_reg <= bg1_rdata_reg;
       end else begin
-        bgr_data4_reg <= bg0_rdata_reg;
+        bg_rd_data4_reg <= bg0_rdata_reg;
       end
     end
   end
 
-  assign fg_fgv_rsp_valid     = fgv_v4_reg;
+  assign fg_fgv_rsp_valid     = fgv_valid4_reg;
   assign fg_fgv_rsp_set       = fgv_set4_reg;
-  assign fg_coef_rsp_valid    = coef_v4_reg;
+  assign fg_coef_rsp_valid    = coef_valid4_reg;
   assign fg_coef_rsp_data     = coef_data4_reg;
-  assign fg_hist_rsp_valid    = fgh_v4_reg;
-  assign fg_hist_rsp_data     = fgh_data4_reg;
-  assign bg_hist_rsp_valid    = bgh_v4_reg;
-  assign bg_hist_rsp_data     = bgh_data4_reg;
-  assign bg_coef_rd_rsp_valid = bgr_v4_reg;
-  assign bg_coef_rd_rsp_data  = bgr_data4_reg;
+  assign fg_hist_rsp_valid    = fg_hist_valid4_reg;
+  assign fg_hist_rsp_data     = fg_hist_data4_reg;
+  assign bg_hist_rsp_valid    = bg_hist_valid4_reg;
+  assign bg_hist_rsp_data     = bg_hist_data4_reg;
+  assign bg_coef_rd_rsp_valid = bg_rd_valid4_reg;
+  assign bg_coef_rd_rsp_data  = bg_rd_data4_reg;
 
 endmodule

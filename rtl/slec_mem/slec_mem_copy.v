@@ -141,11 +141,11 @@ module slec_mem_copy #(
   reg  [     COUNT_W-1:0] word_reg;
   reg  [       SRC_W-1:0] src_reg;
   reg                     to_bg_reg;
-  reg                     v1_reg;
-  reg                     v2_reg;
-  reg                     v3_reg;
+  reg                     valid1_reg;
+  reg                     valid2_reg;
+  reg                     valid3_reg;
   reg                     done_reg;
-  wire                    pipe_busy = v1_reg || v2_reg || v3_reg;
+  wire                    pipe_busy = valid1_reg || valid2_reg || valid3_reg;
   wire                    issue;
   wire                    last_issue;
   wire                    start;
@@ -225,15 +225,15 @@ module slec_mem_copy #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      v1_reg   <= 1'b0;
-      v2_reg   <= 1'b0;
-      v3_reg   <= 1'b0;
-      done_reg <= 1'b0;
+      valid1_reg <= 1'b0;
+      valid2_reg <= 1'b0;
+      valid3_reg <= 1'b0;
+      done_reg   <= 1'b0;
     end else begin
-      v1_reg   <= issue;
-      v2_reg   <= v1_reg;
-      v3_reg   <= v2_reg;
-      done_reg <= v3_reg && last3_reg;
+      valid1_reg <= issue;
+      valid2_reg <= valid1_reg;
+      valid3_reg <= valid2_reg;
+      done_reg   <= valid3_reg && last3_reg;
     end
   end
 
@@ -283,7 +283,7 @@ module slec_mem_copy #(
       wire [FG_BITS-1:0] narrow = too_high ? 16'h7FFF : too_low ? 16'h8000 : shifted[FG_BITS-1:0];
 
       always @(posedge clk) begin
-        if (v2_reg) begin
+        if (valid2_reg) begin
           narrow_reg[j*FG_BITS+:FG_BITS] <= (src2_reg == SRC_BG) ? narrow : {FG_BITS{1'b0}};
           wide_reg[j*BG_BITS+:BG_BITS] <= (src2_reg == SRC_FG || src2_reg == SRC_PARK)
                                         ? {fg_source[j*FG_BITS+:FG_BITS], 8'h00}
@@ -296,9 +296,9 @@ module slec_mem_copy #(
   // ---------------------------------------------------------------------------
   // Writes and flags
   // ---------------------------------------------------------------------------
-  wire write_fg = v3_reg && (kind3_reg == `SLEC_COPY_TRANSFER);
-  wire write_park = v3_reg && (kind3_reg == `SLEC_COPY_PARK);
-  wire write_bg = v3_reg && (kind3_reg == `SLEC_COPY_WARM);
+  wire write_fg = valid3_reg && (kind3_reg == `SLEC_COPY_TRANSFER);
+  wire write_park = valid3_reg && (kind3_reg == `SLEC_COPY_PARK);
+  wire write_bg = valid3_reg && (kind3_reg == `SLEC_COPY_WARM);
 
   assign fg_ce = read_fg || write_fg;
   assign fg_we = write_fg;
