@@ -213,3 +213,69 @@ async def test_event_fifo_and_irq(dut):
     await env.run_periods(3)
     await env.settle()
     dut._log.info(env.summary())
+
+
+# -----------------------------------------------------------------------------
+# Everything at once
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random configuration changes, input errors and send-out backpressure.
+    Late frames are left out because a law change at their tick is open."""
+    env = await open_env(dut)
+    rng = env.rng
+    tags = env.model.reception_tags
+    channels = env.num_channels
+
+    def edit(index, tick, plan):
+        env.monitor.ready_probability = rng.choice((1.0, 0.8, 0.4))
+        window = int(0.45 * env.model.period_cycles)
+        for stream in STREAMS:
+            frames = plan[stream]
+            for entry in list(frames):
+                channel = entry.users[0]
+                roll = rng.random()
+                if roll < 0.08:
+                    frames.remove(entry)
+                elif roll < 0.14:
+                    frames.append(item(rng.randrange(window), channel,
+                                       random_words(rng, tags()[channel].law)))
+                elif roll < 0.20:
+                    cut = rng.randint(1, len(entry.words) + 2)
+                    words = (entry.words + [rng.getrandbits(32)] * 2)[:cut]
+                    frames.append(item(max(0, entry.offset - 30), channel, words))
+            if rng.random() < 0.3:
+                frames.append(item(rng.randrange(window), rng.randrange(channels, 512),
+                                   [rng.getrandbits(32) for _ in range(rng.randint(1, 5))]))
+
+    async def change(index, tick):
+        for channel in rng.sample(range(channels), 2):
+            roll = rng.random()
+            if roll < 0.1:
+                await env.apb.write(rm.cfg_addr(channel, rm.CH_CMD), rm.CMD_NEW_CALL)
+            else:
+                await env.configure(channel, enable=roll > 0.2, law=rng.choice(LAWS),
+                                    hpf=rng.random() < 0.5, bypass=rng.random() < 0.3,
+                                    mute=rng.random() < 0.15)
+
+    await env.run_periods(16, edit=edit, between=change)
+    env.monitor.ready_probability = 1.0
+    await env.settle()
+    dut._log.info(env.summary())
+
+
+# -----------------------------------------------------------------------------
+# Reproductions
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_new_calls_while_adapting(dut):
+    """NEW_CALL on channels that hold slots, two per period."""
+    env = await open_env(dut)
+    await env.run_periods(2)
+
+    async def new_calls(index, tick):
+        for channel in ((2 * index) % 8, (2 * index + 3) % 8):
+            await env.apb.write(rm.cfg_addr(channel, rm.CH_CMD), rm.CMD_NEW_CALL)
+
+    await env.run_periods(10, between=new_calls)
+    await env.settle()
