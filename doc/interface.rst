@@ -408,6 +408,19 @@ that would make the sum of all eight reservations exceed NUM_SLOTS is refused
 with PSLVERR. A GROUP_RESERVE write for a group at or above NUM_GROUPS is
 refused the same way, and a read of such a group returns zero without error.
 
+The reservations are also bound by a sharing rule. Let R(g) be the
+GROUP_RESERVE value of group g and E(g) the number of channels of group g
+whose shadow CH_CTRL has ENABLE set. The sum over all groups of
+max(2 R(g), E(g)) must not exceed 2 x NUM_SLOTS. A GROUP_RESERVE write, and a
+CH_CTRL write that changes ENABLE or GROUP, is refused with PSLVERR and leaves
+the register unchanged when it would break this rule. The rule is what lets
+an urgent channel win a slot within two quanta while every group keeps its
+reservation (Stint-LEC Microarchitecture document, section 8.11). It always
+holds while every reservation is zero, as after reset. For example, with 256
+slots, 300 enabled channels in group 0 and none in other groups, a
+reservation of up to 150 slots for group 0 does not change the sum, and
+group 1 can reserve at most 106 slots.
+
 7.3 Channel configuration
 -------------------------
 
@@ -447,6 +460,8 @@ Offset Register  Field          Reset   Meaning
 
 Unused bits read as zero and are ignored on write. A write with LAW 3, TAIL 0,
 TAIL above NT, GROUP at or above NUM_GROUPS or D 0 is refused with PSLVERR.
+A CH_CTRL write that changes ENABLE or GROUP is also refused when it would
+break the sharing rule of section 7.2.
 CH_CMD is write-only. NEW_CALL is held until the next tick's reception pass.
 CLR_STATS takes effect at once.
 

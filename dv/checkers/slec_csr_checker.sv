@@ -5,55 +5,61 @@
 
 module slec_csr_checker #(
     parameter NUM_CHANNELS = 512,
+    parameter NUM_SLOTS    = 256,
+    parameter NUM_GROUPS   = 8,
+    parameter COUNT_W      = 10,
     parameter CH_W         = 9
 ) (
-    input wire            clk,
-    input wire            rst_n,
-    input wire            s_apb_psel,
-    input wire            s_apb_penable,
-    input wire            s_apb_pready,
-    input wire            s_apb_pslverr,
-    input wire            init_valid,
-    input wire            init_busy,
-    input wire            seq_rx_start,
-    input wire [     1:0] seq_rx_rin_bank,
-    input wire            seq_apply_start,
-    input wire [     1:0] seq_apply_rin_bank,
-    input wire            rxcfg_valid,
-    input wire [CH_W-1:0] rxcfg_channel,
-    input wire            rxcfg_last,
-    input wire            apply_valid,
-    input wire [CH_W-1:0] apply_channel,
-    input wire            apply_last,
-    input wire            apply_done,
-    input wire            ev_valid,
-    input wire            ev_ready,
-    input wire [     8:0] ev_channel,
-    input wire            ev_stream,
-    input wire [     3:0] ev_code,
-    input wire            stat_valid,
-    input wire            stat_ready,
-    input wire [CH_W-1:0] stat_channel,
-    input wire [     2:0] stat_id,
-    input wire [    31:0] stat_value,
-    input wire            rb_req_valid,
-    input wire            rb_req_ready,
-    input wire [     1:0] rb_req_kind,
-    input wire [     8:0] rb_req_index,
-    input wire [    10:0] rb_req_element,
-    input wire            rb_rsp_valid,
-    input wire            rb_waiting,
-    input wire            rx_wait,
-    input wire            apply_wait,
-    input wire            pass_active,
-    input wire            pass_kind,
-    input wire            pass_drained,
-    input wire            acc_grant,
-    input wire [     5:0] event_level,
-    input wire            count_write,
-    input wire            count_issue,
-    input wire            stat_write,
-    input wire            stat_issue
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire                          s_apb_psel,
+    input wire                          s_apb_penable,
+    input wire                          s_apb_pready,
+    input wire                          s_apb_pslverr,
+    input wire                          init_valid,
+    input wire                          init_busy,
+    input wire                          seq_rx_start,
+    input wire [                   1:0] seq_rx_rin_bank,
+    input wire                          seq_apply_start,
+    input wire [                   1:0] seq_apply_rin_bank,
+    input wire                          rxcfg_valid,
+    input wire [              CH_W-1:0] rxcfg_channel,
+    input wire                          rxcfg_last,
+    input wire                          apply_valid,
+    input wire [              CH_W-1:0] apply_channel,
+    input wire                          apply_last,
+    input wire                          apply_done,
+    input wire                          ev_valid,
+    input wire                          ev_ready,
+    input wire [                   8:0] ev_channel,
+    input wire                          ev_stream,
+    input wire [                   3:0] ev_code,
+    input wire                          stat_valid,
+    input wire                          stat_ready,
+    input wire [              CH_W-1:0] stat_channel,
+    input wire [                   2:0] stat_id,
+    input wire [                  31:0] stat_value,
+    input wire                          rb_req_valid,
+    input wire                          rb_req_ready,
+    input wire [                   1:0] rb_req_kind,
+    input wire [                   8:0] rb_req_index,
+    input wire [                  10:0] rb_req_element,
+    input wire                          rb_rsp_valid,
+    input wire                          rb_waiting,
+    input wire                          rx_wait,
+    input wire                          apply_wait,
+    input wire                          pass_active,
+    input wire                          pass_kind,
+    input wire                          pass_drained,
+    input wire                          acc_grant,
+    input wire [                   5:0] event_level,
+    input wire                          count_write,
+    input wire                          count_issue,
+    input wire                          stat_write,
+    input wire                          stat_issue,
+    input wire [      NUM_GROUPS*9-1:0] group_reserve,
+    input wire [NUM_GROUPS*COUNT_W-1:0] enabled_count,
+    input wire                          ctrl_commit
 );
 
   localparam [CH_W-1:0] LAST = NUM_CHANNELS - 1;
@@ -161,10 +167,61 @@ module slec_csr_checker #(
   a_stat_port :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(stat_write && stat_issue));
 
+  // -------------------------------------------------------------------------
+  // Group sharing rule
+  // -------------------------------------------------------------------------
+  function automatic int reserve_total(input logic [NUM_GROUPS*9-1:0] reserve);
+    int total = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) total += int'(reserve[g*9+:9]);
+    return total;
+  endfunction
+
+  function automatic int count_total(input logic [NUM_GROUPS*COUNT_W-1:0] count);
+    int total = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) total += int'(count[g*COUNT_W+:COUNT_W]);
+    return total;
+  endfunction
+
+  function automatic int share_total(input logic [NUM_GROUPS*9-1:0] reserve,
+                                     input logic [NUM_GROUPS*COUNT_W-1:0] count);
+    int total = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      int doubled = 2 * int'(reserve[g*9+:9]);
+      int enabled = int'(count[g*COUNT_W+:COUNT_W]);
+      total += (doubled > enabled) ? doubled : enabled;
+    end
+    return total;
+  endfunction
+
+  a_share_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) share_total(
+      group_reserve, enabled_count
+  ) <= 2 * NUM_SLOTS);
+  a_reserve_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) reserve_total(
+      group_reserve
+  ) <= NUM_SLOTS);
+  a_count_total :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) count_total(
+      enabled_count
+  ) <= NUM_CHANNELS);
+  a_count_init :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) init_busy |=> count_total(
+      enabled_count
+  ) == 0);
+  a_count_source :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        !init_busy && !ctrl_commit |=> $stable(
+      enabled_count
+  ));
+
 endmodule
 
 bind slec_csr slec_csr_checker #(
     .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_SLOTS   (NUM_SLOTS),
+    .NUM_GROUPS  (NUM_GROUPS),
+    .COUNT_W     (COUNT_W),
     .CH_W        (CH_W)
 ) u_checker (
     .clk               (clk),
@@ -213,5 +270,8 @@ bind slec_csr slec_csr_checker #(
     .count_write       (u_stats.u_count_rmw.write_valid_reg),
     .count_issue       (u_stats.u_count_rmw.issue),
     .stat_write        (u_stats.u_stat_rmw.write_valid_reg),
-    .stat_issue        (u_stats.u_stat_rmw.issue)
+    .stat_issue        (u_stats.u_stat_rmw.issue),
+    .group_reserve     (reserve_reg),
+    .enabled_count     (enabled_count_reg),
+    .ctrl_commit       (ctrl_commit)
 );

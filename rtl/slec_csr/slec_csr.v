@@ -94,6 +94,13 @@ module slec_csr #(
   localparam SUM_W = RESERVE_W + 4;
   localparam GROUP_SEL_W = 3;
   localparam [SUM_W-1:0] SLOT_LIMIT = NUM_SLOTS[SUM_W-1:0];
+  localparam TERM_W = RESERVE_W + 1;
+  localparam COUNT_W = TERM_W;
+  localparam PAIRS = (NUM_GROUPS + 1) / 2;
+  localparam PAIR_W = TERM_W + 1;
+  localparam SHARE_W = TERM_W + 3;
+  localparam SHARE_LIMIT_VALUE = 2 * NUM_SLOTS;
+  localparam [SHARE_W-1:0] SHARE_LIMIT = SHARE_LIMIT_VALUE[SHARE_W-1:0];
 
   localparam [31:0] BUILD_VALUE = NUM_CHANNELS | (NT << 16) | ((TONE_EN != 0 ? 1 : 0) << 24) |
         ((CNG_EN != 0 ? 1 : 0) << 25) | ((IPNLMS_EN != 0 ? 1 : 0) << 26);
@@ -120,6 +127,7 @@ module slec_csr #(
   localparam STATE_STATS = 3'd3;
   localparam STATE_RB_REQ = 3'd4;
   localparam STATE_RB_RSP = 3'd5;
+  localparam STATE_CHECK = 3'd6;
 
   // -------------------------------------------------------------------------
   // Submodule connections
@@ -204,6 +212,10 @@ module slec_csr #(
   wire [RESERVE_W-1:0] reserve_new = req_wdata_reg[RESERVE_W-1:0];
   wire [SUM_W-1:0] reserve_sum_next = reserve_sum_reg - {4'd0, reserve_old} + {4'd0, reserve_new};
   wire reserve_bad = !group_ok || (reserve_sum_next > SLOT_LIMIT);
+
+  // Writes that go through the sharing check
+  wire ctrl_write = (region == REGION_CONFIG) && (reg_sel == REG_CTRL) && req_write_reg;
+  wire reserve_write = (region == REGION_GLOBAL) && group_hit && req_write_reg;
 
   // Readback window
   reg [`SLEC_RB_KIND_W-1:0] rb_kind_reg;
@@ -314,6 +326,7 @@ module slec_csr #(
   wire go_clear = !access_error && config_command && req_write_reg && command_clear;
   wire go_stats = !access_error && stats_region;
   wire go_readback = !access_error && is_rb_data && !req_write_reg;
+  wire go_share = !access_error && reserve_write;
 
   assign irq_clear         = global_write && ({2'd0, offset} == `SLEC_REG_IRQ_STATUS);
   assign irq_enable_write  = global_write && ({2'd0, offset} == `SLEC_REG_IRQ_ENABLE);
@@ -321,18 +334,122 @@ module slec_csr #(
   assign event_status_read = global_read && ({2'd0, offset} == `SLEC_REG_EVENT_STATUS);
 
   // -------------------------------------------------------------------------
+  // Group sharing check
+  // -------------------------------------------------------------------------
+  // A CH_CTRL write reads its old shadow word through the normal access grant
+  // before it writes, and a pass can run between the two grants. The old word
+  // stays valid because only this write and the init stream write CTRL.
+  reg check_start;
+  reg ctrl_checked_reg;
+  reg old_enable_reg;
+  reg [GROUP_SEL_W-1:0] old_group_reg;
+  reg [3:0] check_stage_reg;
+  reg [NUM_GROUPS*COUNT_W-1:0] enabled_count_reg;
+  wire [NUM_GROUPS*COUNT_W-1:0] count_next;
+  wire [2*PAIRS*TERM_W-1:0] share_term;
+  reg [2*PAIRS*TERM_W-1:0] share_term_reg;
+  reg [PAIRS*PAIR_W-1:0] pair_sum_reg;
+  reg [SHARE_W-1:0] share_total;
+  reg share_bad_reg;
+
+  wire new_enable = req_wdata_reg[0];
+  wire ctrl_read_done = (state_reg == STATE_CONFIG) && ctrl_write && !ctrl_checked_reg &&
+        cfg_rdata_valid;
+  wire ctrl_commit = (state_reg == STATE_CONFIG) && ctrl_write && ctrl_checked_reg && cfg_acc_grant;
+  wire check_done = check_stage_reg[3];
+  wire reserve_commit = (state_reg == STATE_CHECK) && check_done && !share_bad_reg && reserve_write;
+
+  // Candidate counts and terms
+  genvar group_index;
+  generate
+    for (group_index = 0; group_index < 2 * PAIRS; group_index = group_index + 1) begin : g_group
+      if (group_index < NUM_GROUPS) begin : g_used
+        localparam [GROUP_SEL_W-1:0] GROUP = group_index;
+
+        wire [COUNT_W-1:0] count = enabled_count_reg[group_index*COUNT_W+:COUNT_W];
+        wire joins = ctrl_write && new_enable && (write_group == GROUP);
+        wire leaves = ctrl_write && old_enable_reg && (old_group_reg == GROUP);
+        wire [COUNT_W-1:0] count_candidate = count + {{(COUNT_W - 1) {1'b0}}, joins} -
+              {{(COUNT_W - 1) {1'b0}}, leaves};
+        wire [RESERVE_W-1:0] reserve_candidate = (reserve_write && (group_sel == GROUP)) ?
+              reserve_new : reserve_reg[group_index*RESERVE_W+:RESERVE_W];
+        wire [TERM_W-1:0] reserve_doubled = {reserve_candidate, 1'b0};
+
+        assign count_next[group_index*COUNT_W+:COUNT_W] = count_candidate;
+        assign share_term[group_index*TERM_W+:TERM_W] = (reserve_doubled > count_candidate) ?
+              reserve_doubled : count_candidate;
+      end else begin : g_pad
+        assign share_term[group_index*TERM_W+:TERM_W] = {TERM_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Pair sums, then total and compare
+  integer pair;
+
+  always @(*) begin
+    share_total = {SHARE_W{1'b0}};
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      share_total = share_total + {{(SHARE_W - PAIR_W) {1'b0}}, pair_sum_reg[pair*PAIR_W+:PAIR_W]};
+    end
+  end
+
+  genvar pair_index;
+  generate
+    for (pair_index = 0; pair_index < PAIRS; pair_index = pair_index + 1) begin : g_pair
+      always @(posedge clk) begin
+        pair_sum_reg[pair_index*PAIR_W+:PAIR_W] <=
+            {1'b0, share_term_reg[2*pair_index*TERM_W+:TERM_W]} +
+            {1'b0, share_term_reg[(2*pair_index+1)*TERM_W+:TERM_W]};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    share_term_reg <= share_term;
+    share_bad_reg  <= (share_total > SHARE_LIMIT);
+    if (ctrl_read_done) begin
+      old_enable_reg <= cfg_rdata[0];
+      old_group_reg  <= cfg_rdata[14:12];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_stage_reg   <= 4'd0;
+      ctrl_checked_reg  <= 1'b0;
+      enabled_count_reg <= {(NUM_GROUPS * COUNT_W) {1'b0}};
+    end else begin
+      check_stage_reg <= {check_stage_reg[2:0], check_start};
+      if (launch) begin
+        ctrl_checked_reg <= 1'b0;
+      end else if (state_reg == STATE_CHECK) begin
+        ctrl_checked_reg <= 1'b1;
+      end
+      if (init_busy) begin
+        enabled_count_reg <= {(NUM_GROUPS * COUNT_W) {1'b0}};
+      end else if (ctrl_commit) begin
+        enabled_count_reg <= count_next;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Access state machine
   // -------------------------------------------------------------------------
-  reg        respond;
-  reg [31:0] respond_data;
-  reg        respond_error;
-  reg [ 2:0] state_next;
+  wire        cfg_acc_write = req_write_reg && (!ctrl_write || ctrl_checked_reg);
+
+  reg         respond;
+  reg  [31:0] respond_data;
+  reg         respond_error;
+  reg  [ 2:0] state_next;
 
   always @(*) begin
     state_next    = state_reg;
     respond       = 1'b0;
     respond_data  = 32'd0;
     respond_error = 1'b0;
+    check_start   = 1'b0;
     case (state_reg)
       STATE_IDLE: begin
         if (launch) begin
@@ -346,6 +463,9 @@ module slec_csr #(
           state_next = STATE_STATS;
         end else if (go_readback) begin
           state_next = STATE_RB_REQ;
+        end else if (go_share) begin
+          state_next  = STATE_CHECK;
+          check_start = 1'b1;
         end else begin
           state_next    = STATE_IDLE;
           respond       = 1'b1;
@@ -354,17 +474,34 @@ module slec_csr #(
         end
       end
       STATE_CONFIG: begin
-        if (req_write_reg && (cfg_acc_grant || cfg_granted_reg)) begin
+        if (cfg_acc_write && (cfg_acc_grant || cfg_granted_reg)) begin
           if (config_command && command_clear) begin
             state_next = STATE_STATS;
           end else begin
             state_next = STATE_IDLE;
             respond    = 1'b1;
           end
+        end else if (ctrl_read_done) begin
+          state_next  = STATE_CHECK;
+          check_start = 1'b1;
         end else if (!req_write_reg && cfg_rdata_valid) begin
           state_next   = STATE_IDLE;
           respond      = 1'b1;
           respond_data = cfg_rdata;
+        end
+      end
+      STATE_CHECK: begin
+        if (check_done) begin
+          if (share_bad_reg) begin
+            state_next    = STATE_IDLE;
+            respond       = 1'b1;
+            respond_error = 1'b1;
+          end else if (ctrl_write) begin
+            state_next = STATE_CONFIG;
+          end else begin
+            state_next = STATE_IDLE;
+            respond    = 1'b1;
+          end
         end
       end
       STATE_STATS: begin
@@ -435,7 +572,7 @@ module slec_csr #(
       if (global_write && ({2'd0, offset} == `SLEC_REG_QUANTUM)) begin
         quantum_reg <= req_wdata_reg[`SLEC_QUANTUM_W-1:0];
       end
-      if (global_write && group_hit) begin
+      if (reserve_commit) begin
         reserve_reg[group_sel*RESERVE_W+:RESERVE_W] <= reserve_new;
         reserve_sum_reg                             <= reserve_sum_next;
       end
@@ -477,7 +614,7 @@ module slec_csr #(
       .init_index        (init_index),
       .init_busy         (init_busy),
       .acc_valid         (cfg_acc_valid),
-      .acc_write         (req_write_reg),
+      .acc_write         (cfg_acc_write),
       .acc_reg           (reg_sel),
       .acc_channel       (req_channel),
       .acc_wdata         (req_wdata_reg),

@@ -152,6 +152,26 @@ class CsrModel:
             return ("cfg" if region == 1 else "stat", channel, offset)
         return None
 
+    # -------------------------------------------------------------------------
+    # Group sharing rule
+    # -------------------------------------------------------------------------
+    def enabled_counts(self, channel=None, ctrl=None):
+        """Enabled channels per group, optionally with one CH_CTRL replaced."""
+        counts = [0] * self.groups
+        for index, ch in enumerate(self.ch):
+            value = ctrl if index == channel else ch.ctrl
+            if value & 1:
+                counts[field(value, 12, 3)] += 1
+        return counts
+
+    def sharing_sum(self, reserve=None, counts=None):
+        reserve = self.reserve if reserve is None else reserve
+        counts = self.enabled_counts() if counts is None else counts
+        return sum(max(2 * reserve[g], counts[g]) for g in range(self.groups))
+
+    def sharing_ok(self, reserve, counts):
+        return self.sharing_sum(reserve, counts) <= 2 * self.slots
+
     def readback_ok(self):
         index_limit = self.slots if self.rb_kind == RB_BG else self.channels
         element_limit = self.taps + 8 if self.rb_kind == RB_HIST else self.taps
@@ -177,7 +197,10 @@ class CsrModel:
                 law = field(data, 1, 2)
                 group = field(data, 12, 3)
                 tail = field(data, 16, 5)
-                return law == 3 or tail == 0 or tail > self.nt or group >= self.groups
+                if law == 3 or tail == 0 or tail > self.nt or group >= self.groups:
+                    return True
+                counts = self.enabled_counts(channel, data)
+                return not self.sharing_ok(self.reserve, counts)
             if offset == CH_XFER:
                 return field(data, 20, 4) == 0
             return False
@@ -185,8 +208,11 @@ class CsrModel:
             group = (addr - GROUP_RESERVE) // 4
             if group >= self.groups:
                 return True
-            total = sum(self.reserve) - self.reserve[group] + (data & 0x1FF)
-            return total > self.slots
+            reserve = list(self.reserve)
+            reserve[group] = data & 0x1FF
+            if sum(reserve) > self.slots:
+                return True
+            return not self.sharing_ok(reserve, self.enabled_counts())
         if addr == FRAME_CYCLES:
             return (data & 0xFFFFF) < FRAME_MIN
         if addr == QUANTUM:

@@ -450,6 +450,39 @@ class Testbench:
                     break
         valid.value = 0
 
+    # -------------------------------------------------------------------------
+    # Group sharing rule
+    # -------------------------------------------------------------------------
+    def ctrl_word(self, enable, group, law=0):
+        return ((self.taps // 64) << 16) | (group << 12) | (law << 1) | int(enable) | 0x1E0
+
+    def check_counts(self):
+        """The enabled-channel counters of the design against the model."""
+        packed = int(self.dut.enabled_count_reg.value)
+        width = len(self.dut.enabled_count_reg) // self.groups
+        got = [(packed >> (width * g)) & ((1 << width) - 1) for g in range(self.groups)]
+        expected = self.model.enabled_counts()
+        self.check(got == expected, f"enabled counts {got}, expected {expected}")
+
+    async def share_write(self, addr, data, refused):
+        """A write whose outcome the test intends, checked against the model first."""
+        predicted = self.model.write_error(addr, data)
+        self.check(predicted == refused,
+                   f"write 0x{addr:05x} = 0x{data:08x}: model gives refused={predicted}, "
+                   f"test intends {refused}")
+        await self.write(addr, data)
+        self.check_counts()
+
+    async def set_ctrl(self, channel, enable, group, refused=False, law=0):
+        await self.share_write(self.cfg_addr(channel, m.CH_CTRL),
+                               self.ctrl_word(enable, group, law), refused)
+
+    async def set_reserve(self, group, value, refused=False):
+        await self.share_write(m.GROUP_RESERVE + 4 * group, value, refused)
+
+    def share_limit(self):
+        return 2 * self.slots
+
     async def check_all_registers(self):
         for addr in sorted(self.model.global_values()):
             if addr not in (m.EVENT, m.RB_DATA):
@@ -854,4 +887,166 @@ async def reset_in_traffic(dut):
         # First access right after reset, then everything at reset value
         await tb.read(tb.cfg_addr(0, m.CH_ADAPT))
         await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def sharing_limits(dut):
+    """Reservation and enable writes at and one past the group sharing limit."""
+    tb = await setup(dut)
+    await tb.reset()
+    tb.check_counts()
+    slots = tb.slots
+    limit = tb.share_limit()
+    last = tb.channels - 1
+    model = tb.model
+
+    # Group 0 holds all but two channels, so reservations of other groups count
+    # in full and a reservation of group 0 up to slots - 1 is absorbed
+    for channel in range(tb.channels - 2):
+        await tb.set_ctrl(channel, True, 0)
+    await tb.set_reserve(1, 1)
+    assert model.sharing_sum() == limit
+    await tb.set_reserve(1, 2, refused=True)
+    await tb.set_reserve(0, slots - 1)
+    assert model.sharing_sum() == limit and sum(model.reserve) == slots
+    await tb.set_reserve(0, slots, refused=True)
+    await tb.set_reserve(2, 1, refused=True)
+    await tb.read(m.GROUP_RESERVE)
+    await tb.read(m.GROUP_RESERVE + 4)
+
+    # Enables absorbed by a reservation, then one past the limit
+    await tb.set_ctrl(last - 1, True, 1)
+    await tb.set_ctrl(last, True, 2, refused=True)
+    await tb.read(tb.cfg_addr(last, m.CH_CTRL))
+    await tb.set_ctrl(last, True, 1)
+    assert model.sharing_sum() == limit
+
+    # Group moves of enabled channels
+    await tb.set_ctrl(last, True, 0, refused=True)
+    await tb.set_ctrl(0, True, 1, refused=True)
+    await tb.set_ctrl(last, False, 1)
+    await tb.set_ctrl(0, True, 1)
+    assert model.sharing_sum() == limit
+    await tb.set_ctrl(0, True, 0)
+    await tb.set_ctrl(0, True, 0, law=2)
+    await tb.set_ctrl(last, False, 3)
+    await tb.set_ctrl(last, True, 3, refused=True)
+    await tb.read(tb.cfg_addr(last, m.CH_CTRL))
+
+    # Lowering a reservation frees room for enables
+    await tb.set_reserve(1, 0)
+    await tb.set_reserve(0, 0)
+    await tb.set_ctrl(last, True, 3)
+    await tb.set_reserve(3, 1, refused=True)
+    await tb.set_reserve(0, slots - 1)
+    await tb.set_reserve(0, slots, refused=True)
+    assert model.sharing_sum() == limit
+
+    # Disable frees a place in a group without a reservation
+    await tb.set_ctrl(last, False, 3)
+    await tb.set_reserve(3, 1, refused=True)
+    await tb.set_ctrl(last - 1, False, 1)
+    await tb.set_reserve(3, 1)
+    assert model.sharing_sum() == limit
+    await tb.set_ctrl(last, True, 2, refused=True)
+
+    # Illegal fields are refused whatever the counts
+    await tb.write(tb.cfg_addr(last, m.CH_CTRL), tb.ctrl_word(True, 3) | (3 << 1))
+    tb.check_counts()
+
+    # Reset clears every count and reservation
+    await tb.check_all_registers()
+    await tb.reset()
+    tb.check_counts()
+    for group in range(tb.groups):
+        await tb.read(m.GROUP_RESERVE + 4 * group)
+    await tb.set_reserve(tb.groups - 1, slots)
+    assert model.sharing_sum() == limit
+    await tb.set_ctrl(0, True, 0, refused=True)
+    await tb.set_ctrl(0, True, tb.groups - 1)
+    await tb.set_ctrl(0, True, 0, refused=True)
+    await tb.set_ctrl(1, True, tb.groups - 1)
+    tb.finish()
+
+
+@cocotb.test()
+async def sharing_random(dut):
+    """Random enables, group moves and reservations near the limit, with passes."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+    model = tb.model
+    outcomes = {"accepted": 0, "refused": 0}
+    at_limit = 0
+    stop = False
+
+    def reserve_edge(group):
+        """Largest reservation of a group that the rules still allow."""
+        for value in range(tb.slots, -1, -1):
+            if not model.write_error(m.GROUP_RESERVE + 4 * group, value):
+                return value
+        return 0
+
+    async def writer():
+        nonlocal at_limit
+        while not stop:
+            if rng.random() < 0.3:
+                group = rng.randrange(tb.groups)
+                edge = reserve_edge(group)
+                value = rng.choice([edge, edge + 1, rng.randrange(edge + 1)])
+                addr, data = m.GROUP_RESERVE + 4 * group, value
+            else:
+                channel = rng.randrange(tb.channels)
+                data = tb.ctrl_word(rng.random() < 0.7, rng.randrange(tb.groups),
+                                    rng.randrange(3))
+                addr = tb.cfg_addr(channel, m.CH_CTRL)
+            refused = model.write_error(addr, data)
+            outcomes["refused" if refused else "accepted"] += 1
+            await tb.write(addr, data)
+            tb.check_counts()
+            at_limit += model.sharing_sum() == tb.share_limit()
+            if rng.random() < 0.1:
+                await tb.cycles(rng.randint(1, tb.channels))
+
+    # CH_CTRL writes that a pass overtook between the old-word read and the write
+    overtaken = 0
+
+    async def watch_overtake():
+        nonlocal overtaken
+        seen = False
+        while True:
+            await FallingEdge(dut.clk)
+            between = int(dut.ctrl_write.value) and (
+                int(dut.state_reg.value) == 6 or
+                (int(dut.state_reg.value) == 2 and int(dut.ctrl_checked_reg.value)))
+            if not between:
+                seen = False
+            elif int(dut.u_cfg.pass_active_reg.value) and not seen:
+                seen = True
+                overtaken += 1
+
+    watcher = cocotb.start_soon(watch_overtake())
+    writers = cocotb.start_soon(writer())
+    fill = 0
+    while sum(outcomes.values()) < 300:
+        apply_bank = fill
+        fill = (fill + 1) % 3
+        await tb.rx_start(fill)
+        if rng.random() < 0.5:
+            await tb.cycles(rng.randint(0, tb.channels))
+        await tb.apply_start(apply_bank)
+        await tb.wait_passes()
+        await tb.cycles(rng.randint(0, 2 * tb.channels))
+    stop = True
+    await writers
+    await tb.wait_passes()
+    watcher.cancel()
+    dut._log.info(f"sharing writes {outcomes}, {at_limit} at the limit, "
+                  f"{overtaken} overtaken by a pass, "
+                  f"worst channel access {tb.worst_config_wait} cycles")
+    assert overtaken >= 3, f"only {overtaken} CH_CTRL writes overtaken by a pass"
+    assert outcomes["refused"] >= 50 and outcomes["accepted"] >= 100, outcomes
+    assert at_limit >= 20, f"only {at_limit} writes left the sum at the limit"
+    await tb.check_all_registers()
     tb.finish()
