@@ -53,6 +53,7 @@ module slec_mem_checker #(
     input logic                         rb_rsp_valid,
 
     // Memory controls
+    // Only the address bits that name a region are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                                           fg_ce,
     input logic [   $clog2(NUM_CHANNELS*NUM_TAPS/16)-1:0] fg_addr,
@@ -111,7 +112,8 @@ module slec_mem_checker #(
   // Fixed latencies
   // ---------------------------------------------------------------------------
   // Counts cycles since the end of the last reset, so that the properties
-  // looking back across a reset or the start of simulation stay quiet.
+  // looking back across a reset or the start of simulation stay quiet. Both
+  // start known, because nothing else sets them before the first reset.
   /* verilator lint_off PROCASSINIT */
   int unsigned since_reset = 0;
   logic        seen_reset = 1'b0;
