@@ -1433,6 +1433,11 @@ Background    2 x 8,192 x 384   2 x 64 x 384       2048x39 4 x 10,
                                                    64x256 1 x 2 per bank
 ============= ================= ================== ==========================
 
+A generic Yosys synthesis of the full-size unit (without technology mapping)
+gives 436 macros and about 77,000 cells, most of them multiplexers of the
+flag lookups and of the macro rows. At 16 channels and 256 taps it gives 9
+macros and about 12,500 cells. Neither has been timed.
+
 9.8 Verification
 ----------------
 
