@@ -343,7 +343,11 @@ class SlecModel:
                 law = (value >> rm.CTRL_LAW_LSB) & 3
                 group = (value >> rm.CTRL_GROUP_LSB) & 7
                 tail = (value >> rm.CTRL_TAIL_LSB) & 0x1F
-                return law == 3 or group >= self.num_groups or not 1 <= tail <= self.tail_blocks
+                if law == 3 or group >= self.num_groups or not 1 <= tail <= self.tail_blocks:
+                    return True
+                old = self.shadow[channel][rm.CH_CTRL]
+                moved = (old ^ value) & (rm.CTRL_ENABLE | (7 << rm.CTRL_GROUP_LSB))
+                return bool(moved) and not self._sharing_holds(channel=channel, ctrl=value)
             if offset == rm.CH_XFER:
                 return (value >> 20) & 0xF == 0
             return False
@@ -356,8 +360,24 @@ class SlecModel:
             if group >= self.num_groups:
                 return True
             others = sum(self.group_reserve) - self.group_reserve[group]
-            return others + (data & 0x1FF) > self.num_slots
+            if others + (data & 0x1FF) > self.num_slots:
+                return True
+            return not self._sharing_holds(group=group, reserve=data & 0x1FF)
         return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR)
+
+    def _sharing_holds(self, channel=None, ctrl=None, group=None, reserve=None):
+        """Sum over groups of max(2 R(g), E(g)) within 2 NUM_SLOTS, with one
+        CH_CTRL or one GROUP_RESERVE value replaced."""
+        reserves = list(self.group_reserve)
+        if group is not None:
+            reserves[group] = reserve
+        enabled = [0] * 8
+        for index in range(self.num_channels):
+            value = ctrl if index == channel else self.shadow[index][rm.CH_CTRL]
+            if value & rm.CTRL_ENABLE:
+                enabled[(value >> rm.CTRL_GROUP_LSB) & 7] += 1
+        total = sum(max(2 * r, e) for r, e in zip(reserves, enabled))
+        return total <= 2 * self.num_slots
 
     def write(self, addr, data, strb=0xF):
         """APB write. Returns the PSLVERR it should see."""
@@ -510,12 +530,12 @@ class SlecModel:
         if outside:
             return 0, COUNT32, True
         self.rb_addr = (self.rb_addr & ~0x7FF) | ((element + 1) & 0x7FF)
+        if kind in (rm.RB_FG, rm.RB_PARK) and element >= self.active_tail[index] * 64:
+            return 0, COUNT32, False
         if kind == rm.RB_FG:
             canceller = self.cancellers[index]
             if not canceller.fg_valid:
                 return 0, COUNT32, False
-            if element >= self.active_tail[index] * 64:
-                return 0, 0, False
             return canceller.fg_coefs[element] & COUNT32, COUNT32, False
         if kind == rm.RB_HIST:
             if not self.history_known[index]:

@@ -344,6 +344,25 @@ def test_group_reserve_sum():
     assert model.read(rm.GROUP_BASE)[0] == 3
 
 
+def test_sharing_rule():
+    model = SlecModel(num_channels=8, num_taps=64)
+    for channel in range(6):
+        configure(model, channel, group=0)
+    # 4 slots: max(2 R0, 6) + 2 R1 must stay within 8
+    assert model.write(rm.GROUP_BASE + 4, 1) is False
+    assert model.write(rm.GROUP_BASE + 4, 2) is True
+    assert model.write(rm.GROUP_BASE, 3) is False
+    assert model.write(rm.GROUP_BASE, 4) is True
+    # now max(6, 6) + max(2, 0) = 8
+    configure(model, 6, group=1)
+    assert model.write(rm.cfg_addr(7, rm.CH_CTRL), rm.ch_ctrl(group=2)) is True
+    assert model.write(rm.cfg_addr(7, rm.CH_CTRL), rm.ch_ctrl(group=1)) is False
+    assert model.write(rm.cfg_addr(5, rm.CH_CTRL), rm.ch_ctrl(group=2, hpf=False)) is True
+    assert model.write(rm.cfg_addr(5, rm.CH_CTRL), rm.ch_ctrl(enable=False, hpf=False)) is False
+    # a write that keeps ENABLE and GROUP is not checked
+    assert model.write(rm.cfg_addr(6, rm.CH_CTRL), rm.ch_ctrl(group=1, law=1)) is False
+
+
 def test_irq_w1c_and_mask():
     model = make_model()
     configure(model, 0)
@@ -374,6 +393,21 @@ def test_readback_errors():
     assert model.read(rm.RB_DATA)[2] is False
     assert model.read(rm.RB_ADDR)[0] == rm.rb_addr(rm.RB_HIST, 0, 72)
     model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_FG, 7, 63))
+    assert model.read(rm.RB_DATA) == (0, 0xFFFFFFFF, False)
+
+
+def test_taps_beyond_tail_read_zero():
+    model = SlecModel(num_channels=8, num_taps=128, frame_init=4096)
+    model.tick()
+    configure(model, 1, tail=1)
+    model.tick()
+    model.tick()
+    model.cancellers[1].set_foreground([7] * 128)
+    model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_FG, 1, 63))
+    assert model.read(rm.RB_DATA) == (7, 0xFFFFFFFF, False)
+    assert model.read(rm.RB_DATA) == (0, 0xFFFFFFFF, False)
+    model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_PARK, 1, 63))
+    assert model.read(rm.RB_DATA) == (0, 0, False)
     assert model.read(rm.RB_DATA) == (0, 0xFFFFFFFF, False)
 
 

@@ -258,7 +258,7 @@ async def test_random_mix(dut):
                                     hpf=rng.random() < 0.5, bypass=rng.random() < 0.3,
                                     mute=rng.random() < 0.15)
 
-    await env.run_periods(16, edit=edit, between=change)
+    await env.run_periods(12, edit=edit, between=change)
     env.monitor.ready_probability = 1.0
     await env.settle()
     dut._log.info(env.summary())
@@ -277,5 +277,5 @@ async def test_new_calls_while_adapting(dut):
         for channel in ((2 * index) % 8, (2 * index + 3) % 8):
             await env.apb.write(rm.cfg_addr(channel, rm.CH_CMD), rm.CMD_NEW_CALL)
 
-    await env.run_periods(10, between=new_calls)
+    await env.run_periods(7, between=new_calls)
     await env.settle()

@@ -168,6 +168,52 @@ async def test_unmapped_write_aliases(dut):
             await env.apb.read(other)
 
 
+
+@cocotb.test()
+async def test_taps_beyond_tail(dut):
+    """Foreground and park taps at or above the tail read as zero."""
+    env = await open_env(dut)
+    await env.configure(5, law=codec.ALAW, tail=1)
+    await env.configure(6, enable=False, tail=1)
+    await env.wait_tick()
+    await env.run_periods(2)
+    await env.until(env.monitor.ticks[-1] + QUIET)
+    for channel in (5, 6):
+        for kind in (rm.RB_FG, rm.RB_PARK):
+            await env.apb.write(rm.RB_ADDR, rm.rb_addr(kind, channel, 62))
+            for _ in range(6):
+                await env.apb.read(rm.RB_DATA)
+    await env.settle()
+
+
+@cocotb.test()
+async def test_sharing_rule(dut):
+    """Random CH_CTRL and GROUP_RESERVE writes against the group sharing
+    rule, in the quiet part of each period so that ENABLE meets no pass."""
+    env = await open_env(dut)
+    rng = env.rng
+    groups = env.params["NUM_GROUPS"]
+    refused = 0
+    for _ in range(4):
+        tick = env.monitor.ticks[-1]
+        await env.until(tick + QUIET)
+        while env.cycle < tick + env.model.period_cycles - 400:
+            if rng.random() < 0.3:
+                group = rng.randrange(groups)
+                addr = rm.GROUP_BASE + 4 * group
+                refused += await env.apb.write(addr, rng.randint(0, 5))
+            else:
+                channel = rng.randrange(env.num_channels)
+                addr = rm.cfg_addr(channel, rm.CH_CTRL)
+                value = rm.ch_ctrl(enable=rng.random() < 0.7, group=rng.randrange(groups),
+                                   law=rng.choice(LAWS), tail=1)
+                refused += await env.apb.write(addr, value)
+            await env.apb.read(addr)
+        await env.wait_tick()
+    await env.settle()
+    assert refused >= 10, f"only {refused} writes were refused"
+    dut._log.info(env.summary())
+
 # -----------------------------------------------------------------------------
 # First cycles after reset
 # -----------------------------------------------------------------------------

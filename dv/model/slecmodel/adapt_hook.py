@@ -1,0 +1,154 @@
+# =============================================================================
+# adapt_hook.py
+# Block model with the adaptation units attached
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+MODEL = Path(__file__).resolve().parents[1]
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+from adapt import AdaptSystem, ChannelConfig  # noqa: E402
+
+from . import regmap as rm  # noqa: E402
+from .block import SlecModel  # noqa: E402
+from .codec import FRAME_SAMPLES, encode_samples  # noqa: E402
+
+COUNT32 = 0xFFFFFFFF
+STATE_HOLD = 1 << 2
+STATE_SLOT_MASK = 0xFF00
+
+
+def to_unsigned(value):
+    return int(value) & COUNT32
+
+
+class AdaptiveSlecModel(SlecModel):
+    """The cancel-path model with the background engine, transfer control,
+    slot scheduler and copy engine running in every taken period."""
+
+    def __init__(self, **options):
+        super().__init__(**options)
+        self.adapt = AdaptSystem(num_channels=self.num_channels, num_taps=self.num_taps,
+                                 num_slots=self.num_slots, num_groups=self.num_groups,
+                                 quantum=self.quantum,
+                                 ipnlms_en=bool(options.get("ipnlms_en", 1)))
+        self.outputs = []
+        self.periods = []
+        self.xfer_counts = [0] * self.num_channels
+        self.last_record = [None] * self.num_channels
+        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD
+
+    # -------------------------------------------------------------------------
+    # Period
+    # -------------------------------------------------------------------------
+    def _take(self, period):
+        # A kept lost period needs seq_frame_lost, which these tests never raise.
+        if self.lost_kept is not None:
+            raise AssertionError("lost periods are not modelled with adaptation")
+        super()._take(period)
+
+    def _process(self, period):
+        start = len(self.expected)
+        super()._process(period)
+        output = self._adapt_period(period)
+
+        added = list(self.expected)[start:]
+        for position, entry in enumerate(added):
+            channel = entry.channel
+            if self.active_mute[channel] or self.active_bypass[channel]:
+                continue
+            words = encode_samples(entry.law, output.send_out[channel])
+            self.expected[start + position] = entry._replace(words=words)
+
+    def _adapt_period(self, period):
+        adapt = self.adapt
+        adapt.quantum = self.quantum
+        adapt.sched.reserve = list(self.group_reserve[:self.num_groups])
+
+        frames = {}
+        silence = [0] * FRAME_SAMPLES
+        for channel in range(self.num_channels):
+            registers = self.shadow[channel]
+            tags = period.tags[channel]
+            adapt.shadow[channel] = ChannelConfig.from_registers(
+                registers[rm.CH_CTRL], registers[rm.CH_ADAPT], registers[rm.CH_XFER],
+                registers[rm.CH_TIME], enable=tags.enable)
+            adapt.new_call_pending[channel] = tags.new_call
+            if tags.enable:
+                x = period.frames[rm.STREAM_RIN].get(channel)
+                z = period.frames[rm.STREAM_SIN].get(channel)
+                frames[channel] = (x[1] if x else silence, z[1] if z else silence)
+
+        output = adapt.period(frames)
+        for record in output.records:
+            self.last_record[record.channel] = record
+        for channel in output.transfers:
+            self.xfer_counts[channel] = min(self.xfer_counts[channel] + 1, COUNT32)
+            self._event(rm.STREAM_RIN, rm.EV_TRANSFER, channel)
+
+        enabled = sum(1 for tags in period.tags if tags.enable)
+        self.outputs.append(output)
+        self.periods.append((period.index, enabled, len(output.slots)))
+        return output
+
+    # -------------------------------------------------------------------------
+    # Registers
+    # -------------------------------------------------------------------------
+    def write(self, addr, data, strb=0xF):
+        error = super().write(addr, data, strb)
+        is_command = (addr >= rm.CH_CFG_BASE and addr < rm.CH_STAT_BASE
+                      and addr % rm.CH_STRIDE == rm.CH_CMD)
+        if not error and is_command and data & rm.CMD_CLR_STATS:
+            self.xfer_counts[(addr - rm.CH_CFG_BASE) // rm.CH_STRIDE] = 0
+        return error
+
+    def _read_stats(self, addr):
+        value, mask, error = super()._read_stats(addr)
+        channel = (addr - rm.CH_STAT_BASE) // rm.CH_STRIDE
+        offset = addr % rm.CH_STRIDE
+        if error or channel >= self.num_channels:
+            return value, mask, error
+        record = self.last_record[channel]
+
+        if offset == rm.ST_XFER_COUNT:
+            return self.xfer_counts[channel], COUNT32, False
+        if offset == rm.ST_STATE:
+            entry = self.adapt.sched.table[channel]
+            value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
+            mask = self.state_mask
+            if entry.hold:
+                value |= STATE_HOLD | (entry.slot << 8)
+                mask |= STATE_SLOT_MASK
+            return value, mask, False
+        if offset in (rm.ST_ERL, rm.ST_ERLE) and record is not None:
+            level = record.erl if offset == rm.ST_ERL else record.erle
+            return to_unsigned(level), COUNT32, False
+        return value, mask, error
+
+    def _read_readback(self):
+        kind, index, element, outside = self._readback_target()
+        if outside or kind == rm.RB_HIST:
+            return super()._read_readback()
+        self.rb_addr = (self.rb_addr & ~0x7FF) | ((element + 1) & 0x7FF)
+        memory = self.adapt.memory
+        if kind == rm.RB_BG:
+            owner = self.adapt.sched.owner[index]
+            tail = self.adapt.active[owner].tail * 64 if owner is not None else 0
+            if not memory.bg_valid[index]:
+                return 0, COUNT32, False
+            # Words past the owner's tail are never written, so their RAM
+            # contents are unknown.
+            if element >= tail:
+                return 0, 0, False
+            return to_unsigned(memory.background[index][element]), COUNT32, False
+        valid = memory.fg_valid if kind == rm.RB_FG else memory.park_valid
+        region = memory.foreground if kind == rm.RB_FG else memory.park
+        if not valid[index] or element >= self.active_tail[index] * 64:
+            return 0, COUNT32, False
+        return to_unsigned(region[index][element]), COUNT32, False
+
+
+__all__ = ["AdaptiveSlecModel"]
