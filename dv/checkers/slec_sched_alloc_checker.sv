@@ -36,14 +36,16 @@ module slec_sched_alloc_checker #(
     input wire [CH_W-1:0] release_channel,
     input wire [SL_W-1:0] release_slot,
 
-    input wire        xfer_req_valid,
-    input wire        xfer_req_ready,
-    input wire        copy_cmd_valid,
-    input wire        copy_cmd_ready,
-    input wire [31:0] copy_cmd_bits,
-    input wire        stat_valid,
-    input wire        stat_ready,
-    input wire [47:0] stat_bits,
+    input wire            xfer_req_valid,
+    input wire            xfer_req_ready,
+    input wire            copy_cmd_valid,
+    input wire            copy_cmd_ready,
+    input wire [    31:0] copy_cmd_bits,
+    input wire            copy_done,
+    input wire [CH_W+1:0] copy_outstanding,
+    input wire            stat_valid,
+    input wire            stat_ready,
+    input wire [    47:0] stat_bits,
 
     input wire [     3:0] ctrl_state,
     input wire            ctrl_quantum,
@@ -125,6 +127,9 @@ module slec_sched_alloc_checker #(
 
   a_cls_window :
   assert property (@(posedge clk) disable iff (off) cls_valid && cls_ready |-> !pass_busy);
+
+  a_copy_done_expected :
+  assert property (@(posedge clk) disable iff (off) copy_done |-> copy_outstanding != 0);
 
   a_xfer_window :
   assert property (@(posedge clk) disable iff (off)
@@ -347,6 +352,8 @@ bind slec_sched_alloc slec_sched_alloc_checker #(
     .copy_cmd_valid      (copy_cmd_valid),
     .copy_cmd_ready      (copy_cmd_ready),
     .copy_cmd_bits       (32'({copy_cmd_kind, copy_cmd_channel, copy_cmd_slot, copy_cmd_tail})),
+    .copy_done           (copy_done),
+    .copy_outstanding    (u_ctrl.outstanding_reg),
     .stat_valid          (stat_valid),
     .stat_ready          (stat_ready),
     .stat_bits           (48'({stat_channel, stat_id, stat_value})),

@@ -74,9 +74,10 @@ module slec_sched_alloc_formal #(
 
   wire                    in_process = (phase_reg == PH_PROCESS);
   wire                    xfer_valid = (phase_reg == PH_XFER) && any_xfer_valid && !xfer_sent_reg;
-  wire                    copy_take = copy_cmd_valid && any_copy_ready;
-  wire                    copy_done = any_copy_done && (outstanding_reg != 6'd0);
+  wire                    copy_take = rst_n && copy_cmd_valid && any_copy_ready;
+  wire                    copy_done = rst_n && any_copy_done && (outstanding_reg != 6'd0);
 
+  // The engine takes and finishes nothing while the block is in reset.
   // Fair environment: every wait ends within three cycles
   always @(*) begin
 `ifdef ENV_READY
