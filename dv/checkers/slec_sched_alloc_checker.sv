@@ -3,6 +3,8 @@
 // Slot allocation handshake, ownership and sharing assertions
 // =============================================================================
 
+`include "slec_defs.vh"
+
 module slec_sched_alloc_checker #(
     parameter NUM_CHANNELS = 512,
     parameter NUM_SLOTS    = NUM_CHANNELS / 2,
