@@ -3,6 +3,8 @@
 # Verilator build and cocotb run for the test suites
 # =============================================================================
 
+import fcntl
+import hashlib
 import os
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -76,29 +78,58 @@ def _build(runner, sources, parameters, defines, toplevel, build_dir):
     )
 
 
+def build_key(toplevel, sources, parameters, defines):
+    """Digest of everything that shapes a Verilator model."""
+    digest = hashlib.sha256()
+    for item in (toplevel, repr(sorted((parameters or {}).items())),
+                 repr(sorted((defines or {}).items())), repr(VERILATOR_ARGS)):
+        digest.update(item.encode())
+    headers = sorted(Path(rtl_path("rtl/include")).glob("*.vh"))
+    for path in list(sources) + headers:
+        digest.update(str(path).encode())
+        digest.update(Path(path).read_bytes())
+    return digest.hexdigest()[:16]
+
+
+def model(name, toplevel, sources, parameters, defines):
+    """Build a model once per digest; tests with the same build share it."""
+    key = build_key(toplevel, sources, parameters, defines)
+    model_dir = BUILD / "models" / f"{toplevel}_{key}"
+    model_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(model_dir.parent / f"{toplevel}_{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = model_dir / "built"
+        if not stamp.exists():
+            runner = get_runner("verilator")
+            try:
+                _build(runner, sources, parameters, defines, toplevel, model_dir)
+            except (SystemExit, Exception) as error:
+                raise RuntimeError(f"BUILD_FAILED {name}: {error}") from None
+            stamp.write_text(key + "\n")
+    return model_dir
+
+
 def run(name, toplevel, sources, test_module, parameters=None, seed=1,
         defines=None, test_dir=None, extra_env=None, testcase=None):
-    """Build toplevel under build/<name> and run test_module against it.
+    """Build toplevel (or reuse its model) and run test_module against it.
 
     Fails the calling pytest test when any cocotb test fails or none ran.
     """
-    build_dir = BUILD / (name + ("_mutant" if RTL_COPY else ""))
     sources = [redirect(s) for s in sources]
-    runner = get_runner("verilator")
-    try:
-        _build(runner, sources, parameters, defines, toplevel, build_dir)
-    except (SystemExit, Exception) as error:
-        raise RuntimeError(f"BUILD_FAILED {name}: {error}") from None
-    results = runner.test(
+    model_dir = model(name, toplevel, sources, parameters, defines)
+    work_dir = BUILD / name
+    work_dir.mkdir(parents=True, exist_ok=True)
+    results = get_runner("verilator").test(
         test_module=test_module,
         hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        test_dir=test_dir or build_dir,
+        hdl_toplevel_lang="verilog",
+        build_dir=model_dir,
+        test_dir=test_dir or work_dir,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=extra_env or {},
         testcase=testcase,
-        results_xml=str(Path(build_dir) / "results.xml"),
+        results_xml=str(work_dir / "results.xml"),
     )
     tree = ElementTree.parse(results)
     cases = tree.findall(".//testcase")
