@@ -19,6 +19,7 @@ from .codec import FRAME_SAMPLES, encode_samples  # noqa: E402
 COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
 STATE_SLOT_MASK = 0xFF00
+LEVEL_MASK = 0xFFFF
 
 
 def to_unsigned(value):
@@ -123,9 +124,11 @@ class AdaptiveSlecModel(SlecModel):
                 value |= STATE_HOLD | (entry.slot << 8)
                 mask |= STATE_SLOT_MASK
             return value, mask, False
+        # The level fields are 16 bits wide and the bits above them are
+        # not specified
         if offset in (rm.ST_ERL, rm.ST_ERLE) and record is not None:
             level = record.erl if offset == rm.ST_ERL else record.erle
-            return to_unsigned(level), COUNT32, False
+            return level & LEVEL_MASK, LEVEL_MASK, False
         return value, mask, error
 
     def _read_readback(self):
