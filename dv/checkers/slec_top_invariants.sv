@@ -1,0 +1,787 @@
+// =============================================================================
+// slec_top_invariants.sv
+// Foreground, ownership and region invariants across units
+// =============================================================================
+
+`include "slec_defs.vh"
+
+module slec_top_invariants #(
+    parameter NUM_CHANNELS = 512,
+    parameter NUM_TAPS     = 1024,
+    parameter NUM_SLOTS    = NUM_CHANNELS / 2,
+    parameter CH_W         = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1,
+    parameter SL_W         = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1,
+    parameter WORD_W       = $clog2(NUM_TAPS / `SLEC_WORD_TAPS),
+    parameter HIST_AW      = $clog2(NUM_CHANNELS * (NUM_TAPS / `SLEC_FRAME_SAMPLES + 1))
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Sequencer
+    input logic [`SLEC_PHASE_W-1:0] seq_phase,
+    input logic                     seq_process_start,
+    input logic                     seq_boundary_start,
+    input logic                     seq_frame_lost,
+    input logic                     seq_hist_start,
+
+    // Initialization and apply broadcast
+    input logic                   init_valid,
+    input logic [       CH_W-1:0] init_index,
+    input logic                   apply_valid,
+    input logic [       CH_W-1:0] apply_channel,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the transfer and tail fields are shadowed.
+    input logic [`SLEC_CFG_W-1:0] apply_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                   apply_new_call,
+    input logic                   apply_tail_change,
+
+    // Grant and release events
+    input logic            grant_valid,
+    input logic [CH_W-1:0] grant_channel,
+    input logic [SL_W-1:0] grant_slot,
+    input logic            release_valid,
+    input logic [CH_W-1:0] release_channel,
+    input logic [SL_W-1:0] release_slot,
+
+    // Slot stream
+    input logic            slot_valid,
+    input logic            slot_ready,
+    input logic [SL_W-1:0] slot_index,
+    input logic [CH_W-1:0] slot_channel,
+    input logic            slot_occupied,
+    input logic            slot_last,
+
+    // Transfer requests and copy commands
+    input logic                    xfer_done,
+    input logic                    xfer_req_valid,
+    input logic                    xfer_req_ready,
+    input logic [        CH_W-1:0] xfer_req_channel,
+    input logic [        SL_W-1:0] xfer_req_slot,
+    input logic [`SLEC_TAIL_W-1:0] xfer_req_tail,
+    input logic                    copy_cmd_valid,
+    input logic                    copy_cmd_ready,
+    input logic [`SLEC_COPY_W-1:0] copy_cmd_kind,
+    input logic [        CH_W-1:0] copy_cmd_channel,
+    input logic [        SL_W-1:0] copy_cmd_slot,
+    input logic [`SLEC_TAIL_W-1:0] copy_cmd_tail,
+    input logic                    copy_done,
+
+    // Transfer control evaluation stage
+    input logic            eval_write,
+    input logic [CH_W-1:0] eval_channel,
+    input logic            eval_end,
+    input logic            eval_qualify,
+    input logic            eval_request,
+
+    // History commit
+    input logic            hist_wr_valid,
+    input logic            hist_wr_ready,
+    input logic [CH_W-1:0] hist_wr_channel,
+    input logic            hist_advance,
+
+    // Background engine
+    input logic            bg_coef_rd_req_valid,
+    input logic [SL_W-1:0] bg_coef_rd_req_slot,
+    input logic            bg_coef_wr_valid,
+    input logic [SL_W-1:0] bg_coef_wr_slot,
+    input logic            bg_bgv_set_valid,
+    input logic [SL_W-1:0] bg_bgv_set_slot,
+    input logic            bg_hist_req_valid,
+    input logic            bg_hist_req_ready,
+    input logic [CH_W-1:0] bg_hist_req_channel,
+    input logic            bg_sin_req_valid,
+    input logic            bg_sin_req_ready,
+    input logic [CH_W-1:0] bg_sin_req_channel,
+    input logic            bg_fst_valid,
+    input logic [CH_W-1:0] bg_fst_channel,
+    input logic [SL_W-1:0] bg_run_slot,
+    input logic [CH_W-1:0] bg_run_channel,
+    input logic [SL_W-1:0] bg_prefetch_slot,
+
+    // Memory ports
+    input logic                         copy_start,
+    input logic                         copy_fg_ce,
+    input logic                         copy_fg_we,
+    input logic                         copy_park_ce,
+    input logic                         copy_park_we,
+    input logic [                  1:0] copy_bg_ce,
+    input logic                         copy_bg_we,
+    input logic                         fg_ram_ce,
+    input logic                         fg_ram_we,
+    input logic [      CH_W+WORD_W-1:0] fg_ram_addr,
+    input logic                         park_ram_ce,
+    input logic                         park_ram_we,
+    input logic [      CH_W+WORD_W-1:0] park_ram_addr,
+    input logic [                  1:0] bg_ram_ce,
+    input logic [                  1:0] bg_ram_we,
+    input logic [2*(SL_W+WORD_W-1)-1:0] bg_ram_addr,
+    input logic                         hist_ram_ce,
+    input logic                         hist_ram_we,
+    input logic [          HIST_AW-1:0] hist_ram_addr,
+    input logic [     NUM_CHANNELS-1:0] fgv_bits
+);
+
+  localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
+  localparam HIST_WORDS = NUM_TAPS / `SLEC_FRAME_SAMPLES + 1;
+  localparam BG_AW = SL_W + WORD_W - 1;
+  localparam QUEUE = 8;
+  localparam QUEUE_W = 3;
+  localparam [`SLEC_COPY_W-1:0] TRANSFER = `SLEC_COPY_TRANSFER;
+  localparam [`SLEC_COPY_W-1:0] PARK = `SLEC_COPY_PARK;
+  localparam [`SLEC_COPY_W-1:0] WARM = `SLEC_COPY_WARM;
+
+  // ===========================================================================
+  // Arming
+  // ===========================================================================
+  // Shadow state is only meaningful once a reset has been seen, because the
+  // design starts from random values.
+  logic armed_reg;
+  wire  off = !rst_n || !armed_reg;
+
+  initial armed_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed_reg <= 1'b1;
+  end
+
+  logic [`SLEC_PHASE_W-1:0] phase_prev_reg;
+
+  always_ff @(posedge clk) phase_prev_reg <= seq_phase;
+
+  wire in_boundary = (seq_phase == `SLEC_PHASE_BOUNDARY);
+  wire in_process = (seq_phase == `SLEC_PHASE_PROCESS);
+  wire leave_boundary = (phase_prev_reg == `SLEC_PHASE_BOUNDARY) && !in_boundary;
+
+  function automatic logic [6:0] tail_words(input logic [`SLEC_TAIL_W-1:0] tail);
+    logic [6:0] words = {tail, 2'b00};
+    return (words > 7'(FG_WORDS)) ? 7'(FG_WORDS) : words;
+  endfunction
+
+  // ===========================================================================
+  // Channel configuration shadow
+  // ===========================================================================
+  logic [NUM_CHANNELS-1:0] enable_reg;
+  logic [NUM_CHANNELS-1:0] inhibit_reg;
+  logic [`SLEC_TAIL_W-1:0] tail_reg[NUM_CHANNELS];
+  logic [3:0] d_reg[NUM_CHANNELS];
+  logic [1:0] msel_reg[NUM_CHANNELS];
+
+  wire [1:0] apply_msel = apply_cfg[`SLEC_CFG_MSEL_MSB:`SLEC_CFG_MSEL_LSB];
+  wire apply_reset = apply_valid && (apply_new_call || apply_tail_change);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg  <= '0;
+      inhibit_reg <= '0;
+    end else if (init_valid) begin
+      enable_reg[init_index]  <= 1'b0;
+      inhibit_reg[init_index] <= 1'b0;
+      tail_reg[init_index]    <= '0;
+      d_reg[init_index]       <= '0;
+      msel_reg[init_index]    <= '0;
+    end else if (apply_valid) begin
+      enable_reg[apply_channel]  <= apply_cfg[`SLEC_CFG_ENABLE];
+      inhibit_reg[apply_channel] <= apply_cfg[`SLEC_CFG_INHIBIT];
+      tail_reg[apply_channel]    <= apply_cfg[`SLEC_CFG_TAIL_MSB:`SLEC_CFG_TAIL_LSB];
+      d_reg[apply_channel]       <= apply_cfg[`SLEC_CFG_D_MSB:`SLEC_CFG_D_LSB];
+      msel_reg[apply_channel]    <= apply_msel;
+    end
+  end
+
+  // ===========================================================================
+  // Slot ownership
+  // ===========================================================================
+  logic [   NUM_SLOTS-1:0] slot_used_reg;
+  logic [        CH_W-1:0] slot_owner_reg    [   NUM_SLOTS];
+  logic [NUM_CHANNELS-1:0] channel_holds_reg;
+  logic [        SL_W-1:0] channel_slot_reg  [NUM_CHANNELS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_used_reg     <= '0;
+      channel_holds_reg <= '0;
+    end else begin
+      if (release_valid) begin
+        slot_used_reg[release_slot]        <= 1'b0;
+        channel_holds_reg[release_channel] <= 1'b0;
+      end
+      if (grant_valid) begin
+        slot_used_reg[grant_slot]        <= 1'b1;
+        slot_owner_reg[grant_slot]       <= grant_channel;
+        channel_holds_reg[grant_channel] <= 1'b1;
+        channel_slot_reg[grant_channel]  <= grant_slot;
+      end
+    end
+  end
+
+  a_grant_slot_free :
+  assert property (@(posedge clk) disable iff (off) grant_valid |-> !slot_used_reg[grant_slot]);
+
+  a_grant_channel_free :
+  assert property (@(posedge clk) disable iff (off)
+    grant_valid |-> !channel_holds_reg[grant_channel]);
+
+  a_release_pair :
+  assert property (@(posedge clk) disable iff (off)
+    release_valid |-> slot_used_reg[release_slot] && channel_holds_reg[release_channel]
+                      && slot_owner_reg[release_slot] == release_channel
+                      && channel_slot_reg[release_channel] == release_slot);
+
+  a_ownership_in_boundary :
+  assert property (@(posedge clk) disable iff (off) grant_valid || release_valid |-> in_boundary);
+
+  // ---------------------------------------------------------------------------
+  // Slot stream of the period
+  // ---------------------------------------------------------------------------
+  logic [          SL_W:0] stream_next_reg;
+  logic [   NUM_SLOTS-1:0] stream_occupied_reg;
+  logic [        CH_W-1:0] stream_channel_reg                     [   NUM_SLOTS];
+  logic [NUM_CHANNELS-1:0] stream_named_reg;
+  logic [        SL_W-1:0] stream_slot_reg                        [NUM_CHANNELS];
+
+  wire                     stream_take = slot_valid && slot_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seq_process_start) begin
+      stream_next_reg     <= '0;
+      stream_occupied_reg <= '0;
+      stream_named_reg    <= '0;
+    end else if (stream_take) begin
+      stream_next_reg                 <= stream_next_reg + 1'b1;
+      stream_occupied_reg[slot_index] <= slot_occupied;
+      stream_channel_reg[slot_index]  <= slot_channel;
+      if (slot_occupied) begin
+        stream_named_reg[slot_channel] <= 1'b1;
+        stream_slot_reg[slot_channel]  <= slot_index;
+      end
+    end
+  end
+
+  a_stream_in_process :
+  assert property (@(posedge clk) disable iff (off) stream_take |-> in_process);
+
+  a_stream_order :
+  assert property (@(posedge clk) disable iff (off)
+    stream_take |-> stream_next_reg == {1'b0, slot_index}
+                    && slot_last == (32'(slot_index) == NUM_SLOTS - 1));
+
+  a_stream_owner :
+  assert property (@(posedge clk) disable iff (off)
+    stream_take |-> slot_occupied == slot_used_reg[slot_index]
+                    && (!slot_occupied || slot_owner_reg[slot_index] == slot_channel));
+
+  a_stream_channel_once :
+  assert property (@(posedge clk) disable iff (off)
+    stream_take && slot_occupied |-> !stream_named_reg[slot_channel]);
+
+  // ===========================================================================
+  // Qualifying intervals and transfer requests
+  // ===========================================================================
+  logic [NUM_CHANNELS-1:0] spoiled_reg;
+  logic [NUM_CHANNELS-1:0] ended_now_reg;
+  logic [NUM_CHANNELS-1:0] request_owed_reg;
+  logic [NUM_CHANNELS-1:0] copy_owed_reg;
+  logic [3:0] qualified_reg[NUM_CHANNELS];
+  logic [6:0] frames_reg[NUM_CHANNELS];
+  logic [SL_W-1:0] request_slot_reg[NUM_CHANNELS];
+  logic [SL_W-1:0] copy_slot_reg[NUM_CHANNELS];
+
+  wire [3:0] eval_qualified = qualified_reg[eval_channel];
+  wire [4:0] eval_count = {1'b0, eval_qualified} + 5'd1;
+  wire eval_due = eval_count >= {1'b0, d_reg[eval_channel]};
+  wire [6:0] eval_frames = frames_reg[eval_channel] + 7'd1;
+  wire [6:0] eval_length = 7'd8 << msel_reg[eval_channel];
+  wire eval_expect = eval_end && eval_qualify && eval_due;
+
+  wire request_take = xfer_req_valid && xfer_req_ready;
+  wire command_take = copy_cmd_valid && copy_cmd_ready;
+  wire command_transfer = command_take && copy_cmd_kind == TRANSFER;
+  wire grant_spoils = grant_valid && !ended_now_reg[grant_channel];
+  wire release_spoils = release_valid && !ended_now_reg[release_channel];
+
+  // A grant in the BOUNDARY that ended the channel's interval opens the next
+  // interval with the slot, so only later grants and releases spoil it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spoiled_reg      <= '1;
+      ended_now_reg    <= '0;
+      request_owed_reg <= '0;
+      copy_owed_reg    <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        qualified_reg[c] <= '0;
+        frames_reg[c]    <= '0;
+      end
+    end else begin
+      if (seq_boundary_start) begin
+        ended_now_reg <= '0;
+        if (seq_frame_lost) spoiled_reg <= '1;
+      end
+
+      if (apply_valid && (apply_reset || apply_msel != msel_reg[apply_channel])) begin
+        spoiled_reg[apply_channel]   <= 1'b1;
+        qualified_reg[apply_channel] <= '0;
+      end
+      if (grant_spoils) spoiled_reg[grant_channel] <= 1'b1;
+      if (release_spoils) spoiled_reg[release_channel] <= 1'b1;
+
+      if (eval_write) begin
+        if (eval_end) begin
+          spoiled_reg[eval_channel]   <= 1'b0;
+          ended_now_reg[eval_channel] <= 1'b1;
+          frames_reg[eval_channel]    <= '0;
+          qualified_reg[eval_channel] <= (eval_qualify && !eval_due) ? eval_count[3:0] : 4'd0;
+        end else begin
+          if (!channel_holds_reg[eval_channel]) spoiled_reg[eval_channel] <= 1'b1;
+          if (frames_reg[eval_channel] != 7'h7F) frames_reg[eval_channel] <= eval_frames;
+        end
+      end
+
+      if (request_take) request_owed_reg[xfer_req_channel] <= 1'b0;
+      if (eval_write && eval_expect) begin
+        request_owed_reg[eval_channel] <= 1'b1;
+        request_slot_reg[eval_channel] <= channel_slot_reg[eval_channel];
+      end
+
+      if (command_transfer) copy_owed_reg[copy_cmd_channel] <= 1'b0;
+      if (request_take) begin
+        copy_owed_reg[xfer_req_channel] <= 1'b1;
+        copy_slot_reg[xfer_req_channel] <= xfer_req_slot;
+      end
+    end
+  end
+
+  a_qualify_held :
+  assert property (@(posedge clk) disable iff (off)
+    eval_write && eval_end && eval_qualify |-> channel_holds_reg[eval_channel]
+                                               && !spoiled_reg[eval_channel]);
+
+  a_qualify_config :
+  assert property (@(posedge clk) disable iff (off)
+    eval_write && eval_end && eval_qualify |-> enable_reg[eval_channel]
+                                               && !inhibit_reg[eval_channel]);
+
+  a_qualify_length :
+  assert property (@(posedge clk) disable iff (off)
+    eval_write && eval_end && eval_qualify |-> eval_frames == eval_length);
+
+  a_request_after_d :
+  assert property (@(posedge clk) disable iff (off) eval_write |-> eval_request == eval_expect);
+
+  a_request_owed :
+  assert property (@(posedge clk) disable iff (off)
+    request_take |-> request_owed_reg[xfer_req_channel]
+                     && request_slot_reg[xfer_req_channel] == xfer_req_slot
+                     && xfer_req_tail == tail_reg[xfer_req_channel]);
+
+  a_request_slot_held :
+  assert property (@(posedge clk) disable iff (off)
+    request_take |-> channel_holds_reg[xfer_req_channel]
+                     && slot_used_reg[xfer_req_slot]
+                     && slot_owner_reg[xfer_req_slot] == xfer_req_channel);
+
+  a_requests_sent :
+  assert property (@(posedge clk) disable iff (off) xfer_done |-> request_owed_reg == '0);
+
+  // ===========================================================================
+  // Copy commands against their causes
+  // ===========================================================================
+  logic [NUM_CHANNELS-1:0] park_owed_reg;
+  logic [NUM_CHANNELS-1:0] warm_owed_reg;
+  logic [SL_W-1:0] park_slot_reg[NUM_CHANNELS];
+  logic [SL_W-1:0] warm_slot_reg[NUM_CHANNELS];
+
+  // The allocation queues a park or warm load in the cycle that registers
+  // its release or grant event, so the command can be accepted in the same
+  // cycle as the event.
+  wire command_park = command_take && copy_cmd_kind == PARK;
+  wire command_warm = command_take && copy_cmd_kind == WARM;
+  wire park_now = release_valid && release_channel == copy_cmd_channel
+                  && release_slot == copy_cmd_slot;
+  wire warm_now = grant_valid && grant_channel == copy_cmd_channel && grant_slot == copy_cmd_slot;
+  wire park_early = command_park && release_valid && release_channel == copy_cmd_channel;
+  wire warm_early = command_warm && grant_valid && grant_channel == copy_cmd_channel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_owed_reg <= '0;
+      warm_owed_reg <= '0;
+    end else begin
+      if (command_park) park_owed_reg[copy_cmd_channel] <= 1'b0;
+      if (command_warm) warm_owed_reg[copy_cmd_channel] <= 1'b0;
+      if (release_valid && !park_early) begin
+        park_owed_reg[release_channel] <= 1'b1;
+        park_slot_reg[release_channel] <= release_slot;
+      end
+      if (grant_valid && !warm_early) begin
+        warm_owed_reg[grant_channel] <= 1'b1;
+        warm_slot_reg[grant_channel] <= grant_slot;
+      end
+    end
+  end
+
+  a_command_tail :
+  assert property (@(posedge clk) disable iff (off)
+    command_take |-> copy_cmd_tail == tail_reg[copy_cmd_channel]);
+
+  a_transfer_requested :
+  assert property (@(posedge clk) disable iff (off)
+    command_transfer |-> copy_owed_reg[copy_cmd_channel]
+                         && copy_slot_reg[copy_cmd_channel] == copy_cmd_slot);
+
+  a_park_released :
+  assert property (@(posedge clk) disable iff (off)
+    command_park |-> park_now || (park_owed_reg[copy_cmd_channel]
+                                  && park_slot_reg[copy_cmd_channel] == copy_cmd_slot));
+
+  a_warm_granted :
+  assert property (@(posedge clk) disable iff (off)
+    command_warm |-> warm_now || (warm_owed_reg[copy_cmd_channel]
+                                  && warm_slot_reg[copy_cmd_channel] == copy_cmd_slot));
+
+  a_boundary_complete :
+  assert property (@(posedge clk) disable iff (off)
+    leave_boundary |-> copy_owed_reg == '0 && park_owed_reg == '0 && warm_owed_reg == '0);
+
+  // ===========================================================================
+  // Copy engine accesses
+  // ===========================================================================
+  // The engine takes commands in order. Reads belong to the command started
+  // last. Writes belong to the oldest command not yet done, which holds
+  // because every write of a command lands before its done pulse.
+  logic [`SLEC_COPY_W-1:0] queue_kind[QUEUE];
+  logic [CH_W-1:0] queue_channel[QUEUE];
+  logic [SL_W-1:0] queue_slot[QUEUE];
+  logic [6:0] queue_words[QUEUE];
+  logic [QUEUE_W:0] push_ptr_reg;
+  logic [QUEUE_W:0] start_ptr_reg;
+  logic [QUEUE_W:0] done_ptr_reg;
+  logic [6:0] written_reg;
+
+  wire [QUEUE_W-1:0] rd_index = QUEUE_W'(start_ptr_reg - 1'b1);
+  wire [QUEUE_W-1:0] wr_index = done_ptr_reg[QUEUE_W-1:0];
+  wire open_command = start_ptr_reg != done_ptr_reg;
+  wire [`SLEC_COPY_W-1:0] rd_kind = queue_kind[rd_index];
+  wire [CH_W-1:0] rd_channel = queue_channel[rd_index];
+  wire [SL_W-1:0] rd_slot = queue_slot[rd_index];
+  wire [6:0] rd_words = queue_words[rd_index];
+  wire [`SLEC_COPY_W-1:0] wr_kind = queue_kind[wr_index];
+  wire [CH_W-1:0] wr_channel = queue_channel[wr_index];
+  wire [SL_W-1:0] wr_slot = queue_slot[wr_index];
+  wire [6:0] wr_words = queue_words[wr_index];
+
+  wire rd_warm = open_command && rd_kind == WARM;
+  wire rd_from_bg = open_command && rd_kind != WARM;
+  wire wr_transfer = open_command && wr_kind == TRANSFER;
+  wire wr_park = open_command && wr_kind == PARK;
+  wire wr_warm = open_command && wr_kind == WARM;
+
+  wire copy_fg_write = copy_fg_ce && copy_fg_we;
+  wire copy_park_write = copy_park_ce && copy_park_we;
+  wire copy_bg_write = (|copy_bg_ce) && copy_bg_we;
+  wire copy_write = copy_fg_write || copy_park_write || copy_bg_write;
+  wire transfer_last = copy_fg_write && wr_transfer && written_reg + 7'd1 == wr_words;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_ptr_reg  <= '0;
+      start_ptr_reg <= '0;
+      done_ptr_reg  <= '0;
+      written_reg   <= '0;
+    end else begin
+      if (command_take) begin
+        queue_kind[push_ptr_reg[QUEUE_W-1:0]]    <= copy_cmd_kind;
+        queue_channel[push_ptr_reg[QUEUE_W-1:0]] <= copy_cmd_channel;
+        queue_slot[push_ptr_reg[QUEUE_W-1:0]]    <= copy_cmd_slot;
+        queue_words[push_ptr_reg[QUEUE_W-1:0]]   <= tail_words(copy_cmd_tail);
+        push_ptr_reg                             <= push_ptr_reg + 1'b1;
+      end
+      if (copy_start) start_ptr_reg <= start_ptr_reg + 1'b1;
+      if (copy_done) begin
+        done_ptr_reg <= done_ptr_reg + 1'b1;
+        written_reg  <= '0;
+      end else if (copy_write) begin
+        written_reg <= written_reg + 7'd1;
+      end
+    end
+  end
+
+  a_copy_start_owed :
+  assert property (@(posedge clk) disable iff (off) copy_start |-> start_ptr_reg != push_ptr_reg);
+
+  a_copy_done_whole :
+  assert property (@(posedge clk) disable iff (off)
+    copy_done |-> open_command && written_reg == wr_words);
+
+  a_copy_write_owed :
+  assert property (@(posedge clk) disable iff (off)
+    copy_write |-> open_command && written_reg < wr_words);
+
+  // ---------------------------------------------------------------------------
+  // Foreground memory
+  // ---------------------------------------------------------------------------
+  a_fg_write_in_boundary :
+  assert property (@(posedge clk) disable iff (off) fg_ram_ce && fg_ram_we |-> in_boundary);
+
+  a_fg_write_by_transfer :
+  assert property (@(posedge clk) disable iff (off)
+    fg_ram_ce && fg_ram_we |-> copy_fg_write && wr_transfer);
+
+  a_fg_write_order :
+  assert property (@(posedge clk) disable iff (off)
+    copy_fg_write |-> fg_ram_ce && fg_ram_we && fg_ram_addr == {wr_channel, written_reg[WORD_W-1:0]});
+
+  a_fg_read_region :
+  assert property (@(posedge clk) disable iff (off)
+    copy_fg_ce && !copy_fg_we |-> fg_ram_ce && !fg_ram_we && rd_warm
+                                  && fg_ram_addr[CH_W+WORD_W-1:WORD_W] == rd_channel
+                                  && 7'(fg_ram_addr[WORD_W-1:0]) < rd_words);
+
+  // FG-valid rises only in the cycle after the last word of a transfer into
+  // that channel, and falls only after a new call or tail change of it.
+  logic                    transfer_done_reg;
+  logic [        CH_W-1:0] transfer_channel_reg;
+  logic [NUM_CHANNELS-1:0] fgv_prev_reg;
+  logic [NUM_CHANNELS-1:0] fgv_clear_mask_reg;
+
+  always_ff @(posedge clk) begin
+    transfer_done_reg    <= transfer_last;
+    transfer_channel_reg <= wr_channel;
+    fgv_prev_reg         <= fgv_bits;
+    fgv_clear_mask_reg   <= '0;
+    if (init_valid) fgv_clear_mask_reg[init_index] <= 1'b1;
+    if (apply_reset) fgv_clear_mask_reg[apply_channel] <= 1'b1;
+  end
+
+  wire [NUM_CHANNELS-1:0] fgv_rise = fgv_bits & ~fgv_prev_reg;
+  wire [NUM_CHANNELS-1:0] fgv_fall = ~fgv_bits & fgv_prev_reg;
+  wire [NUM_CHANNELS-1:0] fgv_set_mask = transfer_done_reg ? (NUM_CHANNELS'(1) << transfer_channel_reg) : '0;
+
+  a_fgv_set_by_transfer :
+  assert property (@(posedge clk) disable iff (off)
+    fgv_rise != '0 |-> (fgv_rise & ~fgv_set_mask) == '0 && phase_prev_reg == `SLEC_PHASE_BOUNDARY);
+
+  a_fgv_clear_by_reset :
+  assert property (@(posedge clk) disable iff (off) (fgv_fall & ~fgv_clear_mask_reg) == '0);
+
+  // ---------------------------------------------------------------------------
+  // Park and background memories
+  // ---------------------------------------------------------------------------
+  a_park_write_region :
+  assert property (@(posedge clk) disable iff (off)
+    copy_park_write |-> park_ram_ce && park_ram_we && wr_park
+                        && park_ram_addr == {wr_channel, written_reg[WORD_W-1:0]});
+
+  a_park_read_region :
+  assert property (@(posedge clk) disable iff (off)
+    copy_park_ce && !copy_park_we |-> park_ram_ce && !park_ram_we && rd_warm
+                                      && park_ram_addr[CH_W+WORD_W-1:WORD_W] == rd_channel
+                                      && 7'(park_ram_addr[WORD_W-1:0]) < rd_words);
+
+  a_park_write_by_copy :
+  assert property (@(posedge clk) disable iff (off) park_ram_ce && park_ram_we |-> copy_park_write);
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b++) begin : g_bank
+      wire [  SL_W-1:0] bank_slot = bg_ram_addr[b*BG_AW+WORD_W-1+:SL_W];
+      wire [WORD_W-1:0] bank_word = {bg_ram_addr[b*BG_AW+:WORD_W-1], 1'(b)};
+      wire              bank_copy = copy_bg_ce[b];
+
+      a_bg_copy_write_region :
+      assert property (@(posedge clk) disable iff (off)
+        bank_copy && copy_bg_we |-> bg_ram_ce[b] && bg_ram_we[b] && wr_warm && bank_slot == wr_slot
+                                    && bank_word == written_reg[WORD_W-1:0]);
+
+      a_bg_copy_read_region :
+      assert property (@(posedge clk) disable iff (off)
+        bank_copy && !copy_bg_we |-> bg_ram_ce[b] && !bg_ram_we[b] && rd_from_bg
+                                     && bank_slot == rd_slot && 7'(bank_word) < rd_words);
+
+      a_bg_write_owner :
+      assert property (@(posedge clk) disable iff (off)
+        bg_ram_ce[b] && bg_ram_we[b] |-> (in_boundary && bank_copy) || (in_process && !bank_copy));
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Background engine against the slot stream
+  // ===========================================================================
+  a_bg_read_slot :
+  assert property (@(posedge clk) disable iff (off)
+    bg_coef_rd_req_valid |-> in_process && stream_named_reg[bg_run_channel]
+                             && stream_slot_reg[bg_run_channel] == bg_coef_rd_req_slot);
+
+  a_bg_write_slot :
+  assert property (@(posedge clk) disable iff (off)
+    bg_coef_wr_valid |-> in_process && stream_named_reg[bg_run_channel]
+                         && stream_slot_reg[bg_run_channel] == bg_coef_wr_slot);
+
+  a_bg_valid_slot :
+  assert property (@(posedge clk) disable iff (off)
+    bg_bgv_set_valid |-> stream_named_reg[bg_run_channel]
+                         && stream_slot_reg[bg_run_channel] == bg_bgv_set_slot);
+
+  a_bg_history_channel :
+  assert property (@(posedge clk) disable iff (off)
+    bg_hist_req_valid && bg_hist_req_ready |-> stream_occupied_reg[bg_prefetch_slot]
+                                               && stream_channel_reg[bg_prefetch_slot] == bg_hist_req_channel);
+
+  a_bg_send_in_channel :
+  assert property (@(posedge clk) disable iff (off)
+    bg_sin_req_valid && bg_sin_req_ready |-> stream_occupied_reg[bg_prefetch_slot]
+                                             && stream_channel_reg[bg_prefetch_slot] == bg_sin_req_channel);
+
+  a_bg_level_channel :
+  assert property (@(posedge clk) disable iff (off)
+    bg_fst_valid |-> stream_occupied_reg[bg_run_slot] && stream_channel_reg[bg_run_slot] == bg_fst_channel
+                     && bg_run_channel == bg_fst_channel);
+
+  // ===========================================================================
+  // History commit
+  // ===========================================================================
+  logic               commit_active_reg;
+  logic [     CH_W:0] commit_next_reg;
+  logic               commit_write_reg;
+  logic [   CH_W-1:0] commit_channel_reg;
+  logic [        7:0] head_reg;
+
+  wire                commit_take = hist_wr_valid && hist_wr_ready;
+  wire  [        7:0] head_next = (32'(head_reg) == HIST_WORDS - 1) ? 8'd0 : head_reg + 8'd1;
+  wire  [HIST_AW-1:0] commit_addr = HIST_AW'(32'(commit_channel_reg) * HIST_WORDS + 32'(head_next));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_active_reg <= 1'b0;
+      commit_next_reg   <= '0;
+      commit_write_reg  <= 1'b0;
+      head_reg          <= '0;
+    end else begin
+      commit_write_reg <= commit_take;
+      if (seq_hist_start) begin
+        commit_active_reg <= 1'b1;
+        commit_next_reg   <= '0;
+      end else if (commit_take) begin
+        commit_next_reg <= commit_next_reg + 1'b1;
+      end
+      if (hist_advance) begin
+        commit_active_reg <= 1'b0;
+        head_reg          <= head_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_take) commit_channel_reg <= hist_wr_channel;
+  end
+
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (off)
+    commit_take |-> commit_active_reg && commit_next_reg == {1'b0, hist_wr_channel});
+
+  a_commit_whole :
+  assert property (@(posedge clk) disable iff (off)
+    hist_advance |-> commit_active_reg && 32'(commit_next_reg) == NUM_CHANNELS);
+
+  a_hist_write_channel :
+  assert property (@(posedge clk) disable iff (off)
+    hist_ram_ce && hist_ram_we |-> commit_write_reg && hist_ram_addr == commit_addr);
+
+  a_hist_write_taken :
+  assert property (@(posedge clk) disable iff (off)
+    commit_write_reg |-> hist_ram_ce && hist_ram_we);
+
+endmodule
+
+
+bind slec_top slec_top_invariants #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_TAPS    (NUM_TAPS),
+    .NUM_SLOTS   (NUM_SLOTS)
+) u_invariants (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .seq_phase           (seq_phase),
+    .seq_process_start   (seq_process_start),
+    .seq_boundary_start  (seq_boundary_start),
+    .seq_frame_lost      (seq_frame_lost),
+    .seq_hist_start      (seq_hist_start),
+    .init_valid          (init_valid),
+    .init_index          (init_index),
+    .apply_valid         (apply_valid),
+    .apply_channel       (apply_channel),
+    .apply_cfg           (apply_cfg),
+    .apply_new_call      (apply_new_call),
+    .apply_tail_change   (apply_tail_change),
+    .grant_valid         (grant_valid),
+    .grant_channel       (grant_channel),
+    .grant_slot          (grant_slot),
+    .release_valid       (release_valid),
+    .release_channel     (release_channel),
+    .release_slot        (release_slot),
+    .slot_valid          (slot_valid),
+    .slot_ready          (slot_ready),
+    .slot_index          (slot_index),
+    .slot_channel        (slot_channel),
+    .slot_occupied       (slot_occupied),
+    .slot_last           (slot_last),
+    .xfer_done           (xfer_done),
+    .xfer_req_valid      (xfer_req_valid),
+    .xfer_req_ready      (xfer_req_ready),
+    .xfer_req_channel    (xfer_req_channel),
+    .xfer_req_slot       (xfer_req_slot),
+    .xfer_req_tail       (xfer_req_tail),
+    .copy_cmd_valid      (copy_cmd_valid),
+    .copy_cmd_ready      (copy_cmd_ready),
+    .copy_cmd_kind       (copy_cmd_kind),
+    .copy_cmd_channel    (copy_cmd_channel),
+    .copy_cmd_slot       (copy_cmd_slot),
+    .copy_cmd_tail       (copy_cmd_tail),
+    .copy_done           (copy_done),
+    .eval_write          (u_xfer.pass_write),
+    .eval_channel        (u_xfer.s5_channel_reg),
+    .eval_end            (u_xfer.s5_end_reg),
+    .eval_qualify        (u_xfer.s5_qualify),
+    .eval_request        (u_xfer.s5_xfer),
+    .hist_wr_valid       (hist_wr_valid),
+    .hist_wr_ready       (hist_wr_ready),
+    .hist_wr_channel     (hist_wr_channel),
+    .hist_advance        (hist_advance),
+    .bg_coef_rd_req_valid(bg_coef_rd_req_valid),
+    .bg_coef_rd_req_slot (bg_coef_rd_req_slot),
+    .bg_coef_wr_valid    (bg_coef_wr_valid),
+    .bg_coef_wr_slot     (bg_coef_wr_slot),
+    .bg_bgv_set_valid    (bg_bgv_set_valid),
+    .bg_bgv_set_slot     (bg_bgv_set_slot),
+    .bg_hist_req_valid   (bg_hist_req_valid),
+    .bg_hist_req_ready   (bg_hist_req_ready),
+    .bg_hist_req_channel (bg_hist_req_channel),
+    .bg_sin_req_valid    (bg_sin_req_valid),
+    .bg_sin_req_ready    (bg_sin_req_ready),
+    .bg_sin_req_channel  (bg_sin_req_channel),
+    .bg_fst_valid        (bg_fst_valid),
+    .bg_fst_channel      (bg_fst_channel),
+    .bg_run_slot         (u_bg.run_slot_reg),
+    .bg_run_channel      (u_bg.run_channel_reg),
+    .bg_prefetch_slot    (u_bg.pf_slot_reg),
+    .copy_start          (u_mem.u_copy.start),
+    .copy_fg_ce          (u_mem.copy_fg_ce),
+    .copy_fg_we          (u_mem.copy_fg_we),
+    .copy_park_ce        (u_mem.copy_park_ce),
+    .copy_park_we        (u_mem.copy_park_we),
+    .copy_bg_ce          (u_mem.copy_bg_ce),
+    .copy_bg_we          (u_mem.copy_bg_we),
+    .fg_ram_ce           (u_mem.fg_ce),
+    .fg_ram_we           (u_mem.fg_we),
+    .fg_ram_addr         (u_mem.fg_addr),
+    .park_ram_ce         (u_mem.park_ce),
+    .park_ram_we         (u_mem.park_we),
+    .park_ram_addr       (u_mem.park_addr),
+    .bg_ram_ce           (u_mem.bg_ce),
+    .bg_ram_we           (u_mem.bg_we),
+    .bg_ram_addr         (u_mem.bg_addr),
+    .hist_ram_ce         (u_mem.hist_ce),
+    .hist_ram_we         (u_mem.hist_we),
+    .hist_ram_addr       (u_mem.hist_addr),
+    .fgv_bits            (u_mem.fgv_bits)
+);
