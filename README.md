@@ -44,7 +44,9 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Overrun with three banks per stream, history kept aligned on a lost period | Built |
 | APB4 registers, shadowed configuration, statistics, interrupts, event FIFO, readback | Built |
 | Foreground convolution, 16 lanes, 48-bit accumulators | Built |
-| Background NLMS and IPNLMS, transfer control, slot scheduler | See known issues |
+| Background NLMS and IPNLMS with weighted normalization, 16 lanes | Built |
+| Two-model transfer control with hangover, ERL and ERLE | Built |
+| Slot scheduler with classes, group reservations and caps, park and warm load | Built |
 | Double-talk and path-change detection, NLP with comfort noise, tone disabler | Not built |
 
 ## Use
@@ -72,14 +74,36 @@ with the packages in `dv/requirements.txt`.
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
+The figures below were measured on this repository's tests. Each names the
+command that measured it. Runs marked slow are left out of CI and are started
+with `python3 -m pytest -m slow` on the folder named, or with `SLEC_SLOW=1` for
+the model runs.
+
+| Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Foreground cycles per channel-frame at 1,024 taps | 560 | not yet measured | `make test` (fg unit test) |
+| Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | 515.5 worst frame, 398.4 average, 521.8 worst with amortized copy traffic | `make test` (slow run of `dv/tests/top_adapt`, capacity) |
+| Foreground cycles per channel-frame, engine alone | 560 | 515.6 | `make test` (`dv/tests/fg`) |
+| Background cycles per slot-frame, 1,024 taps | 1,100 | 1,045 worst frame, 965.7 average, 1,057.8 worst with amortized copy traffic; 1,107.8 when a quantum end's copies are all charged to its frame | `make test` (slow run of `dv/tests/top_adapt`, capacity) |
+| Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 32.7 to 49.8 dB over 10 paths | `make test` (slow run of `dv/tests/adapt`) |
+| Model ERLE against the double-precision model | within 1 dB | up to 3.0 dB apart (known issue) | `make test` (slow run of `dv/tests/adapt`) |
+| RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.7 dB | `make test` (slow run of `dv/tests/top_adapt`) |
+| ERLE loss in double talk, 256 taps | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
+| ERLE loss in double talk, 1,024 taps | 3 dB, 0.1 % false transfers | 3.74 dB, no false transfer in 939 intervals (known issue) | `make test` (slow run of `dv/tests/adapt`) |
+| Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Background engine, transfer control, slot allocation and copy engine are not in the top level | Still in design |
-| Double-talk detector, NLP with comfort noise and tone disabler are not built | Later units |
-| Coverage, formal and layout targets are not run | They join CI once every unit runs at the top level |
+| Bit-exact model and double-precision model differ by up to 3.0 dB of foreground ERLE at 1,024 taps | The two models transfer at different frames near the theta threshold, so their frozen foregrounds differ. Kept as an expected failure. |
+| Background ERLE 1.1 dB below double precision on one 200-sample-delay path | Likely the filter product with the coefficient rounded to Q1.15. Kept as an expected failure on the slow run. |
+| Double talk at 1,024 taps loses 3.74 dB, and 939 intervals do not resolve 0.1 % | One channel's foreground had already degraded without near end. Transfers during far-end speech can lower the foreground ERLE in both models, and the cause is not found. |
+| ST_STATE bits 3 to 5 (foreground valid, park valid, hangover) read zero | No unit reports them to the register block. The top-level check runs as an expected failure. |
+| The 1,024-tap RTL run with a 100 ms bulk delay checked bit for bit is not written | Not yet built |
+| Background cycles reach 1,107.8 in a quantum-end frame when all its copies are charged to it | The 1,100 budget holds with copy traffic amortized, as the architecture budgets it |
+| QUANTUM must be at least M/8 frames | Activity reaches the scheduler only at interval ends, so a shorter quantum can let a channel fall idle |
+| The hangover counts processed frames, so lost periods do not shorten it | Chosen for simplicity, documented in the microarchitecture |
+| The register block takes events of different channels at one every two cycles | A single-port statistics RAM cannot do one read-modify-write a cycle. Ingress waits, and no event is lost. |
+| Double-talk and path-change detection, NLP with comfort noise and the tone disabler are not built | Later units. The build options for them exist. |
+| Coverage is not measured, make pnr has not been run | They join once every unit runs at the top level |
+| A full CI run takes well over ten minutes on two cores | Many units compile their own Verilator models. Builds with equal sources and parameters are shared. |
