@@ -1242,7 +1242,7 @@ Slot stream                         one entry per cycle while ready
 =================================== ========================================
 
 At 512 channels a frame boundary takes about 1,100 cycles and a quantum end
-about 2,700 cycles, plus the copy commands. Every allocation state ends within
+about 2,700 cycles, plus the copy commands. Every pass ends within
 NUM_CHANNELS + 5 cycles plus its stalls.
 
 9. Memory unit
@@ -1451,3 +1451,81 @@ of the synthesis path with macro models. The wrapper is also tested alone on
 five tilings. A SymbiYosys run on the copy engine at 2 channels, 2 slots and
 4 words checks the copy properties of the bound checker as immediate
 assertions.
+
+8.13 Verification
+-----------------
+
+The allocation is checked against a transaction model written from this
+section. Every test compares the grant, release, copy command, statistics and
+``bgv_clr`` sequences of each BOUNDARY and every slot stream entry with the
+model, and runs with the bound checker. The tests are listed below.
+
+========================== ============ =======================================
+Test                       Size         Stimulus
+========================== ============ =======================================
+All urgent                 512, 256, 8  Every channel urgent at once for four
+                                        quanta of three frames
+Release before grant       8, 4, 2      Channels 4 to 7 hold every slot and
+                                        channels 0 to 3 turn urgent
+Review groups              16, 8, 3     Groups of 8, 4 and 4 channels reserving
+                                        4, 2 and 0 slots, all urgent
+Caps case                  16, 8, 3     A layout that breaks the bound without
+                                        the caps
+Changes while holding      8, 4, 2      Group, tail, new call, bypass, disable,
+                                        inhibit, tone, path change, lost frame
+                                        and transfers on holders
+Free slot latency          8, 4, 2      New calls one at a time with free slots
+Reset in BOUNDARY          8, 4, 2      Reset during a quantum end, restart
+BOUNDARY length            8 and 512    Counts of section 8.12
+Random groups (3 seeds)    16, 8, 4     Random configuration, classes,
+                                        reservations, transfers and stalls,
+                                        one group switching between all urgent
+                                        and all quiet
+Sharing rule               16, 8, 3     Model only, 400 random scenarios with
+                                        and without the caps
+========================== ============ =======================================
+
+The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
+measured by these tests are listed below.
+
+================================ ==============================================
+Measurement                      Result
+================================ ==============================================
+Urgent quantum ends lost in a    At most 1 in every test
+row
+Holdings per group, all urgent   32 in every group and every quantum (reserving
+at 512 channels                  16 each)
+Holdings per group, review       4, 2 and 2 in every quantum
+groups
+Free slot grant latency          0 periods (granted at the BOUNDARY of the
+                                 first period)
+Model without caps               9 of 400 scenarios lose two quantum ends
+================================ ==============================================
+
+The bounded proofs run at 8 channels, 4 slots and 2 groups. The environment
+drives reset, the initialization stream, whole apply passes and periods with
+free configuration, class updates, reservations within NUM_SLOTS, transfer
+requests and quantum ends, and ends every wait within three cycles (or at
+once in the ready variants). The proofs and their outcome are listed below.
+
+=============== ============================================== ===== ===========
+Proof           Properties                                     Depth Result
+=============== ============================================== ===== ===========
+ownership       No slot holds two channels and no channel      150   Open at 111
+                holds two slots. The stream matches the
+                grants, no bank conflict occurs and the
+                free-slot FIFO stays in range.
+ownership_ready The same, with every consumer ready.           250   Open at 123
+sharing         Reservations hold after a quantum end, and an  300   Open at 231
+                urgent channel that lost one quantum end wins
+                the next.
+sharing_ready   The same, with every consumer ready.           300   Open at 231
+bound           Every allocation state ends within 100 cycles. 200   Passed
+=============== ============================================== ===== ===========
+
+The depth is counted in clock cycles from reset. A result of "Open at n"
+means that no counterexample exists in the first n cycles and that the run
+was stopped before its depth, so the proof is not complete. A depth of about
+250 is needed before the urgent property can fail, because the second quantum
+end is the first at which a channel can have lost before. The checker states
+every property as a concurrent assertion as well.
