@@ -105,5 +105,8 @@ the model runs.
 | The hangover counts processed frames, so lost periods do not shorten it | Chosen for simplicity, documented in the microarchitecture |
 | The register block takes events of different channels at one every two cycles | A single-port statistics RAM cannot do one read-modify-write a cycle. Ingress waits, and no event is lost. |
 | Double-talk and path-change detection, NLP with comfort noise and the tone disabler are not built | Later units. The build options for them exist. |
+| Four of the five bounded proofs of the slot allocation stop undecided before their depth (ownership at step 111 of 150, ownership with backpressure at 123 of 250, sharing at 231 of 300, both variants) | The state space at 8 channels and 4 slots is too large for abc bmc3 in 90 minutes. The BOUNDARY bound (depth 200) and the copy engine (depth 30) pass. An undecided proof counts as failed, so `make formal` fails. |
+| The two-quanta urgent bound is shown by tests and a model search, not by a proof | See the row above |
+| The top-level test of a transfer that qualifies in the frame its slot is evicted is not written | Covered by the transfer-control unit test and the model only |
 | Coverage is not measured, make pnr has not been run | They join once every unit runs at the top level |
 | A full CI run takes well over ten minutes on two cores | Many units compile their own Verilator models. Builds with equal sources and parameters are shared. |
