@@ -573,3 +573,119 @@ async def reset_mid_period(dut):
     await grant_all(1)
     for frame in range(3):
         await env.run_frame({4: noise(rng, 2000), 5: noise(rng, 50)}, {4: noise(rng, 700), 5: noise(rng, 40)})
+
+
+# -----------------------------------------------------------------------------
+# IPNLMS burst under a block of large taps
+# -----------------------------------------------------------------------------
+BURST_TAP = 300
+BURST_LENGTH = 16
+BURST_AMPLITUDE = 4000
+BURST_COEF = 1 << 20
+BURST_PATH = 0.11
+BURST_SPACING = 768
+BURST_FIRST_FRAME = 40
+
+
+class BurstEnv(Env):
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.peak = 0
+
+    def step_coef(self):
+        if int(self.dut.bg_coef_wr_valid.value):
+            data = unpack(int(self.dut.bg_coef_wr_data.value), 24, 16)
+            self.peak = max(self.peak, max(abs(value) for value in data))
+        super().step_coef()
+
+
+def burst_stimulus(taps):
+    """Two equal bursts, each alone in the tail, and their echo."""
+    first = 8 * BURST_FIRST_FRAME - (BURST_TAP - 20)
+    second = first + BURST_SPACING
+    assert second + BURST_TAP - BURST_LENGTH - taps >= first + BURST_LENGTH, \
+        "first burst still in the tail when the second one meets the large taps"
+    last_frame = (second + BURST_TAP + 2 * BURST_LENGTH) // 8 + 2
+    x = [0] * (8 * last_frame + 8)
+    for start in (first, second):
+        x[start:start + BURST_LENGTH] = [BURST_AMPLITUDE] * BURST_LENGTH
+    z = []
+    for n in range(len(x)):
+        total = sum(BURST_PATH * x[n - i] for i in range(BURST_TAP, BURST_TAP + BURST_LENGTH)
+                    if n - i >= 0)
+        z.append(max(-32768, min(32767, round(total))))
+    coef = [0] * taps
+    coef[BURST_TAP:BURST_TAP + BURST_LENGTH] = [BURST_COEF] * BURST_LENGTH
+    return x, z, coef, last_frame
+
+
+def burst_model(cfg, coef, x, z, last_frame, unweighted=False):
+    """Frame levels and coefficient peak of the model alone."""
+    coef = list(coef)
+    state = bg.SlotState()
+    levels = {}
+    peak = 0
+    weighted = bg.norm_power
+
+    # The unweighted rule replaces N by P. It is patched in only for this
+    # run, to show that the stimulus diverges without the weighting.
+    if unweighted:
+        bg.norm_power = lambda power, q, cfg, gain_m, ge, bl: power
+    try:
+        for frame in range(BURST_FIRST_FRAME, last_frame + 1):
+            base = 8 * frame
+            _, level, writes = bg.run_frame(
+                state, cfg, coef, lambda j, base=base: x[base + j] if base + j >= 0 else 0,
+                z[base:base + 8], frame == BURST_FIRST_FRAME)
+            levels[frame] = level
+            peak = max(peak, max(max(abs(value) for value in sweep) for sweep in writes))
+    finally:
+        bg.norm_power = weighted
+    return levels, peak
+
+
+@cocotb.test()
+async def ipnlms_burst(dut):
+    """A burst under 16 equal taps must not make the IPNLMS error grow."""
+    env = BurstEnv(dut, 17)
+    await env.start()
+    taps = env.p["taps"]
+    assert env.p["ipnlms_en"], "the burst case needs an IPNLMS_EN build"
+    assert taps >= 2 * BURST_TAP, f"the burst case needs at least {2 * BURST_TAP} taps, got {taps}"
+
+    # At 1,024 taps with A = 0 the unweighted rule gives g = 0.5 + 1024 / 32 =
+    # 32.5 on the large taps, so one update would scale the error by -15.25.
+    cfg = bg.ChannelConfig(tail=taps // 64, mu=128, a=0, floor=16, ipnlms=True)
+    x, z, coef, last_frame = burst_stimulus(taps)
+    gap = (BURST_FIRST_FRAME + last_frame) // 2
+
+    # Reference runs
+    frozen, _ = burst_model(bg.ChannelConfig(**{**vars(cfg), "mu": 0}), coef, x, z, last_frame)
+    unweighted, unweighted_peak = burst_model(cfg, coef, x, z, last_frame, unweighted=True)
+    first_frozen = sum(level for frame, level in frozen.items() if frame < gap)
+    assert first_frozen > 0, "burst produced no error to correct"
+    assert unweighted_peak >= (1 << 23) - 1, "stimulus does not diverge under the unweighted rule"
+    dut._log.info("unweighted rule: burst levels %d then %d, coefficients saturate",
+                  sum(v for f, v in unweighted.items() if f < gap),
+                  sum(v for f, v in unweighted.items() if f >= gap))
+
+    # History preloaded with silence and the first burst
+    channel = 0
+    await env.apply(channel, cfg)
+    env.grant(0, channel, coef)
+    env.x[channel] = x[:8 * BURST_FIRST_FRAME]
+    env.frame = BURST_FIRST_FRAME - 1
+    for frame in range(BURST_FIRST_FRAME, last_frame + 1):
+        base = 8 * frame
+        await env.run_frame({channel: x[base:base + 8]}, {channel: z[base:base + 8]})
+
+    # Error and coefficient checks
+    levels = {frame: level for frame, _, level in env.levels}
+    first = sum(level for frame, level in levels.items() if frame < gap)
+    second = sum(level for frame, level in levels.items() if frame >= gap)
+    dut._log.info("burst levels %d then %d, without adaptation %d, coefficient peak %d",
+                  first, second, first_frozen, env.peak)
+    assert env.writes_seen == 8 * (last_frame - BURST_FIRST_FRAME + 1) * taps // 16
+    assert first <= first_frozen, f"adaptation raised the burst error from {first_frozen} to {first}"
+    assert second <= first, f"error grew from {first} to {second} on the repeated burst"
+    assert env.peak < (1 << 23) - 1, f"coefficient saturated (peak {env.peak})"

@@ -44,3 +44,16 @@ def test_bg_capacity():
         test_dir=HERE,
         testcase="capacity",
     )
+
+
+def test_bg_burst():
+    runner.run(
+        "bg_burst",
+        "slec_bg",
+        SOURCES,
+        "tb_bg",
+        parameters={"NUM_CHANNELS": 8, "NUM_TAPS": 1024, "IPNLMS_EN": 1},
+        seed=33,
+        test_dir=HERE,
+        testcase="ipnlms_burst",
+    )
