@@ -127,8 +127,9 @@ marked "not yet run" is required by the test plan and does not exist yet.
      - High
      - The IPNLMS step is normalized by the weighted power, formed from P and
        the sum of abs(h) x^2 accumulated in each sweep.
-     - Bit-exact IPNLMS sweeps in ``dv/tests/bg``. The burst case itself is
-       not yet run.
+     - ``test_bg_burst`` in ``dv/tests/bg`` (16 large taps at 1,024 taps, a
+       burst under them; the error shrinks and the unweighted rule is shown
+       to diverge on the model)
    * - C3
      - With reservations, ties between groups let urgent channels of an
        unreserved group wait three quanta, and a full reservation starves
