@@ -401,41 +401,41 @@ state and applied in the first sweep of the next period.
 The ports besides ``clk`` and ``rst_n`` are listed below. CH_W and SL_W are
 the widths of a channel and a slot number.
 
-======================= ====== ==== ========================================
-Port                    Width  Dir  Description
-======================= ====== ==== ========================================
-init_valid, init_index  1, CH  in   Initialization stream (section 4.1)
-apply_*                        in   Apply broadcast (section 4.4). MU, A,
-                                    FLOOR, TAIL and IPNLMS are kept.
-seq_process_start       1      in   Start of PROCESS
-seq_frame_lost          1      in   Every occupied slot counts as reset
-bg_done                 1      out  Pulse, the period's slots are finished
-bg_busy                 1      out  High from ``seq_process_start`` to
-                                    ``bg_done``
-slot_valid, slot_ready  1, 1   in,  Slot stream handshake
-                               out
-slot_index              SL     in   Slot number
-slot_channel            CH     in   Channel that holds the slot
-slot_occupied           1      in   The slot holds a channel
-slot_reset              1      in   The slot was reset since its last
-                                    period
-slot_last               1      in   Last slot of the stream
-bg_sin_req_*            1, CH       Send-in request (valid, ready,
-                                    channel)
-bg_sin_rsp_*            1, 128, in  Send-in response (valid, z, flags),
-                        4           in request order
-bg_hist_req_*           1, CH, 8    History request (valid, ready,
-                                    channel, lag)
-bg_hist_rsp_*           1, 128 in   History response, in request order
-bg_coef_rd_req_*        1, SL, 6    Coefficient read (valid, slot, word)
-bg_coef_rd_rsp_*        1, 384 in   Read data, ``SLEC_BG_RD_LAT`` cycles
-                                    after the request
-bg_coef_wr_*            1, SL, out  Coefficient write (valid, slot, word,
-                        6, 384      data)
-bg_bgv_set_*            1, SL  out  Set the BG-valid bit of a slot
-fst_valid, fst_channel  1, CH  out  e_b frame level of a channel
-fst_level               19     out  Sum of the eight values of abs(e_b)
-======================= ====== ==== ========================================
+======================= ========= ==== ========================================
+Port                    Width     Dir  Description
+======================= ========= ==== ========================================
+init_valid, init_index  1, CH     in   Initialization stream (section 4.1)
+apply_*                           in   Apply broadcast (section 4.4). MU, A,
+                                       FLOOR, TAIL and IPNLMS are kept.
+seq_process_start       1         in   Start of PROCESS
+seq_frame_lost          1         in   Every occupied slot counts as reset
+bg_done                 1         out  Pulse, the period's slots are finished
+bg_busy                 1         out  High from ``seq_process_start`` to
+                                       ``bg_done``
+slot_valid, slot_ready  1, 1      in,  Slot stream handshake
+                                  out
+slot_index              SL        in   Slot number
+slot_channel            CH        in   Channel that holds the slot
+slot_occupied           1         in   The slot holds a channel
+slot_reset              1         in   The slot was reset since its last
+                                       period
+slot_last               1         in   Last slot of the stream
+bg_sin_req_*            1, CH          Send-in request (valid, ready,
+                                       channel)
+bg_sin_rsp_*            1, 128,   in   Send-in response (valid, z, flags),
+                        4              in request order
+bg_hist_req_*           1, CH, 8       History request (valid, ready,
+                                       channel, lag)
+bg_hist_rsp_*           1, 128    in   History response, in request order
+bg_coef_rd_req_*        1, SL, 6       Coefficient read (valid, slot, word)
+bg_coef_rd_rsp_*        1, 384    in   Read data, ``SLEC_BG_RD_LAT`` cycles
+                                       after the request
+bg_coef_wr_*            1, SL,    out  Coefficient write (valid, slot, word,
+                        6, 384         data)
+bg_bgv_set_*            1, SL     out  Set the BG-valid bit of a slot
+fst_valid, fst_channel  1, CH     out  e_b frame level of a channel
+fst_level               19        out  Sum of the eight values of abs(e_b)
+======================= ========= ==== ========================================
 
 The send-in flags are not used. A missing frame arrives as silence.
 
