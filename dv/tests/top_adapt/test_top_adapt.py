@@ -15,6 +15,7 @@ CONVERGE = dict(SHORT, FRAME_INIT=2048)
 SLOTS = dict(SHORT, QUANTUM_INIT=16)
 CAPACITY = dict(NUM_CHANNELS=8, NUM_TAPS=1024, NUM_SLOTS=4, NUM_GROUPS=8, FRAME_INIT=8192,
                 QUANTUM_INIT=16)
+LONG = dict(CAPACITY, FRAME_INIT=4096)
 
 
 def sources():
@@ -71,3 +72,17 @@ def test_adapt_capacity_short():
 def test_adapt_capacity():
     run("top_adapt_capacity_full", "tb_adapt_capacity", CAPACITY, seed=5402,
         ADAPT_FRAMES=96)
+
+
+# -----------------------------------------------------------------------------
+# Full tail with a 100 ms bulk delay
+# -----------------------------------------------------------------------------
+def test_adapt_long_delay_short():
+    run("top_adapt_long_delay", "tb_adapt_long_delay", LONG, seed=5501,
+        ADAPT_FRAMES=104)
+
+
+@pytest.mark.slow
+def test_adapt_long_delay():
+    run("top_adapt_long_delay_full", "tb_adapt_long_delay", LONG, seed=5501,
+        ADAPT_FRAMES=600, EXPECT_TRANSFER=1)
