@@ -1529,3 +1529,153 @@ was stopped before its depth, so the proof is not complete. A depth of about
 250 is needed before the urgent property can fail, because the second quantum
 end is the first at which a channel can have lost before. The checker states
 every property as a concurrent assertion as well.
+
+10. Synthesis and timing
+========================
+
+10.1 Flow
+---------
+
+``make synth`` runs the synthesis step of the OpenROAD flow scripts on ASAP7
+with the slang front end and ``SYNTH_ARGS = -noabc``. The front end defines
+``SYNTHESIS``, so every RAM wrapper of 4,096 bits or more is tiled onto
+fakeram macros and no large array reaches Yosys as a memory. The block is
+synthesized at full size (512 channels, 1,024 taps, 256 slots), and every unit
+top is synthesized alone at full size and at the layout size of 16 channels
+and 256 taps. OpenSTA then times every netlist at the slow corner (WC, SS
+libraries) and the fast corner (BC, FF libraries). ``syn/report.py`` collects
+the cell counts, the slack and the worst path into and within every unit and
+memory, and the target fails when a netlist or a report section is missing or
+cannot be parsed. One synthesis runs at a time, and all output is placed in
+``build/syn/``.
+
+``syn/config.mk`` and ``syn/constraints.sdc`` serve both make synth and
+make pnr.
+
+10.2 Constraints
+----------------
+
+The constraints are listed below. Times are in picoseconds, the unit of the
+ASAP7 libraries.
+
+=================== ======== ================================================
+Constraint          Value    Note
+=================== ======== ================================================
+Clock period        2,222    450 MHz on ``clk``
+Input delay, max    667      30% of the period, every input
+Input delay, min    40       Fastest flop output beyond the port
+Output delay, max   667      30% of the period, every output
+Output delay, min   -20      Hold time of the capturing flop beyond the port
+Input drive         BUFx2
+Output load         3.9 fF
+=================== ======== ================================================
+
+The only timing exception is a false path from ``rst_n``. The reset is a
+synchronous input of every control flop, and before placement its net is one
+unbuffered driver with thousands of loads, so its delay means nothing until
+the placer's repair step has built a buffer tree. Note that the flow copies
+the SDC into every later stage, so make pnr also keeps the exception.
+
+Synthesis builds no buffer trees for high-fanout nets. A path whose largest
+single stage takes nanoseconds is therefore load-bound rather than
+logic-bound, and the report gives the largest stage delay of each worst path
+to tell the two apart.
+
+10.3 Results
+------------
+
+The block was last synthesized at full size before slec_bg, slec_xfer and the
+slot allocator joined ``rtl/slec.f``, so its figures cover the other units. It
+has 201,499 cells, 472 of them fakeram macros, and took 21 minutes. A block
+run with every unit has not been made yet. The timing at both corners is
+listed below in picoseconds.
+
+====== ============ ========== ================= ==================
+Corner Worst setup  Worst hold Setup TNS         Hold TNS
+====== ============ ========== ================= ==================
+WC     -4,827.7     65.8       -12,127,664       0
+BC     -658.5       19.7       -1,064,708        0
+====== ============ ========== ================= ==================
+
+Every failing path of the block ends in the memory unit and is load-bound
+(section 10.4). Outside it, the worst setup slack at WC is 1,047.8 ps (ingress
+receive path from ``s_axis_sin_tuser``), and no unit has a hold violation at
+either corner.
+
+Each unit top synthesized alone gives the figures below. Cell counts include
+the macros, whose number follows in parentheses. Slack is the worst setup
+slack at WC and the worst hold slack at BC, at full size except for slec_bg,
+whose full-size run did not fit in the time available and is shown at 16
+channels and 256 taps.
+
+============ ================ ================ ========== =========
+Unit         Cells, full size Cells, 16 ch,    Setup (WC) Hold (BC)
+                              256 taps
+============ ================ ================ ========== =========
+slec_ingress 44,395 (22)      78,055 (6)       635.4      20.9
+slec_mem     128,264 (436)    21,426 (9)       -13,362.0  25.9
+slec_fg      57,608 (2)       57,873 (0)       574.1      15.4
+slec_bg      not run          249,908 (0)      428.9      26.9
+slec_xfer    40,255 (10)      35,091 (0)       644.8      15.4
+slec_sched   54,742 (2)       30,931 (0)       784.6      14.8
+slec_csr     67,157 (12)      35,749 (0)       602.0      20.1
+slec_egress  5,915 (0)        5,827 (0)        1,205.3    27.2
+============ ================ ================ ========== =========
+
+At 16 channels every array under 4,096 bits is built from flops, which is why
+ingress grows at the smaller size. The worst unit paths are a 16x16 multiply
+(slec_fg lanes at a logic depth of 35, slec_bg lanes at 37) or an input port
+into a RAM wrapper, and every unit but slec_mem keeps at least 428 ps of
+setup slack at WC.
+
+10.4 Failing paths
+------------------
+
+The failing paths of slec_mem alone at full size are listed below, with times
+in picoseconds at WC. Each ends at the history, foreground or park macros or
+at the read-row flops of their wrapper. The logic depth is small, but one
+cell drives the address or select net of 132 (history) or 112 (foreground,
+park) macros, and that single stage takes 2 to 13 ns before any buffer is
+inserted. The block run failed on the same nets.
+
+==================== ============================ ========= ===== ======
+Start                End                          Slack     Depth Stage
+==================== ============================ ========= ===== ======
+u_copy.valid3_reg    u_park_ram macro addr_in     -13,362.0 6     13,427
+fg_hist_valid1_reg   u_hist_ram macro addr_in     -5,176.1  4     5,027
+seq_phase[1] (port)  u_fg_ram macro addr_in       -2,462.4  10    3,616
+fg_hist_valid1_reg   u_hist_ram read_row_reg      -897.5    7     2,151
+==================== ============================ ========= ===== ======
+
+The flow buffers these nets after placement, and whether that closes them is
+known only then. A tree over the 132 history macros (about 0.44 mm2) adds
+several hundred picoseconds to a path whose start flop also drives a large
+load. The suggested cut is one register stage between the address and control
+logic and the macros, replicated per macro row inside the tiled wrapper, with
+the read latency of the memory ports raised by one cycle to match.
+
+10.5 Layout plan
+----------------
+
+make pnr runs the flow unit by unit at 16 channels and 256 taps, since about
+60,000 cells take 18 GB and the layout of 30,000 cells routes in about an
+hour. The runs are listed below.
+
+=============== ========== ===================================================
+Run             Cells      Plan
+=============== ========== ===================================================
+slec_mem        21,426     One run
+slec_fg         57,873     One run, at the limit of the machine
+slec_xfer       35,091     One run
+slec_sched      30,931     One run
+slec_csr        35,749     One run
+slec_egress     5,827      One run
+slec_ingress_rx 20,212     Once, placed for receive-in and for send-in
+slec_bg_lane    10,730     Once, placed for each of the 16 lanes
+slec_bg_step    21,444     One run
+=============== ========== ===================================================
+
+The rest of slec_ingress (about 37,600 cells) and of slec_bg (about 56,800
+cells of window buffers, sums and control) fit one run each, but they must be
+laid out around the split parts as block abstracts of the flow, which are not
+set up yet. make pnr has not been run.

@@ -1,0 +1,110 @@
+# =============================================================================
+# Makefile
+# Synthesis, timing and layout through the OpenROAD flow
+# =============================================================================
+
+ifndef FLOW_HOME
+$(error FLOW_HOME must point to the OpenROAD flow scripts)
+endif
+
+ROOT    := $(abspath ..)
+BUILD   := $(ROOT)/build/syn
+PYTHON  ?= python3
+LIBDIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+export TMPDIR := /tmp
+
+FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+       DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(BUILD)
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# Every unit top is synthesized alone at full size and at the layout size, and
+# the parts of the units that layout splits at the layout size only. The block
+# is synthesized at full size only.
+UNITS  := slec_ingress slec_mem slec_fg slec_bg slec_xfer slec_sched slec_csr \
+          slec_egress
+SPLITS := slec_ingress_rx slec_bg_lane slec_bg_step
+
+RUNS := slec_top/full \
+        $(foreach unit,$(UNITS),$(unit)/full $(unit)/reduced) \
+        $(foreach split,$(SPLITS),$(split)/reduced)
+
+CORNERS := WC BC
+
+MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram7_64x256 \
+          fakeram7_256x32
+
+LIBS_WC := $(foreach group,AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
+             OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120, \
+             $(LIBDIR)/asap7sc7p5t_$(group).lib.gz) \
+           $(LIBDIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+           $(foreach macro,$(MACROS),$(LIBDIR)/$(macro).lib)
+LIBS_BC := $(foreach group,AO_RVT_FF_nldm_211120 INVBUF_RVT_FF_nldm_220122 \
+             OA_RVT_FF_nldm_211120 SIMPLE_RVT_FF_nldm_211120, \
+             $(LIBDIR)/asap7sc7p5t_$(group).lib.gz) \
+           $(LIBDIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+           $(foreach macro,$(MACROS),$(LIBDIR)/$(macro).lib)
+
+run_top  = $(word 1,$(subst /, ,$(1)))
+run_size = $(word 2,$(subst /, ,$(1)))
+
+# One synthesis at a time, to leave memory and cores to other builds.
+.NOTPARALLEL:
+
+.PHONY: synth pnr netlists timing clean
+
+synth: netlists timing
+	@$(PYTHON) report.py --build $(BUILD) --runs $(RUNS) --corners $(CORNERS) \
+	  > $(BUILD)/summary.txt; status=$$?; cat $(BUILD)/summary.txt; exit $$status
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# A failed run does not stop the others. Its stale results are removed, so the
+# report finds them missing and fails the target.
+netlists:
+	@mkdir -p $(BUILD)
+	@$(foreach run,$(RUNS), \
+	  echo "synth $(run)"; \
+	  $(FLOW) SLEC_TOP=$(call run_top,$(run)) SLEC_SIZE=$(call run_size,$(run)) \
+	    synth > $(BUILD)/$(subst /,_,$(run)).log 2>&1 \
+	    || { echo "synth $(run) failed, see $(BUILD)/$(subst /,_,$(run)).log"; \
+	         rm -f $(BUILD)/results/asap7/$(run)/1_2_yosys.v \
+	               $(BUILD)/reports/asap7/$(run)/synth_stat.txt; };)
+
+# -----------------------------------------------------------------------------
+# Timing at the slow and fast corners
+# -----------------------------------------------------------------------------
+timing:
+	@mkdir -p $(BUILD)/sta
+	@$(foreach run,$(RUNS),$(foreach corner,$(CORNERS), \
+	  netlist=$(BUILD)/results/asap7/$(run)/1_2_yosys.v; \
+	  report=$(BUILD)/sta/$(subst /,_,$(run))_$(corner).rpt; \
+	  rm -f $$report; \
+	  if [ -f $$netlist ]; then \
+	    echo "sta $(run) $(corner)"; \
+	    SLEC_TOP=$(call run_top,$(run)) SLEC_NETLIST=$$netlist \
+	    SLEC_CORNER=$(corner) SLEC_LIBS="$(LIBS_$(corner))" \
+	    SLEC_SDC=$(CURDIR)/constraints.sdc SLEC_REPORT=$$report \
+	      sta -no_init -no_splash -exit sta.tcl > $$report.log 2>&1 \
+	      || echo "sta $(run) $(corner) failed"; \
+	  fi;))
+
+# -----------------------------------------------------------------------------
+# Layout, unit by unit at 16 channels and 256 taps
+# -----------------------------------------------------------------------------
+# Units over about 60,000 cells are split along their submodules. The
+# receive-in and send-in assemblers stand for ingress and one lane and the
+# step pipeline for the background engine, because the rest of those two
+# units still needs the flow's block abstracts.
+PNR_TOPS := slec_mem slec_fg slec_xfer slec_sched slec_csr slec_egress \
+            slec_ingress_rx slec_bg_lane slec_bg_step
+
+pnr:
+	@$(foreach top,$(PNR_TOPS), \
+	  $(FLOW) SLEC_TOP=$(top) SLEC_SIZE=reduced finish || exit 1;)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,70 @@
+# =============================================================================
+# sta.tcl
+# Post-synthesis timing of one netlist at one corner
+# =============================================================================
+
+set top     $::env(SLEC_TOP)
+set netlist $::env(SLEC_NETLIST)
+set report  $::env(SLEC_REPORT)
+
+foreach lib $::env(SLEC_LIBS) {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design $top
+read_sdc $::env(SLEC_SDC)
+
+# -----------------------------------------------------------------------------
+# Path groups
+# -----------------------------------------------------------------------------
+# The netlist is flat, so a cell belongs to the unit named before the first
+# dot of its instance name. Paths into RAM macros get a group per memory,
+# because their input pins carry the largest loads before placement. Cells of
+# the top module itself stay in the default group.
+set memories {}
+foreach cell [get_cells -filter "ref_name =~ fake*" *] {
+  set name [get_full_name $cell]
+  set tile [string first .u_tile. $name]
+  if {$tile > 0} {
+    dict lappend memories [string range $name 0 [expr {$tile - 1}]] $cell
+  }
+}
+dict for {memory cells} $memories {
+  group_path -name "$memory (macros)" -to $cells
+}
+
+set units {}
+foreach cell [get_cells -filter "ref_name !~ fake*" *] {
+  set name [get_full_name $cell]
+  set dot [string first . $name]
+  if {$dot > 0} {
+    dict set units [string range $name 0 [expr {$dot - 1}]] 1
+  }
+}
+foreach unit [lsort [dict keys $units]] {
+  group_path -name $unit -to [get_cells -filter "ref_name !~ fake*" "$unit.*"]
+}
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+set out [open $report w]
+puts $out "top $top"
+puts $out "corner $::env(SLEC_CORNER)"
+close $out
+
+foreach {kind check} {setup max hold min} {
+  set out [open $report a]
+  puts -nonewline $out "$kind "
+  close $out
+  report_worst_slack -$check -digits 1 >> $report
+  set out [open $report a]
+  puts -nonewline $out "$kind "
+  close $out
+  report_tns -$check -digits 1 >> $report
+}
+
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -digits 1 >> $report
+report_checks -path_delay min -group_path_count 1 -endpoint_path_count 1 \
+  -digits 1 >> $report

@@ -90,6 +90,12 @@ the model runs.
 | ERLE loss in double talk, 256 taps | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
 | ERLE loss in double talk, 1,024 taps | 3 dB, 0.1 % false transfers | 3.74 dB, no false transfer in 939 intervals (known issue) | `make test` (slow run of `dv/tests/adapt`) |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
+| Cells of the block at full size, synthesized before slec_bg, slec_xfer and the slot allocator joined it | | 201,499, of which 472 are fakeram macros | `make synth` |
+| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | -4,827.7 and -658.5 ps, all on unbuffered macro nets of slec_mem (Stint-LEC Microarchitecture, section 10.4) | `make synth` |
+| Worst hold slack, block at full size, WC and BC | 0 ps | 65.8 and 19.7 ps | `make synth` |
+| Worst setup slack of every unit but slec_mem alone at WC, full size (slec_bg at 16 channels) | 0 ps | 428.9 ps or more | `make synth` |
+| Worst setup slack of slec_mem alone at full size, WC | 0 ps | -13,362.0 ps on unbuffered macro nets | `make synth` |
+| Largest units at 16 channels and 256 taps | about 60,000 cells per layout run | slec_bg 249,908 and slec_ingress 78,055 cells, both split for `make pnr` | `make synth` |
 
 ## Known issues
 
