@@ -105,7 +105,6 @@ the model runs.
 | Background ERLE 1.1 dB below double precision on one 200-sample-delay path | Likely the filter product with the coefficient rounded to Q1.15. Kept as an expected failure on the slow run. |
 | Double talk at 1,024 taps loses 3.74 dB, and 939 intervals do not resolve 0.1 % | One channel's foreground had already degraded without near end. Transfers during far-end speech can lower the foreground ERLE in both models, and the cause is not found. |
 | ST_STATE bits 3 to 5 (foreground valid, park valid, hangover) read zero | No unit reports them to the register block. The top-level check runs as an expected failure. |
-| The 1,024-tap RTL run with a 100 ms bulk delay checked bit for bit is not written | Not yet built |
 | Background cycles reach 1,107.8 in a quantum-end frame when all its copies are charged to it | The 1,100 budget holds with copy traffic amortized, as the architecture budgets it |
 | QUANTUM must be at least M/8 frames | Activity reaches the scheduler only at interval ends, so a shorter quantum can let a channel fall idle |
 | The hangover counts processed frames, so lost periods do not shorten it | Chosen for simplicity, documented in the microarchitecture |
@@ -115,4 +114,8 @@ the model runs.
 | The two-quanta urgent bound is shown by tests and a model search, not by a proof | See the row above |
 | The top-level test of a transfer that qualifies in the frame its slot is evicted is not written | Covered by the transfer-control unit test and the model only |
 | Coverage is not measured, make pnr has not been run | They join once every unit runs at the top level |
+| Setup fails at 450 MHz in slec_mem before placement: -4,827.7 ps (WC) and -658.5 ps (BC) for the block, -13,362 ps for slec_mem alone | One cell drives the address and select nets of 112 to 132 macros, and no buffer tree exists before placement. A register stage per macro row inside the RAM tile is the planned fix, at one cycle more read latency. Not yet attempted. |
+| The full-size block synthesis predates slec_bg, slec_xfer and the slot allocation in the top level, and slec_bg has no full-size run | The runs took longer than the machine allowed under load. `make synth` as committed exits with an error for the missing slec_bg results. |
+| slec_bg is 249,908 cells at 16 channels and 256 taps | Well above the architecture's estimate for the whole block. Layout must split it into its lane and step parts, and the area of the lanes is not yet reviewed. |
+| The reset timing exception is kept through layout, so the reset tree is never timed | Resets are unbuffered before placement. A post-placement reset timing check is still needed. |
 | A full CI run takes well over ten minutes on two cores | Many units compile their own Verilator models. Builds with equal sources and parameters are shared. |
