@@ -91,7 +91,9 @@ marked "not yet run" is required by the test plan and does not exist yet.
      - High
      - Background window in RAM wrappers; layout unit by unit from one
        config and SDC.
-     - make synth cell counts; make pnr is not yet run
+     - make synth cell counts per unit at 16 channels and 256 taps (slec_bg
+       249,908 and slec_ingress 78,055 cells, both to be split); make pnr is
+       not yet run
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.
      - Medium
@@ -100,7 +102,8 @@ marked "not yet run" is required by the test plan and does not exist yet.
        the full-size model and a 1,024-tap bit-exact RTL run.
      - ``test_frozen_erle`` in ``dv/tests/top_adapt`` (64 taps, path within
        8 ms); ``test_convergence_full_tail`` in ``dv/tests/adapt`` (slow);
-       the 1,024-tap bit-exact RTL run with a 100 ms delay is not yet run
+       ``test_long_delay`` in ``dv/tests/top_adapt`` (1,024 taps, 100 ms
+       bulk delay, send-out bit for bit)
    * - R11
      - Copy traffic was undercounted and left the foreground at exactly 560
        cycles per channel-frame.
