@@ -87,6 +87,7 @@ the model runs.
 | Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 32.7 to 49.8 dB over 10 paths | `make test` (slow run of `dv/tests/adapt`) |
 | Model ERLE against the double-precision model | within 1 dB | up to 3.0 dB apart (known issue) | `make test` (slow run of `dv/tests/adapt`) |
 | RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.7 dB | `make test` (slow run of `dv/tests/top_adapt`) |
+| RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | 1,332 frames matched over 600 periods, first transfer in period 254 | `make test` (slow run of `dv/tests/top_adapt`, long delay) |
 | ERLE loss in double talk, 256 taps | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
 | ERLE loss in double talk, 1,024 taps | 3 dB, 0.1 % false transfers | 3.74 dB, no false transfer in 939 intervals (known issue) | `make test` (slow run of `dv/tests/adapt`) |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
