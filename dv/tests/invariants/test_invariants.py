@@ -56,7 +56,9 @@ def simulate(build_dir):
                        seed=SEED, results_xml=str(results), log_file=str(log),
                        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}",
                                  "+verilator+error+limit+1000000"],
-                       extra_env={"SLEC_WINDOWS": str(windows)})
+                       # Python's output must not be buffered, or its chunks can land
+                       # inside the simulator's assertion lines in the shared log.
+                       extra_env={"SLEC_WINDOWS": str(windows), "PYTHONUNBUFFERED": "1"})
     except RuntimeError:
         pass
     for path in (log, windows, results):

@@ -119,4 +119,5 @@ the model runs.
 | The full-size block synthesis predates slec_bg, slec_xfer and the slot allocation in the top level, and slec_bg has no full-size run | The runs took longer than the machine allowed under load. `make synth` as committed exits with an error for the missing slec_bg results. |
 | slec_bg is 249,908 cells at 16 channels and 256 taps | Well above the architecture's estimate for the whole block. Layout must split it into its lane and step parts, and the area of the lanes is not yet reviewed. |
 | The reset timing exception is kept through layout, so the reset tree is never timed | Resets are unbuffered before placement. A post-placement reset timing check is still needed. |
+| The invariant fault test reads the simulator's assertion lines from a log that Python also writes | It runs Python unbuffered. With buffered output a chunk could split an assertion line and a fault seemed not to fire. |
 | A full CI run takes well over ten minutes on two cores | Many units compile their own Verilator models. Builds with equal sources and parameters are shared. |
