@@ -337,6 +337,21 @@ scheduler are specified in the Stint-LEC Microarchitecture document, sections
   frames during which (iii) counts as failed.
 * A slot holds at most one channel and a channel holds at most one slot.
 
+6.7 Near-end speech and echo path change
+----------------------------------------
+
+To be written with slec_dtd.
+
+6.8 Residual echo suppression and comfort noise
+-----------------------------------------------
+
+To be written with slec_nlp.
+
+6.9 Tone disabler
+-----------------
+
+To be written with slec_tone.
+
 7. Register map
 ===============
 

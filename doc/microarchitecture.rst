@@ -1679,3 +1679,18 @@ The rest of slec_ingress (about 37,600 cells) and of slec_bg (about 56,800
 cells of window buffers, sums and control) fit one run each, but they must be
 laid out around the split parts as block abstracts of the flow, which are not
 set up yet. make pnr has not been run.
+
+11. Near-end and path-change detector
+=====================================
+
+To be written with slec_dtd.
+
+12. Residual echo suppression
+=============================
+
+To be written with slec_nlp.
+
+13. Tone disabler
+=================
+
+To be written with slec_tone.

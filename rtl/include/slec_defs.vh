@@ -76,13 +76,14 @@
 `define SLEC_EV_TRANSFER     4'd6
 `define SLEC_EV_PATH_CHANGE  4'd7
 `define SLEC_EV_TONE         4'd8
+`define SLEC_EV_NEAR_END     4'd9
 `define SLEC_STREAM_RIN      1'b0
 `define SLEC_STREAM_SIN      1'b1
 
 // -----------------------------------------------------------------------------
 // Interrupt status bits
 // -----------------------------------------------------------------------------
-`define SLEC_IRQ_W              11
+`define SLEC_IRQ_W              12
 `define SLEC_IRQ_OVERRUN        0
 `define SLEC_IRQ_FRAME_LOST     1
 `define SLEC_IRQ_LATE           2
@@ -94,6 +95,7 @@
 `define SLEC_IRQ_TRANSFER       8
 `define SLEC_IRQ_PATH_CHANGE    9
 `define SLEC_IRQ_TONE           10
+`define SLEC_IRQ_NEAR_END       11
 
 // -----------------------------------------------------------------------------
 // Phases
@@ -182,7 +184,27 @@
 `define SLEC_CFG_HANG_MSB    78
 `define SLEC_CFG_ERLE_LSB    79
 `define SLEC_CFG_ERLE_MSB    86
-`define SLEC_CFG_W           87
+`define SLEC_CFG_NEAR_MARGIN_LSB   87
+`define SLEC_CFG_NEAR_MARGIN_MSB   94
+`define SLEC_CFG_NEAR_HOLD_LSB     95
+`define SLEC_CFG_NEAR_HOLD_MSB     102
+`define SLEC_CFG_PATH_MARGIN_LSB   103
+`define SLEC_CFG_PATH_MARGIN_MSB   110
+`define SLEC_CFG_NEAR_GATE         111
+`define SLEC_CFG_NLP_MARGIN_LSB    112
+`define SLEC_CFG_NLP_MARGIN_MSB    119
+`define SLEC_CFG_NLP_ATTACK_LSB    120
+`define SLEC_CFG_NLP_ATTACK_MSB    123
+`define SLEC_CFG_NLP_RELEASE_LSB   124
+`define SLEC_CFG_NLP_RELEASE_MSB   131
+`define SLEC_CFG_TONE_LEVEL_LSB    132
+`define SLEC_CFG_TONE_LEVEL_MSB    139
+`define SLEC_CFG_TONE_PURITY_LSB   140
+`define SLEC_CFG_TONE_PURITY_MSB   147
+`define SLEC_CFG_TONE_REVERSAL     148
+`define SLEC_CFG_TONE_MIN_LSB      149
+`define SLEC_CFG_TONE_MIN_MSB      156
+`define SLEC_CFG_W                 157
 
 // -----------------------------------------------------------------------------
 // Register map: global block
@@ -200,6 +222,8 @@
 `define SLEC_REG_OVERRUN_COUNT 18'h00028
 `define SLEC_REG_LOST_COUNT    18'h0002C
 `define SLEC_REG_RANGE_COUNT   18'h00030
+`define SLEC_REG_TONE_FREQ     18'h00034
+`define SLEC_REG_TONE_RELEASE  18'h00038
 `define SLEC_REG_GROUP_BASE    18'h00040
 `define SLEC_REG_RB_ADDR       18'h00080
 `define SLEC_REG_RB_DATA       18'h00084
@@ -217,6 +241,9 @@
 `define SLEC_CH_XFER           5'h08
 `define SLEC_CH_TIMING         5'h0C
 `define SLEC_CH_CMD            5'h10
+`define SLEC_CH_DETECT         5'h14
+`define SLEC_CH_NLP            5'h18
+`define SLEC_CH_TONE           5'h1C
 `define SLEC_ST_STATE          5'h00
 `define SLEC_ST_ERL            5'h04
 `define SLEC_ST_ERLE           5'h08
@@ -224,6 +251,33 @@
 `define SLEC_ST_XFER_COUNT     5'h10
 `define SLEC_ST_FRAME_COUNTS   5'h14
 `define SLEC_ST_ERROR_COUNTS   5'h18
+`define SLEC_CH_STAT2_BASE     18'h30000
+`define SLEC_ST_NOISE          5'h00
+`define SLEC_ST_NEAR_FRAMES    5'h04
+`define SLEC_ST_NEAR_CLIPPED   5'h08
+
+// -----------------------------------------------------------------------------
+// ST_STATE fields, each owned by one reporting unit
+// -----------------------------------------------------------------------------
+`define SLEC_STATE_CLASS_LSB     0
+`define SLEC_STATE_CLASS_MSB     1
+`define SLEC_STATE_HOLDING       2
+`define SLEC_STATE_FG_VALID      3
+`define SLEC_STATE_PARK_VALID    4
+`define SLEC_STATE_HANGOVER      5
+`define SLEC_STATE_NEAR_END      6
+`define SLEC_STATE_PATH_CHANGE   7
+`define SLEC_STATE_SLOT_LSB      8
+`define SLEC_STATE_SLOT_MSB      15
+`define SLEC_STATE_SUPPRESS      16
+`define SLEC_STATE_TONE_PRESENT  17
+`define SLEC_STATE_TONE_DISABLED 18
+`define SLEC_STATE_MASK_SCHED    32'h0000_FF07
+`define SLEC_STATE_MASK_MEM      32'h0000_0018
+`define SLEC_STATE_MASK_XFER     32'h0000_0020
+`define SLEC_STATE_MASK_DETECT   32'h0000_00C0
+`define SLEC_STATE_MASK_NLP      32'h0001_0000
+`define SLEC_STATE_MASK_TONE     32'h0006_0000
 
 // -----------------------------------------------------------------------------
 // Statistics update identifiers (stat stream into csr)
@@ -234,5 +288,8 @@
 `define SLEC_STAT_ERLE         3'd2
 `define SLEC_STAT_SLOT_TIME    3'd3
 `define SLEC_STAT_XFER_COUNT   3'd4
+`define SLEC_STAT_NOISE        3'd5
+`define SLEC_STAT_NEAR_FRAMES  3'd6
+`define SLEC_STAT_NEAR_CLIPPED 3'd7
 
 `endif

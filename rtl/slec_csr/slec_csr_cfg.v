@@ -424,6 +424,7 @@ module slec_csr_cfg #(
   wire tag_new_call = tag_q_reg[3];
 
   wire [`SLEC_CFG_W-1:0] merged_cfg = {
+    {(`SLEC_CFG_W - `SLEC_CFG_ERLE_MSB - 1) {1'b0}},
     time_q_reg,
     xfer_q_reg,
     adapt_q_reg,
