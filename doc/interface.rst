@@ -350,7 +350,75 @@ To be written with slec_nlp.
 6.9 Tone disabler
 -----------------
 
-To be written with slec_tone.
+The tone disabler watches receive-in and send-in of every channel whose TONE
+bit is set for a single tone at the frequency of TONE_FREQ. When either
+stream carries the tone long enough, and with REVERSAL set only when the tone
+has also reversed its phase, the channel becomes tone-disabled. A
+tone-disabled channel sends its send-in frames to send-out as in bypass
+(section 6.5), with the NLP off, no transfers and no adaptation slot. MUTE
+still takes precedence. The state holds until both streams have stayed below
+a release level for a release time, so data that follows an answer tone
+keeps the canceller out of the path.
+
+Detection is made at the end of blocks of four frames (4 ms) from the last
+eight frames of each stream, and it affects send-out from the next frame.
+ST_STATE bit 17 shows that a tone is present on either stream and bit 18 that
+the channel is tone-disabled. The TONE event (IRQ_STATUS bit 10, code 8,
+stream 0) is raised when bit 18 sets. The arithmetic is given to the bit in
+section 13 of the Stint-LEC Microarchitecture document.
+
+The fields are listed below.
+
+============ ============= ======= =========================================
+Register     Field         Reset   Meaning
+============ ============= ======= =========================================
+TONE_FREQ    [15:0] FREQ   17203   Tone frequency in units of
+                                   8,000 / 65,536 Hz, programmed as
+                                   round(f x 8.192), 2,099.98 Hz at reset
+TONE_RELEASE [15:0] LEVEL  1800    Release level, compared with the sum of
+                                   abs(x) and of abs(z) over each frame
+TONE_RELEASE [25:16] TIME  250     Release time in frames
+CH_TONE      [7:0] LEVEL   90      Lowest tone, about 4 x LEVEL peak
+                                   (-36 dBm0 at reset)
+CH_TONE      [15:8] PURITY 128     In-band share of the level, in units of
+                                   about 1/200 of a pure tone
+CH_TONE      [16] REVERSAL 1       1: disable only on a tone with phase
+                                   reversals, 0: on the tone alone
+CH_TONE      [31:24]       75      Tone duration before disabling, in
+             MIN_TIME              blocks of 4 ms (300 ms at reset)
+CH_CTRL      [8] TONE      1       Tone disabler enabled for the channel
+============ ============= ======= =========================================
+
+TONE_FREQ and TONE_RELEASE are global. CH_TONE is at offset 0x1C of the
+channel configuration and is applied with the processing fields (section
+6.1). Unused bits are reserved. TONE_FREQ and TONE_RELEASE take effect at the
+next period in which any channel is enabled.
+
+With the reset values the block behaves as listed below. Levels are for a
+sine in the 16-bit linear scale, in which 0 dBm0 is a peak of 22,650.
+
+=============================================== ===========================
+Signal on either stream                         Outcome
+=============================================== ===========================
+2,100 Hz +/- 15 Hz, -31 dBm0 or above, phase    Disabled 2 to 10 ms after
+reversals of 180 +/- 25 degrees every 450 ms    the first reversal, about
+                                                455 ms after the tone starts
+2,100 Hz +/- 21 Hz without reversals            Never disabled, or with
+                                                REVERSAL = 0 disabled 296 to
+                                                304 ms after the tone starts
+A tone 70 Hz or more from TONE_FREQ             Never disabled
+A tone below -40 dBm0                           Never disabled
+Speech, noise                                   Never disabled
+Both streams below the release level after a    Released after 250 frames,
+detection                                       from the next frame
+=============================================== ===========================
+
+A new call or a tail change releases the channel and restarts detection.
+Clearing TONE releases it from the first frame processed with TONE clear. A lost period (section 5.4)
+shifts the detector's reference by one frame, so a reversal in the next
+12 ms can be missed or one can be reported that did not happen. With
+TONE_EN = 0 no channel is ever tone-disabled, and the TONE fields read back
+as written.
 
 7. Register map
 ===============

@@ -215,6 +215,12 @@ fg and EB from bg during PROCESS. There is no backpressure. Each source has its
 own port into slec_xfer. Ingress sends X and Z of a channel in one strobe
 (``fst_x_level`` and ``fst_z_level``), once per enabled channel.
 
+The ingress strobe also carries the eight filtered samples of each stream
+and passes through slec_tone before the other units. slec_tone analyses the
+frames during the FRAME history pass of COMMIT, alongside the history commit,
+and forwards each strobe three cycles later with the channel's tone-disabled
+state (section 13).
+
 4.10 Events and statistics
 --------------------------
 
@@ -1693,4 +1699,353 @@ To be written with slec_nlp.
 13. Tone disabler
 =================
 
-To be written with slec_tone.
+13.1 Operation
+--------------
+
+slec_tone looks for a single tone at the frequency of TONE_FREQ on receive-in
+and on send-in of every channel, and tone-disables a channel that carries the
+tone for long enough, with phase reversals when the channel's REVERSAL bit is
+set. A tone-disabled channel is passed through as in bypass with the NLP off,
+takes no transfers and requests no slot. The state ends after both streams
+have stayed quiet for the time in TONE_RELEASE.
+
+The unit sits in the frame-state chain between slec_ingress and slec_dtd. It
+takes the ``ingress_fst`` beats of the FRAME history pass, one enabled channel
+a cycle in channel order with no backpressure, and forwards each beat on
+``tone_fst`` three cycles later with the channel's tone-disabled state added.
+Every channel is analysed in every period, and nothing waits for the unit.
+
+Each beat carries the eight filtered samples of each stream. Both streams are
+correlated with a reference tone whose phase is common to all channels,
+because every channel shares the sample clock. The correlations are summed
+over blocks of four frames, and at the end of each block three tests are
+made per stream:
+
+* in-band level against a threshold (LEVEL),
+* in-band level against total level (PURITY),
+* the phase of the block against the block two blocks back (reversal).
+
+A channel is tone-disabled at the end of a block in which either stream has
+held the tone for MIN_TIME blocks and, with REVERSAL set, has shown a
+reversal during the tone.
+
+With ``TONE_EN = 0`` the module is wiring only: ``tone_fst`` repeats
+``ingress_fst`` in the same cycle with ``tone_fst_disabled`` at 0, and the
+class and statistics ports are idle.
+
+13.2 Ports
+----------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH is the width of
+a channel number.
+
+===================== ====== ==== ============================================
+Port                  Width  Dir  Description
+===================== ====== ==== ============================================
+init_valid            1      in   Initialization stream (section 4.1)
+init_index            CH     in   Channel to initialize
+apply_valid           1      in   Apply broadcast (section 4.4)
+apply_channel         CH     in   Channel of the apply beat
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call        1      in   The channel starts a new call
+apply_tail_change     1      in   The channel's tail changes
+tone_frequency        32     in   TONE_FREQ register
+tone_release          32     in   TONE_RELEASE register
+ingress_fst_valid     1      in   Frame of one channel
+ingress_fst_channel   CH     in   Channel of the frame
+ingress_fst_x_level   19     in   Sum of the eight values of abs(x)
+ingress_fst_z_level   19     in   Sum of the eight values of abs(z)
+ingress_fst_x_data    128    in   Filtered receive-in, sample 0 in bits 15:0
+ingress_fst_z_data    128    in   Filtered send-in, sample 0 in bits 15:0
+tone_fst_valid        1      out  Frame of one channel
+tone_fst_channel      CH     out  Channel, forwarded
+tone_fst_x_level      19     out  x level, forwarded
+tone_fst_z_level      19     out  z level, forwarded
+tone_fst_disabled     1      out  The channel is tone-disabled in this frame
+cls_valid             1      out  Class update
+cls_ready             1      in   Class update accepted
+cls_channel           CH     out  Channel of the update
+cls_urgent            1      out  Always 0
+cls_active            1      out  0 when tone-disabled, 1 on release
+stat_valid            1      out  State update
+stat_ready            1      in   State update accepted
+stat_channel          CH     out  Channel of the update
+stat_id               3      out  Always ``SLEC_STAT_STATE``
+stat_value            32     out  ST_STATE image, bits 17 and 18 set as
+                                  listed in section 13.8, every other bit 0
+===================== ====== ==== ============================================
+
+The parameters are NUM_CHANNELS, CH_W (the width CH) and TONE_EN. The apply
+broadcast and the ``ingress_fst`` beats never overlap, because the sequencer
+runs the apply pass before the history pass, and the bound checker asserts
+it. The output ports hold their payload stable while valid is high and not
+accepted.
+
+13.3 Reference
+--------------
+
+TONE_FREQ[15:0] is the phase step of the reference per sample in units of
+2^-16 of a turn, so the frequency is TONE_FREQ x 8,000 / 65,536 Hz and
+software programs round(f x 8.192). The reset value 17,203 gives 2,099.98 Hz.
+Bits 31:16 are reserved and ignored.
+
+The unit keeps a pass phase P (16 bits), a pass step F (16 bits), a frame
+position J (2 bits) and the release settings RL and RT of section 13.7, with
+reset values 0, 0, 3, 0 and 0. A pass opens at the first
+``apply_valid`` cycle after reset and at the first ``apply_valid`` cycle after
+any ``ingress_fst`` beat. When a pass opens, in this order::
+
+    P  = (P + 8 F) mod 2^16
+    F  = tone_frequency[15:0]
+    J  = (J + 1) mod 4
+    RL = tone_release[15:0]
+    RT = tone_release[25:16]
+
+Every beat up to the next opening belongs to this pass and uses its P, F and
+J. A pass therefore opens once in every COMMIT that follows a FRAME pass with
+at least one enabled channel, whatever the number of apply passes in the
+COMMIT. A block ends with the frame of a pass with J = 3.
+
+Sample k (0 to 7) of a frame is correlated with the coefficients::
+
+    i(k)  = ((P + k F) mod 2^16) >> 8
+    c(k)  = T(i(k))
+    s(k)  = T((i(k) + 192) mod 256)
+
+where T(i) = round(127 cos(2 pi i / 256)). No entry lies within 0.001 of a
+rounding tie. T(i) for i = 0 to 64 is listed below by rows of 13 entries, and
+the rest follows from T(128 - i) = -T(i) and T(256 - i) = T(i).
+
+=== =======================================================================
+i   T(i) to T(i + 12)
+=== =======================================================================
+0   127 127 127 127 126 126 126 125 125 124 123 122 122
+13  121 120 118 117 116 115 113 112 111 109 107 106 104
+26  102 100 98  96  94  92  90  88  85  83  81  78  76
+39  73  71  68  65  63  60  57  54  51  49  46  43  40
+52  37  34  31  28  25  22  19  16  12  9   6   3   0
+=== =======================================================================
+
+The coefficients depend only on P and F, so they are formed once per pass
+and shared by both streams and every channel. A lost period is not seen by
+the unit, so the reference falls one frame behind the signal after it. The
+blocks around it can then miss a reversal or report one that did not happen.
+A write to TONE_FREQ or TONE_RELEASE takes effect at the next pass opening,
+and after a new frequency the detector settles within three blocks.
+
+13.4 Frame correlation
+----------------------
+
+For each stream, with v(k) the signed 16-bit samples of the frame and lv the
+frame level from ``ingress_fst`` (19 bits)::
+
+    I  = sum over k of v(k) c(k)              exact, 26 bits signed
+    Q  = sum over k of v(k) s(k)              exact, 26 bits signed
+    fI = (I + 1024) >> 11                     15 bits signed
+    fQ = (Q + 1024) >> 11                     15 bits signed
+    AI = AI + fI,  AQ = AQ + fQ               17 bits signed
+    LA = LA + lv                              21 bits unsigned
+
+``>>`` is an arithmetic shift. None of the sums can overflow, so there is no
+saturation. The 32 products use 16 x 8 bit signed multipliers, the only
+multipliers of the unit besides the two of the purity test.
+
+13.5 Block tests
+----------------
+
+At the end of a block (J = 3), after the frame of the pass has been added,
+each stream is tested with its block sums (AI, AQ, LA) and the two previous
+blocks (S1I, S1Q and L1 for the last, S2I and S2Q for the one before). The
+magnitude of a pair is::
+
+    mag(a, b) = max(|a|, |b|) + (min(|a|, |b|) >> 1)
+
+The tests are::
+
+    M      = mag(AI + S1I, AQ + S1Q)
+    L8     = LA + L1
+    inband = (M >= 8 LEVEL) and (4096 M >= PURITY L8)
+    rev    = (mag(AI + S2I, AQ + S2Q) < mag(AI - S2I, AQ - S2Q))
+             and (mag(AI, AQ) >= 4 LEVEL) and (mag(S2I, S2Q) >= 4 LEVEL)
+
+Then S2 = S1, S1 = A, L1 = LA, and A and LA are cleared.
+
+The in-band test uses two blocks (64 samples). A steady tone of peak amplitude
+a at the reference frequency gives M of about 2a and L8 of about 40.7a, so a
+pure tone passes the purity test for PURITY up to about 200. The reset PURITY
+of 128 admits a tone within 21 Hz of TONE_FREQ and rejects a tone 70 Hz or
+more away, speech and noise. M >= 8 LEVEL sets the lowest tone at about
+4 LEVEL peak, which is -36 dBm0 for the reset LEVEL of 90.
+
+The reversal test compares blocks two apart (8 ms), so a reversal that falls
+inside a block is still seen between two whole blocks. It declares a
+reversal when the phase difference exceeds about 90 degrees. A tone 21 Hz off
+the reference drifts 60 degrees in 8 ms, which the test never takes for a
+reversal, and a reversal of 180 +/- 25 degrees on a tone within 15 Hz of the
+reference is always seen.
+
+13.6 Stream state
+-----------------
+
+Each stream keeps PRESENT (1 bit), MISS (2 bits), DUR (8 bits, blocks),
+SEEN (1 bit) and HOLD (2 bits), all reset to 0. At the end of a block, in this
+order::
+
+    was = PRESENT
+    if inband:                        PRESENT = 1, MISS = 0
+    else if PRESENT and MISS < 2:     MISS = MISS + 1
+    else:                             PRESENT = 0, MISS = 0
+    DUR = 0                    if not PRESENT
+          1                    if PRESENT and not was
+          min(DUR + 1, 255)    otherwise
+    if PRESENT and rev and HOLD = 0:  SEEN = 1, HOLD = 3
+    else if HOLD > 0:                 HOLD = HOLD - 1
+    if not PRESENT:                   SEEN = 0, HOLD = 0
+    qualify = PRESENT and DUR >= MIN_TIME and (SEEN or not REVERSAL)
+
+MISS lets the tone survive the one or two failing blocks around a reversal.
+HOLD makes one reversal count once, since it can pass the test in up to three
+consecutive blocks.
+
+13.7 Channel state and release
+------------------------------
+
+The channel keeps DIS (1 bit) and QUIET (10 bits), reset to 0. TONE_RELEASE
+holds the release level RL in bits 15:0 (a frame level, reset 1,800, about a
+-36 dBm0 sine) and the release time RT in bits 25:16 (frames, reset 250).
+Bits 31:26 are reserved. Every frame of the channel is processed in this
+order:
+
+1. ``tone_fst_disabled`` is sent as DIS as stored before this frame, or as 0
+   when a reset is pending or the channel's TONE bit is clear.
+2. Release, while DIS is set: a frame with both levels below RL increments
+   QUIET, and DIS and QUIET are cleared when the incremented count reaches
+   RT. Any other frame clears QUIET. RT = 0 releases at the first quiet
+   frame.
+3. Correlation and, at a block end, the stream tests and updates.
+4. Detection, at a block end: DIS = 1 and QUIET = 0 when DIS is clear and
+   either stream qualifies.
+
+A detection made from frame p therefore disables the channel from frame
+p + 1. The answer tone at 2,100 Hz with reversals every 450 ms at -31 dBm0 or
+above is detected 2 to 10 ms after its first reversal, about 455 ms after it
+starts, and released RT frames after it ends.
+
+A new call or a tail change in the apply broadcast resets every field of
+sections 13.4 to 13.7 before the channel's next beat. A channel whose TONE
+bit is clear is held at the reset values and sends ``tone_fst_disabled`` as
+0. In both cases the class and state updates of section 13.8 still report
+the change.
+
+13.8 Class and state updates
+----------------------------
+
+Each channel keeps three reported bits: SD (DIS as last accepted by the class
+FIFO), SP (tone present) and SX (DIS as last accepted by the state FIFO). A
+new call does not reset them, so a channel that was disabled reports its
+release. At the end of the processing of each frame, with TP = PRESENT(x)
+or PRESENT(z):
+
+* If DIS differs from SD, an update (channel, urgent 0, active = not DIS) is
+  offered to the class FIFO, and SD = DIS if it is accepted.
+* If TP differs from SP or DIS from SX, an update (channel, SLEC_STAT_STATE,
+  value with bit 17 = TP and bit 18 = DIS) is offered to the state FIFO, and
+  SP = TP and SX = DIS if it is accepted.
+
+Both FIFOs hold four entries and accept an offer whenever they are not full,
+including in the cycle in which an entry leaves. An offer that finds its FIFO
+full is dropped and made again at the channel's next beat, so every change
+is reported within a period after room appears, updates of one channel stay
+in order, and a channel whose value returned before it could be reported
+sends nothing. csr raises the TONE event when bit 18 of a STATE update sets
+its stored bit.
+
+13.9 Storage and pipeline
+-------------------------
+
+The per-channel fields are listed below with their widths.
+
+================================== ===== ======================================
+Fields                             Bits  Kept in
+================================== ===== ======================================
+AI, AQ, S1I, S1Q, S2I, S2Q per     102   State RAM
+stream (17 bits each)
+LA, L1 per stream (21 bits each)   42    State RAM
+PRESENT, MISS, DUR, SEEN, HOLD per 14    State RAM
+stream
+DIS, QUIET                         11    State RAM
+TONE, LEVEL, PURITY, REVERSAL,     26    Configuration RAM
+MIN_TIME
+Reset pending                      1     Flops
+SD, SP, SX                         3     Flops
+================================== ===== ======================================
+
+The state word is 327 bits. It is read at a beat and written back about ten
+cycles later, and the beat stream can skip channels and pause, so a split by
+channel parity with a fixed read-to-write distance can still meet a read in
+the bank being written. The state is therefore kept in two copies, each a
+single-port RAM of NUM_CHANNELS words. A pass reads one copy and writes the
+other, and the copies change roles when the next pass opens. The
+initialization stream writes the reset state into copy 0, which the first
+pass reads. A channel that misses a pass is disabled and returns only with a
+new call, so its stale copy is never used. The reset-pending bit is set by
+an apply beat with ``apply_new_call`` or ``apply_tail_change`` and cleared by
+the channel's beat, and the reported bits must outlive the stale copy, so
+both stay in flops. The configuration RAM is written by every apply beat and
+by the initialization stream (TONE clear) and read at each beat.
+
+The unit has 32 multipliers of 16 x 8 bits for the correlation and two of
+22 x 8 bits for the purity test. The pipeline stages are listed below,
+counted from the cycle in which the beat is on the input ports.
+
+===== ==========================================================================
+Stage Work
+===== ==========================================================================
+0     Beat registered
+1     RAM reads, products v(k) c(k) and v(k) s(k)
+2     RAM data registered, ``tone_fst`` registered, adder tree level 1
+3     ``tone_fst`` on the ports, adder tree level 2
+4     Adder tree level 3
+5     Rounding of I and Q, reset and TONE applied to the state, release
+6     Block sums A and LA
+7     Pair sums for the in-band and reversal tests, L8
+8     Absolute values, PURITY x L8
+9     Magnitudes
+10    Comparisons
+11    Stream and channel state updates
+12    State written, updates offered to the FIFOs
+===== ==========================================================================
+
+13.10 Timing in the frame
+-------------------------
+
+The unit works only on the beats of the FRAME history pass, which carries at
+most NUM_CHANNELS beats, one a cycle. Its own work ends 12 cycles after the
+last beat, and its ``tone_fst`` stream is the input stream delayed by three
+cycles, so it adds three cycles to the chain and none to the foreground or
+background budget. At 512 channels the pass takes 512 cycles plus the stalls
+of the history commit, well inside the 2 x 512 + 64 cycles of COMMIT. Class
+and state updates drain at the rate of their consumers, four at a time at
+most per FIFO, and a channel that could not be reported is retried one
+period later.
+
+13.11 Reset values
+------------------
+
+The reset values that csr must use are listed below.
+
+============ ============= ============ =========================================
+Register     Field         Reset        Value
+============ ============= ============ =========================================
+TONE_FREQ    [15:0]        17,203       2,099.98 Hz
+TONE_RELEASE [15:0] RL     1,800        Frame level, about -36 dBm0 sine
+TONE_RELEASE [25:16] RT    250          Frames (250 ms)
+CH_TONE      [7:0] LEVEL   90           Lowest tone about -36 dBm0
+CH_TONE      [15:8] PURITY 128          About 64% of a pure tone
+CH_TONE      [16] REVERSAL 1            Reversals required
+CH_TONE      [31:24]       75           Blocks of 4 ms (300 ms)
+             MIN_TIME
+============ ============= ============ =========================================
+
+The register words are 0x0000_4333 for TONE_FREQ, 0x00FA_0708 for
+TONE_RELEASE and 0x4B01_805A for CH_TONE. CH_CTRL.TONE resets to 1.
