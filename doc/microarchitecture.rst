@@ -1952,8 +1952,8 @@ or PRESENT(z):
   value with bit 17 = TP and bit 18 = DIS) is offered to the state FIFO, and
   SP = TP and SX = DIS if it is accepted.
 
-Both FIFOs hold four entries and accept an offer whenever they are not full,
-including in the cycle in which an entry leaves. An offer that finds its FIFO
+Both FIFOs hold four entries and accept an offer whenever fewer than four
+entries are held at the start of the cycle. An offer that finds its FIFO
 full is dropped and made again at the channel's next beat, so every change
 is reported within a period after room appears, updates of one channel stay
 in order, and a channel whose value returned before it could be reported
@@ -1980,11 +1980,13 @@ Reset pending                      1     Flops
 SD, SP, SX                         3     Flops
 ================================== ===== ======================================
 
-The state word is 327 bits. It is read at a beat and written back about ten
-cycles later, and the beat stream can skip channels and pause, so a split by
-channel parity with a fixed read-to-write distance can still meet a read in
-the bank being written. The state is therefore kept in two copies, each a
-single-port RAM of NUM_CHANNELS words. A pass reads one copy and writes the
+The state is 327 bits, held as a control word of 39 bits (DIS, QUIET and the
+stream fields) and a sums word of 288 bits. The control word is read at a
+beat and written back 12 cycles later, and the sums word is written 2 cycles
+after its own read. Because the beat stream can skip channels and pause, a
+split by channel parity with a fixed read-to-write distance can still meet a
+read in the bank being written. Both words are therefore kept in two copies,
+each a single-port RAM of NUM_CHANNELS words. A pass reads one copy and writes the
 other, and the copies change roles when the next pass opens. The
 initialization stream writes the reset state into copy 0, which the first
 pass reads. A channel that misses a pass is disabled and returns only with a
@@ -2001,29 +2003,32 @@ counted from the cycle in which the beat is on the input ports.
 ===== ==========================================================================
 Stage Work
 ===== ==========================================================================
-0     Beat registered
-1     RAM reads, products v(k) c(k) and v(k) s(k)
-2     RAM data registered, ``tone_fst`` registered, adder tree level 1
-3     ``tone_fst`` on the ports, adder tree level 2
+0     Beat on the input ports
+1     Beat registered, configuration and control RAMs read, products
+2     RAM data, ``tone_fst`` registered, adder tree level 1
+3     ``tone_fst`` on the ports, control with reset applied, release,
+      adder tree level 2
 4     Adder tree level 3
-5     Rounding of I and Q, reset and TONE applied to the state, release
+5     Sums RAM read, rounding of I and Q
 6     Block sums A and LA
-7     Pair sums for the in-band and reversal tests, L8
+7     Sums written, pair sums and L8
 8     Absolute values, PURITY x L8
-9     Magnitudes
-10    Comparisons
-11    Stream and channel state updates
-12    State written, updates offered to the FIFOs
+9     Larger and smaller parts
+10    Magnitudes
+11    Comparisons
+12    Stream state and detection
+13    Control word written, updates offered to the FIFOs
 ===== ==========================================================================
 
 13.10 Timing in the frame
 -------------------------
 
 The unit works only on the beats of the FRAME history pass, which carries at
-most NUM_CHANNELS beats, one a cycle. Its own work ends 12 cycles after the
+most NUM_CHANNELS beats, one a cycle. Its own work ends 13 cycles after the
 last beat, and its ``tone_fst`` stream is the input stream delayed by three
 cycles, so it adds three cycles to the chain and none to the foreground or
-background budget. At 512 channels the pass takes 512 cycles plus the stalls
+background budget. The next apply pass must not start before the work of the
+last beat has ended, which the bound checker asserts. At 512 channels the pass takes 512 cycles plus the stalls
 of the history commit, well inside the 2 x 512 + 64 cycles of COMMIT. Class
 and state updates drain at the rate of their consumers, four at a time at
 most per FIFO, and a channel that could not be reported is retried one
