@@ -307,15 +307,19 @@ missing otherwise. That late frame, when it ends, belongs to the next period.
 
 Send-out carries, in order of precedence:
 
-============ ===============================================================
-Setting      Send-out samples
-============ ===============================================================
-MUTE         Silence (zero, or the silence code of the law)
-BYPASS       The received send-in frame exactly as it arrived: linear
-             samples or G.711 codes, unfiltered. A missing send-in frame
-             gives silence.
-otherwise    e(n), compressed with the frame's law
-============ ===============================================================
+============== =============================================================
+Setting        Send-out samples
+============== =============================================================
+MUTE           Silence (zero, or the silence code of the law)
+BYPASS         The received send-in frame exactly as it arrived: linear
+               samples or G.711 codes, unfiltered. A missing send-in frame
+               gives silence.
+Tone disabled  As BYPASS, for a frame in which the tone disabler holds the
+               canceller off (section 6.9)
+NLP            Comfort noise or silence, compressed with the frame's law,
+               for a frame that the NLP suppresses (section 6.8)
+otherwise      e(n), compressed with the frame's law
+============== =============================================================
 
 The law of a send-out frame is the law its channel had when the frame's period
 began (section 6.1).
@@ -345,7 +349,79 @@ To be written with slec_dtd.
 6.8 Residual echo suppression and comfort noise
 -----------------------------------------------
 
-To be written with slec_nlp.
+After cancellation a non-linear processor (NLP) removes the residual echo
+that the linear model leaves. While the far end talks, no near-end speech is
+declared (section 6.7) and the frame's error level is below the far-end
+reference level by at least the channel's margin, the send-out frame is
+replaced by comfort noise at the measured send-in background noise level.
+The decision is made per channel and frame, to the bit as in section 12 of
+the Stint-LEC Microarchitecture document.
+
+Suppression starts only after ATTACK frames that meet the condition, and it
+is held for up to RELEASE frames after the far end stops, so that the echo of
+the end of a far-end word is not let through. A frame whose error level fails
+the margin test is never suppressed and ends the hold at once, so the first
+frame of near-end speech passes.
+
+The background noise is measured in frames with neither far-end activity nor
+declared near-end speech. The estimate rises slowly (a time constant of 64
+frames) and falls four times faster, so speech missed by the detector raises
+it little. The comfort noise is white and reproducible: its generator is
+restarted from a seed derived from the channel number at every new call.
+
+The CH_NLP register (offset 0x18 in the channel configuration block) holds
+the fields listed below. They are processing fields, applied at the COMMIT of
+the frame they govern.
+
+======= ============== ======= ==============================================
+Field   Name           Reset   Meaning
+======= ============== ======= ==============================================
+[7:0]   NLP_MARGIN     64      Margin = NLP_MARGIN / 16 as a ratio of levels
+                               (64 is 12 dB)
+[11:8]  ATTACK         2       Frames that must meet the condition before
+                               suppression starts
+[23:16] RELEASE        32      Hold after the last frame that met the
+                               condition, in frames (ms)
+======= ============== ======= ==============================================
+
+CH_CTRL bits 6 (NLP) and 7 (CNG) switch the function per channel. The
+settings and their results are listed below.
+
+=============================== ============================================
+Setting                         Suppressed frames carry
+=============================== ============================================
+NLP = 1, CNG = 1, CNG_EN = 1    Comfort noise
+NLP = 1, CNG = 0 or CNG_EN = 0  Silence
+NLP = 0                         No frame is suppressed
+=============================== ============================================
+
+The NLP does not act on a frame that leaves with BYPASS or MUTE, nor on a
+tone-disabled frame (section 6.9). A tone-disabled frame leaves as a
+bypassed frame. On a converged channel in far-end single talk, the comfort
+noise power after 1 s of background noise is within 2 dB of the send-in
+background noise power.
+
+The statistics are listed below. They sit in the second per-channel
+statistics block at 0x30000 + 32c.
+
+====== ================ ====================================================
+Offset Register         Fields
+====== ================ ====================================================
+0x00   ST_NOISE         [18:0] Background noise estimate as a frame level
+                        (sum of eight absolute send-in samples)
+0x08   ST_NEAR_CLIPPED  Frames with near-end speech declared that were
+                        suppressed (in the hold), saturating
+====== ================ ====================================================
+
+ST_NOISE is updated when its value changes and at the first frame of a call.
+It is not a count, so CLR_STATS leaves it unchanged. ST_STATE bit 16 is set
+while the channel is suppressing. It is updated when it changes and at the
+first frame of a call.
+
+ERLE (ST_ERLE) is measured from e before the NLP, so it is unaffected by
+suppression. An ERLE measured as the ratio of send-in to send-out power must
+be taken with NLP clear for the channel, because comfort noise replaces the
+residual echo at send-out.
 
 6.9 Tone disabler
 -----------------

@@ -1688,7 +1688,257 @@ To be written with slec_dtd.
 12. Residual echo suppression
 =============================
 
-To be written with slec_nlp.
+12.1 Operation
+--------------
+
+slec_nlp sits on the cancelled-frame stream between slec_fg and slec_egress.
+It replaces the samples of a frame by comfort noise or silence while the far
+end talks, no near-end speech is declared and the residual echo is well below
+the far-end level. Every frame leaves in the order it arrived, with every
+field unchanged except ``cf_data`` and ``cf_bypass``.
+
+The unit keeps three single-port RAMs of one word per channel, split by
+writer so that no pass needs a read-modify-write outside PROCESS:
+
+============ ======================== =========================================
+RAM          Written by               Contents
+============ ======================== =========================================
+Config       Apply broadcast, init    NLP, CNG, NLP_MARGIN, ATTACK, RELEASE
+Snapshot     dtd_fst beat, init       far_level, z_level, near_end,
+                                      tone_disabled of the current period
+State        Frame pipeline, new-call Noise estimate, generator, suppression
+             reset, init              counters
+============ ======================== =========================================
+
+During COMMIT the apply broadcast writes the config word of every channel,
+and a beat with ``apply_new_call`` or ``apply_tail_change`` also writes the
+reset image of the channel's state word. Each dtd_fst beat writes the
+snapshot word of its channel. During PROCESS each accepted frame reads all
+three words of its channel, is processed by the rule of section 12.4 and
+writes the state word back. The snapshot of a frame is therefore the dtd_fst
+beat of the same period.
+
+12.2 Ports
+----------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH is the width of
+a channel number.
+
+======================= ====== ==== =========================================
+Port                    Width  Dir  Description
+======================= ====== ==== =========================================
+init_valid              1      in   Initialization stream (section 4.1)
+init_index              CH     in   Channel to initialize
+apply_valid             1      in   Apply broadcast (section 4.4)
+apply_channel           CH     in   Channel of the apply beat
+apply_cfg               157    in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call          1      in   The channel starts a new call
+apply_tail_change       1      in   The channel's tail changes
+dtd_fst_valid           1      in   Frame-state beat from slec_dtd
+dtd_fst_channel         CH     in   Channel of the beat
+dtd_fst_x_level         19     in   Receive-in frame level (not used)
+dtd_fst_z_level         19     in   Send-in frame level
+dtd_fst_tone_disabled   1      in   The frame is tone-disabled
+dtd_fst_far_level       19     in   Far-end reference level
+dtd_fst_near_end        1      in   Near-end speech declared
+dtd_fst_path_change     1      in   Echo path change (not used)
+fg_cf_*                        in   Cancelled frame from slec_fg
+                                    (section 4.8), ``fg_cf_ready`` out
+cf_*                           out  Cancelled frame to slec_egress
+                                    (section 4.8), ``cf_ready`` in
+stat_valid              1      out  Statistics update (section 4.10)
+stat_ready              1      in   Statistics update accepted
+stat_channel            CH     out  Channel of the update
+stat_id                 3      out  ``SLEC_STAT_STATE``, ``SLEC_STAT_NOISE``
+                                    or ``SLEC_STAT_NEAR_CLIPPED``
+stat_value              32     out  Value of the update
+======================= ====== ==== =========================================
+
+The parameters are NUM_CHANNELS, CH_W and CNG_EN. With CNG_EN = 0 the
+generator and its state field are not built, and suppressed frames carry
+zero samples. The noise estimate is built in both cases because it feeds
+ST_NOISE.
+
+12.3 State
+----------
+
+The fields of each channel are listed below. The initialization stream
+writes the reset values into all three RAMs. A new-call or tail-change apply
+beat writes the reset values of the state word only.
+
+============ ===== ================ ============================================
+Field        Bits  Reset            Meaning
+============ ===== ================ ============================================
+NLP, CNG     1, 1  0, 0             CH_CTRL bits of the last apply beat
+MARGIN       8     0                NLP_MARGIN of the last apply beat
+ATTACK       4     0                ATTACK of the last apply beat
+RELEASE      8     0                RELEASE of the last apply beat
+FL           19    0                ``dtd_fst_far_level`` of the last beat
+ZL           19    0                ``dtd_fst_z_level`` of the last beat
+NE           1     0                ``dtd_fst_near_end`` of the last beat
+TD           1     0                ``dtd_fst_tone_disabled`` of the last beat
+NOISE        23    0                Noise estimate, frame level with four
+                                    fraction bits
+SEED         32    0x5EED0000 + c   Generator state (CNG_EN = 1 only)
+SUP          1     0                Suppressing
+CNT          8     0                Attack count, or hangover frames left
+                                    while SUP is set
+REF          19    0                Far level of the last far-active frame
+FIRST        1     1                No frame processed since the reset
+============ ===== ================ ============================================
+
+The config and snapshot reset values are never used by a frame, because a
+channel is processed only in a period for which the apply broadcast and the
+detector have both written it.
+
+12.4 Frame rule
+---------------
+
+A frame of channel c with samples e(0) to e(7) (``cf_data``, sample 0 in bits
+15:0) is processed as below. All values are integers, ``>>`` on a signed
+value is an arithmetic shift, and primed names are the values written back::
+
+    far   = FL >= 512
+    quiet = not far and not NE
+
+    z16 = ZL << 4
+    if quiet and z16 > NOISE:  NOISE' = NOISE + ((z16 - NOISE) >> 6)
+    elif quiet:                NOISE' = NOISE - ((NOISE - z16) >> 4)
+    else:                      NOISE' = NOISE
+
+    el   = abs(e(0)) + ... + abs(e(7))
+    ref  = FL if far else REF
+    REF' = ref
+    ok   = el * MARGIN < ref << 4
+    run  = NLP and not cf_bypass and not cf_mute and not TD
+
+    if not run or not ok:
+        SUP' = 0, CNT' = 0
+    elif far and not NE:
+        if SUP:                 SUP' = 1, CNT' = RELEASE
+        elif CNT + 1 > ATTACK:  SUP' = 1, CNT' = RELEASE
+        else:                   SUP' = 0, CNT' = CNT + 1
+    elif SUP and CNT > 0:
+        SUP' = 1, CNT' = CNT - 1
+    else:
+        SUP' = 0, CNT' = 0
+
+    FIRST' = 0
+
+The far end is active at a far level of 512, an average absolute sample of
+64, the same threshold that slec_xfer uses for an interval. The margin is
+MARGIN / 16 as a ratio of levels, so the reset value 64 suppresses only a
+residual at least 12 dB below the far-end reference. With MARGIN = 0 the
+level test passes whenever ref is not zero.
+
+ATTACK frames must meet the full condition (far, no near end, ok) before
+suppression starts, so the first suppressed frame is frame ATTACK + 1 of a
+run. Once suppressing, a frame that is ok but has no far-end activity or a
+declared near end is still suppressed for up to RELEASE frames after the last
+frame that met the full condition. A frame that fails the level test is never
+suppressed and ends the hangover at once. This is what passes the first frame
+of near-end speech, because its e is far above the residual. During the
+hangover the level test uses REF, the far level of the last far-active frame.
+
+The frame leaves with the fields below. A frame that is not suppressed keeps
+its samples.
+
+===================================== =======================================
+Case                                  Output
+===================================== =======================================
+run and SUP'                          ``cf_data`` = comfort noise n(k) when
+                                      CNG_EN = 1 and CNG is set, else zero
+TD                                    ``cf_bypass`` = 1, samples unchanged
+otherwise                             Unchanged
+===================================== =======================================
+
+Every frame updates NOISE and SEED, including frames that are bypassed,
+muted, tone-disabled or have NLP clear, so ST_NOISE keeps tracking.
+
+12.5 Comfort noise
+------------------
+
+The generator is a 32-bit Fibonacci LFSR with the recurrence
+b(n) = b(n-32) xor b(n-22) xor b(n-2) xor b(n-1), whose characteristic
+polynomial is the reciprocal of the primitive x^32 + x^22 + x^2 + x + 1. One
+step is::
+
+    b    = SEED[31] ^ SEED[21] ^ SEED[1] ^ SEED[0]
+    SEED = ((SEED << 1) | b) & 0xFFFFFFFF
+
+Every frame advances SEED by exactly 64 steps and yields the bits b(0) to
+b(63) in the order they were made. Sample k takes bits b(8k) to b(8k+7), with
+b(8k) as the most significant bit of r(k). The noise sample is::
+
+    u(k) = 2 r(k) + 1 - 256                     odd, -255 to 255
+    amp  = min((NOISE' * 163) >> 10, 65535)
+    n(k) = (u(k) * amp) >> 11                   -8160 to 8159
+
+The noise is white. The send-in noise that reaches the NLP has already passed
+the telephone band filtering of the network and the DC-blocking filter, and a
+shaping filter would cost a per-channel state of several words. The power
+match needed at the send-out port does not depend on the spectrum.
+
+The gain constant 163 includes the bias of the estimator. For Gaussian noise
+the estimator settles at about 0.68 of eight times the standard deviation,
+rather than the mean level of 0.80, because it falls four times faster than
+it rises. The factor (163 / 2^10) x 2^-11 x 16 x 147.8 then gives a comfort
+noise whose RMS value matches the send-in noise within 0.2 dB for white and
+for 300 to 3,400 Hz noise. 147.8 is the RMS value of u(k). amp saturates at
+a noise level of about -17 dBm0, well above any line noise.
+
+The seed of channel c is 0x5EED0000 + c, never zero, and is loaded at every
+reset of the state word. Two channels therefore run shifted copies of one
+sequence.
+
+12.6 Statistics
+---------------
+
+A frame produces up to three statistics updates, in the order below. They
+are sent from a queue of eight entries and keep the order of the frames.
+
+================ ============================ ================================
+Update           Sent when                    Value
+================ ============================ ================================
+STATE            SUP' differs from SUP, or    SUP' << 16 (bit 16 of ST_STATE)
+                 FIRST is set
+NEAR_CLIPPED     run and SUP' and NE          1, added to the count
+NOISE            NOISE' >> 4 differs from     NOISE' >> 4
+                 NOISE >> 4, or FIRST is set
+================ ============================ ================================
+
+FIRST makes the first frame after a reset report both values, because csr
+still holds the values of the previous call.
+
+12.7 Timing
+-----------
+
+A frame is accepted, reads its three words in the same cycle and writes the
+state word back five cycles later. Reads are issued only in cycles of one
+parity of a free-running toggle, so a state read and a write-back never meet
+and the unit accepts one frame every two cycles. A frame of one channel must
+not follow another frame of the same channel within six cycles. This always
+holds, because fg sends each channel once per period.
+
+The stream waits in the cases listed below.
+
+============================================ ================================
+Case                                         Effect
+============================================ ================================
+``apply_valid`` or ``dtd_fst_valid`` high    No frame is accepted in that
+                                             cycle, the write wins
+State reset waiting in its queue             No frame is accepted until the
+                                             queue is empty
+Output queue or statistics queue cannot      No frame is accepted
+take every frame in flight
+============================================ ================================
+
+A state reset from an apply beat is written when no frame is in flight, so
+it always lands after the write-back of an earlier frame. It waits in a queue
+of eight entries, which cannot fill because no frame is accepted while a
+reset waits. The output queue holds four frames and the statistics queue eight
+updates. With both always ready the latency from ``fg_cf_valid`` to
+``cf_valid`` is seven cycles.
 
 13. Tone disabler
 =================
