@@ -173,9 +173,11 @@ module slec_nlp_rule #(
   // -------------------------------------------------------------------------
   // Stage 2: error level, noise update
   // -------------------------------------------------------------------------
-  wire [LEVEL_W-1:0] error_level = (s2_pair_reg[0] + s2_pair_reg[1]) + (s2_pair_reg[2] + s2_pair_reg[3]);
+  wire [LEVEL_W-1:0] error_half0 = s2_pair_reg[0] + s2_pair_reg[1];
+  wire [LEVEL_W-1:0] error_half1 = s2_pair_reg[2] + s2_pair_reg[3];
+  wire [LEVEL_W-1:0] error_level = error_half0 + error_half1;
 
-  reg [NOISE_W-1:0] noise_next;
+  reg  [NOISE_W-1:0] noise_next;
 
   always @(*) begin
     if (!s2_quiet_reg) begin
@@ -273,8 +275,8 @@ module slec_nlp_rule #(
   wire [       31:0] seed;
   wire [       63:0] bits;
 
-  assign {bypass, mute, nlp, cng, attack_frames, release_frames, near_end, tone_disabled, far_active,
-          suppress, count, first, reference, seed, bits} = s4_carry_reg;
+  assign {bypass, mute, nlp, cng, attack_frames, release_frames, near_end, tone_disabled,
+          far_active, suppress, count, first, reference, seed, bits} = s4_carry_reg;
 
   wire [PRODUCT_W-1:0] reference_scaled = {4'd0, reference, 4'd0};
   wire                 level_ok = s4_product_reg < reference_scaled;
@@ -306,10 +308,11 @@ module slec_nlp_rule #(
 
   // verilator lint_off UNUSEDSIGNAL
   // The low ten bits are the discarded fraction.
-  wire [GAIN_W-1:0] gain_sum = s4_gain_high_reg + s4_gain_low_reg;
+  wire [ GAIN_W-1:0] gain_sum = s4_gain_high_reg + s4_gain_low_reg;
   // verilator lint_on UNUSEDSIGNAL
   wire [GAIN_W-11:0] amplitude_wide = gain_sum[GAIN_W-1:10];
-  wire [      15:0] amplitude = (amplitude_wide > {5'd0, AMPLITUDE_MAX}) ? AMPLITUDE_MAX : amplitude_wide[15:0];
+  wire               amplitude_over = amplitude_wide > {5'd0, AMPLITUDE_MAX};
+  wire [       15:0] amplitude = amplitude_over ? AMPLITUDE_MAX : amplitude_wide[15:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
