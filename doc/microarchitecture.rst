@@ -1848,7 +1848,7 @@ Case                                  Output
 ===================================== =======================================
 run and SUP'                          ``cf_data`` = comfort noise n(k) when
                                       CNG_EN = 1 and CNG is set, else zero
-TD                                    ``cf_bypass`` = 1, samples unchanged
+TD and not ``cf_mute``                ``cf_bypass`` = 1, samples unchanged
 otherwise                             Unchanged
 ===================================== =======================================
 
@@ -1913,32 +1913,36 @@ still holds the values of the previous call.
 12.7 Timing
 -----------
 
-A frame is accepted, reads its three words in the same cycle and writes the
-state word back five cycles later. Reads are issued only in cycles of one
-parity of a free-running toggle, so a state read and a write-back never meet
-and the unit accepts one frame every two cycles. A frame of one channel must
-not follow another frame of the same channel within six cycles. This always
-holds, because fg sends each channel once per period.
+An accepted frame waits in an input register until its three reads can be
+issued. The reads are issued in one cycle, and the state word is written back
+five cycles later. A read is not issued in a cycle with a write to any of the
+three RAMs, so ``fg_cf_ready`` returns one cycle after each issue and the unit
+takes at most one frame every two cycles. Two frames of one channel must be
+at least six cycles apart, because the second would read the state before
+the first has written it. This always holds, because slec_fg sends each
+channel once per period.
 
 The stream waits in the cases listed below.
 
 ============================================ ================================
 Case                                         Effect
 ============================================ ================================
-``apply_valid`` or ``dtd_fst_valid`` high    No frame is accepted in that
-                                             cycle, the write wins
-State reset waiting in its queue             No frame is accepted until the
-                                             queue is empty
-Output queue or statistics queue cannot      No frame is accepted
-take every frame in flight
+``apply_valid``, ``dtd_fst_valid`` or        The read waits, the write wins
+``init_valid`` high
+Write-back of an earlier frame               The read waits one cycle
+State reset waiting in its queue             The read waits until the queue
+                                             is empty
+Output queue full, or four frames hold       The read waits
+statistics entries
 ============================================ ================================
 
-A state reset from an apply beat is written when no frame is in flight, so
-it always lands after the write-back of an earlier frame. It waits in a queue
-of eight entries, which cannot fill because no frame is accepted while a
-reset waits. The output queue holds four frames and the statistics queue eight
-updates. With both always ready the latency from ``fg_cf_valid`` to
-``cf_valid`` is seven cycles.
+A state reset from an apply beat is written only when no frame is in flight,
+so it always lands after the write-back of an earlier frame of the channel.
+It waits in a queue of eight entries, which cannot fill because no read is
+issued while a reset waits. The output queue holds four frames, counted from
+the issue, and the statistics queue holds the updates of four frames. With
+every output ready, a frame accepted in cycle t is issued in cycle t + 1 and
+is offered on ``cf_*`` in cycle t + 7.
 
 13. Tone disabler
 =================

@@ -121,7 +121,7 @@ module slec_nlp_checker #(
   localparam GHOST_DEPTH = 8;
   localparam GHOST_W = CH_W + 128 + 128 + 4 + 2 + 1 + 1;
 
-  reg  [GHOST_W-1:0] ghost_reg  [0:GHOST_DEPTH-1];
+  reg  [GHOST_W-1:0] ghost_reg                            [0:GHOST_DEPTH-1];
   reg  [        2:0] ghost_read_reg;
   reg  [        2:0] ghost_write_reg;
   reg  [        3:0] ghost_count_reg;

@@ -334,7 +334,7 @@ module slec_nlp_rule #(
       out_bits          <= bits;
       out_amplitude     <= amplitude;
       out_fill          <= cng && (CNG_EN != 0);
-      out_tone_disabled <= tone_disabled;
+      out_tone_disabled <= tone_disabled && !mute;
       out_send_state    <= first || (suppress_next != suppress);
       out_send_clipped  <= suppress_next && near_end;
       out_send_noise    <= first || s4_changed_reg;

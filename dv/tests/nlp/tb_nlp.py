@@ -4,6 +4,7 @@
 # =============================================================================
 
 import math
+import os
 import random
 
 import cocotb
@@ -91,7 +92,7 @@ class Harness:
         self.dut = dut
         self.rng = random.Random(seed)
         self.channels = 1 << len(dut.cf_channel)
-        self.cng_built = int(dut.CNG_EN.value) != 0
+        self.cng_built = os.environ.get("NLP_CNG_EN", "1") != "0"
         self.frames = []
         self.applies = []
         self.beats = []
@@ -383,7 +384,8 @@ async def attack_and_release(dut):
     # Suppressing bit reported once on, once off
     for c in range(h.channels):
         states = [v & STATE_SUPPRESS for v in stats_of(h, c, STAT_STATE)]
-        assert states == [0, STATE_SUPPRESS, 0], f"channel {c} STATE updates {states}"
+        want = [STATE_SUPPRESS, 0] if attacks[c] == 0 else [0, STATE_SUPPRESS, 0]
+        assert states == want, f"channel {c} STATE updates {states}"
 
 
 @cocotb.test()
@@ -553,7 +555,7 @@ async def reset_in_traffic(dut):
         got = await h.period(configs, beats, frames)
     assert all(suppressed(s, g) for s, g in zip(frames, got))
     for c in range(h.channels):
-        assert stats_of(h, c, STAT_STATE)[0] == 0, "first frame reports STATE"
+        assert stats_of(h, c, STAT_STATE) == [STATE_SUPPRESS], f"channel {c} STATE updates"
 
 
 @cocotb.test()
@@ -586,6 +588,7 @@ async def random_traffic(dut):
                 assert g["data"] == [0] * SAMPLES, f"channel {c}: CNG clear but not silent"
                 assert nlp and not s["bypass"] and not s["mute"] and not b["tone"], \
                     f"channel {c}: suppressed a frame the NLP must not touch"
-            assert g["bypass"] == int(s["bypass"] or b["tone"]), f"channel {c}: bypass"
+            assert g["bypass"] == int(s["bypass"] or (b["tone"] and not s["mute"])), \
+                f"channel {c}: bypass"
     clipped = [i for _, i, _ in h.stats if i == STAT_NEAR_CLIPPED]
     dut._log.info("%d near-end frames clipped in the hangover", len(clipped))

@@ -29,4 +29,5 @@ def test_nlp(channels, cng):
         parameters={"NUM_CHANNELS": channels, "CNG_EN": cng},
         seed=channels * 10 + cng,
         test_dir=HERE,
+        extra_env={"NLP_CNG_EN": str(cng)},
     )
