@@ -1895,7 +1895,7 @@ sequence.
 ---------------
 
 A frame produces up to three statistics updates, in the order below. They
-are sent from a queue of eight entries and keep the order of the frames.
+keep the order of the frames.
 
 ================ ============================ ================================
 Update           Sent when                    Value
