@@ -8,3 +8,4 @@
 -f rtl/slec_xfer/slec_xfer.f
 -f rtl/slec_egress/slec_egress.f
 -f rtl/slec_top/slec_top.f
+-f rtl/slec_nlp/slec_nlp.f
