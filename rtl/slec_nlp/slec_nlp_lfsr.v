@@ -16,8 +16,7 @@ module slec_nlp_lfsr #(
   integer step;
 
   // Unrolled steps
-  // The loop flattens into a fixed XOR network, one level of gates per bit
-  // of the result rather than a chain of STEPS stages.
+  // The loop flattens into a fixed XOR network, so the frame takes one cycle.
   always @(*) begin
     seed_next = seed;
     bits      = {STEPS{1'b0}};

@@ -112,8 +112,8 @@ module slec_nlp_out #(
     end
   end
 
-  // Data and bypass are written again on completion, never in the same
-  // cycle as the allocation of that entry
+  // Data and bypass are written again on completion. That never meets the
+  // allocation of the same entry, because an entry is reused only after pop.
   always @(posedge clk) begin
     if (alloc) begin
       data_reg[write_ptr_reg]   <= alloc_data;
