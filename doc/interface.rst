@@ -366,8 +366,9 @@ frame of near-end speech passes.
 The background noise is measured in frames with neither far-end activity nor
 declared near-end speech. The estimate rises slowly (a time constant of 64
 frames) and falls four times faster, so speech missed by the detector raises
-it little. The comfort noise is white and reproducible: its generator is
-restarted from a seed derived from the channel number at every new call.
+it little. The comfort noise is white. Its generator restarts from a seed derived from
+the channel number at every new call, so the noise of a call can be
+reproduced.
 
 The CH_NLP register (offset 0x18 in the channel configuration block) holds
 the fields listed below. They are processing fields, applied at the COMMIT of

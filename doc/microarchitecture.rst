@@ -1697,8 +1697,9 @@ end talks, no near-end speech is declared and the residual echo is well below
 the far-end level. Every frame leaves in the order it arrived, with every
 field unchanged except ``cf_data`` and ``cf_bypass``.
 
-The unit keeps three single-port RAMs of one word per channel, split by
-writer so that no pass needs a read-modify-write outside PROCESS:
+The unit keeps three single-port RAMs of one word per channel. They are
+split by writer so that no pass needs a read-modify-write outside PROCESS,
+and are listed below.
 
 ============ ======================== =========================================
 RAM          Written by               Contents
