@@ -9,3 +9,4 @@
 -f rtl/slec_egress/slec_egress.f
 -f rtl/slec_top/slec_top.f
 -f rtl/slec_tone/slec_tone.f
+-f rtl/slec_nlp/slec_nlp.f
