@@ -340,7 +340,69 @@ scheduler are specified in the Stint-LEC Microarchitecture document, sections
 6.7 Near-end speech and echo path change
 ----------------------------------------
 
-To be written with slec_dtd.
+Every enabled channel has a detector that decides for each frame whether
+send-in carries near-end speech and whether the echo path has changed. The
+transfer control and the NLP use both decisions. Adaptation of the background
+model never stops for near-end speech. With NEAR_GATE set, an interval in
+which near-end speech was declared in any frame does not qualify for a
+transfer.
+
+Near-end speech is declared for a frame when the send-in level is higher than
+the far-end level and the channel's measured echo return loss can explain, by
+more than NEAR_MARGIN. The far-end level is a peak hold over the receive-in
+frame levels that decays by 4.4 dB in 128 ms, so it covers every echo delay
+within the tail. The echo return loss is the detector's own estimate, which
+starts at 6 dB for a new call and adapts only in frames with far-end signal
+and no near-end speech. Send-in frames below an average absolute sample of 64
+are never declared. Speech that rises above the threshold is declared in the
+same frame, and the declaration is released NEAR_HOLD frames after the last
+frame above the threshold.
+
+An echo path change is declared when the foreground ERLE falls more than
+PATH_MARGIN below its recent best while the background ERLE is more than
+PATH_MARGIN above the foreground ERLE, with far-end signal and no near-end
+speech, in four frames more than it fails (a near-end frame starts the count
+again). The background ERLE is known only while the channel holds an
+adaptation slot. In double talk both errors rise together, so double talk is
+not taken for a path change. A declared path change makes the channel urgent
+for the slot scheduler and ends a running transfer hangover, so that the new
+path is learned and transferred without waiting out the hangover. A new call
+or a tail change resets the detector.
+
+The CH_DETECT fields are listed below.
+
+====== ========= ================= ===== ====================================
+Offset Register  Field             Reset Meaning
+====== ========= ================= ===== ====================================
+0x14   CH_DETECT [7:0] NEAR_MARGIN 12    Near-end margin in steps of
+                                         0.25 dB (3 dB)
+\                [15:8] NEAR_HOLD  32    Near-end release hold in frames
+\                [23:16]           24    Path-change margin in steps of
+                 PATH_MARGIN             0.25 dB (6 dB)
+\                [24] NEAR_GATE    1     Near-end frames spoil the transfer
+                                         interval
+====== ========= ================= ===== ====================================
+
+The detector reports through the channel statistics as listed below.
+
+=============== ============ =================================================
+Register        Field        Meaning
+=============== ============ =================================================
+ST_STATE        [6]          Near-end speech declared for the last processed
+                             frame
+ST_STATE        [7]          An echo path change was declared in the last
+                             64 frames
+ST_NEAR_FRAMES  [31:0]       Frames with near-end speech declared, counted
+                             saturating, cleared by CLR_STATS
+=============== ============ =================================================
+
+A rise of ST_STATE bit 6 raises the NEAR_END event (code 9, IRQ_STATUS bit 11)
+and a rise of bit 7 raises the PATH_CHANGE event (code 7, IRQ_STATUS bit 9). A
+second path change within 64 frames of the first raises no new event. The
+state bits and the count are updated in the period in which the frame is
+processed, and at a heavy statistics load an update can be deferred by one
+period of the channel, never lost. A disabled channel keeps its last reported
+bits.
 
 6.8 Residual echo suppression and comfort noise
 -----------------------------------------------

@@ -1683,7 +1683,329 @@ set up yet. make pnr has not been run.
 11. Near-end and path-change detector
 =====================================
 
-To be written with slec_dtd.
+11.1 Operation
+--------------
+
+slec_dtd sits in the frame-state chain between slec_tone and slec_xfer and
+slec_nlp. For every beat of the FRAME pass it decides whether the frame
+carries near-end speech and whether the channel's echo path has changed, and
+it forwards the beat with its far-end reference level and both decisions. It
+never stalls the chain and adds no cycles to the engines.
+
+The near-end test compares send-in with what the far end can explain. A peak
+hold with a slow decay over the receive-in frame levels covers any echo delay
+within the tail. In the log2 domain of section 7.5 the apparent echo return
+loss of a frame is the far-end reference minus the send-in level. Near-end
+speech is declared when the apparent loss falls below the channel's own ERL
+estimate by more than NEAR_MARGIN, and the declaration is held for NEAR_HOLD
+frames after the last frame that met the test. The ERL estimate is a minimum
+tracker that moves only in far-end single talk.
+
+The path-change test looks at the error levels of the previous frame. On a
+path change the foreground ERLE drops while the background, which keeps
+adapting, soon cancels better than the foreground. In double talk both errors
+carry the near-end speech, so neither ERLE is better than the other. A path
+change is declared when the foreground ERLE has fallen below its recent best by
+more than PATH_MARGIN, the background ERLE is above the foreground ERLE by more
+than PATH_MARGIN, no near-end speech is declared, and this has held for a net
+count of four evaluated frames. The level-comparison rule that the transfer
+control keeps as its condition (iii) is described in Echo Canceler with Two
+Echo Path Models (IEEE Transactions on Communications, 1977), section A,
+Transfer Control Logic.
+
+Decisions reach slec_xfer and slec_nlp on ``dtd_fst``. A path change also sends
+an urgent class update to slec_sched. The STATE bits and the NEAR_FRAMES count
+go to slec_csr when the foreground engine reports the channel's e_f level in
+PROCESS.
+
+11.2 Ports
+----------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH is the width of a
+channel number. The unit uses no sequencer signal.
+
+===================== ====== ==== ============================================
+Port                  Width  Dir  Description
+===================== ====== ==== ============================================
+init_valid            1      in   Initialization stream (section 4.1)
+init_index            CH     in   Channel to initialize
+apply_valid           1      in   Apply broadcast (section 4.4)
+apply_channel         CH     in   Channel of the apply beat
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call        1      in   The channel starts a new call
+apply_tail_change     1      in   The channel's tail changes
+tone_fst_valid        1      in   Frame beat from slec_tone
+tone_fst_channel      CH     in   Channel of the beat
+tone_fst_x_level      19     in   Sum of the eight values of abs(x)
+tone_fst_z_level      19     in   Sum of the eight values of abs(z)
+tone_fst_disabled     1      in   The frame is tone-disabled
+fg_fst_valid          1      in   e_f frame level of one channel
+fg_fst_channel        CH     in   Channel of the level
+fg_fst_level          19     in   Sum of the eight values of abs(e_f)
+bg_fst_valid          1      in   e_b frame level of one channel
+bg_fst_channel        CH     in   Channel of the level
+bg_fst_level          19     in   Sum of the eight values of abs(e_b)
+dtd_fst_valid         1      out  Frame beat to slec_xfer and slec_nlp
+dtd_fst_channel       CH     out  Channel of the beat
+dtd_fst_x_level       19     out  Forwarded
+dtd_fst_z_level       19     out  Forwarded
+dtd_fst_tone_disabled 1      out  Forwarded
+dtd_fst_far_level     19     out  Far-end reference FAR of the frame
+dtd_fst_near_end      1      out  Near-end speech declared for the frame
+dtd_fst_path_change   1      out  Path change declared in this frame
+cls_valid             1      out  Class update
+cls_ready             1      in   Class update accepted
+cls_channel           CH     out  Channel of the update
+cls_urgent            1      out  Always 1 (path change)
+cls_active            1      out  Always 1, ignored by slec_sched
+stat_valid            1      out  Statistics update (section 4.10)
+stat_ready            1      in   Statistics update accepted
+stat_channel          CH     out  Channel of the update
+stat_id               3      out  ``SLEC_STAT_STATE`` or
+                                  ``SLEC_STAT_NEAR_FRAMES``
+stat_value            32     out  Value of the update
+===================== ====== ==== ============================================
+
+The beat, strobe, apply and initialization inputs have no backpressure. Beats
+arrive only in the FRAME pass of COMMIT, in ascending channel order and at most
+one per cycle, and channels may be skipped. ``dtd_fst`` repeats every beat
+exactly 7 cycles after it arrives, in the same order. The strobes arrive only
+in PROCESS, at most one of each source per cycle, and never in the same cycle
+as a beat or an apply beat. Apply beats never meet a beat either. The output
+ports hold their payload stable while valid is high and not accepted.
+
+11.3 State
+----------
+
+Each channel keeps the detector fields listed below. They are reset by the
+initialization stream and by a new call or a tail change. Levels in the log2
+domain (written L) are in units of 2^-8 of a factor of two, about 0.0235 dB.
+
+========== ===== ======= ======================================================
+Field      Bits  Reset   Meaning
+========== ===== ======= ======================================================
+FAR        19    0       Far-end reference, a linear frame level
+ERL        12    256     ERL estimate, L, 0 to 2,560 (256 is 6.02 dB)
+HC         8     0       Near-end hold frames remaining
+NEP        1     0       Near-end speech was declared for the last frame
+PV         1     0       A beat was processed since the reset
+LZP        13    0       L of the send-in level of the last frame
+QF         14    0       Best recent foreground ERLE, L, signed
+PCNT       3     0       Net count of path-change frames, 0 to 3
+PH         7     0       Frames left with the path-change bit set
+CP         1     0       A class update is waiting for room
+========== ===== ======= ======================================================
+
+The reporting fields listed below follow what slec_csr holds. They are reset
+only by the initialization stream, because a new call does not change the
+stored ST_STATE bits.
+
+========== ===== ======= ======================================================
+Field      Bits  Reset   Meaning
+========== ===== ======= ======================================================
+CS         2     0       Bits 7 and 6 of ST_STATE as last delivered
+RS         2     0       Bits 7 and 6 in the last record
+RQ         1     0       The last record carries a STATE update
+RN         8     0       NEAR_FRAMES increment carried by the last record
+P          1     0       The last record has not been delivered
+========== ===== ======= ======================================================
+
+An apply beat stores NEAR_MARGIN, NEAR_HOLD and PATH_MARGIN of the channel.
+With ``apply_new_call`` or ``apply_tail_change`` it also marks the channel, and
+the channel's next beat starts from the reset values of the detector fields.
+A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets the
+channel's BV flag. A beat clears BV after reading it. The initialization stream
+clears the configuration, EF, EB, BV and the mark.
+
+11.4 Beat arithmetic
+--------------------
+
+A beat of channel c carries X and Z, the frame levels of frame p. EF, EB and BV
+hold what the strobes stored in the PROCESS that followed the channel's
+previous beat, which is the PROCESS of frame p - 1, so LZP and EF belong to the
+same frame even across lost periods. ``lg`` is the function of section 7.5,
+and all values are integers. Primed names are the values written back. When
+the channel is marked, every detector field is first set to its reset value::
+
+    FAR'  = max(X, FAR - ((FAR + 255) >> 8))
+    lf    = lg(max(FAR', 1))
+    lz    = lg(max(Z, 1))
+    a     = lf - lz
+    mn    = (NEAR_MARGIN * 2721 + 128) >> 8
+    mp    = (PATH_MARGIN * 2721 + 128) >> 8
+    far   = FAR' >= 512
+
+The far-end reference decays by 1/256 per frame, which is 4.4 dB in 128 frames,
+and by at least one, so it reaches zero in silence. mn and mp are the margins
+in L, because one step of a margin field is 0.25 dB.
+
+Near-end speech::
+
+    raw   = Z >= 512 and a < ERL - mn
+    near  = raw or HC > 0
+    HC'   = NEAR_HOLD if raw, else max(HC - 1, 0)
+
+The comparison is signed. The send-in floor of 512 (an average absolute sample
+of 64) keeps line noise without far-end signal from being declared.
+
+ERL estimate, only when far is set and near is clear, otherwise ERL' = ERL::
+
+    if a >= ERL:  ERL' = min(ERL + 2, 2560)
+    else:         ERL' = max(ERL - ((ERL - a + 7) >> 3), 0)
+
+The estimate climbs by 0.047 dB per frame and falls by an eighth of the gap,
+rounded up, so it follows the low end of the apparent loss. The peak hold keeps
+the apparent loss at or above the true loss for a sparse path, so echo alone
+rarely falls below the estimate by the margin.
+
+Path change, only when PV and BV are both set (BV needs a slot in the previous
+PROCESS)::
+
+    qf    = LZP - lg(max(EF, 1))
+    qb    = LZP - lg(max(EB, 1))
+    quiet = not near and not NEP
+    eval  = far and quiet
+    hit   = eval and qf + mp < QF and qb > qf + mp
+    pc    = hit and PCNT = 3
+
+When PV is set and BV is clear, hit and pc are 0 and eval is computed from far
+and quiet alone. When PV is clear (the first beat after a reset), hit, pc and
+eval are 0 and PCNT and QF keep their values. The counter and the foreground
+reference are then updated as below::
+
+    PCNT' = 0            if not quiet or pc
+            PCNT + 1     if hit
+            PCNT - 1     if eval and BV and PCNT > 0
+            PCNT         otherwise
+    QF'   = qf                  if pc
+            max(qf, QF - 1)     if PV and far and quiet
+            QF                  otherwise
+    PH'   = 64 if pc, else max(PH - 1, 0)
+
+A frame that is evaluated with both levels and misses lowers the count by one,
+and any near-end frame clears it, so double talk never completes a count. QF
+decays by 1 L per frame (3 dB in 128 frames), so a converged foreground keeps
+its reference well past the 100 ms that a declaration may take. After a
+declaration QF restarts from the poor ERLE of that frame, so the same change is
+declared once.
+
+The remaining fields::
+
+    NEP'  = near
+    LZP'  = lz
+    PV'   = 1
+
+Sums and differences are exact. Frame levels are at most 2^18, so lg is at most
+4,611 and fits 13 bits, and a, qf, qb and QF fit 14 bits signed.
+
+11.5 Outputs of a beat
+----------------------
+
+``dtd_fst`` forwards the beat's x and z levels and tone-disabled flag and adds
+``far_level`` = FAR', ``near_end`` = near and ``path_change`` = pc. The state
+bits of the frame are S = {PH' > 0, near}, bit 7 first.
+
+slec_xfer ends a running hangover on ``path_change``. The hangover only guards
+against near-end speech, which the detector has just ruled out, and the new
+path must be learned and transferred quickly. Holding the old foreground for
+the rest of a 128 ms hangover would leave the new echo uncancelled for that
+time.
+
+A class update for channel c is raised when pc is set or CP is set. It is
+pushed into the class FIFO if the FIFO has room in that cycle, and CP' = 0.
+Otherwise CP' = 1 and the update is tried again at the channel's next beat. A
+new call clears CP. The FIFO holds four updates and sends them in push order on
+``cls_*`` with ``cls_urgent`` = 1 and ``cls_active`` = 1. Updates are therefore
+in channel order within a COMMIT.
+
+The record for slec_csr is prepared at the beat. When P is clear, the previous
+record was delivered, so CS takes RS if RQ was set, and the new record starts
+from a count of zero. When P is still set, CS is kept and the count is carried::
+
+    CS'  = RS if (not P and RQ), else CS
+    RS'  = S
+    RQ'  = (S != CS')
+    RN'  = min((RN if P, else 0) + near, 255)
+    P'   = 1
+
+11.6 Reports in PROCESS
+-----------------------
+
+When ``fg_fst`` names channel c, the unit stores EF and, when P of the channel
+is set, offers the record to the statistics FIFO. The record needs one entry
+for a STATE update when RQ is set and one for a NEAR_FRAMES update when RN is
+not zero. When the FIFO has that many free entries the updates are pushed, the
+STATE update first, and P is cleared. Otherwise P stays set and the record is
+merged into the next one at the channel's next beat, so no count or state
+change is lost. A record that needs no entry just clears P.
+
+The updates are listed below. The FIFO holds four updates and sends them in
+push order.
+
+===================== ===============================================
+stat_id               stat_value
+===================== ===============================================
+SLEC_STAT_STATE       RS in bits 7 and 6, every other bit 0
+SLEC_STAT_NEAR_FRAMES RN, added to ST_NEAR_FRAMES by slec_csr
+===================== ===============================================
+
+With ``stat_ready`` held high and strobes at least two cycles apart a record is
+never deferred. ST_STATE bit 6 is thus the near-end decision of the channel's
+last processed frame, and bit 7 is set from the frame of a declaration through
+the 63 frames that follow it. A channel that is disabled keeps its last
+reported bits until it is enabled again, which is a new call.
+
+11.7 Structure and timing
+-------------------------
+
+The detector fields and the reporting fields of a channel share one state word.
+Beats skip disabled channels, so a read and a write of one cycle can meet in
+any bank. The word is therefore kept in two full-depth single-port RAMs with a
+one-bit table per channel that records which RAM holds the newest copy. A write
+goes to the RAM that is not being read in that cycle, and the table is updated.
+The configuration, EF and EB live in single-port RAMs of their own, and the
+mark, BV, P and the table are flip-flops.
+
+The beat pipeline is listed below. The cycle of ``tone_fst_valid`` is 0.
+
+===== ==========================================================================
+Cycle Work
+===== ==========================================================================
+0     Reads of state, configuration, EF and EB. Mark and BV are read and
+      cleared
+1     FAR', margins, leading-one positions of Z, EF and EB
+2     Normalization of Z, EF and EB, leading-one position of FAR'
+3     lg of Z, EF and EB, normalization of FAR'
+4     lg of FAR'
+5     a, qf, qb and the thresholds
+6     Decisions, new state, class push
+7     ``dtd_fst`` valid, state written back
+===== ==========================================================================
+
+A strobe from fg reads the state word in its own cycle and offers the record
+in the next. Two strobes of consecutive cycles can therefore both push, and the
+FIFO lets the second through only when it has room.
+
+11.8 Register reset values
+--------------------------
+
+The CH_DETECT fields take the reset values listed below.
+
+============ ======= ===========================================================
+Field        Reset   Reason
+============ ======= ===========================================================
+NEAR_MARGIN  12      3 dB, so that near-end speech at the receive-in level is
+                     declared on paths of 12 dB ERL and more
+NEAR_HOLD    32      32 ms covers the gaps between syllables
+PATH_MARGIN  24      6 dB, well above the frame-to-frame spread of the two
+                     ERLE values in far-end single talk
+NEAR_GATE    1       The transfer conditions alone let the first syllable of
+                     break-in speech through at 1,024 taps, which costs ERLE.
+                     Gating on the detector removes that loss
+============ ======= ===========================================================
+
+NEAR_GATE is used by slec_xfer only. Its value is to be confirmed by the
+double-talk measurement.
 
 12. Residual echo suppression
 =============================
