@@ -1769,7 +1769,7 @@ stat_value            32     out  Value of the update
 The beat, strobe, apply and initialization inputs have no backpressure. Beats
 arrive only in the FRAME pass of COMMIT, in ascending channel order and at most
 one per cycle, and channels may be skipped. ``dtd_fst`` repeats every beat
-exactly 7 cycles after it arrives, in the same order. The strobes arrive only
+exactly 8 cycles after it arrives, in the same order. The strobes arrive only
 in PROCESS, at most one of each source per cycle, and never in the same cycle
 as a beat or an apply beat. Apply beats never meet a beat either. The output
 ports hold their payload stable while valid is high and not accepted.
@@ -1791,7 +1791,7 @@ NEP        1     0       Near-end speech was declared for the last frame
 PV         1     0       A beat was processed since the reset
 LZP        13    0       L of the send-in level of the last frame
 QF         14    0       Best recent foreground ERLE, L, signed
-PCNT       3     0       Net count of path-change frames, 0 to 3
+PCNT       2     0       Net count of path-change frames, 0 to 3
 PH         7     0       Frames left with the path-change bit set
 CP         1     0       A class update is waiting for room
 ========== ===== ======= ======================================================
@@ -1973,13 +1973,15 @@ Cycle Work
 ===== ==========================================================================
 0     Reads of state, configuration, EF and EB. Mark and BV are read and
       cleared
-1     FAR', margins, leading-one positions of Z, EF and EB
-2     Normalization of Z, EF and EB, leading-one position of FAR'
-3     lg of Z, EF and EB, normalization of FAR'
-4     lg of FAR'
-5     a, qf, qb and the thresholds
-6     Decisions, new state, class push
-7     ``dtd_fst`` valid, state written back
+1     Reset of a marked channel, decay step of FAR, margins, leading-one
+      positions of Z, EF and EB
+2     FAR' and the far-end test, normalization of Z, EF and EB
+3     Leading-one position of FAR', lg of Z, EF and EB
+4     Thresholds moved into the terms of lz, qf and qb, normalization of FAR'
+5     Path-change comparisons, lg of FAR'
+6     Near-end and ERL comparisons against lf
+7     Decisions and new state
+8     ``dtd_fst`` valid, state written back, class push
 ===== ==========================================================================
 
 A strobe from fg reads the state word in its own cycle and offers the record
