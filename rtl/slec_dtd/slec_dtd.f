@@ -1,0 +1,5 @@
+rtl/slec_dtd/slec_dtd_log.v
+rtl/slec_dtd/slec_dtd_fifo.v
+rtl/slec_dtd/slec_dtd_state.v
+rtl/slec_dtd/slec_dtd_beat.v
+rtl/slec_dtd/slec_dtd.v

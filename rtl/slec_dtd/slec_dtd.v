@@ -1,0 +1,327 @@
+// =============================================================================
+// slec_dtd.v
+// Near-end speech and echo path change detector
+// =============================================================================
+
+`include "slec_defs.vh"
+
+module slec_dtd #(
+    parameter NUM_CHANNELS = 512,
+    parameter CH_W         = $clog2(NUM_CHANNELS)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire            init_valid,
+    input wire [CH_W-1:0] init_index,
+
+    input wire                   apply_valid,
+    input wire [       CH_W-1:0] apply_channel,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the detector fields are kept
+    input wire [`SLEC_CFG_W-1:0] apply_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire                   apply_new_call,
+    input wire                   apply_tail_change,
+
+    input wire                     tone_fst_valid,
+    input wire [         CH_W-1:0] tone_fst_channel,
+    input wire [`SLEC_LEVEL_W-1:0] tone_fst_x_level,
+    input wire [`SLEC_LEVEL_W-1:0] tone_fst_z_level,
+    input wire                     tone_fst_disabled,
+
+    input wire                     fg_fst_valid,
+    input wire [         CH_W-1:0] fg_fst_channel,
+    input wire [`SLEC_LEVEL_W-1:0] fg_fst_level,
+    input wire                     bg_fst_valid,
+    input wire [         CH_W-1:0] bg_fst_channel,
+    input wire [`SLEC_LEVEL_W-1:0] bg_fst_level,
+
+    output wire                     dtd_fst_valid,
+    output wire [         CH_W-1:0] dtd_fst_channel,
+    output wire [`SLEC_LEVEL_W-1:0] dtd_fst_x_level,
+    output wire [`SLEC_LEVEL_W-1:0] dtd_fst_z_level,
+    output wire                     dtd_fst_tone_disabled,
+    output wire [`SLEC_LEVEL_W-1:0] dtd_fst_far_level,
+    output wire                     dtd_fst_near_end,
+    output wire                     dtd_fst_path_change,
+
+    output wire            cls_valid,
+    input  wire            cls_ready,
+    output wire [CH_W-1:0] cls_channel,
+    output wire            cls_urgent,
+    output wire            cls_active,
+
+    output wire                       stat_valid,
+    input  wire                       stat_ready,
+    output wire [           CH_W-1:0] stat_channel,
+    output wire [`SLEC_STAT_ID_W-1:0] stat_id,
+    output wire [               31:0] stat_value
+);
+
+  // ===========================================================================
+  // Widths and word layout
+  // ===========================================================================
+  localparam LEVEL_W = `SLEC_LEVEL_W;
+  localparam STATE_W = 91;
+  localparam CFG_W = 24;
+  localparam RN_W = 8;
+  localparam FIFO_DEPTH = 4;
+  localparam FREE_W = $clog2(FIFO_DEPTH + 1);
+  localparam STAT_W = CH_W + `SLEC_STAT_ID_W + 32;
+
+  // Reporting fields, the low bits of the state word
+  localparam ST_RN_LSB = 0;
+  localparam ST_RQ = ST_RN_LSB + RN_W;
+  localparam ST_RS_LSB = ST_RQ + 1;
+
+  localparam [STATE_W-1:0] STATE_RESET = {{(STATE_W - 44) {1'b0}}, 12'd256, 32'd0};
+
+  // ===========================================================================
+  // Per-channel flags
+  // ===========================================================================
+  // mark: new call or tail change applied, bg_seen: e_b level stored since
+  // the last beat, pending: the last record is not yet delivered
+  reg  [NUM_CHANNELS-1:0] mark_reg;
+  reg  [NUM_CHANNELS-1:0] bg_seen_reg;
+  reg  [NUM_CHANNELS-1:0] pending_reg;
+
+  wire                    beat_write;
+  wire [        CH_W-1:0] beat_write_channel;
+  wire                    report_clear;
+  reg  [        CH_W-1:0] report_channel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_reg    <= {NUM_CHANNELS{1'b0}};
+      bg_seen_reg <= {NUM_CHANNELS{1'b0}};
+      pending_reg <= {NUM_CHANNELS{1'b0}};
+    end else begin
+      if (tone_fst_valid) begin
+        mark_reg[tone_fst_channel]    <= 1'b0;
+        bg_seen_reg[tone_fst_channel] <= 1'b0;
+      end
+      if (apply_valid && (apply_new_call || apply_tail_change)) begin
+        mark_reg[apply_channel] <= 1'b1;
+      end
+      if (bg_fst_valid) begin
+        bg_seen_reg[bg_fst_channel] <= 1'b1;
+      end
+      if (report_clear) begin
+        pending_reg[report_channel_reg] <= 1'b0;
+      end
+      if (beat_write) begin
+        pending_reg[beat_write_channel] <= 1'b1;
+      end
+      if (init_valid) begin
+        mark_reg[init_index]    <= 1'b0;
+        bg_seen_reg[init_index] <= 1'b0;
+        pending_reg[init_index] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Configuration and error levels
+  // ===========================================================================
+  wire [CFG_W-1:0] apply_fields = {
+    apply_cfg[`SLEC_CFG_PATH_MARGIN_MSB:`SLEC_CFG_PATH_MARGIN_LSB],
+    apply_cfg[`SLEC_CFG_NEAR_HOLD_MSB:`SLEC_CFG_NEAR_HOLD_LSB],
+    apply_cfg[`SLEC_CFG_NEAR_MARGIN_MSB:`SLEC_CFG_NEAR_MARGIN_LSB]
+  };
+
+  wire [CFG_W-1:0] cfg_rdata;
+  wire [LEVEL_W-1:0] ef_rdata;
+  wire [LEVEL_W-1:0] eb_rdata;
+
+  wire cfg_write = init_valid || apply_valid;
+
+  slec_ram_sp #(
+      .WIDTH (CFG_W),
+      .DEPTH (NUM_CHANNELS),
+      .ADDR_W(CH_W)
+  ) u_cfg_ram (
+      .clk  (clk),
+      .ce   (cfg_write || tone_fst_valid),
+      .we   (cfg_write),
+      .addr (init_valid ? init_index : apply_valid ? apply_channel : tone_fst_channel),
+      .wdata(init_valid ? {CFG_W{1'b0}} : apply_fields),
+      .rdata(cfg_rdata)
+  );
+
+  wire ef_write = init_valid || fg_fst_valid;
+
+  slec_ram_sp #(
+      .WIDTH (LEVEL_W),
+      .DEPTH (NUM_CHANNELS),
+      .ADDR_W(CH_W)
+  ) u_ef_ram (
+      .clk  (clk),
+      .ce   (ef_write || tone_fst_valid),
+      .we   (ef_write),
+      .addr (init_valid ? init_index : fg_fst_valid ? fg_fst_channel : tone_fst_channel),
+      .wdata(init_valid ? {LEVEL_W{1'b0}} : fg_fst_level),
+      .rdata(ef_rdata)
+  );
+
+  wire eb_write = init_valid || bg_fst_valid;
+
+  slec_ram_sp #(
+      .WIDTH (LEVEL_W),
+      .DEPTH (NUM_CHANNELS),
+      .ADDR_W(CH_W)
+  ) u_eb_ram (
+      .clk  (clk),
+      .ce   (eb_write || tone_fst_valid),
+      .we   (eb_write),
+      .addr (init_valid ? init_index : bg_fst_valid ? bg_fst_channel : tone_fst_channel),
+      .wdata(init_valid ? {LEVEL_W{1'b0}} : bg_fst_level),
+      .rdata(eb_rdata)
+  );
+
+  // ===========================================================================
+  // State word
+  // ===========================================================================
+  wire [STATE_W-1:0] state_rdata;
+  wire [STATE_W-1:0] beat_write_data;
+
+  slec_dtd_state #(
+      .WIDTH       (STATE_W),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CH_W        (CH_W)
+  ) u_state (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (tone_fst_valid || fg_fst_valid),
+      .rd_channel(tone_fst_valid ? tone_fst_channel : fg_fst_channel),
+      .rd_data   (state_rdata),
+      .wr_en     (init_valid || beat_write),
+      .wr_init   (init_valid),
+      .wr_channel(init_valid ? init_index : beat_write_channel),
+      .wr_data   (init_valid ? STATE_RESET : beat_write_data)
+  );
+
+  // ===========================================================================
+  // Beat pipeline
+  // ===========================================================================
+  wire [FREE_W-1:0] cls_free;
+  wire              cls_push;
+
+  slec_dtd_beat #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CH_W        (CH_W),
+      .STATE_W     (STATE_W),
+      .CFG_W       (CFG_W)
+  ) u_beat (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .beat_valid           (tone_fst_valid),
+      .beat_channel         (tone_fst_channel),
+      .beat_x_level         (tone_fst_x_level),
+      .beat_z_level         (tone_fst_z_level),
+      .beat_tone_disabled   (tone_fst_disabled),
+      .beat_mark            (mark_reg[tone_fst_channel]),
+      .beat_bg_seen         (bg_seen_reg[tone_fst_channel]),
+      .beat_pending         (pending_reg[tone_fst_channel]),
+      .state_rdata          (state_rdata),
+      .cfg_rdata            (cfg_rdata),
+      .ef_rdata             (ef_rdata),
+      .eb_rdata             (eb_rdata),
+      .dtd_fst_valid        (dtd_fst_valid),
+      .dtd_fst_channel      (dtd_fst_channel),
+      .dtd_fst_x_level      (dtd_fst_x_level),
+      .dtd_fst_z_level      (dtd_fst_z_level),
+      .dtd_fst_tone_disabled(dtd_fst_tone_disabled),
+      .dtd_fst_far_level    (dtd_fst_far_level),
+      .dtd_fst_near_end     (dtd_fst_near_end),
+      .dtd_fst_path_change  (dtd_fst_path_change),
+      .cls_room             (cls_free != {FREE_W{1'b0}}),
+      .cls_push             (cls_push),
+      .wr_valid             (beat_write),
+      .wr_channel           (beat_write_channel),
+      .wr_data              (beat_write_data)
+  );
+
+  // ===========================================================================
+  // Class updates
+  // ===========================================================================
+  slec_dtd_fifo #(
+      .WIDTH(CH_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_cls_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_first (cls_push),
+      .first_data (beat_write_channel),
+      .push_second(1'b0),
+      .second_data({CH_W{1'b0}}),
+      .pop_valid  (cls_valid),
+      .pop_ready  (cls_ready),
+      .pop_data   (cls_channel),
+      .free       (cls_free)
+  );
+
+  assign cls_urgent = 1'b1;
+  assign cls_active = 1'b1;
+
+  // ===========================================================================
+  // Reports at the e_f strobe
+  // ===========================================================================
+  reg report_valid_reg;
+  reg report_pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_valid_reg <= 1'b0;
+    end else begin
+      report_valid_reg <= fg_fst_valid;
+    end
+    report_channel_reg <= fg_fst_channel;
+    report_pending_reg <= pending_reg[fg_fst_channel];
+  end
+
+  wire [RN_W-1:0] report_count = state_rdata[ST_RN_LSB+:RN_W];
+  wire report_state = state_rdata[ST_RQ];
+  wire [1:0] report_bits = state_rdata[ST_RS_LSB+:2];
+  wire report_near = (report_count != {RN_W{1'b0}});
+  wire [FREE_W-1:0] report_need = {{(FREE_W - 1) {1'b0}}, report_state} + {{(FREE_W - 1) {1'b0}}, report_near};
+  wire [FREE_W-1:0] stat_free;
+
+  wire report_fits = report_valid_reg && report_pending_reg && (stat_free >= report_need);
+
+  assign report_clear = report_fits;
+
+  wire [31:0] state_image = {24'd0, report_bits, 6'd0};
+
+  wire [STAT_W-1:0] state_update = {report_channel_reg, `SLEC_STAT_STATE, state_image};
+  wire [STAT_W-1:0] near_update = {
+    report_channel_reg, `SLEC_STAT_NEAR_FRAMES, {(32 - RN_W) {1'b0}}, report_count
+  };
+
+  wire push_state = report_fits && report_state;
+  wire push_near = report_fits && report_near;
+
+  wire [STAT_W-1:0] stat_data;
+
+  // The STATE update goes first when both are pushed
+  slec_dtd_fifo #(
+      .WIDTH(STAT_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_stat_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_first (push_state || push_near),
+      .first_data (push_state ? state_update : near_update),
+      .push_second(push_state && push_near),
+      .second_data(near_update),
+      .pop_valid  (stat_valid),
+      .pop_ready  (stat_ready),
+      .pop_data   (stat_data),
+      .free       (stat_free)
+  );
+
+  assign stat_channel = stat_data[STAT_W-1-:CH_W];
+  assign stat_id      = stat_data[32+:`SLEC_STAT_ID_W];
+  assign stat_value   = stat_data[31:0];
+
+endmodule
