@@ -352,8 +352,9 @@ the far-end level and the channel's measured echo return loss can explain, by
 more than NEAR_MARGIN. The far-end level is a peak hold over the receive-in
 frame levels that decays by 4.4 dB in 128 ms, so it covers every echo delay
 within the tail. The echo return loss is the detector's own estimate, which
-starts at 6 dB for a new call and adapts only in frames with far-end signal
-and no near-end speech. Send-in frames below an average absolute sample of 64
+starts at 6 dB for a new call, follows the low end of the apparent loss in
+far-end single talk and only falls, slowly, while near-end speech is
+declared. Send-in frames below an average absolute sample of 64
 are never declared. Speech that rises above the threshold is declared in the
 same frame, and the declaration is released NEAR_HOLD frames after the last
 frame above the threshold.

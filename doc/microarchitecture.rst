@@ -1699,7 +1699,7 @@ loss of a frame is the far-end reference minus the send-in level. Near-end
 speech is declared when the apparent loss falls below the channel's own ERL
 estimate by more than NEAR_MARGIN, and the declaration is held for NEAR_HOLD
 frames after the last frame that met the test. The ERL estimate is a minimum
-tracker that moves only in far-end single talk.
+tracker that rises only in far-end single talk.
 
 The path-change test looks at the error levels of the previous frame. On a
 path change the foreground ERLE drops while the background, which keeps
@@ -1848,15 +1848,20 @@ Near-end speech::
 The comparison is signed. The send-in floor of 512 (an average absolute sample
 of 64) keeps line noise without far-end signal from being declared.
 
-ERL estimate, only when far is set and near is clear, otherwise ERL' = ERL::
+ERL estimate, only when far is set and Z >= 512, otherwise ERL' = ERL::
 
-    if a >= ERL:  ERL' = min(ERL + 2, 2560)
-    else:         ERL' = max(ERL - ((ERL - a + 7) >> 3), 0)
+    if not near and a >= ERL:  ERL' = min(ERL + 1, 2560)
+    if not near and a < ERL:   ERL' = max(ERL - ((ERL - a + 1) >> 1), 0)
+    if near and a >= ERL:      ERL' = ERL
+    if near and a < ERL:       ERL' = max(ERL - ((ERL - a + 127) >> 7), 0)
 
-The estimate climbs by 0.047 dB per frame and falls by an eighth of the gap,
-rounded up, so it follows the low end of the apparent loss. The peak hold keeps
-the apparent loss at or above the true loss for a sparse path, so echo alone
-rarely falls below the estimate by the margin.
+In far-end single talk the estimate climbs by 0.0235 dB per frame and falls by
+half the gap, rounded up, so it follows the low end of the apparent loss. The
+peak hold keeps the apparent loss at or above the true loss less the decay
+over the echo delay, so echo alone rarely falls below the estimate by the
+margin. During declared near-end speech the estimate can only fall, by 1/128
+of the gap. This keeps an estimate that is too high, for example after a path
+change to a lower loss, from holding the declaration on echo alone.
 
 Path change, only when PV and BV are both set (BV needs a slot in the previous
 PROCESS)::

@@ -86,7 +86,7 @@ module slec_dtd_beat #(
   // Constants
   localparam [ERL_W-1:0] ERL_RESET = 12'd256;
   localparam [ERL_W-1:0] ERL_MAX = 12'd2560;
-  localparam [ERL_W-1:0] ERL_STEP_UP = 12'd2;
+  localparam [ERL_W-1:0] ERL_STEP_UP = 12'd1;
   localparam [LEVEL_W-1:0] ACTIVE_LEVEL = 19'd512;
   localparam [11:0] QUARTER_DB = 12'd2721;
   localparam [PH_W-1:0] PATH_FRAMES = 7'd64;
@@ -217,6 +217,7 @@ module slec_dtd_beat #(
   reg [ERL_W-1:0] s3_erl_up;
   reg [S_W-1:0] s3_erl_near;
   reg [S_W-1:0] s3_erl_round;
+  reg [S_W-1:0] s3_erl_round_slow;
   reg [S_W-1:0] s3_qf_floor;
   reg [S_W-1:0] s3_qf_decay;
 
@@ -240,7 +241,8 @@ module slec_dtd_beat #(
     s3_z_loud <= (s2_z >= ACTIVE_LEVEL);
     s3_erl_up <= s2_erl_up;
     s3_erl_near <= {{(S_W - ERL_W) {1'b0}}, s2_erl} - {{(S_W - MARGIN_W) {1'b0}}, s2_near_margin};
-    s3_erl_round <= {{(S_W - ERL_W) {1'b0}}, s2_erl} + 16'd7;
+    s3_erl_round <= {{(S_W - ERL_W) {1'b0}}, s2_erl} + 16'd1;
+    s3_erl_round_slow <= {{(S_W - ERL_W) {1'b0}}, s2_erl} + 16'd127;
     s3_qf_floor      <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - {{(S_W - MARGIN_W) {1'b0}}, s2_path_margin};
     s3_qf_decay <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - 16'd1;
   end
@@ -273,6 +275,7 @@ module slec_dtd_beat #(
   reg [   ERL_W-1:0] s4_erl_up;
   reg [     S_W-1:0] s4_erl_near;
   reg [     S_W-1:0] s4_erl_round;
+  reg [     S_W-1:0] s4_erl_round_slow;
   reg [     S_W-1:0] s4_qf_floor;
   reg [     S_W-1:0] s4_qf_decay;
 
@@ -282,23 +285,24 @@ module slec_dtd_beat #(
     end else begin
       s4_valid <= s3_valid;
     end
-    s4_channel       <= s3_channel;
-    s4_x             <= s3_x;
-    s4_z             <= s3_z;
-    s4_tone_disabled <= s3_tone_disabled;
-    s4_bg_seen       <= s3_bg_seen;
-    s4_pending       <= s3_pending;
-    s4_word          <= s3_word;
-    s4_near_hold     <= s3_near_hold;
-    s4_path_margin   <= s3_path_margin;
-    s4_far_new       <= s3_far_new;
-    s4_far_active    <= s3_far_active;
-    s4_z_loud        <= s3_z_loud;
-    s4_erl_up        <= s3_erl_up;
-    s4_erl_near      <= s3_erl_near;
-    s4_erl_round     <= s3_erl_round;
-    s4_qf_floor      <= s3_qf_floor;
-    s4_qf_decay      <= s3_qf_decay;
+    s4_channel        <= s3_channel;
+    s4_x              <= s3_x;
+    s4_z              <= s3_z;
+    s4_tone_disabled  <= s3_tone_disabled;
+    s4_bg_seen        <= s3_bg_seen;
+    s4_pending        <= s3_pending;
+    s4_word           <= s3_word;
+    s4_near_hold      <= s3_near_hold;
+    s4_path_margin    <= s3_path_margin;
+    s4_far_new        <= s3_far_new;
+    s4_far_active     <= s3_far_active;
+    s4_z_loud         <= s3_z_loud;
+    s4_erl_up         <= s3_erl_up;
+    s4_erl_near       <= s3_erl_near;
+    s4_erl_round      <= s3_erl_round;
+    s4_erl_round_slow <= s3_erl_round_slow;
+    s4_qf_floor       <= s3_qf_floor;
+    s4_qf_decay       <= s3_qf_decay;
   end
 
   wire [   LOG_W-1:0] s4_lzp = s4_word[ST_LZP_LSB+:LOG_W];
@@ -324,6 +328,7 @@ module slec_dtd_beat #(
   reg  [     S_W-1:0] s5_near_limit;
   reg  [     S_W-1:0] s5_erl_limit;
   reg  [     S_W-1:0] s5_round_limit;
+  reg  [     S_W-1:0] s5_slow_limit;
   reg  [     S_W-1:0] s5_qf;
   reg  [     S_W-1:0] s5_qb;
   reg  [     S_W-1:0] s5_qf_floor;
@@ -352,6 +357,7 @@ module slec_dtd_beat #(
     s5_near_limit <= s4_erl_near + {{(S_W - LOG_W) {1'b0}}, log_z};
     s5_erl_limit     <= {{(S_W - ERL_W) {1'b0}}, s4_word[ST_ERL_LSB+:ERL_W]} + {{(S_W - LOG_W) {1'b0}}, log_z};
     s5_round_limit <= s4_erl_round + {{(S_W - LOG_W) {1'b0}}, log_z};
+    s5_slow_limit <= s4_erl_round_slow + {{(S_W - LOG_W) {1'b0}}, log_z};
     s5_qf <= {{(S_W - LOG_W) {1'b0}}, s4_lzp} - {{(S_W - LOG_W) {1'b0}}, log_ef};
     s5_qb <= {{(S_W - LOG_W) {1'b0}}, s4_lzp} - {{(S_W - LOG_W) {1'b0}}, log_eb};
     s5_qf_floor <= s4_qf_floor;
@@ -380,6 +386,7 @@ module slec_dtd_beat #(
   reg  [    S_W-1:0] s6_near_limit;
   reg  [    S_W-1:0] s6_erl_limit;
   reg  [    S_W-1:0] s6_round_limit;
+  reg  [    S_W-1:0] s6_slow_limit;
   reg  [   QF_W-1:0] s6_qf;
   reg                s6_qf_dropped;
   reg                s6_bg_better;
@@ -408,6 +415,7 @@ module slec_dtd_beat #(
     s6_near_limit    <= s5_near_limit;
     s6_erl_limit     <= s5_erl_limit;
     s6_round_limit   <= s5_round_limit;
+    s6_slow_limit    <= s5_slow_limit;
     s6_qf            <= s5_qf[QF_W-1:0];
     s6_qf_dropped    <= ($signed(s5_qf) < $signed(s5_qf_floor));
     s6_bg_better     <= ($signed(s5_gain) > $signed({{(S_W - MARGIN_W) {1'b0}}, s5_path_margin}));
@@ -437,6 +445,7 @@ module slec_dtd_beat #(
   reg                s7_near_below;
   reg                s7_erl_above;
   reg  [    S_W-1:0] s7_erl_gap;
+  reg  [    S_W-1:0] s7_erl_gap_slow;
   reg  [   QF_W-1:0] s7_qf;
   reg                s7_qf_dropped;
   reg                s7_bg_better;
@@ -465,6 +474,7 @@ module slec_dtd_beat #(
     s7_near_below    <= ($signed(s6_log_far) < $signed(s6_near_limit));
     s7_erl_above     <= ($signed(s6_log_far) >= $signed(s6_erl_limit));
     s7_erl_gap       <= s6_round_limit - s6_log_far;
+    s7_erl_gap_slow  <= s6_slow_limit - s6_log_far;
     s7_qf            <= s6_qf;
     s7_qf_dropped    <= s6_qf_dropped;
     s7_bg_better     <= s6_bg_better;
@@ -493,9 +503,24 @@ module slec_dtd_beat #(
       (hold_count != {HOLD_W{1'b0}}) ? hold_count - 1'b1 : {HOLD_W{1'b0}};
 
   // ERL estimate
-  wire [S_W-1:0] erl_down_wide = {{(S_W - ERL_W) {1'b0}}, erl} - {{3{s7_erl_gap[S_W-1]}}, s7_erl_gap[S_W-1:3]};
+  wire [S_W-1:0] erl_down_wide = {{(S_W - ERL_W) {1'b0}}, erl} - {s7_erl_gap[S_W-1], s7_erl_gap[S_W-1:1]};
   wire [ERL_W-1:0] erl_down = erl_down_wide[S_W-1] ? {ERL_W{1'b0}} : erl_down_wide[ERL_W-1:0];
-  wire [ERL_W-1:0] erl_new = (s7_far_active && !near) ? (s7_erl_above ? s7_erl_up : erl_down) : erl;
+  wire [S_W-1:0] erl_slow_wide = {{(S_W - ERL_W) {1'b0}}, erl} - {{7{s7_erl_gap_slow[S_W-1]}}, s7_erl_gap_slow[S_W-1:7]};
+  wire [ERL_W-1:0] erl_slow = erl_slow_wide[S_W-1] ? {ERL_W{1'b0}} : erl_slow_wide[ERL_W-1:0];
+
+  // Near-end frames let the estimate fall slowly, so that an estimate above
+  // the true loss cannot hold the declaration on echo alone
+  reg [ERL_W-1:0] erl_new;
+
+  always @(*) begin
+    if (!s7_far_active || !s7_z_loud) begin
+      erl_new = erl;
+    end else if (!near) begin
+      erl_new = s7_erl_above ? s7_erl_up : erl_down;
+    end else begin
+      erl_new = s7_erl_above ? erl : erl_slow;
+    end
+  end
 
   // Path change
   wire quiet = !near && !near_last;

@@ -1,0 +1,207 @@
+// =============================================================================
+// slec_dtd_checker.sv
+// Detector handshake, FIFO, order and latency assertions
+// =============================================================================
+
+`include "slec_defs.vh"
+
+module slec_dtd_checker #(
+    parameter NUM_CHANNELS = 512,
+    parameter CH_W         = $clog2(NUM_CHANNELS)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire            init_valid,
+    input wire            apply_valid,
+    input wire            tone_fst_valid,
+    input wire [CH_W-1:0] tone_fst_channel,
+    input wire [    39:0] tone_fst_bits,
+    input wire            fg_fst_valid,
+    input wire            bg_fst_valid,
+
+    input wire            dtd_fst_valid,
+    input wire [CH_W-1:0] dtd_fst_channel,
+    input wire [    39:0] dtd_fst_bits,
+    input wire            dtd_fst_near_end,
+    input wire            dtd_fst_path_change,
+
+    input wire        cls_valid,
+    input wire        cls_ready,
+    input wire [31:0] cls_bits,
+    input wire        cls_urgent,
+    input wire        stat_valid,
+    input wire        stat_ready,
+    input wire [47:0] stat_bits,
+    input wire [ 2:0] stat_id,
+    input wire [31:0] stat_value,
+
+    input wire       cls_push,
+    input wire [2:0] cls_free,
+    input wire       stat_push_first,
+    input wire       stat_push_second,
+    input wire [2:0] stat_free
+);
+
+  localparam LATENCY = 8;
+  localparam DEPTH = 4;
+
+  // ---------------------------------------------------------------------------
+  // Armed after the first reset
+  // ---------------------------------------------------------------------------
+  reg  armed_reg;
+  wire off = !rst_n || !armed_reg;
+
+  initial armed_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input rules
+  // ---------------------------------------------------------------------------
+  a_beat_alone :
+  assert property (@(posedge clk) disable iff (off)
+    tone_fst_valid |-> !fg_fst_valid && !bg_fst_valid && !apply_valid && !init_valid);
+
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (off)
+    init_valid |-> !apply_valid && !fg_fst_valid && !bg_fst_valid);
+
+  // Beats one cycle apart are in ascending channel order
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (off) tone_fst_valid && $past(
+      tone_fst_valid
+  ) |-> tone_fst_channel > $past(
+      tone_fst_channel
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Frame-state latency and forwarding
+  // ---------------------------------------------------------------------------
+  // Cycles since reset, saturating
+  reg [LATENCY:0] live_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg <= {(LATENCY + 1) {1'b0}};
+    end else begin
+      live_reg <= {live_reg[LATENCY-1:0], 1'b1};
+    end
+  end
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (off) live_reg[LATENCY] |-> dtd_fst_valid == $past(
+      tone_fst_valid, LATENCY
+  ));
+
+  a_forward :
+  assert property (@(posedge clk) disable iff (off)
+    dtd_fst_valid && live_reg[LATENCY] |-> dtd_fst_channel == $past(
+      tone_fst_channel, LATENCY
+  ) && dtd_fst_bits == $past(
+      tone_fst_bits, LATENCY
+  ));
+
+  // A path change is never declared with near-end speech in the same frame
+  a_path_quiet :
+  assert property (@(posedge clk) disable iff (off)
+    dtd_fst_valid && dtd_fst_path_change |-> !dtd_fst_near_end);
+
+  // ---------------------------------------------------------------------------
+  // Output handshakes hold until taken
+  // ---------------------------------------------------------------------------
+  a_cls_hold :
+  assert property (@(posedge clk) disable iff (off)
+    cls_valid && !cls_ready |=> cls_valid && $stable(
+      cls_bits
+  ));
+
+  a_stat_hold :
+  assert property (@(posedge clk) disable iff (off)
+    stat_valid && !stat_ready |=> stat_valid && $stable(
+      stat_bits
+  ));
+
+  a_cls_urgent :
+  assert property (@(posedge clk) disable iff (off) cls_valid |-> cls_urgent);
+
+  a_stat_id :
+  assert property (@(posedge clk) disable iff (off)
+    stat_valid |-> stat_id == `SLEC_STAT_STATE || stat_id == `SLEC_STAT_NEAR_FRAMES);
+
+  a_stat_state_bits :
+  assert property (@(posedge clk) disable iff (off)
+    stat_valid && stat_id == `SLEC_STAT_STATE |-> (stat_value & ~`SLEC_STATE_MASK_DETECT) == 32'd0);
+
+  a_stat_count :
+  assert property (@(posedge clk) disable iff (off)
+    stat_valid && stat_id == `SLEC_STAT_NEAR_FRAMES |-> stat_value != 32'd0 && stat_value < 32'd256);
+
+  // ---------------------------------------------------------------------------
+  // FIFOs
+  // ---------------------------------------------------------------------------
+  a_cls_room :
+  assert property (@(posedge clk) disable iff (off) cls_push |-> cls_free != 3'd0);
+
+  a_stat_room :
+  assert property (@(posedge clk) disable iff (off)
+    stat_push_second |-> stat_push_first && stat_free >= 3'd2);
+
+  a_stat_room_one :
+  assert property (@(posedge clk) disable iff (off) stat_push_first |-> stat_free != 3'd0);
+
+  a_free_range :
+  assert property (@(posedge clk) disable iff (off) cls_free <= DEPTH && stat_free <= DEPTH);
+
+  a_cls_valid_free :
+  assert property (@(posedge clk) disable iff (off) cls_valid == (cls_free != DEPTH));
+
+  a_stat_valid_free :
+  assert property (@(posedge clk) disable iff (off) stat_valid == (stat_free != DEPTH));
+
+  // ---------------------------------------------------------------------------
+  // Nothing leaves during reset
+  // ---------------------------------------------------------------------------
+  a_reset_outputs :
+  assert property (@(posedge clk) disable iff (!armed_reg) $past(
+      !rst_n
+  ) |-> !cls_valid && !stat_valid && !dtd_fst_valid);
+
+endmodule
+
+bind slec_dtd slec_dtd_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_slec_dtd_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_valid         (init_valid),
+    .apply_valid        (apply_valid),
+    .tone_fst_valid     (tone_fst_valid),
+    .tone_fst_channel   (tone_fst_channel),
+    .tone_fst_bits      (40'({tone_fst_x_level, tone_fst_z_level, tone_fst_disabled})),
+    .fg_fst_valid       (fg_fst_valid),
+    .bg_fst_valid       (bg_fst_valid),
+    .dtd_fst_valid      (dtd_fst_valid),
+    .dtd_fst_channel    (dtd_fst_channel),
+    .dtd_fst_bits       (40'({dtd_fst_x_level, dtd_fst_z_level, dtd_fst_tone_disabled})),
+    .dtd_fst_near_end   (dtd_fst_near_end),
+    .dtd_fst_path_change(dtd_fst_path_change),
+    .cls_valid          (cls_valid),
+    .cls_ready          (cls_ready),
+    .cls_bits           (32'({cls_channel, cls_urgent, cls_active})),
+    .cls_urgent         (cls_urgent),
+    .stat_valid         (stat_valid),
+    .stat_ready         (stat_ready),
+    .stat_bits          (48'({stat_channel, stat_id, stat_value})),
+    .stat_id            (stat_id),
+    .stat_value         (stat_value),
+    .cls_push           (cls_push),
+    .cls_free           (cls_free),
+    .stat_push_first    (push_state || push_near),
+    .stat_push_second   (push_state && push_near),
+    .stat_free          (stat_free)
+);
