@@ -1944,8 +1944,9 @@ STATE update first, and P is cleared. Otherwise P stays set and the record is
 merged into the next one at the channel's next beat, so no count or state
 change is lost. A record that needs no entry just clears P.
 
-The updates are listed below. The FIFO holds four updates and sends them in
-push order.
+The free entries of either FIFO are counted at the start of the cycle, so an
+entry that leaves in the same cycle does not make room. The updates are listed
+below. The FIFO holds four updates and sends them in push order.
 
 ===================== ===============================================
 stat_id               stat_value

@@ -6,5 +6,6 @@
 -f rtl/slec_fg/slec_fg.f
 -f rtl/slec_bg/slec_bg.f
 -f rtl/slec_xfer/slec_xfer.f
+-f rtl/slec_dtd/slec_dtd.f
 -f rtl/slec_egress/slec_egress.f
 -f rtl/slec_top/slec_top.f
