@@ -50,6 +50,8 @@
 #define SLEC_OVERRUN_COUNT         0x00028u
 #define SLEC_LOST_COUNT            0x0002Cu
 #define SLEC_RANGE_COUNT           0x00030u
+#define SLEC_TONE_FREQ             0x00034u
+#define SLEC_TONE_RELEASE          0x00038u
 #define SLEC_GROUP_RESERVE(g)      (0x00040u + 4u * (uint32_t)(g))
 #define SLEC_RB_ADDR               0x00080u
 #define SLEC_RB_DATA               0x00084u
@@ -112,7 +114,8 @@
 #define SLEC_IRQ_TRANSFER          (1u << 8)
 #define SLEC_IRQ_PATH_CHANGE       (1u << 9)
 #define SLEC_IRQ_TONE              (1u << 10)
-#define SLEC_IRQ_ALL               0x000007FFu
+#define SLEC_IRQ_NEAR_END          (1u << 11)
+#define SLEC_IRQ_ALL               0x00000FFFu
 #define SLEC_IRQ_STATUS_RESET      0x00000000u
 #define SLEC_IRQ_ENABLE_RESET      0x00000000u
 
@@ -133,6 +136,7 @@
 #define SLEC_EVENT_CODE_TRANSFER   6u
 #define SLEC_EVENT_CODE_PATH_CHANGE 7u
 #define SLEC_EVENT_CODE_TONE       8u
+#define SLEC_EVENT_CODE_NEAR_END   9u
 #define SLEC_EVENT_STREAM_RIN      0u
 #define SLEC_EVENT_STREAM_SIN      1u
 
@@ -146,6 +150,10 @@
 /* OVERRUN_COUNT, LOST_COUNT, RANGE_COUNT */
 #define SLEC_COUNT_RESET           0x00000000u
 #define SLEC_COUNT_MAX             0xFFFFFFFFu
+
+/* TONE_FREQ and TONE_RELEASE, 32-bit values passed to the tone disabler */
+#define SLEC_TONE_FREQ_RESET       0x00000834u
+#define SLEC_TONE_RELEASE_RESET    0x00FA0040u
 
 /* GROUP_RESERVE */
 #define SLEC_GROUP_RESERVE_SLOTS_SHIFT 0u
@@ -175,12 +183,17 @@
 #define SLEC_CH_STRIDE             32u
 #define SLEC_CH_CFG(c, reg)        (SLEC_CH_CFG_BASE + SLEC_CH_STRIDE * (uint32_t)(c) + (reg))
 #define SLEC_CH_STAT(c, reg)       (SLEC_CH_STAT_BASE + SLEC_CH_STRIDE * (uint32_t)(c) + (reg))
+#define SLEC_CH_STAT2_BASE         0x30000u
+#define SLEC_CH_STAT2(c, reg)      (SLEC_CH_STAT2_BASE + SLEC_CH_STRIDE * (uint32_t)(c) + (reg))
 
 #define SLEC_CH_CTRL               0x00u
 #define SLEC_CH_ADAPT              0x04u
 #define SLEC_CH_XFER               0x08u
 #define SLEC_CH_TIME               0x0Cu
 #define SLEC_CH_CMD                0x10u
+#define SLEC_CH_DETECT             0x14u
+#define SLEC_CH_NLP                0x18u
+#define SLEC_CH_TONE               0x1Cu
 
 /* CH_CTRL */
 #define SLEC_CH_CTRL_ENABLE_SHIFT  0u
@@ -242,6 +255,37 @@
 #define SLEC_CH_TIME_ERLE_MASK     0x00FF0000u
 #define SLEC_CH_TIME_RESET         0x00080080u
 
+/* CH_DETECT */
+#define SLEC_CH_DETECT_NEAR_MARGIN_SHIFT 0u
+#define SLEC_CH_DETECT_NEAR_MARGIN_MASK  0x000000FFu
+#define SLEC_CH_DETECT_NEAR_HOLD_SHIFT   8u
+#define SLEC_CH_DETECT_NEAR_HOLD_MASK    0x0000FF00u
+#define SLEC_CH_DETECT_PATH_MARGIN_SHIFT 16u
+#define SLEC_CH_DETECT_PATH_MARGIN_MASK  0x00FF0000u
+#define SLEC_CH_DETECT_NEAR_GATE_SHIFT   24u
+#define SLEC_CH_DETECT_NEAR_GATE_MASK    0x01000000u
+#define SLEC_CH_DETECT_RESET             0x01041008u
+
+/* CH_NLP */
+#define SLEC_CH_NLP_MARGIN_SHIFT   0u
+#define SLEC_CH_NLP_MARGIN_MASK    0x000000FFu
+#define SLEC_CH_NLP_ATTACK_SHIFT   8u
+#define SLEC_CH_NLP_ATTACK_MASK    0x00000F00u
+#define SLEC_CH_NLP_RELEASE_SHIFT  16u
+#define SLEC_CH_NLP_RELEASE_MASK   0x00FF0000u
+#define SLEC_CH_NLP_RESET          0x00140220u
+
+/* CH_TONE */
+#define SLEC_CH_TONE_LEVEL_SHIFT    0u
+#define SLEC_CH_TONE_LEVEL_MASK     0x000000FFu
+#define SLEC_CH_TONE_PURITY_SHIFT   8u
+#define SLEC_CH_TONE_PURITY_MASK    0x0000FF00u
+#define SLEC_CH_TONE_REVERSAL_SHIFT 16u
+#define SLEC_CH_TONE_REVERSAL_MASK  0x00010000u
+#define SLEC_CH_TONE_MIN_TIME_SHIFT 24u
+#define SLEC_CH_TONE_MIN_TIME_MASK  0xFF000000u
+#define SLEC_CH_TONE_RESET          0x2801C020u
+
 /* CH_CMD, write-only */
 #define SLEC_CH_CMD_NEW_CALL       (1u << 0)
 #define SLEC_CH_CMD_CLR_STATS      (1u << 1)
@@ -257,6 +301,9 @@
 #define SLEC_ST_XFER_COUNT         0x10u
 #define SLEC_ST_FRAMES             0x14u
 #define SLEC_ST_ERRORS             0x18u
+#define SLEC_ST_NOISE              0x00u
+#define SLEC_ST_NEAR_FRAMES        0x04u
+#define SLEC_ST_NEAR_CLIPPED       0x08u
 #define SLEC_ST_RESET              0x00000000u
 
 /* ST_STATE */
@@ -270,8 +317,18 @@
 #define SLEC_ST_STATE_PARK_VALID_MASK  0x00000010u
 #define SLEC_ST_STATE_HANGOVER_SHIFT 5u
 #define SLEC_ST_STATE_HANGOVER_MASK  0x00000020u
+#define SLEC_ST_STATE_NEAR_END_SHIFT 6u
+#define SLEC_ST_STATE_NEAR_END_MASK  0x00000040u
+#define SLEC_ST_STATE_PATH_CHANGE_SHIFT 7u
+#define SLEC_ST_STATE_PATH_CHANGE_MASK  0x00000080u
 #define SLEC_ST_STATE_SLOT_SHIFT     8u
 #define SLEC_ST_STATE_SLOT_MASK      0x0000FF00u
+#define SLEC_ST_STATE_SUPPRESS_SHIFT 16u
+#define SLEC_ST_STATE_SUPPRESS_MASK  0x00010000u
+#define SLEC_ST_STATE_TONE_PRESENT_SHIFT  17u
+#define SLEC_ST_STATE_TONE_PRESENT_MASK   0x00020000u
+#define SLEC_ST_STATE_TONE_DISABLED_SHIFT 18u
+#define SLEC_ST_STATE_TONE_DISABLED_MASK  0x00040000u
 #define SLEC_CLASS_IDLE              0u
 #define SLEC_CLASS_TRACKING          1u
 #define SLEC_CLASS_URGENT            2u
@@ -291,5 +348,8 @@
 #define SLEC_ST_ERRORS_MALFORMED_MASK  0x0000FFFFu
 #define SLEC_ST_ERRORS_OVERFLOW_SHIFT  16u
 #define SLEC_ST_ERRORS_OVERFLOW_MASK   0xFFFF0000u
+
+/* ST_NOISE is replaced by each report. ST_NEAR_FRAMES and ST_NEAR_CLIPPED
+ * are 32-bit counts that saturate and are cleared by CLR_STATS. */
 
 #endif /* SLEC_REGS_H */

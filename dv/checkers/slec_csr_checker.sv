@@ -39,6 +39,16 @@ module slec_csr_checker #(
     input wire [              CH_W-1:0] stat_channel,
     input wire [                   2:0] stat_id,
     input wire [                  31:0] stat_value,
+    input wire [                   5:0] source_valid,
+    input wire [                   5:0] source_ready,
+    input wire [     6*(CH_W+3+32)-1:0] source_payload,
+    input wire                          merged_valid,
+    input wire                          merged_ready,
+    input wire [         CH_W+3+32-1:0] merged_payload,
+    input wire [                   2:0] update_level,
+    input wire                          update_enqueue,
+    input wire                          update_pop,
+    input wire                          update_room,
     input wire                          rb_req_valid,
     input wire                          rb_req_ready,
     input wire [                   1:0] rb_req_kind,
@@ -148,6 +158,29 @@ module slec_csr_checker #(
         stat_valid && !stat_ready |=> stat_valid && $stable(
       {stat_channel, stat_id, stat_value}
   ));
+  a_merged_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        merged_valid && !merged_ready |=> merged_valid && $stable(
+      merged_payload
+  ));
+  a_merged_one :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(source_ready));
+  a_merged_grant :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        (source_ready & ~source_valid) == 6'd0);
+
+  genvar source;
+  generate
+    for (source = 0; source < 6; source = source + 1) begin : g_source
+      a_source_hold :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+            source_valid[source] && !source_ready[source] |=>
+            source_valid[source] && $stable(
+          source_payload[source*(CH_W+35)+:CH_W+35]
+      ));
+    end
+  endgenerate
+
   a_rb_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
         rb_req_valid && !rb_req_ready |=>
@@ -166,6 +199,18 @@ module slec_csr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(count_write && count_issue));
   a_stat_port :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !(stat_write && stat_issue));
+
+  // -------------------------------------------------------------------------
+  // Update event queue
+  // -------------------------------------------------------------------------
+  a_update_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) update_level <= 3'd4);
+  a_update_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        update_enqueue && !update_pop |-> update_level < 3'd4);
+  a_update_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        merged_valid && merged_ready |-> update_room);
 
   // -------------------------------------------------------------------------
   // Group sharing rule
@@ -224,54 +269,87 @@ bind slec_csr slec_csr_checker #(
     .COUNT_W     (COUNT_W),
     .CH_W        (CH_W)
 ) u_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_apb_psel        (s_apb_psel),
-    .s_apb_penable     (s_apb_penable),
-    .s_apb_pready      (s_apb_pready),
-    .s_apb_pslverr     (s_apb_pslverr),
-    .init_valid        (init_valid),
-    .init_busy         (init_busy),
-    .seq_rx_start      (seq_rx_start),
-    .seq_rx_rin_bank   (seq_rx_rin_bank),
-    .seq_apply_start   (seq_apply_start),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .init_valid(init_valid),
+    .init_busy(init_busy),
+    .seq_rx_start(seq_rx_start),
+    .seq_rx_rin_bank(seq_rx_rin_bank),
+    .seq_apply_start(seq_apply_start),
     .seq_apply_rin_bank(seq_apply_rin_bank),
-    .rxcfg_valid       (rxcfg_valid),
-    .rxcfg_channel     (rxcfg_channel),
-    .rxcfg_last        (rxcfg_last),
-    .apply_valid       (apply_valid),
-    .apply_channel     (apply_channel),
-    .apply_last        (apply_last),
-    .apply_done        (apply_done),
-    .ev_valid          (ev_valid),
-    .ev_ready          (ev_ready),
-    .ev_channel        (ev_channel),
-    .ev_stream         (ev_stream),
-    .ev_code           (ev_code),
-    .stat_valid        (stat_valid),
-    .stat_ready        (stat_ready),
-    .stat_channel      (stat_channel),
-    .stat_id           (stat_id),
-    .stat_value        (stat_value),
-    .rb_req_valid      (rb_req_valid),
-    .rb_req_ready      (rb_req_ready),
-    .rb_req_kind       (rb_req_kind),
-    .rb_req_index      (rb_req_index),
-    .rb_req_element    (rb_req_element),
-    .rb_rsp_valid      (rb_rsp_valid),
-    .rb_waiting        (state_reg == STATE_RB_RSP),
-    .rx_wait           (u_cfg.rx_wait_reg),
-    .apply_wait        (u_cfg.apply_wait_reg),
-    .pass_active       (u_cfg.pass_active_reg),
-    .pass_kind         (u_cfg.pass_kind_reg),
-    .pass_drained      (u_cfg.pass_drained),
-    .acc_grant         (u_cfg.acc_grant),
-    .event_level       (u_events.level_reg),
-    .count_write       (u_stats.u_count_rmw.write_valid_reg),
-    .count_issue       (u_stats.u_count_rmw.issue),
-    .stat_write        (u_stats.u_stat_rmw.write_valid_reg),
-    .stat_issue        (u_stats.u_stat_rmw.issue),
-    .group_reserve     (reserve_reg),
-    .enabled_count     (enabled_count_reg),
-    .ctrl_commit       (ctrl_commit)
+    .rxcfg_valid(rxcfg_valid),
+    .rxcfg_channel(rxcfg_channel),
+    .rxcfg_last(rxcfg_last),
+    .apply_valid(apply_valid),
+    .apply_channel(apply_channel),
+    .apply_last(apply_last),
+    .apply_done(apply_done),
+    .ev_valid(ev_valid),
+    .ev_ready(ev_ready),
+    .ev_channel(ev_channel),
+    .ev_stream(ev_stream),
+    .ev_code(ev_code),
+    .stat_valid(stat_valid),
+    .stat_ready(stat_ready),
+    .stat_channel(stat_channel),
+    .stat_id(stat_id),
+    .stat_value(stat_value),
+    .source_valid({
+      tone_stat_valid, nlp_stat_valid, dtd_stat_valid, mem_stat_valid, xfer_stat_valid, stat_valid
+    }),
+    .source_ready({
+      tone_stat_ready, nlp_stat_ready, dtd_stat_ready, mem_stat_ready, xfer_stat_ready, stat_ready
+    }),
+    .source_payload({
+      tone_stat_channel,
+      tone_stat_id,
+      tone_stat_value,
+      nlp_stat_channel,
+      nlp_stat_id,
+      nlp_stat_value,
+      dtd_stat_channel,
+      dtd_stat_id,
+      dtd_stat_value,
+      mem_stat_channel,
+      mem_stat_id,
+      mem_stat_value,
+      xfer_stat_channel,
+      xfer_stat_id,
+      xfer_stat_value,
+      stat_channel,
+      stat_id,
+      stat_value
+    }),
+    .merged_valid(merged_stat_valid),
+    .merged_ready(merged_stat_ready),
+    .merged_payload({merged_stat_channel, merged_stat_id, merged_stat_value}),
+    .update_level(u_events.update_level_reg),
+    .update_enqueue(u_events.update_enqueue),
+    .update_pop(u_events.update_pop),
+    .update_room(event_room),
+    .rb_req_valid(rb_req_valid),
+    .rb_req_ready(rb_req_ready),
+    .rb_req_kind(rb_req_kind),
+    .rb_req_index(rb_req_index),
+    .rb_req_element(rb_req_element),
+    .rb_rsp_valid(rb_rsp_valid),
+    .rb_waiting(state_reg == STATE_RB_RSP),
+    .rx_wait(u_cfg.rx_wait_reg),
+    .apply_wait(u_cfg.apply_wait_reg),
+    .pass_active(u_cfg.pass_active_reg),
+    .pass_kind(u_cfg.pass_kind_reg),
+    .pass_drained(u_cfg.pass_drained),
+    .acc_grant(u_cfg.acc_grant),
+    .event_level(u_events.level_reg),
+    .count_write(u_stats.u_count_rmw.write_valid_reg),
+    .count_issue(u_stats.u_count_rmw.issue),
+    .stat_write(u_stats.u_stat_rmw.write_valid_reg),
+    .stat_issue(u_stats.u_stat_rmw.issue),
+    .group_reserve(reserve_reg),
+    .enabled_count(enabled_count_reg),
+    .ctrl_commit(ctrl_commit)
 );

@@ -229,6 +229,8 @@
 `define SLEC_REG_RB_DATA       18'h00084
 
 `define SLEC_ID_VALUE          32'h534C_4543
+`define SLEC_TONE_FREQ_RESET    32'h0000_0834
+`define SLEC_TONE_RELEASE_RESET 32'h00FA_0040
 
 // -----------------------------------------------------------------------------
 // Register map: per-channel blocks (base + channel * 32)
@@ -255,6 +257,13 @@
 `define SLEC_ST_NOISE          5'h00
 `define SLEC_ST_NEAR_FRAMES    5'h04
 `define SLEC_ST_NEAR_CLIPPED   5'h08
+
+// -----------------------------------------------------------------------------
+// Reset values of the detector, NLP and tone registers, in register layout
+// -----------------------------------------------------------------------------
+`define SLEC_CH_DETECT_RESET   32'h0104_1008
+`define SLEC_CH_NLP_RESET      32'h0014_0220
+`define SLEC_CH_TONE_RESET     32'h2801_C020
 
 // -----------------------------------------------------------------------------
 // ST_STATE fields, each owned by one reporting unit

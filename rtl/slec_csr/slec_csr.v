@@ -39,6 +39,8 @@ module slec_csr #(
     output wire [`SLEC_FRAME_CYCLES_W-1:0] frame_cycles,
     output wire [     `SLEC_QUANTUM_W-1:0] quantum_frames,
     output wire [        NUM_GROUPS*9-1:0] group_reserve,
+    output wire [                    31:0] tone_frequency,
+    output wire [                    31:0] tone_release,
     input  wire                            seq_rx_start,
     input  wire [        `SLEC_BANK_W-1:0] seq_rx_rin_bank,
     input  wire                            seq_apply_start,
@@ -76,6 +78,26 @@ module slec_csr #(
     input  wire [                CH_W-1:0] xfer_stat_channel,
     input  wire [     `SLEC_STAT_ID_W-1:0] xfer_stat_id,
     input  wire [                    31:0] xfer_stat_value,
+    input  wire                            mem_stat_valid,
+    output wire                            mem_stat_ready,
+    input  wire [                CH_W-1:0] mem_stat_channel,
+    input  wire [     `SLEC_STAT_ID_W-1:0] mem_stat_id,
+    input  wire [                    31:0] mem_stat_value,
+    input  wire                            dtd_stat_valid,
+    output wire                            dtd_stat_ready,
+    input  wire [                CH_W-1:0] dtd_stat_channel,
+    input  wire [     `SLEC_STAT_ID_W-1:0] dtd_stat_id,
+    input  wire [                    31:0] dtd_stat_value,
+    input  wire                            nlp_stat_valid,
+    output wire                            nlp_stat_ready,
+    input  wire [                CH_W-1:0] nlp_stat_channel,
+    input  wire [     `SLEC_STAT_ID_W-1:0] nlp_stat_id,
+    input  wire [                    31:0] nlp_stat_value,
+    input  wire                            tone_stat_valid,
+    output wire                            tone_stat_ready,
+    input  wire [                CH_W-1:0] tone_stat_channel,
+    input  wire [     `SLEC_STAT_ID_W-1:0] tone_stat_id,
+    input  wire [                    31:0] tone_stat_value,
     output wire                            rb_req_valid,
     input  wire                            rb_req_ready,
     output wire [     `SLEC_RB_KIND_W-1:0] rb_req_kind,
@@ -115,11 +137,31 @@ module slec_csr #(
   localparam REGION_GLOBAL = 2'd0;
   localparam REGION_CONFIG = 2'd1;
   localparam REGION_STATS = 2'd2;
+  localparam REGION_STATS2 = 2'd3;
 
   localparam REG_CTRL = 3'd0;
   localparam REG_XFER = 3'd2;
   localparam REG_CMD = 3'd4;
   localparam REG_ERRORS = 3'd6;
+  localparam REG_NEAR_CLIPPED = 3'd2;
+
+  // Statistics sources, in round-robin order
+  localparam SOURCES = 6;
+  localparam SRC_W = 3;
+  localparam SRC_SCHED = 3'd0;
+  localparam SRC_XFER = 3'd1;
+  localparam SRC_MEM = 3'd2;
+  localparam SRC_DETECT = 3'd3;
+  localparam SRC_NLP = 3'd4;
+  localparam SRC_TONE = 3'd5;
+
+  localparam STATE_W = `SLEC_STATE_TONE_DISABLED + 1;
+  localparam [31:0] MASK_SCHED = `SLEC_STATE_MASK_SCHED;
+  localparam [31:0] MASK_XFER = `SLEC_STATE_MASK_XFER;
+  localparam [31:0] MASK_MEM = `SLEC_STATE_MASK_MEM;
+  localparam [31:0] MASK_DETECT = `SLEC_STATE_MASK_DETECT;
+  localparam [31:0] MASK_NLP = `SLEC_STATE_MASK_NLP;
+  localparam [31:0] MASK_TONE = `SLEC_STATE_MASK_TONE;
 
   localparam STATE_IDLE = 3'd0;
   localparam STATE_DECODE = 3'd1;
@@ -140,7 +182,10 @@ module slec_csr #(
   wire stats_acc_clear;
   wire stats_done;
   wire [31:0] stats_rdata;
-  wire transfer_ready;
+  wire event_room;
+  wire update_event_valid;
+  wire [CH_W-1:0] update_event_channel;
+  wire [3:0] update_event_mask;
   wire irq_clear;
   wire irq_enable_write;
   wire event_pop;
@@ -231,6 +276,8 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   reg [`SLEC_FRAME_CYCLES_W-1:0] frame_cycles_reg;
   reg [`SLEC_QUANTUM_W-1:0] quantum_reg;
+  reg [31:0] tone_frequency_reg;
+  reg [31:0] tone_release_reg;
 
   reg global_known;
   reg global_writable;
@@ -279,6 +326,14 @@ module slec_csr #(
         `SLEC_REG_OVERRUN_COUNT: global_rdata = overrun_count;
         `SLEC_REG_LOST_COUNT:    global_rdata = lost_count;
         `SLEC_REG_RANGE_COUNT:   global_rdata = range_count;
+        `SLEC_REG_TONE_FREQ: begin
+          global_writable = 1'b1;
+          global_rdata    = tone_frequency_reg;
+        end
+        `SLEC_REG_TONE_RELEASE: begin
+          global_writable = 1'b1;
+          global_rdata    = tone_release_reg;
+        end
         `SLEC_REG_RB_ADDR: begin
           global_writable = 1'b1;
           global_rdata    = {rb_kind_reg, 5'd0, rb_index_reg, 5'd0, rb_element_reg};
@@ -296,6 +351,7 @@ module slec_csr #(
   wire global_region = (region == REGION_GLOBAL);
   wire config_region = (region == REGION_CONFIG);
   wire stats_region = (region == REGION_STATS);
+  wire stats2_region = (region == REGION_STATS2);
   wire is_rb_data = global_region && ({2'd0, offset} == `SLEC_REG_RB_DATA);
 
   reg  access_error;
@@ -308,13 +364,12 @@ module slec_csr #(
                 (req_write_reg && (!global_writable || global_value_bad)) ||
                 (is_rb_data && !req_write_reg && !(rb_index_ok && rb_element_ok));
     end else if (config_region) begin
-      access_error = !channel_ok || (reg_sel > REG_CMD) ||
-                (req_write_reg && (reg_sel == REG_CTRL) && ctrl_bad) ||
+      access_error = !channel_ok || (req_write_reg && (reg_sel == REG_CTRL) && ctrl_bad) ||
                 (req_write_reg && (reg_sel == REG_XFER) && xfer_bad);
     end else if (stats_region) begin
       access_error = !channel_ok || (reg_sel > REG_ERRORS) || req_write_reg;
     end else begin
-      access_error = 1'b1;
+      access_error = !channel_ok || (reg_sel > REG_NEAR_CLIPPED) || req_write_reg;
     end
   end
 
@@ -324,7 +379,7 @@ module slec_csr #(
   wire go_config = !access_error && config_region &&
         (config_command ? (req_write_reg && command_new_call) : 1'b1);
   wire go_clear = !access_error && config_command && req_write_reg && command_clear;
-  wire go_stats = !access_error && stats_region;
+  wire go_stats = !access_error && (stats_region || stats2_region);
   wire go_readback = !access_error && is_rb_data && !req_write_reg;
   wire go_share = !access_error && reserve_write;
 
@@ -558,19 +613,27 @@ module slec_csr #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      frame_cycles_reg <= FRAME_INIT[`SLEC_FRAME_CYCLES_W-1:0];
-      quantum_reg      <= QUANTUM_INIT[`SLEC_QUANTUM_W-1:0];
-      reserve_reg      <= {(NUM_GROUPS * RESERVE_W) {1'b0}};
-      reserve_sum_reg  <= {SUM_W{1'b0}};
-      rb_kind_reg      <= `SLEC_RB_FG;
-      rb_index_reg     <= {`SLEC_TUSER_W{1'b0}};
-      rb_element_reg   <= {`SLEC_RB_ELEM_W{1'b0}};
+      frame_cycles_reg   <= FRAME_INIT[`SLEC_FRAME_CYCLES_W-1:0];
+      quantum_reg        <= QUANTUM_INIT[`SLEC_QUANTUM_W-1:0];
+      tone_frequency_reg <= `SLEC_TONE_FREQ_RESET;
+      tone_release_reg   <= `SLEC_TONE_RELEASE_RESET;
+      reserve_reg        <= {(NUM_GROUPS * RESERVE_W) {1'b0}};
+      reserve_sum_reg    <= {SUM_W{1'b0}};
+      rb_kind_reg        <= `SLEC_RB_FG;
+      rb_index_reg       <= {`SLEC_TUSER_W{1'b0}};
+      rb_element_reg     <= {`SLEC_RB_ELEM_W{1'b0}};
     end else begin
       if (global_write && ({2'd0, offset} == `SLEC_REG_FRAME_CYCLES)) begin
         frame_cycles_reg <= req_wdata_reg[`SLEC_FRAME_CYCLES_W-1:0];
       end
       if (global_write && ({2'd0, offset} == `SLEC_REG_QUANTUM)) begin
         quantum_reg <= req_wdata_reg[`SLEC_QUANTUM_W-1:0];
+      end
+      if (global_write && ({2'd0, offset} == `SLEC_REG_TONE_FREQ)) begin
+        tone_frequency_reg <= req_wdata_reg;
+      end
+      if (global_write && ({2'd0, offset} == `SLEC_REG_TONE_RELEASE)) begin
+        tone_release_reg <= req_wdata_reg;
       end
       if (reserve_commit) begin
         reserve_reg[group_sel*RESERVE_W+:RESERVE_W] <= reserve_new;
@@ -589,6 +652,8 @@ module slec_csr #(
   assign frame_cycles   = frame_cycles_reg;
   assign quantum_frames = quantum_reg;
   assign group_reserve  = reserve_reg;
+  assign tone_frequency = tone_frequency_reg;
+  assign tone_release   = tone_release_reg;
 
   // -------------------------------------------------------------------------
   // Readback request
@@ -653,65 +718,98 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   wire                       merged_stat_valid;
   wire                       merged_stat_ready;
+  wire [          SRC_W-1:0] merged_stat_source;
   wire [           CH_W-1:0] merged_stat_channel;
   wire [`SLEC_STAT_ID_W-1:0] merged_stat_id;
   wire [               31:0] merged_stat_value;
+  wire [        SOURCES-1:0] source_ready;
+  reg  [        STATE_W-1:0] merged_stat_mask;
 
   slec_csr_stat_merge #(
-      .CH_W(CH_W)
+      .SOURCES(SOURCES),
+      .CH_W   (CH_W),
+      .SRC_W  (SRC_W)
   ) u_stat_merge (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .a_valid    (stat_valid),
-      .a_ready    (stat_ready),
-      .a_channel  (stat_channel),
-      .a_id       (stat_id),
-      .a_value    (stat_value),
-      .b_valid    (xfer_stat_valid),
-      .b_ready    (xfer_stat_ready),
-      .b_channel  (xfer_stat_channel),
-      .b_id       (xfer_stat_id),
-      .b_value    (xfer_stat_value),
-      .out_valid  (merged_stat_valid),
-      .out_ready  (merged_stat_ready),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid({
+        tone_stat_valid, nlp_stat_valid, dtd_stat_valid, mem_stat_valid, xfer_stat_valid, stat_valid
+      }),
+      .in_ready(source_ready),
+      .in_channel({
+        tone_stat_channel,
+        nlp_stat_channel,
+        dtd_stat_channel,
+        mem_stat_channel,
+        xfer_stat_channel,
+        stat_channel
+      }),
+      .in_id({tone_stat_id, nlp_stat_id, dtd_stat_id, mem_stat_id, xfer_stat_id, stat_id}),
+      .in_value({
+        tone_stat_value, nlp_stat_value, dtd_stat_value, mem_stat_value, xfer_stat_value, stat_value
+      }),
+      .out_valid(merged_stat_valid),
+      .out_ready(merged_stat_ready),
+      .out_source(merged_stat_source),
       .out_channel(merged_stat_channel),
-      .out_id     (merged_stat_id),
-      .out_value  (merged_stat_value)
+      .out_id(merged_stat_id),
+      .out_value(merged_stat_value)
   );
+
+  assign stat_ready      = source_ready[SRC_SCHED];
+  assign xfer_stat_ready = source_ready[SRC_XFER];
+  assign mem_stat_ready  = source_ready[SRC_MEM];
+  assign dtd_stat_ready  = source_ready[SRC_DETECT];
+  assign nlp_stat_ready  = source_ready[SRC_NLP];
+  assign tone_stat_ready = source_ready[SRC_TONE];
+
+  // ST_STATE bits each source owns
+  always @(*) begin
+    case (merged_stat_source)
+      SRC_SCHED:  merged_stat_mask = MASK_SCHED[STATE_W-1:0];
+      SRC_XFER:   merged_stat_mask = MASK_XFER[STATE_W-1:0];
+      SRC_MEM:    merged_stat_mask = MASK_MEM[STATE_W-1:0];
+      SRC_DETECT: merged_stat_mask = MASK_DETECT[STATE_W-1:0];
+      SRC_NLP:    merged_stat_mask = MASK_NLP[STATE_W-1:0];
+      SRC_TONE:   merged_stat_mask = MASK_TONE[STATE_W-1:0];
+      default:    merged_stat_mask = {STATE_W{1'b0}};
+    endcase
+  end
 
   slec_csr_stats #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W)
   ) u_stats (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_valid    (init_valid),
-      .init_index    (init_index),
-      .init_busy     (init_busy),
-      .ev_valid      (ev_valid),
-      .ev_ready      (ev_ready),
-      .ev_channel    (ev_channel[CH_W-1:0]),
-      .ev_code       (ev_code),
-      .stat_valid    (merged_stat_valid),
-      .stat_ready    (merged_stat_ready),
-      .stat_channel  (merged_stat_channel),
-      .stat_id       (merged_stat_id),
-      .stat_value    (merged_stat_value),
-      .transfer_ready(transfer_ready),
-      .acc_valid     (stats_acc_valid),
-      .acc_clear     (stats_acc_clear),
-      .acc_reg       (reg_sel),
-      .acc_channel   (req_channel),
-      .acc_done      (stats_done),
-      .acc_rdata     (stats_rdata)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_valid          (init_valid),
+      .init_index          (init_index),
+      .init_busy           (init_busy),
+      .ev_valid            (ev_valid),
+      .ev_ready            (ev_ready),
+      .ev_channel          (ev_channel[CH_W-1:0]),
+      .ev_code             (ev_code),
+      .stat_valid          (merged_stat_valid),
+      .stat_ready          (merged_stat_ready),
+      .stat_channel        (merged_stat_channel),
+      .stat_id             (merged_stat_id),
+      .stat_value          (merged_stat_value),
+      .stat_mask           (merged_stat_mask),
+      .event_room          (event_room),
+      .update_event_valid  (update_event_valid),
+      .update_event_channel(update_event_channel),
+      .update_event_mask   (update_event_mask),
+      .acc_valid           (stats_acc_valid),
+      .acc_clear           (stats_acc_clear),
+      .acc_reg             ({region[0], reg_sel}),
+      .acc_channel         (req_channel),
+      .acc_done            (stats_done),
+      .acc_rdata           (stats_rdata)
   );
 
   // -------------------------------------------------------------------------
   // Interrupts and events
   // -------------------------------------------------------------------------
-  wire transfer_valid = merged_stat_valid && merged_stat_ready &&
-        (merged_stat_id == `SLEC_STAT_XFER_COUNT) && (merged_stat_value != 32'd0);
-
   slec_csr_events u_events (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -719,9 +817,10 @@ module slec_csr #(
       .ev_channel       (ev_channel),
       .ev_stream        (ev_stream),
       .ev_code          (ev_code),
-      .transfer_valid   (transfer_valid),
-      .transfer_channel ({{(`SLEC_TUSER_W - CH_W) {1'b0}}, merged_stat_channel}),
-      .transfer_ready   (transfer_ready),
+      .update_valid     (update_event_valid),
+      .update_channel   ({{(`SLEC_TUSER_W - CH_W) {1'b0}}, update_event_channel}),
+      .update_mask      (update_event_mask),
+      .update_room      (event_room),
       .seq_overrun      (seq_overrun),
       .seq_lost         (seq_lost),
       .irq_clear        (irq_clear),

@@ -59,6 +59,9 @@ module slec_csr_cfg #(
   localparam ADAPT_W = `SLEC_CFG_FLOOR_MSB - `SLEC_CFG_MU_LSB + 1;
   localparam XFER_W = `SLEC_CFG_D_MSB - `SLEC_CFG_THETA_LSB + 1;
   localparam TIME_W = `SLEC_CFG_ERLE_MSB - `SLEC_CFG_HANG_LSB + 1;
+  localparam DETECT_W = `SLEC_CFG_NEAR_GATE - `SLEC_CFG_NEAR_MARGIN_LSB + 1;
+  localparam NLP_W = `SLEC_CFG_NLP_RELEASE_MSB - `SLEC_CFG_NLP_MARGIN_LSB + 1;
+  localparam TONE_W = `SLEC_CFG_TONE_MIN_MSB - `SLEC_CFG_TONE_LEVEL_LSB + 1;
   localparam TAG_W = 4;
   localparam STATE_W = `SLEC_TAIL_W + 1;
 
@@ -67,6 +70,9 @@ module slec_csr_cfg #(
   localparam REG_XFER = 3'd2;
   localparam REG_TIME = 3'd3;
   localparam REG_CMD = 3'd4;
+  localparam REG_DETECT = 3'd5;
+  localparam REG_NLP = 3'd6;
+  localparam REG_TONE = 3'd7;
 
   localparam PASS_RX = 1'b0;
   localparam PASS_APPLY = 1'b1;
@@ -79,6 +85,12 @@ module slec_csr_cfg #(
   localparam [XFER_W-1:0] XFER_RESET = {4'd3, 2'd1, 8'd32, 8'd224};
   localparam [TIME_W-1:0] TIME_RESET = {8'd8, 10'd128};
   localparam [STATE_W-1:0] STATE_RESET = {1'b0, NT[`SLEC_TAIL_W-1:0]};
+  localparam [31:0] DETECT_RESET_WORD = `SLEC_CH_DETECT_RESET;
+  localparam [31:0] NLP_RESET_WORD = `SLEC_CH_NLP_RESET;
+  localparam [31:0] TONE_RESET_WORD = `SLEC_CH_TONE_RESET;
+  localparam [DETECT_W-1:0] DETECT_RESET = DETECT_RESET_WORD[24:0];
+  localparam [NLP_W-1:0] NLP_RESET = {NLP_RESET_WORD[23:16], NLP_RESET_WORD[11:0]};
+  localparam [TONE_W-1:0] TONE_RESET = {TONE_RESET_WORD[31:24], TONE_RESET_WORD[16:0]};
 
   // -------------------------------------------------------------------------
   // Initialization stream
@@ -220,6 +232,9 @@ module slec_csr_cfg #(
     acc_wdata[23:20], acc_wdata[17:16], acc_wdata[15:8], acc_wdata[7:0]
   };
   wire [TIME_W-1:0] acc_time_word = {acc_wdata[23:16], acc_wdata[9:0]};
+  wire [DETECT_W-1:0] acc_detect_word = acc_wdata[24:0];
+  wire [NLP_W-1:0] acc_nlp_word = {acc_wdata[23:16], acc_wdata[11:0]};
+  wire [TONE_W-1:0] acc_tone_word = {acc_wdata[31:24], acc_wdata[16:0]};
 
   wire acc_shadow = acc_grant && (acc_reg != REG_CMD);
   wire shadow_ce_all = init_valid || (pass_issue && pass_kind_reg == PASS_APPLY);
@@ -227,6 +242,9 @@ module slec_csr_cfg #(
   wire adapt_ce = shadow_ce_all || (acc_shadow && acc_reg == REG_ADAPT);
   wire xfer_ce = shadow_ce_all || (acc_shadow && acc_reg == REG_XFER);
   wire time_ce = shadow_ce_all || (acc_shadow && acc_reg == REG_TIME);
+  wire detect_ce = shadow_ce_all || (acc_shadow && acc_reg == REG_DETECT);
+  wire nlp_ce = shadow_ce_all || (acc_shadow && acc_reg == REG_NLP);
+  wire tone_ce = shadow_ce_all || (acc_shadow && acc_reg == REG_TONE);
   wire shadow_we = init_valid || (acc_shadow && acc_write);
 
   reg [CH_W-1:0] shadow_addr;
@@ -241,10 +259,13 @@ module slec_csr_cfg #(
     end
   end
 
-  wire [ CTRL_W-1:0] ctrl_rdata;
+  wire [CTRL_W-1:0] ctrl_rdata;
   wire [ADAPT_W-1:0] adapt_rdata;
-  wire [ XFER_W-1:0] xfer_rdata;
-  wire [ TIME_W-1:0] time_rdata;
+  wire [XFER_W-1:0] xfer_rdata;
+  wire [TIME_W-1:0] time_rdata;
+  wire [DETECT_W-1:0] detect_rdata;
+  wire [NLP_W-1:0] nlp_rdata;
+  wire [TONE_W-1:0] tone_rdata;
 
   slec_ram_sp #(
       .WIDTH(CTRL_W),
@@ -292,6 +313,42 @@ module slec_csr_cfg #(
       .addr (shadow_addr),
       .wdata(init_valid ? TIME_RESET : acc_time_word),
       .rdata(time_rdata)
+  );
+
+  slec_ram_sp #(
+      .WIDTH(DETECT_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_detect_ram (
+      .clk  (clk),
+      .ce   (detect_ce),
+      .we   (shadow_we),
+      .addr (shadow_addr),
+      .wdata(init_valid ? DETECT_RESET : acc_detect_word),
+      .rdata(detect_rdata)
+  );
+
+  slec_ram_sp #(
+      .WIDTH(NLP_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_nlp_ram (
+      .clk  (clk),
+      .ce   (nlp_ce),
+      .we   (shadow_we),
+      .addr (shadow_addr),
+      .wdata(init_valid ? NLP_RESET : acc_nlp_word),
+      .rdata(nlp_rdata)
+  );
+
+  slec_ram_sp #(
+      .WIDTH(TONE_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_tone_ram (
+      .clk  (clk),
+      .ce   (tone_ce),
+      .we   (shadow_we),
+      .addr (shadow_addr),
+      .wdata(init_valid ? TONE_RESET : acc_tone_word),
+      .rdata(tone_rdata)
   );
 
   // -------------------------------------------------------------------------
@@ -392,19 +449,25 @@ module slec_csr_cfg #(
   // -------------------------------------------------------------------------
   // RAM output registers
   // -------------------------------------------------------------------------
-  reg [ CTRL_W-1:0] ctrl_q_reg;
-  reg [ADAPT_W-1:0] adapt_q_reg;
-  reg [ XFER_W-1:0] xfer_q_reg;
-  reg [ TIME_W-1:0] time_q_reg;
-  reg [STATE_W-1:0] state_q_reg;
-  reg               pending_q_reg;
-  reg [  TAG_W-1:0] tag_q_reg;
+  reg [  CTRL_W-1:0] ctrl_q_reg;
+  reg [ ADAPT_W-1:0] adapt_q_reg;
+  reg [  XFER_W-1:0] xfer_q_reg;
+  reg [  TIME_W-1:0] time_q_reg;
+  reg [DETECT_W-1:0] detect_q_reg;
+  reg [   NLP_W-1:0] nlp_q_reg;
+  reg [  TONE_W-1:0] tone_q_reg;
+  reg [ STATE_W-1:0] state_q_reg;
+  reg                pending_q_reg;
+  reg [   TAG_W-1:0] tag_q_reg;
 
   always @(posedge clk) begin
     ctrl_q_reg    <= ctrl_rdata;
     adapt_q_reg   <= adapt_rdata;
     xfer_q_reg    <= xfer_rdata;
     time_q_reg    <= time_rdata;
+    detect_q_reg  <= detect_rdata;
+    nlp_q_reg     <= nlp_rdata;
+    tone_q_reg    <= tone_rdata;
     state_q_reg   <= state_rdata[s1_channel_reg[0]];
     pending_q_reg <= pending_rdata[s1_channel_reg[0]];
     tag_q_reg     <= (pass_bank_reg < `SLEC_NUM_BANKS) ? tag_rdata[pass_bank_reg] : {TAG_W{1'b0}};
@@ -424,7 +487,9 @@ module slec_csr_cfg #(
   wire tag_new_call = tag_q_reg[3];
 
   wire [`SLEC_CFG_W-1:0] merged_cfg = {
-    {(`SLEC_CFG_W - `SLEC_CFG_ERLE_MSB - 1) {1'b0}},
+    tone_q_reg,
+    nlp_q_reg,
+    detect_q_reg,
     time_q_reg,
     xfer_q_reg,
     adapt_q_reg,
@@ -519,6 +584,9 @@ module slec_csr_cfg #(
       REG_ADAPT: acc_rdata_reg <= {adapt_rdata[27:12], 4'd0, adapt_rdata[11:0]};
       REG_XFER: acc_rdata_reg <= {8'd0, xfer_rdata[21:18], 2'd0, xfer_rdata[17:0]};
       REG_TIME: acc_rdata_reg <= {8'd0, time_rdata[17:10], 6'd0, time_rdata[9:0]};
+      REG_DETECT: acc_rdata_reg <= {7'd0, detect_rdata};
+      REG_NLP: acc_rdata_reg <= {8'd0, nlp_rdata[19:12], 4'd0, nlp_rdata[11:0]};
+      REG_TONE: acc_rdata_reg <= {tone_rdata[24:17], 7'd0, tone_rdata[16:0]};
       default: acc_rdata_reg <= 32'd0;
     endcase
   end

@@ -12,9 +12,10 @@ module slec_csr_events (
     input  wire [`SLEC_TUSER_W-1:0] ev_channel,
     input  wire                     ev_stream,
     input  wire [   `SLEC_EV_W-1:0] ev_code,
-    input  wire                     transfer_valid,
-    input  wire [`SLEC_TUSER_W-1:0] transfer_channel,
-    output wire                     transfer_ready,
+    input  wire                     update_valid,
+    input  wire [`SLEC_TUSER_W-1:0] update_channel,
+    input  wire [              3:0] update_mask,
+    output wire                     update_room,
     input  wire                     seq_overrun,
     input  wire                     seq_lost,
     input  wire                     irq_clear,
@@ -39,36 +40,81 @@ module slec_csr_events (
   localparam PTR_W = 5;
   localparam LEVEL_W = PTR_W + 1;
   localparam ENTRY_W = 1 + `SLEC_EV_W + `SLEC_TUSER_W;
+  localparam UPDATE_DEPTH = 4;
+  localparam UPDATE_PTR_W = 2;
+  localparam UPDATE_LEVEL_W = UPDATE_PTR_W + 1;
+  localparam UPDATE_ENTRY_W = 4 + `SLEC_TUSER_W;
+  localparam [UPDATE_LEVEL_W-1:0] UPDATE_ROOM_LEVEL = UPDATE_DEPTH - 2;
 
   // -------------------------------------------------------------------------
-  // Transfer event holding register
+  // Update event queue
   // -------------------------------------------------------------------------
-  // Transfers come from the statistics stream and wait here for a cycle in
-  // which the ingress event stream does not push.
-  reg transfer_hold_reg;
-  reg [`SLEC_TUSER_W-1:0] transfer_channel_reg;
+  // Each statistics update can raise up to four events (TRANSFER, PATH_CHANGE,
+  // TONE and NEAR_END, in code order). An entry holds the channel and the
+  // event bits, and its events go to the FIFO one per cycle in which the
+  // ingress event stream does not push. The statistics port admits an update
+  // only while two entries are free, one for the update already in its
+  // pipeline and one for the new one.
+  reg [UPDATE_ENTRY_W-1:0] update_entry_reg[0:UPDATE_DEPTH-1];
+  reg [UPDATE_PTR_W-1:0] update_write_ptr_reg;
+  reg [UPDATE_PTR_W-1:0] update_read_ptr_reg;
+  reg [UPDATE_LEVEL_W-1:0] update_level_reg;
+  reg [3:0] update_sent_reg;
 
   wire ev_pushes = ev_take && (ev_code != `SLEC_EV_RANGE) && (ev_code >= `SLEC_EV_LATE) &&
-        (ev_code <= `SLEC_EV_TONE);
-  wire transfer_push = transfer_hold_reg && !ev_pushes;
+        (ev_code <= `SLEC_EV_NEAR_END);
+  wire update_enqueue = update_valid && (update_mask != 4'd0);
+  wire [UPDATE_ENTRY_W-1:0] update_head = update_entry_reg[update_read_ptr_reg];
+  wire [3:0] update_remaining = update_head[`SLEC_TUSER_W+:4] & ~update_sent_reg;
+  wire [3:0] update_first = update_remaining & (~update_remaining + 1'b1);
+  wire update_last = ((update_remaining & ~update_first) == 4'd0);
+  wire update_push = (update_level_reg != 0) && !ev_pushes;
+  wire update_pop = update_push && update_last;
+
+  reg [`SLEC_EV_W-1:0] update_code;
+
+  always @(*) begin
+    case (update_first)
+      4'b0010: update_code = `SLEC_EV_PATH_CHANGE;
+      4'b0100: update_code = `SLEC_EV_TONE;
+      4'b1000: update_code = `SLEC_EV_NEAR_END;
+      default: update_code = `SLEC_EV_TRANSFER;
+    endcase
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      transfer_hold_reg <= 1'b0;
-    end else if (transfer_valid) begin
-      transfer_hold_reg <= 1'b1;
-    end else if (transfer_push) begin
-      transfer_hold_reg <= 1'b0;
+      update_write_ptr_reg <= {UPDATE_PTR_W{1'b0}};
+      update_read_ptr_reg  <= {UPDATE_PTR_W{1'b0}};
+      update_level_reg     <= {UPDATE_LEVEL_W{1'b0}};
+      update_sent_reg      <= 4'd0;
+    end else begin
+      if (update_enqueue) begin
+        update_write_ptr_reg <= update_write_ptr_reg + 1'b1;
+      end
+      if (update_pop) begin
+        update_read_ptr_reg <= update_read_ptr_reg + 1'b1;
+      end
+      if (update_enqueue && !update_pop) begin
+        update_level_reg <= update_level_reg + 1'b1;
+      end else if (update_pop && !update_enqueue) begin
+        update_level_reg <= update_level_reg - 1'b1;
+      end
+      if (update_pop) begin
+        update_sent_reg <= 4'd0;
+      end else if (update_push) begin
+        update_sent_reg <= update_sent_reg | update_first;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (transfer_valid) begin
-      transfer_channel_reg <= transfer_channel;
+    if (update_enqueue) begin
+      update_entry_reg[update_write_ptr_reg] <= {update_mask, update_channel};
     end
   end
 
-  assign transfer_ready = !transfer_hold_reg;
+  assign update_room = (update_level_reg <= UPDATE_ROOM_LEVEL);
 
   // -------------------------------------------------------------------------
   // Event FIFO
@@ -79,9 +125,9 @@ module slec_csr_events (
   reg [LEVEL_W-1:0] level_reg;
   reg overflow_reg;
 
-  wire push = ev_pushes || transfer_push;
+  wire push = ev_pushes || update_push;
   wire [ENTRY_W-1:0] push_entry = ev_pushes ? {ev_stream, ev_code, ev_channel} :
-        {`SLEC_STREAM_RIN, `SLEC_EV_TRANSFER, transfer_channel_reg};
+        {`SLEC_STREAM_RIN, update_code, update_head[`SLEC_TUSER_W-1:0]};
   wire fifo_empty = (level_reg == 0);
   wire pop = event_pop && !fifo_empty;
   wire fifo_full = (level_reg == DEPTH) && !pop;
@@ -142,7 +188,9 @@ module slec_csr_events (
     status_set[`SLEC_IRQ_OVERRUN] = seq_overrun;
     status_set[`SLEC_IRQ_FRAME_LOST] = seq_lost;
     status_set[`SLEC_IRQ_EVENT_OVERFLOW] = push_drop;
-    status_set[`SLEC_IRQ_TRANSFER] = transfer_valid;
+    if (update_valid) begin
+      status_set[`SLEC_IRQ_TRANSFER+:4] = update_mask;
+    end
     if (ev_take) begin
       case (ev_code)
         `SLEC_EV_LATE:        status_set[`SLEC_IRQ_LATE] = 1'b1;
@@ -153,6 +201,7 @@ module slec_csr_events (
         `SLEC_EV_TRANSFER:    status_set[`SLEC_IRQ_TRANSFER] = 1'b1;
         `SLEC_EV_PATH_CHANGE: status_set[`SLEC_IRQ_PATH_CHANGE] = 1'b1;
         `SLEC_EV_TONE:        status_set[`SLEC_IRQ_TONE] = 1'b1;
+        `SLEC_EV_NEAR_END:    status_set[`SLEC_IRQ_NEAR_END] = 1'b1;
         default:              ;
       endcase
     end

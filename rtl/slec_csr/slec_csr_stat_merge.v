@@ -1,30 +1,27 @@
 // =============================================================================
 // slec_csr_stat_merge.v
-// Round-robin merge of two statistics streams
+// Round-robin merge of the statistics streams
 // =============================================================================
 
 `include "slec_defs.vh"
 
 module slec_csr_stat_merge #(
-    parameter CH_W = 9
+    parameter SOURCES = 6,
+    parameter CH_W    = 9,
+    parameter SRC_W   = $clog2(SOURCES)
 ) (
     input wire clk,
     input wire rst_n,
 
-    input  wire                       a_valid,
-    output wire                       a_ready,
-    input  wire [           CH_W-1:0] a_channel,
-    input  wire [`SLEC_STAT_ID_W-1:0] a_id,
-    input  wire [               31:0] a_value,
-
-    input  wire                       b_valid,
-    output wire                       b_ready,
-    input  wire [           CH_W-1:0] b_channel,
-    input  wire [`SLEC_STAT_ID_W-1:0] b_id,
-    input  wire [               31:0] b_value,
+    input  wire [                SOURCES-1:0] in_valid,
+    output wire [                SOURCES-1:0] in_ready,
+    input  wire [           SOURCES*CH_W-1:0] in_channel,
+    input  wire [SOURCES*`SLEC_STAT_ID_W-1:0] in_id,
+    input  wire [             SOURCES*32-1:0] in_value,
 
     output wire                       out_valid,
     input  wire                       out_ready,
+    output wire [          SRC_W-1:0] out_source,
     output wire [           CH_W-1:0] out_channel,
     output wire [`SLEC_STAT_ID_W-1:0] out_id,
     output wire [               31:0] out_value
@@ -33,24 +30,57 @@ module slec_csr_stat_merge #(
   // -------------------------------------------------------------------------
   // Grant
   // -------------------------------------------------------------------------
-  // The grant only moves after a completed transfer, so a source that is
-  // waiting keeps its payload on the output until it is taken.
-  reg  prefer_b_reg;
-  wire grant_b;
+  // A grant that has not been taken is held, so the output stays stable while
+  // it waits. Sources after the last grant rank first in the next one.
+  reg     [        SOURCES-1:0] after_last_reg;
+  reg                           locked_reg;
+  reg     [        SOURCES-1:0] locked_grant_reg;
 
-  assign grant_b     = b_valid & (prefer_b_reg | !a_valid);
-  assign out_valid   = a_valid | b_valid;
-  assign out_channel = grant_b ? b_channel : a_channel;
-  assign out_id      = grant_b ? b_id : a_id;
-  assign out_value   = grant_b ? b_value : a_value;
-  assign a_ready     = out_ready & !grant_b;
-  assign b_ready     = out_ready & grant_b;
+  wire    [        SOURCES-1:0] rotated = in_valid & after_last_reg;
+  wire    [        SOURCES-1:0] candidates = (rotated != 0) ? rotated : in_valid;
+  wire    [        SOURCES-1:0] first = candidates & (~candidates + 1'b1);
+  wire    [        SOURCES-1:0] grant = locked_reg ? locked_grant_reg : first;
+
+  // Granted payload
+  reg     [          SRC_W-1:0] source;
+  reg     [           CH_W-1:0] channel;
+  reg     [`SLEC_STAT_ID_W-1:0] id;
+  reg     [               31:0] value;
+  integer                       index;
+
+  always @(*) begin
+    source  = {SRC_W{1'b0}};
+    channel = {CH_W{1'b0}};
+    id      = {`SLEC_STAT_ID_W{1'b0}};
+    value   = 32'd0;
+    for (index = 0; index < SOURCES; index = index + 1) begin
+      if (grant[index]) begin
+        source  = source | index[SRC_W-1:0];
+        channel = channel | in_channel[index*CH_W+:CH_W];
+        id      = id | in_id[index*`SLEC_STAT_ID_W+:`SLEC_STAT_ID_W];
+        value   = value | in_value[index*32+:32];
+      end
+    end
+  end
+
+  assign out_valid   = |in_valid;
+  assign out_source  = source;
+  assign out_channel = channel;
+  assign out_id      = id;
+  assign out_value   = value;
+  assign in_ready    = out_ready ? grant : {SOURCES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prefer_b_reg <= 1'b0;
-    end else if (out_valid && out_ready) begin
-      prefer_b_reg <= !grant_b;
+      after_last_reg   <= {SOURCES{1'b0}};
+      locked_reg       <= 1'b0;
+      locked_grant_reg <= {SOURCES{1'b0}};
+    end else begin
+      locked_reg       <= out_valid && !out_ready;
+      locked_grant_reg <= grant;
+      if (out_valid && out_ready) begin
+        after_last_reg <= ~(grant | (grant - 1'b1));
+      end
     end
   end
 

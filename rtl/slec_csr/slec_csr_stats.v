@@ -9,27 +9,31 @@ module slec_csr_stats #(
     parameter NUM_CHANNELS = 512,
     parameter CH_W         = $clog2(NUM_CHANNELS)
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       init_valid,
-    input  wire [           CH_W-1:0] init_index,
-    input  wire                       init_busy,
-    input  wire                       ev_valid,
-    output wire                       ev_ready,
-    input  wire [           CH_W-1:0] ev_channel,
-    input  wire [     `SLEC_EV_W-1:0] ev_code,
-    input  wire                       stat_valid,
-    output wire                       stat_ready,
-    input  wire [           CH_W-1:0] stat_channel,
-    input  wire [`SLEC_STAT_ID_W-1:0] stat_id,
-    input  wire [               31:0] stat_value,
-    input  wire                       transfer_ready,
-    input  wire                       acc_valid,
-    input  wire                       acc_clear,
-    input  wire [                2:0] acc_reg,
-    input  wire [           CH_W-1:0] acc_channel,
-    output wire                       acc_done,
-    output wire [               31:0] acc_rdata
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               init_valid,
+    input  wire [                   CH_W-1:0] init_index,
+    input  wire                               init_busy,
+    input  wire                               ev_valid,
+    output wire                               ev_ready,
+    input  wire [                   CH_W-1:0] ev_channel,
+    input  wire [             `SLEC_EV_W-1:0] ev_code,
+    input  wire                               stat_valid,
+    output wire                               stat_ready,
+    input  wire [                   CH_W-1:0] stat_channel,
+    input  wire [        `SLEC_STAT_ID_W-1:0] stat_id,
+    input  wire [                       31:0] stat_value,
+    input  wire [`SLEC_STATE_TONE_DISABLED:0] stat_mask,
+    input  wire                               event_room,
+    output wire                               update_event_valid,
+    output wire [                   CH_W-1:0] update_event_channel,
+    output wire [                        3:0] update_event_mask,
+    input  wire                               acc_valid,
+    input  wire                               acc_clear,
+    input  wire [                        3:0] acc_reg,
+    input  wire [                   CH_W-1:0] acc_channel,
+    output wire                               acc_done,
+    output wire [                       31:0] acc_rdata
 );
 
   // -------------------------------------------------------------------------
@@ -37,7 +41,7 @@ module slec_csr_stats #(
   // -------------------------------------------------------------------------
   localparam COUNT_W = 16;
   localparam COUNT_WORD_W = 4 * COUNT_W;
-  localparam STAT_WORD_W = 3 * 16 + 2 * 32;
+  localparam STATE_W = `SLEC_STATE_TONE_DISABLED + 1;
   localparam INC_W = 2;
   localparam INC_MAX = 2'd3;
 
@@ -45,15 +49,37 @@ module slec_csr_stats #(
   localparam OP_UPDATE = 2'd1;
   localparam OP_CLEAR = 2'd2;
 
-  localparam REG_STATE = 3'd0;
-  localparam REG_ERL = 3'd1;
-  localparam REG_ERLE = 3'd2;
-  localparam REG_SLOT_TIME = 3'd3;
-  localparam REG_FRAMES = 3'd5;
-  localparam REG_ERRORS = 3'd6;
+  localparam REG_STATE = 4'd0;
+  localparam REG_ERL = 4'd1;
+  localparam REG_ERLE = 4'd2;
+  localparam REG_SLOT_TIME = 4'd3;
+  localparam REG_FRAMES = 4'd5;
+  localparam REG_ERRORS = 4'd6;
+  localparam REG_NOISE = 4'd8;
+  localparam REG_NEAR_FRAMES = 4'd9;
+  localparam REG_NEAR_CLIPPED = 4'd10;
+
+  // Statistics word, from the low end
+  localparam STATE_LSB = 0;
+  localparam ERL_LSB = STATE_LSB + STATE_W;
+  localparam ERLE_LSB = ERL_LSB + 16;
+  localparam NOISE_LSB = ERLE_LSB + 16;
+  localparam SLOT_TIME_LSB = NOISE_LSB + 32;
+  localparam XFER_COUNT_LSB = SLOT_TIME_LSB + 32;
+  localparam NEAR_FRAMES_LSB = XFER_COUNT_LSB + 32;
+  localparam NEAR_CLIPPED_LSB = NEAR_FRAMES_LSB + 32;
+  localparam STAT_WORD_W = NEAR_CLIPPED_LSB + 32;
+  localparam COUNTS_LSB = SLOT_TIME_LSB;
+  localparam COUNTS_W = STAT_WORD_W - COUNTS_LSB;
+
+  // Update event bits, in event code order from TRANSFER
+  localparam EVENT_TRANSFER = 0;
+  localparam EVENT_PATH_CHANGE = 1;
+  localparam EVENT_TONE = 2;
+  localparam EVENT_NEAR_END = 3;
 
   localparam COUNT_OP_W = 2 + 4 * INC_W;
-  localparam STAT_OP_W = 2 + `SLEC_STAT_ID_W + 32;
+  localparam STAT_OP_W = 2 + STATE_W + `SLEC_STAT_ID_W + 32;
 
   // -------------------------------------------------------------------------
   // APB operation tracking
@@ -183,13 +209,13 @@ module slec_csr_stats #(
   wire [STAT_WORD_W-1:0] stat_stage_data;
   reg  [STAT_WORD_W-1:0] stat_update;
 
-  assign stat_ready = !init_busy && stat_slot && !acc_stat_want && transfer_ready;
+  assign stat_ready = !init_busy && stat_slot && !acc_stat_want && event_room;
 
   wire stat_issue = stat_valid && stat_ready;
 
   wire [STAT_OP_W-1:0] stat_issue_op = stat_acc_issue ?
-        {(acc_clear ? OP_CLEAR : OP_READ), `SLEC_STAT_ID_W'd0, 32'd0} :
-        {OP_UPDATE, stat_id, stat_value};
+        {(acc_clear ? OP_CLEAR : OP_READ), {STATE_W{1'b0}}, `SLEC_STAT_ID_W'd0, 32'd0} :
+        {OP_UPDATE, stat_mask, stat_id, stat_value};
 
   slec_csr_rmw #(
       .WIDTH(STAT_WORD_W),
@@ -211,32 +237,87 @@ module slec_csr_stats #(
       .update_data(stat_update)
   );
 
-  // Word layout: STATE, ERL, ERLE, SLOT_TIME, XFER_COUNT from the low end
   wire [1:0] stat_stage_kind = stat_stage_op[STAT_OP_W-1-:2];
+  wire [STATE_W-1:0] stat_stage_mask = stat_stage_op[32+`SLEC_STAT_ID_W+:STATE_W];
   wire [`SLEC_STAT_ID_W-1:0] stat_stage_id = stat_stage_op[32+:`SLEC_STAT_ID_W];
   wire [31:0] stat_stage_value = stat_stage_op[31:0];
-  wire [31:0] stage_slot_time = stat_stage_data[48+:32];
-  wire [31:0] stage_xfer_count = stat_stage_data[80+:32];
-  wire add_xfer = (stat_stage_id == `SLEC_STAT_XFER_COUNT);
-  wire [               32:0] stat_sum = {1'b0, add_xfer ? stage_xfer_count : stage_slot_time} +
-        {1'b0, stat_stage_value};
+  wire stat_stage_update = stat_stage_valid && (stat_stage_kind == OP_UPDATE);
+  wire [STATE_W-1:0] stage_state = stat_stage_data[STATE_LSB+:STATE_W];
+  wire [31:0] stage_slot_time = stat_stage_data[SLOT_TIME_LSB+:32];
+  wire [31:0] stage_xfer_count = stat_stage_data[XFER_COUNT_LSB+:32];
+  wire [31:0] stage_near_frames = stat_stage_data[NEAR_FRAMES_LSB+:32];
+  wire [31:0] stage_near_clipped = stat_stage_data[NEAR_CLIPPED_LSB+:32];
+
+  // Counts
+  reg [31:0] stage_count;
+
+  always @(*) begin
+    case (stat_stage_id)
+      `SLEC_STAT_XFER_COUNT:   stage_count = stage_xfer_count;
+      `SLEC_STAT_NEAR_FRAMES:  stage_count = stage_near_frames;
+      `SLEC_STAT_NEAR_CLIPPED: stage_count = stage_near_clipped;
+      default:                 stage_count = stage_slot_time;
+    endcase
+  end
+
+  wire [32:0] stat_sum = {1'b0, stage_count} + {1'b0, stat_stage_value};
   wire [31:0] stat_sum_sat = stat_sum[32] ? 32'hFFFF_FFFF : stat_sum[31:0];
+
+  // State bits owned by the sending port
+  wire [STATE_W-1:0] state_merged = (stage_state & ~stat_stage_mask) |
+        (stat_stage_value[STATE_W-1:0] & stat_stage_mask);
+  wire near_end_rise = state_merged[`SLEC_STATE_NEAR_END] && !stage_state[`SLEC_STATE_NEAR_END];
+  wire path_change_rise = state_merged[`SLEC_STATE_PATH_CHANGE] &&
+        !stage_state[`SLEC_STATE_PATH_CHANGE];
+  wire tone_rise = state_merged[`SLEC_STATE_TONE_DISABLED] &&
+        !stage_state[`SLEC_STATE_TONE_DISABLED];
 
   always @(*) begin
     stat_update = stat_stage_data;
     if (stat_stage_kind == OP_CLEAR) begin
-      stat_update[48+:64] = 64'd0;
+      stat_update[COUNTS_LSB+:COUNTS_W] = {COUNTS_W{1'b0}};
     end else begin
       case (stat_stage_id)
-        `SLEC_STAT_STATE:      stat_update[0+:16] = stat_stage_value[15:0];
-        `SLEC_STAT_ERL:        stat_update[16+:16] = stat_stage_value[15:0];
-        `SLEC_STAT_ERLE:       stat_update[32+:16] = stat_stage_value[15:0];
-        `SLEC_STAT_SLOT_TIME:  stat_update[48+:32] = stat_sum_sat;
-        `SLEC_STAT_XFER_COUNT: stat_update[80+:32] = stat_sum_sat;
-        default:               stat_update = stat_stage_data;
+        `SLEC_STAT_STATE:        stat_update[STATE_LSB+:STATE_W] = state_merged;
+        `SLEC_STAT_ERL:          stat_update[ERL_LSB+:16] = stat_stage_value[15:0];
+        `SLEC_STAT_ERLE:         stat_update[ERLE_LSB+:16] = stat_stage_value[15:0];
+        `SLEC_STAT_NOISE:        stat_update[NOISE_LSB+:32] = stat_stage_value;
+        `SLEC_STAT_SLOT_TIME:    stat_update[SLOT_TIME_LSB+:32] = stat_sum_sat;
+        `SLEC_STAT_XFER_COUNT:   stat_update[XFER_COUNT_LSB+:32] = stat_sum_sat;
+        `SLEC_STAT_NEAR_FRAMES:  stat_update[NEAR_FRAMES_LSB+:32] = stat_sum_sat;
+        `SLEC_STAT_NEAR_CLIPPED: stat_update[NEAR_CLIPPED_LSB+:32] = stat_sum_sat;
+        default:                 stat_update = stat_stage_data;
       endcase
     end
   end
+
+  // -------------------------------------------------------------------------
+  // Events raised by updates
+  // -------------------------------------------------------------------------
+  reg [CH_W-1:0] stage_channel_reg;
+  reg [CH_W-1:0] read_channel_reg;
+  reg [3:0] stage_events;
+
+  always @(posedge clk) begin
+    read_channel_reg  <= stat_acc_issue ? acc_channel : stat_channel;
+    stage_channel_reg <= read_channel_reg;
+  end
+
+  always @(*) begin
+    stage_events = 4'd0;
+    if (stat_stage_update && (stat_stage_id == `SLEC_STAT_STATE)) begin
+      stage_events[EVENT_PATH_CHANGE] = path_change_rise;
+      stage_events[EVENT_TONE] = tone_rise;
+      stage_events[EVENT_NEAR_END] = near_end_rise;
+    end
+    if (stat_stage_update && (stat_stage_id == `SLEC_STAT_XFER_COUNT)) begin
+      stage_events[EVENT_TRANSFER] = (stat_stage_value != 32'd0);
+    end
+  end
+
+  assign update_event_valid   = (stage_events != 4'd0);
+  assign update_event_channel = stage_channel_reg;
+  assign update_event_mask    = stage_events;
 
   // -------------------------------------------------------------------------
   // APB completion
@@ -274,10 +355,13 @@ module slec_csr_stats #(
       acc_rdata_reg <= (acc_reg == REG_ERRORS) ? count_stage_data[63:32] : count_stage_data[31:0];
     end else if (stat_read_done) begin
       case (acc_reg)
-        REG_STATE: acc_rdata_reg <= {16'd0, stat_stage_data[15:8], 2'd0, stat_stage_data[5:0]};
-        REG_ERL: acc_rdata_reg <= {16'd0, stat_stage_data[16+:16]};
-        REG_ERLE: acc_rdata_reg <= {16'd0, stat_stage_data[32+:16]};
+        REG_STATE: acc_rdata_reg <= {{(32 - STATE_W) {1'b0}}, stage_state};
+        REG_ERL: acc_rdata_reg <= {16'd0, stat_stage_data[ERL_LSB+:16]};
+        REG_ERLE: acc_rdata_reg <= {16'd0, stat_stage_data[ERLE_LSB+:16]};
         REG_SLOT_TIME: acc_rdata_reg <= stage_slot_time;
+        REG_NOISE: acc_rdata_reg <= stat_stage_data[NOISE_LSB+:32];
+        REG_NEAR_FRAMES: acc_rdata_reg <= stage_near_frames;
+        REG_NEAR_CLIPPED: acc_rdata_reg <= stage_near_clipped;
         default: acc_rdata_reg <= stage_xfer_count;
       endcase
     end

@@ -278,6 +278,12 @@ module slec_top #(
   wire [                CH_W-1:0] xfer_stat_channel;
   wire [     `SLEC_STAT_ID_W-1:0] xfer_stat_id;
   wire [                    31:0] xfer_stat_value;
+  wire [                    31:0] tone_frequency;
+  wire [                    31:0] tone_release;
+  wire                            mem_stat_ready;
+  wire                            dtd_stat_ready;
+  wire                            nlp_stat_ready;
+  wire                            tone_stat_ready;
 
   wire                            xfer_ev_valid;
   wire [       `SLEC_TUSER_W-1:0] xfer_ev_channel;
@@ -317,6 +323,8 @@ module slec_top #(
       .frame_cycles      (frame_cycles),
       .quantum_frames    (quantum_frames),
       .group_reserve     (group_reserve),
+      .tone_frequency    (tone_frequency),
+      .tone_release      (tone_release),
       .seq_rx_start      (seq_rx_start),
       .seq_rx_rin_bank   (seq_rx_rin_bank),
       .seq_apply_start   (seq_apply_start),
@@ -354,6 +362,26 @@ module slec_top #(
       .xfer_stat_channel (xfer_stat_channel),
       .xfer_stat_id      (xfer_stat_id),
       .xfer_stat_value   (xfer_stat_value),
+      .mem_stat_valid    (1'b0),
+      .mem_stat_ready    (mem_stat_ready),
+      .mem_stat_channel  ({CH_W{1'b0}}),
+      .mem_stat_id       (`SLEC_STAT_STATE),
+      .mem_stat_value    (32'd0),
+      .dtd_stat_valid    (1'b0),
+      .dtd_stat_ready    (dtd_stat_ready),
+      .dtd_stat_channel  ({CH_W{1'b0}}),
+      .dtd_stat_id       (`SLEC_STAT_STATE),
+      .dtd_stat_value    (32'd0),
+      .nlp_stat_valid    (1'b0),
+      .nlp_stat_ready    (nlp_stat_ready),
+      .nlp_stat_channel  ({CH_W{1'b0}}),
+      .nlp_stat_id       (`SLEC_STAT_STATE),
+      .nlp_stat_value    (32'd0),
+      .tone_stat_valid   (1'b0),
+      .tone_stat_ready   (tone_stat_ready),
+      .tone_stat_channel ({CH_W{1'b0}}),
+      .tone_stat_id      (`SLEC_STAT_STATE),
+      .tone_stat_value   (32'd0),
       .rb_req_valid      (rb_req_valid),
       .rb_req_ready      (rb_req_ready),
       .rb_req_kind       (rb_req_kind),
@@ -790,7 +818,8 @@ module slec_top #(
   // the TRANSFER event from the transfer count statistic, so the transfer
   // control's own event port is left open.
   wire unused_outputs = &{1'b0, seq_quantum_end, apply_last, copy_idle, fg_busy, bg_busy, xfer_ev_valid,
-                          xfer_ev_channel, xfer_ev_stream, xfer_ev_code};
+                          xfer_ev_channel, xfer_ev_stream, xfer_ev_code, tone_frequency, tone_release,
+                          mem_stat_ready, dtd_stat_ready, nlp_stat_ready, tone_stat_ready};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -3,7 +3,9 @@
 # Register-level reference model of slec_csr
 # =============================================================================
 
+import re
 from collections import deque
+from pathlib import Path
 
 # -----------------------------------------------------------------------------
 # Register map
@@ -21,17 +23,22 @@ EVENT_STATUS = 0x00024
 OVERRUN_COUNT = 0x00028
 LOST_COUNT = 0x0002C
 RANGE_COUNT = 0x00030
+TONE_FREQ = 0x00034
+TONE_RELEASE = 0x00038
 GROUP_RESERVE = 0x00040
 RB_ADDR = 0x00080
 RB_DATA = 0x00084
 
 CFG_BASE = 0x10000
 STAT_BASE = 0x20000
+STAT2_BASE = 0x30000
 STRIDE = 32
 
 CH_CTRL, CH_ADAPT, CH_XFER, CH_TIME, CH_CMD = 0x00, 0x04, 0x08, 0x0C, 0x10
+CH_DETECT, CH_NLP, CH_TONE = 0x14, 0x18, 0x1C
 ST_STATE, ST_ERL, ST_ERLE, ST_SLOT_TIME, ST_XFER_COUNT = 0x00, 0x04, 0x08, 0x0C, 0x10
 ST_FRAMES, ST_ERRORS = 0x14, 0x18
+ST_NOISE, ST_NEAR_FRAMES, ST_NEAR_CLIPPED = 0x00, 0x04, 0x08
 
 ID_VALUE = 0x534C4543
 FRAME_MIN = 2048
@@ -40,18 +47,45 @@ CTRL_MASK = 0x001F77FF
 ADAPT_MASK = 0xFFFF0FFF
 XFER_MASK = 0x00F3FFFF
 TIME_MASK = 0x00FF03FF
-STATE_MASK = 0x0000FF3F
+DETECT_MASK = 0x01FFFFFF
+NLP_MASK = 0x00FF0FFF
+TONE_MASK = 0xFF01FFFF
+STATE_MASK = 0x0007FFFF
+
+
+def reset_defines():
+    """Provisional reset values, kept in one place in the shared definitions."""
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "include" /
+            "slec_defs.vh").read_text()
+    values = {}
+    for name in ("CH_DETECT", "CH_NLP", "CH_TONE", "TONE_FREQ", "TONE_RELEASE"):
+        found = re.search(rf"`define\s+SLEC_{name}_RESET\s+32'h([0-9A-Fa-f_]+)", text)
+        assert found, f"SLEC_{name}_RESET missing from the shared definitions"
+        values[name] = int(found.group(1).replace("_", ""), 16)
+    return values
+
+
+RESET = reset_defines()
 
 # Event codes and interrupt bits
 EV_LATE, EV_MISSING, EV_MALFORMED, EV_OVERFLOW = 1, 2, 3, 4
-EV_RANGE, EV_TRANSFER, EV_PATH_CHANGE, EV_TONE = 5, 6, 7, 8
+EV_RANGE, EV_TRANSFER, EV_PATH_CHANGE, EV_TONE, EV_NEAR_END = 5, 6, 7, 8, 9
 IRQ_OVERRUN, IRQ_FRAME_LOST, IRQ_EVENT_OVERFLOW, IRQ_RANGE = 0, 1, 7, 6
-IRQ_OF_CODE = {1: 2, 2: 3, 3: 4, 4: 5, 5: 6, 6: 8, 7: 9, 8: 10}
-IRQ_BITS = 11
+IRQ_OF_CODE = {1: 2, 2: 3, 3: 4, 4: 5, 5: 6, 6: 8, 7: 9, 8: 10, 9: 11}
+IRQ_BITS = 12
 FIFO_DEPTH = 32
 
 # Statistics stream identifiers
-STAT_STATE, STAT_ERL, STAT_ERLE, STAT_SLOT_TIME, STAT_XFER_COUNT = range(5)
+(STAT_STATE, STAT_ERL, STAT_ERLE, STAT_SLOT_TIME, STAT_XFER_COUNT,
+ STAT_NOISE, STAT_NEAR_FRAMES, STAT_NEAR_CLIPPED) = range(8)
+
+# Statistics ports and the ST_STATE bits each one owns
+PORTS = ("stat", "xfer_stat", "mem_stat", "dtd_stat", "nlp_stat", "tone_stat")
+STATE_OWNER = {"stat": 0x0000FF07, "xfer_stat": 0x00000020, "mem_stat": 0x00000018,
+               "dtd_stat": 0x000000C0, "nlp_stat": 0x00010000, "tone_stat": 0x00060000}
+
+# ST_STATE bits whose rise raises an event, in code order
+STATE_EVENTS = ((7, EV_PATH_CHANGE), (18, EV_TONE), (6, EV_NEAR_END))
 
 RB_FG, RB_BG, RB_HIST, RB_PARK = range(4)
 
@@ -68,6 +102,9 @@ class Channel:
         self.adapt = 128 | (16 << 16)
         self.xfer = 224 | (32 << 8) | (1 << 16) | (3 << 20)
         self.time = 128 | (8 << 16)
+        self.detect = RESET["CH_DETECT"] & DETECT_MASK
+        self.nlp = RESET["CH_NLP"] & NLP_MASK
+        self.tone = RESET["CH_TONE"] & TONE_MASK
         self.new_call = False
         self.last_enable = False
         self.applied_tail = nt
@@ -76,6 +113,9 @@ class Channel:
         self.erle = 0
         self.slot_time = 0
         self.xfer_count = 0
+        self.noise = 0
+        self.near_frames = 0
+        self.near_clipped = 0
         self.late = 0
         self.missing = 0
         self.malformed = 0
@@ -96,6 +136,17 @@ class Channel:
         cfg |= field(self.xfer, 20, 4) << 65
         cfg |= field(self.time, 0, 10) << 69
         cfg |= field(self.time, 16, 8) << 79
+        cfg |= field(self.detect, 0, 8) << 87
+        cfg |= field(self.detect, 8, 8) << 95
+        cfg |= field(self.detect, 16, 8) << 103
+        cfg |= field(self.detect, 24, 1) << 111
+        cfg |= field(self.nlp, 0, 8) << 112
+        cfg |= field(self.nlp, 8, 4) << 120
+        cfg |= field(self.nlp, 16, 8) << 124
+        cfg |= field(self.tone, 0, 8) << 132
+        cfg |= field(self.tone, 8, 8) << 140
+        cfg |= field(self.tone, 16, 1) << 148
+        cfg |= field(self.tone, 24, 8) << 149
         return cfg
 
 
@@ -117,6 +168,8 @@ class CsrModel:
     def reset(self):
         self.frame = self.frame_init
         self.quantum = self.quantum_init
+        self.tone_frequency = RESET["TONE_FREQ"]
+        self.tone_release = RESET["TONE_RELEASE"]
         self.irq_status = 0
         self.irq_enable = 0
         self.reserve = [0] * 8
@@ -143,14 +196,13 @@ class CsrModel:
         region = addr >> 16
         if region == 0:
             return ("global", None, addr)
-        if region in (1, 2):
-            channel = (addr & 0xFFFF) // STRIDE
-            offset = addr & (STRIDE - 1)
-            limit = CH_CMD if region == 1 else ST_ERRORS
-            if offset > limit:
-                return None
-            return ("cfg" if region == 1 else "stat", channel, offset)
-        return None
+        channel = (addr & 0xFFFF) // STRIDE
+        offset = addr & (STRIDE - 1)
+        name, limit = {1: ("cfg", CH_TONE), 2: ("stat", ST_ERRORS),
+                       3: ("stat2", ST_NEAR_CLIPPED)}[region]
+        if offset > limit:
+            return None
+        return (name, channel, offset)
 
     # -------------------------------------------------------------------------
     # Group sharing rule
@@ -188,7 +240,7 @@ class CsrModel:
         if where is None:
             return True
         region, channel, offset = where
-        if region == "stat":
+        if region in ("stat", "stat2"):
             return True
         if region == "cfg":
             if channel >= self.channels:
@@ -217,7 +269,7 @@ class CsrModel:
             return (data & 0xFFFFF) < FRAME_MIN
         if addr == QUANTUM:
             return (data & 0xFFFF) == 0
-        return addr not in (IRQ_STATUS, IRQ_ENABLE, RB_ADDR)
+        return addr not in (IRQ_STATUS, IRQ_ENABLE, RB_ADDR, TONE_FREQ, TONE_RELEASE)
 
     def write(self, addr, data, strb=0xF):
         """Apply a completed write and return its PSLVERR."""
@@ -234,6 +286,12 @@ class CsrModel:
                 ch.xfer = data & XFER_MASK
             elif offset == CH_TIME:
                 ch.time = data & TIME_MASK
+            elif offset == CH_DETECT:
+                ch.detect = data & DETECT_MASK
+            elif offset == CH_NLP:
+                ch.nlp = data & NLP_MASK
+            elif offset == CH_TONE:
+                ch.tone = data & TONE_MASK
             else:
                 if data & 1:
                     ch.new_call = True
@@ -246,6 +304,10 @@ class CsrModel:
             self.frame = data & 0xFFFFF
         elif addr == QUANTUM:
             self.quantum = data & 0xFFFF
+        elif addr == TONE_FREQ:
+            self.tone_frequency = data
+        elif addr == TONE_RELEASE:
+            self.tone_release = data
         elif addr == IRQ_STATUS:
             self.irq_status &= ~data
         elif addr == IRQ_ENABLE:
@@ -264,7 +326,7 @@ class CsrModel:
         if where is None:
             return True
         region, channel, offset = where
-        if region in ("cfg", "stat"):
+        if region in ("cfg", "stat", "stat2"):
             return channel >= self.channels
         if GROUP_RESERVE <= addr < GROUP_RESERVE + 32:
             return False
@@ -287,6 +349,8 @@ class CsrModel:
             OVERRUN_COUNT: self.overrun_count,
             LOST_COUNT: self.lost_count,
             RANGE_COUNT: self.range_count,
+            TONE_FREQ: self.tone_frequency,
+            TONE_RELEASE: self.tone_release,
             RB_ADDR: (self.rb_kind << 30) | (self.rb_index << 16) | self.rb_element,
             RB_DATA: 0,
         }
@@ -302,7 +366,12 @@ class CsrModel:
         if region == "cfg":
             ch = self.ch[channel]
             return {CH_CTRL: ch.ctrl, CH_ADAPT: ch.adapt, CH_XFER: ch.xfer,
-                    CH_TIME: ch.time, CH_CMD: 0}[offset], False
+                    CH_TIME: ch.time, CH_CMD: 0, CH_DETECT: ch.detect, CH_NLP: ch.nlp,
+                    CH_TONE: ch.tone}[offset], False
+        if region == "stat2":
+            ch = self.ch[channel]
+            return {ST_NOISE: ch.noise, ST_NEAR_FRAMES: ch.near_frames,
+                    ST_NEAR_CLIPPED: ch.near_clipped}[offset], False
         if region == "stat":
             ch = self.ch[channel]
             return {
@@ -334,26 +403,32 @@ class CsrModel:
     # -------------------------------------------------------------------------
     # Event FIFO
     # -------------------------------------------------------------------------
-    def push_event(self, channel, stream, code):
+    def push_event(self, channel, stream, code, origin=None):
+        """Push an event; origin is the frame stream or "update"."""
         if len(self.fifo) == FIFO_DEPTH:
             self.fifo_overflow = True
             self.irq_status |= 1 << IRQ_EVENT_OVERFLOW
         else:
-            self.fifo.append((1 << 31) | (stream << 28) | (code << 24) | channel)
+            value = (1 << 31) | (stream << 28) | (code << 24) | channel
+            self.fifo.append((stream if origin is None else origin, value))
 
     def pop_event(self, value):
-        """Check a value read from EVENT against the model FIFO."""
+        """Check a value read from EVENT against the model FIFO.
+
+        Each origin keeps its own order, and the origins may pass each other.
+        """
         if not self.fifo:
             assert value == 0, f"EVENT read 0x{value:08x} from an empty FIFO"
             return
-        # Transfers are not a frame stream, so they may pass frame events
-        stream_of = lambda v: "transfer" if field(v, 24, 4) == EV_TRANSFER else field(v, 28, 1)
-        for position, entry in enumerate(self.fifo):
-            if stream_of(entry) == stream_of(value):
-                assert entry == value, f"EVENT 0x{value:08x}, expected 0x{entry:08x}"
+        heads = {}
+        for position, (origin, entry) in enumerate(self.fifo):
+            heads.setdefault(origin, (position, entry))
+        for position, entry in heads.values():
+            if entry == value:
                 del self.fifo[position]
                 return
-        raise AssertionError(f"EVENT 0x{value:08x} not in the model FIFO")
+        expected = ", ".join(f"0x{entry:08x}" for _, entry in heads.values())
+        raise AssertionError(f"EVENT 0x{value:08x}, expected one of {expected}")
 
     # -------------------------------------------------------------------------
     # Inputs from the other units
@@ -373,10 +448,22 @@ class CsrModel:
             setattr(ch, name, min(getattr(ch, name) + 1, 0xFFFF))
         self.push_event(channel, stream, code)
 
-    def statistic(self, channel, ident, value):
+    def statistic(self, channel, ident, value, port="stat"):
         ch = self.ch[channel]
         if ident == STAT_STATE:
-            ch.state = value & 0xFFFF
+            mask = STATE_OWNER[port]
+            old = ch.state
+            ch.state = (old & ~mask) | (value & mask)
+            for bit, code in STATE_EVENTS:
+                if (ch.state >> bit) & 1 and not (old >> bit) & 1:
+                    self.irq_status |= 1 << IRQ_OF_CODE[code]
+                    self.push_event(channel, 0, code, "update")
+        elif ident == STAT_NOISE:
+            ch.noise = value
+        elif ident == STAT_NEAR_FRAMES:
+            ch.near_frames = min(ch.near_frames + value, U32)
+        elif ident == STAT_NEAR_CLIPPED:
+            ch.near_clipped = min(ch.near_clipped + value, U32)
         elif ident == STAT_ERL:
             ch.erl = value & 0xFFFF
         elif ident == STAT_ERLE:
@@ -387,11 +474,12 @@ class CsrModel:
             ch.xfer_count = min(ch.xfer_count + value, U32)
             if value:
                 self.irq_status |= 1 << IRQ_OF_CODE[EV_TRANSFER]
-                self.push_event(channel, 0, EV_TRANSFER)
+                self.push_event(channel, 0, EV_TRANSFER, "update")
 
     def clear_stats(self, channel):
         ch = self.ch[channel]
         ch.slot_time = ch.xfer_count = 0
+        ch.near_frames = ch.near_clipped = 0
         ch.late = ch.missing = ch.malformed = ch.overflow = 0
 
     def overrun(self):

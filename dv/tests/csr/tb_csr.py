@@ -65,6 +65,7 @@ class Testbench:
         self.ev_stall = 0
         self.errors = []
         self.stat_history = deque()
+        self.stat_taken = {port: 0 for port in m.PORTS}
 
     async def start(self):
         dut = self.dut
@@ -77,7 +78,7 @@ class Testbench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("seq_rx_start", "seq_apply_start", "seq_pending",
-                     "seq_overrun", "seq_lost", "ev_valid", "stat_valid", "xfer_stat_valid",
+                     "seq_overrun", "seq_lost", "ev_valid",
                      "rb_req_ready", "rb_rsp_valid", "ev_stream"):
             getattr(dut, name).value = 0
         dut.seq_rx_rin_bank.value = 0
@@ -85,9 +86,9 @@ class Testbench:
         dut.seq_phase.value = 0
         dut.ev_channel.value = 0
         dut.ev_code.value = 0
-        dut.stat_channel.value = 0
-        dut.stat_id.value = 0
-        dut.stat_value.value = 0
+        for port in m.PORTS:
+            for name in ("valid", "channel", "id", "value"):
+                getattr(dut, f"{port}_{name}").value = 0
         dut.rb_rsp_data.value = 0
 
     async def reset(self, cycles=5, wait_init=True):
@@ -206,18 +207,14 @@ class Testbench:
     def stat_snapshot(self, channel):
         """Remember a channel's statistics before an update changes them."""
         if 0 <= channel < self.channels:
-            values = {offset: self.model.read(self.stat_addr(channel, offset))[0]
-                      for offset in range(0, m.ST_ERRORS + 4, 4)}
+            values = {addr: self.model.read(addr)[0] for addr in self.stat_addrs(channel)}
             self.stat_history.append((self.cycle, channel, values))
         while self.stat_history and self.stat_history[0][0] < self.cycle - STAT_WINDOW:
             self.stat_history.popleft()
 
     def stat_read_ok(self, addr, value):
         """A read that meets an update may return the value before it."""
-        channel = (addr & 0xFFFF) // m.STRIDE
-        offset = addr & (m.STRIDE - 1)
-        return any(c == channel and values[offset] == value
-                   for _, c, values in self.stat_history)
+        return any(values.get(addr) == value for _, _, values in self.stat_history)
 
     def sample_streams(self):
         dut = self.dut
@@ -230,10 +227,17 @@ class Testbench:
                                        int(dut.ev_code.value))
             else:
                 self.ev_stall += 1
-        if int(dut.stat_valid.value) and int(dut.stat_ready.value):
-            self.stat_snapshot(int(dut.stat_channel.value))
-            self.model.statistic(int(dut.stat_channel.value), int(dut.stat_id.value),
-                                 int(dut.stat_value.value))
+        taken = 0
+        for port in m.PORTS:
+            if int(getattr(dut, f"{port}_valid").value) and \
+                    int(getattr(dut, f"{port}_ready").value):
+                taken += 1
+                channel = int(getattr(dut, f"{port}_channel").value)
+                self.stat_snapshot(channel)
+                self.model.statistic(channel, int(getattr(dut, f"{port}_id").value),
+                                     int(getattr(dut, f"{port}_value").value), port)
+                self.stat_taken[port] += 1
+        self.check(taken <= 1, f"{taken} statistics ports taken in one cycle")
         if int(dut.seq_overrun.value):
             self.model.overrun()
         if int(dut.seq_lost.value):
@@ -343,6 +347,14 @@ class Testbench:
     def stat_addr(self, channel, offset):
         return m.STAT_BASE + m.STRIDE * channel + offset
 
+    def stat2_addr(self, channel, offset):
+        return m.STAT2_BASE + m.STRIDE * channel + offset
+
+    def stat_addrs(self, channel):
+        return ([self.stat_addr(channel, offset) for offset in range(0, m.ST_ERRORS + 4, 4)] +
+                [self.stat2_addr(channel, offset)
+                 for offset in range(0, m.ST_NEAR_CLIPPED + 4, 4)])
+
     def random_ctrl(self, legal=True):
         rng = self.rng
         value = rng.getrandbits(32)
@@ -388,8 +400,12 @@ class Testbench:
             await self.write(self.cfg_addr(channel, m.CH_TIME), rng.getrandbits(32))
         elif pick == 7:
             await self.write(self.cfg_addr(channel, m.CH_CMD), 1)
+        elif pick == 8:
+            offset = rng.choice([m.CH_DETECT, m.CH_NLP, m.CH_TONE])
+            await self.write(self.cfg_addr(channel, offset), rng.getrandbits(32))
         else:
-            offset = rng.choice([m.CH_CTRL, m.CH_ADAPT, m.CH_XFER, m.CH_TIME, m.CH_CMD])
+            offset = rng.choice([m.CH_CTRL, m.CH_ADAPT, m.CH_XFER, m.CH_TIME, m.CH_CMD,
+                                 m.CH_DETECT, m.CH_NLP, m.CH_TONE])
             await self.read(self.cfg_addr(channel, offset))
 
     async def pulse(self, name, bank_name=None, bank=None):
@@ -426,9 +442,19 @@ class Testbench:
         await self.send(events, gap, "ev_valid", "ev_ready",
                         ("ev_channel", "ev_stream", "ev_code"))
 
-    async def send_stats(self, updates, gap=0.3):
-        await self.send(updates, gap, "stat_valid", "stat_ready",
-                        ("stat_channel", "stat_id", "stat_value"))
+    async def send_stats(self, updates, gap=0.3, port="stat"):
+        await self.send(updates, gap, f"{port}_valid", f"{port}_ready",
+                        (f"{port}_channel", f"{port}_id", f"{port}_value"))
+
+    async def send_stats_all(self, updates, gap=0.3):
+        """Updates given as (port, channel, id, value), each port driven on its own."""
+        tasks = []
+        for port in m.PORTS:
+            items = [item[1:] for item in updates if item[0] == port]
+            if items:
+                tasks.append(cocotb.start_soon(self.send_stats(items, gap, port)))
+        for task in tasks:
+            await task
 
     async def send(self, items, gap, valid_name, ready_name, fields):
         """Drive a valid/ready stream, changing inputs just after rising edges."""
@@ -490,10 +516,10 @@ class Testbench:
         for group in range(8):
             await self.read(m.GROUP_RESERVE + 4 * group)
         for channel in range(self.channels):
-            for offset in (m.CH_CTRL, m.CH_ADAPT, m.CH_XFER, m.CH_TIME, m.CH_CMD):
+            for offset in range(0, m.CH_TONE + 4, 4):
                 await self.read(self.cfg_addr(channel, offset))
-            for offset in range(0, m.ST_ERRORS + 4, 4):
-                await self.read(self.stat_addr(channel, offset))
+            for addr in self.stat_addrs(channel):
+                await self.read(addr)
 
     def finish(self):
         assert not self.errors, self.errors[0]
@@ -541,18 +567,24 @@ async def register_rules(dut):
     for addr in (m.ID, m.BUILD, m.SLOTS, m.STATUS, m.EVENT, m.EVENT_STATUS,
                  m.OVERRUN_COUNT, m.LOST_COUNT, m.RANGE_COUNT, m.RB_DATA):
         await tb.write(addr, rng.getrandbits(32))
-    for offset in range(0, m.ST_ERRORS + 4, 4):
-        await tb.write(tb.stat_addr(rng.randrange(tb.channels), offset), 0)
+    for addr in tb.stat_addrs(rng.randrange(tb.channels)):
+        await tb.write(addr, 0)
+
+    # Tone globals take any value
+    for addr in (m.TONE_FREQ, m.TONE_RELEASE):
+        for value in (0, 0xFFFFFFFF, rng.getrandbits(32)):
+            await tb.write(addr, value)
+            await tb.read(addr)
 
     # Partial strobes write nothing
     for strb in (0x0, 0x1, 0x7, 0xE, 0x8):
-        await tb.write(m.IRQ_ENABLE, 0x7FF, strb=strb)
+        await tb.write(m.IRQ_ENABLE, 0xFFF, strb=strb)
         await tb.write(tb.cfg_addr(0, m.CH_ADAPT), 0x12345678, strb=strb)
 
     # Unmapped and unaligned addresses
-    for addr in (0x00034, 0x0003C, 0x00060, 0x0007C, 0x00088, 0x000FC, 0x00100,
-                 0x0FFFC, 0x00002, 0x00085, 0x30000, 0x3FFFC, 0x10014, 0x1001C,
-                 0x2001C, 0x10001):
+    for addr in (0x0003C, 0x00060, 0x0007C, 0x00088, 0x000FC, 0x00100,
+                 0x0FFFC, 0x00002, 0x00085, 0x3FFFC, 0x2001C, 0x10001, 0x3000C,
+                 0x30010, 0x3001C, 0x30022, 0x1001E):
         await tb.read(addr)
         await tb.write(addr, rng.getrandbits(32))
 
@@ -562,6 +594,8 @@ async def register_rules(dut):
         await tb.write(tb.cfg_addr(channel, m.CH_CTRL), tb.random_ctrl())
         await tb.write(tb.cfg_addr(channel, m.CH_CMD), 3)
         await tb.read(tb.stat_addr(channel, m.ST_FRAMES))
+        await tb.read(tb.stat2_addr(channel, m.ST_NEAR_FRAMES))
+        await tb.write(tb.cfg_addr(channel, m.CH_TONE), 0)
 
     # Illegal field values
     for _ in range(20):
@@ -700,10 +734,10 @@ async def statistics(dut):
     # Random events and statistics on every channel
     events = [(rng.randrange(tb.channels), rng.randrange(2), rng.choice(counted))
               for _ in range(200)]
-    updates = [(rng.randrange(tb.channels), rng.randrange(5),
+    updates = [(rng.choice(m.PORTS), rng.randrange(tb.channels), rng.randrange(8),
                 rng.getrandbits(rng.choice([4, 16, 32]))) for _ in range(100)]
     ev_task = cocotb.start_soon(tb.send_events(events, gap=0.2))
-    await tb.send_stats(updates, gap=0.2)
+    await tb.send_stats_all(updates, gap=0.2)
     await ev_task
 
     # Traffic on the low half while the high half is cleared and any channel
@@ -711,22 +745,21 @@ async def statistics(dut):
     half = tb.channels // 2
     events = [(rng.randrange(half), rng.randrange(2), rng.choice(counted))
               for _ in range(300)]
-    updates = [(rng.randrange(half), rng.randrange(5),
+    updates = [(rng.choice(m.PORTS), rng.randrange(half), rng.randrange(8),
                 rng.getrandbits(rng.choice([4, 16, 32]))) for _ in range(200)]
     ev_task = cocotb.start_soon(tb.send_events(events, gap=0.1))
-    stat_task = cocotb.start_soon(tb.send_stats(updates, gap=0.1))
-    for _ in range(40):
+    stat_task = cocotb.start_soon(tb.send_stats_all(updates, gap=0.1))
+    for _ in range(60):
         if rng.random() < 0.3:
             await tb.write(tb.cfg_addr(rng.randrange(half, tb.channels), m.CH_CMD), 2)
         else:
-            offset = rng.choice([m.ST_FRAMES, m.ST_ERRORS, m.ST_SLOT_TIME, m.ST_ERL])
-            await tb.read(tb.stat_addr(rng.randrange(tb.channels), offset))
+            await tb.read(rng.choice(tb.stat_addrs(rng.randrange(tb.channels))))
     await ev_task
     await stat_task
     await tb.cycles(10)
     for channel in range(tb.channels):
-        for offset in range(0, m.ST_ERRORS + 4, 4):
-            await tb.read(tb.stat_addr(channel, offset))
+        for addr in tb.stat_addrs(channel):
+            await tb.read(addr)
 
     # Events accepted just before a clear are cleared with it
     await tb.send_events([(1, 0, m.EV_LATE), (1, 1, m.EV_MISSING)], gap=0.0)
@@ -738,6 +771,15 @@ async def statistics(dut):
                          (3, m.STAT_XFER_COUNT, 0xFFFFFFFF), (3, m.STAT_XFER_COUNT, 1)])
     await tb.read(tb.stat_addr(2, m.ST_SLOT_TIME))
     await tb.read(tb.stat_addr(3, m.ST_XFER_COUNT))
+    await tb.send_stats([(4, m.STAT_NEAR_FRAMES, 0xFFFFFFFE), (4, m.STAT_NEAR_FRAMES, 5),
+                         (4, m.STAT_NOISE, 0x89ABCDEF)], port="dtd_stat")
+    await tb.send_stats([(4, m.STAT_NEAR_CLIPPED, 0x80000000),
+                         (4, m.STAT_NEAR_CLIPPED, 0x80000000)], port="nlp_stat")
+    for addr in tb.stat_addrs(4):
+        await tb.read(addr)
+    await tb.write(tb.cfg_addr(4, m.CH_CMD), 2)
+    for addr in tb.stat_addrs(4):
+        await tb.read(addr)
     await tb.send_events([(5 % tb.channels, 1, m.EV_LATE)] * 65540, gap=0.0)
     await tb.cycles(10)
     await tb.read(tb.stat_addr(5 % tb.channels, m.ST_FRAMES))
@@ -754,9 +796,9 @@ async def events_and_interrupts(dut):
     await tb.reset()
     rng = tb.rng
 
-    await tb.write(m.IRQ_ENABLE, 0x7FF)
+    await tb.write(m.IRQ_ENABLE, 0xFFF)
     codes = [m.EV_LATE, m.EV_MISSING, m.EV_MALFORMED, m.EV_OVERFLOW,
-             m.EV_PATH_CHANGE, m.EV_TONE, m.EV_TRANSFER]
+             m.EV_PATH_CHANGE, m.EV_TONE, m.EV_TRANSFER, m.EV_NEAR_END]
     events = [(rng.randrange(tb.channels), rng.randrange(2), rng.choice(codes))
               for _ in range(20)]
     events += [(rng.randrange(tb.channels, 512), 0, m.EV_RANGE) for _ in range(5)]
@@ -786,7 +828,7 @@ async def events_and_interrupts(dut):
         await tb.read(m.EVENT)
 
     # W1C clears, and enables gate irq
-    await tb.write(m.IRQ_STATUS, 0x7FF)
+    await tb.write(m.IRQ_STATUS, 0xFFF)
     await tb.cycles(6)
     await tb.read(m.IRQ_STATUS)
     await tb.write(m.IRQ_ENABLE, 1 << m.IRQ_OVERRUN)
@@ -807,7 +849,7 @@ async def events_and_interrupts(dut):
     await tb.read(m.IRQ_STATUS)
     await tb.read(m.OVERRUN_COUNT)
     await tb.read(m.LOST_COUNT)
-    await tb.write(m.IRQ_STATUS, 0x7FF)
+    await tb.write(m.IRQ_STATUS, 0xFFF)
     await tb.cycles(6)
     assert int(dut.irq.value) == 0, "irq high after clearing"
 
@@ -819,6 +861,91 @@ async def events_and_interrupts(dut):
         tb.model.pending = bool(phase & 1)
         await tb.cycles(2)
         await tb.read(m.STATUS)
+    tb.finish()
+
+
+@cocotb.test()
+async def state_merge(dut):
+    """ST_STATE fields per port, events on rising bits, queue back-pressure."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+    model = tb.model
+    await tb.write(m.IRQ_ENABLE, 0xFFF)
+
+    async def drain():
+        await tb.cycles(10)
+        await tb.read(m.EVENT_STATUS)
+        for _ in range(len(model.fifo) + 1):
+            await tb.read(m.EVENT)
+        await tb.read(m.IRQ_STATUS)
+        await tb.write(m.IRQ_STATUS, 0xFFF)
+
+    async def read_states():
+        for channel in range(tb.channels):
+            await tb.read(tb.stat_addr(channel, m.ST_STATE))
+
+    # Every port sets, then clears, only its own bits
+    for value in (0xFFFFFFFF, 0):
+        for port in m.PORTS:
+            await tb.send_stats([(c, m.STAT_STATE, value) for c in range(0, tb.channels, 3)],
+                                port=port)
+            await read_states()
+            await drain()
+
+    # All ports on one channel at once, so updates meet in the pipeline
+    for _ in range(6):
+        await tb.send_stats_all([(port, 1, m.STAT_STATE, rng.getrandbits(32))
+                                 for port in m.PORTS for _ in range(2)], gap=0.0)
+        await tb.read(tb.stat_addr(1, m.ST_STATE))
+        await drain()
+
+    # Random ports, channels and values
+    for _ in range(8):
+        updates = [(rng.choice(m.PORTS), rng.randrange(tb.channels), m.STAT_STATE,
+                    rng.getrandbits(32)) for _ in range(10)]
+        await tb.send_stats_all(updates, gap=rng.choice([0.0, 0.5]))
+        await read_states()
+        await drain()
+
+    # Update events beside a gapless ingress burst fill the update queue
+    stalls = 0
+
+    async def count_stalls():
+        nonlocal stalls
+        while True:
+            await FallingEdge(dut.clk)
+            stalls += int(dut.dtd_stat_valid.value) and not int(dut.event_room.value)
+
+    watcher = cocotb.start_soon(count_stalls())
+    burst = [(c, 0, m.EV_MISSING) for c in range(tb.channels)]
+    toggles = [(c % tb.channels, m.STAT_STATE, 0xC0 if k % 2 == 0 else 0)
+               for c in range(6) for k in range(2)]
+    ev_task = cocotb.start_soon(tb.send_events(burst, gap=0.0))
+    await tb.send_stats(toggles, gap=0.0, port="dtd_stat")
+    await ev_task
+    watcher.cancel()
+    dut._log.info(f"{stalls} cycles of statistics held by a full update queue")
+    await drain()
+
+    # Forty events from twenty rising updates overflow the FIFO
+    toggles = [(k % tb.channels, m.STAT_STATE, 0xC0 if (k // tb.channels) % 2 == 0 else 0)
+               for k in range(40)]
+    await tb.send_stats(toggles, gap=0.0, port="dtd_stat")
+    await tb.cycles(10)
+    await tb.read(m.IRQ_STATUS)
+    await tb.read(m.EVENT_STATUS)
+    for _ in range(34):
+        await tb.read(m.EVENT)
+    await tb.read(m.EVENT_STATUS)
+    await read_states()
+
+    # Other statistics on the new ports leave ST_STATE alone
+    await tb.send_stats_all([(port, c, ident, rng.getrandbits(32)) for port in m.PORTS
+                             for c in range(2) for ident in (m.STAT_ERL, m.STAT_NOISE)])
+    await read_states()
+    for port in m.PORTS:
+        assert tb.stat_taken[port] > 0, f"no update taken on {port}"
     tb.finish()
 
 

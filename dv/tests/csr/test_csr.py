@@ -76,11 +76,16 @@ def test_register_header():
         "SLEC_IRQ_ENABLE": m.IRQ_ENABLE, "SLEC_EVENT": m.EVENT,
         "SLEC_EVENT_STATUS": m.EVENT_STATUS, "SLEC_OVERRUN_COUNT": m.OVERRUN_COUNT,
         "SLEC_LOST_COUNT": m.LOST_COUNT, "SLEC_RANGE_COUNT": m.RANGE_COUNT,
+        "SLEC_TONE_FREQ": m.TONE_FREQ, "SLEC_TONE_RELEASE": m.TONE_RELEASE,
         "SLEC_RB_ADDR": m.RB_ADDR, "SLEC_RB_DATA": m.RB_DATA,
         "SLEC_ID_VALUE": m.ID_VALUE,
         "SLEC_CH_CFG_BASE": m.CFG_BASE, "SLEC_CH_STAT_BASE": m.STAT_BASE,
         "SLEC_CH_CTRL": m.CH_CTRL, "SLEC_CH_ADAPT": m.CH_ADAPT,
         "SLEC_CH_XFER": m.CH_XFER, "SLEC_CH_TIME": m.CH_TIME, "SLEC_CH_CMD": m.CH_CMD,
+        "SLEC_CH_DETECT": m.CH_DETECT, "SLEC_CH_NLP": m.CH_NLP, "SLEC_CH_TONE": m.CH_TONE,
+        "SLEC_CH_STAT2_BASE": m.STAT2_BASE, "SLEC_ST_NOISE": m.ST_NOISE,
+        "SLEC_ST_NEAR_FRAMES": m.ST_NEAR_FRAMES, "SLEC_ST_NEAR_CLIPPED": m.ST_NEAR_CLIPPED,
+        "SLEC_IRQ_ALL": (1 << m.IRQ_BITS) - 1,
         "SLEC_ST_STATE": m.ST_STATE, "SLEC_ST_ERL": m.ST_ERL, "SLEC_ST_ERLE": m.ST_ERLE,
         "SLEC_ST_SLOT_TIME": m.ST_SLOT_TIME, "SLEC_ST_XFER_COUNT": m.ST_XFER_COUNT,
         "SLEC_ST_FRAMES": m.ST_FRAMES, "SLEC_ST_ERRORS": m.ST_ERRORS,
@@ -89,13 +94,20 @@ def test_register_header():
     expected["SLEC_CH_ADAPT_RESET"] = channel.adapt
     expected["SLEC_CH_XFER_RESET"] = channel.xfer
     expected["SLEC_CH_TIME_RESET"] = channel.time
+    expected["SLEC_CH_DETECT_RESET"] = channel.detect
+    expected["SLEC_CH_NLP_RESET"] = channel.nlp
+    expected["SLEC_CH_TONE_RESET"] = channel.tone
+    expected["SLEC_TONE_FREQ_RESET"] = m.RESET["TONE_FREQ"]
+    expected["SLEC_TONE_RELEASE_RESET"] = m.RESET["TONE_RELEASE"]
     for name, value in expected.items():
         assert name in defines, f"{name} missing from the header"
         assert defines[name] == value, f"{name} = 0x{defines[name]:x}, expected 0x{value:x}"
 
     # Field masks of each channel register cover exactly its writable bits
     for register, mask in (("CTRL", m.CTRL_MASK), ("ADAPT", m.ADAPT_MASK),
-                           ("XFER", m.XFER_MASK), ("TIME", m.TIME_MASK)):
+                           ("XFER", m.XFER_MASK), ("TIME", m.TIME_MASK),
+                           ("DETECT", m.DETECT_MASK), ("NLP", m.NLP_MASK),
+                           ("TONE", m.TONE_MASK)):
         fields = [v for n, v in defines.items()
                   if n.startswith(f"SLEC_CH_{register}_") and n.endswith("_MASK")]
         union = 0
