@@ -409,6 +409,10 @@ Offset  Name           Type Reset        Fields
 0x0002C LOST_COUNT     RO   0            Lost periods, saturating
 0x00030 RANGE_COUNT    RO   0            Frames with a channel at or above
                                          NUM_CHANNELS, saturating
+0x00034 TONE_FREQ      RW   0x00000834   Tone disabler frequency setting
+                                         (section 6.9)
+0x00038 TONE_RELEASE   RW   0x00FA0040   Tone disabler release setting
+                                         (section 6.9)
 0x00040 GROUP_RESERVE  RW   0            8 registers at 0x40 + 4g:
                                          [8:0] slots reserved for group g
 0x00080 RB_ADDR        RW   0            [31:30] kind (0 foreground,
@@ -417,6 +421,9 @@ Offset  Name           Type Reset        Fields
                                          [10:0] element
 0x00084 RB_DATA        RO   0            Readback data (section 7.6)
 ======= ============== ==== ============ ==================================
+
+TONE_FREQ and TONE_RELEASE take any 32-bit value and are shared by every
+channel.
 
 A FRAME_CYCLES value below 2,048, a QUANTUM of zero, or a GROUP_RESERVE write
 that would make the sum of all eight reservations exceed NUM_SLOTS is refused
@@ -471,10 +478,30 @@ Offset Register  Field          Reset   Meaning
 \                [23:16] ERLE   8       Urgent while L(z) < ERLE x L(e_f)
 0x10   CH_CMD    [0] NEW_CALL   -       Write 1: start a new call
 \                [1] CLR_STATS  -       Write 1: clear the channel's counts
+0x14   CH_DETECT [7:0]          8       Near-end speech margin (section 6.7)
+                 NEAR_MARGIN
+\                [15:8]         16      Near-end hold
+                 NEAR_HOLD
+\                [23:16]        4       Echo path change margin
+                 PATH_MARGIN
+\                [24] NEAR_GATE 1       Intervals with near-end speech do
+                                        not qualify for a transfer
+0x18   CH_NLP    [7:0]          32      Suppression margin (section 6.8)
+                 NLP_MARGIN
+\                [11:8] ATTACK  2       Suppression attack
+\                [23:16]        20      Suppression release
+                 RELEASE
+0x1C   CH_TONE   [7:0] LEVEL    32      Tone level threshold (section 6.9)
+\                [15:8] PURITY  192     Tone purity threshold
+\                [16] REVERSAL  1       1: disable only on a tone with
+                                        phase reversals
+\                [31:24]        40      Minimum tone duration
+                 MIN_TIME
 ====== ========= ============== ======= ====================================
 
 Unused bits read as zero and are ignored on write. A write with LAW 3, TAIL 0,
 TAIL above NT, GROUP at or above NUM_GROUPS or D 0 is refused with PSLVERR.
+Every value of the CH_DETECT, CH_NLP and CH_TONE fields is legal.
 A CH_CTRL write that changes ENABLE or GROUP is also refused when it would
 break the sharing rule of section 7.2.
 CH_CMD is write-only. NEW_CALL is held until the next tick's reception pass.
@@ -483,17 +510,15 @@ CLR_STATS takes effect at once.
 7.4 Channel statistics
 ----------------------
 
-The statistics of channel c are at 0x20000 + 32c and are read-only. Counts
-saturate at their maximum and are cleared by CLR_STATS. An APB read that meets
-an update returns either the old or the new value.
+The statistics of channel c are in two read-only blocks, at 0x20000 + 32c and
+at 0x30000 + 32c. Counts saturate at their maximum and are cleared by
+CLR_STATS. An APB read that meets an update returns either the old or the new
+value. The first block is listed below.
 
 ====== ============== ======================================================
 Offset Register       Fields
 ====== ============== ======================================================
-0x00   ST_STATE       [1:0] class (0 idle, 1 tracking, 2 urgent),
-                      [2] holding a slot, [3] foreground valid,
-                      [4] park valid, [5] hangover running,
-                      [15:8] slot held
+0x00   ST_STATE       Channel state (table below)
 0x04   ST_ERL         [15:0] ERL of the last interval, dB in Q8.8, signed
 0x08   ST_ERLE        [15:0] ERLE of the last interval, dB in Q8.8, signed
 0x0C   ST_SLOT_TIME   Frames the channel held a slot
@@ -502,9 +527,44 @@ Offset Register       Fields
 0x18   ST_ERRORS      [15:0] malformed frames, [31:16] overflow frames
 ====== ============== ======================================================
 
-Late, missing, malformed and overflow counts add both streams. ST_STATE, ST_ERL
-and ST_ERLE are not counts, so CLR_STATS leaves them unchanged. Every event
-accepted before a CLR_STATS write completes is cleared by it.
+The second block is listed below. Its offsets 0x0C to 0x1C are unmapped.
+
+====== =============== =====================================================
+Offset Register        Fields
+====== =============== =====================================================
+0x00   ST_NOISE        Background noise level last reported by the NLP
+                       (section 6.8)
+0x04   ST_NEAR_FRAMES  Frames with near-end speech declared (section 6.7)
+0x08   ST_NEAR_CLIPPED Frames in which the NLP suppressed near-end speech
+                       (section 6.8)
+====== =============== =====================================================
+
+Late, missing, malformed and overflow counts add both streams and saturate at
+65,535. ST_SLOT_TIME, ST_XFER_COUNT, ST_NEAR_FRAMES and ST_NEAR_CLIPPED
+saturate at 2^32 - 1. ST_STATE, ST_ERL, ST_ERLE and ST_NOISE are not counts,
+so CLR_STATS leaves them unchanged. Every event accepted before a CLR_STATS
+write completes is cleared by it.
+
+Each ST_STATE field is reported by one unit, and a report from a unit changes
+only the fields of that unit. Reports of different units on one channel can
+therefore arrive in any order with the same result. The fields are listed
+below, and every other bit reads as zero.
+
+======= ============================================ ========================
+Bits    Meaning                                      Reported by
+======= ============================================ ========================
+[1:0]   Class (0 idle, 1 tracking, 2 urgent)         Slot scheduler
+[2]     Holding a slot                               Slot scheduler
+[3]     Foreground valid                             Memory copy engine
+[4]     Park valid                                   Memory copy engine
+[5]     Hangover running                             Transfer control
+[6]     Near-end speech                              Detector
+[7]     Echo path change declared                    Detector
+[15:8]  Slot held                                    Slot scheduler
+[16]    NLP suppressing                              NLP
+[17]    Tone present                                 Tone disabler
+[18]    Tone disabled                                Tone disabler
+======= ============================================ ========================
 
 7.5 Interrupts and events
 -------------------------
@@ -525,14 +585,22 @@ Bit Name             Set by                          Event code
 6   RANGE            Channel out of range            -
 7   EVENT_OVERFLOW   Event FIFO full at a push       -
 8   TRANSFER         Foreground transfer             6
-9   PATH_CHANGE      Echo path change                7
-10  TONE             Tone disabler detection         8
+9   PATH_CHANGE      ST_STATE[7] rises               7
+10  TONE             ST_STATE[18] rises              8
+11  NEAR_END         ST_STATE[6] rises               9
 === ================ =============================== ===========
 
 Events with a code push (channel, stream, code) into the 32-entry event FIFO.
 When the FIFO is full the new event is dropped and EVENT_OVERFLOW is set.
 Events of one stream enter the FIFO in the order they occurred. A read of
 EVENT with the FIFO empty returns zero.
+
+TRANSFER, PATH_CHANGE, TONE and NEAR_END are raised from the channel
+statistics, with stream 0. A transfer raises TRANSFER, and a report that
+changes a stored ST_STATE bit 7, 18 or 6 from 0 to 1 raises the event of that
+bit. A report that leaves the bit set, or clears it, raises nothing. These
+events enter the FIFO in the order of their reports, and in code order when
+one report raises two. Their order against frame events is free.
 
 7.6 Readback window
 -------------------
