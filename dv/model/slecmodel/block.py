@@ -68,6 +68,8 @@ class SlecModel:
         # Registers
         self.frame_cycles = frame_init
         self.quantum = quantum_init
+        self.tone_frequency = rm.TONE_FREQ_RESET
+        self.tone_release = rm.TONE_RELEASE_RESET
         self.irq_status = 0
         self.irq_enable = 0
         self.overrun_count = 0
@@ -363,7 +365,8 @@ class SlecModel:
             if others + (data & 0x1FF) > self.num_slots:
                 return True
             return not self._sharing_holds(group=group, reserve=data & 0x1FF)
-        return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR)
+        return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR, rm.TONE_FREQ,
+                            rm.TONE_RELEASE)
 
     def _sharing_holds(self, channel=None, ctrl=None, group=None, reserve=None):
         """Sum over groups of max(2 R(g), E(g)) within 2 NUM_SLOTS, with one
@@ -398,6 +401,10 @@ class SlecModel:
             self.frame_cycles = data & 0xFFFFF
         elif addr == rm.QUANTUM:
             self.quantum = data & 0xFFFF
+        elif addr == rm.TONE_FREQ:
+            self.tone_frequency = data
+        elif addr == rm.TONE_RELEASE:
+            self.tone_release = data
         elif addr == rm.IRQ_STATUS:
             self.irq_status &= ~data & rm.IRQ_MASK
         elif addr == rm.IRQ_ENABLE:
@@ -418,8 +425,10 @@ class SlecModel:
         observed is the value the block returned; it only selects the stream
         of an EVENT pop, because the order across streams is free.
         """
-        if addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
+        if addr >= rm.CH_STAT2_BASE + rm.CH_STRIDE * 2048:
             return 0, COUNT32, True
+        if addr >= rm.CH_STAT2_BASE:
+            return self._read_stats2(addr)
         if addr >= rm.CH_STAT_BASE:
             return self._read_stats(addr)
         if addr >= rm.CH_CFG_BASE:
@@ -444,6 +453,8 @@ class SlecModel:
             rm.OVERRUN_COUNT: self.overrun_count,
             rm.LOST_COUNT: self.lost_count,
             rm.RANGE_COUNT: self.range_count,
+            rm.TONE_FREQ: self.tone_frequency,
+            rm.TONE_RELEASE: self.tone_release,
             rm.RB_ADDR: self.rb_addr,
         }
         if addr in simple:
@@ -469,14 +480,17 @@ class SlecModel:
 
     def read_error(self, addr):
         """PSLVERR that a read would see, without changing any state."""
-        if addr % 4 or addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
+        if addr % 4 or addr >= rm.CH_STAT2_BASE + rm.CH_STRIDE * 2048:
             return True
         if addr >= rm.CH_CFG_BASE:
-            base = rm.CH_STAT_BASE if addr >= rm.CH_STAT_BASE else rm.CH_CFG_BASE
+            base = max(b for b in (rm.CH_CFG_BASE, rm.CH_STAT_BASE, rm.CH_STAT2_BASE)
+                       if addr >= b)
             channel = (addr - base) // rm.CH_STRIDE
             offset = addr % rm.CH_STRIDE
             if channel >= self.num_channels:
                 return True
+            if base == rm.CH_STAT2_BASE:
+                return offset > rm.ST_NEAR_CLIPPED
             if base == rm.CH_STAT_BASE:
                 return offset > rm.ST_ERRORS
             return offset not in rm.CFG_MASK and offset != rm.CH_CMD
@@ -487,7 +501,7 @@ class SlecModel:
         return addr not in (rm.ID, rm.BUILD, rm.SLOTS, rm.FRAME_CYCLES, rm.QUANTUM,
                             rm.STATUS, rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.EVENT,
                             rm.EVENT_STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT,
-                            rm.RANGE_COUNT, rm.RB_ADDR)
+                            rm.RANGE_COUNT, rm.TONE_FREQ, rm.TONE_RELEASE, rm.RB_ADDR)
 
     def _pop_event(self, observed):
         stream = None
@@ -515,6 +529,14 @@ class SlecModel:
             return value, COUNT32 if fresh else rm.STATE_FG_VALID, False
         if offset == rm.ST_XFER_COUNT:
             return 0, COUNT32, False
+        return 0, COUNT32 if fresh else 0, False
+
+    def _read_stats2(self, addr):
+        channel = (addr - rm.CH_STAT2_BASE) // rm.CH_STRIDE
+        offset = addr % rm.CH_STRIDE
+        if channel >= self.num_channels or addr % 4 or offset > rm.ST_NEAR_CLIPPED:
+            return 0, COUNT32, True
+        fresh = not self.ever_enabled[channel]
         return 0, COUNT32 if fresh else 0, False
 
     def _readback_target(self):

@@ -3,6 +3,9 @@
 # Register addresses, fields and reset values
 # =============================================================================
 
+import re
+from pathlib import Path
+
 # -----------------------------------------------------------------------------
 # Global registers
 # -----------------------------------------------------------------------------
@@ -19,6 +22,8 @@ EVENT_STATUS = 0x00024
 OVERRUN_COUNT = 0x00028
 LOST_COUNT = 0x0002C
 RANGE_COUNT = 0x00030
+TONE_FREQ = 0x00034
+TONE_RELEASE = 0x00038
 GROUP_BASE = 0x00040
 RB_ADDR = 0x00080
 RB_DATA = 0x00084
@@ -32,6 +37,7 @@ EVENT_FIFO_DEPTH = 32
 # -----------------------------------------------------------------------------
 CH_CFG_BASE = 0x10000
 CH_STAT_BASE = 0x20000
+CH_STAT2_BASE = 0x30000
 CH_STRIDE = 32
 
 CH_CTRL = 0x00
@@ -39,6 +45,9 @@ CH_ADAPT = 0x04
 CH_XFER = 0x08
 CH_TIME = 0x0C
 CH_CMD = 0x10
+CH_DETECT = 0x14
+CH_NLP = 0x18
+CH_TONE = 0x1C
 
 ST_STATE = 0x00
 ST_ERL = 0x04
@@ -48,12 +57,19 @@ ST_XFER_COUNT = 0x10
 ST_FRAMES = 0x14
 ST_ERRORS = 0x18
 
+ST_NOISE = 0x00
+ST_NEAR_FRAMES = 0x04
+ST_NEAR_CLIPPED = 0x08
+
 # Writable bits of each configuration register
 CFG_MASK = {
     CH_CTRL:  0x001F77FF,
     CH_ADAPT: 0xFFFF0FFF,
     CH_XFER:  0x00F3FFFF,
     CH_TIME:  0x00FF03FF,
+    CH_DETECT: 0x01FFFFFF,
+    CH_NLP:   0x00FF0FFF,
+    CH_TONE:  0xFF01FFFF,
 }
 
 # -----------------------------------------------------------------------------
@@ -91,7 +107,8 @@ IRQ_EVENT_OVERFLOW = 7
 IRQ_TRANSFER = 8
 IRQ_PATH_CHANGE = 9
 IRQ_TONE = 10
-IRQ_MASK = 0x7FF
+IRQ_NEAR_END = 11
+IRQ_MASK = 0xFFF
 
 EV_LATE = 1
 EV_MISSING = 2
@@ -123,10 +140,29 @@ def ctrl_reset(num_taps):
     return CTRL_HPF | CTRL_NLP | CTRL_CNG | CTRL_TONE | ((num_taps // 64) << CTRL_TAIL_LSB)
 
 
+def _reset_defines():
+    """Reset values of the detector, NLP and tone registers, which are kept
+    in one place in the shared definitions."""
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "include" /
+            "slec_defs.vh").read_text()
+    values = {}
+    for name in ("CH_DETECT", "CH_NLP", "CH_TONE", "TONE_FREQ", "TONE_RELEASE"):
+        found = re.search(rf"`define\s+SLEC_{name}_RESET\s+32'h([0-9A-Fa-f_]+)", text)
+        values[name] = int(found.group(1).replace("_", ""), 16)
+    return values
+
+
+RESET_DEFINES = _reset_defines()
+TONE_FREQ_RESET = RESET_DEFINES["TONE_FREQ"]
+TONE_RELEASE_RESET = RESET_DEFINES["TONE_RELEASE"]
+
 CFG_RESET_FIXED = {
     CH_ADAPT: 128 | (0 << 8) | (16 << 16),
     CH_XFER:  224 | (32 << 8) | (1 << 16) | (3 << 20),
     CH_TIME:  128 | (8 << 16),
+    CH_DETECT: RESET_DEFINES["CH_DETECT"] & CFG_MASK[CH_DETECT],
+    CH_NLP:   RESET_DEFINES["CH_NLP"] & CFG_MASK[CH_NLP],
+    CH_TONE:  RESET_DEFINES["CH_TONE"] & CFG_MASK[CH_TONE],
 }
 
 
@@ -153,6 +189,10 @@ def cfg_addr(channel, offset):
 
 def stat_addr(channel, offset):
     return CH_STAT_BASE + CH_STRIDE * channel + offset
+
+
+def stat2_addr(channel, offset):
+    return CH_STAT2_BASE + CH_STRIDE * channel + offset
 
 
 def rb_addr(kind, index, element):

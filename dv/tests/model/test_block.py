@@ -315,9 +315,9 @@ def test_reset_values():
     (rm.FRAME_CYCLES, 2047, 0xF),
     (rm.QUANTUM, 0x10000, 0xF),
     (rm.GROUP_BASE + 4 * 4, 1, 0xF),
-    (0x00034, 0, 0xF),
+    (0x0003C, 0, 0xF),
     (rm.cfg_addr(8, rm.CH_CTRL), 0, 0xF),
-    (rm.cfg_addr(0, 0x14), 0, 0xF),
+    (rm.stat2_addr(0, rm.ST_NOISE), 0, 0xF),
     (rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(law=3), 0xF),
     (rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(tail=0), 0xF),
     (rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(tail=5), 0xF),
@@ -371,7 +371,7 @@ def test_irq_w1c_and_mask():
     assert model.irq_status == 1 << rm.IRQ_MISSING
     assert not model.irq
     model.write(rm.IRQ_ENABLE, 0xFFFFFFFF)
-    assert model.read(rm.IRQ_ENABLE)[0] == 0x7FF
+    assert model.read(rm.IRQ_ENABLE)[0] == 0xFFF
     assert model.irq
     model.write(rm.IRQ_STATUS, 1 << rm.IRQ_LATE)
     assert model.irq
@@ -416,7 +416,8 @@ def test_read_error_matches_read():
     addresses = list(range(0, 0x100, 2)) + [rm.cfg_addr(c, o) for c in (0, 7, 8, 2047)
                                            for o in range(0, 32, 4)]
     addresses += [rm.stat_addr(c, o) for c in (0, 8) for o in range(0, 32, 4)]
-    addresses += [0x30000, 0x3FFFC]
+    addresses += [rm.stat2_addr(c, o) for c in (0, 8) for o in range(0, 32, 4)]
+    addresses += [0x3FFFC]
     for addr in addresses:
         expected = model.read_error(addr)
         assert model.read(addr)[2] == expected, hex(addr)
