@@ -409,9 +409,9 @@ Offset  Name           Type Reset        Fields
 0x0002C LOST_COUNT     RO   0            Lost periods, saturating
 0x00030 RANGE_COUNT    RO   0            Frames with a channel at or above
                                          NUM_CHANNELS, saturating
-0x00034 TONE_FREQ      RW   0x00000834   Tone disabler frequency setting
+0x00034 TONE_FREQ      RW   0x00004333   Tone disabler frequency setting
                                          (section 6.9)
-0x00038 TONE_RELEASE   RW   0x00FA0040   Tone disabler release setting
+0x00038 TONE_RELEASE   RW   0x00FA0708   Tone disabler release setting
                                          (section 6.9)
 0x00040 GROUP_RESERVE  RW   0            8 registers at 0x40 + 4g:
                                          [8:0] slots reserved for group g
@@ -491,11 +491,11 @@ Offset Register  Field          Reset   Meaning
 \                [11:8] ATTACK  2       Suppression attack
 \                [23:16]        20      Suppression release
                  RELEASE
-0x1C   CH_TONE   [7:0] LEVEL    32      Tone level threshold (section 6.9)
-\                [15:8] PURITY  192     Tone purity threshold
+0x1C   CH_TONE   [7:0] LEVEL    90      Tone level threshold (section 6.9)
+\                [15:8] PURITY  128     Tone purity threshold
 \                [16] REVERSAL  1       1: disable only on a tone with
                                         phase reversals
-\                [31:24]        40      Minimum tone duration
+\                [31:24]        75      Minimum tone duration
                  MIN_TIME
 ====== ========= ============== ======= ====================================
 

@@ -152,8 +152,8 @@
 #define SLEC_COUNT_MAX             0xFFFFFFFFu
 
 /* TONE_FREQ and TONE_RELEASE, 32-bit values passed to the tone disabler */
-#define SLEC_TONE_FREQ_RESET       0x00000834u
-#define SLEC_TONE_RELEASE_RESET    0x00FA0040u
+#define SLEC_TONE_FREQ_RESET       0x00004333u
+#define SLEC_TONE_RELEASE_RESET    0x00FA0708u
 
 /* GROUP_RESERVE */
 #define SLEC_GROUP_RESERVE_SLOTS_SHIFT 0u
@@ -284,7 +284,7 @@
 #define SLEC_CH_TONE_REVERSAL_MASK  0x00010000u
 #define SLEC_CH_TONE_MIN_TIME_SHIFT 24u
 #define SLEC_CH_TONE_MIN_TIME_MASK  0xFF000000u
-#define SLEC_CH_TONE_RESET          0x2801C020u
+#define SLEC_CH_TONE_RESET          0x4B01805Au
 
 /* CH_CMD, write-only */
 #define SLEC_CH_CMD_NEW_CALL       (1u << 0)

@@ -229,8 +229,8 @@
 `define SLEC_REG_RB_DATA       18'h00084
 
 `define SLEC_ID_VALUE          32'h534C_4543
-`define SLEC_TONE_FREQ_RESET    32'h0000_0834
-`define SLEC_TONE_RELEASE_RESET 32'h00FA_0040
+`define SLEC_TONE_FREQ_RESET    32'h0000_4333
+`define SLEC_TONE_RELEASE_RESET 32'h00FA_0708
 
 // -----------------------------------------------------------------------------
 // Register map: per-channel blocks (base + channel * 32)
@@ -263,7 +263,7 @@
 // -----------------------------------------------------------------------------
 `define SLEC_CH_DETECT_RESET   32'h0104_1008
 `define SLEC_CH_NLP_RESET      32'h0014_0220
-`define SLEC_CH_TONE_RESET     32'h2801_C020
+`define SLEC_CH_TONE_RESET     32'h4B01_805A
 
 // -----------------------------------------------------------------------------
 // ST_STATE fields, each owned by one reporting unit

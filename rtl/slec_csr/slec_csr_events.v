@@ -49,12 +49,11 @@ module slec_csr_events (
   // -------------------------------------------------------------------------
   // Update event queue
   // -------------------------------------------------------------------------
-  // Each statistics update can raise up to four events (TRANSFER, PATH_CHANGE,
-  // TONE and NEAR_END, in code order). An entry holds the channel and the
-  // event bits, and its events go to the FIFO one per cycle in which the
-  // ingress event stream does not push. The statistics port admits an update
-  // only while two entries are free, one for the update already in its
-  // pipeline and one for the new one.
+  // An entry holds one update's channel and its event bits (TRANSFER,
+  // PATH_CHANGE, TONE, NEAR_END). Its events go to the FIFO in code order, one
+  // in each cycle in which the ingress stream does not push. The statistics
+  // ports take an update only while two entries are free, one for the update
+  // already in the pipeline and one for the new one.
   reg [UPDATE_ENTRY_W-1:0] update_entry_reg[0:UPDATE_DEPTH-1];
   reg [UPDATE_PTR_W-1:0] update_write_ptr_reg;
   reg [UPDATE_PTR_W-1:0] update_read_ptr_reg;

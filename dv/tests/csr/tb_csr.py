@@ -917,18 +917,21 @@ async def state_merge(dut):
             await FallingEdge(dut.clk)
             stalls += int(dut.dtd_stat_valid.value) and not int(dut.event_room.value)
 
+    # Sixteen frame events and eight rising updates exactly fill the FIFO
+    await tb.send_stats([(c, m.STAT_STATE, 0) for c in range(8)], port="dtd_stat")
+    await drain()
     watcher = cocotb.start_soon(count_stalls())
-    burst = [(c, 0, m.EV_MISSING) for c in range(tb.channels)]
-    toggles = [(c % tb.channels, m.STAT_STATE, 0xC0 if k % 2 == 0 else 0)
-               for c in range(6) for k in range(2)]
+    burst = [(c % tb.channels, s, m.EV_MISSING) for c in range(8) for s in (0, 1)]
+    rising = [(c % tb.channels, m.STAT_STATE, 0xC0) for c in range(8)]
     ev_task = cocotb.start_soon(tb.send_events(burst, gap=0.0))
-    await tb.send_stats(toggles, gap=0.0, port="dtd_stat")
+    await tb.send_stats(rising, gap=0.0, port="dtd_stat")
     await ev_task
     watcher.cancel()
     dut._log.info(f"{stalls} cycles of statistics held by a full update queue")
+    assert stalls > 0, "the update queue never held the statistics ports"
     await drain()
 
-    # Forty events from twenty rising updates overflow the FIFO
+    # Forty-eight events from rising updates overflow the FIFO
     toggles = [(k % tb.channels, m.STAT_STATE, 0xC0 if (k // tb.channels) % 2 == 0 else 0)
                for k in range(40)]
     await tb.send_stats(toggles, gap=0.0, port="dtd_stat")
