@@ -716,44 +716,55 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   // Statistics sources
   // -------------------------------------------------------------------------
-  wire                       merged_stat_valid;
-  wire                       merged_stat_ready;
-  wire [          SRC_W-1:0] merged_stat_source;
-  wire [           CH_W-1:0] merged_stat_channel;
-  wire [`SLEC_STAT_ID_W-1:0] merged_stat_id;
-  wire [               31:0] merged_stat_value;
-  wire [        SOURCES-1:0] source_ready;
-  reg  [        STATE_W-1:0] merged_stat_mask;
+  wire                               merged_stat_valid;
+  wire                               merged_stat_ready;
+  wire [                  SRC_W-1:0] merged_stat_source;
+  wire [                   CH_W-1:0] merged_stat_channel;
+  wire [        `SLEC_STAT_ID_W-1:0] merged_stat_id;
+  wire [                       31:0] merged_stat_value;
+  wire [                SOURCES-1:0] source_ready;
+  reg  [                STATE_W-1:0] merged_stat_mask;
+
+  // Packed by source number
+  wire [                SOURCES-1:0] source_valid;
+  wire [           SOURCES*CH_W-1:0] source_channel;
+  wire [SOURCES*`SLEC_STAT_ID_W-1:0] source_id;
+  wire [             SOURCES*32-1:0] source_value;
+
+  assign source_valid = {
+    tone_stat_valid, nlp_stat_valid, dtd_stat_valid, mem_stat_valid, xfer_stat_valid, stat_valid
+  };
+  assign source_channel = {
+    tone_stat_channel,
+    nlp_stat_channel,
+    dtd_stat_channel,
+    mem_stat_channel,
+    xfer_stat_channel,
+    stat_channel
+  };
+  assign source_id = {tone_stat_id, nlp_stat_id, dtd_stat_id, mem_stat_id, xfer_stat_id, stat_id};
+  assign source_value = {
+    tone_stat_value, nlp_stat_value, dtd_stat_value, mem_stat_value, xfer_stat_value, stat_value
+  };
 
   slec_csr_stat_merge #(
       .SOURCES(SOURCES),
       .CH_W   (CH_W),
       .SRC_W  (SRC_W)
   ) u_stat_merge (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid({
-        tone_stat_valid, nlp_stat_valid, dtd_stat_valid, mem_stat_valid, xfer_stat_valid, stat_valid
-      }),
-      .in_ready(source_ready),
-      .in_channel({
-        tone_stat_channel,
-        nlp_stat_channel,
-        dtd_stat_channel,
-        mem_stat_channel,
-        xfer_stat_channel,
-        stat_channel
-      }),
-      .in_id({tone_stat_id, nlp_stat_id, dtd_stat_id, mem_stat_id, xfer_stat_id, stat_id}),
-      .in_value({
-        tone_stat_value, nlp_stat_value, dtd_stat_value, mem_stat_value, xfer_stat_value, stat_value
-      }),
-      .out_valid(merged_stat_valid),
-      .out_ready(merged_stat_ready),
-      .out_source(merged_stat_source),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (source_valid),
+      .in_ready   (source_ready),
+      .in_channel (source_channel),
+      .in_id      (source_id),
+      .in_value   (source_value),
+      .out_valid  (merged_stat_valid),
+      .out_ready  (merged_stat_ready),
+      .out_source (merged_stat_source),
       .out_channel(merged_stat_channel),
-      .out_id(merged_stat_id),
-      .out_value(merged_stat_value)
+      .out_id     (merged_stat_id),
+      .out_value  (merged_stat_value)
   );
 
   assign stat_ready      = source_ready[SRC_SCHED];
