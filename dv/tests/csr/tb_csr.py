@@ -167,6 +167,10 @@ class Testbench:
             self.sample_streams()
             self.sample_passes()
             self.sample_irq()
+            self.check(int(dut.tone_frequency.value) == self.model.tone_frequency,
+                       f"tone_frequency 0x{int(dut.tone_frequency.value):08x}")
+            self.check(int(dut.tone_release.value) == self.model.tone_release,
+                       f"tone_release 0x{int(dut.tone_release.value):08x}")
 
     def sample_apb(self):
         dut = self.dut
