@@ -3,18 +3,10 @@
 # Block model with the adaptation units attached
 # =============================================================================
 
-import sys
-from pathlib import Path
-
-MODEL = Path(__file__).resolve().parents[1]
-if str(MODEL) not in sys.path:
-    sys.path.insert(0, str(MODEL))
-
-from adapt import AdaptSystem, ChannelConfig  # noqa: E402
-
-from . import regmap as rm  # noqa: E402
-from .block import SlecModel  # noqa: E402
-from .codec import FRAME_SAMPLES, encode_samples  # noqa: E402
+from . import regmap as rm
+from .adapt import AdaptSystem, ChannelConfig
+from .block import SlecModel
+from .codec import FRAME_SAMPLES, encode_samples
 
 COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
@@ -117,7 +109,7 @@ class AdaptiveSlecModel(SlecModel):
         if offset == rm.ST_XFER_COUNT:
             return self.xfer_counts[channel], COUNT32, False
         if offset == rm.ST_STATE:
-            entry = self.adapt.sched.table[channel]
+            entry = self.adapt.sched.entries[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
             mask = self.state_mask
             if entry.hold:

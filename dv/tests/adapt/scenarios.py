@@ -16,7 +16,7 @@ for folder in (DV, DV / "model"):
         sys.path.insert(0, str(folder))
 
 import signals  # noqa: E402
-from adapt import AdaptSystem  # noqa: E402
+from slecmodel.adapt import AdaptSystem  # noqa: E402
 from double import DoubleCanceller, DoubleConfig  # noqa: E402
 
 FRAME_SAMPLES = 8
@@ -91,7 +91,7 @@ def run_fixed(runs, taps, frames, num_slots=None, quantum=256, configure=None,
         if observer:
             observer(model, frame, output)
     for channel, run in enumerate(runs):
-        entry = model.sched.table[channel]
+        entry = model.sched.entries[channel]
         run.background = (model.memory.background[entry.slot] / 2.0 ** 23
                           if entry.hold else None)
     if measure is None:

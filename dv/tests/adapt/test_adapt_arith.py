@@ -6,8 +6,8 @@
 import math
 
 import numpy as np
-from adapt.background import step
-from adapt.fixed import log2_q8, recip
+from slecmodel.adapt.background import step
+from slecmodel.adapt.fixed import log2_q8, recip
 
 
 def test_reciprocal_within_two_units():

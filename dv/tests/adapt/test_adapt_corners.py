@@ -4,8 +4,8 @@
 # =============================================================================
 
 import numpy as np
-from adapt import PARK, TRANSFER, WARM, AdaptSystem
-from adapt.fixed import INT16_MAX, INT24_MAX
+from slecmodel.adapt import PARK, TRANSFER, WARM, AdaptSystem
+from slecmodel.adapt.fixed import INT16_MAX, INT24_MAX
 from scenarios import FRAME_SAMPLES, channel_signal, measurement_signal, run_fixed, signals
 
 TAPS = 256

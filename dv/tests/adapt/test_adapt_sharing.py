@@ -5,7 +5,7 @@
 
 import numpy as np
 import pytest
-from adapt import PARK, WARM
+from slecmodel.adapt import PARK, WARM
 from scenarios import (FRAME_SAMPLES, channel_signal, frozen_erle, measurement_signal,
                        run_fixed, signals)
 

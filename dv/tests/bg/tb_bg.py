@@ -7,14 +7,16 @@ import os
 import random
 import sys
 from collections import deque
+from dataclasses import replace
 from pathlib import Path
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
-import bg  # noqa: E402
+from slecmodel.adapt import background as bg  # noqa: E402
 
 CFG_IPNLMS = 9
 CFG_TAIL = 14
@@ -52,11 +54,25 @@ def unpack(word, width, count):
 
 def cfg_word(cfg):
     return ((int(cfg.ipnlms) << CFG_IPNLMS) | (cfg.tail << CFG_TAIL) | (cfg.mu << CFG_MU)
-            | ((cfg.a & 15) << CFG_A) | (cfg.floor << CFG_FLOOR))
+            | ((cfg.proportion & 15) << CFG_A) | (cfg.floor << CFG_FLOOR))
 
 
 # -----------------------------------------------------------------------------
 # Environment: memory, ingress and sequencer models around the engine
+def model_frame(state, cfg, coef, x_at, z, reset, ipnlms_en=True):
+    """One slot-frame of the model; coef is updated in place.
+
+    Returns the errors, the level and the coefficient list after each sweep.
+    """
+    length = 64 * cfg.tail
+    window = [x_at(j) for j in range(-length, 8)]
+    model = np.array(coef, dtype=np.int64)
+    config = replace(cfg, ipnlms=cfg.ipnlms and ipnlms_en)
+    result = bg.run_slot(state, model, window, z, config, reset, keep_sweeps=True)
+    coef[:] = [int(v) for v in model]
+    return result.errors, result.level, result.sweeps
+
+
 # -----------------------------------------------------------------------------
 class Env:
     def __init__(self, dut, seed):
@@ -69,7 +85,7 @@ class Env:
         self.x = [[] for _ in range(self.p["channels"])]
         self.z = [[0] * 8 for _ in range(self.p["channels"])]
         self.frame = -1
-        self.cfg = [bg.ChannelConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
+        self.cfg = [bg.AdaptConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
         self.owner = [None] * self.p["slots"]
         self.pending_reset = [False] * self.p["slots"]
         self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
@@ -140,7 +156,7 @@ class Env:
         self.bgv = [False] * self.p["slots"]
         self.owner = [None] * self.p["slots"]
         self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
-        self.cfg = [bg.ChannelConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
+        self.cfg = [bg.AdaptConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             quiet = (int(dut.slot_ready.value), int(dut.bg_sin_req_valid.value),
@@ -310,7 +326,7 @@ class Env:
         self.apply_queue.append((channel, cfg))
         while self.apply_queue:
             await FallingEdge(self.dut.clk)
-        self.cfg[channel] = bg.ChannelConfig(**vars(cfg))
+        self.cfg[channel] = bg.AdaptConfig(**vars(cfg))
 
     def grant(self, slot, channel, warm=None):
         """Give a slot to a channel; warm holds coefficients of a warm load."""
@@ -353,8 +369,8 @@ class Env:
                 n = base + j
                 return xs[n] if n >= 0 else 0
 
-            e_list, level, writes = bg.run_frame(self.model_state[slot], cfg, coef, x_at,
-                                                 self.z[channel], reset, self.p["ipnlms_en"])
+            e_list, level, writes = model_frame(self.model_state[slot], cfg, coef, x_at,
+                                                self.z[channel], reset, self.p["ipnlms_en"])
             self.model_coef[slot][:length] = coef
             for sweep in writes:
                 for word in range(length // 16):
@@ -441,9 +457,10 @@ async def random_modes(dut):
 
     for slot in range(slots):
         channel = 2 * slot + 1
-        cfg = bg.ChannelConfig(mu=rng.choice([32, 128, 255]), a=rng.choice([-8, -4, 0, 4, 7]),
-                               floor=rng.choice([0, 1, 16, 400]),
-                               tail=rng.randrange(1, max_tail + 1), ipnlms=(slot % 2 == 1))
+        cfg = bg.AdaptConfig(mu=rng.choice([32, 128, 255]),
+                             proportion=rng.choice([-8, -4, 0, 4, 7]),
+                             floor=rng.choice([0, 1, 16, 400]),
+                             tail=rng.randrange(1, max_tail + 1), ipnlms=(slot % 2 == 1))
         await env.apply(channel, cfg)
         warm = random_coefficients(rng, 64 * cfg.tail, 1 << 19) if slot != 2 else None
         env.grant(slot, channel, warm)
@@ -469,14 +486,14 @@ async def random_modes(dut):
             env.release(1)
         if frame == 5:
             env.grant(1, 6, random_coefficients(rng, env.p["taps"], 1 << 18))
-            await env.apply(6, bg.ChannelConfig(mu=200, a=2, floor=16, tail=max_tail,
-                                                ipnlms=True))
+            await env.apply(6, bg.AdaptConfig(mu=200, proportion=2, floor=16, tail=max_tail,
+                                              ipnlms=True))
         if frame == 7:
             env.pending_reset[0] = True
         if frame == 9:
-            cfg = bg.ChannelConfig(**vars(env.cfg[env.owner[3]]))
+            cfg = bg.AdaptConfig(**vars(env.cfg[env.owner[3]]))
             cfg.ipnlms = not cfg.ipnlms
-            cfg.a = -cfg.a if cfg.a > -8 else 3
+            cfg.proportion = -cfg.proportion if cfg.proportion > -8 else 3
             await env.apply(env.owner[3], cfg)
         await env.run_frame(x_frames, z_frames, frame_lost=(frame == 10))
     dut._log.info("checked %d coefficient writes", env.writes_seen)
@@ -502,7 +519,7 @@ async def capacity(dut):
     env.slot_prob = 1.0
     tail = env.p["taps"] // 64
     for slot in range(env.p["slots"]):
-        cfg = bg.ChannelConfig(tail=tail, ipnlms=(slot % 2 == 0), a=0)
+        cfg = bg.AdaptConfig(tail=tail, ipnlms=(slot % 2 == 0), proportion=0)
         await env.apply(slot, cfg)
         env.grant(slot, slot, random_coefficients(rng, 64 * tail, 1 << 18))
     figures = []
@@ -528,7 +545,7 @@ async def convergence(dut):
     results = {}
     for ipnlms in (False, True):
         channel = int(ipnlms)
-        await env.apply(channel, bg.ChannelConfig(tail=1, mu=128, ipnlms=ipnlms))
+        await env.apply(channel, bg.AdaptConfig(tail=1, mu=128, ipnlms=ipnlms))
         env.grant(int(ipnlms), channel)
     levels = {0: [], 1: []}
     for frame in range(150):
@@ -559,7 +576,7 @@ async def reset_mid_period(dut):
 
     async def grant_all(warm_slot):
         for slot in range(2):
-            cfg = bg.ChannelConfig(tail=tail, ipnlms=(slot == 1), a=3, mu=160)
+            cfg = bg.AdaptConfig(tail=tail, ipnlms=(slot == 1), proportion=3, mu=160)
             await env.apply(slot + 4, cfg)
             warm = random_coefficients(rng, 64 * tail, 1 << 19) if slot == warm_slot else None
             env.grant(slot, slot + 4, warm)
@@ -625,22 +642,22 @@ def burst_model(cfg, coef, x, z, last_frame, unweighted=False):
     state = bg.SlotState()
     levels = {}
     peak = 0
-    weighted = bg.norm_power
+    weighted = bg.weighted_power
 
     # The unweighted rule replaces N by P. It is patched in only for this
     # run, to show that the stimulus diverges without the weighting.
     if unweighted:
-        bg.norm_power = lambda power, q, cfg, gain_m, ge, bl: power
+        bg.weighted_power = lambda power, q, proportion, gain: power
     try:
         for frame in range(BURST_FIRST_FRAME, last_frame + 1):
             base = 8 * frame
-            _, level, writes = bg.run_frame(
+            _, level, writes = model_frame(
                 state, cfg, coef, lambda j, base=base: x[base + j] if base + j >= 0 else 0,
                 z[base:base + 8], frame == BURST_FIRST_FRAME)
             levels[frame] = level
             peak = max(peak, max(max(abs(value) for value in sweep) for sweep in writes))
     finally:
-        bg.norm_power = weighted
+        bg.weighted_power = weighted
     return levels, peak
 
 
@@ -655,12 +672,12 @@ async def ipnlms_burst(dut):
 
     # At 1,024 taps with A = 0 the unweighted rule gives g = 0.5 + 1024 / 32 =
     # 32.5 on the large taps, so one update would scale the error by -15.25.
-    cfg = bg.ChannelConfig(tail=taps // 64, mu=128, a=0, floor=16, ipnlms=True)
+    cfg = bg.AdaptConfig(tail=taps // 64, mu=128, proportion=0, floor=16, ipnlms=True)
     x, z, coef, last_frame = burst_stimulus(taps)
     gap = (BURST_FIRST_FRAME + last_frame) // 2
 
     # Reference runs
-    frozen, _ = burst_model(bg.ChannelConfig(**{**vars(cfg), "mu": 0}), coef, x, z, last_frame)
+    frozen, _ = burst_model(bg.AdaptConfig(**{**vars(cfg), "mu": 0}), coef, x, z, last_frame)
     unweighted, unweighted_peak = burst_model(cfg, coef, x, z, last_frame, unweighted=True)
     first_frozen = sum(level for frame, level in frozen.items() if frame < gap)
     assert first_frozen > 0, "burst produced no error to correct"

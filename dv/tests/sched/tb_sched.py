@@ -3,19 +3,17 @@
 # Slot allocation cocotb tests against the transaction model
 # =============================================================================
 
-import importlib.util
 import os
 import random
+import sys
 from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-MODEL_PATH = Path(__file__).resolve().parents[2] / "model" / "sched.py"
-_spec = importlib.util.spec_from_file_location("sched_model", MODEL_PATH)
-model_lib = importlib.util.module_from_spec(_spec)
-_spec.loader.exec_module(model_lib)
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from slecmodel.adapt import scheduler as model_lib  # noqa: E402
 
 CFG_ENABLE = 0
 CFG_BYPASS = 3
@@ -35,7 +33,7 @@ class Env:
         self.channels = int(os.environ["SCHED_CHANNELS"])
         self.slots = self.channels // 2
         self.groups = int(os.environ["SCHED_GROUPS"])
-        self.model = model_lib.SchedModel(self.channels, self.slots, self.groups)
+        self.model = model_lib.SlotScheduler(self.channels, self.slots, self.groups)
         self.ready_rate = ready_rate
         self.cfg = [dict(enable=0, bypass=0, inhibit=0, group=0, tail=1)
                     for _ in range(self.channels)]
@@ -113,7 +111,7 @@ class Env:
             dut.cls_active.value = active
             if cls_ready:
                 self.cls_queue.pop(0)
-                self.model.cls(channel, source, urgent, active)
+                self.model.class_update(channel, source, urgent, active)
         else:
             dut.cls_valid.value = 0
 
@@ -267,7 +265,7 @@ class Env:
         self.xfer_done_due = not transfers
         await self.until(lambda: self.alloc_done, "alloc_done")
         dut.seq_quantum_end.value = 0
-        result = self.model.boundary(quantum_end, self.reserve, transfers)
+        result = self.model.boundary(quantum_end, transfers, self.reserve)
         for key in ("grants", "releases", "copies", "stats"):
             got = self.log[key]
             want = getattr(result, key)
@@ -474,7 +472,7 @@ async def boundary_cycles(dut):
             cycles += 1
             assert cycles < 10 * limits[quantum_end], "time-out waiting for alloc_done"
         env.dut.seq_quantum_end.value = 0
-        env.model.boundary(quantum_end, env.reserve)
+        env.model.boundary(quantum_end, reserve=env.reserve)
         dut._log.info("boundary_cycles: %s boundary took %d cycles (limit %d)",
                       "quantum-end" if quantum_end else "frame", cycles, limits[quantum_end])
         assert cycles <= limits[quantum_end]

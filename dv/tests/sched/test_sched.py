@@ -3,7 +3,6 @@
 # Slot allocation unit test entry points
 # =============================================================================
 
-import importlib.util
 import random
 import sys
 from pathlib import Path
@@ -63,18 +62,16 @@ def test_sched_full_size(testcase):
 # Sharing rule on the model alone
 # -----------------------------------------------------------------------------
 def load_model():
-    spec = importlib.util.spec_from_file_location("sched_model",
-                                                  ROOT / "dv" / "model" / "sched.py")
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
+    sys.path.insert(0, str(ROOT / "dv" / "model"))
+    from slecmodel.adapt import scheduler
+    return scheduler
 
 
 def sharing_scenario(lib, seed, caps, channels=16, groups=3, periods=48):
     """Worst run of quantum ends lost in a row by an urgent channel."""
     rng = random.Random(seed)
     slots = channels // 2
-    model = lib.SchedModel(channels, slots, groups)
+    model = lib.SlotScheduler(channels, slots, groups)
     if not caps:
         select = model.select
         model.select = lambda c, l, q, on, cap, ex, gen: select(c, l, q, False, cap, ex, gen)
@@ -103,10 +100,10 @@ def sharing_scenario(lib, seed, caps, channels=16, groups=3, periods=48):
                 urgent = int((frame // quantum + group[c]) % 2 == 0)
             else:
                 urgent = int(frame >= 3 * quantum)
-            model.cls(c, lib.CLS_XFER, urgent, 1)
+            model.class_update(c, lib.CLS_XFER, urgent, 1)
         model.slot_stream(False)
         quantum_end = frame % quantum == quantum - 1
-        result = model.boundary(quantum_end, reserve)
+        result = model.boundary(quantum_end, reserve=reserve)
         for c in range(channels):
             if model.entries[c].hold:
                 streak[c] = 0

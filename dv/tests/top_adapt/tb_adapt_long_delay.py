@@ -78,7 +78,7 @@ async def test_long_delay(dut):
     # Background around the bulk delay, and the whole tail in the long run
     first = 0 if expect_transfer else BULK_DELAY - 32
     for channel, _ in CHANNELS:
-        entry = env.model.adapt.sched.table[channel]
+        entry = env.model.adapt.sched.entries[channel]
         assert entry.hold, f"channel {channel} holds no slot"
         await read_span(env, rm.RB_BG, entry.slot, first, taps)
 

@@ -7,7 +7,7 @@ import os
 
 import cocotb
 
-from adapt import PARK, WARM
+from slecmodel.adapt import PARK, WARM
 from adapt_env import EchoCall, open_env, short_path
 from slecmodel import regmap as rm
 

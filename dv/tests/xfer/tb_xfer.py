@@ -3,19 +3,17 @@
 # Transfer control cocotb tests against the frame-level model
 # =============================================================================
 
-import importlib.util
 import os
 import random
+import sys
 from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-MODEL_PATH = Path(__file__).resolve().parents[2] / "model" / "xfer.py"
-_spec = importlib.util.spec_from_file_location("xfer_model", MODEL_PATH)
-model_lib = importlib.util.module_from_spec(_spec)
-_spec.loader.exec_module(model_lib)
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from slecmodel.adapt import transfer as model_lib  # noqa: E402
 
 # Apply word fields
 CFG_W = 87
@@ -31,6 +29,12 @@ CFG_FIELDS = {
     "erle": (79, 8),
 }
 
+# Reset values of the transfer fields
+RESET_CFG = {
+    "enable": 0, "inhibit": 0, "tail": 1, "theta": 224, "gamma": 32,
+    "msel": 1, "d": 3, "hang": 128, "erle": 8,
+}
+
 LEVEL_MAX = (1 << 19) - 1
 DONE_TIMEOUT = 20000
 PORTS = ("req", "cls", "stat", "ev")
@@ -43,6 +47,13 @@ def encode_cfg(cfg, rng):
         mask = ((1 << width) - 1) << lsb
         word = (word & ~mask) | ((cfg[name] << lsb) & mask)
     return word
+
+
+def transfer_config(cfg, tail_change):
+    return model_lib.TransferConfig(
+        enable=bool(cfg["enable"]), inhibit=bool(cfg["inhibit"]), tail=cfg["tail"],
+        theta=cfg["theta"], gamma=cfg["gamma"], msel=cfg["msel"], qualify_count=cfg["d"],
+        hangover=cfg["hang"], erle_threshold=cfg["erle"], tail_change=bool(tail_change))
 
 
 # -----------------------------------------------------------------------------
@@ -82,10 +93,10 @@ class Env:
         self.rng = random.Random(seed)
         self.channels = int(os.environ["XFER_CHANNELS"])
         self.slots = self.channels // 2
-        self.model = model_lib.XferModel(self.channels)
+        self.model = model_lib.TransferControl(self.channels)
         self.ready_rate = {port: ready_rate for port in PORTS}
         self.gap_rate = gap_rate
-        self.cfg = [dict(model_lib.DEFAULT_CFG) for _ in range(self.channels)]
+        self.cfg = [dict(RESET_CFG) for _ in range(self.channels)]
         self.regime = ["silence"] * self.channels
         self.owner = [None] * self.slots
         self.slot_of = [None] * self.channels
@@ -215,7 +226,7 @@ class Env:
             dut.init_index.value = index
         await FallingEdge(dut.clk)
         dut.init_valid.value = 0
-        self.model.init()
+        self.model.reset()
         self.frame = 0
         self.owner = [None] * self.slots
         self.slot_of = [None] * self.channels
@@ -237,7 +248,7 @@ class Env:
         self.owner[slot] = None
         self.slot_of[channel] = None
         self.queue["slot"].append(("release", channel, slot, None))
-        self.model.release(channel, slot)
+        self.model.release(channel)
 
     def move(self, channel, new_slot):
         """Release and grant of one channel in the same cycle."""
@@ -247,7 +258,7 @@ class Env:
         self.owner[new_slot] = channel
         self.slot_of[channel] = new_slot
         self.queue["slot"].append(("both", channel, old, new_slot))
-        self.model.release(channel, old)
+        self.model.release(channel)
         self.model.grant(channel, new_slot)
 
     def free_slot(self):
@@ -266,7 +277,7 @@ class Env:
             nc = int(c in new_calls)
             tc = int(c in tail_changes)
             self.queue["apply"].append((c, encode_cfg(self.cfg[c], rng), nc, tc))
-            self.model.apply(c, self.cfg[c], nc, tc)
+            self.model.apply(c, transfer_config(self.cfg[c], tc), nc)
         self.lost = lost
         await self.drain(["apply"])
 
@@ -276,19 +287,19 @@ class Env:
                 frame_levels[c] = levels(self.regime[c], rng)
                 x, z, _, _ = frame_levels[c]
                 self.queue["xz"].append((c, x, z))
-                self.model.strobe_xz(c, x, z)
+                self.model.levels(c, x=x, z=z)
         await self.drain(["xz"])
 
         # PROCESS
         for c, (_, _, ef, _) in frame_levels.items():
             self.queue["ef"].append((c, ef))
-            self.model.strobe_ef(c, ef)
+            self.model.levels(c, ef=ef)
         for slot in range(self.slots):
             c = self.owner[slot]
             if c is not None and c in frame_levels:
                 eb = frame_levels[c][3]
                 self.queue["eb"].append((c, eb))
-                self.model.strobe_eb(c, eb)
+                self.model.levels(c, eb=eb)
         await self.drain(["ef", "eb"])
         await self.idle(rng.randint(0, 2))
 
@@ -308,7 +319,7 @@ class Env:
         self.latencies.append(self.cycles - start)
         self.lost = 0
 
-        records = self.model.boundary(lost)
+        records = self.model.evaluate(lost)
         expected = model_lib.port_streams(records)
         for port in PORTS:
             assert self.seen[port] == expected[port], (
@@ -317,7 +328,7 @@ class Env:
             self.seen[port] = []
         for r in records:
             self.records.append((self.frame, r))
-            if r.xfer:
+            if r.transfer:
                 self.transfers.append((self.frame, r.channel, r.slot))
 
         # Slot events after done

@@ -10,7 +10,7 @@ import numpy as np
 from .background import AdaptConfig, SlotState, run_slot
 from .fixed import replica, sat16
 from .memory import TRANSFER, ModelMemory
-from .scheduler import SOURCE_XFER, SlotScheduler
+from .scheduler import CLS_XFER, SlotScheduler
 from .transfer import TransferConfig, TransferControl
 
 FRAME_SAMPLES = 8
@@ -81,7 +81,7 @@ class AdaptSystem:
         self.quantum = quantum
         self.ipnlms_en = ipnlms_en
         self.memory = ModelMemory(num_channels, num_taps, self.num_slots)
-        self.xfer = TransferControl(num_channels, num_taps)
+        self.xfer = TransferControl(num_channels)
         self.sched = SlotScheduler(num_channels, self.num_slots, num_groups)
         self.slots = [SlotState() for _ in range(self.num_slots)]
         self.history = np.zeros((num_channels, num_taps + FRAME_SAMPLES), dtype=np.int64)
@@ -147,7 +147,9 @@ class AdaptSystem:
         return replica(self.memory.foreground[channel], window, taps)
 
     def process_background(self, send_in, frame_lost, output):
-        for slot, channel, reset in self.sched.slot_stream(frame_lost):
+        for slot, occupied, channel, reset, _ in self.sched.slot_stream(frame_lost):
+            if not occupied:
+                continue
             config = self.active[channel]
             taps = config.tail * 64
             window = self.history[channel, -(taps + FRAME_SAMPLES):]
@@ -167,7 +169,7 @@ class AdaptSystem:
         records = self.xfer.evaluate(frame_lost)
         requests = []
         for record in records:
-            self.sched.class_update(record.channel, SOURCE_XFER, record.urgent,
+            self.sched.class_update(record.channel, CLS_XFER, record.urgent,
                                     record.active)
             if record.transfer:
                 requests.append((record.channel, record.slot, record.tail))

@@ -3,11 +3,19 @@
 # Transfer control, interval sums and the three conditions
 # =============================================================================
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from .fixed import level_ratio_db_q88
 
 HISTORY_BOUNDARIES = 64
+
+# Output codes
+STAT_ERL = 1
+STAT_ERLE = 2
+STAT_XFER_COUNT = 4
+CLS_XFER = 0
+EV_TRANSFER = 6
+STREAM_RIN = 0
 
 
 @dataclass
@@ -22,6 +30,11 @@ class TransferConfig:
     hangover: int = 128
     erle_threshold: int = 8
     tail_change: bool = False
+
+
+# The initialization stream writes every field to zero
+CLEARED_CONFIG = TransferConfig(tail=0, theta=0, gamma=0, msel=0, qualify_count=0,
+                                hangover=0, erle_threshold=0)
 
 
 @dataclass
@@ -40,7 +53,7 @@ class IntervalRecord:
 
 @dataclass
 class ChannelTransfer:
-    config: TransferConfig = field(default_factory=TransferConfig)
+    config: TransferConfig = field(default_factory=lambda: replace(CLEARED_CONFIG))
     frame_x: int = 0
     frame_z: int = 0
     frame_ef: int = 0
@@ -55,16 +68,18 @@ class ChannelTransfer:
     sum_eb: int = 0
     spoiled: bool = True
     first: bool = False
-    running_msel: int = 1
+    running_msel: int = 0
     count: int = 0
     hang: int = 0
 
 
 class TransferControl:
-    def __init__(self, num_channels, num_taps):
+    def __init__(self, num_channels):
         self.num_channels = num_channels
-        self.channels = [ChannelTransfer(TransferConfig(tail=num_taps // 64))
-                         for _ in range(num_channels)]
+        self.reset()
+
+    def reset(self):
+        self.channels = [ChannelTransfer() for _ in range(self.num_channels)]
         self.boundaries = 0
 
     # -------------------------------------------------------------------------
@@ -166,3 +181,21 @@ class TransferControl:
         state.new_call = False
         state.changed = False
         return record
+
+
+# -----------------------------------------------------------------------------
+# Port beats
+# -----------------------------------------------------------------------------
+def port_streams(records):
+    """Split the records of one pass into the expected beats of each port."""
+    stats, classes, requests, events = [], [], [], []
+    for record in records:
+        channel = record.channel
+        stats.append((channel, STAT_ERL, record.erl & 0xFFFFFFFF))
+        stats.append((channel, STAT_ERLE, record.erle & 0xFFFFFFFF))
+        if record.transfer:
+            stats.append((channel, STAT_XFER_COUNT, 1))
+            requests.append((channel, record.slot, record.tail))
+            events.append((channel, STREAM_RIN, EV_TRANSFER))
+        classes.append((channel, CLS_XFER, int(record.urgent), int(record.active)))
+    return {"stat": stats, "cls": classes, "req": requests, "ev": events}

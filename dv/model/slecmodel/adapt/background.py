@@ -41,6 +41,7 @@ class AdaptConfig:
 class SweepResult:
     errors: list
     level: int
+    sweeps: list = None
 
 
 # -----------------------------------------------------------------------------
@@ -88,11 +89,12 @@ def step(error, norm, mu, floor):
 # -----------------------------------------------------------------------------
 # Slot-frame
 # -----------------------------------------------------------------------------
-def run_slot(state, coefficients, window, send_in, config, reset):
+def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=False):
     """Eight sweeps over one slot.
 
     coefficients is the slot's Q1.23 model (int64, updated in place), window
-    holds x(8p - L) to x(8p + 7) and send_in holds z(8p) to z(8p + 7).
+    holds x(8p - L) to x(8p + 7) and send_in holds z(8p) to z(8p + 7). With
+    keep_sweeps the result also holds the written model after every sweep.
     """
     tail = config.tail * 64
     assert len(window) == tail + FRAME_SAMPLES
@@ -107,6 +109,7 @@ def run_slot(state, coefficients, window, send_in, config, reset):
         state.power = sum(squares[1:tail + 1])
 
     errors = []
+    sweeps = [] if keep_sweeps else None
     for k in range(FRAME_SAMPLES):
         current = reverse[7 - k:7 - k + tail]
         previous = reverse[8 - k:8 - k + tail]
@@ -123,6 +126,8 @@ def run_slot(state, coefficients, window, send_in, config, reset):
             else:
                 delta = rs_array(product, state.step_shift)
             model[:] = sat24_array(model + delta)
+        if keep_sweeps:
+            sweeps.append([int(v) for v in model])
 
         # Filter, error and norms
         rounded = rnd16_array(model)
@@ -149,4 +154,4 @@ def run_slot(state, coefficients, window, send_in, config, reset):
         state.step_mantissa, state.step_shift = step(error, norm, config.mu,
                                                      config.floor)
 
-    return SweepResult(errors, sum(abs(e) for e in errors))
+    return SweepResult(errors, sum(abs(e) for e in errors), sweeps)

@@ -7,7 +7,8 @@ import numpy as np
 
 from .fixed import rnd16_array
 
-TRANSFER, PARK, WARM = "transfer", "park", "warm"
+# Copy command kinds
+TRANSFER, PARK, WARM = 0, 1, 2
 
 
 class ModelMemory:
