@@ -353,15 +353,17 @@ transfer.
 
 Near-end speech is declared for a frame when the send-in level is higher than
 the far-end level and the channel's measured echo return loss can explain, by
-more than NEAR_MARGIN. The far-end level is a peak hold over the receive-in
-frame levels that decays by 4.4 dB in 128 ms, so it covers every echo delay
-within the tail. The echo return loss is the detector's own estimate, which
-starts at 6 dB for a new call, follows the low end of the apparent loss in
-far-end single talk and only falls, slowly, while near-end speech is
-declared. Send-in frames below an average absolute sample of 64
-are never declared. Speech that rises above the threshold is declared in the
-same frame, and the declaration is released NEAR_HOLD frames after the last
-frame above the threshold.
+more than NEAR_MARGIN. The far-end level is the largest receive-in frame
+level of the frame and the 128 to 159 frames before it, so it covers every
+echo delay within the tail. The echo return loss is the detector's own
+estimate, the smallest apparent loss of the last 128 to 159 frames of far-end
+single talk. It is
+6 dB for a new call until 128 such frames have passed, and it is frozen while
+near-end speech is declared. Send-in frames below an average absolute sample
+of 64 are never declared. Speech that rises above the threshold is declared
+in the same frame. While the declaration is held, a frame above half the
+margin renews it, and it is released NEAR_HOLD frames after the last frame
+that renewed it.
 
 An echo path change is declared when the foreground ERLE falls more than
 PATH_MARGIN below its recent best while the background ERLE is more than

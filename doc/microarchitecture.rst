@@ -1698,14 +1698,18 @@ carries near-end speech and whether the channel's echo path has changed, and
 it forwards the beat with its far-end reference level and both decisions. It
 never stalls the chain and adds no cycles to the engines.
 
-The near-end test compares send-in with what the far end can explain. A peak
-hold with a slow decay over the receive-in frame levels covers any echo delay
-within the tail. In the log2 domain of section 7.5 the apparent echo return
-loss of a frame is the far-end reference minus the send-in level. Near-end
-speech is declared when the apparent loss falls below the channel's own ERL
-estimate by more than NEAR_MARGIN, and the declaration is held for NEAR_HOLD
-frames after the last frame that met the test. The ERL estimate is a minimum
-tracker that rises only in far-end single talk.
+The near-end test compares send-in with what the far end can explain. The
+far-end reference is the largest receive-in frame level of at least the last
+128 frames, kept as the maxima of blocks of 32 frames, so echo alone never
+looks louder than the far end explains at any echo delay within the tail. In
+the log2 domain of section 7.5 the apparent echo return loss of a frame is the
+far-end reference minus the send-in level. Near-end speech is declared when the
+apparent loss falls below the channel's own ERL estimate by more than
+NEAR_MARGIN, and the declaration is held for NEAR_HOLD frames after the last
+frame that met the test. While the hold runs, half the margin is enough to
+meet the test. The ERL estimate is the smallest apparent loss of at least the
+last 128 frames of far-end single talk, kept in the same way as block minima.
+It is frozen while near-end speech is declared.
 
 The path-change test looks at the error levels of the previous frame. On a
 path change the foreground ERLE drops while the background, which keeps
@@ -1790,8 +1794,15 @@ domain (written L) are in units of 2^-8 of a factor of two, about 0.0235 dB.
 ========== ===== ======= ======================================================
 Field      Bits  Reset   Meaning
 ========== ===== ======= ======================================================
-FAR        19    0       Far-end reference, a linear frame level
-ERL        12    256     ERL estimate, L, 0 to 2,560 (256 is 6.02 dB)
+FN         5     0       Beats in the current far-end block, 0 to 31
+FC         19    0       Largest X of the current far-end block
+FM0 to FM3 19    0       Largest X of each of the last four far-end blocks,
+                         FM0 the newest
+EN         5     0       Update frames in the current ERL block, 0 to 31
+EC         12    2,560   Smallest clipped apparent loss of the current ERL
+                         block, L
+EM0 to EM3 12    256     Smallest clipped apparent loss of each of the last
+                         four ERL blocks, L, EM0 the newest (256 is 6.02 dB)
 HC         8     0       Near-end hold frames remaining
 NEP        1     0       Near-end speech was declared for the last frame
 PV         1     0       A beat was processed since the reset
@@ -1833,41 +1844,52 @@ same frame even across lost periods. ``lg`` is the function of section 7.5,
 and all values are integers. Primed names are the values written back. When
 the channel is marked, every detector field is first set to its reset value::
 
-    FAR'  = max(X, FAR - ((FAR + 255) >> 8))
-    lf    = lg(max(FAR', 1))
+    FAR   = max(X, FC, FM0, FM1, FM2, FM3)
+    ERL   = min(EC, EM0, EM1, EM2, EM3)
+    lf    = lg(max(FAR, 1))
     lz    = lg(max(Z, 1))
     a     = lf - lz
     mn    = (NEAR_MARGIN * 2721 + 128) >> 8
     mp    = (PATH_MARGIN * 2721 + 128) >> 8
-    far   = FAR' >= 512
+    far   = FAR >= 512
 
-The far-end reference decays by 1/256 per frame, which is 4.4 dB in 128 frames,
-and by at least one, so it reaches zero in silence. mn and mp are the margins
-in L, because one step of a margin field is 0.25 dB.
+FAR covers the current frame, the FN earlier frames of the current block and
+the 128 frames of the four completed blocks. mn and mp are the margins in L,
+because one step of a margin field is 0.25 dB.
+
+Far-end blocks, at every beat::
+
+    if FN = 31:  FM3' = FM2, FM2' = FM1, FM1' = FM0, FM0' = max(FC, X),
+                 FC' = 0, FN' = 0
+    otherwise:   FC' = max(FC, X), FN' = FN + 1, FM0' to FM3' unchanged
 
 Near-end speech::
 
-    raw   = Z >= 512 and a < ERL - mn
+    mh    = mn >> 1 if HC > 0, else mn
+    raw   = Z >= 512 and a < ERL - mh
     near  = raw or HC > 0
     HC'   = NEAR_HOLD if raw, else max(HC - 1, 0)
 
 The comparison is signed. The send-in floor of 512 (an average absolute sample
-of 64) keeps line noise without far-end signal from being declared.
+of 64) keeps line noise without far-end signal from being declared. The halved
+margin keeps a weak syllable from ending the declaration early. Echo alone
+still does not meet it, because ERL is the smallest loss of the window.
 
-ERL estimate, only when far is set and Z >= 512, otherwise ERL' = ERL::
+ERL blocks, only in an update frame, which is a beat with far set, Z >= 512
+and near clear. In any other beat EN, EC and EM0 to EM3 keep their values::
 
-    if not near and a >= ERL:  ERL' = min(ERL + 1, 2560)
-    if not near and a < ERL:   ERL' = max(ERL - ((ERL - a + 1) >> 1), 0)
-    if near and a >= ERL:      ERL' = ERL
-    if near and a < ERL:       ERL' = max(ERL - ((ERL - a + 127) >> 7), 0)
+    ac    = min(max(a, 0), 2560)
+    if EN = 31:  EM3' = EM2, EM2' = EM1, EM1' = EM0, EM0' = min(EC, ac),
+                 EC' = 2560, EN' = 0
+    otherwise:   EC' = min(EC, ac), EN' = EN + 1, EM0' to EM3' unchanged
 
-In far-end single talk the estimate climbs by 0.0235 dB per frame and falls by
-half the gap, rounded up, so it follows the low end of the apparent loss. The
-peak hold keeps the apparent loss at or above the true loss less the decay
-over the echo delay, so echo alone rarely falls below the estimate by the
-margin. During declared near-end speech the estimate can only fall, by 1/128
-of the gap. This keeps an estimate that is too high, for example after a path
-change to a lower loss, from holding the declaration on echo alone.
+FAR bounds every echo frame within the tail from above, so on echo alone a is
+never much below the true loss, and ERL, the smallest a of at least 128 update
+frames, lies close to it. A path change to a lower loss lowers ERL in its
+first update frame. A change to a higher loss is followed once the old block
+minima have left the window. After a reset the estimate stays at 6.02 dB, a
+conservative value, until 128 update frames have passed. Near-end frames never
+enter the estimate, so it cannot creep during double talk.
 
 Path change, only when PV and BV are both set (BV needs a slot in the previous
 PROCESS)::
@@ -1913,7 +1935,7 @@ Sums and differences are exact. Frame levels are at most 2^18, so lg is at most
 ----------------------
 
 ``dtd_fst`` forwards the beat's x and z levels and tone-disabled flag and adds
-``far_level`` = FAR', ``near_end`` = near and ``path_change`` = pc. The state
+``far_level`` = FAR, ``near_end`` = near and ``path_change`` = pc. The state
 bits of the frame are S = {PH' > 0, near}, bit 7 first.
 
 slec_xfer ends a running hangover on ``path_change``. The hangover only guards
@@ -1985,14 +2007,14 @@ Cycle Work
 ===== ==========================================================================
 0     Reads of state, configuration, EF and EB. Mark and BV are read and
       cleared
-1     Reset of a marked channel, decay step of FAR, margins, leading-one
-      positions of Z, EF and EB
-2     FAR' and the far-end test, normalization of Z, EF and EB
-3     Leading-one position of FAR', lg of Z, EF and EB
-4     Thresholds moved into the terms of lz, qf and qb, normalization of FAR'
-5     Path-change comparisons, lg of FAR'
-6     Near-end and ERL comparisons against lf
-7     Decisions and new state
+1     Reset of a marked channel, first two levels of the FAR maximum and the
+      ERL minimum, margins, leading-one positions of Z, EF and EB
+2     FAR, ERL, the far-end test and mh, normalization of Z, EF and EB
+3     Leading-one position of FAR, lg of Z, EF and EB, ERL - mh
+4     Thresholds moved into the terms of lz, qf and qb, normalization of FAR
+5     Path-change comparisons, lg of FAR
+6     Near-end comparison against lf, a and ac
+7     Decisions, block updates and new state
 8     ``dtd_fst`` valid, state written back, class push
 ===== ==========================================================================
 
