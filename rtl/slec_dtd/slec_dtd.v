@@ -63,7 +63,7 @@ module slec_dtd #(
   // Widths and word layout
   // ===========================================================================
   localparam LEVEL_W = `SLEC_LEVEL_W;
-  localparam STATE_W = 91;
+  localparam STATE_W = 225;
   localparam CFG_W = 24;
   localparam RN_W = 8;
   localparam FIFO_DEPTH = 4;
@@ -75,7 +75,11 @@ module slec_dtd #(
   localparam ST_RQ = ST_RN_LSB + RN_W;
   localparam ST_RS_LSB = ST_RQ + 1;
 
-  localparam [STATE_W-1:0] STATE_RESET = {{(STATE_W - 44) {1'b0}}, 12'd256, 32'd0};
+  // Reporting fields and far-end blocks clear, ERL blocks at 6 dB, the
+  // current ERL block empty
+  localparam [STATE_W-1:0] STATE_RESET = {
+    {(STATE_W - 178) {1'b0}}, {4{12'd256}}, 12'd2560, 118'd0
+  };
 
   // ===========================================================================
   // Per-channel flags

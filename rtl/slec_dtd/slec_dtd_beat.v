@@ -8,7 +8,7 @@
 module slec_dtd_beat #(
     parameter NUM_CHANNELS = 512,
     parameter CH_W         = $clog2(NUM_CHANNELS),
-    parameter STATE_W      = 91,
+    parameter STATE_W      = 225,
     parameter CFG_W        = 24
 ) (
     input wire clk,
@@ -50,6 +50,8 @@ module slec_dtd_beat #(
   localparam LEVEL_W = `SLEC_LEVEL_W;
   localparam LOG_W = 13;
   localparam ERL_W = 12;
+  localparam BLOCK_W = 5;
+  localparam BLOCKS = 4;
   localparam HOLD_W = 8;
   localparam QF_W = 14;
   localparam PCNT_W = 2;
@@ -66,9 +68,13 @@ module slec_dtd_beat #(
   localparam REPORT_W = ST_CS_LSB + 2;
 
   // Detector fields
-  localparam ST_FAR_LSB = REPORT_W;
-  localparam ST_ERL_LSB = ST_FAR_LSB + LEVEL_W;
-  localparam ST_HC_LSB = ST_ERL_LSB + ERL_W;
+  localparam ST_FN_LSB = REPORT_W;
+  localparam ST_FC_LSB = ST_FN_LSB + BLOCK_W;
+  localparam ST_FM_LSB = ST_FC_LSB + LEVEL_W;
+  localparam ST_EN_LSB = ST_FM_LSB + BLOCKS * LEVEL_W;
+  localparam ST_EC_LSB = ST_EN_LSB + BLOCK_W;
+  localparam ST_EM_LSB = ST_EC_LSB + ERL_W;
+  localparam ST_HC_LSB = ST_EM_LSB + BLOCKS * ERL_W;
   localparam ST_NEP = ST_HC_LSB + HOLD_W;
   localparam ST_PV = ST_NEP + 1;
   localparam ST_LZP_LSB = ST_PV + 1;
@@ -86,18 +92,24 @@ module slec_dtd_beat #(
   // Constants
   localparam [ERL_W-1:0] ERL_RESET = 12'd256;
   localparam [ERL_W-1:0] ERL_MAX = 12'd2560;
-  localparam [ERL_W-1:0] ERL_STEP_UP = 12'd1;
+  localparam [BLOCK_W-1:0] BLOCK_LAST = 5'd31;
   localparam [LEVEL_W-1:0] ACTIVE_LEVEL = 19'd512;
   localparam [11:0] QUARTER_DB = 12'd2721;
   localparam [PH_W-1:0] PATH_FRAMES = 7'd64;
   localparam [PCNT_W-1:0] PATH_COUNT_LAST = 2'd3;
 
+  localparam BLOCKS_W = BLOCK_W + LEVEL_W + BLOCKS * LEVEL_W + BLOCK_W + ERL_W + BLOCKS * ERL_W;
+
   localparam [DETECT_W-1:0] DETECT_RESET = {
-    {(DETECT_W - LEVEL_W - ERL_W) {1'b0}}, ERL_RESET, {LEVEL_W{1'b0}}
+    {(DETECT_W - BLOCKS_W) {1'b0}},
+    {BLOCKS{ERL_RESET}},
+    ERL_MAX,
+    {BLOCK_W{1'b0}},
+    {(BLOCKS * LEVEL_W + LEVEL_W + BLOCK_W) {1'b0}}
   };
 
   // ===========================================================================
-  // Cycle 1: reset of a marked channel, decay step and margins
+  // Cycle 1: reset of a marked channel, first levels of the block trees
   // ===========================================================================
   reg               s1_valid;
   reg [   CH_W-1:0] s1_channel;
@@ -124,8 +136,23 @@ module slec_dtd_beat #(
   end
 
   wire [STATE_W-1:0] s1_word = s1_mark ? {DETECT_RESET, state_rdata[REPORT_W-1:0]} : state_rdata;
-  wire [LEVEL_W-1:0] s1_far = s1_word[ST_FAR_LSB+:LEVEL_W];
-  wire [ LEVEL_W-1:0] s1_far_step = {8'd0, s1_far[LEVEL_W-1:8]} + {{(LEVEL_W - 1) {1'b0}}, |s1_far[7:0]};
+  wire [LEVEL_W-1:0] s1_fc = s1_word[ST_FC_LSB+:LEVEL_W];
+  wire [LEVEL_W-1:0] s1_fm0 = s1_word[ST_FM_LSB+:LEVEL_W];
+  wire [LEVEL_W-1:0] s1_fm1 = s1_word[ST_FM_LSB+LEVEL_W+:LEVEL_W];
+  wire [LEVEL_W-1:0] s1_fm2 = s1_word[ST_FM_LSB+2*LEVEL_W+:LEVEL_W];
+  wire [LEVEL_W-1:0] s1_fm3 = s1_word[ST_FM_LSB+3*LEVEL_W+:LEVEL_W];
+  wire [ERL_W-1:0] s1_ec = s1_word[ST_EC_LSB+:ERL_W];
+  wire [ERL_W-1:0] s1_em0 = s1_word[ST_EM_LSB+:ERL_W];
+  wire [ERL_W-1:0] s1_em1 = s1_word[ST_EM_LSB+ERL_W+:ERL_W];
+  wire [ERL_W-1:0] s1_em2 = s1_word[ST_EM_LSB+2*ERL_W+:ERL_W];
+  wire [ERL_W-1:0] s1_em3 = s1_word[ST_EM_LSB+3*ERL_W+:ERL_W];
+
+  // Far-end maximum and ERL minimum in pairs
+  wire [LEVEL_W-1:0] s1_far_block = (s1_x > s1_fc) ? s1_x : s1_fc;
+  wire [LEVEL_W-1:0] s1_far_new = (s1_fm0 > s1_fm1) ? s1_fm0 : s1_fm1;
+  wire [LEVEL_W-1:0] s1_far_old = (s1_fm2 > s1_fm3) ? s1_fm2 : s1_fm3;
+  wire [ERL_W-1:0] s1_erl_new = (s1_ec < s1_em0) ? s1_ec : s1_em0;
+  wire [ERL_W-1:0] s1_erl_mid = (s1_em1 < s1_em2) ? s1_em1 : s1_em2;
 
   // verilator lint_off UNUSEDSIGNAL
   // Rounding drops the low byte
@@ -167,7 +194,13 @@ module slec_dtd_beat #(
   reg                s2_bg_seen;
   reg                s2_pending;
   reg [ STATE_W-1:0] s2_word;
-  reg [ LEVEL_W-1:0] s2_far_step;
+  reg [ LEVEL_W-1:0] s2_far_block;
+  reg [ LEVEL_W-1:0] s2_far_new;
+  reg [ LEVEL_W-1:0] s2_far_old;
+  reg [   ERL_W-1:0] s2_erl_new;
+  reg [   ERL_W-1:0] s2_erl_mid;
+  reg [   ERL_W-1:0] s2_erl_old;
+  reg                s2_holding;
   reg [  HOLD_W-1:0] s2_near_hold;
   reg [MARGIN_W-1:0] s2_near_margin;
   reg [MARGIN_W-1:0] s2_path_margin;
@@ -185,41 +218,49 @@ module slec_dtd_beat #(
     s2_bg_seen       <= s1_bg_seen;
     s2_pending       <= s1_pending;
     s2_word          <= s1_word;
-    s2_far_step      <= s1_far_step;
+    s2_far_block     <= s1_far_block;
+    s2_far_new       <= s1_far_new;
+    s2_far_old       <= s1_far_old;
+    s2_erl_new       <= s1_erl_new;
+    s2_erl_mid       <= s1_erl_mid;
+    s2_erl_old       <= s1_em3;
+    s2_holding       <= (s1_word[ST_HC_LSB+:HOLD_W] != {HOLD_W{1'b0}});
     s2_near_hold     <= cfg_rdata[CF_NEAR_HOLD_LSB+:HOLD_W];
     s2_near_margin   <= s1_near_product[19:8];
     s2_path_margin   <= s1_path_product[19:8];
   end
 
-  wire [LEVEL_W-1:0] s2_far_decay = s2_word[ST_FAR_LSB+:LEVEL_W] - s2_far_step;
-  wire [LEVEL_W-1:0] s2_far_new = (s2_x > s2_far_decay) ? s2_x : s2_far_decay;
+  wire [LEVEL_W-1:0] s2_far_recent = (s2_far_block > s2_far_new) ? s2_far_block : s2_far_new;
+  wire [LEVEL_W-1:0] s2_far = (s2_far_recent > s2_far_old) ? s2_far_recent : s2_far_old;
+  wire [ERL_W-1:0] s2_erl_recent = (s2_erl_new < s2_erl_mid) ? s2_erl_new : s2_erl_mid;
+  wire [ERL_W-1:0] s2_erl = (s2_erl_recent < s2_erl_old) ? s2_erl_recent : s2_erl_old;
 
-  wire [ERL_W-1:0] s2_erl = s2_word[ST_ERL_LSB+:ERL_W];
+  // A held declaration needs only half the margin
+  wire [MARGIN_W-1:0] s2_near_threshold = s2_holding ? {1'b0, s2_near_margin[MARGIN_W-1:1]} : s2_near_margin;
+
   wire [QF_W-1:0] s2_qf_best = s2_word[ST_QF_LSB+:QF_W];
-  wire [ERL_W-1:0] s2_erl_up = (s2_erl >= ERL_MAX - ERL_STEP_UP) ? ERL_MAX : s2_erl + ERL_STEP_UP;
 
   // ===========================================================================
   // Cycle 3: far-end log starts, logs of send-in and errors finish
   // ===========================================================================
-  reg s3_valid;
-  reg [CH_W-1:0] s3_channel;
-  reg [LEVEL_W-1:0] s3_x;
-  reg [LEVEL_W-1:0] s3_z;
-  reg s3_tone_disabled;
-  reg s3_bg_seen;
-  reg s3_pending;
-  reg [STATE_W-1:0] s3_word;
-  reg [HOLD_W-1:0] s3_near_hold;
+  reg                s3_valid;
+  reg [    CH_W-1:0] s3_channel;
+  reg [ LEVEL_W-1:0] s3_x;
+  reg [ LEVEL_W-1:0] s3_z;
+  reg                s3_tone_disabled;
+  reg                s3_bg_seen;
+  reg                s3_pending;
+  reg [ STATE_W-1:0] s3_word;
+  reg [  HOLD_W-1:0] s3_near_hold;
   reg [MARGIN_W-1:0] s3_path_margin;
-  reg [LEVEL_W-1:0] s3_far_new;
-  reg s3_far_active;
-  reg s3_z_loud;
-  reg [ERL_W-1:0] s3_erl_up;
-  reg [S_W-1:0] s3_erl_near;
-  reg [S_W-1:0] s3_erl_round;
-  reg [S_W-1:0] s3_erl_round_slow;
-  reg [S_W-1:0] s3_qf_floor;
-  reg [S_W-1:0] s3_qf_decay;
+  reg [MARGIN_W-1:0] s3_near_threshold;
+  reg [ LEVEL_W-1:0] s3_far_new;
+  reg [ LEVEL_W-1:0] s3_far_block;
+  reg                s3_far_active;
+  reg                s3_z_loud;
+  reg [   ERL_W-1:0] s3_erl;
+  reg [     S_W-1:0] s3_qf_floor;
+  reg [     S_W-1:0] s3_qf_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -227,24 +268,23 @@ module slec_dtd_beat #(
     end else begin
       s3_valid <= s2_valid;
     end
-    s3_channel <= s2_channel;
-    s3_x <= s2_x;
-    s3_z <= s2_z;
-    s3_tone_disabled <= s2_tone_disabled;
-    s3_bg_seen <= s2_bg_seen;
-    s3_pending <= s2_pending;
-    s3_word <= s2_word;
-    s3_near_hold <= s2_near_hold;
-    s3_path_margin <= s2_path_margin;
-    s3_far_new <= s2_far_new;
-    s3_far_active <= (s2_far_new >= ACTIVE_LEVEL);
-    s3_z_loud <= (s2_z >= ACTIVE_LEVEL);
-    s3_erl_up <= s2_erl_up;
-    s3_erl_near <= {{(S_W - ERL_W) {1'b0}}, s2_erl} - {{(S_W - MARGIN_W) {1'b0}}, s2_near_margin};
-    s3_erl_round <= {{(S_W - ERL_W) {1'b0}}, s2_erl} + 16'd1;
-    s3_erl_round_slow <= {{(S_W - ERL_W) {1'b0}}, s2_erl} + 16'd127;
-    s3_qf_floor      <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - {{(S_W - MARGIN_W) {1'b0}}, s2_path_margin};
-    s3_qf_decay <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - 16'd1;
+    s3_channel        <= s2_channel;
+    s3_x              <= s2_x;
+    s3_z              <= s2_z;
+    s3_tone_disabled  <= s2_tone_disabled;
+    s3_bg_seen        <= s2_bg_seen;
+    s3_pending        <= s2_pending;
+    s3_word           <= s2_word;
+    s3_near_hold      <= s2_near_hold;
+    s3_path_margin    <= s2_path_margin;
+    s3_near_threshold <= s2_near_threshold;
+    s3_far_new        <= s2_far;
+    s3_far_block      <= s2_far_block;
+    s3_far_active     <= (s2_far >= ACTIVE_LEVEL);
+    s3_z_loud         <= (s2_z >= ACTIVE_LEVEL);
+    s3_erl            <= s2_erl;
+    s3_qf_floor       <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - {{(S_W - MARGIN_W) {1'b0}}, s2_path_margin};
+    s3_qf_decay       <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - 16'd1;
   end
 
   // Far-end log is ready in cycle 6
@@ -270,12 +310,10 @@ module slec_dtd_beat #(
   reg [  HOLD_W-1:0] s4_near_hold;
   reg [MARGIN_W-1:0] s4_path_margin;
   reg [ LEVEL_W-1:0] s4_far_new;
+  reg [ LEVEL_W-1:0] s4_far_block;
   reg                s4_far_active;
   reg                s4_z_loud;
-  reg [   ERL_W-1:0] s4_erl_up;
   reg [     S_W-1:0] s4_erl_near;
-  reg [     S_W-1:0] s4_erl_round;
-  reg [     S_W-1:0] s4_erl_round_slow;
   reg [     S_W-1:0] s4_qf_floor;
   reg [     S_W-1:0] s4_qf_decay;
 
@@ -285,54 +323,49 @@ module slec_dtd_beat #(
     end else begin
       s4_valid <= s3_valid;
     end
-    s4_channel        <= s3_channel;
-    s4_x              <= s3_x;
-    s4_z              <= s3_z;
-    s4_tone_disabled  <= s3_tone_disabled;
-    s4_bg_seen        <= s3_bg_seen;
-    s4_pending        <= s3_pending;
-    s4_word           <= s3_word;
-    s4_near_hold      <= s3_near_hold;
-    s4_path_margin    <= s3_path_margin;
-    s4_far_new        <= s3_far_new;
-    s4_far_active     <= s3_far_active;
-    s4_z_loud         <= s3_z_loud;
-    s4_erl_up         <= s3_erl_up;
-    s4_erl_near       <= s3_erl_near;
-    s4_erl_round      <= s3_erl_round;
-    s4_erl_round_slow <= s3_erl_round_slow;
-    s4_qf_floor       <= s3_qf_floor;
-    s4_qf_decay       <= s3_qf_decay;
+    s4_channel       <= s3_channel;
+    s4_x             <= s3_x;
+    s4_z             <= s3_z;
+    s4_tone_disabled <= s3_tone_disabled;
+    s4_bg_seen       <= s3_bg_seen;
+    s4_pending       <= s3_pending;
+    s4_word          <= s3_word;
+    s4_near_hold     <= s3_near_hold;
+    s4_path_margin   <= s3_path_margin;
+    s4_far_new       <= s3_far_new;
+    s4_far_block     <= s3_far_block;
+    s4_far_active    <= s3_far_active;
+    s4_z_loud        <= s3_z_loud;
+    s4_erl_near      <= {{(S_W - ERL_W) {1'b0}}, s3_erl} - {{(S_W - MARGIN_W) {1'b0}}, s3_near_threshold};
+    s4_qf_floor      <= s3_qf_floor;
+    s4_qf_decay      <= s3_qf_decay;
   end
 
-  wire [   LOG_W-1:0] s4_lzp = s4_word[ST_LZP_LSB+:LOG_W];
+  wire [LOG_W-1:0] s4_lzp = s4_word[ST_LZP_LSB+:LOG_W];
 
   // ===========================================================================
   // Cycle 5: path-change comparisons
   // ===========================================================================
-  reg                 s5_valid;
-  reg  [    CH_W-1:0] s5_channel;
-  reg  [ LEVEL_W-1:0] s5_x;
-  reg  [ LEVEL_W-1:0] s5_z;
-  reg                 s5_tone_disabled;
-  reg                 s5_bg_seen;
-  reg                 s5_pending;
-  reg  [ STATE_W-1:0] s5_word;
-  reg  [  HOLD_W-1:0] s5_near_hold;
-  reg  [MARGIN_W-1:0] s5_path_margin;
-  reg  [ LEVEL_W-1:0] s5_far_new;
-  reg                 s5_far_active;
-  reg                 s5_z_loud;
-  reg  [   ERL_W-1:0] s5_erl_up;
-  reg  [   LOG_W-1:0] s5_log_z;
-  reg  [     S_W-1:0] s5_near_limit;
-  reg  [     S_W-1:0] s5_erl_limit;
-  reg  [     S_W-1:0] s5_round_limit;
-  reg  [     S_W-1:0] s5_slow_limit;
-  reg  [     S_W-1:0] s5_qf;
-  reg  [     S_W-1:0] s5_qb;
-  reg  [     S_W-1:0] s5_qf_floor;
-  reg  [     S_W-1:0] s5_qf_decay;
+  reg                s5_valid;
+  reg [    CH_W-1:0] s5_channel;
+  reg [ LEVEL_W-1:0] s5_x;
+  reg [ LEVEL_W-1:0] s5_z;
+  reg                s5_tone_disabled;
+  reg                s5_bg_seen;
+  reg                s5_pending;
+  reg [ STATE_W-1:0] s5_word;
+  reg [  HOLD_W-1:0] s5_near_hold;
+  reg [MARGIN_W-1:0] s5_path_margin;
+  reg [ LEVEL_W-1:0] s5_far_new;
+  reg [ LEVEL_W-1:0] s5_far_block;
+  reg                s5_far_active;
+  reg                s5_z_loud;
+  reg [   LOG_W-1:0] s5_log_z;
+  reg [     S_W-1:0] s5_near_limit;
+  reg [     S_W-1:0] s5_qf;
+  reg [     S_W-1:0] s5_qb;
+  reg [     S_W-1:0] s5_qf_floor;
+  reg [     S_W-1:0] s5_qf_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -340,58 +373,52 @@ module slec_dtd_beat #(
     end else begin
       s5_valid <= s4_valid;
     end
-    s5_channel <= s4_channel;
-    s5_x <= s4_x;
-    s5_z <= s4_z;
+    s5_channel       <= s4_channel;
+    s5_x             <= s4_x;
+    s5_z             <= s4_z;
     s5_tone_disabled <= s4_tone_disabled;
-    s5_bg_seen <= s4_bg_seen;
-    s5_pending <= s4_pending;
-    s5_word <= s4_word;
-    s5_near_hold <= s4_near_hold;
-    s5_path_margin <= s4_path_margin;
-    s5_far_new <= s4_far_new;
-    s5_far_active <= s4_far_active;
-    s5_z_loud <= s4_z_loud;
-    s5_erl_up <= s4_erl_up;
-    s5_log_z <= log_z;
-    s5_near_limit <= s4_erl_near + {{(S_W - LOG_W) {1'b0}}, log_z};
-    s5_erl_limit     <= {{(S_W - ERL_W) {1'b0}}, s4_word[ST_ERL_LSB+:ERL_W]} + {{(S_W - LOG_W) {1'b0}}, log_z};
-    s5_round_limit <= s4_erl_round + {{(S_W - LOG_W) {1'b0}}, log_z};
-    s5_slow_limit <= s4_erl_round_slow + {{(S_W - LOG_W) {1'b0}}, log_z};
-    s5_qf <= {{(S_W - LOG_W) {1'b0}}, s4_lzp} - {{(S_W - LOG_W) {1'b0}}, log_ef};
-    s5_qb <= {{(S_W - LOG_W) {1'b0}}, s4_lzp} - {{(S_W - LOG_W) {1'b0}}, log_eb};
-    s5_qf_floor <= s4_qf_floor;
-    s5_qf_decay <= s4_qf_decay;
+    s5_bg_seen       <= s4_bg_seen;
+    s5_pending       <= s4_pending;
+    s5_word          <= s4_word;
+    s5_near_hold     <= s4_near_hold;
+    s5_path_margin   <= s4_path_margin;
+    s5_far_new       <= s4_far_new;
+    s5_far_block     <= s4_far_block;
+    s5_far_active    <= s4_far_active;
+    s5_z_loud        <= s4_z_loud;
+    s5_log_z         <= log_z;
+    s5_near_limit    <= s4_erl_near + {{(S_W - LOG_W) {1'b0}}, log_z};
+    s5_qf            <= {{(S_W - LOG_W) {1'b0}}, s4_lzp} - {{(S_W - LOG_W) {1'b0}}, log_ef};
+    s5_qb            <= {{(S_W - LOG_W) {1'b0}}, s4_lzp} - {{(S_W - LOG_W) {1'b0}}, log_eb};
+    s5_qf_floor      <= s4_qf_floor;
+    s5_qf_decay      <= s4_qf_decay;
   end
 
-  wire [    S_W-1:0] s5_gain = s5_qb - s5_qf;
+  wire [S_W-1:0] s5_gain = s5_qb - s5_qf;
 
   // ===========================================================================
   // Cycle 6: comparisons against the far-end log
   // ===========================================================================
   reg                s6_valid;
-  reg  [   CH_W-1:0] s6_channel;
-  reg  [LEVEL_W-1:0] s6_x;
-  reg  [LEVEL_W-1:0] s6_z;
-  reg                s6_tone_disabled;
-  reg                s6_bg_seen;
-  reg                s6_pending;
-  reg  [STATE_W-1:0] s6_word;
-  reg  [ HOLD_W-1:0] s6_near_hold;
-  reg  [LEVEL_W-1:0] s6_far_new;
-  reg                s6_far_active;
-  reg                s6_z_loud;
-  reg  [  ERL_W-1:0] s6_erl_up;
-  reg  [  LOG_W-1:0] s6_log_z;
-  reg  [    S_W-1:0] s6_near_limit;
-  reg  [    S_W-1:0] s6_erl_limit;
-  reg  [    S_W-1:0] s6_round_limit;
-  reg  [    S_W-1:0] s6_slow_limit;
-  reg  [   QF_W-1:0] s6_qf;
-  reg                s6_qf_dropped;
-  reg                s6_bg_better;
-  reg                s6_qf_above;
-  reg  [   QF_W-1:0] s6_qf_decay;
+  reg [   CH_W-1:0] s6_channel;
+  reg [LEVEL_W-1:0] s6_x;
+  reg [LEVEL_W-1:0] s6_z;
+  reg               s6_tone_disabled;
+  reg               s6_bg_seen;
+  reg               s6_pending;
+  reg [STATE_W-1:0] s6_word;
+  reg [ HOLD_W-1:0] s6_near_hold;
+  reg [LEVEL_W-1:0] s6_far_new;
+  reg [LEVEL_W-1:0] s6_far_block;
+  reg               s6_far_active;
+  reg               s6_z_loud;
+  reg [  LOG_W-1:0] s6_log_z;
+  reg [    S_W-1:0] s6_near_limit;
+  reg [   QF_W-1:0] s6_qf;
+  reg               s6_qf_dropped;
+  reg               s6_bg_better;
+  reg               s6_qf_above;
+  reg [   QF_W-1:0] s6_qf_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -408,14 +435,11 @@ module slec_dtd_beat #(
     s6_word          <= s5_word;
     s6_near_hold     <= s5_near_hold;
     s6_far_new       <= s5_far_new;
+    s6_far_block     <= s5_far_block;
     s6_far_active    <= s5_far_active;
     s6_z_loud        <= s5_z_loud;
-    s6_erl_up        <= s5_erl_up;
     s6_log_z         <= s5_log_z;
     s6_near_limit    <= s5_near_limit;
-    s6_erl_limit     <= s5_erl_limit;
-    s6_round_limit   <= s5_round_limit;
-    s6_slow_limit    <= s5_slow_limit;
     s6_qf            <= s5_qf[QF_W-1:0];
     s6_qf_dropped    <= ($signed(s5_qf) < $signed(s5_qf_floor));
     s6_bg_better     <= ($signed(s5_gain) > $signed({{(S_W - MARGIN_W) {1'b0}}, s5_path_margin}));
@@ -423,34 +447,34 @@ module slec_dtd_beat #(
     s6_qf_decay      <= s5_qf_decay[QF_W-1:0];
   end
 
-  wire [    S_W-1:0] s6_log_far = {{(S_W - LOG_W) {1'b0}}, log_far};
+  wire [S_W-1:0] s6_log_far = {{(S_W - LOG_W) {1'b0}}, log_far};
+  wire [S_W-1:0] s6_loss = s6_log_far - {{(S_W - LOG_W) {1'b0}}, s6_log_z};
+  wire [S_W-1:0] s6_loss_max = {{(S_W - ERL_W) {1'b0}}, ERL_MAX};
 
   // ===========================================================================
   // Cycle 7: decisions and new state
   // ===========================================================================
-  reg                s7_valid;
-  reg  [   CH_W-1:0] s7_channel;
-  reg  [LEVEL_W-1:0] s7_x;
-  reg  [LEVEL_W-1:0] s7_z;
-  reg                s7_tone_disabled;
-  reg                s7_bg_seen;
-  reg                s7_pending;
-  reg  [STATE_W-1:0] s7_word;
-  reg  [ HOLD_W-1:0] s7_near_hold;
-  reg  [LEVEL_W-1:0] s7_far_new;
-  reg                s7_far_active;
-  reg                s7_z_loud;
-  reg  [  ERL_W-1:0] s7_erl_up;
-  reg  [  LOG_W-1:0] s7_log_z;
-  reg                s7_near_below;
-  reg                s7_erl_above;
-  reg  [    S_W-1:0] s7_erl_gap;
-  reg  [    S_W-1:0] s7_erl_gap_slow;
-  reg  [   QF_W-1:0] s7_qf;
-  reg                s7_qf_dropped;
-  reg                s7_bg_better;
-  reg                s7_qf_above;
-  reg  [   QF_W-1:0] s7_qf_decay;
+  reg               s7_valid;
+  reg [   CH_W-1:0] s7_channel;
+  reg [LEVEL_W-1:0] s7_x;
+  reg [LEVEL_W-1:0] s7_z;
+  reg               s7_tone_disabled;
+  reg               s7_bg_seen;
+  reg               s7_pending;
+  reg [STATE_W-1:0] s7_word;
+  reg [ HOLD_W-1:0] s7_near_hold;
+  reg [LEVEL_W-1:0] s7_far_new;
+  reg [LEVEL_W-1:0] s7_far_block;
+  reg               s7_far_active;
+  reg               s7_z_loud;
+  reg [  LOG_W-1:0] s7_log_z;
+  reg               s7_near_below;
+  reg [  ERL_W-1:0] s7_loss;
+  reg [   QF_W-1:0] s7_qf;
+  reg               s7_qf_dropped;
+  reg               s7_bg_better;
+  reg               s7_qf_above;
+  reg [   QF_W-1:0] s7_qf_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -467,23 +491,31 @@ module slec_dtd_beat #(
     s7_word          <= s6_word;
     s7_near_hold     <= s6_near_hold;
     s7_far_new       <= s6_far_new;
+    s7_far_block     <= s6_far_block;
     s7_far_active    <= s6_far_active;
     s7_z_loud        <= s6_z_loud;
-    s7_erl_up        <= s6_erl_up;
     s7_log_z         <= s6_log_z;
     s7_near_below    <= ($signed(s6_log_far) < $signed(s6_near_limit));
-    s7_erl_above     <= ($signed(s6_log_far) >= $signed(s6_erl_limit));
-    s7_erl_gap       <= s6_round_limit - s6_log_far;
-    s7_erl_gap_slow  <= s6_slow_limit - s6_log_far;
     s7_qf            <= s6_qf;
     s7_qf_dropped    <= s6_qf_dropped;
     s7_bg_better     <= s6_bg_better;
     s7_qf_above      <= s6_qf_above;
     s7_qf_decay      <= s6_qf_decay;
+    if (s6_loss[S_W-1]) begin
+      s7_loss <= {ERL_W{1'b0}};
+    end else if (s6_loss > s6_loss_max) begin
+      s7_loss <= ERL_MAX;
+    end else begin
+      s7_loss <= s6_loss[ERL_W-1:0];
+    end
   end
 
   // Old fields
-  wire [ERL_W-1:0] erl = s7_word[ST_ERL_LSB+:ERL_W];
+  wire [BLOCK_W-1:0] far_count = s7_word[ST_FN_LSB+:BLOCK_W];
+  wire [BLOCKS*LEVEL_W-1:0] far_blocks = s7_word[ST_FM_LSB+:BLOCKS*LEVEL_W];
+  wire [BLOCK_W-1:0] erl_count = s7_word[ST_EN_LSB+:BLOCK_W];
+  wire [ERL_W-1:0] erl_block = s7_word[ST_EC_LSB+:ERL_W];
+  wire [BLOCKS*ERL_W-1:0] erl_blocks = s7_word[ST_EM_LSB+:BLOCKS*ERL_W];
   wire [HOLD_W-1:0] hold_count = s7_word[ST_HC_LSB+:HOLD_W];
   wire near_last = s7_word[ST_NEP];
   wire seen = s7_word[ST_PV];
@@ -502,25 +534,22 @@ module slec_dtd_beat #(
   wire [HOLD_W-1:0] hold_count_new = near_raw ? s7_near_hold :
       (hold_count != {HOLD_W{1'b0}}) ? hold_count - 1'b1 : {HOLD_W{1'b0}};
 
-  // ERL estimate
-  wire [S_W-1:0] erl_down_wide = {{(S_W - ERL_W) {1'b0}}, erl} - {s7_erl_gap[S_W-1], s7_erl_gap[S_W-1:1]};
-  wire [ERL_W-1:0] erl_down = erl_down_wide[S_W-1] ? {ERL_W{1'b0}} : erl_down_wide[ERL_W-1:0];
-  wire [S_W-1:0] erl_slow_wide = {{(S_W - ERL_W) {1'b0}}, erl} - {{7{s7_erl_gap_slow[S_W-1]}}, s7_erl_gap_slow[S_W-1:7]};
-  wire [ERL_W-1:0] erl_slow = erl_slow_wide[S_W-1] ? {ERL_W{1'b0}} : erl_slow_wide[ERL_W-1:0];
+  // Far-end blocks
+  wire far_shift = (far_count == BLOCK_LAST);
+  wire [BLOCK_W-1:0] far_count_new = far_shift ? {BLOCK_W{1'b0}} : far_count + 1'b1;
+  wire [LEVEL_W-1:0] far_block_new = far_shift ? {LEVEL_W{1'b0}} : s7_far_block;
+  wire [BLOCKS*LEVEL_W-1:0] far_blocks_new = far_shift ?
+      {far_blocks[(BLOCKS-1)*LEVEL_W-1:0], s7_far_block} : far_blocks;
 
-  // Near-end frames let the estimate fall slowly, so that an estimate above
-  // the true loss cannot hold the declaration on echo alone
-  reg [ERL_W-1:0] erl_new;
-
-  always @(*) begin
-    if (!s7_far_active || !s7_z_loud) begin
-      erl_new = erl;
-    end else if (!near) begin
-      erl_new = s7_erl_above ? s7_erl_up : erl_down;
-    end else begin
-      erl_new = s7_erl_above ? erl : erl_slow;
-    end
-  end
+  // ERL blocks, fed only by far-end single talk
+  wire erl_update = s7_far_active && s7_z_loud && !near;
+  wire erl_shift = erl_update && (erl_count == BLOCK_LAST);
+  wire [ERL_W-1:0] erl_least = (s7_loss < erl_block) ? s7_loss : erl_block;
+  wire [BLOCK_W-1:0] erl_count_new = erl_shift ? {BLOCK_W{1'b0}} :
+      erl_update ? erl_count + 1'b1 : erl_count;
+  wire [ERL_W-1:0] erl_block_new = erl_shift ? ERL_MAX : erl_update ? erl_least : erl_block;
+  wire [BLOCKS*ERL_W-1:0] erl_blocks_new = erl_shift ?
+      {erl_blocks[(BLOCKS-1)*ERL_W-1:0], erl_least} : erl_blocks;
 
   // Path change
   wire quiet = !near && !near_last;
@@ -560,8 +589,12 @@ module slec_dtd_beat #(
     1'b1,
     near,
     hold_count_new,
-    erl_new,
-    s7_far_new,
+    erl_blocks_new,
+    erl_block_new,
+    erl_count_new,
+    far_blocks_new,
+    far_block_new,
+    far_count_new,
     csr_bits_new,
     frame_bits,
     frame_bits != csr_bits_new,

@@ -10,7 +10,6 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 
-import pytest  # noqa: E402
 import runner  # noqa: E402
 
 SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
@@ -35,20 +34,14 @@ def run(name, channels, testcase, seed=1):
 DIRECTED = ["path_change", "double_talk", "new_call_reset", "class_retry",
             "stat_backpressure", "reset_mid_traffic"]
 
-ERL_TRADE = ("known issue: the ERL estimate and the far-end peak hold trade onset "
-             "against false declarations on echo alone")
-
-
 def test_dtd_directed():
     run("directed", 8, DIRECTED)
 
 
-@pytest.mark.xfail(reason=ERL_TRADE, strict=False)
 def test_dtd_onset_and_release():
     run("onset", 8, "onset_and_release")
 
 
-@pytest.mark.xfail(reason=ERL_TRADE, strict=False)
 def test_dtd_echo_alone():
     run("echo_alone", 8, "echo_alone")
 
