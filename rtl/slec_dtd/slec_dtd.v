@@ -77,9 +77,7 @@ module slec_dtd #(
 
   // Reporting fields and far-end blocks clear, ERL blocks at 6 dB, the
   // current ERL block empty
-  localparam [STATE_W-1:0] STATE_RESET = {
-    {(STATE_W - 178) {1'b0}}, {4{12'd256}}, 12'd2560, 118'd0
-  };
+  localparam [STATE_W-1:0] STATE_RESET = {{(STATE_W - 178) {1'b0}}, {4{12'd256}}, 12'd2560, 118'd0};
 
   // ===========================================================================
   // Per-channel flags

@@ -243,24 +243,24 @@ module slec_dtd_beat #(
   // ===========================================================================
   // Cycle 3: far-end log starts, logs of send-in and errors finish
   // ===========================================================================
-  reg                s3_valid;
-  reg [    CH_W-1:0] s3_channel;
-  reg [ LEVEL_W-1:0] s3_x;
-  reg [ LEVEL_W-1:0] s3_z;
-  reg                s3_tone_disabled;
-  reg                s3_bg_seen;
-  reg                s3_pending;
-  reg [ STATE_W-1:0] s3_word;
-  reg [  HOLD_W-1:0] s3_near_hold;
+  reg s3_valid;
+  reg [CH_W-1:0] s3_channel;
+  reg [LEVEL_W-1:0] s3_x;
+  reg [LEVEL_W-1:0] s3_z;
+  reg s3_tone_disabled;
+  reg s3_bg_seen;
+  reg s3_pending;
+  reg [STATE_W-1:0] s3_word;
+  reg [HOLD_W-1:0] s3_near_hold;
   reg [MARGIN_W-1:0] s3_path_margin;
   reg [MARGIN_W-1:0] s3_near_threshold;
-  reg [ LEVEL_W-1:0] s3_far_new;
-  reg [ LEVEL_W-1:0] s3_far_block;
-  reg                s3_far_active;
-  reg                s3_z_loud;
-  reg [   ERL_W-1:0] s3_erl;
-  reg [     S_W-1:0] s3_qf_floor;
-  reg [     S_W-1:0] s3_qf_decay;
+  reg [LEVEL_W-1:0] s3_far_new;
+  reg [LEVEL_W-1:0] s3_far_block;
+  reg s3_far_active;
+  reg s3_z_loud;
+  reg [ERL_W-1:0] s3_erl;
+  reg [S_W-1:0] s3_qf_floor;
+  reg [S_W-1:0] s3_qf_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -268,23 +268,23 @@ module slec_dtd_beat #(
     end else begin
       s3_valid <= s2_valid;
     end
-    s3_channel        <= s2_channel;
-    s3_x              <= s2_x;
-    s3_z              <= s2_z;
-    s3_tone_disabled  <= s2_tone_disabled;
-    s3_bg_seen        <= s2_bg_seen;
-    s3_pending        <= s2_pending;
-    s3_word           <= s2_word;
-    s3_near_hold      <= s2_near_hold;
-    s3_path_margin    <= s2_path_margin;
+    s3_channel <= s2_channel;
+    s3_x <= s2_x;
+    s3_z <= s2_z;
+    s3_tone_disabled <= s2_tone_disabled;
+    s3_bg_seen <= s2_bg_seen;
+    s3_pending <= s2_pending;
+    s3_word <= s2_word;
+    s3_near_hold <= s2_near_hold;
+    s3_path_margin <= s2_path_margin;
     s3_near_threshold <= s2_near_threshold;
-    s3_far_new        <= s2_far;
-    s3_far_block      <= s2_far_block;
-    s3_far_active     <= (s2_far >= ACTIVE_LEVEL);
-    s3_z_loud         <= (s2_z >= ACTIVE_LEVEL);
-    s3_erl            <= s2_erl;
+    s3_far_new <= s2_far;
+    s3_far_block <= s2_far_block;
+    s3_far_active <= (s2_far >= ACTIVE_LEVEL);
+    s3_z_loud <= (s2_z >= ACTIVE_LEVEL);
+    s3_erl <= s2_erl;
     s3_qf_floor       <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - {{(S_W - MARGIN_W) {1'b0}}, s2_path_margin};
-    s3_qf_decay       <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - 16'd1;
+    s3_qf_decay <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - 16'd1;
   end
 
   // Far-end log is ready in cycle 6
@@ -323,49 +323,49 @@ module slec_dtd_beat #(
     end else begin
       s4_valid <= s3_valid;
     end
-    s4_channel       <= s3_channel;
-    s4_x             <= s3_x;
-    s4_z             <= s3_z;
+    s4_channel <= s3_channel;
+    s4_x <= s3_x;
+    s4_z <= s3_z;
     s4_tone_disabled <= s3_tone_disabled;
-    s4_bg_seen       <= s3_bg_seen;
-    s4_pending       <= s3_pending;
-    s4_word          <= s3_word;
-    s4_near_hold     <= s3_near_hold;
-    s4_path_margin   <= s3_path_margin;
-    s4_far_new       <= s3_far_new;
-    s4_far_block     <= s3_far_block;
-    s4_far_active    <= s3_far_active;
-    s4_z_loud        <= s3_z_loud;
+    s4_bg_seen <= s3_bg_seen;
+    s4_pending <= s3_pending;
+    s4_word <= s3_word;
+    s4_near_hold <= s3_near_hold;
+    s4_path_margin <= s3_path_margin;
+    s4_far_new <= s3_far_new;
+    s4_far_block <= s3_far_block;
+    s4_far_active <= s3_far_active;
+    s4_z_loud <= s3_z_loud;
     s4_erl_near      <= {{(S_W - ERL_W) {1'b0}}, s3_erl} - {{(S_W - MARGIN_W) {1'b0}}, s3_near_threshold};
-    s4_qf_floor      <= s3_qf_floor;
-    s4_qf_decay      <= s3_qf_decay;
+    s4_qf_floor <= s3_qf_floor;
+    s4_qf_decay <= s3_qf_decay;
   end
 
-  wire [LOG_W-1:0] s4_lzp = s4_word[ST_LZP_LSB+:LOG_W];
+  wire [   LOG_W-1:0] s4_lzp = s4_word[ST_LZP_LSB+:LOG_W];
 
   // ===========================================================================
   // Cycle 5: path-change comparisons
   // ===========================================================================
-  reg                s5_valid;
-  reg [    CH_W-1:0] s5_channel;
-  reg [ LEVEL_W-1:0] s5_x;
-  reg [ LEVEL_W-1:0] s5_z;
-  reg                s5_tone_disabled;
-  reg                s5_bg_seen;
-  reg                s5_pending;
-  reg [ STATE_W-1:0] s5_word;
-  reg [  HOLD_W-1:0] s5_near_hold;
-  reg [MARGIN_W-1:0] s5_path_margin;
-  reg [ LEVEL_W-1:0] s5_far_new;
-  reg [ LEVEL_W-1:0] s5_far_block;
-  reg                s5_far_active;
-  reg                s5_z_loud;
-  reg [   LOG_W-1:0] s5_log_z;
-  reg [     S_W-1:0] s5_near_limit;
-  reg [     S_W-1:0] s5_qf;
-  reg [     S_W-1:0] s5_qb;
-  reg [     S_W-1:0] s5_qf_floor;
-  reg [     S_W-1:0] s5_qf_decay;
+  reg                 s5_valid;
+  reg  [    CH_W-1:0] s5_channel;
+  reg  [ LEVEL_W-1:0] s5_x;
+  reg  [ LEVEL_W-1:0] s5_z;
+  reg                 s5_tone_disabled;
+  reg                 s5_bg_seen;
+  reg                 s5_pending;
+  reg  [ STATE_W-1:0] s5_word;
+  reg  [  HOLD_W-1:0] s5_near_hold;
+  reg  [MARGIN_W-1:0] s5_path_margin;
+  reg  [ LEVEL_W-1:0] s5_far_new;
+  reg  [ LEVEL_W-1:0] s5_far_block;
+  reg                 s5_far_active;
+  reg                 s5_z_loud;
+  reg  [   LOG_W-1:0] s5_log_z;
+  reg  [     S_W-1:0] s5_near_limit;
+  reg  [     S_W-1:0] s5_qf;
+  reg  [     S_W-1:0] s5_qb;
+  reg  [     S_W-1:0] s5_qf_floor;
+  reg  [     S_W-1:0] s5_qf_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -394,31 +394,31 @@ module slec_dtd_beat #(
     s5_qf_decay      <= s4_qf_decay;
   end
 
-  wire [S_W-1:0] s5_gain = s5_qb - s5_qf;
+  wire [    S_W-1:0] s5_gain = s5_qb - s5_qf;
 
   // ===========================================================================
   // Cycle 6: comparisons against the far-end log
   // ===========================================================================
   reg                s6_valid;
-  reg [   CH_W-1:0] s6_channel;
-  reg [LEVEL_W-1:0] s6_x;
-  reg [LEVEL_W-1:0] s6_z;
-  reg               s6_tone_disabled;
-  reg               s6_bg_seen;
-  reg               s6_pending;
-  reg [STATE_W-1:0] s6_word;
-  reg [ HOLD_W-1:0] s6_near_hold;
-  reg [LEVEL_W-1:0] s6_far_new;
-  reg [LEVEL_W-1:0] s6_far_block;
-  reg               s6_far_active;
-  reg               s6_z_loud;
-  reg [  LOG_W-1:0] s6_log_z;
-  reg [    S_W-1:0] s6_near_limit;
-  reg [   QF_W-1:0] s6_qf;
-  reg               s6_qf_dropped;
-  reg               s6_bg_better;
-  reg               s6_qf_above;
-  reg [   QF_W-1:0] s6_qf_decay;
+  reg  [   CH_W-1:0] s6_channel;
+  reg  [LEVEL_W-1:0] s6_x;
+  reg  [LEVEL_W-1:0] s6_z;
+  reg                s6_tone_disabled;
+  reg                s6_bg_seen;
+  reg                s6_pending;
+  reg  [STATE_W-1:0] s6_word;
+  reg  [ HOLD_W-1:0] s6_near_hold;
+  reg  [LEVEL_W-1:0] s6_far_new;
+  reg  [LEVEL_W-1:0] s6_far_block;
+  reg                s6_far_active;
+  reg                s6_z_loud;
+  reg  [  LOG_W-1:0] s6_log_z;
+  reg  [    S_W-1:0] s6_near_limit;
+  reg  [   QF_W-1:0] s6_qf;
+  reg                s6_qf_dropped;
+  reg                s6_bg_better;
+  reg                s6_qf_above;
+  reg  [   QF_W-1:0] s6_qf_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -447,34 +447,34 @@ module slec_dtd_beat #(
     s6_qf_decay      <= s5_qf_decay[QF_W-1:0];
   end
 
-  wire [S_W-1:0] s6_log_far = {{(S_W - LOG_W) {1'b0}}, log_far};
-  wire [S_W-1:0] s6_loss = s6_log_far - {{(S_W - LOG_W) {1'b0}}, s6_log_z};
-  wire [S_W-1:0] s6_loss_max = {{(S_W - ERL_W) {1'b0}}, ERL_MAX};
+  wire [    S_W-1:0] s6_log_far = {{(S_W - LOG_W) {1'b0}}, log_far};
+  wire [    S_W-1:0] s6_loss = s6_log_far - {{(S_W - LOG_W) {1'b0}}, s6_log_z};
+  wire [    S_W-1:0] s6_loss_max = {{(S_W - ERL_W) {1'b0}}, ERL_MAX};
 
   // ===========================================================================
   // Cycle 7: decisions and new state
   // ===========================================================================
-  reg               s7_valid;
-  reg [   CH_W-1:0] s7_channel;
-  reg [LEVEL_W-1:0] s7_x;
-  reg [LEVEL_W-1:0] s7_z;
-  reg               s7_tone_disabled;
-  reg               s7_bg_seen;
-  reg               s7_pending;
-  reg [STATE_W-1:0] s7_word;
-  reg [ HOLD_W-1:0] s7_near_hold;
-  reg [LEVEL_W-1:0] s7_far_new;
-  reg [LEVEL_W-1:0] s7_far_block;
-  reg               s7_far_active;
-  reg               s7_z_loud;
-  reg [  LOG_W-1:0] s7_log_z;
-  reg               s7_near_below;
-  reg [  ERL_W-1:0] s7_loss;
-  reg [   QF_W-1:0] s7_qf;
-  reg               s7_qf_dropped;
-  reg               s7_bg_better;
-  reg               s7_qf_above;
-  reg [   QF_W-1:0] s7_qf_decay;
+  reg                s7_valid;
+  reg  [   CH_W-1:0] s7_channel;
+  reg  [LEVEL_W-1:0] s7_x;
+  reg  [LEVEL_W-1:0] s7_z;
+  reg                s7_tone_disabled;
+  reg                s7_bg_seen;
+  reg                s7_pending;
+  reg  [STATE_W-1:0] s7_word;
+  reg  [ HOLD_W-1:0] s7_near_hold;
+  reg  [LEVEL_W-1:0] s7_far_new;
+  reg  [LEVEL_W-1:0] s7_far_block;
+  reg                s7_far_active;
+  reg                s7_z_loud;
+  reg  [  LOG_W-1:0] s7_log_z;
+  reg                s7_near_below;
+  reg  [  ERL_W-1:0] s7_loss;
+  reg  [   QF_W-1:0] s7_qf;
+  reg                s7_qf_dropped;
+  reg                s7_bg_better;
+  reg                s7_qf_above;
+  reg  [   QF_W-1:0] s7_qf_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
