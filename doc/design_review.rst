@@ -159,3 +159,137 @@ marked "not yet run" is required by the test plan and does not exist yet.
        period is accepted, and each frame keeps its law through send-out.
      - ``test_law_change_at_tick`` in ``dv/tests/top`` (the first frame of
        the new law arrives right after the tick)
+
+The near-end and path-change detector, the residual echo suppressor, the tone
+disabler and their integration into the block were reviewed the same way,
+from the requirements and their specification sections alone. The findings
+that held (N1 to N8) are listed below.
+
+.. list-table:: Review findings for the detector, NLP and tone disabler
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Send-out TREADY falls while the last frames of a period are still
+       ahead of slec_nlp and stays low across the next tick. The last frame
+       is taken into the NLP input register, so fg_done pulses and PROCESS
+       and BOUNDARY end with the frame not yet issued. The next COMMIT
+       writes that channel's configuration and snapshot, and on a new call
+       its reset state, before the frame reads them. With one or two enabled
+       channels the next frame of the same channel is issued two or four
+       cycles later and reads the state before the write-back.
+     - High
+     - slec_nlp reports idle when no accepted frame waits for its issue or
+       write-back, and ``process_done`` takes it together with fg and bg. A
+       stalled send-out then holds PROCESS and is handled as an overrun.
+     - A ``dv/tests/top`` overrun test that ends PROCESS under the stall and
+       checks send-out against the model, at 8 and at 2 enabled channels
+       (not yet run)
+   * - N2
+     - NEAR_GATE is 1 and one frame of an otherwise qualifying interval has
+       ``near_end`` set. Interface section 6.7 says the interval does not
+       qualify, but the pass of microarchitecture section 7.4 has no
+       near-end, tone-disabled or path-change term and section 7.2 still
+       takes ``ingress_fst``. A model written from section 7 transfers where
+       the RTL must not. Neither section says whether a path change in a
+       pass that ends an interval with (iii) failed leaves HG at HANG or
+       at zero.
+     - Medium
+     - Section 7 takes ``dtd_fst`` and stores the near-end, tone-disabled
+       and path-change bits of the period beside the levels. A near-end
+       frame with NEAR_GATE set or a tone-disabled frame sets SP. A path
+       change clears h before the interval-end update, so a failure of
+       (iii) in the same pass still loads HANG.
+     - ``dv/tests/xfer`` cases for each of the three rules against the model
+       (not yet run)
+   * - N3
+     - A steady tone 32 to 60 Hz from TONE_FREQ (2,140 Hz at -20 dBm0, no
+       phase reversal) with the reset settings and REVERSAL set. It passes
+       the in-band and purity tests, and its drift of more than 90 degrees
+       over 8 ms passes the reversal test at each block end outside HOLD.
+       Worked through microarchitecture sections 13.3 to 13.6, the channel
+       qualifies at frame 299 and is tone-disabled from the next frame.
+     - Medium
+     - Take a reversal at a block end only when the tone was steady two
+       block ends earlier (A and S1 within 45 degrees, kept as two bits of
+       history per stream). A tone more than about 31 Hz off then never
+       counts as steady. The outcome table of interface section 6.9 gains
+       the 32 to 60 Hz case.
+     - A ``dv/tests/tone`` case with steady tones 25 to 70 Hz off
+       TONE_FREQ on either stream (not yet run)
+   * - N4
+     - Receive-in carries white or 300 to 3,400 Hz noise at -48 dBm0. The
+       peak-held far level stays at or above 512 in 99% of frames, so NOISE
+       is updated in about one frame in a hundred and reaches about a tenth
+       of the send-in level after 1 s. At -46 dBm0 it stays at zero.
+       Suppressed frames then carry almost no comfort noise. A call that
+       opens in far-end talk gives the same result until the far end pauses
+       for about 1 s.
+     - Medium
+     - Base the estimator's quiet test on a level relative to the estimate
+       instead of the fixed 512 on the peak hold, for example by tracking el
+       in every frame without a declared near end with the same slow rise
+       and fast fall.
+     - A ``dv/tests/nlp`` case with receive-in noise at -48 dBm0 and send-in
+       noise at -60 dBm0, comfort noise within 2 dB after 1 s (not yet run)
+   * - N5
+     - Far-end talk at -10 dBm0 on a 15 dB ERL path stops and near-end
+       speech at -30 dBm0 starts at once. FL falls only 4.4 dB per 128
+       frames, so far stays set and the level test holds. The ERL estimate
+       climbs on the undeclared speech, and the near end is declared after
+       about 140 to 190 frames, after which SUP holds RELEASE frames more.
+       About 170 to 220 ms of near-end speech is replaced by comfort noise,
+       while interface section 6.8 states a hold of RELEASE frames (32)
+       after the far end stops.
+     - Medium
+     - slec_dtd sends a far-active bit on ``dtd_fst`` that stays set for one
+       tail length after the last frame with X at or above 512, and slec_nlp
+       uses it for far. The hold then ends within one tail plus RELEASE
+       frames, and section 6.8 states that bound.
+     - A ``dv/tests/nlp`` case of far-end talk followed by near-end speech,
+       suppressed frames counted against the model and the bound (not yet
+       run)
+   * - N6
+     - Every channel has FG-valid set and NEW_CALL is written to all 512
+       (a trunk re-seizure). The apply pass clears FG-valid and park-valid
+       of one channel per cycle with no backpressure, so 512 changes of
+       ST_STATE bits 3 and 4 appear in 512 cycles. Section 9 has no
+       statistics port and no rule to hold or retry them, so the value of
+       those bits after the new calls is not specified.
+     - Medium
+     - slec_mem keeps the reported value of both bits per channel in flops
+       and offers one changed channel per cycle on its statistics port from
+       a scan, as slec_tone does with its reported bits. Section 9 gives the
+       port and a bound on the report delay.
+     - A ``dv/tests/mem`` case with a new call on every channel and a
+       stalled statistics port, and a top-level ST_STATE check (not yet run)
+   * - N7
+     - Sections 8.2 and 8.4 give slec_sched one class input with
+       ``cls_source``, while slec_xfer, slec_dtd and slec_tone each drive a
+       class port and only slec_xfer drives ``cls_source``. slec_top holds
+       wiring only, so the block cannot be connected as written. Section 1
+       lists none of the three units, and section 4.8 still connects
+       slec_fg to slec_egress.
+     - Low
+     - Three class ports on slec_sched with the source set by the port and a
+       fixed priority among them. Sections 1, 4.8 and 4.12 show slec_nlp
+       on the cancelled-frame stream and the frame-state chain.
+     - make elab of both builds, and a ``dv/tests/sched`` case with updates
+       on all three ports in one cycle (not yet run)
+   * - N8
+     - One enabled channel on a new call, so FG-valid is clear. Its ingress
+       beat is the last of the FRAME pass and its ``dtd_fst`` beat reaches
+       slec_nlp 11 cycles later, after PROCESS can have started. slec_fg can
+       offer that channel's frame a few cycles after ``seq_process_start``,
+       because it skips the convolution. No section orders the snapshot
+       write before the frame's read.
+     - Low
+     - ``hist_done`` waits until slec_tone and slec_dtd hold no beat, which
+       adds 11 cycles to COMMIT.
+     - A ``dv/tests/top`` case with a single enabled channel on a new call,
+       send-out against the model (not yet run)
