@@ -467,6 +467,12 @@ bypassed frame. On a converged channel in far-end single talk, the comfort
 noise power after 1 s of background noise is within 2 dB of the send-in
 background noise power.
 
+A frame held in the NLP by a stalled send-out port keeps PROCESS running,
+because the period ends only when the NLP is empty. A stall that outlasts the
+period is therefore an overrun (section 5.4), and the frame is still
+processed and sent with the configuration and detector state of its own
+period.
+
 The statistics are listed below. They sit in the second per-channel
 statistics block at 0x30000 + 32c.
 

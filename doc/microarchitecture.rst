@@ -2105,6 +2105,9 @@ fg_cf_*                        in   Cancelled frame from slec_fg
                                     (section 4.8), ``fg_cf_ready`` out
 cf_*                           out  Cancelled frame to slec_egress
                                     (section 4.8), ``cf_ready`` in
+fg_done                 1      in   End of PROCESS pulse from slec_fg
+nlp_done                1      out  End of PROCESS pulse to slec_sched
+                                    (section 12.8)
 stat_valid              1      out  Statistics update (section 4.10)
 stat_ready              1      in   Statistics update accepted
 stat_channel            CH     out  Channel of the update
@@ -2279,7 +2282,8 @@ three RAMs, so ``fg_cf_ready`` returns one cycle after each issue and the unit
 takes at most one frame every two cycles. Two frames of one channel must be
 at least six cycles apart, because the second would read the state before
 the first has written it. This always holds, because slec_fg sends each
-channel once per period.
+channel once per period and PROCESS ends only after the write-back of every
+frame (section 12.8).
 
 The stream waits in the cases listed below.
 
@@ -2302,6 +2306,56 @@ issued while a reset waits. The output queue holds four frames, counted from
 the issue, and the statistics queue holds the updates of four frames. With
 every output ready, a frame accepted in cycle t is issued in cycle t + 1 and
 is offered on ``cf_*`` in cycle t + 7.
+
+12.8 End of PROCESS
+-------------------
+
+slec_top routes the done pulse of slec_fg through the unit, and the
+sequencer takes ``nlp_done`` in place of ``fg_done`` in ``process_done``.
+PROCESS therefore ends only when no frame of the period is left in the NLP.
+
+The unit is empty when the input register holds no frame and the output
+queue holds no entry. An entry is counted from its issue until slec_egress
+takes it, and it is offered only after its state word has been written back,
+so an empty unit has finished every frame it accepted. ``nlp_done`` is high
+for one cycle, in the first cycle in which the unit is empty after an
+``fg_done`` pulse in an earlier cycle. The delays are listed below.
+
+============================================ ================================
+Case                                         ``nlp_done``
+============================================ ================================
+Unit empty in cycle t + 1 (``fg_done`` in t) Cycle t + 1
+Last frame taken by slec_egress in cycle u,  Cycle u + 1
+after ``fg_done``
+============================================ ================================
+
+Every ``fg_done`` is answered by exactly one ``nlp_done``. A second
+``fg_done`` must not arrive before that answer, which holds because slec_fg
+pulses once per PROCESS and the next PROCESS starts only after it.
+
+While ``cf_ready`` is low the unit takes at most five frames, four counted in
+the output queue and one in the input register, and then holds
+``fg_cf_ready`` low, which stalls slec_fg. In both cases PROCESS cannot end,
+so a send-out stall that outlasts the period holds the next tick and is
+handled as an overrun (section 5.4 of the Stint-LEC Interface
+Specification). A frame that waits in the unit is never reached by the
+config, snapshot or state-reset writes of the next COMMIT.
+
+The unit orders a snapshot write and a frame read of the same channel only by
+the cycle in which they happen. A ``dtd_fst`` write wins over a read in the
+same cycle, and a read issued in any later cycle returns the new word. The
+unit does not hold a frame back until the snapshot of its period has
+arrived. The snapshot that a frame reads is the one of its own period for
+two reasons:
+
+* COMMIT ends only after slec_tone and slec_dtd have delivered their last
+  beat, so every ``dtd_fst`` write of a period comes before the first frame
+  of that period.
+* PROCESS ends only at ``nlp_done``, so every frame of a period has read its
+  words before the next COMMIT writes them.
+
+The config word from the apply broadcast and the state resets of a new call
+or tail change follow the same order.
 
 13. Tone disabler
 =================

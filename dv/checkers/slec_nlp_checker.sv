@@ -29,6 +29,8 @@ module slec_nlp_checker #(
     input wire [     1:0] cf_law,
     input wire            cf_bypass,
     input wire            cf_mute,
+    input wire            fg_done,
+    input wire            nlp_done,
     input wire            stat_valid,
     input wire            stat_ready,
     input wire [CH_W-1:0] stat_channel,
@@ -37,6 +39,7 @@ module slec_nlp_checker #(
     input wire            issue,
     input wire            rule_valid,
     input wire            state_clear,
+    input wire            pipe_busy,
     input wire [     3:0] reset_count_reg,
     input wire [     2:0] stat_reserved_reg,
     input wire [     2:0] stat_count,
@@ -182,6 +185,34 @@ module slec_nlp_checker #(
   assert property (@(posedge clk) disable iff (off)
         out_take && cf_bypass && !head_bypass |-> cf_data == head_data);
 
+  // -------------------------------------------------------------------------
+  // End of PROCESS
+  // -------------------------------------------------------------------------
+  // owed_reg is set by fg_done and cleared by the nlp_done that answers it.
+  reg owed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_reg <= 1'b0;
+    end else begin
+      owed_reg <= fg_done || (owed_reg && !nlp_done);
+    end
+  end
+
+  a_done_answers :
+  assert property (@(posedge clk) disable iff (off) nlp_done |-> owed_reg);
+
+  a_done_empty :
+  assert property (@(posedge clk) disable iff (off)
+        nlp_done |-> ghost_count_reg == 4'd0 && !pipe_busy);
+
+  a_done_prompt :
+  assert property (@(posedge clk) disable iff (off)
+        owed_reg && ghost_count_reg == 4'd0 |-> nlp_done);
+
+  a_fg_done_spacing :
+  assert property (@(posedge clk) disable iff (off) fg_done |-> !owed_reg || nlp_done);
+
 endmodule
 
 bind slec_nlp slec_nlp_checker #(
@@ -210,6 +241,8 @@ bind slec_nlp slec_nlp_checker #(
     .cf_law           (cf_law),
     .cf_bypass        (cf_bypass),
     .cf_mute          (cf_mute),
+    .fg_done          (fg_done),
+    .nlp_done         (nlp_done),
     .stat_valid       (stat_valid),
     .stat_ready       (stat_ready),
     .stat_channel     (stat_channel),
@@ -218,6 +251,7 @@ bind slec_nlp slec_nlp_checker #(
     .issue            (issue),
     .rule_valid       (rule_valid),
     .state_clear      (state_clear),
+    .pipe_busy        (pipe_busy),
     .reset_count_reg  (reset_count_reg),
     .stat_reserved_reg(stat_reserved_reg),
     .stat_count       (stat_count),

@@ -47,6 +47,7 @@ module slec_nlp #(
     input  wire [  `SLEC_LAW_W-1:0] fg_cf_law,
     input  wire                     fg_cf_bypass,
     input  wire                     fg_cf_mute,
+    input  wire                     fg_done,
 
     output wire                     cf_valid,
     input  wire                     cf_ready,
@@ -57,6 +58,7 @@ module slec_nlp #(
     output wire [  `SLEC_LAW_W-1:0] cf_law,
     output wire                     cf_bypass,
     output wire                     cf_mute,
+    output wire                     nlp_done,
 
     output wire                       stat_valid,
     input  wire                       stat_ready,
@@ -433,9 +435,9 @@ module slec_nlp #(
   // -------------------------------------------------------------------------
   // Output buffer
   // -------------------------------------------------------------------------
-  // verilator lint_off UNUSEDSIGNAL
-  // The queue counts are read by the bound checker.
   wire [ OUT_COUNT_W-1:0] out_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // The statistics count is read by the bound checker.
   wire [STAT_COUNT_W-1:0] stat_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -473,6 +475,25 @@ module slec_nlp #(
       .cf_mute      (cf_mute),
       .count        (out_count)
   );
+
+  // -------------------------------------------------------------------------
+  // End of PROCESS
+  // -------------------------------------------------------------------------
+  // fg_done is held back until every accepted frame has left on cf_* and so
+  // has written its state back. The next COMMIT rewrites the config,
+  // snapshot and state words that a waiting frame would still read.
+  reg  done_pending_reg;
+  wire frames_empty = !in_valid_reg && (out_count == {OUT_COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_pending_reg <= 1'b0;
+    end else begin
+      done_pending_reg <= fg_done || (done_pending_reg && !frames_empty);
+    end
+  end
+
+  assign nlp_done = done_pending_reg && frames_empty;
 
   // -------------------------------------------------------------------------
   // Statistics

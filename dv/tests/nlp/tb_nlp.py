@@ -105,6 +105,10 @@ class Harness:
         self.in_reset = False
         self.cycle = 0
         self.accept_cycles = []
+        self.done_request = False
+        self.done_driven = []
+        self.done_seen = []
+        self.done_errors = []
 
     async def start(self):
         self.dut.rst_n.value = 0
@@ -141,6 +145,9 @@ class Harness:
         self.sent.clear()
         self.received.clear()
         self.stats.clear()
+        self.done_request = False
+        self.done_driven.clear()
+        self.done_seen.clear()
 
     def idle_inputs(self):
         dut = self.dut
@@ -159,6 +166,7 @@ class Harness:
         dut.dtd_fst_far_level.value = 0
         dut.dtd_fst_near_end.value = 0
         dut.dtd_fst_path_change.value = 0
+        dut.fg_done.value = 0
         self.idle_frame()
         dut.cf_ready.value = 0
         dut.stat_ready.value = 0
@@ -197,6 +205,23 @@ class Harness:
                 current = None
                 self.idle_inputs()
                 continue
+
+            # nlp_done answers an earlier fg_done with every frame gone
+            if int(dut.nlp_done.value):
+                self.done_seen.append(self.cycle)
+                if len(self.done_seen) > len(self.done_driven):
+                    self.done_errors.append(f"cycle {self.cycle}: nlp_done without fg_done")
+                if len(self.received) != len(self.sent) or int(dut.cf_valid.value):
+                    self.done_errors.append(
+                        f"cycle {self.cycle}: nlp_done with "
+                        f"{len(self.sent) - len(self.received)} frames inside")
+
+            # fg_done one cycle after the last frame was accepted, as slec_fg
+            dut.fg_done.value = 0
+            if self.done_request and current is None and not self.frames:
+                dut.fg_done.value = 1
+                self.done_driven.append(self.cycle)
+                self.done_request = False
 
             # Outputs accepted at the coming edge
             cf_ready = int(self.rng.random() < self.cf_ready_prob)
@@ -277,6 +302,50 @@ class Harness:
         start = len(self.received)
         self.frames.extend(frames)
         await self.wait_idle()
+        return self.received[start:]
+
+
+    async def wait_done(self, count):
+        """Wait until nlp_done has been seen count times in all."""
+        for _ in range(TIMEOUT_CYCLES):
+            if len(self.done_seen) >= count:
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"time-out: nlp_done seen {len(self.done_seen)} of {count} times")
+
+    async def period_done(self, configs, beats, frames, new_call=(), stall_last=0, hold=0):
+        """One COMMIT and one PROCESS that ends at nlp_done, as the sequencer
+        will. With stall_last, the other frames leave first, cf_ready then
+        falls, and the last stall_last frames are sent into the stalled unit
+        and held there for hold cycles after fg_done."""
+        for c in range(self.channels):
+            if configs[c] is not None:
+                self.applies.append({"channel": c, "cfg": configs[c],
+                                     "new_call": c in new_call})
+        self.beats.extend(beats)
+        while self.applies or self.beats:
+            await RisingEdge(self.dut.clk)
+        start = len(self.received)
+        goal = len(self.done_seen) + 1
+        split = len(frames) - stall_last
+        self.frames.extend(frames[:split])
+        if stall_last:
+            while len(self.sent) < start + split or len(self.received) < len(self.sent):
+                await RisingEdge(self.dut.clk)
+            self.cf_ready_prob = 0.0
+            self.frames.extend(frames[split:])
+        self.done_request = True
+        if stall_last:
+            while self.done_request:
+                await RisingEdge(self.dut.clk)
+            assert len(self.sent) - len(self.received) == stall_last, \
+                "fg_done before the stalled frames were taken"
+            for _ in range(hold):
+                await RisingEdge(self.dut.clk)
+            assert len(self.done_seen) < goal, "nlp_done while send-out was stalled"
+            self.cf_ready_prob = 1.0
+        await self.wait_done(goal)
+        assert not self.done_errors, self.done_errors[0]
         return self.received[start:]
 
 
@@ -592,3 +661,92 @@ async def random_traffic(dut):
                 f"channel {c}: bypass"
     clipped = [i for _, i, _ in h.stats if i == STAT_NEAR_CLIPPED]
     dut._log.info("%d near-end frames clipped in the hangover", len(clipped))
+
+
+@cocotb.test()
+async def stall_at_stream_end(dut):
+    """Send-out stalled across the end of the frame stream with the last
+    frame still in the input register: nlp_done waits for it, and the next
+    COMMIT cannot reach a waiting frame."""
+    h = Harness(dut, cocotb.RANDOM_SEED + 9)
+    await h.start()
+    h.valid_prob = 0.8
+    h.stat_ready_prob = 0.7
+    suppress = [cfg_word(attack=0)] * h.channels
+    passing = [cfg_word(nlp=0)] * h.channels
+
+    # All channels, then one and two, with the next COMMIT right after done
+    for active in (range(h.channels), range(1), range(2)):
+        active = list(active)
+        configs = [suppress[c] if c in active else None for c in range(h.channels)]
+        beats = [beat(c, far=FAR_LOUD) for c in active]
+        frames = [frame(c, small_frame(h.rng)) for c in active]
+        got = await h.period_done(configs, beats, frames, stall_last=min(5, len(active)),
+                                  hold=300)
+        assert [g["channel"] for g in got] == active
+        for s, g in zip(frames, got):
+            assert suppressed(s, g), f"channel {s['channel']}: stalled frame not suppressed"
+
+        # New call, NLP clear and the far end silent: passes unchanged
+        configs = [passing[c] if c in active else None for c in range(h.channels)]
+        beats = [beat(c) for c in active]
+        frames = [frame(c, small_frame(h.rng)) for c in active]
+        got = await h.period_done(configs, beats, frames, new_call=set(active),
+                                  stall_last=1, hold=50)
+        for s, g in zip(frames, got):
+            assert g["data"] == s["data"], f"channel {s['channel']}: NLP clear but changed"
+        for _ in range(50):
+            await RisingEdge(dut.clk)
+        for c in active:
+            states = [v & STATE_SUPPRESS for v in stats_of(h, c, STAT_STATE)]
+            assert states[-1:] == [0], f"channel {c}: STATE after the new call {states}"
+
+    assert len(h.done_seen) == len(h.done_driven) == 6
+
+
+@cocotb.test()
+async def state_order_across_periods(dut):
+    """One or two channels with ATTACK 1 and a stall at every stream end:
+    each frame reads the state its predecessor wrote, so the second frame
+    of a channel is the first suppressed one."""
+    h = Harness(dut, cocotb.RANDOM_SEED + 10)
+    await h.start()
+    for active in (range(1), range(2)):
+        active = list(active)
+        configs = [cfg_word(attack=1) if c in active else None for c in range(h.channels)]
+        history = {c: [] for c in active}
+        for n in range(4):
+            beats = [beat(c, far=FAR_LOUD) for c in active]
+            frames = [frame(c, small_frame(h.rng)) for c in active]
+            got = await h.period_done(configs, beats, frames,
+                                      new_call=set(active) if n == 0 else (),
+                                      stall_last=len(active), hold=20 + 10 * n)
+            for s, g in zip(frames, got):
+                history[s["channel"]].append(suppressed(s, g))
+        for c in active:
+            assert history[c] == [False, True, True, True], f"channel {c}: {history[c]}"
+
+
+@cocotb.test()
+async def done_without_frames(dut):
+    """A period with no enabled channel: nlp_done follows fg_done at once,
+    exactly once, and a frame stream under random backpressure still ends
+    with exactly one nlp_done per fg_done."""
+    h = Harness(dut, cocotb.RANDOM_SEED + 11)
+    await h.start()
+    for _ in range(3):
+        await h.period_done([None] * h.channels, [], [])
+        assert h.done_seen[-1] - h.done_driven[-1] <= 2, "nlp_done late on an empty period"
+    h.cf_ready_prob = 0.4
+    h.stat_ready_prob = 0.5
+    h.valid_prob = 0.7
+    configs = [cfg_word(attack=0)] * h.channels
+    for _ in range(10):
+        beats = [beat(c, far=FAR_LOUD) for c in range(h.channels)]
+        frames = [frame(c, small_frame(h.rng)) for c in range(h.channels)]
+        got = await h.period_done(configs, beats, frames)
+        assert len(got) == h.channels
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+    assert len(h.done_seen) == len(h.done_driven) == 13
+    assert not h.done_errors, h.done_errors[0]
