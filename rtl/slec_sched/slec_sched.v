@@ -131,6 +131,25 @@ module slec_sched #(
   end
 
   // -------------------------------------------------------------------------
+  // History pass completion
+  // -------------------------------------------------------------------------
+  // The end of a history pass is delayed by the depth of the frame-state chain
+  // (tone disabler and detector, 11 cycles), so that PROCESS starts only after
+  // the NLP has stored every frame beat of the period.
+  localparam HIST_DRAIN = 16;
+
+  reg  [HIST_DRAIN-1:0] hist_done_delay_reg;
+  wire                  hist_done_drained = hist_done_delay_reg[HIST_DRAIN-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hist_done_delay_reg <= {HIST_DRAIN{1'b0}};
+    end else begin
+      hist_done_delay_reg <= {hist_done_delay_reg[HIST_DRAIN-2:0], hist_done};
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Sequencer
   // -------------------------------------------------------------------------
   slec_sched_seq u_seq (
@@ -160,7 +179,7 @@ module slec_sched #(
       .seq_lost            (seq_lost),
       .rx_done             (rx_done),
       .apply_done          (apply_done),
-      .hist_done           (hist_done),
+      .hist_done           (hist_done_drained),
       .process_done        (seq_process_done),
       .boundary_done       (alloc_done)
   );
