@@ -7,7 +7,8 @@ from .echo import EchoPath, sparse_echo_path
 from .mix import DoubleTalk, double_talk, frames_of, to_int16
 from .noise import band_limited_noise, level_to_rms
 from .speech import speech_like
+from .tone import answer_tone, dbm0_to_peak, first_reversal, tone
 
 __all__ = ["EchoPath", "sparse_echo_path", "DoubleTalk", "double_talk",
            "frames_of", "to_int16", "band_limited_noise", "level_to_rms",
-           "speech_like"]
+           "speech_like", "tone", "answer_tone", "dbm0_to_peak", "first_reversal"]

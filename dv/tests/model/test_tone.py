@@ -1,0 +1,299 @@
+# =============================================================================
+# test_tone.py
+# Tone disabler model against the stated detection outcomes
+# =============================================================================
+
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+import signals  # noqa: E402
+from signals.mix import frames_of, to_int16  # noqa: E402
+from slecmodel import SlecModel  # noqa: E402
+from slecmodel import codec  # noqa: E402
+from slecmodel import regmap as rm  # noqa: E402
+from slecmodel.tone import (COSINE, STATE_TONE_DISABLED, STATE_TONE_PRESENT,  # noqa: E402
+                            TONE_FREQ_RESET, TONE_RELEASE_RESET, ToneConfig,
+                            ToneDisabler)
+
+SAMPLE_RATE = 8000
+FRAMES_PER_MS = 1
+START = 803
+LENGTH = 2 * SAMPLE_RATE
+
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+def run_channel(x, z=None, config=None, frequency=TONE_FREQ_RESET,
+                release=TONE_RELEASE_RESET, unit=None):
+    """Frames of one channel through the model; returns the outcomes."""
+    unit = unit or ToneDisabler(1)
+    config = config or ToneConfig()
+    z = np.zeros(len(x)) if z is None else z
+    outcomes = []
+    for x_frame, z_frame in zip(frames_of(to_int16(x)), frames_of(to_int16(z))):
+        unit.apply_pass(frequency, release)
+        outcomes.append(unit.frame(0, x_frame, z_frame, config))
+        unit.class_fifo.drain()
+        unit.state_fifo.drain()
+    return outcomes
+
+
+def disabled_frames(outcomes):
+    return np.flatnonzero([o.disabled for o in outcomes])
+
+
+def first_disabled(outcomes):
+    frames = disabled_frames(outcomes)
+    return int(frames[0]) if len(frames) else None
+
+
+def frame_of(sample):
+    return sample // 8
+
+
+# -----------------------------------------------------------------------------
+# Reference table
+# -----------------------------------------------------------------------------
+def test_reference_table():
+    rows = {
+        0: (127, 127, 127, 127, 126, 126, 126, 125, 125, 124, 123, 122, 122),
+        13: (121, 120, 118, 117, 116, 115, 113, 112, 111, 109, 107, 106, 104),
+        26: (102, 100, 98, 96, 94, 92, 90, 88, 85, 83, 81, 78, 76),
+        39: (73, 71, 68, 65, 63, 60, 57, 54, 51, 49, 46, 43, 40),
+        52: (37, 34, 31, 28, 25, 22, 19, 16, 12, 9, 6, 3, 0),
+    }
+    for first, values in rows.items():
+        assert COSINE[first:first + 13] == values
+    for i in range(1, 128):
+        assert COSINE[128 - i] == -COSINE[i]
+        assert COSINE[256 - i] == COSINE[i]
+    for i in range(256):
+        exact = 127 * math.cos(2 * math.pi * i / 256)
+        assert abs(abs(exact - math.floor(exact)) - 0.5) > 0.001
+
+
+# -----------------------------------------------------------------------------
+# Answer tone
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("level", [-31.0, -20.0, -10.0, -3.0])
+@pytest.mark.parametrize("stream", ["x", "z"])
+@pytest.mark.parametrize("start", [START, START + 13, START + 27])
+def test_answer_tone(level, stream, start):
+    tone = signals.answer_tone(LENGTH, level, start=start)
+    outcomes = run_channel(tone) if stream == "x" else run_channel(np.zeros(LENGTH), tone)
+    reversal = frame_of(signals.first_reversal(start))
+    first = first_disabled(outcomes)
+    assert first is not None, "answer tone never disabled the channel"
+    assert 2 <= first - reversal <= 10, f"disabled {first - reversal} ms after the reversal"
+    assert all(o.disabled for o in outcomes[first:])
+
+
+@pytest.mark.parametrize("offset", [-15.0, 15.0])
+@pytest.mark.parametrize("degrees", [155.0, 205.0])
+def test_answer_tone_tolerance(offset, degrees):
+    tone = signals.answer_tone(LENGTH, -31.0, start=START, frequency=2100.0 + offset,
+                               reversal_degrees=degrees)
+    reversal = frame_of(signals.first_reversal(START))
+    first = first_disabled(run_channel(tone))
+    assert first is not None and 2 <= first - reversal <= 10
+
+
+# -----------------------------------------------------------------------------
+# Tone without reversals
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("offset", [-21.0, 0.0, 21.0])
+def test_tone_without_reversals(offset):
+    tone = signals.tone(LENGTH, 2100.0 + offset, -20.0, start=START)
+    assert first_disabled(run_channel(tone)) is None
+    first = first_disabled(run_channel(tone, config=ToneConfig(reversal=False)))
+    assert first is not None
+    assert 296 <= first - frame_of(START) <= 304
+
+
+# -----------------------------------------------------------------------------
+# Signals that never disable
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("frequency", [2030.0, 2170.0, 1000.0, 3000.0])
+def test_off_frequency(frequency):
+    tone = signals.tone(LENGTH, frequency, -10.0, start=START, reversal_ms=450.0)
+    assert first_disabled(run_channel(tone, tone, ToneConfig(reversal=False))) is None
+
+
+def test_below_level():
+    tone = signals.answer_tone(LENGTH, -40.5, start=START)
+    assert first_disabled(run_channel(tone, tone, ToneConfig(reversal=False))) is None
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_speech_and_noise(seed):
+    rng = np.random.default_rng(900 + seed)
+    length = 4 * SAMPLE_RATE
+    speech, _ = signals.speech_like(rng, length, -15.0)
+    noise = signals.band_limited_noise(rng, length, -15.0)
+    assert first_disabled(run_channel(speech, noise, ToneConfig(reversal=False))) is None
+    assert first_disabled(run_channel(noise, speech, ToneConfig(reversal=False))) is None
+
+
+# -----------------------------------------------------------------------------
+# Release
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("release_time", [250, 40, 13])
+def test_release_after_silence(release_time):
+    stop = 8 * 1000
+    tone = signals.answer_tone(LENGTH, -20.0, start=START, stop=stop)
+    release = 1800 | (release_time << 16)
+    outcomes = run_channel(tone, release=release)
+    frames = disabled_frames(outcomes)
+    assert len(frames) and frames[-1] + 1 < len(outcomes)
+    assert frames[-1] - frames[0] + 1 == len(frames), "disabled state was not continuous"
+    assert frames[-1] + 1 == frame_of(stop) + release_time
+
+
+# The in-band test spans two blocks and PRESENT survives two failing blocks,
+# so a release time this short is followed by short detections until the tone
+# has been gone for three blocks.
+@pytest.mark.parametrize("release_time", [0, 1])
+def test_short_release_time(release_time):
+    stop = 8 * 1000
+    tone = signals.answer_tone(LENGTH, -20.0, start=START, stop=stop)
+    outcomes = run_channel(tone, release=1800 | (release_time << 16))
+    frames = disabled_frames(outcomes)
+    assert not outcomes[frame_of(stop) + 1].disabled
+    assert frames[-1] < frame_of(stop) + 16
+
+
+def test_no_release_while_noisy():
+    rng = np.random.default_rng(77)
+    tone = signals.answer_tone(LENGTH, -20.0, start=START, stop=8 * 1000)
+    noise = signals.band_limited_noise(rng, LENGTH, -30.0)
+    outcomes = run_channel(tone, noise)
+    assert first_disabled(outcomes) is not None
+    assert outcomes[-1].disabled
+
+
+# -----------------------------------------------------------------------------
+# Second programmed frequency
+# -----------------------------------------------------------------------------
+def test_second_frequency():
+    frequency = round(1100.0 * 8.192)
+    config = ToneConfig(reversal=False)
+    fax = signals.tone(LENGTH, 1100.0, -20.0, start=START)
+    first = first_disabled(run_channel(fax, config=config, frequency=frequency))
+    assert first is not None and 296 <= first - frame_of(START) <= 304
+    answer = signals.answer_tone(LENGTH, -20.0, start=START)
+    assert first_disabled(run_channel(answer, config=config, frequency=frequency)) is None
+
+
+# -----------------------------------------------------------------------------
+# Channel controls
+# -----------------------------------------------------------------------------
+def test_tone_bit_clear():
+    tone = signals.answer_tone(LENGTH, -20.0, start=START)
+    outcomes = run_channel(tone, config=ToneConfig(enable=False))
+    assert first_disabled(outcomes) is None
+    assert not any(o.present or o.class_offer or o.state_offer for o in outcomes)
+
+
+def test_new_call_restarts_detection():
+    tone = signals.tone(LENGTH, 2100.0, -20.0, start=START)
+    config = ToneConfig(reversal=False)
+    unit = ToneDisabler(1)
+    outcomes = []
+    restart = 600
+    for index, frame in enumerate(frames_of(to_int16(tone))):
+        unit.apply_pass(TONE_FREQ_RESET, TONE_RELEASE_RESET)
+        if index == restart:
+            unit.restart(0)
+        outcomes.append(unit.frame(0, frame, [0] * 8, config))
+    frames = disabled_frames(outcomes)
+    assert frames[0] - frame_of(START) in range(296, 305)
+    assert not outcomes[restart].disabled
+    again = [f for f in frames if f > restart]
+    assert again and 296 <= again[0] - restart <= 308
+
+
+def test_tone_en_zero():
+    tone = signals.answer_tone(LENGTH, -10.0, start=START)
+    outcomes = run_channel(tone, tone, unit=ToneDisabler(1, built=False))
+    assert not any(o.disabled or o.class_offer or o.state_offer for o in outcomes)
+
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+def test_reports_follow_state():
+    tone = signals.answer_tone(LENGTH, -20.0, start=START, stop=8 * 1000)
+    outcomes = run_channel(tone)
+    classes = [(i, o.class_offer) for i, o in enumerate(outcomes) if o.class_offer]
+    states = [(i, o.state_offer[2]) for i, o in enumerate(outcomes) if o.state_offer]
+    first = first_disabled(outcomes)
+    last = int(disabled_frames(outcomes)[-1])
+    assert classes == [(first - 1, (0, 0, 0)), (last, (0, 0, 1))]
+    values = [value for _, value in states]
+    assert values[0] == STATE_TONE_PRESENT
+    assert STATE_TONE_PRESENT | STATE_TONE_DISABLED in values
+    assert values[-1] == 0
+
+
+def test_full_queue_retries():
+    tone = signals.tone(LENGTH, 2100.0, -20.0, start=START)
+    config = ToneConfig(reversal=False)
+    channels = 6
+    unit = ToneDisabler(channels)
+    accepted = {}
+    for index, frame in enumerate(frames_of(to_int16(tone))):
+        unit.apply_pass(TONE_FREQ_RESET, TONE_RELEASE_RESET)
+        for channel in range(channels):
+            outcome = unit.frame(channel, frame, [0] * 8, config)
+            if outcome.class_accepted:
+                accepted.setdefault(channel, index)
+        unit.class_fifo.drain()
+        unit.state_fifo.drain()
+    detection = min(accepted.values())
+    assert [accepted[c] for c in range(4)] == [detection] * 4
+    assert [accepted[c] for c in range(4, channels)] == [detection + 1] * 2
+
+
+# -----------------------------------------------------------------------------
+# Block model hook
+# -----------------------------------------------------------------------------
+def test_block_bypass_and_event():
+    model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=4)
+    model.tick()
+    ctrl = rm.ch_ctrl(enable=True, law=codec.LINEAR, hpf=True, tail=1)
+    assert model.write(rm.cfg_addr(2, rm.CH_CTRL), ctrl) is False
+    model.write(rm.IRQ_ENABLE, 1 << rm.IRQ_TONE)
+    tone = to_int16(signals.answer_tone(LENGTH // 2, -20.0, start=START))
+    sent = []
+    for frame in frames_of(tone):
+        words = codec.pack_words(codec.LINEAR, [int(v) for v in frame])
+        silence = codec.pack_words(codec.LINEAR, [0] * 8)
+        for index, (word, quiet) in enumerate(zip(words, silence)):
+            last = index == len(words) - 1
+            model.beat(rm.STREAM_SIN, word, 2, last)
+            model.beat(rm.STREAM_RIN, quiet, 2, last)
+        sent.append(words)
+        model.tick()
+        model.boundary_done()
+    # The enable takes effect at the first tick of the loop, so the first frame
+    # sent is dropped.
+    outputs = [entry.words for entry in model.expected]
+    assert len(outputs) == len(sent) - 1
+    tone_frames = range(frame_of(START) + 1, len(sent))
+    bypassed = [frame for frame in tone_frames if outputs[frame - 1] == sent[frame]]
+    first = frame_of(signals.first_reversal(START))
+    assert bypassed and 2 <= bypassed[0] - first <= 10
+    assert bypassed == list(range(bypassed[0], len(sent)))
+    assert model.irq
+    tone_events = [event for event in model.events if event.code == rm.EV_TONE]
+    assert tone_events == [(rm.STREAM_RIN, rm.EV_TONE, 2)]
+    value, mask, _ = model.read(rm.stat_addr(2, rm.ST_STATE))
+    assert value & mask & (STATE_TONE_PRESENT | STATE_TONE_DISABLED) \
+        == STATE_TONE_PRESENT | STATE_TONE_DISABLED
