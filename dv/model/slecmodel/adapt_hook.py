@@ -4,9 +4,10 @@
 # =============================================================================
 
 from . import regmap as rm
-from .adapt import AdaptSystem, ChannelConfig
+from .adapt import CLS_TONE, AdaptSystem, ChannelConfig
 from .block import SlecModel
 from .codec import FRAME_SAMPLES, encode_samples
+from .tone import STATE_TONE_MASK
 
 COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
@@ -32,7 +33,7 @@ class AdaptiveSlecModel(SlecModel):
         self.periods = []
         self.xfer_counts = [0] * self.num_channels
         self.last_record = [None] * self.num_channels
-        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD
+        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD | STATE_TONE_MASK
 
     # -------------------------------------------------------------------------
     # Period
@@ -51,7 +52,8 @@ class AdaptiveSlecModel(SlecModel):
         added = list(self.expected)[start:]
         for position, entry in enumerate(added):
             channel = entry.channel
-            if self.active_mute[channel] or self.active_bypass[channel]:
+            if (self.active_mute[channel] or self.active_bypass[channel]
+                    or self.tone_disabled[channel]):
                 continue
             words = encode_samples(entry.law, output.send_out[channel])
             self.expected[start + position] = entry._replace(words=words)
@@ -75,7 +77,9 @@ class AdaptiveSlecModel(SlecModel):
                 z = period.frames[rm.STREAM_SIN].get(channel)
                 frames[channel] = (x[1] if x else silence, z[1] if z else silence)
 
-        output = adapt.period(frames)
+        tone_classes = [(channel, CLS_TONE, urgent, active)
+                        for channel, urgent, active in self.tone_classes]
+        output = adapt.period(frames, class_updates=tone_classes)
         for record in output.records:
             self.last_record[record.channel] = record
         for channel in output.transfers:
@@ -111,6 +115,7 @@ class AdaptiveSlecModel(SlecModel):
         if offset == rm.ST_STATE:
             entry = self.adapt.sched.entries[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
+            value |= self.tone_state[channel]
             mask = self.state_mask
             if entry.hold:
                 value |= STATE_HOLD | (entry.slot << 8)

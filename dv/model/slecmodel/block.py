@@ -10,6 +10,8 @@ from .canceller import HISTORY_FRAMES, ChannelCanceller
 from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
                     encode_samples, silence_words, sign_extend)
 from .filter import DcBlocker
+from .tone import (CH_TONE_RESET, STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_RESET,
+                   TONE_RELEASE_RESET, ToneConfig, ToneDisabler)
 
 RxTags = namedtuple("RxTags", "enable law hpf new_call")
 Expected = namedtuple("Expected", "period channel law words last send_in")
@@ -103,6 +105,14 @@ class SlecModel:
         self.ticks = 0
         self.period_cycles = frame_init
         self.expected = deque()
+
+        # Tone disabler
+        self.tone_frequency = TONE_FREQ_RESET
+        self.tone_release = TONE_RELEASE_RESET
+        self.tone = ToneDisabler(num_channels, built=bool(tone_en))
+        self.tone_disabled = [False] * num_channels
+        self.tone_state = [0] * num_channels
+        self.tone_classes = []
 
     # -------------------------------------------------------------------------
     # Events and interrupts
@@ -270,14 +280,17 @@ class SlecModel:
             self.lost_silent = 0
         self._apply(period.tags)
         self._commit_history(period)
+        self._tone_pass(period)
         self._process(period)
 
     def _apply(self, tags):
+        self.tone.apply_pass(self.tone_frequency, self.tone_release)
         for channel in range(self.num_channels):
             ctrl = self.shadow[channel][rm.CH_CTRL]
             tail = (ctrl >> rm.CTRL_TAIL_LSB) & 0x1F
             if tags[channel].new_call or tail != self.active_tail[channel]:
                 self.cancellers[channel].new_call()
+                self.tone.restart(channel)
             self.active_tail[channel] = tail
             self.active_bypass[channel] = bool(ctrl & rm.CTRL_BYPASS)
             self.active_mute[channel] = bool(ctrl & rm.CTRL_MUTE)
@@ -307,7 +320,7 @@ class SlecModel:
             frame = period.frames[rm.STREAM_SIN].get(channel)
             if self.active_mute[channel]:
                 words = silence_words(tags.law)
-            elif self.active_bypass[channel]:
+            elif self.active_bypass[channel] or self.tone_disabled[channel]:
                 words = list(frame[0]) if frame else silence_words(tags.law)
             else:
                 send_in = frame[1] if frame else [0] * FRAME_SAMPLES
@@ -320,6 +333,42 @@ class SlecModel:
             out[-1] = out[-1]._replace(last=True)
             self.expected.extend(out)
             self.busy = True
+
+    # -------------------------------------------------------------------------
+    # Tone disabler
+    # -------------------------------------------------------------------------
+    def _tone_config(self, channel):
+        registers = self.shadow[channel]
+        return ToneConfig.from_registers(registers.get(rm.CH_TONE, CH_TONE_RESET),
+                                         registers[rm.CH_CTRL] & rm.CTRL_TONE)
+
+    def _tone_pass(self, period):
+        """Beats of the FRAME pass through the tone disabler, then the queued
+        updates reach slec_sched and slec_csr before BOUNDARY."""
+        silence = [0] * FRAME_SAMPLES
+        for channel in range(self.num_channels):
+            self.tone_disabled[channel] = False
+            if not period.tags[channel].enable:
+                continue
+            x = period.frames[rm.STREAM_RIN].get(channel)
+            z = period.frames[rm.STREAM_SIN].get(channel)
+            outcome = self.tone.frame(channel, x[1] if x else silence, z[1] if z else silence,
+                                      self._tone_config(channel))
+            self.tone_disabled[channel] = outcome.disabled
+
+            # Updates drain during the pass at a rate the model does not know,
+            # so an offer that finds four entries queued has no fixed outcome.
+            for offer, accepted in ((outcome.class_offer, outcome.class_accepted),
+                                    (outcome.state_offer, outcome.state_accepted)):
+                if offer is not None and not accepted:
+                    raise AssertionError("more than four tone updates in one pass "
+                                         "are not modelled")
+
+        self.tone_classes = self.tone.class_fifo.drain()
+        for channel, _, value in self.tone.state_fifo.drain():
+            if value & ~self.tone_state[channel] & STATE_TONE_DISABLED:
+                self._event(rm.STREAM_RIN, rm.EV_TONE, channel)
+            self.tone_state[channel] = value
 
     # -------------------------------------------------------------------------
     # Register writes
@@ -512,7 +561,8 @@ class SlecModel:
             return stats.malformed | (stats.overflow << 16), COUNT32, False
         if offset == rm.ST_STATE:
             value = rm.STATE_FG_VALID if self.cancellers[channel].fg_valid else 0
-            return value, COUNT32 if fresh else rm.STATE_FG_VALID, False
+            value |= self.tone_state[channel]
+            return value, COUNT32 if fresh else rm.STATE_FG_VALID | STATE_TONE_MASK, False
         if offset == rm.ST_XFER_COUNT:
             return 0, COUNT32, False
         return 0, COUNT32 if fresh else 0, False

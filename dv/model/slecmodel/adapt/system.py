@@ -188,14 +188,18 @@ class AdaptSystem:
         output.copies = result.copies
         self.boundaries += 1
 
-    def period(self, frames, frame_lost=False):
+    def period(self, frames, frame_lost=False, class_updates=()):
         """frames maps an enabled channel to (x, z); missing frames are silence.
+        class_updates are (channel, source, urgent, active) updates that reach
+        slec_sched after the apply pass and before BOUNDARY.
 
         Returns a FrameOutput whose send_out holds e for every enabled channel.
         """
         output = FrameOutput()
         for channel in range(self.num_channels):
             self._apply(channel)
+        for update in class_updates:
+            self.sched.class_update(*update)
 
         send_in = {}
         for channel in range(self.num_channels):
