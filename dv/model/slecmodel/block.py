@@ -315,8 +315,8 @@ class SlecModel:
             tags = period.tags[channel]
             if not tags.enable:
                 continue
-            # NLP, CNG and TONE have no effect on send-out here, as section 6.5
-            # of the interface lists none.
+            # NLP and CNG have no effect on send-out here, as section 6.5 of
+            # the interface lists none.
             frame = period.frames[rm.STREAM_SIN].get(channel)
             if self.active_mute[channel]:
                 words = silence_words(tags.law)
