@@ -4,9 +4,10 @@
 // =============================================================================
 
 module slec_ram_tile #(
-    parameter WIDTH  = 32,
-    parameter DEPTH  = 512,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter WIDTH        = 32,
+    parameter DEPTH        = 512,
+    parameter ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter READ_LATENCY = 1
 ) (
     input  wire              clk,
     input  wire              ce,
@@ -98,38 +99,71 @@ module slec_ram_tile #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_W = COLS * MACRO_WIDTH;
 
+  localparam STAGED = (READ_LATENCY == 3);
+
   generate
     if (WIDTH * DEPTH < FLOP_LIMIT) begin : g_flops
 
       // -----------------------------------------------------------------------
       // Small memory in flops
       // -----------------------------------------------------------------------
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_reg;
+      wire              array_ce;
+      wire              array_we;
+      wire [ADDR_W-1:0] array_addr;
+      wire [ WIDTH-1:0] array_wdata;
+      reg  [ WIDTH-1:0] mem          [0:DEPTH-1];
+      reg  [ WIDTH-1:0] read_reg;
+
+      if (STAGED) begin : g_input_stage
+        reg              ce_reg;
+        reg              we_reg;
+        reg [ADDR_W-1:0] addr_reg;
+        reg [ WIDTH-1:0] wdata_reg;
+        reg [ WIDTH-1:0] rdata_reg;
+
+        always @(posedge clk) begin
+          ce_reg    <= ce;
+          we_reg    <= we;
+          addr_reg  <= addr;
+          wdata_reg <= wdata;
+          rdata_reg <= read_reg;
+        end
+
+        assign array_ce    = ce_reg;
+        assign array_we    = we_reg;
+        assign array_addr  = addr_reg;
+        assign array_wdata = wdata_reg;
+        assign rdata       = rdata_reg;
+      end else begin : g_direct
+        assign array_ce    = ce;
+        assign array_we    = we;
+        assign array_addr  = addr;
+        assign array_wdata = wdata;
+        assign rdata       = read_reg;
+      end
 
       always @(posedge clk) begin
-        if (ce) begin
-          if (we) begin
-            mem[addr] <= wdata;
+        if (array_ce) begin
+          if (array_we) begin
+            mem[array_addr] <= array_wdata;
           end else begin
-            rdata_reg <= mem[addr];
+            read_reg <= mem[array_addr];
           end
         end
       end
 
-      assign rdata = rdata_reg;
-
     end else begin : g_macros
 
       // -----------------------------------------------------------------------
-      // Macro array
+      // Address split
       // -----------------------------------------------------------------------
-      wire [       PAD_W-1:0] wdata_pad;
-      wire [  ROWS*WIDTH-1:0] row_rdata;
       wire [       ROW_W-1:0] row_sel;
       wire [MACRO_ADDR_W-1:0] macro_addr;
 
-      assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+      // verilator lint_off UNUSEDSIGNAL
+      // Padding columns above WIDTH are written with zero and never read.
+      wire [  ROWS*PAD_W-1:0] row_rdata;
+      // verilator lint_on UNUSEDSIGNAL
 
       if (ROWS > 1) begin : g_row_sel
         assign macro_addr = addr[MACRO_ADDR_W-1:0];
@@ -139,58 +173,151 @@ module slec_ram_tile #(
         assign row_sel    = 1'b0;
       end
 
-      genvar r;
-      genvar c;
-      for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        wire row_ce = ce & (row_sel == r);
+      if (STAGED) begin : g_staged
 
-        // verilator lint_off UNUSEDSIGNAL
-        // Padding columns above WIDTH are written with zero and never read.
-        wire [PAD_W-1:0] row_pad;
-        // verilator lint_on UNUSEDSIGNAL
+        // ---------------------------------------------------------------------
+        // Row input registers
+        // ---------------------------------------------------------------------
+        // Every macro row gets its own copy of the enable, address and write
+        // data, and every macro its own read select, so that no net drives
+        // more than one row of macros. The keep attribute stops synthesis
+        // from merging the copies back into one flop.
+        wire [ROWS*COLS-1:0] select;
 
-        for (c = 0; c < COLS; c = c + 1) begin : g_col
-          slec_ram_macro #(
-              .KIND  (KIND),
-              .WIDTH (MACRO_WIDTH),
-              .ADDR_W(MACRO_ADDR_W)
-          ) u_macro (
-              .clk  (clk),
-              .ce   (row_ce),
-              .we   (we),
-              .addr (macro_addr),
-              .wdata(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rdata(row_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
-          );
+        genvar r;
+        genvar c;
+        for (r = 0; r < ROWS; r = r + 1) begin : g_row
+          reg                    ce_reg;
+          reg                    we_reg;
+          reg [MACRO_ADDR_W-1:0] addr_reg;
+          reg [       WIDTH-1:0] wdata_reg;
+          reg [        COLS-1:0] select_reg;
+
+          (* keep *)
+          always @(posedge clk) begin
+            ce_reg    <= ce && (row_sel == r);
+            we_reg    <= we;
+            addr_reg  <= macro_addr;
+            wdata_reg <= wdata;
+          end
+
+          (* keep *)
+          always @(posedge clk) begin
+            select_reg <= {COLS{ce_reg && !we_reg}};
+          end
+
+          wire [PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata_reg};
+
+          for (c = 0; c < COLS; c = c + 1) begin : g_col
+            slec_ram_macro #(
+                .KIND  (KIND),
+                .WIDTH (MACRO_WIDTH),
+                .ADDR_W(MACRO_ADDR_W)
+            ) u_macro (
+                .clk  (clk),
+                .ce   (ce_reg),
+                .we   (we_reg),
+                .addr (addr_reg),
+                .wdata(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rdata(row_rdata[r*PAD_W+c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+
+            assign select[c*ROWS+r] = select_reg[c];
+          end
         end
 
-        assign row_rdata[r*WIDTH+:WIDTH] = row_pad[WIDTH-1:0];
+        // ---------------------------------------------------------------------
+        // Registered output mux
+        // ---------------------------------------------------------------------
+        // Each column is an AND-OR of its rows under the per-macro selects
+        // and loads only in the cycle after a read, so the word read is held
+        // until the next one.
+        reg [WIDTH-1:0] rdata_reg;
+
+        for (c = 0; c < COLS; c = c + 1) begin : g_out_col
+          localparam BITS = (c == COLS - 1) ? WIDTH - c * MACRO_WIDTH : MACRO_WIDTH;
+
+          reg request_reg;
+          reg read_reg;
+
+          (* keep *)
+          always @(posedge clk) begin
+            request_reg <= ce && !we;
+            read_reg    <= request_reg;
+          end
+
+          genvar b;
+          for (b = 0; b < BITS; b = b + 1) begin : g_bit
+            wire [ROWS-1:0] hits;
+
+            for (r = 0; r < ROWS; r = r + 1) begin : g_hit
+              assign hits[r] = row_rdata[r*PAD_W+c*MACRO_WIDTH+b] & select[c*ROWS+r];
+            end
+
+            always @(posedge clk) begin
+              if (read_reg) begin
+                rdata_reg[c*MACRO_WIDTH+b] <= |hits;
+              end
+            end
+          end
+        end
+
+        assign rdata = rdata_reg;
+
+      end else begin : g_direct
+
+        // ---------------------------------------------------------------------
+        // Macro array
+        // ---------------------------------------------------------------------
+        wire [PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+
+        genvar r;
+        genvar c;
+        for (r = 0; r < ROWS; r = r + 1) begin : g_row
+          wire row_ce = ce & (row_sel == r);
+
+          for (c = 0; c < COLS; c = c + 1) begin : g_col
+            slec_ram_macro #(
+                .KIND  (KIND),
+                .WIDTH (MACRO_WIDTH),
+                .ADDR_W(MACRO_ADDR_W)
+            ) u_macro (
+                .clk  (clk),
+                .ce   (row_ce),
+                .we   (we),
+                .addr (macro_addr),
+                .wdata(wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rdata(row_rdata[r*PAD_W+c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        // Read data hold
+        // ---------------------------------------------------------------------
+        // The macros drive undefined data in every cycle without a read, so
+        // the word read is selected in the cycle after the read and held in
+        // flops until the next read. The wrapper has no reset, so
+        // read_last_reg just follows ce one cycle later and is known as soon
+        // as ce is.
+        reg  [ROW_W-1:0] read_row_reg;
+        reg              read_last_reg;
+        reg  [WIDTH-1:0] hold_reg;
+        wire [PAD_W-1:0] read_word = row_rdata[read_row_reg*PAD_W+:PAD_W];
+
+        always @(posedge clk) begin
+          read_last_reg <= ce & ~we;
+          if (ce & ~we) begin
+            read_row_reg <= row_sel;
+          end
+          if (read_last_reg) begin
+            hold_reg <= read_word[WIDTH-1:0];
+          end
+        end
+
+        assign rdata = read_last_reg ? read_word[WIDTH-1:0] : hold_reg;
+
       end
-
-      // -----------------------------------------------------------------------
-      // Read data hold
-      // -----------------------------------------------------------------------
-      // The macros drive undefined data in every cycle without a read, so the
-      // word read is selected in the cycle after the read and held in flops
-      // until the next read. The wrapper has no reset, so read_last_reg just
-      // follows ce one cycle later and is known as soon as ce is.
-      reg  [ROW_W-1:0] read_row_reg;
-      reg              read_last_reg;
-      reg  [WIDTH-1:0] hold_reg;
-      wire [WIDTH-1:0] read_word = row_rdata[read_row_reg*WIDTH+:WIDTH];
-
-      always @(posedge clk) begin
-        read_last_reg <= ce & ~we;
-        if (ce & ~we) begin
-          read_row_reg <= row_sel;
-        end
-        if (read_last_reg) begin
-          hold_reg <= read_word;
-        end
-      end
-
-      assign rdata = read_last_reg ? read_word : hold_reg;
-
     end
   endgenerate
 

@@ -117,6 +117,9 @@ module slec_mem #(
   localparam BG_W = `SLEC_BG_WORD_W;
   localparam HIST_W = `SLEC_HIST_WORD_W;
 
+  // The response stages below are laid out for this latency.
+  localparam RAM_LAT = 3;
+
   // verilator lint_off WIDTHTRUNC
   // HIST_WORDS always fits in HEAD_W bits.
   localparam [HEAD_W-1:0] HIST_WORDS_H = HIST_WORDS;
@@ -316,11 +319,10 @@ module slec_mem #(
   wire              copy_bg_we;
   wire [ BG_AW-1:0] copy_bg_addr;
   wire [  BG_W-1:0] copy_bg_wdata;
-  reg  [  FG_W-1:0] fg_rdata_reg;
-  reg  [  FG_W-1:0] park_rdata_reg;
-  reg  [HIST_W-1:0] hist_rdata_reg;
-  reg  [  BG_W-1:0] bg0_rdata_reg;
-  reg  [  BG_W-1:0] bg1_rdata_reg;
+  wire [  FG_W-1:0] fg_rdata;
+  wire [  FG_W-1:0] park_rdata;
+  wire [HIST_W-1:0] hist_rdata;
+  wire [2*BG_W-1:0] bg_rdata;
 
   slec_mem_copy #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -363,10 +365,10 @@ module slec_mem #(
       .bg_we            (copy_bg_we),
       .bg_addr          (copy_bg_addr),
       .bg_wdata         (copy_bg_wdata),
-      .fg_rdata         (fg_rdata_reg),
-      .park_rdata       (park_rdata_reg),
-      .bg0_rdata        (bg0_rdata_reg),
-      .bg1_rdata        (bg1_rdata_reg)
+      .fg_rdata         (fg_rdata),
+      .park_rdata       (park_rdata),
+      .bg0_rdata        (bg_rdata[0+:BG_W]),
+      .bg1_rdata        (bg_rdata[BG_W+:BG_W])
   );
 
   // ---------------------------------------------------------------------------
@@ -425,11 +427,11 @@ module slec_mem #(
       .coef_addr     (rb_coef_addr),
       .bg_addr       (rb_bg_addr),
       .hist_addr     (rb_hist_addr),
-      .fg_rdata      (fg_rdata_reg),
-      .park_rdata    (park_rdata_reg),
-      .hist_rdata    (hist_rdata_reg),
-      .bg0_rdata     (bg0_rdata_reg),
-      .bg1_rdata     (bg1_rdata_reg)
+      .fg_rdata      (fg_rdata),
+      .park_rdata    (park_rdata),
+      .hist_rdata    (hist_rdata),
+      .bg0_rdata     (bg_rdata[0+:BG_W]),
+      .bg1_rdata     (bg_rdata[BG_W+:BG_W])
   );
 
   // ---------------------------------------------------------------------------
@@ -439,7 +441,6 @@ module slec_mem #(
   reg              fg_we;
   reg  [FG_AW-1:0] fg_addr;
   reg  [ FG_W-1:0] fg_wdata;
-  wire [ FG_W-1:0] fg_rdata;
 
   assign fg_free = !coef_valid1_reg && !copy_fg_ce;
 
@@ -461,8 +462,9 @@ module slec_mem #(
   end
 
   slec_ram_sp #(
-      .WIDTH(FG_W),
-      .DEPTH(NUM_CHANNELS * FG_WORDS)
+      .WIDTH       (FG_W),
+      .DEPTH       (NUM_CHANNELS * FG_WORDS),
+      .READ_LATENCY(RAM_LAT)
   ) u_fg_ram (
       .clk  (clk),
       .ce   (fg_ce),
@@ -478,7 +480,6 @@ module slec_mem #(
   reg              park_ce;
   reg              park_we;
   reg  [FG_AW-1:0] park_addr;
-  wire [ FG_W-1:0] park_rdata;
 
   assign park_free = !copy_park_ce;
 
@@ -495,8 +496,9 @@ module slec_mem #(
   end
 
   slec_ram_sp #(
-      .WIDTH(FG_W),
-      .DEPTH(NUM_CHANNELS * FG_WORDS)
+      .WIDTH       (FG_W),
+      .DEPTH       (NUM_CHANNELS * FG_WORDS),
+      .READ_LATENCY(RAM_LAT)
   ) u_park_ram (
       .clk  (clk),
       .ce   (park_ce),
@@ -512,7 +514,6 @@ module slec_mem #(
   reg                hist_ce;
   reg                hist_we;
   reg  [HIST_AW-1:0] hist_addr;
-  wire [ HIST_W-1:0] hist_rdata;
 
   assign hist_free = !fg_hist_valid1_reg && !hist_wr_valid1_reg && !bg_hist_valid1_reg;
 
@@ -536,8 +537,9 @@ module slec_mem #(
   end
 
   slec_ram_sp #(
-      .WIDTH(HIST_W),
-      .DEPTH(HIST_DEPTH)
+      .WIDTH       (HIST_W),
+      .DEPTH       (HIST_DEPTH),
+      .READ_LATENCY(RAM_LAT)
   ) u_hist_ram (
       .clk  (clk),
       .ce   (hist_ce),
@@ -556,7 +558,6 @@ module slec_mem #(
   wire [        1:0] bg_we;
   wire [2*BG_AW-1:0] bg_addr;
   // verilator lint_on UNUSEDSIGNAL
-  wire [ 2*BG_W-1:0] bg_rdata;
 
   genvar b;
   generate
@@ -594,8 +595,9 @@ module slec_mem #(
       assign bg_addr[b*BG_AW+:BG_AW] = bank_addr;
 
       slec_ram_sp #(
-          .WIDTH(BG_W),
-          .DEPTH(NUM_SLOTS * FG_WORDS / 2)
+          .WIDTH       (BG_W),
+          .DEPTH       (NUM_SLOTS * FG_WORDS / 2),
+          .READ_LATENCY(RAM_LAT)
       ) u_bg_ram (
           .clk  (clk),
           .ce   (bank_ce),
@@ -608,21 +610,11 @@ module slec_mem #(
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Read data registers
-  // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    fg_rdata_reg   <= fg_rdata;
-    park_rdata_reg <= park_rdata;
-    hist_rdata_reg <= hist_rdata;
-    bg0_rdata_reg  <= bg_rdata[0+:BG_W];
-    bg1_rdata_reg  <= bg_rdata[BG_W+:BG_W];
-  end
-
-  // ---------------------------------------------------------------------------
   // Fixed-latency responses
   // ---------------------------------------------------------------------------
-  // Stage 2 samples the validity of the data read in stage 1, stage 3 holds
-  // the registered read data, and stage 4 drives the response.
+  // Stage 2 samples the validity of the data read in stage 1. The memories
+  // return registered data in stage 4, where it is zeroed or selected by
+  // bank on the way to the port.
   reg fgv_valid2_reg;
   reg fgv_valid3_reg;
   reg fgv_valid4_reg;
@@ -634,27 +626,28 @@ module slec_mem #(
   reg coef_valid4_reg;
   reg coef_ok2_reg;
   reg coef_ok3_reg;
+  reg coef_ok4_reg;
   reg fg_hist_valid2_reg;
   reg fg_hist_valid3_reg;
   reg fg_hist_valid4_reg;
   reg fg_hist_ok2_reg;
   reg fg_hist_ok3_reg;
+  reg fg_hist_ok4_reg;
   reg bg_hist_valid2_reg;
   reg bg_hist_valid3_reg;
   reg bg_hist_valid4_reg;
   reg bg_hist_ok2_reg;
   reg bg_hist_ok3_reg;
+  reg bg_hist_ok4_reg;
   reg bg_rd_valid2_reg;
   reg bg_rd_valid3_reg;
   reg bg_rd_valid4_reg;
   reg bg_rd_ok2_reg;
   reg bg_rd_ok3_reg;
+  reg bg_rd_ok4_reg;
   reg bg_rd_bank2_reg;
   reg bg_rd_bank3_reg;
-  reg [FG_W-1:0] coef_data4_reg;
-  reg [HIST_W-1:0] fg_hist_data4_reg;
-  reg [HIST_W-1:0] bg_hist_data4_reg;
-  reg [BG_W-1:0] bg_rd_data4_reg;
+  reg bg_rd_bank4_reg;
 
   wire [FILL_W-1:0] fg_hist_fill = fill_bits[fg_hist_channel1_reg*FILL_W+:FILL_W];
   wire [FILL_W-1:0] bg_hist_fill = fill_bits[bg_hist_channel1_reg*FILL_W+:FILL_W];
@@ -701,43 +694,32 @@ module slec_mem #(
     fgv_set4_reg <= fgv_set3_reg;
     coef_ok2_reg <= fgv_bits[coef_channel1_reg];
     coef_ok3_reg <= coef_ok2_reg;
+    coef_ok4_reg <= coef_ok3_reg;
     fg_hist_ok2_reg   <= {1'b0, fg_hist_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, fg_hist_fill};
     fg_hist_ok3_reg <= fg_hist_ok2_reg;
+    fg_hist_ok4_reg <= fg_hist_ok3_reg;
     bg_hist_ok2_reg   <= {1'b0, bg_hist_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, bg_hist_fill};
     bg_hist_ok3_reg <= bg_hist_ok2_reg;
+    bg_hist_ok4_reg <= bg_hist_ok3_reg;
     bg_rd_ok2_reg <= bgv_bits[bg_rd_slot1_reg];
     bg_rd_ok3_reg <= bg_rd_ok2_reg;
+    bg_rd_ok4_reg <= bg_rd_ok3_reg;
     bg_rd_bank2_reg <= bg_rd_word1_reg[0];
     bg_rd_bank3_reg <= bg_rd_bank2_reg;
-    if (coef_valid3_reg) begin
-      coef_data4_reg <= coef_ok3_reg ? fg_rdata_reg : {FG_W{1'b0}};
-    end
-    if (fg_hist_valid3_reg) begin
-      fg_hist_data4_reg <= fg_hist_ok3_reg ? hist_rdata_reg : {HIST_W{1'b0}};
-    end
-    if (bg_hist_valid3_reg) begin
-      bg_hist_data4_reg <= bg_hist_ok3_reg ? hist_rdata_reg : {HIST_W{1'b0}};
-    end
-    if (bg_rd_valid3_reg) begin
-      if (!bg_rd_ok3_reg) begin
-        bg_rd_data4_reg <= {BG_W{1'b0}};
-      end else if (bg_rd_bank3_reg) begin
-        bg_rd_data4_reg <= bg1_rdata_reg;
-      end else begin
-        bg_rd_data4_reg <= bg0_rdata_reg;
-      end
-    end
+    bg_rd_bank4_reg <= bg_rd_bank3_reg;
   end
+
+  wire [BG_W-1:0] bg_rd_word = bg_rd_bank4_reg ? bg_rdata[BG_W+:BG_W] : bg_rdata[0+:BG_W];
 
   assign fg_fgv_rsp_valid     = fgv_valid4_reg;
   assign fg_fgv_rsp_set       = fgv_set4_reg;
   assign fg_coef_rsp_valid    = coef_valid4_reg;
-  assign fg_coef_rsp_data     = coef_data4_reg;
+  assign fg_coef_rsp_data     = coef_ok4_reg ? fg_rdata : {FG_W{1'b0}};
   assign fg_hist_rsp_valid    = fg_hist_valid4_reg;
-  assign fg_hist_rsp_data     = fg_hist_data4_reg;
+  assign fg_hist_rsp_data     = fg_hist_ok4_reg ? hist_rdata : {HIST_W{1'b0}};
   assign bg_hist_rsp_valid    = bg_hist_valid4_reg;
-  assign bg_hist_rsp_data     = bg_hist_data4_reg;
+  assign bg_hist_rsp_data     = bg_hist_ok4_reg ? hist_rdata : {HIST_W{1'b0}};
   assign bg_coef_rd_rsp_valid = bg_rd_valid4_reg;
-  assign bg_coef_rd_rsp_data  = bg_rd_data4_reg;
+  assign bg_coef_rd_rsp_data  = bg_rd_ok4_reg ? bg_rd_word : {BG_W{1'b0}};
 
 endmodule

@@ -203,8 +203,8 @@ module slec_mem_copy #(
   // ---------------------------------------------------------------------------
   // Pipeline tags
   // ---------------------------------------------------------------------------
-  // Stage 1 has the word in the RAM, stage 2 has it registered and converts
-  // it, stage 3 writes it.
+  // The read is in the memory pipeline in stages 1 and 2. Its word arrives
+  // registered in stage 3, where it is converted and written.
   reg  [`SLEC_COPY_W-1:0] kind1_reg;
   reg  [`SLEC_COPY_W-1:0] kind2_reg;
   reg  [`SLEC_COPY_W-1:0] kind3_reg;
@@ -219,6 +219,7 @@ module slec_mem_copy #(
   reg  [      WORD_W-1:0] word3_reg;
   reg  [       SRC_W-1:0] src1_reg;
   reg  [       SRC_W-1:0] src2_reg;
+  reg  [       SRC_W-1:0] src3_reg;
   reg                     last1_reg;
   reg                     last2_reg;
   reg                     last3_reg;
@@ -254,6 +255,7 @@ module slec_mem_copy #(
     channel3_reg <= channel2_reg;
     slot3_reg    <= slot2_reg;
     word3_reg    <= word2_reg;
+    src3_reg     <= src2_reg;
     last3_reg    <= last2_reg;
   end
 
@@ -262,10 +264,10 @@ module slec_mem_copy #(
   // ---------------------------------------------------------------------------
   // Background to foreground rounds (b + 128) >> 8 and saturates to 16 bits,
   // foreground to background shifts left by 8.
-  wire [`SLEC_BG_WORD_W-1:0] bg_source = word2_reg[0] ? bg1_rdata : bg0_rdata;
-  wire [`SLEC_FG_WORD_W-1:0] fg_source = (src2_reg == SRC_PARK) ? park_rdata : fg_rdata;
-  reg  [`SLEC_FG_WORD_W-1:0] narrow_reg;
-  reg  [`SLEC_BG_WORD_W-1:0] wide_reg;
+  wire [`SLEC_BG_WORD_W-1:0] bg_source = word3_reg[0] ? bg1_rdata : bg0_rdata;
+  wire [`SLEC_FG_WORD_W-1:0] fg_source = (src3_reg == SRC_PARK) ? park_rdata : fg_rdata;
+  wire [`SLEC_FG_WORD_W-1:0] narrow_word;
+  wire [`SLEC_BG_WORD_W-1:0] wide_word;
 
   genvar j;
   generate
@@ -282,14 +284,10 @@ module slec_mem_copy #(
       wire too_low = (top == 2'b10);
       wire [FG_BITS-1:0] narrow = too_high ? 16'h7FFF : too_low ? 16'h8000 : shifted[FG_BITS-1:0];
 
-      always @(posedge clk) begin
-        if (valid2_reg) begin
-          narrow_reg[j*FG_BITS+:FG_BITS] <= (src2_reg == SRC_BG) ? narrow : {FG_BITS{1'b0}};
-          wide_reg[j*BG_BITS+:BG_BITS] <= (src2_reg == SRC_FG || src2_reg == SRC_PARK)
-                                        ? {fg_source[j*FG_BITS+:FG_BITS], 8'h00}
-                                        : {BG_BITS{1'b0}};
-        end
-      end
+      assign narrow_word[j*FG_BITS+:FG_BITS] = (src3_reg == SRC_BG) ? narrow : {FG_BITS{1'b0}};
+      assign wide_word[j*BG_BITS+:BG_BITS] = (src3_reg == SRC_FG || src3_reg == SRC_PARK)
+                                           ? {fg_source[j*FG_BITS+:FG_BITS], 8'h00}
+                                           : {BG_BITS{1'b0}};
     end
   endgenerate
 
@@ -303,17 +301,17 @@ module slec_mem_copy #(
   assign fg_ce = read_fg || write_fg;
   assign fg_we = write_fg;
   assign fg_addr = write_fg ? {channel3_reg, word3_reg} : {channel_reg, issue_word};
-  assign fg_wdata = narrow_reg;
+  assign fg_wdata = narrow_word;
   assign park_ce = read_park || write_park;
   assign park_we = write_park;
   assign park_addr = write_park ? {channel3_reg, word3_reg} : {channel_reg, issue_word};
-  assign park_wdata = narrow_reg;
+  assign park_wdata = narrow_word;
   assign bg_ce[0] = (read_bg && !issue_word[0]) || (write_bg && !word3_reg[0]);
   assign bg_ce[1] = (read_bg && issue_word[0]) || (write_bg && word3_reg[0]);
   assign bg_we = write_bg;
   assign bg_addr           = write_bg ? {slot3_reg, word3_reg[WORD_W-1:1]}
                                       : {slot_reg, issue_word[WORD_W-1:1]};
-  assign bg_wdata = wide_reg;
+  assign bg_wdata = wide_word;
 
   assign fgv_set_valid = write_fg && last3_reg;
   assign fgv_set_channel = channel3_reg;

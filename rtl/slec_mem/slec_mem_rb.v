@@ -90,6 +90,7 @@ module slec_mem_rb #(
   wire                       issue;
   reg                        flight1_reg;
   reg                        flight2_reg;
+  reg                        flight3_reg;
 
   assign rb_req_ready = accept_enable && !busy_reg;
   assign accept       = rb_req_valid && rb_req_ready;
@@ -101,20 +102,22 @@ module slec_mem_rb #(
       issued_reg  <= 1'b0;
       flight1_reg <= 1'b0;
       flight2_reg <= 1'b0;
+      flight3_reg <= 1'b0;
     end else begin
       if (accept) begin
         busy_reg <= 1'b1;
-      end else if (flight2_reg) begin
+      end else if (flight3_reg) begin
         busy_reg <= 1'b0;
       end
-      decoded_reg <= accept ? 1'b0 : (busy_reg || decoded_reg) && !flight2_reg;
-      if (accept || flight2_reg) begin
+      decoded_reg <= accept ? 1'b0 : (busy_reg || decoded_reg) && !flight3_reg;
+      if (accept || flight3_reg) begin
         issued_reg <= 1'b0;
       end else if (issue) begin
         issued_reg <= 1'b1;
       end
       flight1_reg <= issue;
       flight2_reg <= flight1_reg;
+      flight3_reg <= flight2_reg;
     end
   end
 
@@ -225,6 +228,7 @@ module slec_mem_rb #(
   // ---------------------------------------------------------------------------
   reg                        ok1_reg;
   reg                        ok2_reg;
+  reg                        ok3_reg;
   reg  [`SLEC_RB_DATA_W-1:0] value;
   wire [                2:0] sample = ~lane_reg[2:0];
 
@@ -233,6 +237,7 @@ module slec_mem_rb #(
       ok1_reg <= static_ok_reg && dynamic_ok;
     end
     ok2_reg <= ok1_reg;
+    ok3_reg <= ok2_reg;
   end
 
   // Coefficients and samples of 16 bits are sign-extended to 24
@@ -260,13 +265,13 @@ module slec_mem_rb #(
     if (!rst_n) begin
       rb_rsp_valid <= 1'b0;
     end else begin
-      rb_rsp_valid <= flight2_reg;
+      rb_rsp_valid <= flight3_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (flight2_reg) begin
-      rb_rsp_data <= ok2_reg ? value : {`SLEC_RB_DATA_W{1'b0}};
+    if (flight3_reg) begin
+      rb_rsp_data <= ok3_reg ? value : {`SLEC_RB_DATA_W{1'b0}};
     end
   end
 

@@ -40,17 +40,22 @@ def test_mem(channels, taps, tiled):
     )
 
 
-@pytest.mark.parametrize("width,depth", [(128, 528), (384, 64), (256, 512), (40, 100),
-                                         (39, 4100)])
-def test_ram_tile(width, depth):
+@pytest.mark.parametrize("width,depth,latency", [(128, 528, 1), (384, 64, 1), (256, 512, 1),
+                                                 (40, 100, 1), (39, 4100, 1), (128, 528, 3),
+                                                 (384, 64, 3), (40, 100, 3), (39, 4100, 3),
+                                                 (128, 4096, 3)])
+@pytest.mark.parametrize("synthesis", [True, False])
+def test_ram_tile(width, depth, latency, synthesis):
+    """The synthesis tiling and the behavioural model must return the same cycles."""
     runner.run(
-        f"ram_tile_{width}_{depth}",
+        f"ram_tile_{width}_{depth}_{latency}" + ("_tiled" if synthesis else ""),
         "slec_ram_sp",
         runner.read_filelist(ROOT / "rtl" / "common" / "common.f") + MACRO_MODELS,
         "tb_ram_tile",
-        parameters={"WIDTH": width, "DEPTH": depth},
-        defines={"SYNTHESIS": 1},
+        parameters={"WIDTH": width, "DEPTH": depth, "READ_LATENCY": latency},
+        defines={"SYNTHESIS": 1} if synthesis else {},
         seed=width + depth,
         test_dir=HERE,
-        extra_env={"TILE_WIDTH": str(width), "TILE_DEPTH": str(depth)},
+        extra_env={"TILE_WIDTH": str(width), "TILE_DEPTH": str(depth),
+                   "TILE_LATENCY": str(latency)},
     )
