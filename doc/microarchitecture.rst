@@ -1254,8 +1254,9 @@ NUM_CHANNELS + 5 cycles plus its stalls.
 slec_mem holds the foreground, park, history and background memories, the
 validity flags, the readback path and the copy engine. Every request is
 registered when it is accepted and drives its memory in the next cycle, so at
-most one access reaches each memory in a cycle. Read data are registered once
-after the memory and the response is registered again, which gives every read
+most one access reaches each memory in a cycle. The four memories have a read
+latency of three cycles (section 9.7), and their registered read data are
+zeroed or selected by bank on the way to the port, which gives every read
 port a fixed latency of four cycles (``SLEC_FG_RD_LAT`` and
 ``SLEC_BG_RD_LAT``).
 
@@ -1366,7 +1367,7 @@ access stays inside the channel's region, and returns zero.
 
 Readback takes one request at a time. The request is decoded in the cycle
 after acceptance and issued in the first cycle in which its memory is free
-(and, for history, COMMIT has ended). The response follows three cycles after
+(and, for history, COMMIT has ended). The response follows four cycles after
 the issue, and the next request can be accepted in the cycle of the response.
 Invalid data read as zero as in section 7.6 of the Stint-LEC Interface
 Specification, and foreground and park taps at or above the channel's applied
@@ -1379,8 +1380,8 @@ before or after the copy.
 Commands are queued in a four-entry FIFO and executed in the order they are
 accepted, only in BOUNDARY. A command moves TAIL x 4 words, one word a cycle,
 from word 0 upwards. A read is issued in the cycle after the command starts,
-the word is converted two cycles after its read, and it is written in the
-next cycle. The kinds are listed below.
+and the word is converted and written three cycles after its read, in the
+cycle in which the memory returns it. The kinds are listed below.
 
 ========= ====================== =================== ========================
 Kind      Source                 Destination         Conversion
@@ -1415,8 +1416,28 @@ fakeram macro in rows (by address) and columns (by bit), and a memory under
 4,096 bits stays in flops. The kind is the one with the smallest total area,
 where each macro is charged 1,500 square microns on top of its own area for
 halo and pin access. The macros drive undefined data except in the cycle
-after a read, so the wrapper selects the row read in that cycle and holds the
-word in flops until the next read.
+after a read, so the wrapper takes the word only in that cycle and holds it
+in flops until the next read.
+
+The wrapper parameter ``READ_LATENCY`` selects one of two forms, and the
+behavioural model of simulation has the same latency as the tiling in both.
+Every RAM outside slec_mem uses the plain form.
+
+============ ======= ==========================================================
+Form         Latency Structure
+============ ======= ==========================================================
+Plain        1       Address, data and enable go straight to every macro. The
+                     row read is selected in the next cycle and held in flops.
+Staged       3       Every macro row has its own registered enable, address
+                     and write data, and every macro its own registered read
+                     select. The columns are AND-OR multiplexed into an output
+                     register that loads only in the cycle after a read.
+============ ======= ==========================================================
+
+The staged form is used by the foreground, park, history and background
+memories of slec_mem, so no net drives more than one row of macros (at most
+10 macros at full size). The row copies carry the synthesis keep attribute,
+because Yosys would otherwise merge registers with equal inputs.
 
 The tilings of the memories are listed below.
 
