@@ -25,7 +25,7 @@ FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # is synthesized at full size only.
 UNITS  := slec_ingress slec_mem slec_fg slec_bg slec_xfer slec_sched slec_csr \
           slec_egress
-SPLITS := slec_ingress_rx slec_bg_lane slec_bg_step
+SPLITS := slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step slec_bg_sum
 
 RUNS := slec_top/full \
         $(foreach unit,$(UNITS),$(unit)/full $(unit)/reduced) \
@@ -95,12 +95,13 @@ timing:
 # -----------------------------------------------------------------------------
 # Layout, unit by unit at 16 channels and 256 taps
 # -----------------------------------------------------------------------------
-# Units over about 60,000 cells are split along their submodules. The
-# receive-in and send-in assemblers stand for ingress and one lane and the
-# step pipeline for the background engine, because the rest of those two
-# units still needs the flow's block abstracts.
-PNR_TOPS := slec_mem slec_fg slec_xfer slec_sched slec_csr slec_egress \
-            slec_ingress_rx slec_bg_lane slec_bg_step
+# Units over about 40,000 cells are split along their submodules. The
+# stream assembler stands for ingress, the MAC array for the foreground
+# engine, and one lane, the step pipeline and the lane sum for the background
+# engine, because the rest of those three units still needs the flow's block
+# abstracts.
+PNR_TOPS := slec_mem slec_xfer slec_sched slec_csr slec_egress \
+            slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step slec_bg_sum
 
 pnr:
 	@$(foreach top,$(PNR_TOPS), \
