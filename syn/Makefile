@@ -53,9 +53,12 @@ run_size = $(word 2,$(subst /, ,$(1)))
 # One synthesis at a time, to leave memory and cores to other builds.
 .NOTPARALLEL:
 
-.PHONY: synth pnr netlists timing clean
+.PHONY: synth pnr netlists timing report clean
 
-synth: netlists timing
+synth: netlists timing report
+
+# Summary of the runs already made, without running them again
+report:
 	@$(PYTHON) report.py --build $(BUILD) --runs $(RUNS) --corners $(CORNERS) \
 	  > $(BUILD)/summary.txt; status=$$?; cat $(BUILD)/summary.txt; exit $$status
 
