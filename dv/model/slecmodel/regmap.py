@@ -39,6 +39,8 @@ CH_ADAPT = 0x04
 CH_XFER = 0x08
 CH_TIME = 0x0C
 CH_CMD = 0x10
+CH_DETECT = 0x14
+CH_NLP = 0x18
 
 ST_STATE = 0x00
 ST_ERL = 0x04
@@ -47,6 +49,11 @@ ST_SLOT_TIME = 0x0C
 ST_XFER_COUNT = 0x10
 ST_FRAMES = 0x14
 ST_ERRORS = 0x18
+
+CH_STAT2_BASE = 0x30000
+ST_NOISE = 0x00
+ST_NEAR_FRAMES = 0x04
+ST_NEAR_CLIPPED = 0x08
 
 # Writable bits of each configuration register
 CFG_MASK = {
@@ -76,6 +83,21 @@ CMD_NEW_CALL = 1 << 0
 CMD_CLR_STATS = 1 << 1
 
 STATE_FG_VALID = 1 << 3
+STATE_NEAR_END = 1 << 6
+STATE_PATH_CHANGE = 1 << 7
+STATE_SUPPRESS = 1 << 16
+
+# -----------------------------------------------------------------------------
+# CH_DETECT and CH_NLP fields
+# -----------------------------------------------------------------------------
+DETECT_NEAR_MARGIN_LSB = 0
+DETECT_NEAR_HOLD_LSB = 8
+DETECT_PATH_MARGIN_LSB = 16
+DETECT_NEAR_GATE = 1 << 24
+
+NLP_MARGIN_LSB = 0
+NLP_ATTACK_LSB = 8
+NLP_RELEASE_LSB = 16
 
 # -----------------------------------------------------------------------------
 # Interrupt bits and event codes
@@ -91,6 +113,7 @@ IRQ_EVENT_OVERFLOW = 7
 IRQ_TRANSFER = 8
 IRQ_PATH_CHANGE = 9
 IRQ_TONE = 10
+IRQ_NEAR_END = 11
 IRQ_MASK = 0x7FF
 
 EV_LATE = 1
@@ -98,6 +121,8 @@ EV_MISSING = 2
 EV_MALFORMED = 3
 EV_OVERFLOW = 4
 EV_TRANSFER = 6
+EV_PATH_CHANGE = 7
+EV_NEAR_END = 9
 
 EVENT_IRQ = {
     EV_LATE: IRQ_LATE,
@@ -105,6 +130,8 @@ EVENT_IRQ = {
     EV_MALFORMED: IRQ_MALFORMED,
     EV_OVERFLOW: IRQ_OVERFLOW,
     EV_TRANSFER: IRQ_TRANSFER,
+    EV_PATH_CHANGE: IRQ_PATH_CHANGE,
+    EV_NEAR_END: IRQ_NEAR_END,
 }
 
 STREAM_RIN = 0
@@ -147,12 +174,26 @@ def ch_ctrl(enable=True, law=0, bypass=False, mute=False, hpf=True, nlp=True,
     return value
 
 
+def ch_detect(near_margin, near_hold, path_margin, near_gate=False):
+    return (near_margin | (near_hold << DETECT_NEAR_HOLD_LSB)
+            | (path_margin << DETECT_PATH_MARGIN_LSB)
+            | (DETECT_NEAR_GATE if near_gate else 0))
+
+
+def ch_nlp(margin, attack, release):
+    return margin | (attack << NLP_ATTACK_LSB) | (release << NLP_RELEASE_LSB)
+
+
 def cfg_addr(channel, offset):
     return CH_CFG_BASE + CH_STRIDE * channel + offset
 
 
 def stat_addr(channel, offset):
     return CH_STAT_BASE + CH_STRIDE * channel + offset
+
+
+def stat2_addr(channel, offset):
+    return CH_STAT2_BASE + CH_STRIDE * channel + offset
 
 
 def rb_addr(kind, index, element):

@@ -24,13 +24,13 @@ async def test_frozen_erle(dut):
     path = short_path(env.numpy_rng, env.num_taps)
     total = adapt_frames + SETTLE_FRAMES + measure_frames + 8
     call = EchoCall(env.numpy_rng, total, path)
-    await env.start_call(CHANNEL, call, msel=0)
+    await env.start_call(CHANNEL, call, msel=0, nlp=False)
     await env.wait_tick()
 
     # Freeze the foreground in the quiet part of the last adaptation period
     async def freeze(index, tick):
         if index == adapt_frames - 1:
-            await env.configure(CHANNEL, hpf=False, inhibit=True)
+            await env.configure(CHANNEL, hpf=False, inhibit=True, nlp=False)
     await env.run_echo(adapt_frames, check_every=25, between=freeze)
     transfers = env.model.xfer_counts[CHANNEL]
     frozen = len(env.echo.sent[CHANNEL])
