@@ -9,7 +9,9 @@ from . import regmap as rm
 from .canceller import HISTORY_FRAMES, ChannelCanceller
 from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
                     encode_samples, silence_words, sign_extend)
+from .detector import NearEndDetector
 from .filter import DcBlocker
+from .nlp import Suppressor
 
 RxTags = namedtuple("RxTags", "enable law hpf new_call")
 Expected = namedtuple("Expected", "period channel law words last send_in")
@@ -17,6 +19,11 @@ Event = namedtuple("Event", "stream code channel")
 
 COUNT16 = 0xFFFF
 COUNT32 = 0xFFFFFFFF
+UNIT_STATE_MASK = rm.STATE_NEAR_END | rm.STATE_PATH_CHANGE | rm.STATE_SUPPRESS
+STATE_OWNERS = {
+    "detect_state": rm.STATE_NEAR_END | rm.STATE_PATH_CHANGE,
+    "nlp_state":    rm.STATE_SUPPRESS,
+}
 TAKEN, HELD, LOST = "taken", "held", "lost"
 
 
@@ -43,6 +50,8 @@ class ChannelStats:
         self.missing = 0
         self.malformed = 0
         self.overflow = 0
+        self.near_frames = 0
+        self.near_clipped = 0
 
 
 class SlecModel:
@@ -91,6 +100,14 @@ class SlecModel:
         self.stats = [ChannelStats() for _ in range(num_channels)]
         self.filters = [[DcBlocker() for _ in range(num_channels)] for _ in range(2)]
         self.cancellers = [ChannelCanceller(num_taps) for _ in range(num_channels)]
+
+        # Detector and NLP with what csr holds of their reports
+        self.detector = NearEndDetector(num_channels)
+        self.nlp = Suppressor(num_channels, cng_en=bool(cng_en))
+        self.unit_state = [0] * num_channels
+        self.noise_level = [0] * num_channels
+        self.beats = {}
+        self.decisions = [[] for _ in range(num_channels)]
 
         # Periods
         idle_tags = [RxTags(False, LINEAR, True, False)] * num_channels
@@ -270,17 +287,26 @@ class SlecModel:
             self.lost_silent = 0
         self._apply(period.tags)
         self._commit_history(period)
+        self.beats = self._frame_state(period)
         self._process(period)
 
     def _apply(self, tags):
         for channel in range(self.num_channels):
             ctrl = self.shadow[channel][rm.CH_CTRL]
             tail = (ctrl >> rm.CTRL_TAIL_LSB) & 0x1F
-            if tags[channel].new_call or tail != self.active_tail[channel]:
+            new_call = tags[channel].new_call
+            tail_change = tail != self.active_tail[channel]
+            if new_call or tail_change:
                 self.cancellers[channel].new_call()
+            if new_call:
+                self.decisions[channel] = []
             self.active_tail[channel] = tail
             self.active_bypass[channel] = bool(ctrl & rm.CTRL_BYPASS)
             self.active_mute[channel] = bool(ctrl & rm.CTRL_MUTE)
+            self.detector.apply(channel, self.shadow[channel][rm.CH_DETECT], new_call,
+                                tail_change)
+            self.nlp.apply(channel, bool(ctrl & rm.CTRL_NLP), bool(ctrl & rm.CTRL_CNG),
+                           self.shadow[channel][rm.CH_NLP], new_call, tail_change)
 
     def _commit_history(self, period):
         for channel in range(self.num_channels):
@@ -291,10 +317,51 @@ class SlecModel:
                 samples = frame[1] if frame else [0] * FRAME_SAMPLES
                 self.cancellers[channel].commit(samples)
 
+    def _unit_update(self, channel, kind, value):
+        """A statistics update of the detector or the NLP as csr applies it."""
+        stats = self.stats[channel]
+        if kind in STATE_OWNERS:
+            mask = STATE_OWNERS[kind]
+            old = self.unit_state[channel]
+            new = (old & ~mask) | (value & mask)
+            self.unit_state[channel] = new
+            rising = new & ~old
+            if rising & rm.STATE_NEAR_END:
+                self._event(rm.STREAM_RIN, rm.EV_NEAR_END, channel)
+            if rising & rm.STATE_PATH_CHANGE:
+                self._event(rm.STREAM_RIN, rm.EV_PATH_CHANGE, channel)
+        elif kind == "near_frames":
+            stats.near_frames = min(stats.near_frames + value, COUNT32)
+        elif kind == "near_clipped":
+            stats.near_clipped = min(stats.near_clipped + value, COUNT32)
+        else:
+            self.noise_level[channel] = value
+
     def _commit_silence(self, tags):
         for channel in range(self.num_channels):
             if tags[channel].enable:
                 self.cancellers[channel].commit([0] * FRAME_SAMPLES)
+
+    def _frame_state(self, period):
+        """The FRAME pass beats through the detector, in channel order."""
+        self.detector.start_pass()
+        beats = {}
+        for channel in range(self.num_channels):
+            if not period.tags[channel].enable:
+                continue
+            levels = []
+            for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
+                frame = period.frames[stream].get(channel)
+                levels.append(sum(abs(v) for v in frame[1]) if frame else 0)
+            beat, pushed = self.detector.beat(channel, levels[0], levels[1])
+            self.nlp.beat(beat)
+            self.decisions[channel].append((beat.near_end, beat.path_change, pushed))
+            beats[channel] = beat
+        return beats
+
+    def _cancel(self, channel, send_in):
+        """e_f of the channel's frame in the period being processed."""
+        return self.cancellers[channel].cancel(send_in, self.active_tail[channel] * 64)
 
     def _process(self, period):
         out = []
@@ -302,18 +369,24 @@ class SlecModel:
             tags = period.tags[channel]
             if not tags.enable:
                 continue
-            # NLP, CNG and TONE have no effect on send-out here, as section 6.5
-            # of the interface lists none.
             frame = period.frames[rm.STREAM_SIN].get(channel)
+            send_in = frame[1] if frame else [0] * FRAME_SAMPLES
+            error = self._cancel(channel, send_in)
+
+            # Foreground level to the detector, then the frame through the NLP
+            for update in self.detector.foreground_level(channel, sum(abs(v) for v in error)):
+                self._unit_update(update.channel, update.kind, update.value)
+            result = self.nlp.frame(channel, error, self.active_bypass[channel],
+                                    self.active_mute[channel])
+            for kind, value in result.updates:
+                self._unit_update(channel, kind, value)
+
             if self.active_mute[channel]:
                 words = silence_words(tags.law)
-            elif self.active_bypass[channel]:
+            elif self.active_bypass[channel] or result.bypass:
                 words = list(frame[0]) if frame else silence_words(tags.law)
             else:
-                send_in = frame[1] if frame else [0] * FRAME_SAMPLES
-                tail = self.active_tail[channel] * 64
-                error = self.cancellers[channel].cancel(send_in, tail)
-                words = encode_samples(tags.law, error)
+                words = encode_samples(tags.law, result.samples)
             out.append(Expected(period.index, channel, tags.law, words, False,
                                 frame[0] if frame else None))
         if out:
@@ -418,8 +491,10 @@ class SlecModel:
         observed is the value the block returned; it only selects the stream
         of an EVENT pop, because the order across streams is free.
         """
-        if addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
+        if addr >= rm.CH_STAT2_BASE + rm.CH_STRIDE * 2048:
             return 0, COUNT32, True
+        if addr >= rm.CH_STAT2_BASE:
+            return self._read_stats2(addr)
         if addr >= rm.CH_STAT_BASE:
             return self._read_stats(addr)
         if addr >= rm.CH_CFG_BASE:
@@ -469,8 +544,11 @@ class SlecModel:
 
     def read_error(self, addr):
         """PSLVERR that a read would see, without changing any state."""
-        if addr % 4 or addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
+        if addr % 4 or addr >= rm.CH_STAT2_BASE + rm.CH_STRIDE * 2048:
             return True
+        if addr >= rm.CH_STAT2_BASE:
+            channel = (addr - rm.CH_STAT2_BASE) // rm.CH_STRIDE
+            return channel >= self.num_channels or addr % rm.CH_STRIDE > rm.ST_NEAR_CLIPPED
         if addr >= rm.CH_CFG_BASE:
             base = rm.CH_STAT_BASE if addr >= rm.CH_STAT_BASE else rm.CH_CFG_BASE
             channel = (addr - base) // rm.CH_STRIDE
@@ -512,10 +590,24 @@ class SlecModel:
             return stats.malformed | (stats.overflow << 16), COUNT32, False
         if offset == rm.ST_STATE:
             value = rm.STATE_FG_VALID if self.cancellers[channel].fg_valid else 0
-            return value, COUNT32 if fresh else rm.STATE_FG_VALID, False
+            value |= self.unit_state[channel]
+            return value, COUNT32 if fresh else rm.STATE_FG_VALID | UNIT_STATE_MASK, False
         if offset == rm.ST_XFER_COUNT:
             return 0, COUNT32, False
         return 0, COUNT32 if fresh else 0, False
+
+    def _read_stats2(self, addr):
+        channel = (addr - rm.CH_STAT2_BASE) // rm.CH_STRIDE
+        offset = addr % rm.CH_STRIDE
+        if channel >= self.num_channels or addr % 4 or offset > rm.ST_NEAR_CLIPPED:
+            return 0, COUNT32, True
+        stats = self.stats[channel]
+        values = {
+            rm.ST_NOISE:        self.noise_level[channel],
+            rm.ST_NEAR_FRAMES:  stats.near_frames,
+            rm.ST_NEAR_CLIPPED: stats.near_clipped,
+        }
+        return values[offset], COUNT32, False
 
     def _readback_target(self):
         kind = self.rb_addr >> 30

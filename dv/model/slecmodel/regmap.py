@@ -57,10 +57,12 @@ ST_NEAR_CLIPPED = 0x08
 
 # Writable bits of each configuration register
 CFG_MASK = {
-    CH_CTRL:  0x001F77FF,
-    CH_ADAPT: 0xFFFF0FFF,
-    CH_XFER:  0x00F3FFFF,
-    CH_TIME:  0x00FF03FF,
+    CH_CTRL:   0x001F77FF,
+    CH_ADAPT:  0xFFFF0FFF,
+    CH_XFER:   0x00F3FFFF,
+    CH_TIME:   0x00FF03FF,
+    CH_DETECT: 0x01FFFFFF,
+    CH_NLP:    0x00FF0FFF,
 }
 
 # -----------------------------------------------------------------------------
@@ -114,7 +116,7 @@ IRQ_TRANSFER = 8
 IRQ_PATH_CHANGE = 9
 IRQ_TONE = 10
 IRQ_NEAR_END = 11
-IRQ_MASK = 0x7FF
+IRQ_MASK = 0xFFF
 
 EV_LATE = 1
 EV_MISSING = 2
@@ -151,9 +153,11 @@ def ctrl_reset(num_taps):
 
 
 CFG_RESET_FIXED = {
-    CH_ADAPT: 128 | (0 << 8) | (16 << 16),
-    CH_XFER:  224 | (32 << 8) | (1 << 16) | (3 << 20),
-    CH_TIME:  128 | (8 << 16),
+    CH_ADAPT:  128 | (0 << 8) | (16 << 16),
+    CH_XFER:   224 | (32 << 8) | (1 << 16) | (3 << 20),
+    CH_TIME:   128 | (8 << 16),
+    CH_DETECT: 12 | (32 << 8) | (24 << 16) | DETECT_NEAR_GATE,
+    CH_NLP:    64 | (2 << 8) | (32 << 16),
 }
 
 

@@ -65,7 +65,8 @@ def test_linear_pass_through():
     assert drain(model) == []
     assert model.tick() == TAKEN
     assert drain(model) == [(2, linear(2000)), (5, linear(5000))]
-    assert events(model) == []
+    # Send-in far above receive-in is near-end speech
+    assert events(model) == [(RIN, rm.EV_NEAR_END, 2), (RIN, rm.EV_NEAR_END, 5)]
 
 
 def test_alaw_filtered_send_out():
@@ -119,7 +120,7 @@ def test_law_applies_from_next_period():
     model.tick()
     assert drain(model) == [(0, [0x80808080, 0xFFFFFFFF])]
     assert events(model) == [(SIN, rm.EV_MALFORMED, 0), (RIN, rm.EV_MISSING, 0),
-                             (RIN, rm.EV_MISSING, 0)]
+                             (RIN, rm.EV_MISSING, 0), (RIN, rm.EV_NEAR_END, 0)]
 
 
 # -----------------------------------------------------------------------------
@@ -260,7 +261,8 @@ def test_lost_period_keeps_history():
     sent = drain(model) + drain(model)
     assert [words for _, words in sent] == [linear(150), linear(151), linear(350), linear(351)]
     assert model.overrun_count == 1 and model.lost_count == 1
-    assert model.irq_status == (1 << rm.IRQ_OVERRUN) | (1 << rm.IRQ_FRAME_LOST)
+    assert model.irq_status == ((1 << rm.IRQ_OVERRUN) | (1 << rm.IRQ_FRAME_LOST)
+                                | (1 << rm.IRQ_NEAR_END))
 
     model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_HIST, 1, 0))
     history = [model.read(rm.RB_DATA)[0] for _ in range(26)]
@@ -317,7 +319,7 @@ def test_reset_values():
     (rm.GROUP_BASE + 4 * 4, 1, 0xF),
     (0x00034, 0, 0xF),
     (rm.cfg_addr(8, rm.CH_CTRL), 0, 0xF),
-    (rm.cfg_addr(0, 0x14), 0, 0xF),
+    (rm.stat2_addr(0, rm.ST_NOISE), 0, 0xF),
     (rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(law=3), 0xF),
     (rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(tail=0), 0xF),
     (rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(tail=5), 0xF),
@@ -371,7 +373,7 @@ def test_irq_w1c_and_mask():
     assert model.irq_status == 1 << rm.IRQ_MISSING
     assert not model.irq
     model.write(rm.IRQ_ENABLE, 0xFFFFFFFF)
-    assert model.read(rm.IRQ_ENABLE)[0] == 0x7FF
+    assert model.read(rm.IRQ_ENABLE)[0] == 0xFFF
     assert model.irq
     model.write(rm.IRQ_STATUS, 1 << rm.IRQ_LATE)
     assert model.irq
