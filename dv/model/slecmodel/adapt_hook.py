@@ -11,10 +11,11 @@ if str(MODEL) not in sys.path:
     sys.path.insert(0, str(MODEL))
 
 from adapt import AdaptSystem, ChannelConfig  # noqa: E402
+from adapt.scheduler import SOURCE_DTD  # noqa: E402
 
 from . import regmap as rm  # noqa: E402
-from .block import SlecModel  # noqa: E402
-from .codec import FRAME_SAMPLES, encode_samples  # noqa: E402
+from .block import UNIT_STATE_MASK, SlecModel  # noqa: E402
+from .codec import FRAME_SAMPLES  # noqa: E402
 
 COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
@@ -40,6 +41,7 @@ class AdaptiveSlecModel(SlecModel):
         self.periods = []
         self.xfer_counts = [0] * self.num_channels
         self.last_record = [None] * self.num_channels
+        self.errors = {}
         self.state_mask = rm.STATE_FG_VALID | STATE_HOLD
 
     # -------------------------------------------------------------------------
@@ -52,17 +54,18 @@ class AdaptiveSlecModel(SlecModel):
         super()._take(period)
 
     def _process(self, period):
-        start = len(self.expected)
-        super()._process(period)
+        # Path changes pushed in this COMMIT reach the scheduler before BOUNDARY
+        for channel, decisions in enumerate(self.decisions):
+            if channel in self.beats and decisions[-1][2]:
+                self.adapt.sched.class_update(channel, SOURCE_DTD, True, True)
         output = self._adapt_period(period)
+        self.errors = output.send_out
+        super()._process(period)
+        for _, channel, _, errors in output.slots:
+            self.detector.background_level(channel, sum(abs(int(e)) for e in errors))
 
-        added = list(self.expected)[start:]
-        for position, entry in enumerate(added):
-            channel = entry.channel
-            if self.active_mute[channel] or self.active_bypass[channel]:
-                continue
-            words = encode_samples(entry.law, output.send_out[channel])
-            self.expected[start + position] = entry._replace(words=words)
+    def _cancel(self, channel, send_in):
+        return self.errors[channel]
 
     def _adapt_period(self, period):
         adapt = self.adapt
@@ -119,7 +122,8 @@ class AdaptiveSlecModel(SlecModel):
         if offset == rm.ST_STATE:
             entry = self.adapt.sched.table[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
-            mask = self.state_mask
+            value |= self.unit_state[channel]
+            mask = self.state_mask | UNIT_STATE_MASK
             if entry.hold:
                 value |= STATE_HOLD | (entry.slot << 8)
                 mask |= STATE_SLOT_MASK

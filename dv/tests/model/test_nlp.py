@@ -1,0 +1,130 @@
+# =============================================================================
+# test_nlp.py
+# NLP model against hand-worked frames
+# =============================================================================
+
+import pytest
+
+from slecmodel import regmap as rm
+from slecmodel.detector import Beat
+from slecmodel.nlp import SEED_BASE, Suppressor, comfort_noise, lfsr_bits
+
+RESET = rm.CFG_RESET_FIXED[rm.CH_NLP]
+ECHO = [10, -10, 10, -10, 10, -10, 10, -10]
+SPEECH = [4000, -4000] * 4
+
+
+def suppressor(cng_en=True, register=RESET, nlp=True, cng=True):
+    unit = Suppressor(4, cng_en=cng_en)
+    unit.apply(1, nlp, cng, register, True, False)
+    return unit
+
+
+def snapshot(unit, far_level, z_level=0, near_end=False, tone_disabled=False):
+    unit.beat(Beat(1, 0, z_level, tone_disabled, far_level, near_end, False))
+
+
+def run(unit, count, far_level, error=ECHO, near_end=False, bypass=False, mute=False):
+    frames = []
+    for _ in range(count):
+        snapshot(unit, far_level, near_end=near_end)
+        frames.append(unit.frame(1, error, bypass, mute))
+    return frames
+
+
+# -----------------------------------------------------------------------------
+# Generator
+# -----------------------------------------------------------------------------
+def test_lfsr_recurrence():
+    seed = SEED_BASE + 1
+    history = [(seed >> (31 - k)) & 1 for k in range(32)]
+    for _ in range(64):
+        history.append(history[-32] ^ history[-22] ^ history[-2] ^ history[-1])
+    bits, new_seed = lfsr_bits(seed)
+    assert bits == history[32:]
+    assert new_seed == int("".join(map(str, history[-32:])), 2)
+
+
+def test_noise_samples():
+    bits = [1] * 8 + [0] * 8 + [1, 0, 0, 0, 0, 0, 0, 0] + [0] * 40
+    samples = comfort_noise(bits, 1 << 10)
+    amp = 163
+    assert samples[:3] == [(255 * amp) >> 11, (-255 * amp) >> 11, (1 * amp) >> 11]
+    assert max(comfort_noise([1] * 64, 1 << 22)) == (255 * 65535) >> 11
+
+
+# -----------------------------------------------------------------------------
+# Frame rule
+# -----------------------------------------------------------------------------
+def test_attack_then_suppress():
+    frames = run(suppressor(), 4, 4096)
+    assert [f.suppressed for f in frames] == [False, False, True, True]
+    assert frames[0].samples == ECHO
+
+
+def test_release_hold():
+    unit = suppressor()
+    run(unit, 3, 4096)
+    held = run(unit, 34, 0)
+    assert [f.suppressed for f in held] == [True] * 32 + [False] * 2
+
+
+def test_first_frame_of_near_end_passes():
+    unit = suppressor()
+    run(unit, 3, 4096)
+    frame = run(unit, 1, 4096, error=SPEECH, near_end=True)[0]
+    assert not frame.suppressed and frame.samples == SPEECH
+
+
+def test_near_end_in_hold_is_clipped():
+    unit = suppressor()
+    run(unit, 3, 4096)
+    frame = run(unit, 1, 4096, near_end=True)[0]
+    assert frame.suppressed
+    assert ("near_clipped", 1) in frame.updates
+
+
+@pytest.mark.parametrize("cng_en, cng", [(False, True), (True, False)])
+def test_silence_without_comfort_noise(cng_en, cng):
+    unit = suppressor(cng_en=cng_en, cng=cng)
+    frame = run(unit, 3, 4096)[-1]
+    assert frame.suppressed and frame.samples == [0] * 8
+
+
+@pytest.mark.parametrize("bypass, mute, nlp", [(True, False, True), (False, True, True),
+                                               (False, False, False)])
+def test_no_suppression_when_off(bypass, mute, nlp):
+    unit = suppressor(nlp=nlp)
+    frames = run(unit, 4, 4096, bypass=bypass, mute=mute)
+    assert not any(f.suppressed for f in frames)
+
+
+def test_tone_disabled_leaves_as_bypass():
+    unit = suppressor()
+    snapshot(unit, 4096, tone_disabled=True)
+    frame = unit.frame(1, ECHO, False, False)
+    assert frame.bypass and not frame.suppressed
+
+
+# -----------------------------------------------------------------------------
+# Noise estimate and statistics
+# -----------------------------------------------------------------------------
+def test_noise_estimate_rises_and_falls():
+    unit = suppressor()
+    snapshot(unit, 0, z_level=1000)
+    first = unit.frame(1, ECHO, False, False)
+    assert unit.state[1].noise == 16000 >> 6
+    assert first.updates == [("nlp_state", 0), ("noise", 250 >> 4)]
+    snapshot(unit, 0, z_level=0)
+    unit.frame(1, ECHO, False, False)
+    assert unit.state[1].noise == 250 - (250 >> 4)
+    snapshot(unit, 4096, z_level=0)
+    unit.frame(1, ECHO, False, False)
+    assert unit.state[1].noise == 250 - (250 >> 4)
+
+
+def test_new_call_restarts_generator():
+    unit = suppressor()
+    run(unit, 5, 4096)
+    unit.apply(1, True, True, RESET, True, False)
+    assert unit.state[1].seed == SEED_BASE + 1 and unit.state[1].first
