@@ -1,0 +1,159 @@
+# =============================================================================
+# test_near_model.py
+# Detector figures on the block model: double talk and path changes
+# =============================================================================
+
+import numpy as np
+import pytest
+
+import signals
+from adapt import TransferConfig
+from adapt_env import short_path
+from near_model import ModelDriver, measurement_signal
+from signals.measure import TalkCount, detection_time_ms, total_false_rate
+from slecmodel import regmap as rm
+
+ERLE_LOSS_DB = 3.0
+FALSE_RATE = 0.001
+CONVERGE_FRAMES = 1500
+TALK_FRAMES = 1500
+INTERVAL_FRAMES = 16
+QUALIFY_COUNT = 3
+DETECT_MS = 100.0
+RECOVER_FRAMES = 500
+ERLE_TARGET_DB = 30.0
+
+
+def detect_register(near_gate):
+    return rm.ch_detect(12, 32, 24, near_gate=near_gate)
+
+
+def require_near_gate():
+    assert "near_gate" in TransferConfig.__dataclass_fields__, \
+        "the transfer model has no NEAR_GATE rule"
+
+
+# -----------------------------------------------------------------------------
+# Double talk
+# -----------------------------------------------------------------------------
+def talk_run(seed, taps, channels, near, near_gate):
+    """Converge on noise, then far-end speech with or without near-end speech.
+    Returns the frozen ERLE per channel and the interval counts."""
+    rng = np.random.default_rng(seed)
+    driver = ModelDriver(num_channels=max(8, channels), num_taps=taps)
+    scenes, measures, counts = [], {}, []
+    for channel in range(channels):
+        path = signals.sparse_echo_path(rng, max_delay=taps - 128, max_length=taps)
+        scene = signals.converge_then_talk(rng, path, CONVERGE_FRAMES, TALK_FRAMES, near=near)
+        scenes.append(scene)
+        measures[channel] = measurement_signal(rng, path)
+        counts.append(TalkCount(scene.near_active, INTERVAL_FRAMES, QUALIFY_COUNT,
+                                scene.far_active))
+        driver.start_call(channel, msel=1, qualify=QUALIFY_COUNT, nlp=False,
+                          detect=detect_register(near_gate))
+    driver.idle()
+
+    declared = np.zeros((channels, CONVERGE_FRAMES + TALK_FRAMES), dtype=bool)
+    for frame in range(CONVERGE_FRAMES + TALK_FRAMES):
+        driver.period({c: (s.receive_in[frame], s.send_in[frame])
+                       for c, s in enumerate(scenes)})
+        for record in driver.records():
+            if record.channel < channels:
+                counts[record.channel].interval_end(frame, record.transfer)
+        for channel in range(channels):
+            near_end, path_change, _ = driver.decision(channel)
+            declared[channel, frame] = near_end
+            assert not (near and path_change and frame >= CONVERGE_FRAMES), \
+                f"path change declared in double talk, channel {channel} frame {frame}"
+    erle = driver.frozen_erle(range(channels), measures)
+    return [erle[c] for c in range(channels)], counts, declared, scenes
+
+
+def double_talk(seeds, taps, channels, near_gate):
+    loss, counts = [], []
+    for seed in seeds:
+        quiet, _, _, _ = talk_run(seed, taps, channels, False, near_gate)
+        talk, talk_counts, declared, scenes = talk_run(seed, taps, channels, True, near_gate)
+        loss += [a - b for a, b in zip(quiet, talk)]
+        counts += talk_counts
+        hits = sum(int(np.sum(d[CONVERGE_FRAMES:] & s.near_active[CONVERGE_FRAMES:]))
+                   for d, s in zip(declared, scenes))
+        speech = sum(int(np.sum(s.near_active[CONVERGE_FRAMES:])) for s in scenes)
+        print(f"\nseed {seed}, {taps} taps, NEAR_GATE {int(near_gate)}: ERLE without near end "
+              + " ".join(f"{v:.1f}" for v in quiet) + ", with near end "
+              + " ".join(f"{v:.1f}" for v in talk)
+              + f"; near end declared in {hits} of {speech} near-end frames")
+    false, talk_intervals = total_false_rate(counts)
+    print(f"{taps} taps, NEAR_GATE {int(near_gate)}: worst ERLE loss {max(loss):.2f} dB, "
+          f"{false} false transfers in {talk_intervals} double-talk intervals")
+    return loss, false, talk_intervals
+
+
+@pytest.mark.parametrize("near_gate", [False, True])
+def test_double_talk_256_taps_short(near_gate):
+    if near_gate:
+        require_near_gate()
+    loss, false, intervals = double_talk([61], 256, 4, near_gate)
+    assert max(loss) <= ERLE_LOSS_DB
+    assert intervals >= 100
+    assert false == 0
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("near_gate", [False, True])
+def test_double_talk_256_taps(near_gate):
+    if near_gate:
+        require_near_gate()
+    loss, false, intervals = double_talk(range(62, 67), 256, 8, near_gate)
+    assert max(loss) <= ERLE_LOSS_DB
+    assert intervals >= 1000, "too few intervals to resolve 0.1%"
+    assert false <= FALSE_RATE * intervals
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("near_gate", [False, True])
+def test_double_talk_1024_taps(near_gate):
+    if near_gate:
+        require_near_gate()
+    loss, false, intervals = double_talk(range(72, 75), 1024, 8, near_gate)
+    assert max(loss) <= ERLE_LOSS_DB
+    assert intervals >= 1000, "too few intervals to resolve 0.1%"
+    assert false <= FALSE_RATE * intervals
+
+
+# -----------------------------------------------------------------------------
+# Path change
+# -----------------------------------------------------------------------------
+def path_change_run(seed, taps=64, converge=600, after=RECOVER_FRAMES, channel=2):
+    rng = np.random.default_rng(seed)
+    driver = ModelDriver(num_channels=8, num_taps=taps)
+    first, second = short_path(rng, taps), short_path(rng, taps)
+    total = converge + after
+    far = signals.band_limited_noise(rng, total * 8, -20.0)
+    call = signals.path_change_call(far, [first, second], [converge])
+    measure = {channel: measurement_signal(rng, second)}
+    driver.start_call(channel, msel=0, nlp=False)
+    driver.idle()
+
+    declared, urgent = [], []
+    for frame in range(total):
+        driver.period({channel: (call.receive_in[frame], call.send_in[frame])})
+        _, path_change, _ = driver.decision(channel)
+        if path_change:
+            declared.append(frame)
+            urgent.append(driver.urgent(channel))
+    erle = driver.frozen_erle([channel], measure)[channel]
+    return declared, urgent, erle
+
+
+@pytest.mark.parametrize("seed", [81, 82, 83])
+def test_path_change_detection_and_recovery(seed):
+    converge = 600
+    declared, urgent, erle = path_change_run(seed, converge=converge)
+    detection = detection_time_ms(converge, declared)
+    print(f"\nseed {seed}: path change declared at frames {declared}, detection "
+          f"{detection} ms, ERLE {erle:.1f} dB {RECOVER_FRAMES} ms after the change")
+    assert all(frame >= converge for frame in declared), "path change before the change"
+    assert detection is not None and detection <= DETECT_MS
+    assert urgent[0], "channel not urgent after the declaration"
+    assert erle >= ERLE_TARGET_DB
