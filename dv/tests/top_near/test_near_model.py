@@ -124,10 +124,11 @@ def test_double_talk_1024_taps(near_gate):
 # -----------------------------------------------------------------------------
 # Path change
 # -----------------------------------------------------------------------------
-def path_change_run(seed, taps=64, converge=600, after=RECOVER_FRAMES, channel=2):
+def path_change_run(seed, taps=64, converge=600, after=RECOVER_FRAMES, channel=2,
+                    erl_db=(None, None)):
     rng = np.random.default_rng(seed)
     driver = ModelDriver(num_channels=8, num_taps=taps)
-    first, second = short_path(rng, taps), short_path(rng, taps)
+    first, second = (short_path(rng, taps, erl_db=erl) for erl in erl_db)
     total = converge + after
     far = signals.band_limited_noise(rng, total * 8, -20.0)
     call = signals.path_change_call(far, [first, second], [converge])
@@ -157,3 +158,40 @@ def test_path_change_detection_and_recovery(seed):
     assert detection is not None and detection <= DETECT_MS
     assert urgent[0], "channel not urgent after the declaration"
     assert erle >= ERLE_TARGET_DB
+
+
+@pytest.mark.parametrize("erl_db", [(18.0, 8.0), (8.0, 18.0)])
+def test_path_change_between_losses(erl_db):
+    converge = 600
+    declared, _, erle = path_change_run(84, converge=converge, erl_db=erl_db)
+    detection = detection_time_ms(converge, declared)
+    print(f"\nERL {erl_db[0]} dB to {erl_db[1]} dB: path change declared at frames "
+          f"{declared}, detection {detection} ms, ERLE {erle:.1f} dB after")
+    assert detection is not None and detection <= DETECT_MS
+
+
+# -----------------------------------------------------------------------------
+# Far-end single talk
+# -----------------------------------------------------------------------------
+SINGLE_TALK_NEAR_RATE = 0.05
+
+
+@pytest.mark.parametrize("seed", [85, 86])
+def test_no_near_end_in_single_talk(seed):
+    """Echo alone must not be taken for near-end speech. The rate allowed is
+    the team's criterion, because the specification gives none."""
+    rng = np.random.default_rng(seed)
+    driver = ModelDriver(num_channels=8, num_taps=64)
+    path = short_path(rng, 64)
+    frames = 1500
+    call = signals.path_change_call(signals.band_limited_noise(rng, frames * 8), [path], [])
+    driver.start_call(2, msel=0, nlp=False)
+    driver.idle()
+    near = []
+    for frame in range(frames):
+        driver.period({2: (call.receive_in[frame], call.send_in[frame])})
+        near.append(driver.decision(2)[0])
+    rate = float(np.mean(near[300:]))
+    print(f"\nseed {seed}, ERL {path.erl_db:.1f} dB: near end declared in "
+          f"{rate * 100:.1f}% of far-end single-talk frames")
+    assert rate <= SINGLE_TALK_NEAR_RATE
