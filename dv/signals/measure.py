@@ -31,11 +31,14 @@ def level_gap_db(reference, measured):
 @dataclass
 class TalkCount:
     """Interval ends and transfers of one channel against its near-end
-    activity. A transfer is false when near-end speech was present in any
-    frame of the D intervals that qualified it."""
+    activity. A double-talk interval has a frame with both talkers active.
+    A transfer is counted false when near-end speech was present in any frame
+    of the D intervals that qualified it, which is stricter than counting
+    transfers at the end of double-talk intervals only."""
     near_active: np.ndarray
     interval_frames: int
     qualify_count: int
+    far_active: np.ndarray = None
     intervals: int = 0
     talk_intervals: int = 0
     transfers: list = field(default_factory=list)
@@ -43,8 +46,11 @@ class TalkCount:
 
     def interval_end(self, frame, transfer):
         first = max(0, frame - self.interval_frames + 1)
+        both = self.near_active[first:frame + 1]
+        if self.far_active is not None:
+            both = both & self.far_active[first:frame + 1]
         self.intervals += 1
-        if self.near_active[first:frame + 1].any():
+        if both.any():
             self.talk_intervals += 1
         if transfer:
             self.transfers.append(frame)

@@ -11,6 +11,9 @@ from .mix import double_talk, frames_of
 from .noise import band_limited_noise
 from .speech import speech_like
 
+# Far-end talker with short pauses, so that most near-end speech meets it
+FAR_PAUSE = (0.2, 0.6)
+
 
 def active_rms(samples, active):
     samples = np.asarray(samples, dtype=float)
@@ -73,7 +76,7 @@ def converge_then_talk(rng, path, converge_frames, talk_frames, near=True,
     """
     frame = 8
     noise = band_limited_noise(rng, converge_frames * frame, level_dbfs)
-    far, far_active = speech_like(rng, talk_frames * frame, level_dbfs)
+    far, far_active = speech_like(rng, talk_frames * frame, level_dbfs, pause=FAR_PAUSE)
     speech, speech_active = near_end_speech(rng, far, far_active, near_offset_db)
     if not near:
         speech, speech_active = None, None

@@ -16,7 +16,7 @@ from slecmodel import regmap as rm
 ERLE_LOSS_DB = 3.0
 FALSE_RATE = 0.001
 CONVERGE_FRAMES = 1500
-TALK_FRAMES = 1500
+TALK_FRAMES = 3000
 INTERVAL_FRAMES = 16
 QUALIFY_COUNT = 3
 DETECT_MS = 100.0
@@ -54,6 +54,7 @@ def talk_run(seed, taps, channels, near, near_gate):
     driver.idle()
 
     declared = np.zeros((channels, CONVERGE_FRAMES + TALK_FRAMES), dtype=bool)
+    changes = []
     for frame in range(CONVERGE_FRAMES + TALK_FRAMES):
         driver.period({c: (s.receive_in[frame], s.send_in[frame])
                        for c, s in enumerate(scenes)})
@@ -63,17 +64,19 @@ def talk_run(seed, taps, channels, near, near_gate):
         for channel in range(channels):
             near_end, path_change, _ = driver.decision(channel)
             declared[channel, frame] = near_end
-            assert not (near and path_change and frame >= CONVERGE_FRAMES), \
-                f"path change declared in double talk, channel {channel} frame {frame}"
+            if path_change and frame >= CONVERGE_FRAMES:
+                changes.append((channel, frame))
     erle = driver.frozen_erle(range(channels), measures)
-    return [erle[c] for c in range(channels)], counts, declared, scenes
+    return [erle[c] for c in range(channels)], counts, declared, scenes, changes
 
 
 def double_talk(seeds, taps, channels, near_gate):
-    loss, counts = [], []
+    loss, counts, changes = [], [], []
     for seed in seeds:
-        quiet, _, _, _ = talk_run(seed, taps, channels, False, near_gate)
-        talk, talk_counts, declared, scenes = talk_run(seed, taps, channels, True, near_gate)
+        quiet, _, _, _, _ = talk_run(seed, taps, channels, False, near_gate)
+        talk, talk_counts, declared, scenes, talk_changes = talk_run(seed, taps, channels,
+                                                                     True, near_gate)
+        changes += [(seed, channel, frame) for channel, frame in talk_changes]
         loss += [a - b for a, b in zip(quiet, talk)]
         counts += talk_counts
         hits = sum(int(np.sum(d[CONVERGE_FRAMES:] & s.near_active[CONVERGE_FRAMES:]))
@@ -85,16 +88,18 @@ def double_talk(seeds, taps, channels, near_gate):
               + f"; near end declared in {hits} of {speech} near-end frames")
     false, talk_intervals = total_false_rate(counts)
     print(f"{taps} taps, NEAR_GATE {int(near_gate)}: worst ERLE loss {max(loss):.2f} dB, "
-          f"{false} false transfers in {talk_intervals} double-talk intervals")
-    return loss, false, talk_intervals
+          f"{false} false transfers in {talk_intervals} double-talk intervals, "
+          f"path changes declared in double talk (seed, channel, frame): {changes}")
+    return loss, false, talk_intervals, changes
 
 
 @pytest.mark.parametrize("near_gate", [False, True])
 def test_double_talk_256_taps_short(near_gate):
     if near_gate:
         require_near_gate()
-    loss, false, intervals = double_talk([61], 256, 4, near_gate)
+    loss, false, intervals, changes = double_talk([61], 256, 4, near_gate)
     assert max(loss) <= ERLE_LOSS_DB
+    assert not changes, "path change declared in double talk"
     assert intervals >= 100
     assert false == 0
 
@@ -104,8 +109,9 @@ def test_double_talk_256_taps_short(near_gate):
 def test_double_talk_256_taps(near_gate):
     if near_gate:
         require_near_gate()
-    loss, false, intervals = double_talk(range(62, 67), 256, 8, near_gate)
+    loss, false, intervals, changes = double_talk(range(62, 67), 256, 8, near_gate)
     assert max(loss) <= ERLE_LOSS_DB
+    assert not changes, "path change declared in double talk"
     assert intervals >= 1000, "too few intervals to resolve 0.1%"
     assert false <= FALSE_RATE * intervals
 
@@ -115,8 +121,9 @@ def test_double_talk_256_taps(near_gate):
 def test_double_talk_1024_taps(near_gate):
     if near_gate:
         require_near_gate()
-    loss, false, intervals = double_talk(range(72, 75), 1024, 8, near_gate)
+    loss, false, intervals, changes = double_talk(range(72, 75), 1024, 8, near_gate)
     assert max(loss) <= ERLE_LOSS_DB
+    assert not changes, "path change declared in double talk"
     assert intervals >= 1000, "too few intervals to resolve 0.1%"
     assert false <= FALSE_RATE * intervals
 
