@@ -6,11 +6,15 @@
 import cocotb
 import numpy as np
 
-from adapt_env import AdaptEnv, short_path
+import signals
+
+from adapt_env import AdaptEnv, erle_db
 from slecmodel import codec
 from slecmodel import regmap as rm
 
 FRAME_SAMPLES = 8
+SETTLE_FRAMES = 24
+MEASURE_FRAMES = 60
 
 
 # -----------------------------------------------------------------------------
@@ -39,18 +43,16 @@ class FrameCall:
         return self.receive_in[frame], self.send_in[frame]
 
 
-def paths_for(rng, taps, count, erl_db=None):
-    return [short_path(rng, taps, erl_db=erl_db) for _ in range(count)]
+def measurement_call(rng, path, frames, level_dbfs=-20.0):
+    noise = signals.band_limited_noise(rng, frames * FRAME_SAMPLES, level_dbfs)
+    mix = signals.double_talk(noise, path)
+    return FrameCall(signals.frames_of(mix.receive_in), signals.frames_of(mix.send_in))
 
 
 # -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
 class NearEnv(AdaptEnv):
-    def __init__(self, dut, seed):
-        super().__init__(dut, seed)
-        self.first_frame = {}
-
     async def start_call(self, channel, call, msel=0, theta=224, gamma=32, qualify=3,
                          inhibit=False, new_call=False, nlp=True, cng=True,
                          detect=None, suppress=None):
@@ -63,12 +65,10 @@ class NearEnv(AdaptEnv):
             await self.apb.write(rm.cfg_addr(channel, rm.CH_DETECT), detect)
         if suppress is not None:
             await self.apb.write(rm.cfg_addr(channel, rm.CH_NLP), suppress)
-        await self.configure(channel, law=codec.LINEAR, hpf=False, inhibit=inhibit,
-                             nlp=nlp, cng=cng)
+        await self.set_ctrl(channel, inhibit=inhibit, nlp=nlp, cng=cng)
         if new_call:
             await self.apb.write(rm.cfg_addr(channel, rm.CH_CMD), rm.CMD_NEW_CALL)
         self.echo.calls[channel] = call
-        self.first_frame[channel] = len(self.model.outputs)
 
     async def set_ctrl(self, channel, **fields):
         fields.setdefault("law", codec.LINEAR)
@@ -86,12 +86,54 @@ class NearEnv(AdaptEnv):
             for offset in (rm.ST_NOISE, rm.ST_NEAR_FRAMES, rm.ST_NEAR_CLIPPED):
                 await self.apb.read(rm.stat2_addr(channel, offset))
 
+    async def read_class(self, channel):
+        value = await self.apb.read(rm.stat_addr(channel, rm.ST_STATE))
+        return value & 3
+
     # -------------------------------------------------------------------------
-    # Detector outputs kept by the model
+    # Model observations
     # -------------------------------------------------------------------------
-    def call_frames(self, channel):
-        """Detector outputs of channel for each frame of its call."""
-        return self.model.detector_log(channel)[self.first_frame.get(channel, 0):]
+    def decisions(self, channel):
+        """(near_end, path_change, class pushed) for every frame of the
+        channel's current call."""
+        return self.model.decisions[channel]
+
+    def path_changes(self, channel):
+        return [frame for frame, entry in enumerate(self.decisions(channel)) if entry[1]]
+
+    def records(self, channel):
+        """(frame, interval record) of the channel's current call. The channel
+        must have stayed enabled since the call began."""
+        outputs = self.model.outputs
+        offset = len(outputs) - len(self.decisions(channel))
+        return [(number - offset, record) for number, output in enumerate(outputs)
+                if number >= offset for record in output.records
+                if record.channel == channel]
+
+    def transfers(self, channel):
+        return [frame for frame, record in self.records(channel) if record.transfer]
+
+    # -------------------------------------------------------------------------
+    # Frozen ERLE
+    # -------------------------------------------------------------------------
+    async def frozen_erle(self, calls, settle=SETTLE_FRAMES, frames=MEASURE_FRAMES):
+        """INHIBIT with the NLP off, then the ratio of send-in to send-out
+        power over the measurement calls (channel to FrameCall)."""
+        for channel, call in calls.items():
+            await self.set_ctrl(channel, inhibit=True, nlp=False)
+            self.echo.calls[channel] = call
+        await self.wait_tick()
+        start = {channel: len(self.echo.sent.get(channel, [])) for channel in calls}
+        await self.run_echo(settle + frames, check_every=0)
+        await self.settle()
+        result = {}
+        for channel in calls:
+            first = start[channel] + settle
+            send_in = self.echo.sent[channel][first:first + frames]
+            send_out = self.send_out[channel][first:first + frames]
+            assert len(send_out) == frames, "measurement frames missing from send-out"
+            result[channel] = erle_db(send_in, send_out)
+        return result
 
 
 async def open_near(dut, quiet=300, ready=1.0):

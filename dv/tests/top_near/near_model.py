@@ -28,9 +28,9 @@ class ModelDriver:
     """The adaptive block model fed with linear frames, one period per call
     of period(). Every frame offered in a period is processed at its tick."""
 
-    def __init__(self, num_channels=8, num_taps=64, quantum=256, cng_en=1):
+    def __init__(self, num_channels=8, num_taps=64, num_slots=None, quantum=256, cng_en=1):
         self.model = AdaptiveSlecModel(num_channels=num_channels, num_taps=num_taps,
-                                       num_slots=num_channels, cng_en=cng_en,
+                                       num_slots=num_slots or num_channels, cng_en=cng_en,
                                        frame_init=4096, quantum_init=quantum)
         self.num_taps = num_taps
         self.model.tick()

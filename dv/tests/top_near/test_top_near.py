@@ -1,0 +1,78 @@
+# =============================================================================
+# test_top_near.py
+# Top-level detector builds against the bit-exact model
+# =============================================================================
+
+import pytest
+import runner
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+PATH = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_SLOTS=4, NUM_GROUPS=8, FRAME_INIT=2048,
+            QUANTUM_INIT=8)
+RESET = dict(PATH, NUM_TAPS=128, FRAME_INIT=3072)
+TALK = dict(NUM_CHANNELS=8, NUM_TAPS=256, NUM_SLOTS=4, NUM_GROUPS=8, FRAME_INIT=4096,
+            QUANTUM_INIT=16)
+TALK_FULL = dict(TALK, NUM_TAPS=1024, FRAME_INIT=8192)
+REDUCED = dict(PATH, TONE_EN=0, CNG_EN=0, IPNLMS_EN=0)
+
+
+def sources():
+    checkers = sorted((runner.ROOT / "dv" / "checkers").glob("*.sv"))
+    return runner.read_filelist(runner.ROOT / "rtl" / "slec.f") + checkers
+
+
+def run(name, module, parameters, seed, testcase=None, **settings):
+    environment = {key: str(value) for key, value in settings.items()}
+    runner.run(name, "slec_top", sources(), [module], parameters=parameters, seed=seed,
+               extra_env=environment, testcase=testcase)
+
+
+# -----------------------------------------------------------------------------
+# Path changes
+# -----------------------------------------------------------------------------
+def test_near_path():
+    run("top_near_path", "tb_near_path", PATH, seed=7101, CONVERGE_FRAMES=150,
+        AFTER_FRAMES=60)
+
+
+def test_near_path_reduced():
+    run("top_near_path_reduced", "tb_near_path", REDUCED, seed=7102,
+        testcase="test_path_change", CONVERGE_FRAMES=150, AFTER_FRAMES=60)
+
+
+@pytest.mark.slow
+def test_near_path_recovery():
+    run("top_near_path_recovery", "tb_near_path", PATH, seed=7103,
+        testcase="test_path_change", CONVERGE_FRAMES=300, AFTER_FRAMES=500, MEASURE_ERLE=1)
+
+
+# -----------------------------------------------------------------------------
+# Reset, new call and tail change
+# -----------------------------------------------------------------------------
+def test_near_reset():
+    run("top_near_reset", "tb_near_reset", RESET, seed=7201)
+
+
+# -----------------------------------------------------------------------------
+# Double talk
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("near_gate", [0, 1])
+def test_near_talk_short(near_gate):
+    run(f"top_near_talk_{near_gate}", "tb_near_talk", TALK, seed=7301 + near_gate,
+        CONVERGE_FRAMES=300, TALK_FRAMES=300, NEAR_GATE=near_gate, SOUT_READY=0.8)
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("near_gate", [0, 1])
+def test_near_talk(near_gate):
+    run(f"top_near_talk_long_{near_gate}", "tb_near_talk", TALK, seed=7311 + near_gate,
+        CONVERGE_FRAMES=1500, TALK_FRAMES=3000, NEAR_GATE=near_gate)
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("near_gate", [0, 1])
+def test_near_talk_full_tail(near_gate):
+    run(f"top_near_talk_full_{near_gate}", "tb_near_talk", TALK_FULL, seed=7321 + near_gate,
+        CONVERGE_FRAMES=1500, TALK_FRAMES=1500, NEAR_GATE=near_gate)
