@@ -55,7 +55,7 @@ def measurement_call(rng, path, frames, level_dbfs=-20.0):
 class NearEnv(AdaptEnv):
     async def start_call(self, channel, call, msel=0, theta=224, gamma=32, qualify=3,
                          inhibit=False, new_call=False, nlp=True, cng=True,
-                         detect=None, suppress=None):
+                         detect=None, suppress=None, tail=None):
         """Configure a linear channel without high-pass and give it a call.
         detect and suppress are CH_DETECT and CH_NLP values, left at reset
         when None."""
@@ -65,7 +65,8 @@ class NearEnv(AdaptEnv):
             await self.apb.write(rm.cfg_addr(channel, rm.CH_DETECT), detect)
         if suppress is not None:
             await self.apb.write(rm.cfg_addr(channel, rm.CH_NLP), suppress)
-        await self.set_ctrl(channel, inhibit=inhibit, nlp=nlp, cng=cng)
+        await self.set_ctrl(channel, inhibit=inhibit, nlp=nlp, cng=cng,
+                            tail=tail or self.num_taps // 64)
         if new_call:
             await self.apb.write(rm.cfg_addr(channel, rm.CH_CMD), rm.CMD_NEW_CALL)
         self.echo.calls[channel] = call

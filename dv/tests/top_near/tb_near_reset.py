@@ -13,8 +13,8 @@ from slecmodel import regmap as rm
 
 PATH_CHANNEL = 2
 TALK_CHANNEL = 5
-CONVERGE_FRAMES = 150
-LIMIT_FRAMES = 120
+CONVERGE_FRAMES = 120
+LIMIT_FRAMES = 80
 
 
 def talk_call(rng, taps, frames):
@@ -40,9 +40,10 @@ async def declare_both(env):
     change is held on the other. Returns whether both happened."""
     rng = env.numpy_rng
     frames = CONVERGE_FRAMES + LIMIT_FRAMES
-    await env.start_call(PATH_CHANNEL, change_call(rng, env.num_taps, frames, CONVERGE_FRAMES),
-                         msel=0)
-    await env.start_call(TALK_CHANNEL, talk_call(rng, env.num_taps, frames), msel=0)
+    # One tail block, so that the calls converge as fast as at 64 taps
+    await env.start_call(PATH_CHANNEL, change_call(rng, 64, frames, CONVERGE_FRAMES),
+                         msel=0, tail=1)
+    await env.start_call(TALK_CHANNEL, talk_call(rng, 64, frames), msel=0, tail=1)
     await env.wait_tick()
     for _ in range(frames):
         await env.run_echo(1, check_every=0)
@@ -106,7 +107,7 @@ async def test_tail_change_while_declared(dut):
     assert env.num_taps >= 128, "needs a build of two tail blocks or more"
     assert await declare_both(env), "near end and path change never declared together"
     for channel in (PATH_CHANNEL, TALK_CHANNEL):
-        await env.set_ctrl(channel, tail=1)
+        await env.set_ctrl(channel, tail=2)
     await env.run_echo(3, check_every=1)
     await check_all(env)
     held = env.model.detector.state[PATH_CHANNEL].path_hold

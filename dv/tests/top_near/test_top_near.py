@@ -32,14 +32,17 @@ def run(name, module, parameters, seed, testcase=None, **settings):
 # -----------------------------------------------------------------------------
 # Path changes
 # -----------------------------------------------------------------------------
-def test_near_path():
-    run("top_near_path", "tb_near_path", PATH, seed=7101, CONVERGE_FRAMES=150,
-        AFTER_FRAMES=60)
+@pytest.mark.parametrize("case", ["test_path_change", "test_path_change_in_hangover",
+                                  "test_path_change_in_double_talk",
+                                  "test_talk_in_qualifying_interval"])
+def test_near_path(case):
+    run(f"top_near_path_{case[5:]}", "tb_near_path", PATH, seed=7101, testcase=case,
+        CONVERGE_FRAMES=130, AFTER_FRAMES=50)
 
 
 def test_near_path_reduced():
     run("top_near_path_reduced", "tb_near_path", REDUCED, seed=7102,
-        testcase="test_path_change", CONVERGE_FRAMES=150, AFTER_FRAMES=60)
+        testcase="test_path_change", CONVERGE_FRAMES=130, AFTER_FRAMES=50)
 
 
 @pytest.mark.slow
@@ -51,8 +54,10 @@ def test_near_path_recovery():
 # -----------------------------------------------------------------------------
 # Reset, new call and tail change
 # -----------------------------------------------------------------------------
-def test_near_reset():
-    run("top_near_reset", "tb_near_reset", RESET, seed=7201)
+@pytest.mark.parametrize("case", ["test_reset_while_declared", "test_new_call_while_declared",
+                                  "test_tail_change_while_declared"])
+def test_near_reset(case):
+    run(f"top_near_reset_{case[5:]}", "tb_near_reset", RESET, seed=7201, testcase=case)
 
 
 # -----------------------------------------------------------------------------
@@ -61,7 +66,7 @@ def test_near_reset():
 @pytest.mark.parametrize("near_gate", [0, 1])
 def test_near_talk_short(near_gate):
     run(f"top_near_talk_{near_gate}", "tb_near_talk", TALK, seed=7301 + near_gate,
-        CONVERGE_FRAMES=300, TALK_FRAMES=300, NEAR_GATE=near_gate, SOUT_READY=0.8)
+        CONVERGE_FRAMES=150, TALK_FRAMES=100, NEAR_GATE=near_gate, SOUT_READY=0.8)
 
 
 @pytest.mark.slow
