@@ -18,7 +18,7 @@ from adapt.fixed import log2_q8  # noqa: E402
 # -----------------------------------------------------------------------------
 ERL_RESET = 256
 ERL_MAX = 2560
-ERL_RISE = 2
+ERL_RISE = 1
 FAR_ACTIVE = 512
 NEAR_FLOOR = 512
 MARGIN_STEP = 2721
@@ -138,13 +138,15 @@ class NearEndDetector:
         near = raw or state.hold > 0
         hold = config.near_hold if raw else max(state.hold - 1, 0)
 
-        # ERL estimate
+        # ERL estimate, which only falls while near end is declared
         erl = state.erl
-        if far and not near:
-            if loss >= erl:
+        if far and z_level >= NEAR_FLOOR:
+            if not near and loss >= erl:
                 erl = min(erl + ERL_RISE, ERL_MAX)
-            else:
-                erl = max(erl - ((erl - loss + 7) >> 3), 0)
+            elif not near:
+                erl = max(erl - ((erl - loss + 1) >> 1), 0)
+            elif loss < erl:
+                erl = max(erl - ((erl - loss + 127) >> 7), 0)
 
         # Path change
         quiet = not near and not state.near_previous

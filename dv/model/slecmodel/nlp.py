@@ -162,5 +162,5 @@ class Suppressor:
         state.count = count
         state.reference = reference
         state.first = False
-        return NlpFrame(samples, snap.tone_disabled, run and suppress, updates)
+        return NlpFrame(samples, snap.tone_disabled and not mute, run and suppress, updates)
 

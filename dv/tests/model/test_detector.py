@@ -56,26 +56,33 @@ def settled():
 
 
 def test_erl_estimate_rises():
+    # lg(32768) - lg(512) = 1536
     detector, state = settled()
-    detector.beat(0, 4096, 256)
-    assert state.erl == 258
-    state.erl = 2559
-    detector.beat(0, (1 << 18) - 1, 1)
-    assert state.erl == 2560
+    detector.beat(0, 32768, 512)
+    assert state.erl == 257
+
+
+def test_erl_needs_send_in_above_the_floor():
+    detector, state = settled()
+    detector.beat(0, 32768, 511)
+    assert state.erl == 256
 
 
 def test_erl_follows_the_low_end():
-    # lg(4096) - lg(256) = 1024
+    # lg(32768) - lg(2048) = 1024, within the margin of 1100
     detector, state = settled()
-    state.erl = 1200
-    detector.beat(0, 4096, 256)
-    assert state.erl == 1200 - ((1200 - 1024 + 7) >> 3)
+    state.erl = 1100
+    beat, _ = detector.beat(0, 32768, 2048)
+    assert not beat.near_end
+    assert state.erl == 1100 - ((1100 - 1024 + 1) >> 1)
 
 
-def test_erl_frozen_in_near_end():
+def test_erl_falls_slowly_in_near_end():
+    # lg(4096) - lg(60000) = 3075 - 4062
     detector, state = settled()
     detector.beat(0, 4096, 60000)
-    assert state.erl == 256 and state.hold == 32
+    assert state.hold == 32
+    assert state.erl == 256 - ((256 + 987 + 127) >> 7)
 
 
 # -----------------------------------------------------------------------------
