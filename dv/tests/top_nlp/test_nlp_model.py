@@ -96,7 +96,7 @@ def test_near_end_clipping():
     rng = np.random.default_rng(96)
     taps = 256
     path = signals.sparse_echo_path(rng, max_delay=taps - 128, max_length=taps)
-    scene = signals.converge_then_talk(rng, path, 1500, 1500, near=True)
+    scene = signals.converge_then_talk(rng, path, 1500, 3000, near=True)
     echo = signals.frames_of(signals.double_talk(scene.receive_in.reshape(-1), path).send_in)
     near_level = np.abs(scene.send_in.astype(float) - echo).sum(axis=1)
     driver = ModelDriver(num_channels=8, num_taps=taps)
