@@ -119,11 +119,12 @@ class NearEnv(AdaptEnv):
     # -------------------------------------------------------------------------
     async def frozen_erle(self, calls, settle=SETTLE_FRAMES, frames=MEASURE_FRAMES):
         """INHIBIT with the NLP off, then the ratio of send-in to send-out
-        power over the measurement calls (channel to FrameCall)."""
+        power over the measurement calls (channel to FrameCall). Call it
+        just after a tick, so that no period goes without frames and send-in
+        and send-out stay aligned."""
         for channel, call in calls.items():
             await self.set_ctrl(channel, inhibit=True, nlp=False)
             self.echo.calls[channel] = call
-        await self.wait_tick()
         start = {channel: len(self.echo.sent.get(channel, [])) for channel in calls}
         await self.run_echo(settle + frames, check_every=0)
         await self.settle()

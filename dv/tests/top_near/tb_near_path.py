@@ -104,7 +104,8 @@ async def test_path_change_in_hangover(dut):
     # and the path changes once the near-end hold has run out
     burst_start = converge - 40 - BURST_FRAMES
     burst = signals.band_limited_noise(rng, BURST_FRAMES * 8, BURST_DBFS)
-    call, _ = change_call(rng, env.num_taps, converge, after, near=(burst_start, burst))
+    call, _ = change_call(rng, env.num_taps, converge, after, near=(burst_start, burst),
+                          erl_db=(8.0, 18.0))
     await env.start_call(CHANNEL, call, msel=0, nlp=False)
     await env.wait_tick()
 

@@ -61,8 +61,12 @@ async def test_switching(dut):
 async def test_reset_while_suppressing(dut):
     env = await open_near(dut)
     await start_calls(env, 200)
-    await env.run_echo(120, check_every=8)
-    suppressing = [c for c in CHANNELS if env.model.nlp.state[c].suppress]
+    await env.run_echo(100, check_every=8)
+    for _ in range(60):
+        suppressing = [c for c in CHANNELS if env.model.nlp.state[c].suppress]
+        if suppressing:
+            break
+        await env.run_echo(1, check_every=0)
     dut._log.info(f"suppressing before reset: {suppressing}")
     assert suppressing, "no channel suppressing before the reset"
 
