@@ -64,6 +64,11 @@ class AdaptiveSlecModel(SlecModel):
         for _, channel, _, errors in output.slots:
             self.detector.background_level(channel, sum(abs(int(e)) for e in errors))
 
+        # Transfers of BOUNDARY follow the PROCESS events of the detector
+        for channel in output.transfers:
+            self.xfer_counts[channel] = min(self.xfer_counts[channel] + 1, COUNT32)
+            self._event(rm.STREAM_RIN, rm.EV_TRANSFER, channel)
+
     def _cancel(self, channel, send_in):
         return self.errors[channel]
 
@@ -89,9 +94,6 @@ class AdaptiveSlecModel(SlecModel):
         output = adapt.period(frames)
         for record in output.records:
             self.last_record[record.channel] = record
-        for channel in output.transfers:
-            self.xfer_counts[channel] = min(self.xfer_counts[channel] + 1, COUNT32)
-            self._event(rm.STREAM_RIN, rm.EV_TRANSFER, channel)
 
         enabled = sum(1 for tags in period.tags if tags.enable)
         self.outputs.append(output)
