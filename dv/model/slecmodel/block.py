@@ -326,10 +326,10 @@ class SlecModel:
             new = (old & ~mask) | (value & mask)
             self.unit_state[channel] = new
             rising = new & ~old
-            if rising & rm.STATE_NEAR_END:
-                self._event(rm.STREAM_RIN, rm.EV_NEAR_END, channel)
             if rising & rm.STATE_PATH_CHANGE:
                 self._event(rm.STREAM_RIN, rm.EV_PATH_CHANGE, channel)
+            if rising & rm.STATE_NEAR_END:
+                self._event(rm.STREAM_RIN, rm.EV_NEAR_END, channel)
         elif kind == "near_frames":
             stats.near_frames = min(stats.near_frames + value, COUNT32)
         elif kind == "near_clipped":
@@ -568,11 +568,15 @@ class SlecModel:
                             rm.RANGE_COUNT, rm.RB_ADDR)
 
     def _pop_event(self, observed):
-        stream = None
+        # Events raised from statistics keep their own order, and their order
+        # against frame events is free, so the observed event picks the queue.
+        stream = kind = None
         if observed is not None and observed >> 31:
             stream = (observed >> 28) & 1
+            kind = ((observed >> 24) & 0xF) in rm.STAT_EVENTS
         for position, event in enumerate(self.events):
-            if stream is None or event.stream == stream:
+            if stream is None or (event.stream == stream
+                                  and (event.code in rm.STAT_EVENTS) == kind):
                 del self.events[position]
                 return (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
         return 0

@@ -126,6 +126,9 @@ EV_TRANSFER = 6
 EV_PATH_CHANGE = 7
 EV_NEAR_END = 9
 
+# Events raised by csr from statistics updates rather than by ingress
+STAT_EVENTS = (EV_TRANSFER, EV_PATH_CHANGE, EV_NEAR_END)
+
 EVENT_IRQ = {
     EV_LATE: IRQ_LATE,
     EV_MISSING: IRQ_MISSING,
