@@ -177,6 +177,44 @@ def test_path_change_between_losses(erl_db):
     assert detection is not None and detection <= DETECT_MS
 
 
+def test_path_change_in_hangover():
+    """A loud near-end burst starts the hangover and the path changes while it
+    runs. The declaration must end the hangover, and the foreground must be
+    back to the ERLE target within RECOVER_FRAMES of the change."""
+    require_near_gate()
+    rng = np.random.default_rng(87)
+    taps, converge, after, channel = 64, 600, RECOVER_FRAMES, 2
+    driver = ModelDriver(num_channels=8, num_taps=taps)
+    first, second = short_path(rng, taps, erl_db=8.0), short_path(rng, taps, erl_db=18.0)
+    total = converge + after
+    far = signals.band_limited_noise(rng, total * 8, -20.0)
+    burst = np.zeros(total * 8)
+    burst[(converge - 60) * 8:(converge - 40) * 8] = signals.band_limited_noise(rng, 160, -10.0)
+    call = signals.path_change_call(far, [first, second], [converge], burst, burst != 0)
+    measure = {channel: measurement_signal(rng, second)}
+    driver.start_call(channel, msel=0, nlp=False)
+    driver.idle()
+
+    declared, hang, transfers = [], {}, []
+    for frame in range(total):
+        driver.period({channel: (call.receive_in[frame], call.send_in[frame])})
+        hang[frame] = driver.model.adapt.xfer.channels[channel].hang
+        if driver.decision(channel)[1]:
+            declared.append(frame)
+        if any(r.channel == channel and r.transfer for r in driver.records()):
+            transfers.append(frame)
+    erle = driver.frozen_erle([channel], measure)[channel]
+    detection = detection_time_ms(converge, declared)
+    after_change = [frame - converge for frame in transfers if frame >= converge]
+    print(f"\nhangover left at the change {hang[converge - 1]}, declared at {declared}, "
+          f"first transfer {after_change[:1]} frames after the change, ERLE {erle:.1f} dB")
+    assert hang[converge - 1] > 0, "the change did not fall in a running hangover"
+    assert detection is not None and detection <= DETECT_MS
+    assert hang[converge + int(detection)] == 0, "the declaration left the hangover running"
+    assert after_change, "no transfer after the change"
+    assert erle >= ERLE_TARGET_DB
+
+
 # -----------------------------------------------------------------------------
 # Far-end single talk
 # -----------------------------------------------------------------------------
