@@ -3,19 +3,11 @@
 # Block model with the adaptation units attached
 # =============================================================================
 
-import sys
-from pathlib import Path
-
-MODEL = Path(__file__).resolve().parents[1]
-if str(MODEL) not in sys.path:
-    sys.path.insert(0, str(MODEL))
-
-from adapt import AdaptSystem, ChannelConfig  # noqa: E402
-from adapt.scheduler import SOURCE_DTD  # noqa: E402
-
-from . import regmap as rm  # noqa: E402
-from .block import UNIT_STATE_MASK, SlecModel  # noqa: E402
-from .codec import FRAME_SAMPLES  # noqa: E402
+from . import regmap as rm
+from .adapt import AdaptSystem, ChannelConfig
+from .adapt.scheduler import CLS_DTD
+from .block import UNIT_STATE_MASK, SlecModel
+from .codec import FRAME_SAMPLES
 
 COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
@@ -57,7 +49,7 @@ class AdaptiveSlecModel(SlecModel):
         # Path changes pushed in this COMMIT reach the scheduler before BOUNDARY
         for channel, decisions in enumerate(self.decisions):
             if channel in self.beats and decisions[-1][2]:
-                self.adapt.sched.class_update(channel, SOURCE_DTD, True, True)
+                self.adapt.sched.class_update(channel, CLS_DTD, True, True)
         output = self._adapt_period(period)
         self.errors = output.send_out
         super()._process(period)
@@ -84,14 +76,16 @@ class AdaptiveSlecModel(SlecModel):
             tags = period.tags[channel]
             adapt.shadow[channel] = ChannelConfig.from_registers(
                 registers[rm.CH_CTRL], registers[rm.CH_ADAPT], registers[rm.CH_XFER],
-                registers[rm.CH_TIME], enable=tags.enable)
+                registers[rm.CH_TIME], enable=tags.enable, detect=registers[rm.CH_DETECT])
             adapt.new_call_pending[channel] = tags.new_call
             if tags.enable:
                 x = period.frames[rm.STREAM_RIN].get(channel)
                 z = period.frames[rm.STREAM_SIN].get(channel)
                 frames[channel] = (x[1] if x else silence, z[1] if z else silence)
 
-        output = adapt.period(frames)
+        flags = {channel: (beat.tone_disabled, beat.near_end, beat.path_change)
+                 for channel, beat in self.beats.items()}
+        output = adapt.period(frames, flags=flags)
         for record in output.records:
             self.last_record[record.channel] = record
 
@@ -122,7 +116,7 @@ class AdaptiveSlecModel(SlecModel):
         if offset == rm.ST_XFER_COUNT:
             return self.xfer_counts[channel], COUNT32, False
         if offset == rm.ST_STATE:
-            entry = self.adapt.sched.table[channel]
+            entry = self.adapt.sched.entries[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
             value |= self.unit_state[channel]
             mask = self.state_mask | UNIT_STATE_MASK

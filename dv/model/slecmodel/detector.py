@@ -3,22 +3,17 @@
 # Near-end and echo-path-change detector of every channel
 # =============================================================================
 
-import sys
-from dataclasses import dataclass
-from pathlib import Path
+from dataclasses import dataclass, field
 
-MODEL = Path(__file__).resolve().parents[1]
-if str(MODEL) not in sys.path:
-    sys.path.insert(0, str(MODEL))
-
-from adapt.fixed import log2_q8  # noqa: E402
+from .adapt.fixed import log2_q8
 
 # -----------------------------------------------------------------------------
 # Constants
 # -----------------------------------------------------------------------------
 ERL_RESET = 256
 ERL_MAX = 2560
-ERL_RISE = 1
+BLOCK_FRAMES = 32
+BLOCKS = 4
 FAR_ACTIVE = 512
 NEAR_FLOOR = 512
 MARGIN_STEP = 2721
@@ -49,8 +44,12 @@ class DetectConfig:
 
 @dataclass
 class DetectState:
-    far: int = 0
-    erl: int = ERL_RESET
+    far_count: int = 0
+    far_block: int = 0
+    far_blocks: list = field(default_factory=lambda: [0] * BLOCKS)
+    erl_count: int = 0
+    erl_block: int = ERL_MAX
+    erl_blocks: list = field(default_factory=lambda: [ERL_RESET] * BLOCKS)
     hold: int = 0
     near_previous: bool = False
     processed: bool = False
@@ -124,8 +123,9 @@ class NearEndDetector:
         bg_valid = self.bg_valid[channel]
         self.bg_valid[channel] = False
 
-        # Far-end reference and apparent loss
-        far_level = max(x_level, state.far - ((state.far + 255) >> 8))
+        # Far-end reference and ERL estimate over the tail window
+        far_level = max(x_level, state.far_block, *state.far_blocks)
+        erl = min(state.erl_block, *state.erl_blocks)
         level_far = lg(far_level)
         level_send = lg(z_level)
         loss = level_far - level_send
@@ -133,20 +133,29 @@ class NearEndDetector:
         path_margin = (config.path_margin * MARGIN_STEP + 128) >> 8
         far = far_level >= FAR_ACTIVE
 
-        # Near-end speech
-        raw = z_level >= NEAR_FLOOR and loss < state.erl - near_margin
+        # Far-end blocks
+        if state.far_count == BLOCK_FRAMES - 1:
+            state.far_blocks = [max(state.far_block, x_level)] + state.far_blocks[:-1]
+            state.far_block, state.far_count = 0, 0
+        else:
+            state.far_block = max(state.far_block, x_level)
+            state.far_count += 1
+
+        # Near-end speech, with half the margin while the hold runs
+        margin = near_margin >> 1 if state.hold > 0 else near_margin
+        raw = z_level >= NEAR_FLOOR and loss < erl - margin
         near = raw or state.hold > 0
         hold = config.near_hold if raw else max(state.hold - 1, 0)
 
-        # ERL estimate, which only falls while near end is declared
-        erl = state.erl
-        if far and z_level >= NEAR_FLOOR:
-            if not near and loss >= erl:
-                erl = min(erl + ERL_RISE, ERL_MAX)
-            elif not near:
-                erl = max(erl - ((erl - loss + 1) >> 1), 0)
-            elif loss < erl:
-                erl = max(erl - ((erl - loss + 127) >> 7), 0)
+        # ERL blocks, in update frames only
+        if far and z_level >= NEAR_FLOOR and not near:
+            clipped = min(max(loss, 0), ERL_MAX)
+            if state.erl_count == BLOCK_FRAMES - 1:
+                state.erl_blocks = [min(state.erl_block, clipped)] + state.erl_blocks[:-1]
+                state.erl_block, state.erl_count = ERL_MAX, 0
+            else:
+                state.erl_block = min(state.erl_block, clipped)
+                state.erl_count += 1
 
         # Path change
         quiet = not near and not state.near_previous
@@ -171,8 +180,6 @@ class NearEndDetector:
             elif far and quiet:
                 best = max(erle_fg, best - 1)
 
-        state.far = far_level
-        state.erl = erl
         state.hold = hold
         state.near_previous = near
         state.processed = True

@@ -38,14 +38,12 @@ def test_hold_releases_after_near_hold_frames():
     assert held == [True] * 32 + [False] * 2
 
 
-def test_far_reference_decays_by_one_256th():
+def test_far_reference_covers_the_window():
     detector = fresh()
-    assert detector.beat(0, 1000, 0)[0].far_level == 1000
-    assert detector.beat(0, 0, 0)[0].far_level == 996
-    assert detector.beat(0, 0, 0)[0].far_level == 996 - ((996 + 255) >> 8)
-    detector = fresh()
-    detector.beat(0, 1, 0)
-    assert detector.beat(0, 0, 0)[0].far_level == 0
+    levels = [detector.beat(0, 1000 if frame == 0 else 0, 0)[0].far_level
+              for frame in range(162)]
+    assert levels[:160] == [1000] * 160
+    assert levels[160:] == [0, 0]
 
 
 def settled():
@@ -55,34 +53,46 @@ def settled():
     return detector, detector.state[0]
 
 
-def test_erl_estimate_rises():
+def erl(state):
+    return min(state.erl_block, *state.erl_blocks)
+
+
+def test_erl_starts_at_6_db_and_follows_the_window_minimum():
     # lg(32768) - lg(512) = 1536
     detector, state = settled()
+    assert erl(state) == 256
+    for _ in range(127):
+        detector.beat(0, 32768, 512)
+    assert erl(state) == 256
     detector.beat(0, 32768, 512)
-    assert state.erl == 257
+    assert erl(state) == 1536
 
 
-def test_erl_needs_send_in_above_the_floor():
+def test_erl_update_needs_send_in_above_the_floor():
     detector, state = settled()
     detector.beat(0, 32768, 511)
-    assert state.erl == 256
+    assert state.erl_count == 0 and state.erl_block == 2560
 
 
-def test_erl_follows_the_low_end():
-    # lg(32768) - lg(2048) = 1024, within the margin of 1100
+def test_erl_update_skips_near_end():
     detector, state = settled()
-    state.erl = 1100
-    beat, _ = detector.beat(0, 32768, 2048)
-    assert not beat.near_end
-    assert state.erl == 1100 - ((1100 - 1024 + 1) >> 1)
+    beat, _ = detector.beat(0, 4096, 60000)
+    assert beat.near_end and state.hold == 32
+    assert state.erl_count == 0 and state.erl_block == 2560
 
 
-def test_erl_falls_slowly_in_near_end():
-    # lg(4096) - lg(60000) = 3075 - 4062
+def test_margin_halves_in_the_hold():
+    # lg(32768) - lg(2720) = 3843 - 2921; an ERL of 1024 puts it between the margins
     detector, state = settled()
-    detector.beat(0, 4096, 60000)
+    state.erl_blocks = [1024] * 4
+    state.erl_block = 1024
+    loss = 3843 - 2921
+    assert 1024 - 128 <= loss < 1024 - 64
+    assert not detector.beat(0, 32768, 2720)[0].near_end
+    state.erl_block = 1024
+    state.hold = 1
+    assert detector.beat(0, 32768, 2720)[0].near_end
     assert state.hold == 32
-    assert state.erl == 256 - ((256 + 987 + 127) >> 7)
 
 
 # -----------------------------------------------------------------------------
@@ -198,6 +208,6 @@ def test_new_call_resets_detector_not_reports():
     detector.apply(0, RESET, True, False)
     beat, _ = detector.beat(0, 0, 0)
     assert not beat.near_end
-    assert detector.state[0].erl == 256
+    assert erl(detector.state[0]) == 256
     assert [(u.kind, u.value) for u in detector.foreground_level(0, 0)] == \
         [("detect_state", 0)]

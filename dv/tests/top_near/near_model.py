@@ -14,7 +14,7 @@ for folder in (DV, DV / "model"):
         sys.path.insert(0, str(folder))
 
 import signals  # noqa: E402
-from adapt import URGENT  # noqa: E402
+from slecmodel.adapt import URGENT  # noqa: E402
 from slecmodel import codec  # noqa: E402
 from slecmodel import regmap as rm  # noqa: E402
 from slecmodel.adapt_hook import AdaptiveSlecModel  # noqa: E402

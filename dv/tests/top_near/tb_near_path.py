@@ -9,7 +9,7 @@ import cocotb
 import numpy as np
 
 import signals
-from adapt import URGENT
+from slecmodel.adapt import URGENT
 from adapt_env import short_path
 from near_env import FrameCall, measurement_call, open_near
 from signals.measure import detection_time_ms

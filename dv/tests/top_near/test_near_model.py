@@ -7,7 +7,7 @@ import numpy as np
 import pytest
 
 import signals
-from adapt import TransferConfig
+from slecmodel.adapt import TransferConfig
 from adapt_env import short_path
 from near_model import ModelDriver, measurement_signal
 from signals.measure import TalkCount, detection_time_ms, total_false_rate
