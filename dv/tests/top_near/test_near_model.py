@@ -36,9 +36,10 @@ def require_near_gate():
 # -----------------------------------------------------------------------------
 # Double talk
 # -----------------------------------------------------------------------------
-def talk_run(seed, taps, channels, near, near_gate):
-    """Converge on noise, then far-end speech with or without near-end speech.
-    Returns the frozen ERLE per channel and the interval counts."""
+def talk_run(seed, taps, channels, near, near_gate, frames=CONVERGE_FRAMES + TALK_FRAMES):
+    """Converge on noise, then far-end speech with or without near-end speech,
+    for the first frames of the call. Returns the frozen ERLE per channel and
+    the interval counts."""
     rng = np.random.default_rng(seed)
     driver = ModelDriver(num_channels=max(8, channels), num_taps=taps)
     scenes, measures, counts = [], {}, []
@@ -55,7 +56,7 @@ def talk_run(seed, taps, channels, near, near_gate):
 
     declared = np.zeros((channels, CONVERGE_FRAMES + TALK_FRAMES), dtype=bool)
     changes = []
-    for frame in range(CONVERGE_FRAMES + TALK_FRAMES):
+    for frame in range(frames):
         driver.period({c: (s.receive_in[frame], s.send_in[frame])
                        for c, s in enumerate(scenes)})
         for record in driver.records():
@@ -73,6 +74,8 @@ def talk_run(seed, taps, channels, near, near_gate):
 def double_talk(seeds, taps, channels, near_gate):
     loss, counts, changes = [], [], []
     for seed in seeds:
+        before, _, _, _, _ = talk_run(seed, taps, channels, False, near_gate,
+                                      frames=CONVERGE_FRAMES)
         quiet, _, _, _, _ = talk_run(seed, taps, channels, False, near_gate)
         talk, talk_counts, declared, scenes, talk_changes = talk_run(seed, taps, channels,
                                                                      True, near_gate)
@@ -82,7 +85,8 @@ def double_talk(seeds, taps, channels, near_gate):
         hits = sum(int(np.sum(d[CONVERGE_FRAMES:] & s.near_active[CONVERGE_FRAMES:]))
                    for d, s in zip(declared, scenes))
         speech = sum(int(np.sum(s.near_active[CONVERGE_FRAMES:])) for s in scenes)
-        print(f"\nseed {seed}, {taps} taps, NEAR_GATE {int(near_gate)}: ERLE without near end "
+        print(f"\nseed {seed}, {taps} taps, NEAR_GATE {int(near_gate)}: ERLE before the talk "
+              + " ".join(f"{v:.1f}" for v in before) + ", after it without near end "
               + " ".join(f"{v:.1f}" for v in quiet) + ", with near end "
               + " ".join(f"{v:.1f}" for v in talk)
               + f"; near end declared in {hits} of {speech} near-end frames")
