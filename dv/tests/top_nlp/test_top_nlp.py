@@ -30,8 +30,8 @@ def run(name, module, parameters, seed, testcase=None, **settings):
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("name, parameters", [("default", DEFAULT), ("reduced", REDUCED)])
 def test_nlp_noise(name, parameters):
-    run(f"top_nlp_noise_{name}", "tb_nlp_noise", parameters, seed=7401, SILENT_FRAMES=150,
-        TALK_FRAMES=250, SOUT_READY=0.9)
+    run(f"top_nlp_noise_{name}", "tb_nlp_noise", parameters, seed=7401, SILENT_FRAMES=250,
+        TALK_FRAMES=200, SOUT_READY=0.9)
 
 
 @pytest.mark.slow
