@@ -9,9 +9,11 @@ from . import regmap as rm
 from .canceller import HISTORY_FRAMES, ChannelCanceller
 from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
                     encode_samples, silence_words, sign_extend)
+from .detector import NearEndDetector
 from .filter import DcBlocker
-from .tone import (CH_TONE_RESET, STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_RESET,
-                   TONE_RELEASE_RESET, ToneConfig, ToneDisabler)
+from .nlp import Suppressor
+from .tone import (STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_RESET, TONE_RELEASE_RESET,
+                   ToneConfig, ToneDisabler, sample_levels)
 
 RxTags = namedtuple("RxTags", "enable law hpf new_call")
 Expected = namedtuple("Expected", "period channel law words last send_in")
@@ -19,6 +21,20 @@ Event = namedtuple("Event", "stream code channel")
 
 COUNT16 = 0xFFFF
 COUNT32 = 0xFFFFFFFF
+UNIT_STATE_MASK = (rm.STATE_NEAR_END | rm.STATE_PATH_CHANGE | rm.STATE_SUPPRESS
+                   | STATE_TONE_MASK)
+STATE_OWNERS = {
+    "detect_state": rm.STATE_NEAR_END | rm.STATE_PATH_CHANGE,
+    "nlp_state":    rm.STATE_SUPPRESS,
+    "tone_state":   STATE_TONE_MASK,
+}
+
+# State bits that raise an event on a rise, in code order
+STATE_EVENTS = (
+    (rm.STATE_PATH_CHANGE,  rm.EV_PATH_CHANGE),
+    (STATE_TONE_DISABLED,   rm.EV_TONE),
+    (rm.STATE_NEAR_END,     rm.EV_NEAR_END),
+)
 TAKEN, HELD, LOST = "taken", "held", "lost"
 
 
@@ -45,6 +61,8 @@ class ChannelStats:
         self.missing = 0
         self.malformed = 0
         self.overflow = 0
+        self.near_frames = 0
+        self.near_clipped = 0
 
 
 class SlecModel:
@@ -94,6 +112,20 @@ class SlecModel:
         self.filters = [[DcBlocker() for _ in range(num_channels)] for _ in range(2)]
         self.cancellers = [ChannelCanceller(num_taps) for _ in range(num_channels)]
 
+        # Frame-state chain with what csr holds of its reports
+        self.tone_frequency = TONE_FREQ_RESET
+        self.tone_release = TONE_RELEASE_RESET
+        self.tone = ToneDisabler(num_channels, built=bool(tone_en))
+        self.detector = NearEndDetector(num_channels)
+        self.nlp = Suppressor(num_channels, cng_en=bool(cng_en))
+        self.unit_state = [0] * num_channels
+        self.noise_level = [0] * num_channels
+        self.beats = {}
+        self.decisions = [[] for _ in range(num_channels)]
+        self.tone_disabled = [False] * num_channels
+        self.tone_classes = []
+        self.detector_classes = []
+
         # Periods
         idle_tags = [RxTags(False, LINEAR, True, False)] * num_channels
         self.fill = Period(-1, idle_tags)
@@ -105,14 +137,6 @@ class SlecModel:
         self.ticks = 0
         self.period_cycles = frame_init
         self.expected = deque()
-
-        # Tone disabler
-        self.tone_frequency = TONE_FREQ_RESET
-        self.tone_release = TONE_RELEASE_RESET
-        self.tone = ToneDisabler(num_channels, built=bool(tone_en))
-        self.tone_disabled = [False] * num_channels
-        self.tone_state = [0] * num_channels
-        self.tone_classes = []
 
     # -------------------------------------------------------------------------
     # Events and interrupts
@@ -280,7 +304,7 @@ class SlecModel:
             self.lost_silent = 0
         self._apply(period.tags)
         self._commit_history(period)
-        self._tone_pass(period)
+        self.beats = self._frame_state(period)
         self._process(period)
 
     def _apply(self, tags):
@@ -288,12 +312,20 @@ class SlecModel:
         for channel in range(self.num_channels):
             ctrl = self.shadow[channel][rm.CH_CTRL]
             tail = (ctrl >> rm.CTRL_TAIL_LSB) & 0x1F
-            if tags[channel].new_call or tail != self.active_tail[channel]:
+            new_call = tags[channel].new_call
+            tail_change = tail != self.active_tail[channel]
+            if new_call or tail_change:
                 self.cancellers[channel].new_call()
                 self.tone.restart(channel)
+            if new_call:
+                self.decisions[channel] = []
             self.active_tail[channel] = tail
             self.active_bypass[channel] = bool(ctrl & rm.CTRL_BYPASS)
             self.active_mute[channel] = bool(ctrl & rm.CTRL_MUTE)
+            self.detector.apply(channel, self.shadow[channel][rm.CH_DETECT], new_call,
+                                tail_change)
+            self.nlp.apply(channel, bool(ctrl & rm.CTRL_NLP), bool(ctrl & rm.CTRL_CNG),
+                           self.shadow[channel][rm.CH_NLP], new_call, tail_change)
 
     def _commit_history(self, period):
         for channel in range(self.num_channels):
@@ -304,56 +336,54 @@ class SlecModel:
                 samples = frame[1] if frame else [0] * FRAME_SAMPLES
                 self.cancellers[channel].commit(samples)
 
+    def _unit_update(self, channel, kind, value):
+        """A statistics update of the tone disabler, the detector or the NLP
+        as csr applies it."""
+        stats = self.stats[channel]
+        if kind in STATE_OWNERS:
+            mask = STATE_OWNERS[kind]
+            old = self.unit_state[channel]
+            new = (old & ~mask) | (value & mask)
+            self.unit_state[channel] = new
+            for bit, code in STATE_EVENTS:
+                if new & ~old & bit:
+                    self._event(rm.STREAM_RIN, code, channel)
+        elif kind == "near_frames":
+            stats.near_frames = min(stats.near_frames + value, COUNT32)
+        elif kind == "near_clipped":
+            stats.near_clipped = min(stats.near_clipped + value, COUNT32)
+        else:
+            self.noise_level[channel] = value
+
     def _commit_silence(self, tags):
         for channel in range(self.num_channels):
             if tags[channel].enable:
                 self.cancellers[channel].commit([0] * FRAME_SAMPLES)
 
-    def _process(self, period):
-        out = []
-        for channel in range(self.num_channels):
-            tags = period.tags[channel]
-            if not tags.enable:
-                continue
-            # NLP and CNG have no effect on send-out here, as section 6.5 of
-            # the interface lists none.
-            frame = period.frames[rm.STREAM_SIN].get(channel)
-            if self.active_mute[channel]:
-                words = silence_words(tags.law)
-            elif self.active_bypass[channel] or self.tone_disabled[channel]:
-                words = list(frame[0]) if frame else silence_words(tags.law)
-            else:
-                send_in = frame[1] if frame else [0] * FRAME_SAMPLES
-                tail = self.active_tail[channel] * 64
-                error = self.cancellers[channel].cancel(send_in, tail)
-                words = encode_samples(tags.law, error)
-            out.append(Expected(period.index, channel, tags.law, words, False,
-                                frame[0] if frame else None))
-        if out:
-            out[-1] = out[-1]._replace(last=True)
-            self.expected.extend(out)
-            self.busy = True
-
-    # -------------------------------------------------------------------------
-    # Tone disabler
-    # -------------------------------------------------------------------------
     def _tone_config(self, channel):
         registers = self.shadow[channel]
-        return ToneConfig.from_registers(registers.get(rm.CH_TONE, CH_TONE_RESET),
+        return ToneConfig.from_registers(registers[rm.CH_TONE],
                                          registers[rm.CH_CTRL] & rm.CTRL_TONE)
 
-    def _tone_pass(self, period):
-        """Beats of the FRAME pass through the tone disabler, then the queued
-        updates reach slec_sched and slec_csr before BOUNDARY."""
+    def _frame_state(self, period):
+        """FRAME pass beats through the tone disabler and then the detector,
+        in channel order. The queued tone updates reach slec_sched and
+        slec_csr before PROCESS."""
         silence = [0] * FRAME_SAMPLES
+        self.detector.start_pass()
+        self.detector_classes = []
+        beats = {}
         for channel in range(self.num_channels):
             self.tone_disabled[channel] = False
             if not period.tags[channel].enable:
                 continue
             x = period.frames[rm.STREAM_RIN].get(channel)
             z = period.frames[rm.STREAM_SIN].get(channel)
-            outcome = self.tone.frame(channel, x[1] if x else silence, z[1] if z else silence,
-                                      self._tone_config(channel))
+            x = x[1] if x else silence
+            z = z[1] if z else silence
+
+            # Tone disabler
+            outcome = self.tone.frame(channel, x, z, self._tone_config(channel))
             self.tone_disabled[channel] = outcome.disabled
 
             # Updates drain during the pass at a rate the model does not know,
@@ -364,11 +394,60 @@ class SlecModel:
                     raise AssertionError("more than four tone updates in one pass "
                                          "are not modelled")
 
+            # Detector, then the snapshot of the NLP
+            beat, pushed = self.detector.beat(channel, sample_levels(x), sample_levels(z),
+                                              outcome.disabled)
+            self.nlp.beat(beat)
+            self.decisions[channel].append((beat.near_end, beat.path_change, pushed))
+            if pushed:
+                self.detector_classes.append(channel)
+            elif self.detector.state[channel].class_pending:
+                raise AssertionError("more than four path changes in one pass are not modelled")
+            beats[channel] = beat
+
         self.tone_classes = self.tone.class_fifo.drain()
         for channel, _, value in self.tone.state_fifo.drain():
-            if value & ~self.tone_state[channel] & STATE_TONE_DISABLED:
-                self._event(rm.STREAM_RIN, rm.EV_TONE, channel)
-            self.tone_state[channel] = value
+            self._unit_update(channel, "tone_state", value)
+        return beats
+
+    @property
+    def tone_state(self):
+        return [value & STATE_TONE_MASK for value in self.unit_state]
+
+    def _cancel(self, channel, send_in):
+        """e_f of the channel's frame in the period being processed."""
+        return self.cancellers[channel].cancel(send_in, self.active_tail[channel] * 64)
+
+    def _process(self, period):
+        out = []
+        for channel in range(self.num_channels):
+            tags = period.tags[channel]
+            if not tags.enable:
+                continue
+            frame = period.frames[rm.STREAM_SIN].get(channel)
+            send_in = frame[1] if frame else [0] * FRAME_SAMPLES
+            error = self._cancel(channel, send_in)
+
+            # Foreground level to the detector, then the frame through the NLP
+            for update in self.detector.foreground_level(channel, sum(abs(v) for v in error)):
+                self._unit_update(update.channel, update.kind, update.value)
+            result = self.nlp.frame(channel, error, self.active_bypass[channel],
+                                    self.active_mute[channel])
+            for kind, value in result.updates:
+                self._unit_update(channel, kind, value)
+
+            if self.active_mute[channel]:
+                words = silence_words(tags.law)
+            elif self.active_bypass[channel] or result.bypass:
+                words = list(frame[0]) if frame else silence_words(tags.law)
+            else:
+                words = encode_samples(tags.law, result.samples)
+            out.append(Expected(period.index, channel, tags.law, words, False,
+                                frame[0] if frame else None))
+        if out:
+            out[-1] = out[-1]._replace(last=True)
+            self.expected.extend(out)
+            self.busy = True
 
     # -------------------------------------------------------------------------
     # Register writes
@@ -412,7 +491,8 @@ class SlecModel:
             if others + (data & 0x1FF) > self.num_slots:
                 return True
             return not self._sharing_holds(group=group, reserve=data & 0x1FF)
-        return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR)
+        return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR, rm.TONE_FREQ,
+                            rm.TONE_RELEASE)
 
     def _sharing_holds(self, channel=None, ctrl=None, group=None, reserve=None):
         """Sum over groups of max(2 R(g), E(g)) within 2 NUM_SLOTS, with one
@@ -453,6 +533,10 @@ class SlecModel:
             self.irq_enable = data & rm.IRQ_MASK
         elif addr == rm.RB_ADDR:
             self.rb_addr = data & 0xC1FF07FF
+        elif addr == rm.TONE_FREQ:
+            self.tone_frequency = data
+        elif addr == rm.TONE_RELEASE:
+            self.tone_release = data
         else:
             self.group_reserve[(addr - rm.GROUP_BASE) // 4] = data & 0x1FF
         return False
@@ -467,8 +551,10 @@ class SlecModel:
         observed is the value the block returned; it only selects the stream
         of an EVENT pop, because the order across streams is free.
         """
-        if addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
+        if addr >= rm.CH_STAT2_BASE + rm.CH_STRIDE * 2048:
             return 0, COUNT32, True
+        if addr >= rm.CH_STAT2_BASE:
+            return self._read_stats2(addr)
         if addr >= rm.CH_STAT_BASE:
             return self._read_stats(addr)
         if addr >= rm.CH_CFG_BASE:
@@ -494,6 +580,8 @@ class SlecModel:
             rm.LOST_COUNT: self.lost_count,
             rm.RANGE_COUNT: self.range_count,
             rm.RB_ADDR: self.rb_addr,
+            rm.TONE_FREQ: self.tone_frequency,
+            rm.TONE_RELEASE: self.tone_release,
         }
         if addr in simple:
             return simple[addr], COUNT32, False
@@ -518,8 +606,11 @@ class SlecModel:
 
     def read_error(self, addr):
         """PSLVERR that a read would see, without changing any state."""
-        if addr % 4 or addr >= rm.CH_STAT_BASE + rm.CH_STRIDE * 2048:
+        if addr % 4 or addr >= rm.CH_STAT2_BASE + rm.CH_STRIDE * 2048:
             return True
+        if addr >= rm.CH_STAT2_BASE:
+            channel = (addr - rm.CH_STAT2_BASE) // rm.CH_STRIDE
+            return channel >= self.num_channels or addr % rm.CH_STRIDE > rm.ST_NEAR_CLIPPED
         if addr >= rm.CH_CFG_BASE:
             base = rm.CH_STAT_BASE if addr >= rm.CH_STAT_BASE else rm.CH_CFG_BASE
             channel = (addr - base) // rm.CH_STRIDE
@@ -536,14 +627,18 @@ class SlecModel:
         return addr not in (rm.ID, rm.BUILD, rm.SLOTS, rm.FRAME_CYCLES, rm.QUANTUM,
                             rm.STATUS, rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.EVENT,
                             rm.EVENT_STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT,
-                            rm.RANGE_COUNT, rm.RB_ADDR)
+                            rm.RANGE_COUNT, rm.RB_ADDR, rm.TONE_FREQ, rm.TONE_RELEASE)
 
     def _pop_event(self, observed):
-        stream = None
+        # Events raised from statistics keep their own order, and their order
+        # against frame events is free, so the observed event picks the queue.
+        stream = kind = None
         if observed is not None and observed >> 31:
             stream = (observed >> 28) & 1
+            kind = ((observed >> 24) & 0xF) in rm.STAT_EVENTS
         for position, event in enumerate(self.events):
-            if stream is None or event.stream == stream:
+            if stream is None or (event.stream == stream
+                                  and (event.code in rm.STAT_EVENTS) == kind):
                 del self.events[position]
                 return (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
         return 0
@@ -561,11 +656,24 @@ class SlecModel:
             return stats.malformed | (stats.overflow << 16), COUNT32, False
         if offset == rm.ST_STATE:
             value = rm.STATE_FG_VALID if self.cancellers[channel].fg_valid else 0
-            value |= self.tone_state[channel]
-            return value, COUNT32 if fresh else rm.STATE_FG_VALID | STATE_TONE_MASK, False
+            value |= self.unit_state[channel]
+            return value, COUNT32 if fresh else rm.STATE_FG_VALID | UNIT_STATE_MASK, False
         if offset == rm.ST_XFER_COUNT:
             return 0, COUNT32, False
         return 0, COUNT32 if fresh else 0, False
+
+    def _read_stats2(self, addr):
+        channel = (addr - rm.CH_STAT2_BASE) // rm.CH_STRIDE
+        offset = addr % rm.CH_STRIDE
+        if channel >= self.num_channels or addr % 4 or offset > rm.ST_NEAR_CLIPPED:
+            return 0, COUNT32, True
+        stats = self.stats[channel]
+        values = {
+            rm.ST_NOISE:        self.noise_level[channel],
+            rm.ST_NEAR_FRAMES:  stats.near_frames,
+            rm.ST_NEAR_CLIPPED: stats.near_clipped,
+        }
+        return values[offset], COUNT32, False
 
     def _readback_target(self):
         kind = self.rb_addr >> 30

@@ -29,6 +29,7 @@ class TransferConfig:
     qualify_count: int = 3
     hangover: int = 128
     erle_threshold: int = 8
+    near_gate: bool = False
     tail_change: bool = False
 
 
@@ -58,6 +59,9 @@ class ChannelTransfer:
     frame_z: int = 0
     frame_ef: int = 0
     frame_eb: int = 0
+    frame_tone: bool = False
+    frame_near: bool = False
+    frame_path: bool = False
     new_call: bool = False
     hold: bool = False
     slot: int = 0
@@ -91,10 +95,14 @@ class TransferControl:
         if new_call:
             state.new_call = True
 
-    def levels(self, channel, x=None, z=None, ef=None, eb=None):
+    def levels(self, channel, x=None, z=None, ef=None, eb=None, tone=False, near=False,
+               path=False):
+        """A strobe. The frame-state beat carries x and z with the three
+        flags of the frame."""
         state = self.channels[channel]
         if x is not None:
             state.frame_x, state.frame_z = x, z
+            state.frame_tone, state.frame_near, state.frame_path = tone, near, path
         if ef is not None:
             state.frame_ef = ef
         if eb is not None:
@@ -128,10 +136,9 @@ class TransferControl:
         end = (frame + channel) % length == 0
         if state.new_call:
             sums = (0, 0, 0, 0)
-            hang = 0
         else:
             sums = (state.sum_x, state.sum_z, state.sum_ef, state.sum_eb)
-            hang = state.hang
+        hang = 0 if state.new_call or state.frame_path else state.hang
         lx = sums[0] + state.frame_x
         lz = sums[1] + state.frame_z
         lef = sums[2] + state.frame_ef
@@ -140,7 +147,8 @@ class TransferControl:
         bad = (state.spoiled or state.new_call or config.tail_change or lost
                or not config.enable or config.inhibit
                or config.msel != state.running_msel or not state.hold
-               or (state.changed and not state.first))
+               or (state.changed and not state.first)
+               or state.frame_tone or (state.frame_near and config.near_gate))
         below_f = 256 * leb < config.theta * lef
         below_z = 256 * leb < config.gamma * lz
         loss = lz < lx
@@ -178,6 +186,7 @@ class TransferControl:
         state.running_msel = config.msel
 
         state.frame_x = state.frame_z = state.frame_ef = state.frame_eb = 0
+        state.frame_tone = state.frame_near = state.frame_path = False
         state.new_call = False
         state.changed = False
         return record
