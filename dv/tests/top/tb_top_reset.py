@@ -68,12 +68,13 @@ async def test_access_rules(dut):
     await apb.read(rm.cfg_addr(1, rm.CH_ADAPT))
 
     # unmapped addresses and channels beyond the build
-    unmapped = [0x00001, 0x00006, 0x00083, rm.cfg_addr(1, 2), 0x00034, 0x00038, 0x0003C, 0x00060, 0x0007C, 0x00088, 0x0FFFC,
-                rm.cfg_addr(0, 0x14), rm.cfg_addr(3, 0x18), rm.cfg_addr(7, 0x1C),
-                rm.stat_addr(2, 0x1C), 0x30000, 0x3FFFC,
+    unmapped = [0x00001, 0x00006, 0x00083, rm.cfg_addr(1, 2), 0x0003C, 0x00060, 0x0007C,
+                0x00088, 0x0FFFC, rm.stat_addr(2, 0x1C), rm.stat2_addr(0, 0x0C),
+                rm.stat2_addr(3, 0x10), rm.stat2_addr(7, 0x1C), 0x3FFFC,
                 rm.cfg_addr(channels, rm.CH_CTRL), rm.cfg_addr(511, rm.CH_ADAPT),
-                rm.cfg_addr(2047, rm.CH_CMD), rm.stat_addr(channels, rm.ST_FRAMES),
-                rm.stat_addr(2047, rm.ST_STATE)]
+                rm.cfg_addr(2047, rm.CH_CMD), rm.cfg_addr(channels, rm.CH_TONE),
+                rm.stat_addr(channels, rm.ST_FRAMES), rm.stat_addr(2047, rm.ST_STATE),
+                rm.stat2_addr(channels, rm.ST_NOISE)]
     for addr in unmapped:
         await apb.read(addr)
         await apb.write(addr, 0xFFFFFFFF)
@@ -81,7 +82,8 @@ async def test_access_rules(dut):
     # read-only registers
     for addr in (rm.ID, rm.BUILD, rm.SLOTS, rm.STATUS, rm.EVENT, rm.EVENT_STATUS,
                  rm.OVERRUN_COUNT, rm.LOST_COUNT, rm.RANGE_COUNT, rm.RB_DATA,
-                 rm.stat_addr(0, rm.ST_FRAMES), rm.stat_addr(5, rm.ST_STATE)):
+                 rm.stat_addr(0, rm.ST_FRAMES), rm.stat_addr(5, rm.ST_STATE),
+                 rm.stat2_addr(1, rm.ST_NOISE), rm.stat2_addr(6, rm.ST_NEAR_CLIPPED)):
         await apb.write(addr, 0x5A5A5A5A)
         await apb.read(addr)
 
@@ -117,7 +119,7 @@ async def test_access_rules(dut):
     # unused bits read as zero
     await apb.write(rm.IRQ_ENABLE, 0xFFFFFFFF)
     await apb.write(rm.RB_ADDR, 0xFFFFFFFF)
-    for offset in (rm.CH_ADAPT, rm.CH_XFER, rm.CH_TIME):
+    for offset in (rm.CH_ADAPT, rm.CH_XFER, rm.CH_TIME, rm.CH_DETECT, rm.CH_NLP, rm.CH_TONE):
         await apb.write(rm.cfg_addr(4, offset), 0xFFFFFFFF)
     await apb.write(ctrl, rm.ch_ctrl(enable=False, law=2, bypass=True, mute=True,
                                      hpf=False, ipnlms=True, inhibit=True,
@@ -125,7 +127,14 @@ async def test_access_rules(dut):
     await apb.write(ctrl, rm.ch_ctrl(enable=False, law=2, tail=tail_limit) | 0x0000F800)
     for addr in (rm.IRQ_ENABLE, rm.RB_ADDR, ctrl, rm.cfg_addr(4, rm.CH_ADAPT),
                  rm.cfg_addr(4, rm.CH_XFER), rm.cfg_addr(4, rm.CH_TIME),
-                 rm.cfg_addr(4, rm.CH_CMD)):
+                 rm.cfg_addr(4, rm.CH_CMD), rm.cfg_addr(4, rm.CH_DETECT),
+                 rm.cfg_addr(4, rm.CH_NLP), rm.cfg_addr(4, rm.CH_TONE)):
+        await apb.read(addr)
+
+    # tone globals keep every bit
+    for addr in (rm.TONE_FREQ, rm.TONE_RELEASE):
+        await apb.read(addr)
+        await apb.write(addr, 0xA5A5FFFF)
         await apb.read(addr)
 
     # readback outside the build
@@ -158,11 +167,13 @@ async def test_unmapped_write_aliases(dut):
     env = await open_env(dut)
     channels = env.num_channels
     rw = [rm.FRAME_CYCLES, rm.QUANTUM, rm.IRQ_ENABLE, rm.RB_ADDR, rm.GROUP_BASE,
-          rm.cfg_addr(0, rm.CH_ADAPT), rm.cfg_addr(channels - 1, rm.CH_TIME)]
-    for addr in (0x00034, 0x0003C, 0x00060, 0x0007C, 0x00088, 0x0FFFC,
-                 rm.cfg_addr(0, 0x14), rm.cfg_addr(7, 0x1C), rm.stat_addr(2, 0x1C),
-                 0x30000, 0x3FFFC, rm.cfg_addr(channels, rm.CH_CTRL),
-                 rm.cfg_addr(511, rm.CH_ADAPT), rm.stat_addr(channels, rm.ST_FRAMES)):
+          rm.TONE_FREQ, rm.TONE_RELEASE, rm.cfg_addr(0, rm.CH_ADAPT),
+          rm.cfg_addr(channels - 1, rm.CH_TIME), rm.cfg_addr(0, rm.CH_DETECT),
+          rm.cfg_addr(channels - 1, rm.CH_TONE)]
+    for addr in (0x0003C, 0x00060, 0x0007C, 0x00088, 0x0FFFC, rm.stat_addr(2, 0x1C),
+                 rm.stat2_addr(0, 0x0C), 0x3FFFC, rm.cfg_addr(channels, rm.CH_CTRL),
+                 rm.cfg_addr(511, rm.CH_ADAPT), rm.cfg_addr(channels, rm.CH_NLP),
+                 rm.stat_addr(channels, rm.ST_FRAMES)):
         await env.apb.write(addr, 0xFFFFFFFF)
         for other in rw:
             await env.apb.read(other)
