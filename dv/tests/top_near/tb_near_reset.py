@@ -4,7 +4,6 @@
 # =============================================================================
 
 import cocotb
-import numpy as np
 
 import signals
 from adapt_env import short_path
