@@ -1260,8 +1260,9 @@ NUM_CHANNELS + 5 cycles plus its stalls.
 slec_mem holds the foreground, park, history and background memories, the
 validity flags, the readback path and the copy engine. Every request is
 registered when it is accepted and drives its memory in the next cycle, so at
-most one access reaches each memory in a cycle. Read data are registered once
-after the memory and the response is registered again, which gives every read
+most one access reaches each memory in a cycle. The four memories have a read
+latency of three cycles (section 9.7), and their registered read data are
+zeroed or selected by bank on the way to the port, which gives every read
 port a fixed latency of four cycles (``SLEC_FG_RD_LAT`` and
 ``SLEC_BG_RD_LAT``).
 
@@ -1372,7 +1373,7 @@ access stays inside the channel's region, and returns zero.
 
 Readback takes one request at a time. The request is decoded in the cycle
 after acceptance and issued in the first cycle in which its memory is free
-(and, for history, COMMIT has ended). The response follows three cycles after
+(and, for history, COMMIT has ended). The response follows four cycles after
 the issue, and the next request can be accepted in the cycle of the response.
 Invalid data read as zero as in section 7.6 of the Stint-LEC Interface
 Specification, and foreground and park taps at or above the channel's applied
@@ -1385,8 +1386,8 @@ before or after the copy.
 Commands are queued in a four-entry FIFO and executed in the order they are
 accepted, only in BOUNDARY. A command moves TAIL x 4 words, one word a cycle,
 from word 0 upwards. A read is issued in the cycle after the command starts,
-the word is converted two cycles after its read, and it is written in the
-next cycle. The kinds are listed below.
+and the word is converted and written three cycles after its read, in the
+cycle in which the memory returns it. The kinds are listed below.
 
 ========= ====================== =================== ========================
 Kind      Source                 Destination         Conversion
@@ -1421,8 +1422,28 @@ fakeram macro in rows (by address) and columns (by bit), and a memory under
 4,096 bits stays in flops. The kind is the one with the smallest total area,
 where each macro is charged 1,500 square microns on top of its own area for
 halo and pin access. The macros drive undefined data except in the cycle
-after a read, so the wrapper selects the row read in that cycle and holds the
-word in flops until the next read.
+after a read, so the wrapper takes the word only in that cycle and holds it
+in flops until the next read.
+
+The wrapper parameter ``READ_LATENCY`` selects one of two forms, and the
+behavioural model of simulation has the same latency as the tiling in both.
+Every RAM outside slec_mem uses the plain form.
+
+============ ======= ==========================================================
+Form         Latency Structure
+============ ======= ==========================================================
+Plain        1       Address, data and enable go straight to every macro. The
+                     row read is selected in the next cycle and held in flops.
+Staged       3       Every macro row has its own registered enable, address
+                     and write data, and every macro its own registered read
+                     select. The columns are AND-OR multiplexed into an output
+                     register that loads only in the cycle after a read.
+============ ======= ==========================================================
+
+The staged form is used by the foreground, park, history and background
+memories of slec_mem, so no net drives more than one row of macros (at most
+10 macros at full size). The row copies carry the synthesis keep attribute,
+because Yosys would otherwise merge registers with equal inputs.
 
 The tilings of the memories are listed below.
 
@@ -2105,6 +2126,9 @@ fg_cf_*                        in   Cancelled frame from slec_fg
                                     (section 4.8), ``fg_cf_ready`` out
 cf_*                           out  Cancelled frame to slec_egress
                                     (section 4.8), ``cf_ready`` in
+fg_done                 1      in   End of PROCESS pulse from slec_fg
+nlp_done                1      out  End of PROCESS pulse to slec_sched
+                                    (section 12.8)
 stat_valid              1      out  Statistics update (section 4.10)
 stat_ready              1      in   Statistics update accepted
 stat_channel            CH     out  Channel of the update
@@ -2279,7 +2303,8 @@ three RAMs, so ``fg_cf_ready`` returns one cycle after each issue and the unit
 takes at most one frame every two cycles. Two frames of one channel must be
 at least six cycles apart, because the second would read the state before
 the first has written it. This always holds, because slec_fg sends each
-channel once per period.
+channel once per period and PROCESS ends only after the write-back of every
+frame (section 12.8).
 
 The stream waits in the cases listed below.
 
@@ -2302,6 +2327,56 @@ issued while a reset waits. The output queue holds four frames, counted from
 the issue, and the statistics queue holds the updates of four frames. With
 every output ready, a frame accepted in cycle t is issued in cycle t + 1 and
 is offered on ``cf_*`` in cycle t + 7.
+
+12.8 End of PROCESS
+-------------------
+
+slec_top routes the done pulse of slec_fg through the unit, and the
+sequencer takes ``nlp_done`` in place of ``fg_done`` in ``process_done``.
+PROCESS therefore ends only when no frame of the period is left in the NLP.
+
+The unit is empty when the input register holds no frame and the output
+queue holds no entry. An entry is counted from its issue until slec_egress
+takes it, and it is offered only after its state word has been written back,
+so an empty unit has finished every frame it accepted. ``nlp_done`` is high
+for one cycle, in the first cycle in which the unit is empty after an
+``fg_done`` pulse in an earlier cycle. The delays are listed below.
+
+============================================ ================================
+Case                                         ``nlp_done``
+============================================ ================================
+Unit empty in cycle t + 1 (``fg_done`` in t) Cycle t + 1
+Last frame taken by slec_egress in cycle u,  Cycle u + 1
+after ``fg_done``
+============================================ ================================
+
+Every ``fg_done`` is answered by exactly one ``nlp_done``. A second
+``fg_done`` must not arrive before that answer, which holds because slec_fg
+pulses once per PROCESS and the next PROCESS starts only after it.
+
+While ``cf_ready`` is low the unit takes at most five frames, four counted in
+the output queue and one in the input register, and then holds
+``fg_cf_ready`` low, which stalls slec_fg. In both cases PROCESS cannot end,
+so a send-out stall that outlasts the period holds the next tick and is
+handled as an overrun (section 5.4 of the Stint-LEC Interface
+Specification). A frame that waits in the unit is never reached by the
+config, snapshot or state-reset writes of the next COMMIT.
+
+The unit orders a snapshot write and a frame read of the same channel only by
+the cycle in which they happen. A ``dtd_fst`` write wins over a read in the
+same cycle, and a read issued in any later cycle returns the new word. The
+unit does not hold a frame back until the snapshot of its period has
+arrived. The snapshot that a frame reads is the one of its own period for
+two reasons:
+
+* COMMIT ends only after slec_tone and slec_dtd have delivered their last
+  beat, so every ``dtd_fst`` write of a period comes before the first frame
+  of that period.
+* PROCESS ends only at ``nlp_done``, so every frame of a period has read its
+  words before the next COMMIT writes them.
+
+The config word from the apply broadcast and the state resets of a new call
+or tail change follow the same order.
 
 13. Tone disabler
 =================

@@ -4,10 +4,10 @@
 # =============================================================================
 
 from . import regmap as rm
-from .adapt import AdaptSystem, ChannelConfig
-from .adapt.scheduler import CLS_DTD
+from .adapt import CLS_DTD, CLS_TONE, AdaptSystem, ChannelConfig
 from .block import UNIT_STATE_MASK, SlecModel
 from .codec import FRAME_SAMPLES
+from .tone import STATE_TONE_MASK
 
 COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
@@ -34,7 +34,7 @@ class AdaptiveSlecModel(SlecModel):
         self.xfer_counts = [0] * self.num_channels
         self.last_record = [None] * self.num_channels
         self.errors = {}
-        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD
+        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD | STATE_TONE_MASK
 
     # -------------------------------------------------------------------------
     # Period
@@ -46,10 +46,6 @@ class AdaptiveSlecModel(SlecModel):
         super()._take(period)
 
     def _process(self, period):
-        # Path changes pushed in this COMMIT reach the scheduler before BOUNDARY
-        for channel, decisions in enumerate(self.decisions):
-            if channel in self.beats and decisions[-1][2]:
-                self.adapt.sched.class_update(channel, CLS_DTD, True, True)
         output = self._adapt_period(period)
         self.errors = output.send_out
         super()._process(period)
@@ -83,9 +79,14 @@ class AdaptiveSlecModel(SlecModel):
                 z = period.frames[rm.STREAM_SIN].get(channel)
                 frames[channel] = (x[1] if x else silence, z[1] if z else silence)
 
+        # Class updates of the COMMIT chain reach the scheduler before BOUNDARY
         flags = {channel: (beat.tone_disabled, beat.near_end, beat.path_change)
                  for channel, beat in self.beats.items()}
-        output = adapt.period(frames, flags=flags)
+        updates = [(channel, CLS_DTD, True, True) for channel in self.beats
+                   if self.decisions[channel][-1][2]]
+        updates += [(channel, CLS_TONE, urgent, active)
+                    for channel, urgent, active in self.tone_classes]
+        output = adapt.period(frames, flags=flags, class_updates=updates)
         for record in output.records:
             self.last_record[record.channel] = record
 
@@ -118,7 +119,7 @@ class AdaptiveSlecModel(SlecModel):
         if offset == rm.ST_STATE:
             entry = self.adapt.sched.entries[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
-            value |= self.unit_state[channel]
+            value |= self.unit_state[channel] | self.tone_state[channel]
             mask = self.state_mask | UNIT_STATE_MASK
             if entry.hold:
                 value |= STATE_HOLD | (entry.slot << 8)

@@ -12,6 +12,9 @@ from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
 from .detector import NearEndDetector
 from .filter import DcBlocker
 from .nlp import Suppressor
+from .tone import (CH_TONE_RESET, STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_MASK,
+                   TONE_FREQ_RESET, TONE_RELEASE_MASK, TONE_RELEASE_RESET, ToneConfig,
+                   ToneDisabler)
 
 RxTags = namedtuple("RxTags", "enable law hpf new_call")
 Expected = namedtuple("Expected", "period channel law words last send_in")
@@ -120,6 +123,14 @@ class SlecModel:
         self.ticks = 0
         self.period_cycles = frame_init
         self.expected = deque()
+
+        # Tone disabler
+        self.tone_frequency = TONE_FREQ_RESET
+        self.tone_release = TONE_RELEASE_RESET
+        self.tone = ToneDisabler(num_channels, built=bool(tone_en))
+        self.tone_disabled = [False] * num_channels
+        self.tone_state = [0] * num_channels
+        self.tone_classes = []
 
     # -------------------------------------------------------------------------
     # Events and interrupts
@@ -287,10 +298,12 @@ class SlecModel:
             self.lost_silent = 0
         self._apply(period.tags)
         self._commit_history(period)
+        self._tone_pass(period)
         self.beats = self._frame_state(period)
         self._process(period)
 
     def _apply(self, tags):
+        self.tone.apply_pass(self.tone_frequency, self.tone_release)
         for channel in range(self.num_channels):
             ctrl = self.shadow[channel][rm.CH_CTRL]
             tail = (ctrl >> rm.CTRL_TAIL_LSB) & 0x1F
@@ -298,6 +311,7 @@ class SlecModel:
             tail_change = tail != self.active_tail[channel]
             if new_call or tail_change:
                 self.cancellers[channel].new_call()
+                self.tone.restart(channel)
             if new_call:
                 self.decisions[channel] = []
             self.active_tail[channel] = tail
@@ -353,7 +367,8 @@ class SlecModel:
             for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
                 frame = period.frames[stream].get(channel)
                 levels.append(sum(abs(v) for v in frame[1]) if frame else 0)
-            beat, pushed = self.detector.beat(channel, levels[0], levels[1])
+            beat, pushed = self.detector.beat(channel, levels[0], levels[1],
+                                              self.tone_disabled[channel])
             self.nlp.beat(beat)
             self.decisions[channel].append((beat.near_end, beat.path_change, pushed))
             beats[channel] = beat
@@ -393,6 +408,42 @@ class SlecModel:
             out[-1] = out[-1]._replace(last=True)
             self.expected.extend(out)
             self.busy = True
+
+    # -------------------------------------------------------------------------
+    # Tone disabler
+    # -------------------------------------------------------------------------
+    def _tone_config(self, channel):
+        registers = self.shadow[channel]
+        return ToneConfig.from_registers(registers.get(rm.CH_TONE, CH_TONE_RESET),
+                                         registers[rm.CH_CTRL] & rm.CTRL_TONE)
+
+    def _tone_pass(self, period):
+        """Beats of the FRAME pass through the tone disabler, then the queued
+        updates reach slec_sched and slec_csr before BOUNDARY."""
+        silence = [0] * FRAME_SAMPLES
+        for channel in range(self.num_channels):
+            self.tone_disabled[channel] = False
+            if not period.tags[channel].enable:
+                continue
+            x = period.frames[rm.STREAM_RIN].get(channel)
+            z = period.frames[rm.STREAM_SIN].get(channel)
+            outcome = self.tone.frame(channel, x[1] if x else silence, z[1] if z else silence,
+                                      self._tone_config(channel))
+            self.tone_disabled[channel] = outcome.disabled
+
+            # Updates drain during the pass at a rate the model does not know,
+            # so an offer that finds four entries queued has no fixed outcome.
+            for offer, accepted in ((outcome.class_offer, outcome.class_accepted),
+                                    (outcome.state_offer, outcome.state_accepted)):
+                if offer is not None and not accepted:
+                    raise AssertionError("more than four tone updates in one pass "
+                                         "are not modelled")
+
+        self.tone_classes = self.tone.class_fifo.drain()
+        for channel, _, value in self.tone.state_fifo.drain():
+            if value & ~self.tone_state[channel] & STATE_TONE_DISABLED:
+                self._event(rm.STREAM_RIN, rm.EV_TONE, channel)
+            self.tone_state[channel] = value
 
     # -------------------------------------------------------------------------
     # Register writes
@@ -436,7 +487,8 @@ class SlecModel:
             if others + (data & 0x1FF) > self.num_slots:
                 return True
             return not self._sharing_holds(group=group, reserve=data & 0x1FF)
-        return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR)
+        return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR, rm.TONE_FREQ,
+                            rm.TONE_RELEASE)
 
     def _sharing_holds(self, channel=None, ctrl=None, group=None, reserve=None):
         """Sum over groups of max(2 R(g), E(g)) within 2 NUM_SLOTS, with one
@@ -477,6 +529,10 @@ class SlecModel:
             self.irq_enable = data & rm.IRQ_MASK
         elif addr == rm.RB_ADDR:
             self.rb_addr = data & 0xC1FF07FF
+        elif addr == rm.TONE_FREQ:
+            self.tone_frequency = data & TONE_FREQ_MASK
+        elif addr == rm.TONE_RELEASE:
+            self.tone_release = data & TONE_RELEASE_MASK
         else:
             self.group_reserve[(addr - rm.GROUP_BASE) // 4] = data & 0x1FF
         return False
@@ -520,6 +576,8 @@ class SlecModel:
             rm.LOST_COUNT: self.lost_count,
             rm.RANGE_COUNT: self.range_count,
             rm.RB_ADDR: self.rb_addr,
+            rm.TONE_FREQ: self.tone_frequency,
+            rm.TONE_RELEASE: self.tone_release,
         }
         if addr in simple:
             return simple[addr], COUNT32, False
@@ -565,7 +623,7 @@ class SlecModel:
         return addr not in (rm.ID, rm.BUILD, rm.SLOTS, rm.FRAME_CYCLES, rm.QUANTUM,
                             rm.STATUS, rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.EVENT,
                             rm.EVENT_STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT,
-                            rm.RANGE_COUNT, rm.RB_ADDR)
+                            rm.RANGE_COUNT, rm.RB_ADDR, rm.TONE_FREQ, rm.TONE_RELEASE)
 
     def _pop_event(self, observed):
         # Events raised from statistics keep their own order, and their order
@@ -594,8 +652,9 @@ class SlecModel:
             return stats.malformed | (stats.overflow << 16), COUNT32, False
         if offset == rm.ST_STATE:
             value = rm.STATE_FG_VALID if self.cancellers[channel].fg_valid else 0
-            value |= self.unit_state[channel]
-            return value, COUNT32 if fresh else rm.STATE_FG_VALID | UNIT_STATE_MASK, False
+            value |= self.unit_state[channel] | self.tone_state[channel]
+            mask = rm.STATE_FG_VALID | UNIT_STATE_MASK | STATE_TONE_MASK
+            return value, COUNT32 if fresh else mask, False
         if offset == rm.ST_XFER_COUNT:
             return 0, COUNT32, False
         return 0, COUNT32 if fresh else 0, False

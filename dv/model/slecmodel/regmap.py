@@ -19,6 +19,8 @@ EVENT_STATUS = 0x00024
 OVERRUN_COUNT = 0x00028
 LOST_COUNT = 0x0002C
 RANGE_COUNT = 0x00030
+TONE_FREQ = 0x00034
+TONE_RELEASE = 0x00038
 GROUP_BASE = 0x00040
 RB_ADDR = 0x00080
 RB_DATA = 0x00084
@@ -41,6 +43,7 @@ CH_TIME = 0x0C
 CH_CMD = 0x10
 CH_DETECT = 0x14
 CH_NLP = 0x18
+CH_TONE = 0x1C
 
 ST_STATE = 0x00
 ST_ERL = 0x04
@@ -63,6 +66,7 @@ CFG_MASK = {
     CH_TIME:   0x00FF03FF,
     CH_DETECT: 0x01FFFFFF,
     CH_NLP:    0x00FF0FFF,
+    CH_TONE:   0xFF01FFFF,
 }
 
 # -----------------------------------------------------------------------------
@@ -124,10 +128,11 @@ EV_MALFORMED = 3
 EV_OVERFLOW = 4
 EV_TRANSFER = 6
 EV_PATH_CHANGE = 7
+EV_TONE = 8
 EV_NEAR_END = 9
 
 # Events raised by csr from statistics updates rather than by ingress
-STAT_EVENTS = (EV_TRANSFER, EV_PATH_CHANGE, EV_NEAR_END)
+STAT_EVENTS = (EV_TRANSFER, EV_PATH_CHANGE, EV_TONE, EV_NEAR_END)
 
 EVENT_IRQ = {
     EV_LATE: IRQ_LATE,
@@ -136,6 +141,7 @@ EVENT_IRQ = {
     EV_OVERFLOW: IRQ_OVERFLOW,
     EV_TRANSFER: IRQ_TRANSFER,
     EV_PATH_CHANGE: IRQ_PATH_CHANGE,
+    EV_TONE: IRQ_TONE,
     EV_NEAR_END: IRQ_NEAR_END,
 }
 
@@ -161,6 +167,7 @@ CFG_RESET_FIXED = {
     CH_TIME:   128 | (8 << 16),
     CH_DETECT: 12 | (32 << 8) | (24 << 16) | DETECT_NEAR_GATE,
     CH_NLP:    64 | (2 << 8) | (32 << 16),
+    CH_TONE:   90 | (128 << 8) | (1 << 16) | (75 << 24),
 }
 
 

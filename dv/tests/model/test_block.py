@@ -317,7 +317,7 @@ def test_reset_values():
     (rm.FRAME_CYCLES, 2047, 0xF),
     (rm.QUANTUM, 0x10000, 0xF),
     (rm.GROUP_BASE + 4 * 4, 1, 0xF),
-    (0x00034, 0, 0xF),
+    (0x0003C, 0, 0xF),
     (rm.cfg_addr(8, rm.CH_CTRL), 0, 0xF),
     (rm.stat2_addr(0, rm.ST_NOISE), 0, 0xF),
     (rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(law=3), 0xF),
