@@ -12,8 +12,9 @@ from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
 from .detector import NearEndDetector
 from .filter import DcBlocker
 from .nlp import Suppressor
-from .tone import (STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_RESET, TONE_RELEASE_RESET,
-                   ToneConfig, ToneDisabler, sample_levels)
+from .tone import (STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_MASK, TONE_FREQ_RESET,
+                   TONE_RELEASE_MASK, TONE_RELEASE_RESET, ToneConfig, ToneDisabler,
+                   sample_levels)
 
 RxTags = namedtuple("RxTags", "enable law hpf new_call")
 Expected = namedtuple("Expected", "period channel law words last send_in")
@@ -580,11 +581,16 @@ class SlecModel:
             rm.LOST_COUNT: self.lost_count,
             rm.RANGE_COUNT: self.range_count,
             rm.RB_ADDR: self.rb_addr,
-            rm.TONE_FREQ: self.tone_frequency,
-            rm.TONE_RELEASE: self.tone_release,
         }
         if addr in simple:
             return simple[addr], COUNT32, False
+
+        # Bits above the tone fields are reserved, and whether they read back
+        # as written is not specified.
+        if addr == rm.TONE_FREQ:
+            return self.tone_frequency, TONE_FREQ_MASK, False
+        if addr == rm.TONE_RELEASE:
+            return self.tone_release, TONE_RELEASE_MASK, False
         if addr == rm.STATUS:
             # The phase depends on how long the background engine runs.
             pending = 4 if self.pending is not None else 0
