@@ -4,10 +4,9 @@
 # =============================================================================
 
 from . import regmap as rm
-from .adapt import CLS_TONE, AdaptSystem, ChannelConfig
-from .block import SlecModel
-from .codec import FRAME_SAMPLES, encode_samples
-from .tone import STATE_TONE_MASK
+from .adapt import CLS_DTD, CLS_TONE, AdaptSystem, ChannelConfig
+from .block import UNIT_STATE_MASK, SlecModel
+from .codec import FRAME_SAMPLES
 
 COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
@@ -33,7 +32,8 @@ class AdaptiveSlecModel(SlecModel):
         self.periods = []
         self.xfer_counts = [0] * self.num_channels
         self.last_record = [None] * self.num_channels
-        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD | STATE_TONE_MASK
+        self.errors = {}
+        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD | UNIT_STATE_MASK
 
     # -------------------------------------------------------------------------
     # Period
@@ -45,18 +45,19 @@ class AdaptiveSlecModel(SlecModel):
         super()._take(period)
 
     def _process(self, period):
-        start = len(self.expected)
-        super()._process(period)
         output = self._adapt_period(period)
+        self.errors = output.send_out
+        super()._process(period)
+        for _, channel, _, errors in output.slots:
+            self.detector.background_level(channel, sum(abs(int(e)) for e in errors))
 
-        added = list(self.expected)[start:]
-        for position, entry in enumerate(added):
-            channel = entry.channel
-            if (self.active_mute[channel] or self.active_bypass[channel]
-                    or self.tone_disabled[channel]):
-                continue
-            words = encode_samples(entry.law, output.send_out[channel])
-            self.expected[start + position] = entry._replace(words=words)
+        # Transfers of BOUNDARY follow the PROCESS events of the detector
+        for channel in output.transfers:
+            self.xfer_counts[channel] = min(self.xfer_counts[channel] + 1, COUNT32)
+            self._event(rm.STREAM_RIN, rm.EV_TRANSFER, channel)
+
+    def _cancel(self, channel, send_in):
+        return self.errors[channel]
 
     def _adapt_period(self, period):
         adapt = self.adapt
@@ -70,21 +71,22 @@ class AdaptiveSlecModel(SlecModel):
             tags = period.tags[channel]
             adapt.shadow[channel] = ChannelConfig.from_registers(
                 registers[rm.CH_CTRL], registers[rm.CH_ADAPT], registers[rm.CH_XFER],
-                registers[rm.CH_TIME], enable=tags.enable)
+                registers[rm.CH_TIME], enable=tags.enable, detect=registers[rm.CH_DETECT])
             adapt.new_call_pending[channel] = tags.new_call
             if tags.enable:
                 x = period.frames[rm.STREAM_RIN].get(channel)
                 z = period.frames[rm.STREAM_SIN].get(channel)
                 frames[channel] = (x[1] if x else silence, z[1] if z else silence)
 
-        tone_classes = [(channel, CLS_TONE, urgent, active)
-                        for channel, urgent, active in self.tone_classes]
-        output = adapt.period(frames, class_updates=tone_classes)
+        # Class updates of the COMMIT chain reach slec_sched before BOUNDARY
+        updates = [(channel, CLS_TONE, urgent, active)
+                   for channel, urgent, active in self.tone_classes]
+        updates += [(channel, CLS_DTD, True, True) for channel in self.detector_classes]
+        flags = {channel: (beat.tone_disabled, beat.near_end, beat.path_change)
+                 for channel, beat in self.beats.items()}
+        output = adapt.period(frames, class_updates=updates, flags=flags)
         for record in output.records:
             self.last_record[record.channel] = record
-        for channel in output.transfers:
-            self.xfer_counts[channel] = min(self.xfer_counts[channel] + 1, COUNT32)
-            self._event(rm.STREAM_RIN, rm.EV_TRANSFER, channel)
 
         enabled = sum(1 for tags in period.tags if tags.enable)
         self.outputs.append(output)
@@ -115,7 +117,7 @@ class AdaptiveSlecModel(SlecModel):
         if offset == rm.ST_STATE:
             entry = self.adapt.sched.entries[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
-            value |= self.tone_state[channel]
+            value |= self.unit_state[channel]
             mask = self.state_mask
             if entry.hold:
                 value |= STATE_HOLD | (entry.slot << 8)

@@ -33,9 +33,10 @@ class ChannelConfig:
     qualify_count: int = 3
     hangover: int = 128
     erle_threshold: int = 8
+    near_gate: bool = False
 
     @classmethod
-    def from_registers(cls, ctrl, adapt, xfer, timing, enable=None):
+    def from_registers(cls, ctrl, adapt, xfer, timing, enable=None, detect=0):
         proportion = (adapt >> 8) & 0xF
         return cls(
             enable=bool(ctrl & 1) if enable is None else enable,
@@ -52,7 +53,8 @@ class ChannelConfig:
             msel=(xfer >> 16) & 3,
             qualify_count=(xfer >> 20) & 0xF,
             hangover=timing & 0x3FF,
-            erle_threshold=(timing >> 16) & 0xFF)
+            erle_threshold=(timing >> 16) & 0xFF,
+            near_gate=bool(detect >> 24 & 1))
 
 
 @dataclass
@@ -123,7 +125,8 @@ class AdaptSystem:
             enable=config.enable, inhibit=config.inhibit, tail=config.tail,
             theta=config.theta, gamma=config.gamma, msel=config.msel,
             qualify_count=config.qualify_count, hangover=config.hangover,
-            erle_threshold=config.erle_threshold, tail_change=tail_change),
+            erle_threshold=config.erle_threshold, near_gate=config.near_gate,
+            tail_change=tail_change),
             new_call)
         cleared = self.sched.apply(channel, config.enable, config.bypass,
                                    config.inhibit, config.group, config.tail,
@@ -188,13 +191,16 @@ class AdaptSystem:
         output.copies = result.copies
         self.boundaries += 1
 
-    def period(self, frames, frame_lost=False, class_updates=()):
+    def period(self, frames, frame_lost=False, class_updates=(), flags=None):
         """frames maps an enabled channel to (x, z); missing frames are silence.
         class_updates are (channel, source, urgent, active) updates that reach
-        slec_sched after the apply pass and before BOUNDARY.
+        slec_sched after the apply pass and before BOUNDARY. flags maps a
+        channel to the (tone, near, path) flags of its frame-state beat, all
+        clear when left out.
 
         Returns a FrameOutput whose send_out holds e for every enabled channel.
         """
+        flags = flags or {}
         output = FrameOutput()
         for channel in range(self.num_channels):
             self._apply(channel)
@@ -209,7 +215,9 @@ class AdaptSystem:
             x = [int(v) for v in x]
             z = [int(v) for v in z]
             self.commit(channel, x)
-            self.xfer.levels(channel, x=sum(abs(v) for v in x), z=sum(abs(v) for v in z))
+            tone, near, path = flags.get(channel, (False, False, False))
+            self.xfer.levels(channel, x=sum(abs(v) for v in x), z=sum(abs(v) for v in z),
+                             tone=tone, near=near, path=path)
             send_in[channel] = z
 
         for channel, z in send_in.items():
