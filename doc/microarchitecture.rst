@@ -213,7 +213,9 @@ A frame is one transfer. Low ``cf_ready`` stalls the foreground engine.
 level of one frame: X and Z from ingress during the FRAME history pass, EF from
 fg and EB from bg during PROCESS. There is no backpressure. Each source has its
 own port into slec_xfer. Ingress sends X and Z of a channel in one strobe
-(``fst_x_level`` and ``fst_z_level``), once per enabled channel.
+(``fst_x_level`` and ``fst_z_level``), once per enabled channel. The same
+strobe carries the eight filtered samples behind each level in
+``fst_x_data`` and ``fst_z_data`` (128 bits each, sample 0 in bits 15:0).
 
 4.10 Events and statistics
 --------------------------

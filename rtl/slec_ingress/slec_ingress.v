@@ -81,6 +81,8 @@ module slec_ingress #(
     output wire [         CH_W-1:0] fst_channel,
     output wire [`SLEC_LEVEL_W-1:0] fst_x_level,
     output wire [`SLEC_LEVEL_W-1:0] fst_z_level,
+    output wire [`SLEC_FRAME_W-1:0] fst_x_data,
+    output wire [`SLEC_FRAME_W-1:0] fst_z_data,
 
     // Frame events
     output wire                     ev_valid,
@@ -290,6 +292,7 @@ module slec_ingress #(
       .rin_enable          (rin_enable),
       .rin_present         (rin_present),
       .rin_late            (rin_late),
+      .sin_z               (sin_z),
       .sin_level           (sin_level),
       .sin_enable          (sin_enable),
       .sin_present         (sin_present),
@@ -304,6 +307,8 @@ module slec_ingress #(
       .fst_channel         (fst_channel),
       .fst_x_level         (fst_x_level),
       .fst_z_level         (fst_z_level),
+      .fst_x_data          (fst_x_data),
+      .fst_z_data          (fst_z_data),
       .flags_write         (flags_write),
       .flags_channel       (flags_channel),
       .flags_late          (flags_late),

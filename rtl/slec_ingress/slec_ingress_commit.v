@@ -27,6 +27,7 @@ module slec_ingress_commit #(
     input  wire                     rin_enable,
     input  wire                     rin_present,
     input  wire                     rin_late,
+    input  wire [`SLEC_FRAME_W-1:0] sin_z,
     input  wire [`SLEC_LEVEL_W-1:0] sin_level,
     input  wire                     sin_enable,
     input  wire                     sin_present,
@@ -43,6 +44,8 @@ module slec_ingress_commit #(
     output wire [         CH_W-1:0] fst_channel,
     output wire [`SLEC_LEVEL_W-1:0] fst_x_level,
     output wire [`SLEC_LEVEL_W-1:0] fst_z_level,
+    output wire [`SLEC_FRAME_W-1:0] fst_x_data,
+    output wire [`SLEC_FRAME_W-1:0] fst_z_data,
 
     output wire            flags_write,
     output wire [CH_W-1:0] flags_channel,
@@ -140,7 +143,8 @@ module slec_ingress_commit #(
   // Result queue
   // -------------------------------------------------------------------------
   reg  [   CH_W-1:0] queue_channel_reg   [0:DEPTH-1];
-  reg  [FRAME_W-1:0] queue_z_reg         [0:DEPTH-1];
+  reg  [FRAME_W-1:0] queue_x_data_reg    [0:DEPTH-1];
+  reg  [FRAME_W-1:0] queue_z_data_reg    [0:DEPTH-1];
   reg  [LEVEL_W-1:0] queue_x_level_reg   [0:DEPTH-1];
   reg  [LEVEL_W-1:0] queue_z_level_reg   [0:DEPTH-1];
   reg  [        2:0] queue_rin_flags_reg [0:DEPTH-1];
@@ -169,7 +173,8 @@ module slec_ingress_commit #(
   always @(posedge clk) begin
     if (push) begin
       queue_channel_reg[wr_ptr_reg]   <= channel_d2_reg;
-      queue_z_reg[wr_ptr_reg]         <= silent_pass ? {FRAME_W{1'b0}} : rin_z;
+      queue_x_data_reg[wr_ptr_reg]    <= silent_pass ? {FRAME_W{1'b0}} : rin_z;
+      queue_z_data_reg[wr_ptr_reg]    <= sin_z;
       queue_x_level_reg[wr_ptr_reg]   <= rin_level;
       queue_z_level_reg[wr_ptr_reg]   <= sin_level;
       queue_rin_flags_reg[wr_ptr_reg] <= {rin_enable, rin_present, rin_late};
@@ -224,7 +229,7 @@ module slec_ingress_commit #(
 
   assign hist_wr_valid = head_valid && !wr_done_reg;
   assign hist_wr_channel = queue_channel_reg[rd_ptr_reg];
-  assign hist_wr_data = queue_z_reg[rd_ptr_reg];
+  assign hist_wr_data = queue_x_data_reg[rd_ptr_reg];
   assign hist_advance = (pass_state_reg == P_ADVANCE);
   assign hist_done = (pass_state_reg == P_DONE);
 
@@ -232,6 +237,8 @@ module slec_ingress_commit #(
   assign fst_channel = queue_channel_reg[rd_ptr_reg];
   assign fst_x_level = queue_x_level_reg[rd_ptr_reg];
   assign fst_z_level = queue_z_level_reg[rd_ptr_reg];
+  assign fst_x_data = queue_x_data_reg[rd_ptr_reg];
+  assign fst_z_data = queue_z_data_reg[rd_ptr_reg];
 
   assign flags_write = push && frame_pass;
   assign flags_channel = channel_d2_reg;

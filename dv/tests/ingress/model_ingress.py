@@ -236,7 +236,7 @@ class IngressModel:
             sin = self.word(STREAM_SIN, period, channel)
             writes.append((channel, pack16(rin.z)))
             if rin.enable:
-                levels.append((channel, rin.level, sin.level))
+                levels.append((channel, rin.level, sin.level, pack16(rin.z), pack16(sin.z)))
             for stream, slot in ((STREAM_RIN, rin), (STREAM_SIN, sin)):
                 if slot.is_late:
                     events.append((channel, stream, EV_LATE))

@@ -255,7 +255,8 @@ class Bench:
             self.hist_done += 1
         if int(dut.fst_valid.value):
             self.levels.append((int(dut.fst_channel.value), int(dut.fst_x_level.value),
-                                int(dut.fst_z_level.value)))
+                                int(dut.fst_z_level.value), int(dut.fst_x_data.value),
+                                int(dut.fst_z_data.value)))
         if int(dut.ev_valid.value) and int(dut.ev_ready.value):
             self.events.append((int(dut.ev_channel.value), int(dut.ev_stream.value),
                                 int(dut.ev_code.value)))
