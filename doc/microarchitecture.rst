@@ -211,11 +211,13 @@ A frame is one transfer. Low ``cf_ready`` stalls the foreground engine.
 
 ``fst_valid``, ``fst_channel``, ``fst_source`` and ``fst_level`` carry the
 level of one frame: X and Z from ingress during the FRAME history pass, EF from
-fg and EB from bg during PROCESS. There is no backpressure. Each source has its
-own port into slec_xfer. Ingress sends X and Z of a channel in one strobe
-(``fst_x_level`` and ``fst_z_level``), once per enabled channel. The same
-strobe carries the eight filtered samples behind each level in
-``fst_x_data`` and ``fst_z_data`` (128 bits each, sample 0 in bits 15:0).
+fg and EB from bg during PROCESS. There is no backpressure. Ingress sends X
+and Z of a channel in one strobe (``fst_x_level`` and ``fst_z_level``), once
+per enabled channel. The same strobe carries the eight filtered samples
+behind each level in ``fst_x_data`` and ``fst_z_data`` (128 bits each,
+sample 0 in bits 15:0). The ingress strobe passes through slec_tone and
+slec_dtd, which add their flags, and reaches slec_xfer as ``dtd_fst_*``.
+The EF and EB strobes go to slec_xfer and slec_dtd directly.
 
 4.10 Events and statistics
 --------------------------
@@ -225,7 +227,11 @@ Ingress sends frame events to csr on ``ev_valid``, ``ev_ready``,
 ``stat_valid``, ``stat_ready``, ``stat_channel``, ``stat_id`` and
 ``stat_value`` (32 bits); a value replaces the register, except SLOT_TIME and
 XFER_COUNT, which are incremented by it. A nonzero XFER_COUNT update also
-raises the TRANSFER event of its channel (stream 0). The event stream accepts
+raises the TRANSFER event of its channel (stream 0). A STATE update carries a
+whole ST_STATE image, of which csr keeps only the bits owned by the sending
+port (``SLEC_STATE_MASK_*``): class, holding and slot from slec_sched,
+FG-valid and park-valid from slec_mem (``mem_stat_*``), and the hangover bit
+from slec_xfer. The event stream accepts
 every code of section 7.5 of the interface specification, so PATH_CHANGE and
 TONE events can be merged into it. csr takes one event per cycle while
 consecutive events belong to one channel, and at least one every two cycles
@@ -654,6 +660,14 @@ three conditions at the end of each interval and requests a transfer after D
 consecutive qualifying intervals. At the same interval ends it reports ERL,
 ERLE and the channel's class to slec_csr and slec_sched.
 
+The x and z levels arrive from slec_dtd with three flags of the frame:
+near-end speech, tone-disabled and echo path change. A tone-disabled frame
+spoils its interval, and so does a near-end frame of a channel whose
+NEAR_GATE is set. A path change ends a running hangover, because the new path
+must be learned and transferred quickly and the hangover only protects
+against near-end speech. With every flag clear the transfer control behaves
+as it did without the detector.
+
 The frame levels of one period arrive as strobes and are stored as they come,
 one word per channel and source. Nothing is added at strobe time, so every
 source can deliver one strobe a cycle. In every BOUNDARY an evaluation pass
@@ -684,17 +698,20 @@ init_valid            1      in   Initialization stream (section 4.1)
 init_index            CH     in   Channel to initialize
 apply_valid           1      in   Apply broadcast (section 4.4)
 apply_channel         CH     in   Channel of the apply beat
-apply_cfg             87     in   Configuration fields (``SLEC_CFG_*``)
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
 apply_new_call        1      in   The channel starts a new call
 apply_tail_change     1      in   The channel's tail changes
 seq_boundary_start    1      in   Start of BOUNDARY
 seq_frame_lost        1      in   A period was lost, sampled at
                                   ``seq_boundary_start``
 xfer_done             1      out  Pulse, the BOUNDARY work is complete
-ingress_fst_valid     1      in   x and z frame levels of one channel
-ingress_fst_channel   CH     in   Channel of the levels
-ingress_fst_x_level   19     in   Sum of the eight values of abs(x)
-ingress_fst_z_level   19     in   Sum of the eight values of abs(z)
+dtd_fst_valid         1      in   x and z frame levels of one channel
+dtd_fst_channel       CH     in   Channel of the levels
+dtd_fst_x_level       19     in   Sum of the eight values of abs(x)
+dtd_fst_z_level       19     in   Sum of the eight values of abs(z)
+dtd_fst_tone_disabled 1      in   The frame is tone-disabled
+dtd_fst_near_end      1      in   Near-end speech declared for the frame
+dtd_fst_path_change   1      in   Echo path change declared in the frame
 fg_fst_valid          1      in   e_f frame level of one channel
 fg_fst_channel        CH     in   Channel of the level
 fg_fst_level          19     in   Sum of the eight values of abs(e_f)
@@ -715,21 +732,20 @@ xfer_req_tail         5      out  Tail of the channel in blocks of 64 taps
 cls_valid             1      out  Class update
 cls_ready             1      in   Class update accepted
 cls_channel           CH     out  Channel of the update
-cls_source            2      out  Always ``SLEC_CLS_XFER``
 cls_urgent            1      out  Foreground ERLE below threshold
 cls_active            1      out  Far-end activity in the interval
 stat_valid            1      out  Statistics update (section 4.10)
 stat_ready            1      in   Statistics update accepted
 stat_channel          CH     out  Channel of the update
-stat_id               3      out  ``SLEC_STAT_ERL``, ``SLEC_STAT_ERLE`` or
-                                  ``SLEC_STAT_XFER_COUNT``
+stat_id               3      out  ``SLEC_STAT_ERL``, ``SLEC_STAT_ERLE``,
+                                  ``SLEC_STAT_XFER_COUNT`` or
+                                  ``SLEC_STAT_STATE``
 stat_value            32     out  Value of the update
-ev_valid              1      out  Transfer event
-ev_ready              1      in   Transfer event accepted
-ev_channel            9      out  Channel of the event
-ev_stream             1      out  Always 0
-ev_code               4      out  Always ``SLEC_EV_TRANSFER``
 ===================== ====== ==== ============================================
+
+The detector's far-end reference level (``dtd_fst_far_level``) is not used
+and has no port. slec_csr raises the TRANSFER event from the XFER_COUNT
+update, so the unit has no event port.
 
 The strobe, grant and release ports have no backpressure. A strobe writes the
 stored level of its channel, so a second strobe of one source for one channel
@@ -746,35 +762,40 @@ the reset values. The fields are split over several single-port RAM wrappers
 by writer, and every RAM that the pass both reads and writes is split into two
 banks by channel parity.
 
-========== ===== ======= ======================================================
-Field      Bits  Reset   Meaning
-========== ===== ======= ======================================================
-FX, FZ     19    0       x and z levels of the current period
-FEF        19    0       e_f level of the current period
-FEB        19    0       e_b level of the current period
-NC         1     0       A new call was applied since the last pass
-CFG        48    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D, HANG,
-                         ERLE and the tail-change flag of the last apply beat
-HOLD       1     0       The channel holds a slot
-SLOT       SL    0       Slot held
-CHG        1     0       A grant or release reached the channel since the
-                         last pass
-LX, LZ     28    0       Interval sums of abs(x) and abs(z)
-LEF, LEB   28    0       Interval sums of abs(e_f) and abs(e_b)
-SP         1     1       The running interval cannot qualify
-FIRST      1     0       The last pass ended the channel's interval
-MR         2     0       MSEL of the last pass
-CNT        4     0       Consecutive qualifying intervals
-HG         10    0       Hangover frames remaining
-========== ===== ======= ======================================================
+=============== ===== ======= =================================================
+Field           Bits  Reset   Meaning
+=============== ===== ======= =================================================
+FX, FZ          19    0       x and z levels of the current period
+TONE            1     0       The current period is tone-disabled
+NEAR            1     0       Near-end speech in the current period
+PATH            1     0       Path change in the current period
+FEF             19    0       e_f level of the current period
+FEB             19    0       e_b level of the current period
+NEW_CALL        1     0       A new call was applied since the last pass
+CFG             49    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D,
+                              HANG, ERLE, NEAR_GATE and the tail-change flag
+                              of the last apply beat
+HOLD            1     0       The channel holds a slot
+SLOT            SL    0       Slot held
+CHANGED         1     0       A grant or release reached the channel since
+                              the last pass
+SUM_X, SUM_Z    28    0       Interval sums of abs(x) and abs(z)
+SUM_EF, SUM_EB  28    0       Interval sums of abs(e_f) and abs(e_b)
+SPOILED         1     1       The running interval cannot qualify
+FIRST           1     0       The last pass ended the channel's interval
+MSEL_RUN        2     0       MSEL of the last pass
+COUNT           4     0       Consecutive qualifying intervals
+HANG_LEFT       10    0       Hangover frames remaining
+=============== ===== ======= =================================================
 
 A channel is disabled after the stream and produces no output until an apply
 beat enables it, so the zero configuration is never used.
 
-A strobe writes FX and FZ, FEF or FEB. An apply beat writes CFG, and with
-``apply_new_call`` it also sets NC. A grant writes HOLD = 1, SLOT and CHG = 1,
-and a release writes HOLD = 0 and CHG = 1. Only the pass writes the other
-fields, and it clears FX, FZ, FEF, FEB, NC and CHG of every channel it visits.
+A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB. An apply beat
+writes CFG, and with ``apply_new_call`` it also sets NEW_CALL. A grant writes
+HOLD = 1, SLOT and CHANGED = 1, and a release writes HOLD = 0 and
+CHANGED = 1. Only the pass writes the other fields, and it clears FX, FZ,
+TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of every channel it visits.
 
 7.4 Evaluation pass
 -------------------
@@ -785,30 +806,31 @@ and primed names are the values written back::
 
     K     = 8 << MSEL
     end   = ((F + c) mod K) = 0
-    S     = 0 if NC, else (LX, LZ, LEF, LEB)
-    lx    = S.LX + FX,   lz  = S.LZ + FZ
-    lef   = S.LEF + FEF, leb = S.LEB + FEB
-    h     = 0 if NC, else HG
-    bad   = SP or NC or TC or lost or not ENABLE or INHIBIT
-            or MSEL != MR or not HOLD or (CHG and not FIRST)
+    S     = 0 if NEW_CALL, else (SUM_X, SUM_Z, SUM_EF, SUM_EB)
+    lx    = S.SUM_X + FX,   lz  = S.SUM_Z + FZ
+    lef   = S.SUM_EF + FEF, leb = S.SUM_EB + FEB
+    h     = 0 if NEW_CALL or PATH, else HANG_LEFT
+    bad   = SPOILED or NEW_CALL or TC or lost or not ENABLE or INHIBIT
+            or MSEL != MSEL_RUN or not HOLD or (CHANGED and not FIRST)
+            or TONE or (NEAR and NEAR_GATE)
     c1    = 256 leb < THETA lef
     c2    = 256 leb < GAMMA lz
     c3raw = lz < lx
     qual  = not bad and c1 and c2 and c3raw and h = 0
 
     if end:
-        xfer   = qual and CNT + 1 >= D
-        CNT'   = CNT + 1 if qual and not xfer, else 0
-        HG'    = HANG if ENABLE and not c3raw, else max(h - 1, 0)
-        sums'  = 0,  SP' = 0,  FIRST' = 1
+        xfer       = qual and COUNT + 1 >= D
+        COUNT'     = COUNT + 1 if qual and not xfer, else 0
+        HANG_LEFT' = HANG if ENABLE and not c3raw, else max(h - 1, 0)
+        sums'      = 0,  SPOILED' = 0,  FIRST' = 1
     else:
-        xfer   = 0
-        CNT'   = CNT
-        HG'    = max(h - 1, 0)
-        sums'  = (lx, lz, lef, leb),  SP' = bad,  FIRST' = 0
-    MR' = MSEL
+        xfer       = 0
+        COUNT'     = COUNT
+        HANG_LEFT' = max(h - 1, 0)
+        sums'      = (lx, lz, lef, leb),  SPOILED' = bad,  FIRST' = 0
+    MSEL_RUN' = MSEL
 
-TC is the tail-change flag in CFG. Unlike NC it is not sticky, but a COMMIT
+TC is the tail-change flag in CFG. Unlike NEW_CALL it is not sticky, but a COMMIT
 with two apply passes always has ``lost`` set, so a tail change in the first
 of them still spoils the interval. The configuration fields are those of the
 last apply beat, so THETA, GAMMA, D and the others take effect at the next
@@ -825,12 +847,17 @@ A transfer that qualifies in the BOUNDARY where its slot is evicted is
 therefore requested from that slot, because the pass runs before the
 allocation passes.
 
-A failure of (iii) at an interval end of an enabled channel loads HG with
-HANG, also when a hangover is running. The hangover counts down by one in
-every pass, so (iii) counts as failed at every interval end in the HANG
+A failure of (iii) at an interval end of an enabled channel loads HANG_LEFT
+with HANG, also when a hangover is running. The hangover counts down by one
+in every pass, so (iii) counts as failed at every interval end in the HANG
 frames that follow. A new call clears the hangover and the sums of the old
-call. A transfer returns CNT to zero, so the next transfer needs D new
-qualifying intervals.
+call. A path change clears the hangover but not the sums, and a failure of
+(iii) at an interval end in the same pass starts a new hangover. A transfer
+returns COUNT to zero, so the next transfer needs D new qualifying intervals.
+
+TONE and NEAR act like INHIBIT. They spoil the interval of the frame that
+carries them, with NEAR_GATE taken from the last apply beat before the pass,
+so a NEAR_GATE change takes effect from the next frame.
 
 The sums never saturate. An interval spans at most 64 frames, so a sum stays
 below 2^25.
@@ -869,8 +896,9 @@ replaced by 1, the two values in Q8.8 dB are::
 7.6 Outputs
 -----------
 
-Every interval end of an enabled channel produces one record. The record
-drives the outputs listed below.
+Every interval end of an enabled channel produces one record, and so does
+every pass in which the hangover bit (HANG_LEFT' != 0) differs from the stored
+one (HANG_LEFT != 0). The record drives the outputs listed below.
 
 ==================== ======================================================
 Output               Content
@@ -880,11 +908,17 @@ Statistics           ERL, then ERLE, then XFER_COUNT with value 1 when xfer
 Class update         ``cls_active`` = active, ``cls_urgent`` = active and
                      lz < ERLE x lef
 Transfer request     When xfer is set, the channel, SLOT and TAIL
-Event                When xfer is set, the channel with ``SLEC_EV_TRANSFER``
+State update         When the hangover bit changes, a STATE update after
+                     the other statistics of the record, with the new bit
+                     in bit 5 (``SLEC_STATE_HANGOVER``) and every other bit
+                     zero
 ==================== ======================================================
 
+A record made only by a hangover change carries the state update alone. Its
+channel may be disabled, because the hangover counts down in every pass.
+
 The far end is active when lx >= 2^(12 + MSEL), an average absolute sample of
-at least 64 over the interval. The four output ports run independently. Each
+at least 64 over the interval. The three output ports run independently. Each
 port carries its parts of the records in channel order, and a record leaves
 the queue once every part has been accepted. The queue holds four records, and
 the pass stalls while it is full.
@@ -906,6 +940,11 @@ Evaluation pass without stalls      NUM_CHANNELS + 9
 always ready
 Strobes                             one per source per cycle
 =================================== ========================================
+
+The budget holds while hangover changes stay staggered like the interval
+ends. A path change or a new call on many channels in one frame can add up
+to three cycles for every eight such channels, because the statistics port
+then carries more than one beat per channel.
 
 8. Slot scheduler
 =================

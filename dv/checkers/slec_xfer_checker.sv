@@ -14,7 +14,7 @@ module slec_xfer_checker #(
     input wire            apply_valid,
     input wire            seq_boundary_start,
     input wire            xfer_done,
-    input wire            ingress_fst_valid,
+    input wire            dtd_fst_valid,
     input wire            fg_fst_valid,
     input wire            bg_fst_valid,
     input wire            grant_valid,
@@ -31,9 +31,6 @@ module slec_xfer_checker #(
     input wire        stat_valid,
     input wire        stat_ready,
     input wire [47:0] stat_bits,
-    input wire        ev_valid,
-    input wire        ev_ready,
-    input wire [15:0] ev_bits,
 
     input wire            busy,
     input wire            pass_read,
@@ -80,17 +77,12 @@ module slec_xfer_checker #(
       stat_bits
   ));
 
-  a_ev_hold :
-  assert property (@(posedge clk) disable iff (off) ev_valid && !ev_ready |=> ev_valid && $stable(
-      ev_bits
-  ));
-
   // ---------------------------------------------------------------------------
   // Outputs only inside BOUNDARY, all drained at done
   // ---------------------------------------------------------------------------
   a_out_in_pass :
   assert property (@(posedge clk) disable iff (off)
-    xfer_req_valid || cls_valid || stat_valid || ev_valid |-> busy);
+    xfer_req_valid || cls_valid || stat_valid |-> busy);
 
   a_done_drained :
   assert property (@(posedge clk) disable iff (off) xfer_done |-> queue_empty && !busy);
@@ -124,7 +116,7 @@ module slec_xfer_checker #(
   // ---------------------------------------------------------------------------
   a_strobe_window :
   assert property (@(posedge clk) disable iff (off)
-    ingress_fst_valid || fg_fst_valid || bg_fst_valid |-> !busy && !init_valid);
+    dtd_fst_valid || fg_fst_valid || bg_fst_valid |-> !busy && !init_valid);
 
   a_apply_window :
   assert property (@(posedge clk) disable iff (off) apply_valid |-> !busy && !init_valid);
@@ -165,7 +157,7 @@ bind slec_xfer slec_xfer_checker #(
     .apply_valid       (apply_valid),
     .seq_boundary_start(seq_boundary_start),
     .xfer_done         (xfer_done),
-    .ingress_fst_valid (ingress_fst_valid),
+    .dtd_fst_valid     (dtd_fst_valid),
     .fg_fst_valid      (fg_fst_valid),
     .bg_fst_valid      (bg_fst_valid),
     .grant_valid       (grant_valid),
@@ -177,13 +169,10 @@ bind slec_xfer slec_xfer_checker #(
     .xfer_req_bits     (32'({xfer_req_channel, xfer_req_slot, xfer_req_tail})),
     .cls_valid         (cls_valid),
     .cls_ready         (cls_ready),
-    .cls_bits          (32'({cls_channel, cls_source, cls_urgent, cls_active})),
+    .cls_bits          (32'({cls_channel, cls_urgent, cls_active})),
     .stat_valid        (stat_valid),
     .stat_ready        (stat_ready),
     .stat_bits         (48'({stat_channel, stat_id, stat_value})),
-    .ev_valid          (ev_valid),
-    .ev_ready          (ev_ready),
-    .ev_bits           (16'({ev_channel, ev_stream, ev_code})),
     .busy              (busy_reg),
     .pass_read         (pass_read),
     .pass_write        (pass_write),

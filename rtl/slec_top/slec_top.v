@@ -210,6 +210,15 @@ module slec_top #(
   wire [                CH_W-1:0] ingress_fst_channel;
   wire [       `SLEC_LEVEL_W-1:0] ingress_fst_x_level;
   wire [       `SLEC_LEVEL_W-1:0] ingress_fst_z_level;
+  wire [       `SLEC_FRAME_W-1:0] ingress_fst_x_data;
+  wire [       `SLEC_FRAME_W-1:0] ingress_fst_z_data;
+  wire                            dtd_fst_valid;
+  wire [                CH_W-1:0] dtd_fst_channel;
+  wire [       `SLEC_LEVEL_W-1:0] dtd_fst_x_level;
+  wire [       `SLEC_LEVEL_W-1:0] dtd_fst_z_level;
+  wire                            dtd_fst_tone_disabled;
+  wire                            dtd_fst_near_end;
+  wire                            dtd_fst_path_change;
   wire                            fg_fst_valid;
   wire [                CH_W-1:0] fg_fst_channel;
   wire [       `SLEC_LEVEL_W-1:0] fg_fst_level;
@@ -265,7 +274,6 @@ module slec_top #(
   wire                            cls_valid;
   wire                            cls_ready;
   wire [                CH_W-1:0] cls_channel;
-  wire [     `SLEC_CLS_SRC_W-1:0] cls_source;
   wire                            cls_urgent;
   wire                            cls_active;
 
@@ -278,11 +286,9 @@ module slec_top #(
   wire [                CH_W-1:0] xfer_stat_channel;
   wire [     `SLEC_STAT_ID_W-1:0] xfer_stat_id;
   wire [                    31:0] xfer_stat_value;
-
-  wire                            xfer_ev_valid;
-  wire [       `SLEC_TUSER_W-1:0] xfer_ev_channel;
-  wire                            xfer_ev_stream;
-  wire [          `SLEC_EV_W-1:0] xfer_ev_code;
+  wire                            xfer_stat_state;
+  wire                            xfer_stat_forward;
+  wire                            csr_xfer_stat_ready;
 
   // ---------------------------------------------------------------------------
   // Configuration and status
@@ -349,8 +355,8 @@ module slec_top #(
       .stat_channel      (stat_channel),
       .stat_id           (stat_id),
       .stat_value        (stat_value),
-      .xfer_stat_valid   (xfer_stat_valid),
-      .xfer_stat_ready   (xfer_stat_ready),
+      .xfer_stat_valid   (xfer_stat_forward),
+      .xfer_stat_ready   (csr_xfer_stat_ready),
       .xfer_stat_channel (xfer_stat_channel),
       .xfer_stat_id      (xfer_stat_id),
       .xfer_stat_value   (xfer_stat_value),
@@ -412,7 +418,7 @@ module slec_top #(
       .cls_valid           (cls_valid),
       .cls_ready           (cls_ready),
       .cls_channel         (cls_channel),
-      .cls_source          (cls_source),
+      .cls_source          (`SLEC_CLS_XFER),
       .cls_urgent          (cls_urgent),
       .cls_active          (cls_active),
       .slot_valid          (slot_valid),
@@ -509,6 +515,8 @@ module slec_top #(
       .fst_channel         (ingress_fst_channel),
       .fst_x_level         (ingress_fst_x_level),
       .fst_z_level         (ingress_fst_z_level),
+      .fst_x_data          (ingress_fst_x_data),
+      .fst_z_data          (ingress_fst_z_data),
       .ev_valid            (ev_valid),
       .ev_ready            (ev_ready),
       .ev_channel          (ev_channel),
@@ -703,59 +711,71 @@ module slec_top #(
   // ---------------------------------------------------------------------------
   // Transfer control
   // ---------------------------------------------------------------------------
+  // Levels straight from ingress with every detector flag clear
+  assign dtd_fst_valid         = ingress_fst_valid;
+  assign dtd_fst_channel       = ingress_fst_channel;
+  assign dtd_fst_x_level       = ingress_fst_x_level;
+  assign dtd_fst_z_level       = ingress_fst_z_level;
+  assign dtd_fst_tone_disabled = 1'b0;
+  assign dtd_fst_near_end      = 1'b0;
+  assign dtd_fst_path_change   = 1'b0;
+
+  // slec_csr still writes all of ST_STATE[15:0] from any STATE update, so the
+  // hangover updates are taken here and dropped until it merges by owner.
+  assign xfer_stat_state       = (xfer_stat_id == `SLEC_STAT_STATE);
+  assign xfer_stat_forward     = xfer_stat_valid && !xfer_stat_state;
+  assign xfer_stat_ready       = csr_xfer_stat_ready || xfer_stat_state;
+
   slec_xfer #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_SLOTS   (NUM_SLOTS)
   ) u_xfer (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .init_valid         (init_valid),
-      .init_index         (init_index),
-      .apply_valid        (apply_valid),
-      .apply_channel      (apply_channel),
-      .apply_cfg          (apply_cfg),
-      .apply_new_call     (apply_new_call),
-      .apply_tail_change  (apply_tail_change),
-      .seq_boundary_start (seq_boundary_start),
-      .seq_frame_lost     (seq_frame_lost),
-      .xfer_done          (xfer_done),
-      .ingress_fst_valid  (ingress_fst_valid),
-      .ingress_fst_channel(ingress_fst_channel),
-      .ingress_fst_x_level(ingress_fst_x_level),
-      .ingress_fst_z_level(ingress_fst_z_level),
-      .fg_fst_valid       (fg_fst_valid),
-      .fg_fst_channel     (fg_fst_channel),
-      .fg_fst_level       (fg_fst_level),
-      .bg_fst_valid       (bg_fst_valid),
-      .bg_fst_channel     (bg_fst_channel),
-      .bg_fst_level       (bg_fst_level),
-      .grant_valid        (grant_valid),
-      .grant_channel      (grant_channel),
-      .grant_slot         (grant_slot),
-      .release_valid      (release_valid),
-      .release_channel    (release_channel),
-      .release_slot       (release_slot),
-      .xfer_req_valid     (xfer_req_valid),
-      .xfer_req_ready     (xfer_req_ready),
-      .xfer_req_channel   (xfer_req_channel),
-      .xfer_req_slot      (xfer_req_slot),
-      .xfer_req_tail      (xfer_req_tail),
-      .cls_valid          (cls_valid),
-      .cls_ready          (cls_ready),
-      .cls_channel        (cls_channel),
-      .cls_source         (cls_source),
-      .cls_urgent         (cls_urgent),
-      .cls_active         (cls_active),
-      .stat_valid         (xfer_stat_valid),
-      .stat_ready         (xfer_stat_ready),
-      .stat_channel       (xfer_stat_channel),
-      .stat_id            (xfer_stat_id),
-      .stat_value         (xfer_stat_value),
-      .ev_valid           (xfer_ev_valid),
-      .ev_ready           (1'b1),
-      .ev_channel         (xfer_ev_channel),
-      .ev_stream          (xfer_ev_stream),
-      .ev_code            (xfer_ev_code)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_valid           (init_valid),
+      .init_index           (init_index),
+      .apply_valid          (apply_valid),
+      .apply_channel        (apply_channel),
+      .apply_cfg            (apply_cfg),
+      .apply_new_call       (apply_new_call),
+      .apply_tail_change    (apply_tail_change),
+      .seq_boundary_start   (seq_boundary_start),
+      .seq_frame_lost       (seq_frame_lost),
+      .xfer_done            (xfer_done),
+      .dtd_fst_valid        (dtd_fst_valid),
+      .dtd_fst_channel      (dtd_fst_channel),
+      .dtd_fst_x_level      (dtd_fst_x_level),
+      .dtd_fst_z_level      (dtd_fst_z_level),
+      .dtd_fst_tone_disabled(dtd_fst_tone_disabled),
+      .dtd_fst_near_end     (dtd_fst_near_end),
+      .dtd_fst_path_change  (dtd_fst_path_change),
+      .fg_fst_valid         (fg_fst_valid),
+      .fg_fst_channel       (fg_fst_channel),
+      .fg_fst_level         (fg_fst_level),
+      .bg_fst_valid         (bg_fst_valid),
+      .bg_fst_channel       (bg_fst_channel),
+      .bg_fst_level         (bg_fst_level),
+      .grant_valid          (grant_valid),
+      .grant_channel        (grant_channel),
+      .grant_slot           (grant_slot),
+      .release_valid        (release_valid),
+      .release_channel      (release_channel),
+      .release_slot         (release_slot),
+      .xfer_req_valid       (xfer_req_valid),
+      .xfer_req_ready       (xfer_req_ready),
+      .xfer_req_channel     (xfer_req_channel),
+      .xfer_req_slot        (xfer_req_slot),
+      .xfer_req_tail        (xfer_req_tail),
+      .cls_valid            (cls_valid),
+      .cls_ready            (cls_ready),
+      .cls_channel          (cls_channel),
+      .cls_urgent           (cls_urgent),
+      .cls_active           (cls_active),
+      .stat_valid           (xfer_stat_valid),
+      .stat_ready           (xfer_stat_ready),
+      .stat_channel         (xfer_stat_channel),
+      .stat_id              (xfer_stat_id),
+      .stat_value           (xfer_stat_value)
   );
 
   // ---------------------------------------------------------------------------
@@ -786,11 +806,18 @@ module slec_top #(
   // Outputs without a consumer
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
-  // The busy levels are observed by the capacity measurement. slec_csr raises
-  // the TRANSFER event from the transfer count statistic, so the transfer
-  // control's own event port is left open.
-  wire unused_outputs = &{1'b0, seq_quantum_end, apply_last, copy_idle, fg_busy, bg_busy, xfer_ev_valid,
-                          xfer_ev_channel, xfer_ev_stream, xfer_ev_code};
+  // The busy levels are observed by the capacity measurement. The frame
+  // samples wait for the tone disabler and the detector.
+  wire unused_outputs = &{
+    1'b0,
+    seq_quantum_end,
+    apply_last,
+    copy_idle,
+    fg_busy,
+    bg_busy,
+    ingress_fst_x_data,
+    ingress_fst_z_data
+  };
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -20,7 +20,7 @@ module slec_xfer #(
     input wire                   apply_valid,
     input wire [       CH_W-1:0] apply_channel,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the transfer fields, ENABLE, INHIBIT and TAIL are kept
+    // Only the transfer fields, ENABLE, INHIBIT, TAIL and NEAR_GATE are kept
     input wire [`SLEC_CFG_W-1:0] apply_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input wire                   apply_new_call,
@@ -30,10 +30,13 @@ module slec_xfer #(
     input  wire seq_frame_lost,
     output wire xfer_done,
 
-    input wire                     ingress_fst_valid,
-    input wire [         CH_W-1:0] ingress_fst_channel,
-    input wire [`SLEC_LEVEL_W-1:0] ingress_fst_x_level,
-    input wire [`SLEC_LEVEL_W-1:0] ingress_fst_z_level,
+    input wire                     dtd_fst_valid,
+    input wire [         CH_W-1:0] dtd_fst_channel,
+    input wire [`SLEC_LEVEL_W-1:0] dtd_fst_x_level,
+    input wire [`SLEC_LEVEL_W-1:0] dtd_fst_z_level,
+    input wire                     dtd_fst_tone_disabled,
+    input wire                     dtd_fst_near_end,
+    input wire                     dtd_fst_path_change,
     input wire                     fg_fst_valid,
     input wire [         CH_W-1:0] fg_fst_channel,
     input wire [`SLEC_LEVEL_W-1:0] fg_fst_level,
@@ -54,24 +57,17 @@ module slec_xfer #(
     output wire [        SL_W-1:0] xfer_req_slot,
     output wire [`SLEC_TAIL_W-1:0] xfer_req_tail,
 
-    output wire                       cls_valid,
-    input  wire                       cls_ready,
-    output wire [           CH_W-1:0] cls_channel,
-    output wire [`SLEC_CLS_SRC_W-1:0] cls_source,
-    output wire                       cls_urgent,
-    output wire                       cls_active,
+    output wire            cls_valid,
+    input  wire            cls_ready,
+    output wire [CH_W-1:0] cls_channel,
+    output wire            cls_urgent,
+    output wire            cls_active,
 
     output wire                       stat_valid,
     input  wire                       stat_ready,
     output wire [           CH_W-1:0] stat_channel,
     output wire [`SLEC_STAT_ID_W-1:0] stat_id,
-    output wire [               31:0] stat_value,
-
-    output wire                     ev_valid,
-    input  wire                     ev_ready,
-    output wire [`SLEC_TUSER_W-1:0] ev_channel,
-    output wire                     ev_stream,
-    output wire [   `SLEC_EV_W-1:0] ev_code
+    output wire [               31:0] stat_value
 );
 
   // ===========================================================================
@@ -79,60 +75,69 @@ module slec_xfer #(
   // ===========================================================================
   localparam LEVEL_W = `SLEC_LEVEL_W;
   localparam SUM_W = 28;
-  localparam CNT_W = 4;
+  localparam COUNT_W = 4;
   localparam HANG_W = 10;
-  localparam FRAME_W = 6;
-  localparam PROD_W = SUM_W + 8;
+  localparam FRAME_COUNT_W = 6;
+  localparam PRODUCT_W = SUM_W + 8;
 
   // Configuration word
-  localparam CF_ENABLE = 0;
-  localparam CF_INHIBIT = 1;
-  localparam CF_TAIL_LSB = 2;
-  localparam CF_THETA_LSB = CF_TAIL_LSB + `SLEC_TAIL_W;
-  localparam CF_GAMMA_LSB = CF_THETA_LSB + 8;
-  localparam CF_MSEL_LSB = CF_GAMMA_LSB + 8;
-  localparam CF_D_LSB = CF_MSEL_LSB + 2;
-  localparam CF_HANG_LSB = CF_D_LSB + CNT_W;
-  localparam CF_ERLE_LSB = CF_HANG_LSB + HANG_W;
-  localparam CF_TC = CF_ERLE_LSB + 8;
-  localparam CFG_W = CF_TC + 1;
+  localparam CFG_ENABLE = 0;
+  localparam CFG_INHIBIT = 1;
+  localparam CFG_TAIL_LSB = 2;
+  localparam CFG_THETA_LSB = CFG_TAIL_LSB + `SLEC_TAIL_W;
+  localparam CFG_GAMMA_LSB = CFG_THETA_LSB + 8;
+  localparam CFG_MSEL_LSB = CFG_GAMMA_LSB + 8;
+  localparam CFG_D_LSB = CFG_MSEL_LSB + 2;
+  localparam CFG_HANG_LSB = CFG_D_LSB + COUNT_W;
+  localparam CFG_ERLE_LSB = CFG_HANG_LSB + HANG_W;
+  localparam CFG_TAIL_CHANGE = CFG_ERLE_LSB + 8;
+  localparam CFG_NEAR_GATE = CFG_TAIL_CHANGE + 1;
+  localparam CFG_W = CFG_NEAR_GATE + 1;
+
+  // Frame word of the COMMIT strobe
+  localparam FRAME_X_LSB = 0;
+  localparam FRAME_Z_LSB = LEVEL_W;
+  localparam FRAME_TONE = 2 * LEVEL_W;
+  localparam FRAME_NEAR = FRAME_TONE + 1;
+  localparam FRAME_PATH = FRAME_NEAR + 1;
+  localparam FRAME_XZ_W = FRAME_PATH + 1;
 
   // Interval state word
-  localparam ST_LX_LSB = 0;
-  localparam ST_LZ_LSB = SUM_W;
-  localparam ST_LEF_LSB = 2 * SUM_W;
-  localparam ST_LEB_LSB = 3 * SUM_W;
-  localparam ST_CNT_LSB = 4 * SUM_W;
-  localparam ST_HG_LSB = ST_CNT_LSB + CNT_W;
-  localparam ST_SP = ST_HG_LSB + HANG_W;
-  localparam ST_FIRST = ST_SP + 1;
-  localparam ST_MR_LSB = ST_FIRST + 1;
-  localparam STATE_W = ST_MR_LSB + 2;
+  localparam STATE_SUM_X_LSB = 0;
+  localparam STATE_SUM_Z_LSB = SUM_W;
+  localparam STATE_SUM_EF_LSB = 2 * SUM_W;
+  localparam STATE_SUM_EB_LSB = 3 * SUM_W;
+  localparam STATE_COUNT_LSB = 4 * SUM_W;
+  localparam STATE_HANG_LSB = STATE_COUNT_LSB + COUNT_W;
+  localparam STATE_SPOILED = STATE_HANG_LSB + HANG_W;
+  localparam STATE_FIRST = STATE_SPOILED + 1;
+  localparam STATE_MSEL_LSB = STATE_FIRST + 1;
+  localparam STATE_W = STATE_MSEL_LSB + 2;
 
   // Slot word
-  localparam SW_HOLD = SL_W;
-  localparam SW_CHG = SL_W + 1;
-  localparam SLOTW_W = SL_W + 2;
+  localparam SLOT_HOLD = SL_W;
+  localparam SLOT_CHANGED = SL_W + 1;
+  localparam SLOT_WORD_W = SL_W + 2;
 
-  localparam [STATE_W-1:0] STATE_INIT = {{(STATE_W - 1) {1'b0}}, 1'b1} << ST_SP;
+  localparam [STATE_W-1:0] STATE_INIT = {{(STATE_W - 1) {1'b0}}, 1'b1} << STATE_SPOILED;
   localparam [CH_W-1:0] LAST_CHANNEL = {CH_W{1'b1}};
 
   // ===========================================================================
   // Pass control
   // ===========================================================================
-  reg                busy_reg;
-  reg                issue_active_reg;
-  reg  [   CH_W-1:0] issue_channel_reg;
-  reg                lost_reg;
-  reg  [FRAME_W-1:0] frame_reg;
-  reg                done_reg;
+  reg                      busy_reg;
+  reg                      issue_active_reg;
+  reg  [         CH_W-1:0] issue_channel_reg;
+  reg                      lost_reg;
+  reg  [FRAME_COUNT_W-1:0] frame_reg;
+  reg                      done_reg;
 
-  wire               advance;
-  wire               pass_read = issue_active_reg && advance;
-  wire               pass_write;
-  wire               pipe_busy;
-  wire               out_empty;
-  wire               pass_finish = busy_reg && !issue_active_reg && !pipe_busy && out_empty;
+  wire                     advance;
+  wire                     pass_read = issue_active_reg && advance;
+  wire                     pass_write;
+  wire                     pipe_busy;
+  wire                     out_empty;
+  wire                     pass_finish = busy_reg && !issue_active_reg && !pipe_busy && out_empty;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -140,7 +145,7 @@ module slec_xfer #(
       issue_active_reg  <= 1'b0;
       issue_channel_reg <= {CH_W{1'b0}};
       lost_reg          <= 1'b0;
-      frame_reg         <= {FRAME_W{1'b0}};
+      frame_reg         <= {FRAME_COUNT_W{1'b0}};
       done_reg          <= 1'b0;
     end else begin
       done_reg <= pass_finish;
@@ -169,34 +174,37 @@ module slec_xfer #(
   // ===========================================================================
   // Per-channel memories
   // ===========================================================================
-  wire [     CH_W-1:0] write_channel;
+  wire [CH_W-1:0] write_channel;
 
-  // Frame levels of the period
-  wire [2*LEVEL_W-1:0] fxz_rdata;
-  wire [  LEVEL_W-1:0] fef_rdata;
-  wire [  LEVEL_W-1:0] feb_rdata;
-  wire                 clear_write = init_valid || pass_write;
+  // Frame levels and flags of the period
+  wire [FRAME_XZ_W-1:0] frame_xz_rdata;
+  wire [LEVEL_W-1:0] frame_ef_rdata;
+  wire [LEVEL_W-1:0] frame_eb_rdata;
+  wire clear_write = init_valid || pass_write;
+  wire [FRAME_XZ_W-1:0] frame_xz_strobe = {
+    dtd_fst_path_change, dtd_fst_near_end, dtd_fst_tone_disabled, dtd_fst_z_level, dtd_fst_x_level
+  };
 
   slec_xfer_bank #(
-      .WIDTH       (2 * LEVEL_W),
+      .WIDTH       (FRAME_XZ_W),
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W)
-  ) u_fxz (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_en(pass_read),
+  ) u_frame_xz (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (pass_read),
       .rd_channel(issue_channel_reg),
-      .wr_en(clear_write || ingress_fst_valid),
-      .wr_channel(clear_write ? write_channel : ingress_fst_channel),
-      .wr_data(clear_write ? {(2 * LEVEL_W) {1'b0}} : {ingress_fst_z_level, ingress_fst_x_level}),
-      .rd_data(fxz_rdata)
+      .wr_en     (clear_write || dtd_fst_valid),
+      .wr_channel(clear_write ? write_channel : dtd_fst_channel),
+      .wr_data   (clear_write ? {FRAME_XZ_W{1'b0}} : frame_xz_strobe),
+      .rd_data   (frame_xz_rdata)
   );
 
   slec_xfer_bank #(
       .WIDTH       (LEVEL_W),
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W)
-  ) u_fef (
+  ) u_frame_ef (
       .clk       (clk),
       .rst_n     (rst_n),
       .rd_en     (pass_read),
@@ -204,14 +212,14 @@ module slec_xfer #(
       .wr_en     (clear_write || fg_fst_valid),
       .wr_channel(clear_write ? write_channel : fg_fst_channel),
       .wr_data   (clear_write ? {LEVEL_W{1'b0}} : fg_fst_level),
-      .rd_data   (fef_rdata)
+      .rd_data   (frame_ef_rdata)
   );
 
   slec_xfer_bank #(
       .WIDTH       (LEVEL_W),
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W)
-  ) u_feb (
+  ) u_frame_eb (
       .clk       (clk),
       .rst_n     (rst_n),
       .rd_en     (pass_read),
@@ -219,17 +227,17 @@ module slec_xfer #(
       .wr_en     (clear_write || bg_fst_valid),
       .wr_channel(clear_write ? write_channel : bg_fst_channel),
       .wr_data   (clear_write ? {LEVEL_W{1'b0}} : bg_fst_level),
-      .rd_data   (feb_rdata)
+      .rd_data   (frame_eb_rdata)
   );
 
   // New-call flags
-  wire nc_rdata;
+  wire new_call_rdata;
 
   slec_xfer_bank #(
       .WIDTH       (1),
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W)
-  ) u_nc (
+  ) u_new_call (
       .clk       (clk),
       .rst_n     (rst_n),
       .rd_en     (pass_read),
@@ -237,18 +245,18 @@ module slec_xfer #(
       .wr_en     (clear_write || (apply_valid && apply_new_call)),
       .wr_channel(clear_write ? write_channel : apply_channel),
       .wr_data   (!clear_write),
-      .rd_data   (nc_rdata)
+      .rd_data   (new_call_rdata)
   );
 
   // Slot held and change bits
-  wire [SLOTW_W-1:0] slot_rdata;
-  wire [SLOTW_W-1:0] slot_pass_data;
-  wire [SLOTW_W-1:0] slot_write_data = init_valid ? {SLOTW_W{1'b0}} :
+  wire [SLOT_WORD_W-1:0] slot_rdata;
+  wire [SLOT_WORD_W-1:0] slot_pass_data;
+  wire [SLOT_WORD_W-1:0] slot_write_data = init_valid ? {SLOT_WORD_W{1'b0}} :
                                        pass_write ? slot_pass_data :
                                        grant_valid ? {2'b11, grant_slot} : {2'b10, release_slot};
 
   slec_xfer_bank #(
-      .WIDTH       (SLOTW_W),
+      .WIDTH       (SLOT_WORD_W),
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W)
   ) u_slot (
@@ -286,16 +294,17 @@ module slec_xfer #(
   wire [CFG_W-1:0] cfg_rdata;
   wire             cfg_write = init_valid || apply_valid;
 
-  assign apply_word[CF_ENABLE]                 = apply_cfg[`SLEC_CFG_ENABLE];
-  assign apply_word[CF_INHIBIT]                = apply_cfg[`SLEC_CFG_INHIBIT];
-  assign apply_word[CF_TAIL_LSB+:`SLEC_TAIL_W] = apply_cfg[`SLEC_CFG_TAIL_MSB:`SLEC_CFG_TAIL_LSB];
-  assign apply_word[CF_THETA_LSB+:8]           = apply_cfg[`SLEC_CFG_THETA_MSB:`SLEC_CFG_THETA_LSB];
-  assign apply_word[CF_GAMMA_LSB+:8]           = apply_cfg[`SLEC_CFG_GAMMA_MSB:`SLEC_CFG_GAMMA_LSB];
-  assign apply_word[CF_MSEL_LSB+:2]            = apply_cfg[`SLEC_CFG_MSEL_MSB:`SLEC_CFG_MSEL_LSB];
-  assign apply_word[CF_D_LSB+:CNT_W]           = apply_cfg[`SLEC_CFG_D_MSB:`SLEC_CFG_D_LSB];
-  assign apply_word[CF_HANG_LSB+:HANG_W]       = apply_cfg[`SLEC_CFG_HANG_MSB:`SLEC_CFG_HANG_LSB];
-  assign apply_word[CF_ERLE_LSB+:8]            = apply_cfg[`SLEC_CFG_ERLE_MSB:`SLEC_CFG_ERLE_LSB];
-  assign apply_word[CF_TC]                     = apply_tail_change;
+  assign apply_word[CFG_ENABLE] = apply_cfg[`SLEC_CFG_ENABLE];
+  assign apply_word[CFG_INHIBIT] = apply_cfg[`SLEC_CFG_INHIBIT];
+  assign apply_word[CFG_TAIL_LSB+:`SLEC_TAIL_W] = apply_cfg[`SLEC_CFG_TAIL_MSB:`SLEC_CFG_TAIL_LSB];
+  assign apply_word[CFG_THETA_LSB+:8] = apply_cfg[`SLEC_CFG_THETA_MSB:`SLEC_CFG_THETA_LSB];
+  assign apply_word[CFG_GAMMA_LSB+:8] = apply_cfg[`SLEC_CFG_GAMMA_MSB:`SLEC_CFG_GAMMA_LSB];
+  assign apply_word[CFG_MSEL_LSB+:2] = apply_cfg[`SLEC_CFG_MSEL_MSB:`SLEC_CFG_MSEL_LSB];
+  assign apply_word[CFG_D_LSB+:COUNT_W] = apply_cfg[`SLEC_CFG_D_MSB:`SLEC_CFG_D_LSB];
+  assign apply_word[CFG_HANG_LSB+:HANG_W] = apply_cfg[`SLEC_CFG_HANG_MSB:`SLEC_CFG_HANG_LSB];
+  assign apply_word[CFG_ERLE_LSB+:8] = apply_cfg[`SLEC_CFG_ERLE_MSB:`SLEC_CFG_ERLE_LSB];
+  assign apply_word[CFG_TAIL_CHANGE] = apply_tail_change;
+  assign apply_word[CFG_NEAR_GATE] = apply_cfg[`SLEC_CFG_NEAR_GATE];
 
   slec_ram_sp #(
       .WIDTH(CFG_W),
@@ -312,57 +321,68 @@ module slec_xfer #(
   // ===========================================================================
   // Pipeline
   // ===========================================================================
-  reg                 s1_valid_reg;
-  reg [     CH_W-1:0] s1_channel_reg;
+  reg                   s1_valid_reg;
+  reg [       CH_W-1:0] s1_channel_reg;
 
   // ---------------------------------------------------------------------------
   // Stage 2: registered RAM words, interval sums
   // ---------------------------------------------------------------------------
-  reg                 s2_valid_reg;
-  reg [     CH_W-1:0] s2_channel_reg;
-  reg [2*LEVEL_W-1:0] s2_fxz_reg;
-  reg [  LEVEL_W-1:0] s2_fef_reg;
-  reg [  LEVEL_W-1:0] s2_feb_reg;
-  reg                 s2_nc_reg;
-  reg [  SLOTW_W-1:0] s2_slot_reg;
-  reg [  STATE_W-1:0] s2_state_reg;
-  reg [    CFG_W-1:0] s2_cfg_reg;
+  reg                   s2_valid_reg;
+  reg [       CH_W-1:0] s2_channel_reg;
+  reg [ FRAME_XZ_W-1:0] s2_frame_xz_reg;
+  reg [    LEVEL_W-1:0] s2_frame_ef_reg;
+  reg [    LEVEL_W-1:0] s2_frame_eb_reg;
+  reg                   s2_new_call_reg;
+  reg [SLOT_WORD_W-1:0] s2_slot_reg;
+  reg [    STATE_W-1:0] s2_state_reg;
+  reg [      CFG_W-1:0] s2_cfg_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      s2_channel_reg <= s1_channel_reg;
-      s2_fxz_reg     <= fxz_rdata;
-      s2_fef_reg     <= fef_rdata;
-      s2_feb_reg     <= feb_rdata;
-      s2_nc_reg      <= nc_rdata;
-      s2_slot_reg    <= slot_rdata;
-      s2_state_reg   <= state_rdata;
-      s2_cfg_reg     <= cfg_rdata;
+      s2_channel_reg  <= s1_channel_reg;
+      s2_frame_xz_reg <= frame_xz_rdata;
+      s2_frame_ef_reg <= frame_ef_rdata;
+      s2_frame_eb_reg <= frame_eb_rdata;
+      s2_new_call_reg <= new_call_rdata;
+      s2_slot_reg     <= slot_rdata;
+      s2_state_reg    <= state_rdata;
+      s2_cfg_reg      <= cfg_rdata;
     end
   end
 
-  wire [1:0] s2_msel = s2_cfg_reg[CF_MSEL_LSB+:2];
-  wire s2_hold = s2_slot_reg[SW_HOLD];
-  wire s2_first = s2_state_reg[ST_FIRST];
+  wire [1:0] s2_msel = s2_cfg_reg[CFG_MSEL_LSB+:2];
+  wire s2_hold = s2_slot_reg[SLOT_HOLD];
+  wire s2_first = s2_state_reg[STATE_FIRST];
 
-  wire [SUM_W-1:0] s2_base_lx = s2_nc_reg ? {SUM_W{1'b0}} : s2_state_reg[ST_LX_LSB+:SUM_W];
-  wire [SUM_W-1:0] s2_base_lz = s2_nc_reg ? {SUM_W{1'b0}} : s2_state_reg[ST_LZ_LSB+:SUM_W];
-  wire [SUM_W-1:0] s2_base_lef = s2_nc_reg ? {SUM_W{1'b0}} : s2_state_reg[ST_LEF_LSB+:SUM_W];
-  wire [SUM_W-1:0] s2_base_leb = s2_nc_reg ? {SUM_W{1'b0}} : s2_state_reg[ST_LEB_LSB+:SUM_W];
+  wire [SUM_W-1:0] s2_base_lx = s2_new_call_reg ? {SUM_W{1'b0}} : s2_state_reg[STATE_SUM_X_LSB+:SUM_W];
+  wire [SUM_W-1:0] s2_base_lz = s2_new_call_reg ? {SUM_W{1'b0}} : s2_state_reg[STATE_SUM_Z_LSB+:SUM_W];
+  wire [SUM_W-1:0] s2_base_lef = s2_new_call_reg ? {SUM_W{1'b0}} : s2_state_reg[STATE_SUM_EF_LSB+:SUM_W];
+  wire [SUM_W-1:0] s2_base_leb = s2_new_call_reg ? {SUM_W{1'b0}} : s2_state_reg[STATE_SUM_EB_LSB+:SUM_W];
 
-  wire [SUM_W-1:0] s2_lx = s2_base_lx + {{(SUM_W - LEVEL_W) {1'b0}}, s2_fxz_reg[0+:LEVEL_W]};
-  wire [SUM_W-1:0] s2_lz = s2_base_lz + {{(SUM_W - LEVEL_W) {1'b0}}, s2_fxz_reg[LEVEL_W+:LEVEL_W]};
-  wire [SUM_W-1:0] s2_lef = s2_base_lef + {{(SUM_W - LEVEL_W) {1'b0}}, s2_fef_reg};
-  wire [SUM_W-1:0] s2_leb = s2_base_leb + {{(SUM_W - LEVEL_W) {1'b0}}, s2_feb_reg};
+  wire [SUM_W-1:0] s2_lx = s2_base_lx +
+      {{(SUM_W - LEVEL_W) {1'b0}}, s2_frame_xz_reg[FRAME_X_LSB+:LEVEL_W]};
+  wire [SUM_W-1:0] s2_lz = s2_base_lz +
+      {{(SUM_W - LEVEL_W) {1'b0}}, s2_frame_xz_reg[FRAME_Z_LSB+:LEVEL_W]};
+  wire [SUM_W-1:0] s2_lef = s2_base_lef + {{(SUM_W - LEVEL_W) {1'b0}}, s2_frame_ef_reg};
+  wire [SUM_W-1:0] s2_leb = s2_base_leb + {{(SUM_W - LEVEL_W) {1'b0}}, s2_frame_eb_reg};
 
-  wire [HANG_W-1:0] s2_hang_left = s2_nc_reg ? {HANG_W{1'b0}} : s2_state_reg[ST_HG_LSB+:HANG_W];
+  // Detector flags of the frame
+  wire s2_tone_disabled = s2_frame_xz_reg[FRAME_TONE];
+  wire s2_near_gated = s2_frame_xz_reg[FRAME_NEAR] && s2_cfg_reg[CFG_NEAR_GATE];
+  wire s2_path_change = s2_frame_xz_reg[FRAME_PATH];
+
+  // A path change ends a running hangover
+  wire [HANG_W-1:0] s2_hang_stored = s2_state_reg[STATE_HANG_LSB+:HANG_W];
+  wire [HANG_W-1:0] s2_hang_left = (s2_new_call_reg || s2_path_change) ? {HANG_W{1'b0}} :
+                                   s2_hang_stored;
+  wire s2_hang_was = (s2_hang_stored != {HANG_W{1'b0}});
 
   // Staggered interval end
   // verilator lint_off UNUSEDSIGNAL
   // Only the low bits of the channel set its phase
-  wire [CH_W+FRAME_W-1:0] s2_channel_wide = {{FRAME_W{1'b0}}, s2_channel_reg};
+  wire [CH_W+FRAME_COUNT_W-1:0] s2_channel_wide = {{FRAME_COUNT_W{1'b0}}, s2_channel_reg};
   // verilator lint_on UNUSEDSIGNAL
-  wire [FRAME_W-1:0] s2_phase = frame_reg + s2_channel_wide[FRAME_W-1:0];
+  wire [FRAME_COUNT_W-1:0] s2_phase = frame_reg + s2_channel_wide[FRAME_COUNT_W-1:0];
   reg s2_end;
 
   always @(*) begin
@@ -374,10 +394,12 @@ module slec_xfer #(
     endcase
   end
 
-  wire s2_bad = s2_state_reg[ST_SP] || s2_nc_reg || s2_cfg_reg[CF_TC] || lost_reg ||
-                !s2_cfg_reg[CF_ENABLE] || s2_cfg_reg[CF_INHIBIT] ||
-                (s2_msel != s2_state_reg[ST_MR_LSB+:2]) || !s2_hold ||
-                (s2_slot_reg[SW_CHG] && !s2_first);
+  wire s2_bad = s2_state_reg[STATE_SPOILED] || s2_new_call_reg ||
+                s2_cfg_reg[CFG_TAIL_CHANGE] || lost_reg ||
+                !s2_cfg_reg[CFG_ENABLE] || s2_cfg_reg[CFG_INHIBIT] ||
+                (s2_msel != s2_state_reg[STATE_MSEL_LSB+:2]) || !s2_hold ||
+                (s2_slot_reg[SLOT_CHANGED] && !s2_first) ||
+                s2_tone_disabled || s2_near_gated;
 
   // ---------------------------------------------------------------------------
   // Stage 3: products and the third condition
@@ -391,7 +413,8 @@ module slec_xfer #(
   reg s3_end_reg;
   reg s3_bad_reg;
   reg [HANG_W-1:0] s3_hang_left_reg;
-  reg [CNT_W-1:0] s3_cnt_reg;
+  reg s3_hang_was_reg;
+  reg [COUNT_W-1:0] s3_count_reg;
   reg [SL_W:0] s3_slot_reg;
   reg [CFG_W-1:0] s3_cfg_reg;
 
@@ -405,18 +428,19 @@ module slec_xfer #(
       s3_end_reg       <= s2_end;
       s3_bad_reg       <= s2_bad;
       s3_hang_left_reg <= s2_hang_left;
-      s3_cnt_reg       <= s2_state_reg[ST_CNT_LSB+:CNT_W];
+      s3_hang_was_reg  <= s2_hang_was;
+      s3_count_reg     <= s2_state_reg[STATE_COUNT_LSB+:COUNT_W];
       s3_slot_reg      <= s2_slot_reg[SL_W:0];
       s3_cfg_reg       <= s2_cfg_reg;
     end
   end
 
-  wire [       1:0] s3_msel = s3_cfg_reg[CF_MSEL_LSB+:2];
-  wire [PROD_W-1:0] s3_theta_lef = s3_cfg_reg[CF_THETA_LSB+:8] * s3_lef_reg;
-  wire [PROD_W-1:0] s3_gamma_lz = s3_cfg_reg[CF_GAMMA_LSB+:8] * s3_lz_reg;
-  wire [PROD_W-1:0] s3_erle_lef = s3_cfg_reg[CF_ERLE_LSB+:8] * s3_lef_reg;
-  wire              s3_c3_raw = (s3_lz_reg < s3_lx_reg);
-  reg               s3_active;
+  wire [          1:0] s3_msel = s3_cfg_reg[CFG_MSEL_LSB+:2];
+  wire [PRODUCT_W-1:0] s3_theta_lef = s3_cfg_reg[CFG_THETA_LSB+:8] * s3_lef_reg;
+  wire [PRODUCT_W-1:0] s3_gamma_lz = s3_cfg_reg[CFG_GAMMA_LSB+:8] * s3_lz_reg;
+  wire [PRODUCT_W-1:0] s3_erle_lef = s3_cfg_reg[CFG_ERLE_LSB+:8] * s3_lef_reg;
+  wire                 s3_c3_raw = (s3_lz_reg < s3_lx_reg);
+  reg                  s3_active;
 
   // Far end active at an average absolute sample of 64 or more
   always @(*) begin
@@ -431,23 +455,24 @@ module slec_xfer #(
   // ---------------------------------------------------------------------------
   // Stage 4: first, second and urgency compares
   // ---------------------------------------------------------------------------
-  reg              s4_valid_reg;
-  reg [  CH_W-1:0] s4_channel_reg;
-  reg [ SUM_W-1:0] s4_lx_reg;
-  reg [ SUM_W-1:0] s4_lz_reg;
-  reg [ SUM_W-1:0] s4_lef_reg;
-  reg [ SUM_W-1:0] s4_leb_reg;
-  reg [PROD_W-1:0] s4_theta_lef_reg;
-  reg [PROD_W-1:0] s4_gamma_lz_reg;
-  reg [PROD_W-1:0] s4_erle_lef_reg;
-  reg              s4_c3_raw_reg;
-  reg              s4_active_reg;
-  reg              s4_end_reg;
-  reg              s4_bad_reg;
-  reg [HANG_W-1:0] s4_hang_left_reg;
-  reg [ CNT_W-1:0] s4_cnt_reg;
-  reg [    SL_W:0] s4_slot_reg;
-  reg [ CFG_W-1:0] s4_cfg_reg;
+  reg                 s4_valid_reg;
+  reg [     CH_W-1:0] s4_channel_reg;
+  reg [    SUM_W-1:0] s4_lx_reg;
+  reg [    SUM_W-1:0] s4_lz_reg;
+  reg [    SUM_W-1:0] s4_lef_reg;
+  reg [    SUM_W-1:0] s4_leb_reg;
+  reg [PRODUCT_W-1:0] s4_theta_lef_reg;
+  reg [PRODUCT_W-1:0] s4_gamma_lz_reg;
+  reg [PRODUCT_W-1:0] s4_erle_lef_reg;
+  reg                 s4_c3_raw_reg;
+  reg                 s4_active_reg;
+  reg                 s4_end_reg;
+  reg                 s4_bad_reg;
+  reg [   HANG_W-1:0] s4_hang_left_reg;
+  reg                 s4_hang_was_reg;
+  reg [  COUNT_W-1:0] s4_count_reg;
+  reg [       SL_W:0] s4_slot_reg;
+  reg [    CFG_W-1:0] s4_cfg_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -464,38 +489,40 @@ module slec_xfer #(
       s4_end_reg       <= s3_end_reg;
       s4_bad_reg       <= s3_bad_reg;
       s4_hang_left_reg <= s3_hang_left_reg;
-      s4_cnt_reg       <= s3_cnt_reg;
+      s4_hang_was_reg  <= s3_hang_was_reg;
+      s4_count_reg     <= s3_count_reg;
       s4_slot_reg      <= s3_slot_reg;
       s4_cfg_reg       <= s3_cfg_reg;
     end
   end
 
-  wire [PROD_W-1:0] s4_leb_scaled = {s4_leb_reg, 8'd0};
-  wire [PROD_W-1:0] s4_lz_wide = {8'd0, s4_lz_reg};
-  wire              s4_c1 = (s4_leb_scaled < s4_theta_lef_reg);
-  wire              s4_c2 = (s4_leb_scaled < s4_gamma_lz_reg);
-  wire              s4_urgent = s4_active_reg && (s4_lz_wide < s4_erle_lef_reg);
+  wire [PRODUCT_W-1:0] s4_leb_scaled = {s4_leb_reg, 8'd0};
+  wire [PRODUCT_W-1:0] s4_lz_wide = {8'd0, s4_lz_reg};
+  wire                 s4_c1 = (s4_leb_scaled < s4_theta_lef_reg);
+  wire                 s4_c2 = (s4_leb_scaled < s4_gamma_lz_reg);
+  wire                 s4_urgent = s4_active_reg && (s4_lz_wide < s4_erle_lef_reg);
 
   // ---------------------------------------------------------------------------
   // Stage 5: qualification, count, hangover and write-back
   // ---------------------------------------------------------------------------
-  reg               s5_valid_reg;
-  reg  [  CH_W-1:0] s5_channel_reg;
-  reg  [ SUM_W-1:0] s5_lx_reg;
-  reg  [ SUM_W-1:0] s5_lz_reg;
-  reg  [ SUM_W-1:0] s5_lef_reg;
-  reg  [ SUM_W-1:0] s5_leb_reg;
-  reg               s5_c1_reg;
-  reg               s5_c2_reg;
-  reg               s5_c3_raw_reg;
-  reg               s5_urgent_reg;
-  reg               s5_active_reg;
-  reg               s5_end_reg;
-  reg               s5_bad_reg;
-  reg  [HANG_W-1:0] s5_hang_left_reg;
-  reg  [ CNT_W-1:0] s5_cnt_reg;
-  reg  [    SL_W:0] s5_slot_reg;
-  reg  [ CFG_W-1:0] s5_cfg_reg;
+  reg                  s5_valid_reg;
+  reg  [     CH_W-1:0] s5_channel_reg;
+  reg  [    SUM_W-1:0] s5_lx_reg;
+  reg  [    SUM_W-1:0] s5_lz_reg;
+  reg  [    SUM_W-1:0] s5_lef_reg;
+  reg  [    SUM_W-1:0] s5_leb_reg;
+  reg                  s5_c1_reg;
+  reg                  s5_c2_reg;
+  reg                  s5_c3_raw_reg;
+  reg                  s5_urgent_reg;
+  reg                  s5_active_reg;
+  reg                  s5_end_reg;
+  reg                  s5_bad_reg;
+  reg  [   HANG_W-1:0] s5_hang_left_reg;
+  reg                  s5_hang_was_reg;
+  reg  [  COUNT_W-1:0] s5_count_reg;
+  reg  [       SL_W:0] s5_slot_reg;
+  reg  [    CFG_W-1:0] s5_cfg_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -512,34 +539,38 @@ module slec_xfer #(
       s5_end_reg       <= s4_end_reg;
       s5_bad_reg       <= s4_bad_reg;
       s5_hang_left_reg <= s4_hang_left_reg;
-      s5_cnt_reg       <= s4_cnt_reg;
+      s5_hang_was_reg  <= s4_hang_was_reg;
+      s5_count_reg     <= s4_count_reg;
       s5_slot_reg      <= s4_slot_reg;
       s5_cfg_reg       <= s4_cfg_reg;
     end
   end
 
-  wire s5_enable = s5_cfg_reg[CF_ENABLE];
-  wire [CNT_W-1:0] s5_d = s5_cfg_reg[CF_D_LSB+:CNT_W];
+  wire s5_enable = s5_cfg_reg[CFG_ENABLE];
+  wire [COUNT_W-1:0] s5_d = s5_cfg_reg[CFG_D_LSB+:COUNT_W];
   wire              s5_qualify = !s5_bad_reg && s5_c1_reg && s5_c2_reg && s5_c3_raw_reg &&
                                  (s5_hang_left_reg == {HANG_W{1'b0}});
-  wire [CNT_W:0] s5_cnt_inc = {1'b0, s5_cnt_reg} + 1'b1;
-  wire s5_xfer = s5_end_reg && s5_qualify && (s5_cnt_inc >= {1'b0, s5_d});
+  wire [COUNT_W:0] s5_count_inc = {1'b0, s5_count_reg} + 1'b1;
+  wire s5_xfer = s5_end_reg && s5_qualify && (s5_count_inc >= {1'b0, s5_d});
   wire [HANG_W-1:0] s5_hang_down = (s5_hang_left_reg == {HANG_W{1'b0}}) ? {HANG_W{1'b0}} :
                                    s5_hang_left_reg - 1'b1;
   wire s5_hang_start = s5_end_reg && s5_enable && !s5_c3_raw_reg;
 
-  wire [ CNT_W-1:0] s5_cnt_next = !s5_end_reg ? s5_cnt_reg :
-                                  (s5_qualify && !s5_xfer) ? s5_cnt_inc[CNT_W-1:0] : {CNT_W{1'b0}};
-  wire [HANG_W-1:0] s5_hang_next = s5_hang_start ? s5_cfg_reg[CF_HANG_LSB+:HANG_W] : s5_hang_down;
+  wire [ COUNT_W-1:0] s5_count_next = !s5_end_reg ? s5_count_reg :
+                                  (s5_qualify && !s5_xfer) ? s5_count_inc[COUNT_W-1:0] : {COUNT_W{1'b0}};
+  wire [HANG_W-1:0] s5_hang_next = s5_hang_start ? s5_cfg_reg[CFG_HANG_LSB+:HANG_W] : s5_hang_down;
+  wire s5_hang_now = (s5_hang_next != {HANG_W{1'b0}});
+  wire s5_hang_change = (s5_hang_now != s5_hang_was_reg);
+  wire s5_interval = s5_end_reg && s5_enable;
   wire [4*SUM_W-1:0] s5_sums_next = s5_end_reg ? {(4 * SUM_W) {1'b0}} :
                                     {s5_leb_reg, s5_lef_reg, s5_lz_reg, s5_lx_reg};
 
   assign state_pass_data = {
-    s5_cfg_reg[CF_MSEL_LSB+:2],
+    s5_cfg_reg[CFG_MSEL_LSB+:2],
     s5_end_reg,
     !s5_end_reg && s5_bad_reg,
     s5_hang_next,
-    s5_cnt_next,
+    s5_count_next,
     s5_sums_next
   };
   assign slot_pass_data = {1'b0, s5_slot_reg};
@@ -572,6 +603,9 @@ module slec_xfer #(
   reg                    s6_valid_reg;
   reg [        CH_W-1:0] s6_channel_reg;
   reg                    s6_record_reg;
+  reg                    s6_interval_reg;
+  reg                    s6_hang_change_reg;
+  reg                    s6_hang_reg;
   reg                    s6_xfer_reg;
   reg                    s6_urgent_reg;
   reg                    s6_active_reg;
@@ -581,18 +615,24 @@ module slec_xfer #(
   always @(posedge clk) begin
     if (advance) begin
       s6_channel_reg <= s5_channel_reg;
-      s6_record_reg  <= s5_end_reg && s5_enable;
+      s6_record_reg  <= s5_interval || s5_hang_change;
+      s6_interval_reg <= s5_interval;
+      s6_hang_change_reg <= s5_hang_change;
+      s6_hang_reg    <= s5_hang_now;
       s6_xfer_reg    <= s5_xfer;
       s6_urgent_reg  <= s5_urgent_reg;
       s6_active_reg  <= s5_active_reg;
       s6_slot_reg    <= s5_slot_reg[SL_W-1:0];
-      s6_tail_reg    <= s5_cfg_reg[CF_TAIL_LSB+:`SLEC_TAIL_W];
+      s6_tail_reg    <= s5_cfg_reg[CFG_TAIL_LSB+:`SLEC_TAIL_W];
     end
   end
 
   reg                    s7_valid_reg;
   reg [        CH_W-1:0] s7_channel_reg;
   reg                    s7_record_reg;
+  reg                    s7_interval_reg;
+  reg                    s7_hang_change_reg;
+  reg                    s7_hang_reg;
   reg                    s7_xfer_reg;
   reg                    s7_urgent_reg;
   reg                    s7_active_reg;
@@ -603,6 +643,9 @@ module slec_xfer #(
     if (advance) begin
       s7_channel_reg <= s6_channel_reg;
       s7_record_reg  <= s6_record_reg;
+      s7_interval_reg <= s6_interval_reg;
+      s7_hang_change_reg   <= s6_hang_change_reg;
+      s7_hang_reg    <= s6_hang_reg;
       s7_xfer_reg    <= s6_xfer_reg;
       s7_urgent_reg  <= s6_urgent_reg;
       s7_active_reg  <= s6_active_reg;
@@ -614,6 +657,9 @@ module slec_xfer #(
   reg                    s8_valid_reg;
   reg [        CH_W-1:0] s8_channel_reg;
   reg                    s8_record_reg;
+  reg                    s8_interval_reg;
+  reg                    s8_hang_change_reg;
+  reg                    s8_hang_reg;
   reg                    s8_xfer_reg;
   reg                    s8_urgent_reg;
   reg                    s8_active_reg;
@@ -624,6 +670,9 @@ module slec_xfer #(
     if (advance) begin
       s8_channel_reg <= s7_channel_reg;
       s8_record_reg  <= s7_record_reg;
+      s8_interval_reg <= s7_interval_reg;
+      s8_hang_change_reg   <= s7_hang_change_reg;
+      s8_hang_reg    <= s7_hang_reg;
       s8_xfer_reg    <= s7_xfer_reg;
       s8_urgent_reg  <= s7_urgent_reg;
       s8_active_reg  <= s7_active_reg;
@@ -681,6 +730,9 @@ module slec_xfer #(
       .push_channel    (s8_channel_reg),
       .push_slot       (s8_slot_reg),
       .push_tail       (s8_tail_reg),
+      .push_interval   (s8_interval_reg),
+      .push_hang_change(s8_hang_change_reg),
+      .push_hang       (s8_hang_reg),
       .push_xfer       (s8_xfer_reg),
       .push_urgent     (s8_urgent_reg),
       .push_active     (s8_active_reg),
@@ -696,19 +748,13 @@ module slec_xfer #(
       .cls_valid       (cls_valid),
       .cls_ready       (cls_ready),
       .cls_channel     (cls_channel),
-      .cls_source      (cls_source),
       .cls_urgent      (cls_urgent),
       .cls_active      (cls_active),
       .stat_valid      (stat_valid),
       .stat_ready      (stat_ready),
       .stat_channel    (stat_channel),
       .stat_id         (stat_id),
-      .stat_value      (stat_value),
-      .ev_valid        (ev_valid),
-      .ev_ready        (ev_ready),
-      .ev_channel      (ev_channel),
-      .ev_stream       (ev_stream),
-      .ev_code         (ev_code)
+      .stat_value      (stat_value)
   );
 
 endmodule

@@ -16,8 +16,8 @@ module slec_xfer_db #(
 );
 
   localparam LOG_W = 13;
-  localparam DIFF_W = LOG_W + 1;
-  localparam SCALED_W = DIFF_W + 12;
+  localparam DIFFERENCE_W = LOG_W + 1;
+  localparam SCALED_W = DIFFERENCE_W + 12;
   localparam KEPT_W = SCALED_W - 8;
 
   // 20 log10(2) in units of 2^-8
@@ -64,13 +64,13 @@ module slec_xfer_db #(
   // ---------------------------------------------------------------------------
   // Differences
   // ---------------------------------------------------------------------------
-  reg signed [DIFF_W-1:0] diff_erl_reg;
-  reg signed [DIFF_W-1:0] diff_erle_reg;
+  reg signed [DIFFERENCE_W-1:0] difference_erl_reg;
+  reg signed [DIFFERENCE_W-1:0] difference_erle_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      diff_erl_reg  <= $signed({1'b0, log_x}) - $signed({1'b0, log_z});
-      diff_erle_reg <= $signed({1'b0, log_z}) - $signed({1'b0, log_ef});
+      difference_erl_reg  <= $signed({1'b0, log_x}) - $signed({1'b0, log_z});
+      difference_erle_reg <= $signed({1'b0, log_z}) - $signed({1'b0, log_ef});
     end
   end
 
@@ -79,8 +79,8 @@ module slec_xfer_db #(
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   // The bits below 2^8 are dropped by the shift
-  wire signed [SCALED_W-1:0] scaled_erl = diff_erl_reg * DB_PER_OCTAVE + ROUND_HALF;
-  wire signed [SCALED_W-1:0] scaled_erle = diff_erle_reg * DB_PER_OCTAVE + ROUND_HALF;
+  wire signed [SCALED_W-1:0] scaled_erl = difference_erl_reg * DB_PER_OCTAVE + ROUND_HALF;
+  wire signed [SCALED_W-1:0] scaled_erle = difference_erle_reg * DB_PER_OCTAVE + ROUND_HALF;
   // verilator lint_on UNUSEDSIGNAL
 
   reg [KEPT_W-1:0] kept_erl_reg;

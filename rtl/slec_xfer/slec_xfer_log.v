@@ -13,29 +13,29 @@ module slec_xfer_log #(
     output wire [  LOG_W-1:0] log_value
 );
 
-  localparam EXP_W = 5;
-  localparam NORM_W = 16;
-  localparam WIDE_W = VALUE_W + NORM_W;
+  localparam EXPONENT_W = 5;
+  localparam MANTISSA_W = 16;
+  localparam WIDE_W = VALUE_W + MANTISSA_W;
 
   // ---------------------------------------------------------------------------
   // Leading one
   // ---------------------------------------------------------------------------
   wire [VALUE_W-1:0] clamped = (value == {VALUE_W{1'b0}}) ? {{(VALUE_W - 1) {1'b0}}, 1'b1} : value;
 
-  reg [EXP_W-1:0] exponent;
+  reg [EXPONENT_W-1:0] exponent;
   integer i;
 
   always @(*) begin
-    exponent = {EXP_W{1'b0}};
+    exponent = {EXPONENT_W{1'b0}};
     for (i = 0; i < VALUE_W; i = i + 1) begin
       if (clamped[i]) begin
-        exponent = i[EXP_W-1:0];
+        exponent = i[EXPONENT_W-1:0];
       end
     end
   end
 
   reg [VALUE_W-1:0] value_reg;
-  reg [  EXP_W-1:0] exponent_reg;
+  reg [EXPONENT_W-1:0] exponent_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -47,20 +47,20 @@ module slec_xfer_log #(
   // ---------------------------------------------------------------------------
   // Normalize to a 16-bit mantissa
   // ---------------------------------------------------------------------------
-  wire [WIDE_W-1:0] widened = {{NORM_W{1'b0}}, value_reg} << (NORM_W - 1);
+  wire [    WIDE_W-1:0] widened = {{MANTISSA_W{1'b0}}, value_reg} << (MANTISSA_W - 1);
   // verilator lint_off UNUSEDSIGNAL
   // Only the eight bits below the leading one are kept
-  wire [WIDE_W-1:0] aligned = widened >> exponent_reg;
+  wire [    WIDE_W-1:0] aligned = widened >> exponent_reg;
   // verilator lint_on UNUSEDSIGNAL
-  wire [       7:0] fraction = aligned[14:7];
+  wire [           7:0] fraction = aligned[14:7];
 
-  reg  [       7:0] fraction_reg;
-  reg  [ EXP_W-1:0] exponent_norm_reg;
+  reg  [           7:0] fraction_reg;
+  reg  [EXPONENT_W-1:0] exponent_aligned_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      fraction_reg      <= fraction;
-      exponent_norm_reg <= exponent_reg;
+      fraction_reg         <= fraction;
+      exponent_aligned_reg <= exponent_reg;
     end
   end
 
@@ -94,7 +94,7 @@ module slec_xfer_log #(
 
   always @(posedge clk) begin
     if (advance) begin
-      log_reg <= {exponent_norm_reg, fraction_reg} + {{(LOG_W - 5) {1'b0}}, correction};
+      log_reg <= {exponent_aligned_reg, fraction_reg} + {{(LOG_W - 5) {1'b0}}, correction};
     end
   end
 

@@ -18,7 +18,7 @@ model_lib = importlib.util.module_from_spec(_spec)
 _spec.loader.exec_module(model_lib)
 
 # Apply word fields
-CFG_W = 87
+CFG_W = 157
 CFG_FIELDS = {
     "enable": (0, 1),
     "inhibit": (10, 1),
@@ -29,11 +29,15 @@ CFG_FIELDS = {
     "d": (65, 4),
     "hang": (69, 10),
     "erle": (79, 8),
+    "near_gate": (111, 1),
 }
 
 LEVEL_MAX = (1 << 19) - 1
 DONE_TIMEOUT = 20000
-PORTS = ("req", "cls", "stat", "ev")
+PORTS = ("req", "cls", "stat")
+STAT_STATE = 0
+STATE_HANGOVER = 1 << 5
+NO_FLAGS = (0, 0, 0)
 
 
 def encode_cfg(cfg, rng):
@@ -85,7 +89,11 @@ class Env:
         self.model = model_lib.XferModel(self.channels)
         self.ready_rate = {port: ready_rate for port in PORTS}
         self.gap_rate = gap_rate
-        self.cfg = [dict(model_lib.DEFAULT_CFG) for _ in range(self.channels)]
+        self.cfg = [dict(model_lib.DEFAULT_CFG, near_gate=0) for _ in range(self.channels)]
+        self.check_model = True
+        self.flags = {}
+        self.requests_seen = []
+        self.states_seen = []
         self.regime = ["silence"] * self.channels
         self.owner = [None] * self.slots
         self.slot_of = [None] * self.channels
@@ -119,10 +127,9 @@ class Env:
             "req": (dut.xfer_req_valid, dut.xfer_req_ready,
                     (dut.xfer_req_channel, dut.xfer_req_slot, dut.xfer_req_tail)),
             "cls": (dut.cls_valid, dut.cls_ready,
-                    (dut.cls_channel, dut.cls_source, dut.cls_urgent, dut.cls_active)),
+                    (dut.cls_channel, dut.cls_urgent, dut.cls_active)),
             "stat": (dut.stat_valid, dut.stat_ready,
                      (dut.stat_channel, dut.stat_id, dut.stat_value)),
-            "ev": (dut.ev_valid, dut.ev_ready, (dut.ev_channel, dut.ev_stream, dut.ev_code)),
         }
         for name, (valid, ready, payload) in ports.items():
             take = int(rng.random() < self.ready_rate[name])
@@ -149,8 +156,9 @@ class Env:
             dut.apply_tail_change.value = 0
 
         # Strobes
-        self._strobe("xz", dut.ingress_fst_valid, dut.ingress_fst_channel,
-                     (dut.ingress_fst_x_level, dut.ingress_fst_z_level))
+        self._strobe("xz", dut.dtd_fst_valid, dut.dtd_fst_channel,
+                     (dut.dtd_fst_x_level, dut.dtd_fst_z_level, dut.dtd_fst_tone_disabled,
+                      dut.dtd_fst_near_end, dut.dtd_fst_path_change))
         self._strobe("ef", dut.fg_fst_valid, dut.fg_fst_channel, (dut.fg_fst_level,))
         self._strobe("eb", dut.bg_fst_valid, dut.bg_fst_channel, (dut.bg_fst_level,))
 
@@ -197,9 +205,10 @@ class Env:
         if start_clock:
             cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         for name in ("init_valid", "apply_valid", "apply_new_call", "apply_tail_change",
-                     "seq_boundary_start", "seq_frame_lost", "ingress_fst_valid",
+                     "seq_boundary_start", "seq_frame_lost", "dtd_fst_valid",
+                     "dtd_fst_tone_disabled", "dtd_fst_near_end", "dtd_fst_path_change",
                      "fg_fst_valid", "bg_fst_valid", "grant_valid", "release_valid",
-                     "xfer_req_ready", "cls_ready", "stat_ready", "ev_ready"):
+                     "xfer_req_ready", "cls_ready", "stat_ready"):
             getattr(dut, name).value = 0
         dut.init_index.value = 0
         dut.rst_n.value = 0
@@ -275,8 +284,9 @@ class Env:
             if self.cfg[c]["enable"]:
                 frame_levels[c] = levels(self.regime[c], rng)
                 x, z, _, _ = frame_levels[c]
-                self.queue["xz"].append((c, x, z))
+                self.queue["xz"].append((c, x, z) + self.flags.get(c, NO_FLAGS))
                 self.model.strobe_xz(c, x, z)
+        self.flags = {}
         await self.drain(["xz"])
 
         # PROCESS
@@ -308,12 +318,19 @@ class Env:
         self.latencies.append(self.cycles - start)
         self.lost = 0
 
+        self.requests_seen += [(self.frame, c, slot) for c, slot, _ in self.seen["req"]]
+        self.states_seen += [(self.frame, c, value) for c, stat_id, value in self.seen["stat"]
+                             if stat_id == STAT_STATE]
+        hang_before = [entry.hang != 0 for entry in self.model.channels]
         records = self.model.boundary(lost)
         expected = model_lib.port_streams(records)
+        expected["cls"] = [(c, urgent, active) for c, _, urgent, active in expected["cls"]]
+        expected["stat"] = self.with_state_beats(expected["stat"], hang_before)
         for port in PORTS:
-            assert self.seen[port] == expected[port], (
-                f"frame {self.frame} port {port}: got {self.seen[port]} "
-                f"expected {expected[port]}")
+            if self.check_model:
+                assert self.seen[port] == expected[port], (
+                    f"frame {self.frame} port {port}: got {self.seen[port]} "
+                    f"expected {expected[port]}")
             self.seen[port] = []
         for r in records:
             self.records.append((self.frame, r))
@@ -328,8 +345,23 @@ class Env:
         assert self.done_seen == 1, "extra xfer_done"
         self.frame += 1
 
+    def with_state_beats(self, stats, hang_before):
+        """Model statistics with a STATE beat after each channel whose hangover bit moved."""
+        by_channel = {}
+        for beat in stats:
+            by_channel.setdefault(beat[0], []).append(beat)
+        for c, entry in enumerate(self.model.channels):
+            hang_after = entry.hang != 0
+            if hang_after != hang_before[c]:
+                value = STATE_HANGOVER if hang_after else 0
+                by_channel.setdefault(c, []).append((c, STAT_STATE, value))
+        return [beat for c in sorted(by_channel) for beat in by_channel[c]]
+
     def transfer_frames(self, channel):
         return [f for f, c, _ in self.transfers if c == channel]
+
+    def requested_frames(self, channel):
+        return [f for f, c, _ in self.requests_seen if c == channel]
 
 
 def setup_channels(env, channels, **fields):
@@ -589,6 +621,75 @@ async def boundary_budget(dut):
     worst = max(env.latencies)
     dut._log.info("xfer_done latency: worst %d cycles at %d channels", worst, env.channels)
     assert worst <= env.channels + 16, env.latencies
+
+
+# -----------------------------------------------------------------------------
+# Detector and tone flags
+# -----------------------------------------------------------------------------
+# The frame-level model has no detector or tone inputs, so these tests check the
+# requests seen on the port against the rules of the flags alone.
+@cocotb.test()
+async def near_end_gate(dut):
+    """A near-end frame spoils its interval only with NEAR_GATE set."""
+    env = await start(dut, seed=24, ready_rate=0.8)
+    env.check_model = False
+    setup_channels(env, (0, 1), msel=0, d=1, hang=0)
+    env.cfg[0]["near_gate"] = 1
+    env.regime[0] = env.regime[1] = "good"
+    await first_frame(env, (0, 1), grants=(0, 1))
+    for frame in range(1, 34):
+        if frame == 12:
+            env.flags = {0: (0, 1, 0), 1: (0, 1, 0)}
+        await env.frame_step()
+    # Channel 0 ends at 8, 16, 24, 32 and loses the interval 9 to 16
+    assert env.requested_frames(0) == [8, 24, 32], env.requested_frames(0)
+    # Channel 1 ends at 15, 23, 31 and keeps the interval 8 to 15
+    assert env.requested_frames(1) == [15, 23, 31], env.requested_frames(1)
+
+
+@cocotb.test()
+async def tone_disabled_blocks(dut):
+    """A tone-disabled frame spoils its interval whatever NEAR_GATE holds."""
+    env = await start(dut, seed=25, ready_rate=0.8)
+    env.check_model = False
+    setup_channels(env, (0, 1), msel=0, d=1, hang=0)
+    env.cfg[1]["near_gate"] = 1
+    env.regime[0] = env.regime[1] = "good"
+    await first_frame(env, (0, 1), grants=(0, 1))
+    for frame in range(1, 34):
+        flags = {}
+        if frame == 12:
+            flags[0] = (1, 0, 0)
+        if 18 <= frame <= 30:
+            flags[1] = (1, 0, 0)
+        env.flags = flags
+        await env.frame_step()
+    assert env.requested_frames(0) == [8, 24, 32], env.requested_frames(0)
+    # Channel 1 loses the intervals 16 to 23 and 24 to 31
+    assert env.requested_frames(1) == [15], env.requested_frames(1)
+
+
+@cocotb.test()
+async def path_change_ends_hangover(dut):
+    """A path change clears a running hangover and its state bit."""
+    env = await start(dut, seed=26)
+    env.check_model = False
+    setup_channels(env, (0, 1), msel=0, d=1, hang=40)
+    env.regime[0] = env.regime[1] = "good"
+    await first_frame(env, (0, 1), grants=(0, 1))
+    for frame in range(1, 65):
+        env.regime[0] = "fail3" if 9 <= frame <= 16 else "good"
+        env.regime[1] = "fail3" if 8 <= frame <= 15 else "good"
+        if frame == 20:
+            env.flags = {0: (0, 0, 1)}
+        await env.frame_step()
+    # Channel 0 fails (iii) at 16, and the path change at 20 ends its hangover
+    assert env.requested_frames(0) == [8, 24, 32, 40, 48, 56, 64], env.requested_frames(0)
+    # Channel 1 fails (iii) at 15 and waits out HANG, so 55 still reads one frame
+    assert env.requested_frames(1) == [63], env.requested_frames(1)
+    states = [(f, c, v) for f, c, v in env.states_seen if c in (0, 1)]
+    assert states == [(15, 1, STATE_HANGOVER), (16, 0, STATE_HANGOVER), (20, 0, 0),
+                      (55, 1, 0)], states
 
 
 # -----------------------------------------------------------------------------

@@ -36,7 +36,8 @@ def run(name, channels, testcase=None, seeds=(1,), frames=600):
 DIRECTED = ["conditions_alone", "hangover_path_change", "count_resets_after_transfer",
             "partial_interval_after_grant", "eviction_mid_interval", "transfer_at_eviction",
             "inhibit_blocks", "new_call_and_tail_change", "lost_period", "every_msel",
-            "output_backpressure", "reset_mid_boundary", "boundary_budget"]
+            "output_backpressure", "reset_mid_boundary", "boundary_budget",
+            "near_end_gate", "tone_disabled_blocks", "path_change_ends_hangover"]
 
 
 def test_xfer_directed():
