@@ -1337,7 +1337,7 @@ Port group             Widths       Dir  Handshake and latency
 ====================== ============ ==== =====================================
 init_valid, _index     1, CH        in   none
 seq_phase              2            in   level
-apply_*                1, CH, 87,   in   none
+apply_*                1, CH, 157,  in   none
                        1, 1
 hist_wr_*              1, CH, 128   in   valid/ready; ready is low while
                                          fg requests history
@@ -1360,6 +1360,8 @@ copy_cmd_*             1, 2, CH,    in   valid/ready
 copy_done, copy_idle   1, 1         out  pulse, level
 rb_req/rsp             1, 2, 9, 11  in   valid/ready, one request open
                        / 24
+mem_stat_*             1, CH, 3, 32 out  valid/ready, STATE updates
+                                         (section 9.3)
 ====================== ============ ==== =====================================
 
 Every ready output is low while ``rst_n`` is low.
@@ -1392,6 +1394,19 @@ An apply and a history write of one channel in the same cycle act in that
 order, so the write uses the new ENABLE and counts from zero after a reset.
 A clear of BG-valid wins over a set in the same cycle, and the init stream
 wins over every other event.
+
+FG-valid and park-valid are reported to slec_csr as ST_STATE bits 3 and 4 on
+``mem_stat_*``, with ``mem_stat_id`` = ``SLEC_STAT_STATE`` and every other
+bit zero. Each channel keeps a copy of the two flags it last reported, cleared
+with the flags. A scan visits one channel per cycle in ascending order and
+wraps. When the channel's flags differ from its copy, the flags are loaded
+into a one-entry output register, the copy takes them, and the scan moves on.
+While the register is still full, the scan waits at that channel. No other
+port ever waits for a report, and the last value reported for a channel
+always equals its flags once the scan has passed it after the last change.
+Changes that cancel each other between two visits of the scan are not
+reported, and a report follows its change by at most NUM_CHANNELS cycles plus
+the stalls of ``mem_stat_ready``.
 
 9.4 History addressing
 ----------------------

@@ -51,6 +51,10 @@ module slec_mem_checker #(
     input logic [                  8:0] rb_req_index,
     input logic [  `SLEC_RB_ELEM_W-1:0] rb_req_element,
     input logic                         rb_rsp_valid,
+    input logic                         mem_stat_valid,
+    input logic                         mem_stat_ready,
+    input logic [             CH_W-1:0] mem_stat_channel,
+    input logic [                 31:0] mem_stat_value,
 
     // Memory controls
     // Only the address bits that name a region are checked
@@ -157,6 +161,21 @@ module slec_mem_checker #(
   a_no_accept_in_reset :
   assert property (@(posedge clk)
     seen_reset && !rst_n |-> !hist_wr_ready && !bg_hist_req_ready && !rb_req_ready && !copy_cmd_ready);
+
+  a_no_stat_in_reset :
+  assert property (@(posedge clk) seen_reset && !rst_n |-> !mem_stat_valid);
+
+  a_stat_stable :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    mem_stat_valid && !mem_stat_ready |=> mem_stat_valid && $stable(
+      mem_stat_channel
+  ) && $stable(
+      mem_stat_value
+  ));
+
+  a_stat_flags_only :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    mem_stat_valid |-> (mem_stat_value & ~`SLEC_STATE_MASK_MEM) == 32'd0);
 
   a_hist_wr_stable :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
@@ -447,6 +466,10 @@ bind slec_mem slec_mem_checker #(
     .rb_req_index         (rb_req_index),
     .rb_req_element       (rb_req_element),
     .rb_rsp_valid         (rb_rsp_valid),
+    .mem_stat_valid       (mem_stat_valid),
+    .mem_stat_ready       (mem_stat_ready),
+    .mem_stat_channel     (mem_stat_channel),
+    .mem_stat_value       (mem_stat_value),
     .fg_ce                (fg_ce),
     .fg_addr              (fg_addr),
     .hist_ce              (hist_ce),

@@ -97,7 +97,13 @@ module slec_mem #(
     input  wire [                8:0] rb_req_index,
     input  wire [`SLEC_RB_ELEM_W-1:0] rb_req_element,
     output wire                       rb_rsp_valid,
-    output wire [`SLEC_RB_DATA_W-1:0] rb_rsp_data
+    output wire [`SLEC_RB_DATA_W-1:0] rb_rsp_data,
+
+    output wire                       mem_stat_valid,
+    input  wire                       mem_stat_ready,
+    output wire [           CH_W-1:0] mem_stat_channel,
+    output wire [`SLEC_STAT_ID_W-1:0] mem_stat_id,
+    output wire [               31:0] mem_stat_value
 );
 
   // ---------------------------------------------------------------------------
@@ -152,6 +158,9 @@ module slec_mem #(
   wire [                     CH_W-1:0] copy_parkv_set_channel;
   wire                                 copy_bgv_set_valid;
   wire [                     SL_W-1:0] copy_bgv_set_slot;
+  wire                                 report_valid;
+  wire                                 report_fgv;
+  wire                                 report_parkv;
 
   slec_mem_flags #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -190,8 +199,26 @@ module slec_mem #(
       .tail_bits         (tail_bits),
       .bgv_bits          (bgv_bits),
       .head_reg          (head),
-      .head_next_reg     (head_next)
+      .head_next_reg     (head_next),
+      .report_valid      (report_valid),
+      .report_ready      (mem_stat_ready && active),
+      .report_channel    (mem_stat_channel),
+      .report_fgv        (report_fgv),
+      .report_parkv      (report_parkv)
   );
+
+  // Flag changes as ST_STATE updates
+  reg [31:0] state_image;
+
+  always @(*) begin
+    state_image                         = 32'd0;
+    state_image[`SLEC_STATE_FG_VALID]   = report_fgv;
+    state_image[`SLEC_STATE_PARK_VALID] = report_parkv;
+  end
+
+  assign mem_stat_valid = report_valid && active;
+  assign mem_stat_id    = `SLEC_STAT_STATE;
+  assign mem_stat_value = state_image;
 
   // ---------------------------------------------------------------------------
   // History word of a lag

@@ -47,7 +47,13 @@ module slec_mem_flags #(
     output wire [NUM_CHANNELS*`SLEC_TAIL_W-1:0] tail_bits,
     output wire [                NUM_SLOTS-1:0] bgv_bits,
     output reg  [                   HEAD_W-1:0] head_reg,
-    output reg  [                   HEAD_W-1:0] head_next_reg
+    output reg  [                   HEAD_W-1:0] head_next_reg,
+
+    output wire            report_valid,
+    input  wire            report_ready,
+    output wire [CH_W-1:0] report_channel,
+    output wire            report_fgv,
+    output wire            report_parkv
 );
 
   // verilator lint_off WIDTHTRUNC
@@ -89,6 +95,56 @@ module slec_mem_flags #(
                          ? write_fill_base + 1'b1 : write_fill_base;
 
   // ---------------------------------------------------------------------------
+  // Flag report scan
+  // ---------------------------------------------------------------------------
+  // Each channel keeps the flags it last reported. The scan visits one channel
+  // a cycle and stops at a channel whose flags differ until the report
+  // register is free, so a change is never lost and nothing else waits.
+  wire [NUM_CHANNELS-1:0] reported_fgv_bits;
+  wire [NUM_CHANNELS-1:0] reported_parkv_bits;
+  reg [CH_W-1:0] scan_channel_reg;
+  reg report_valid_reg;
+  reg [CH_W-1:0] report_channel_reg;
+  reg report_fgv_reg;
+  reg report_parkv_reg;
+
+  wire scan_fgv = fgv_bits[scan_channel_reg];
+  wire scan_parkv = parkv_bits[scan_channel_reg];
+  wire scan_differs = (scan_fgv != reported_fgv_bits[scan_channel_reg]) ||
+                      (scan_parkv != reported_parkv_bits[scan_channel_reg]);
+  wire report_free = !report_valid_reg || report_ready;
+  wire report_load = scan_differs && report_free && !init_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_channel_reg <= {CH_W{1'b0}};
+      report_valid_reg <= 1'b0;
+    end else begin
+      if (!scan_differs || report_load) begin
+        scan_channel_reg <= scan_channel_reg + 1'b1;
+      end
+      if (report_load) begin
+        report_valid_reg <= 1'b1;
+      end else if (report_ready) begin
+        report_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (report_load) begin
+      report_channel_reg <= scan_channel_reg;
+      report_fgv_reg     <= scan_fgv;
+      report_parkv_reg   <= scan_parkv;
+    end
+  end
+
+  assign report_valid   = report_valid_reg;
+  assign report_channel = report_channel_reg;
+  assign report_fgv     = report_fgv_reg;
+  assign report_parkv   = report_parkv_reg;
+
+  // ---------------------------------------------------------------------------
   // Per-channel flags
   // ---------------------------------------------------------------------------
   genvar c;
@@ -99,7 +155,10 @@ module slec_mem_flags #(
       reg  [`SLEC_TAIL_W-1:0] tail_reg;
       reg                     fgv_reg;
       reg                     parkv_reg;
+      reg                     reported_fgv_reg;
+      reg                     reported_parkv_reg;
       wire                    init_hit = init_valid && (init_index == c);
+      wire                    report_hit = report_load && (scan_channel_reg == c);
       wire                    apply_hit = apply_valid && (apply_channel == c);
       wire                    reset_hit = apply_hit && apply_reset;
       wire                    write_hit = hist_write_valid && (hist_write_channel == c);
@@ -113,6 +172,8 @@ module slec_mem_flags #(
           fill_reg   <= {FILL_W{1'b0}};
           fgv_reg    <= 1'b0;
           parkv_reg  <= 1'b0;
+          reported_fgv_reg   <= 1'b0;
+          reported_parkv_reg <= 1'b0;
         end else begin
           if (apply_hit) begin
             enable_reg <= apply_enable;
@@ -137,6 +198,11 @@ module slec_mem_flags #(
           end else if (park_hit) begin
             parkv_reg <= 1'b1;
           end
+
+          if (report_hit) begin
+            reported_fgv_reg   <= fgv_reg;
+            reported_parkv_reg <= parkv_reg;
+          end
         end
       end
 
@@ -145,6 +211,8 @@ module slec_mem_flags #(
       assign enable_bits[c]                          = enable_reg;
       assign fgv_bits[c]                             = fgv_reg;
       assign parkv_bits[c]                           = parkv_reg;
+      assign reported_fgv_bits[c]                    = reported_fgv_reg;
+      assign reported_parkv_bits[c]                  = reported_parkv_reg;
     end
   endgenerate
 

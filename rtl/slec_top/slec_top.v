@@ -243,6 +243,12 @@ module slec_top #(
   wire                            rb_rsp_valid;
   wire [     `SLEC_RB_DATA_W-1:0] rb_rsp_data;
 
+  wire                            mem_stat_valid;
+  wire                            mem_stat_ready;
+  wire [                CH_W-1:0] mem_stat_channel;
+  wire [     `SLEC_STAT_ID_W-1:0] mem_stat_id;
+  wire [                    31:0] mem_stat_value;
+
   // ---------------------------------------------------------------------------
   // Slots, classes and transfers
   // ---------------------------------------------------------------------------
@@ -594,8 +600,16 @@ module slec_top #(
       .rb_req_index        (rb_req_index),
       .rb_req_element      (rb_req_element),
       .rb_rsp_valid        (rb_rsp_valid),
-      .rb_rsp_data         (rb_rsp_data)
+      .rb_rsp_data         (rb_rsp_data),
+      .mem_stat_valid      (mem_stat_valid),
+      .mem_stat_ready      (mem_stat_ready),
+      .mem_stat_channel    (mem_stat_channel),
+      .mem_stat_id         (mem_stat_id),
+      .mem_stat_value      (mem_stat_value)
   );
+
+  // Flag reports are taken and dropped until slec_csr has a port for them
+  assign mem_stat_ready = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Foreground engine
@@ -816,7 +830,11 @@ module slec_top #(
     fg_busy,
     bg_busy,
     ingress_fst_x_data,
-    ingress_fst_z_data
+    ingress_fst_z_data,
+    mem_stat_valid,
+    mem_stat_channel,
+    mem_stat_id,
+    mem_stat_value
   };
   // verilator lint_on UNUSEDSIGNAL
 

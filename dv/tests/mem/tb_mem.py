@@ -20,6 +20,10 @@ CFG_ENABLE = 0
 CFG_TAIL_LSB = 14
 CFG_W = 87
 RB_TIMEOUT = 400
+STAT_STATE = 0
+STATE_FG_VALID_BIT = 3
+STATE_PARK_VALID_BIT = 4
+STATE_MEM_MASK = (1 << STATE_FG_VALID_BIT) | (1 << STATE_PARK_VALID_BIT)
 MASK24 = (1 << 24) - 1
 
 
@@ -52,6 +56,9 @@ class Bench:
         self.copy_queue = []
         self.copy_open = 0
         self.trace = []
+        self.state_view = [0] * self.channels
+        self.stat_ready_rate = 0.7
+        self.stat_rng = random.Random(int(os.environ.get("MEM_SEED", "1")) + 1)
 
     def count(self, name, amount=1):
         self.counts[name] = self.counts.get(name, 0) + amount
@@ -95,10 +102,41 @@ class Bench:
         self.cycle += 1
         self.check_responses()
         self.quiet()
+        self.dut.mem_stat_ready.value = int(self.stat_rng.random() < self.stat_ready_rate)
         actions = drive() or {}
         self.drive_pending()
         await ReadOnly()
         self.settle(actions)
+        self.take_state_update()
+
+    def take_state_update(self):
+        """Keep the ST_STATE bits that a register block would hold from the updates."""
+        d = self.dut
+        if self.in_reset:
+            assert to_int(d.mem_stat_valid) == 0, "mem_stat_valid high in reset"
+            return
+        if not (to_int(d.mem_stat_valid) and to_int(d.mem_stat_ready)):
+            return
+        channel = to_int(d.mem_stat_channel)
+        value = to_int(d.mem_stat_value)
+        assert to_int(d.mem_stat_id) == STAT_STATE, "mem_stat_id is not STATE"
+        assert value & ~STATE_MEM_MASK == 0, f"mem_stat_value {value:#x} outside the mem bits"
+        assert value != self.state_view[channel], (
+            f"cycle {self.cycle}: channel {channel} update {value:#x} repeats the last one")
+        self.state_view[channel] = value
+        self.count("mem_stat")
+
+    async def check_state_view(self):
+        """After the scan has passed every channel, the updates match the model's flags."""
+        self.stat_ready_rate = 1.0
+        for _ in range(2 * self.channels + 8):
+            await self.step(lambda: {})
+        self.stat_ready_rate = 0.7
+        for channel in range(self.channels):
+            expected = (int(self.model.fgv[channel]) << STATE_FG_VALID_BIT
+                        | int(self.model.parkv[channel]) << STATE_PARK_VALID_BIT)
+            assert self.state_view[channel] == expected, (
+                f"channel {channel}: reported {self.state_view[channel]:#x}, flags {expected:#x}")
 
     def expect_at(self, delay, port, value):
         self.expect.setdefault(self.cycle + delay, []).append((port, value))
@@ -190,6 +228,7 @@ class Bench:
             m.bgv_clear(actions["bgv_clr"])
         if "init" in actions:
             m.init(actions["init"])
+            self.state_view[actions["init"]] = 0
         if "fg_hist" in actions:
             assert to_int(d.hist_wr_ready) == 0 and to_int(d.bg_hist_req_ready) == 0
         if "copy" in actions and to_int(d.copy_cmd_ready):
@@ -361,6 +400,7 @@ class Bench:
             self.rb_pending = None
             self.expect.clear()
         self.model.reset()
+        self.state_view = [0] * self.channels
         self.in_reset = False
 
     async def init_stream(self, with_traffic=True):
@@ -555,15 +595,18 @@ async def test_random_traffic(dut):
         await bench.boundary_copies([bench.random_copy() for _ in range(bench.rng.randrange(2, 8))])
         await bench.boundary(5)
         if frame == frames // 2:
+            await bench.drain()
+            await bench.check_state_view()
             await bench.reset(3)
             await bench.init_stream()
     await bench.drain()
+    await bench.check_state_view()
     require(bench, {"fgv": 200, "coef": 200, "fg_hist": 200, "fg_hist_nonzero": 100,
                     "bg_hist": 200, "bg_hist_nonzero": 100, "bg_coef": 200,
                     "bg_coef_nonzero": 50, "rb": 100, "rb_nonzero": 20,
                     "rb_kind0": 5, "rb_kind1": 5, "rb_kind2": 5, "rb_kind3": 5,
                     "overlap_write": 8, "apply_reset": 10, "copy_done": 40,
-                    "coef_nonzero": 20})
+                    "coef_nonzero": 20, "mem_stat": 20})
 
 
 @cocotb.test()
@@ -607,6 +650,7 @@ async def test_fill_saturation(dut):
                 return {"fg_hist": (channel, lag)}
             await bench.step(drive)
     await bench.drain()
+    await bench.check_state_view()
     assert bench.model.fill == [bench.hist_words] * bench.channels
     require(bench, {"fg_hist": 100, "fg_hist_nonzero": 70})
 
@@ -647,4 +691,5 @@ async def test_copy_sequences(dut):
                     await bench.step(lambda: {})
         await bench.process(20)
     await bench.drain()
-    require(bench, {"copy_done": 30, "rb": 200, "rb_nonzero": 100})
+    await bench.check_state_view()
+    require(bench, {"copy_done": 30, "rb": 200, "rb_nonzero": 100, "mem_stat": 10})
