@@ -969,10 +969,16 @@ completed.
 
 At ``seq_process_start`` the slot table is streamed to slec_bg in slot order.
 During COMMIT the apply broadcast updates the channel table. Class updates
-from slec_xfer, slec_dtd and slec_tone are accepted from
-``seq_process_start`` until the passes start, one at a time and only while no
-other table access is in flight. ``seq_quantum_end`` and ``group_reserve`` are
-sampled at ``seq_boundary_start``. NUM_SLOTS must be at least 4.
+from slec_xfer, slec_dtd and slec_tone arrive on a port of their own each and
+are accepted from ``seq_process_start`` until the passes start, one at a time
+and only while no other table access is in flight. A fixed-priority arbiter
+takes the transfer control first, then the detector, then the tone disabler.
+The three sources write disjoint fields of the entry (section 8.4), so the
+order between them never changes the outcome. The passes of a BOUNDARY start
+only after ``xfer_done_in`` and in a cycle in which no class input is valid,
+so every update offered before the passes takes effect in the same BOUNDARY.
+``seq_quantum_end`` and ``group_reserve`` are sampled at
+``seq_boundary_start``. NUM_SLOTS must be at least 4.
 
 8.2 Ports
 ---------
@@ -987,7 +993,7 @@ init_valid            1      in   Initialization stream (section 4.1)
 init_index            CH     in   Channel and slot to initialize
 apply_valid           1      in   Apply broadcast (section 4.4)
 apply_channel         CH     in   Channel of the apply beat
-apply_cfg             87     in   Configuration fields (``SLEC_CFG_*``)
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
 apply_new_call        1      in   The channel starts a new call
 apply_tail_change     1      in   The channel's tail changes
 group_reserve         9 G    in   Reserved slots of group g in bits
@@ -997,12 +1003,21 @@ seq_boundary_start    1      in   Start of BOUNDARY
 seq_quantum_end       1      in   This BOUNDARY ends a quantum
 seq_frame_lost        1      in   Every occupied slot is sent as reset
 alloc_done            1      out  Pulse, the BOUNDARY work is complete
-cls_valid             1      in   Class update valid
-cls_ready             1      out  Class update accepted
-cls_channel           CH     in   Channel of the class update
-cls_source            2      in   Source (``SLEC_CLS_*``)
-cls_urgent            1      in   Urgent reason (meaning by source)
-cls_active            1      in   Activity (meaning by source)
+xfer_cls_valid        1      in   Class update from slec_xfer
+xfer_cls_ready        1      out  Class update accepted
+xfer_cls_channel      CH     in   Channel of the class update
+xfer_cls_urgent       1      in   Urgent reason (section 8.4)
+xfer_cls_active       1      in   Activity (section 8.4)
+dtd_cls_valid         1      in   Class update from slec_dtd
+dtd_cls_ready         1      out  Class update accepted
+dtd_cls_channel       CH     in   Channel of the class update
+dtd_cls_urgent        1      in   Urgent reason (section 8.4)
+dtd_cls_active        1      in   Activity, unused
+tone_cls_valid        1      in   Class update from slec_tone
+tone_cls_ready        1      out  Class update accepted
+tone_cls_channel      CH     in   Channel of the class update
+tone_cls_urgent       1      in   Urgent reason, unused
+tone_cls_active       1      in   Activity (section 8.4)
 slot_valid            1      out  Slot stream valid
 slot_ready            1      in   Slot stream ready
 slot_index            SL     out  Slot number
@@ -1092,18 +1107,18 @@ except in the quantum-end passes, where only ACT_CUR counts. A requesting
 channel is urgent when STICKY or ERLE_URGENT is set, and tracking otherwise.
 A channel that does not request is idle.
 
-Class updates change the entry as listed below. ``cls_urgent`` and
-``cls_active`` are ignored where the table shows no use.
+Class updates change the entry as listed below. The urgent and active
+fields are ignored where the table shows no use.
 
 =============== ================ =============================================
-Source          cls_urgent       cls_active
+Port            Urgent           Active
 =============== ================ =============================================
-SLEC_CLS_XFER   ERLE_URGENT is   1 sets ACT_CUR, 0 leaves it
+xfer_cls        ERLE_URGENT is   1 sets ACT_CUR, 0 leaves it
                 set to the value
-SLEC_CLS_DTD    1 sets STICKY    -
+dtd_cls         1 sets STICKY    -
                 and clears
                 HELD_FULL
-SLEC_CLS_TONE   -                TONE_OFF is set to the inverse
+tone_cls        -                TONE_OFF is set to the inverse
 =============== ================ =============================================
 
 An apply beat writes ENABLE, BYPASS, INHIBIT, GROUP and TAIL. With

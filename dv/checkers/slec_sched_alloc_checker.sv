@@ -21,6 +21,15 @@ module slec_sched_alloc_checker #(
     input wire [     2:0] apply_group,
     input wire            cls_valid,
     input wire            cls_ready,
+    input wire            xfer_cls_valid,
+    input wire            xfer_cls_ready,
+    input wire [CH_W+1:0] xfer_cls_bits,
+    input wire            dtd_cls_valid,
+    input wire            dtd_cls_ready,
+    input wire [CH_W+1:0] dtd_cls_bits,
+    input wire            tone_cls_valid,
+    input wire            tone_cls_ready,
+    input wire [CH_W+1:0] tone_cls_bits,
     input wire            alloc_done,
 
     input wire            slot_valid,
@@ -129,6 +138,33 @@ module slec_sched_alloc_checker #(
 
   a_cls_window :
   assert property (@(posedge clk) disable iff (off) cls_valid && cls_ready |-> !pass_busy);
+
+  a_cls_before_passes :
+  assert property (@(posedge clk) disable iff (off)
+    xfer_cls_valid || dtd_cls_valid || tone_cls_valid |-> !pass_busy);
+
+  a_cls_one_taken :
+  assert property (@(posedge clk) disable iff (off)
+    $onehot0({xfer_cls_valid && xfer_cls_ready, dtd_cls_valid && dtd_cls_ready,
+              tone_cls_valid && tone_cls_ready}));
+
+  a_xfer_cls_hold :
+  assert property (@(posedge clk) disable iff (off)
+    xfer_cls_valid && !xfer_cls_ready |=> xfer_cls_valid && $stable(
+      xfer_cls_bits
+  ));
+
+  a_dtd_cls_hold :
+  assert property (@(posedge clk) disable iff (off)
+    dtd_cls_valid && !dtd_cls_ready |=> dtd_cls_valid && $stable(
+      dtd_cls_bits
+  ));
+
+  a_tone_cls_hold :
+  assert property (@(posedge clk) disable iff (off)
+    tone_cls_valid && !tone_cls_ready |=> tone_cls_valid && $stable(
+      tone_cls_bits
+  ));
 
   a_copy_done_expected :
   assert property (@(posedge clk) disable iff (off) copy_done |-> copy_outstanding != 0);
@@ -335,6 +371,15 @@ bind slec_sched_alloc slec_sched_alloc_checker #(
     .apply_group         (apply_cfg[`SLEC_CFG_GROUP_MSB:`SLEC_CFG_GROUP_LSB]),
     .cls_valid           (cls_valid),
     .cls_ready           (cls_ready),
+    .xfer_cls_valid      (xfer_cls_valid),
+    .xfer_cls_ready      (xfer_cls_ready),
+    .xfer_cls_bits       ({xfer_cls_channel, xfer_cls_urgent, xfer_cls_active}),
+    .dtd_cls_valid       (dtd_cls_valid),
+    .dtd_cls_ready       (dtd_cls_ready),
+    .dtd_cls_bits        ({dtd_cls_channel, dtd_cls_urgent, dtd_cls_active}),
+    .tone_cls_valid      (tone_cls_valid),
+    .tone_cls_ready      (tone_cls_ready),
+    .tone_cls_bits       ({tone_cls_channel, tone_cls_urgent, tone_cls_active}),
     .alloc_done          (alloc_done),
     .slot_valid          (slot_valid),
     .slot_ready          (slot_ready),

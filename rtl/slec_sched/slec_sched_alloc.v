@@ -32,12 +32,23 @@ module slec_sched_alloc #(
     input  wire seq_frame_lost,
     output wire alloc_done,
 
-    input  wire                       cls_valid,
-    output wire                       cls_ready,
-    input  wire [           CH_W-1:0] cls_channel,
-    input  wire [`SLEC_CLS_SRC_W-1:0] cls_source,
-    input  wire                       cls_urgent,
-    input  wire                       cls_active,
+    input  wire            xfer_cls_valid,
+    output wire            xfer_cls_ready,
+    input  wire [CH_W-1:0] xfer_cls_channel,
+    input  wire            xfer_cls_urgent,
+    input  wire            xfer_cls_active,
+
+    input  wire            dtd_cls_valid,
+    output wire            dtd_cls_ready,
+    input  wire [CH_W-1:0] dtd_cls_channel,
+    input  wire            dtd_cls_urgent,
+    input  wire            dtd_cls_active,
+
+    input  wire            tone_cls_valid,
+    output wire            tone_cls_ready,
+    input  wire [CH_W-1:0] tone_cls_channel,
+    input  wire            tone_cls_urgent,
+    input  wire            tone_cls_active,
 
     output wire            slot_valid,
     input  wire            slot_ready,
@@ -93,6 +104,7 @@ module slec_sched_alloc #(
   wire [      NUM_GROUPS*9-1:0] reserve;
   wire                          xfer_push;
   wire                          cls_open;
+  wire                          cls_pending;
   wire                          pipe_busy;
   wire                          pass_start;
   wire [                   2:0] pass_kind;
@@ -157,6 +169,44 @@ module slec_sched_alloc #(
   wire                          stat_full = (stat_count == QUEUE_DEPTH[QUEUE_CNT_W-1:0]);
 
   // ---------------------------------------------------------------------------
+  // Class update arbiter
+  // ---------------------------------------------------------------------------
+  // Fixed priority, transfer control first because its queue holds up its own
+  // BOUNDARY pass. The three sources write disjoint fields of the entry, so
+  // their order never changes the outcome.
+  wire                          cls_valid;
+  wire                          cls_ready;
+  reg  [              CH_W-1:0] cls_channel;
+  reg  [   `SLEC_CLS_SRC_W-1:0] cls_source;
+  reg                           cls_urgent;
+  reg                           cls_active;
+
+  assign cls_valid      = xfer_cls_valid || dtd_cls_valid || tone_cls_valid;
+  assign cls_pending    = cls_valid;
+  assign xfer_cls_ready = cls_ready;
+  assign dtd_cls_ready  = cls_ready && !xfer_cls_valid;
+  assign tone_cls_ready = cls_ready && !xfer_cls_valid && !dtd_cls_valid;
+
+  always @(*) begin
+    if (xfer_cls_valid) begin
+      cls_channel = xfer_cls_channel;
+      cls_source  = `SLEC_CLS_XFER;
+      cls_urgent  = xfer_cls_urgent;
+      cls_active  = xfer_cls_active;
+    end else if (dtd_cls_valid) begin
+      cls_channel = dtd_cls_channel;
+      cls_source  = `SLEC_CLS_DTD;
+      cls_urgent  = dtd_cls_urgent;
+      cls_active  = dtd_cls_active;
+    end else begin
+      cls_channel = tone_cls_channel;
+      cls_source  = `SLEC_CLS_TONE;
+      cls_urgent  = tone_cls_urgent;
+      cls_active  = tone_cls_active;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Boundary sequence
   // ---------------------------------------------------------------------------
   slec_sched_ctrl #(
@@ -180,6 +230,7 @@ module slec_sched_alloc #(
       .copy_accept       (copy_cmd_valid && copy_cmd_ready),
       .copy_done         (copy_done),
       .cls_open          (cls_open),
+      .cls_pending       (cls_pending),
       .pipe_busy         (pipe_busy),
       .pass_start        (pass_start),
       .pass_kind         (pass_kind),

@@ -28,6 +28,7 @@ module slec_sched_ctrl #(
     input  wire copy_done,
 
     output wire cls_open,
+    input  wire cls_pending,
     input  wire pipe_busy,
 
     output wire       pass_start,
@@ -120,9 +121,9 @@ module slec_sched_ctrl #(
           end
         end
 
-        // Transfers first, then the class updates drain
+        // Transfers first, then every class input drains
         ST_XFER: begin
-          if (xfer_seen) begin
+          if (xfer_seen && !cls_pending) begin
             cls_open_reg <= 1'b0;
           end
           if (xfer_seen_reg && !cls_open_reg && !pipe_busy) begin

@@ -277,11 +277,13 @@ module slec_top #(
   wire [                SL_W-1:0] xfer_req_slot;
   wire [        `SLEC_TAIL_W-1:0] xfer_req_tail;
 
-  wire                            cls_valid;
-  wire                            cls_ready;
-  wire [                CH_W-1:0] cls_channel;
-  wire                            cls_urgent;
-  wire                            cls_active;
+  wire                            xfer_cls_valid;
+  wire                            xfer_cls_ready;
+  wire [                CH_W-1:0] xfer_cls_channel;
+  wire                            xfer_cls_urgent;
+  wire                            xfer_cls_active;
+  wire                            dtd_cls_ready;
+  wire                            tone_cls_ready;
 
   wire                            bg_fst_valid;
   wire [                CH_W-1:0] bg_fst_channel;
@@ -421,12 +423,21 @@ module slec_top #(
       .apply_cfg           (apply_cfg),
       .apply_new_call      (apply_new_call),
       .apply_tail_change   (apply_tail_change),
-      .cls_valid           (cls_valid),
-      .cls_ready           (cls_ready),
-      .cls_channel         (cls_channel),
-      .cls_source          (`SLEC_CLS_XFER),
-      .cls_urgent          (cls_urgent),
-      .cls_active          (cls_active),
+      .xfer_cls_valid      (xfer_cls_valid),
+      .xfer_cls_ready      (xfer_cls_ready),
+      .xfer_cls_channel    (xfer_cls_channel),
+      .xfer_cls_urgent     (xfer_cls_urgent),
+      .xfer_cls_active     (xfer_cls_active),
+      .dtd_cls_valid       (1'b0),
+      .dtd_cls_ready       (dtd_cls_ready),
+      .dtd_cls_channel     ({CH_W{1'b0}}),
+      .dtd_cls_urgent      (1'b0),
+      .dtd_cls_active      (1'b0),
+      .tone_cls_valid      (1'b0),
+      .tone_cls_ready      (tone_cls_ready),
+      .tone_cls_channel    ({CH_W{1'b0}}),
+      .tone_cls_urgent     (1'b0),
+      .tone_cls_active     (1'b0),
       .slot_valid          (slot_valid),
       .slot_ready          (slot_ready),
       .slot_index          (slot_index),
@@ -780,11 +791,11 @@ module slec_top #(
       .xfer_req_channel     (xfer_req_channel),
       .xfer_req_slot        (xfer_req_slot),
       .xfer_req_tail        (xfer_req_tail),
-      .cls_valid            (cls_valid),
-      .cls_ready            (cls_ready),
-      .cls_channel          (cls_channel),
-      .cls_urgent           (cls_urgent),
-      .cls_active           (cls_active),
+      .cls_valid            (xfer_cls_valid),
+      .cls_ready            (xfer_cls_ready),
+      .cls_channel          (xfer_cls_channel),
+      .cls_urgent           (xfer_cls_urgent),
+      .cls_active           (xfer_cls_active),
       .stat_valid           (xfer_stat_valid),
       .stat_ready           (xfer_stat_ready),
       .stat_channel         (xfer_stat_channel),
@@ -821,7 +832,8 @@ module slec_top #(
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   // The busy levels are observed by the capacity measurement. The frame
-  // samples wait for the tone disabler and the detector.
+  // samples and the idle class ports wait for the tone disabler and the
+  // detector, and the flag reports wait for slec_csr.
   wire unused_outputs = &{
     1'b0,
     seq_quantum_end,
@@ -834,7 +846,9 @@ module slec_top #(
     mem_stat_valid,
     mem_stat_channel,
     mem_stat_id,
-    mem_stat_value
+    mem_stat_value,
+    dtd_cls_ready,
+    tone_cls_ready
   };
   // verilator lint_on UNUSEDSIGNAL
 

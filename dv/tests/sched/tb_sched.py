@@ -23,6 +23,8 @@ CFG_INHIBIT = 10
 CFG_GROUP = 11
 CFG_TAIL = 14
 TIMEOUT = 200000
+CLS_PORTS = ((model_lib.CLS_XFER, "xfer_cls"), (model_lib.CLS_DTD, "dtd_cls"),
+             (model_lib.CLS_TONE, "tone_cls"))
 
 
 # -----------------------------------------------------------------------------
@@ -84,7 +86,8 @@ class Env:
         slot_valid = int(dut.slot_valid.value)
         copy_valid = int(dut.copy_cmd_valid.value)
         stat_valid = int(dut.stat_valid.value)
-        cls_ready = int(dut.cls_ready.value)
+        # The transfer port's ready does not depend on any valid
+        cls_ready = int(dut.xfer_cls_ready.value)
         xfer_ready = int(dut.xfer_req_ready.value)
 
         # Inputs of this cycle
@@ -104,18 +107,22 @@ class Env:
             dut.apply_new_call.value = 0
             dut.apply_tail_change.value = 0
 
-        if self.cls_queue:
-            channel, source, urgent, active = self.cls_queue[0]
-            dut.cls_valid.value = 1
-            dut.cls_channel.value = channel
-            dut.cls_source.value = source
-            dut.cls_urgent.value = urgent
-            dut.cls_active.value = active
-            if cls_ready:
-                self.cls_queue.pop(0)
+        # Each source port shows the oldest update of its own, and the
+        # highest one with an update is taken (transfer, detector, tone)
+        taken = False
+        for source, port in CLS_PORTS:
+            head = next((u for u in self.cls_queue if u[1] == source), None)
+            getattr(dut, f"{port}_valid").value = int(head is not None)
+            if head is None:
+                continue
+            channel, _, urgent, active = head
+            getattr(dut, f"{port}_channel").value = channel
+            getattr(dut, f"{port}_urgent").value = urgent
+            getattr(dut, f"{port}_active").value = active
+            if cls_ready and not taken:
+                taken = True
+                self.cls_queue.remove(head)
                 self.model.cls(channel, source, urgent, active)
-        else:
-            dut.cls_valid.value = 0
 
         if self.xfer_queue:
             channel, slot, tail = self.xfer_queue[0]
@@ -183,7 +190,8 @@ class Env:
         dut = self.dut
         for name in ("init_valid", "apply_valid", "apply_new_call", "apply_tail_change",
                      "seq_process_start", "seq_boundary_start", "seq_quantum_end",
-                     "seq_frame_lost", "cls_valid", "slot_ready", "xfer_req_valid",
+                     "seq_frame_lost", "xfer_cls_valid", "dtd_cls_valid", "tone_cls_valid",
+                     "slot_ready", "xfer_req_valid",
                      "xfer_done_in", "copy_cmd_ready", "copy_done", "stat_ready"):
             getattr(dut, name).value = 0
         dut.init_index.value = 0
@@ -250,7 +258,7 @@ class Env:
             f"slot stream {self.log['stream']} expected {expected}")
         self.dut.seq_frame_lost.value = 0
 
-    async def boundary(self, quantum_end, transfers=()):
+    async def boundary(self, quantum_end, transfers=(), late_updates=()):
         dut = self.dut
         for key in ("grants", "releases", "copies", "stats"):
             self.log[key] = []
@@ -265,7 +273,9 @@ class Env:
         await self.cycle()
         self.xfer_queue = list(transfers)
         self.xfer_done_due = not transfers
+        self.cls_queue = list(late_updates)
         await self.until(lambda: self.alloc_done, "alloc_done")
+        assert not self.cls_queue, f"class updates left at alloc_done: {self.cls_queue}"
         dut.seq_quantum_end.value = 0
         result = self.model.boundary(quantum_end, self.reserve, transfers)
         for key in ("grants", "releases", "copies", "stats"):
@@ -355,6 +365,29 @@ async def all_urgent(dut):
         await env.period(cls_updates=urgent)
     env.report("all_urgent")
     assert len(env.holdings_log) >= 3
+
+
+@cocotb.test()
+async def class_updates_at_boundary(dut):
+    """Updates on all three ports, still valid at BOUNDARY start, reach its passes."""
+    env = await start(dut, 17)
+    env.quantum = 2
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1)
+    granted = set()
+    for frame in range(8):
+        quantum_end = (env.frame % env.quantum) == env.quantum - 1
+        late = [(c, model_lib.CLS_XFER, int(c == frame % env.channels), 1)
+                for c in range(frame % 2, env.channels, 2)]
+        late += [(c, model_lib.CLS_DTD, 1, 0) for c in (1, 6)]
+        late += [(c, model_lib.CLS_TONE, 0, int(frame % 3 != 0)) for c in (0, 5)]
+        env.rng.shuffle(late)
+        await env.commit()
+        await env.process()
+        result = await env.boundary(quantum_end, late_updates=late)
+        granted.update(c for c, _ in result.grants)
+        await env.cycles(3)
+    assert len(granted) >= env.slots, granted
 
 
 @cocotb.test()
