@@ -191,8 +191,19 @@ module slec_top #(
   wire                            copy_idle;
 
   // ---------------------------------------------------------------------------
-  // Cancelled frames
+  // Cancelled frames, before and after the NLP
   // ---------------------------------------------------------------------------
+  wire                            fg_cf_valid;
+  wire                            fg_cf_ready;
+  wire [                CH_W-1:0] fg_cf_channel;
+  wire [       `SLEC_FRAME_W-1:0] fg_cf_data;
+  wire [       `SLEC_FRAME_W-1:0] fg_cf_raw;
+  wire [       `SLEC_FLAGS_W-1:0] fg_cf_flags;
+  wire [         `SLEC_LAW_W-1:0] fg_cf_law;
+  wire                            fg_cf_bypass;
+  wire                            fg_cf_mute;
+  wire                            nlp_done;
+
   wire                            cf_valid;
   wire                            cf_ready;
   wire [                CH_W-1:0] cf_channel;
@@ -210,6 +221,21 @@ module slec_top #(
   wire [                CH_W-1:0] ingress_fst_channel;
   wire [       `SLEC_LEVEL_W-1:0] ingress_fst_x_level;
   wire [       `SLEC_LEVEL_W-1:0] ingress_fst_z_level;
+  wire [       `SLEC_FRAME_W-1:0] ingress_fst_x_data;
+  wire [       `SLEC_FRAME_W-1:0] ingress_fst_z_data;
+  wire                            tone_fst_valid;
+  wire [                CH_W-1:0] tone_fst_channel;
+  wire [       `SLEC_LEVEL_W-1:0] tone_fst_x_level;
+  wire [       `SLEC_LEVEL_W-1:0] tone_fst_z_level;
+  wire                            tone_fst_disabled;
+  wire                            dtd_fst_valid;
+  wire [                CH_W-1:0] dtd_fst_channel;
+  wire [       `SLEC_LEVEL_W-1:0] dtd_fst_x_level;
+  wire [       `SLEC_LEVEL_W-1:0] dtd_fst_z_level;
+  wire                            dtd_fst_tone_disabled;
+  wire                            dtd_fst_near_end;
+  wire                            dtd_fst_path_change;
+  wire [       `SLEC_LEVEL_W-1:0] dtd_fst_far_level;
   wire                            fg_fst_valid;
   wire [                CH_W-1:0] fg_fst_channel;
   wire [       `SLEC_LEVEL_W-1:0] fg_fst_level;
@@ -233,6 +259,12 @@ module slec_top #(
   wire [     `SLEC_RB_ELEM_W-1:0] rb_req_element;
   wire                            rb_rsp_valid;
   wire [     `SLEC_RB_DATA_W-1:0] rb_rsp_data;
+
+  wire                            mem_stat_valid;
+  wire                            mem_stat_ready;
+  wire [                CH_W-1:0] mem_stat_channel;
+  wire [     `SLEC_STAT_ID_W-1:0] mem_stat_id;
+  wire [                    31:0] mem_stat_value;
 
   // ---------------------------------------------------------------------------
   // Slots, classes and transfers
@@ -262,12 +294,21 @@ module slec_top #(
   wire [                SL_W-1:0] xfer_req_slot;
   wire [        `SLEC_TAIL_W-1:0] xfer_req_tail;
 
-  wire                            cls_valid;
-  wire                            cls_ready;
-  wire [                CH_W-1:0] cls_channel;
-  wire [     `SLEC_CLS_SRC_W-1:0] cls_source;
-  wire                            cls_urgent;
-  wire                            cls_active;
+  wire                            xfer_cls_valid;
+  wire                            xfer_cls_ready;
+  wire [                CH_W-1:0] xfer_cls_channel;
+  wire                            xfer_cls_urgent;
+  wire                            xfer_cls_active;
+  wire                            dtd_cls_valid;
+  wire                            dtd_cls_ready;
+  wire [                CH_W-1:0] dtd_cls_channel;
+  wire                            dtd_cls_urgent;
+  wire                            dtd_cls_active;
+  wire                            tone_cls_valid;
+  wire                            tone_cls_ready;
+  wire [                CH_W-1:0] tone_cls_channel;
+  wire                            tone_cls_urgent;
+  wire                            tone_cls_active;
 
   wire                            bg_fst_valid;
   wire [                CH_W-1:0] bg_fst_channel;
@@ -278,17 +319,24 @@ module slec_top #(
   wire [                CH_W-1:0] xfer_stat_channel;
   wire [     `SLEC_STAT_ID_W-1:0] xfer_stat_id;
   wire [                    31:0] xfer_stat_value;
+
+  wire                            dtd_stat_valid;
+  wire                            dtd_stat_ready;
+  wire [                CH_W-1:0] dtd_stat_channel;
+  wire [     `SLEC_STAT_ID_W-1:0] dtd_stat_id;
+  wire [                    31:0] dtd_stat_value;
+  wire                            nlp_stat_valid;
+  wire                            nlp_stat_ready;
+  wire [                CH_W-1:0] nlp_stat_channel;
+  wire [     `SLEC_STAT_ID_W-1:0] nlp_stat_id;
+  wire [                    31:0] nlp_stat_value;
+  wire                            tone_stat_valid;
+  wire                            tone_stat_ready;
+  wire [                CH_W-1:0] tone_stat_channel;
+  wire [     `SLEC_STAT_ID_W-1:0] tone_stat_id;
+  wire [                    31:0] tone_stat_value;
   wire [                    31:0] tone_frequency;
   wire [                    31:0] tone_release;
-  wire                            mem_stat_ready;
-  wire                            dtd_stat_ready;
-  wire                            nlp_stat_ready;
-  wire                            tone_stat_ready;
-
-  wire                            xfer_ev_valid;
-  wire [       `SLEC_TUSER_W-1:0] xfer_ev_channel;
-  wire                            xfer_ev_stream;
-  wire [          `SLEC_EV_W-1:0] xfer_ev_code;
 
   // ---------------------------------------------------------------------------
   // Configuration and status
@@ -362,26 +410,26 @@ module slec_top #(
       .xfer_stat_channel (xfer_stat_channel),
       .xfer_stat_id      (xfer_stat_id),
       .xfer_stat_value   (xfer_stat_value),
-      .mem_stat_valid    (1'b0),
+      .mem_stat_valid    (mem_stat_valid),
       .mem_stat_ready    (mem_stat_ready),
-      .mem_stat_channel  ({CH_W{1'b0}}),
-      .mem_stat_id       (`SLEC_STAT_STATE),
-      .mem_stat_value    (32'd0),
-      .dtd_stat_valid    (1'b0),
+      .mem_stat_channel  (mem_stat_channel),
+      .mem_stat_id       (mem_stat_id),
+      .mem_stat_value    (mem_stat_value),
+      .dtd_stat_valid    (dtd_stat_valid),
       .dtd_stat_ready    (dtd_stat_ready),
-      .dtd_stat_channel  ({CH_W{1'b0}}),
-      .dtd_stat_id       (`SLEC_STAT_STATE),
-      .dtd_stat_value    (32'd0),
-      .nlp_stat_valid    (1'b0),
+      .dtd_stat_channel  (dtd_stat_channel),
+      .dtd_stat_id       (dtd_stat_id),
+      .dtd_stat_value    (dtd_stat_value),
+      .nlp_stat_valid    (nlp_stat_valid),
       .nlp_stat_ready    (nlp_stat_ready),
-      .nlp_stat_channel  ({CH_W{1'b0}}),
-      .nlp_stat_id       (`SLEC_STAT_STATE),
-      .nlp_stat_value    (32'd0),
-      .tone_stat_valid   (1'b0),
+      .nlp_stat_channel  (nlp_stat_channel),
+      .nlp_stat_id       (nlp_stat_id),
+      .nlp_stat_value    (nlp_stat_value),
+      .tone_stat_valid   (tone_stat_valid),
       .tone_stat_ready   (tone_stat_ready),
-      .tone_stat_channel ({CH_W{1'b0}}),
-      .tone_stat_id      (`SLEC_STAT_STATE),
-      .tone_stat_value   (32'd0),
+      .tone_stat_channel (tone_stat_channel),
+      .tone_stat_id      (tone_stat_id),
+      .tone_stat_value   (tone_stat_value),
       .rb_req_valid      (rb_req_valid),
       .rb_req_ready      (rb_req_ready),
       .rb_req_kind       (rb_req_kind),
@@ -429,7 +477,7 @@ module slec_top #(
       .rx_done             (rx_done),
       .apply_done          (apply_done),
       .hist_done           (hist_done),
-      .fg_done             (fg_done),
+      .fg_done             (nlp_done),
       .bg_done             (bg_done),
       .xfer_done           (xfer_done),
       .apply_valid         (apply_valid),
@@ -437,12 +485,21 @@ module slec_top #(
       .apply_cfg           (apply_cfg),
       .apply_new_call      (apply_new_call),
       .apply_tail_change   (apply_tail_change),
-      .cls_valid           (cls_valid),
-      .cls_ready           (cls_ready),
-      .cls_channel         (cls_channel),
-      .cls_source          (cls_source),
-      .cls_urgent          (cls_urgent),
-      .cls_active          (cls_active),
+      .xfer_cls_valid      (xfer_cls_valid),
+      .xfer_cls_ready      (xfer_cls_ready),
+      .xfer_cls_channel    (xfer_cls_channel),
+      .xfer_cls_urgent     (xfer_cls_urgent),
+      .xfer_cls_active     (xfer_cls_active),
+      .dtd_cls_valid       (dtd_cls_valid),
+      .dtd_cls_ready       (dtd_cls_ready),
+      .dtd_cls_channel     (dtd_cls_channel),
+      .dtd_cls_urgent      (dtd_cls_urgent),
+      .dtd_cls_active      (dtd_cls_active),
+      .tone_cls_valid      (tone_cls_valid),
+      .tone_cls_ready      (tone_cls_ready),
+      .tone_cls_channel    (tone_cls_channel),
+      .tone_cls_urgent     (tone_cls_urgent),
+      .tone_cls_active     (tone_cls_active),
       .slot_valid          (slot_valid),
       .slot_ready          (slot_ready),
       .slot_index          (slot_index),
@@ -537,6 +594,8 @@ module slec_top #(
       .fst_channel         (ingress_fst_channel),
       .fst_x_level         (ingress_fst_x_level),
       .fst_z_level         (ingress_fst_z_level),
+      .fst_x_data          (ingress_fst_x_data),
+      .fst_z_data          (ingress_fst_z_data),
       .ev_valid            (ev_valid),
       .ev_ready            (ev_ready),
       .ev_channel          (ev_channel),
@@ -614,8 +673,15 @@ module slec_top #(
       .rb_req_index        (rb_req_index),
       .rb_req_element      (rb_req_element),
       .rb_rsp_valid        (rb_rsp_valid),
-      .rb_rsp_data         (rb_rsp_data)
+      .rb_rsp_data         (rb_rsp_data),
+      .mem_stat_valid      (mem_stat_valid),
+      .mem_stat_ready      (mem_stat_ready),
+      .mem_stat_channel    (mem_stat_channel),
+      .mem_stat_id         (mem_stat_id),
+      .mem_stat_value      (mem_stat_value)
   );
+
+  // Flag reports are taken and dropped until slec_csr has a port for them
 
   // ---------------------------------------------------------------------------
   // Foreground engine
@@ -656,15 +722,15 @@ module slec_top #(
       .fg_hist_req_lag    (fg_hist_req_lag),
       .fg_hist_rsp_valid  (fg_hist_rsp_valid),
       .fg_hist_rsp_data   (fg_hist_rsp_data),
-      .cf_valid           (cf_valid),
-      .cf_ready           (cf_ready),
-      .cf_channel         (cf_channel),
-      .cf_data            (cf_data),
-      .cf_raw             (cf_raw),
-      .cf_flags           (cf_flags),
-      .cf_law             (cf_law),
-      .cf_bypass          (cf_bypass),
-      .cf_mute            (cf_mute),
+      .cf_valid           (fg_cf_valid),
+      .cf_ready           (fg_cf_ready),
+      .cf_channel         (fg_cf_channel),
+      .cf_data            (fg_cf_data),
+      .cf_raw             (fg_cf_raw),
+      .cf_flags           (fg_cf_flags),
+      .cf_law             (fg_cf_law),
+      .cf_bypass          (fg_cf_bypass),
+      .cf_mute            (fg_cf_mute),
       .fst_valid          (fg_fst_valid),
       .fst_channel        (fg_fst_channel),
       .fst_level          (fg_fst_level),
@@ -729,12 +795,12 @@ module slec_top #(
   );
 
   // ---------------------------------------------------------------------------
-  // Transfer control
+  // Tone disabler
   // ---------------------------------------------------------------------------
-  slec_xfer #(
+  slec_tone #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_SLOTS   (NUM_SLOTS)
-  ) u_xfer (
+      .TONE_EN     (TONE_EN)
+  ) u_tone (
       .clk                (clk),
       .rst_n              (rst_n),
       .init_valid         (init_valid),
@@ -744,46 +810,181 @@ module slec_top #(
       .apply_cfg          (apply_cfg),
       .apply_new_call     (apply_new_call),
       .apply_tail_change  (apply_tail_change),
-      .seq_boundary_start (seq_boundary_start),
-      .seq_frame_lost     (seq_frame_lost),
-      .xfer_done          (xfer_done),
+      .tone_frequency     (tone_frequency),
+      .tone_release       (tone_release),
       .ingress_fst_valid  (ingress_fst_valid),
       .ingress_fst_channel(ingress_fst_channel),
       .ingress_fst_x_level(ingress_fst_x_level),
       .ingress_fst_z_level(ingress_fst_z_level),
-      .fg_fst_valid       (fg_fst_valid),
-      .fg_fst_channel     (fg_fst_channel),
-      .fg_fst_level       (fg_fst_level),
-      .bg_fst_valid       (bg_fst_valid),
-      .bg_fst_channel     (bg_fst_channel),
-      .bg_fst_level       (bg_fst_level),
-      .grant_valid        (grant_valid),
-      .grant_channel      (grant_channel),
-      .grant_slot         (grant_slot),
-      .release_valid      (release_valid),
-      .release_channel    (release_channel),
-      .release_slot       (release_slot),
-      .xfer_req_valid     (xfer_req_valid),
-      .xfer_req_ready     (xfer_req_ready),
-      .xfer_req_channel   (xfer_req_channel),
-      .xfer_req_slot      (xfer_req_slot),
-      .xfer_req_tail      (xfer_req_tail),
-      .cls_valid          (cls_valid),
-      .cls_ready          (cls_ready),
-      .cls_channel        (cls_channel),
-      .cls_source         (cls_source),
-      .cls_urgent         (cls_urgent),
-      .cls_active         (cls_active),
-      .stat_valid         (xfer_stat_valid),
-      .stat_ready         (xfer_stat_ready),
-      .stat_channel       (xfer_stat_channel),
-      .stat_id            (xfer_stat_id),
-      .stat_value         (xfer_stat_value),
-      .ev_valid           (xfer_ev_valid),
-      .ev_ready           (1'b1),
-      .ev_channel         (xfer_ev_channel),
-      .ev_stream          (xfer_ev_stream),
-      .ev_code            (xfer_ev_code)
+      .ingress_fst_x_data (ingress_fst_x_data),
+      .ingress_fst_z_data (ingress_fst_z_data),
+      .tone_fst_valid     (tone_fst_valid),
+      .tone_fst_channel   (tone_fst_channel),
+      .tone_fst_x_level   (tone_fst_x_level),
+      .tone_fst_z_level   (tone_fst_z_level),
+      .tone_fst_disabled  (tone_fst_disabled),
+      .cls_valid          (tone_cls_valid),
+      .cls_ready          (tone_cls_ready),
+      .cls_channel        (tone_cls_channel),
+      .cls_urgent         (tone_cls_urgent),
+      .cls_active         (tone_cls_active),
+      .stat_valid         (tone_stat_valid),
+      .stat_ready         (tone_stat_ready),
+      .stat_channel       (tone_stat_channel),
+      .stat_id            (tone_stat_id),
+      .stat_value         (tone_stat_value)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Near-end and path-change detector
+  // ---------------------------------------------------------------------------
+  slec_dtd #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dtd (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_valid           (init_valid),
+      .init_index           (init_index),
+      .apply_valid          (apply_valid),
+      .apply_channel        (apply_channel),
+      .apply_cfg            (apply_cfg),
+      .apply_new_call       (apply_new_call),
+      .apply_tail_change    (apply_tail_change),
+      .tone_fst_valid       (tone_fst_valid),
+      .tone_fst_channel     (tone_fst_channel),
+      .tone_fst_x_level     (tone_fst_x_level),
+      .tone_fst_z_level     (tone_fst_z_level),
+      .tone_fst_disabled    (tone_fst_disabled),
+      .fg_fst_valid         (fg_fst_valid),
+      .fg_fst_channel       (fg_fst_channel),
+      .fg_fst_level         (fg_fst_level),
+      .bg_fst_valid         (bg_fst_valid),
+      .bg_fst_channel       (bg_fst_channel),
+      .bg_fst_level         (bg_fst_level),
+      .dtd_fst_valid        (dtd_fst_valid),
+      .dtd_fst_channel      (dtd_fst_channel),
+      .dtd_fst_x_level      (dtd_fst_x_level),
+      .dtd_fst_z_level      (dtd_fst_z_level),
+      .dtd_fst_tone_disabled(dtd_fst_tone_disabled),
+      .dtd_fst_far_level    (dtd_fst_far_level),
+      .dtd_fst_near_end     (dtd_fst_near_end),
+      .dtd_fst_path_change  (dtd_fst_path_change),
+      .cls_valid            (dtd_cls_valid),
+      .cls_ready            (dtd_cls_ready),
+      .cls_channel          (dtd_cls_channel),
+      .cls_urgent           (dtd_cls_urgent),
+      .cls_active           (dtd_cls_active),
+      .stat_valid           (dtd_stat_valid),
+      .stat_ready           (dtd_stat_ready),
+      .stat_channel         (dtd_stat_channel),
+      .stat_id              (dtd_stat_id),
+      .stat_value           (dtd_stat_value)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Residual echo suppression
+  // ---------------------------------------------------------------------------
+  slec_nlp #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CNG_EN      (CNG_EN)
+  ) u_nlp (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_valid           (init_valid),
+      .init_index           (init_index),
+      .apply_valid          (apply_valid),
+      .apply_channel        (apply_channel),
+      .apply_cfg            (apply_cfg),
+      .apply_new_call       (apply_new_call),
+      .apply_tail_change    (apply_tail_change),
+      .dtd_fst_valid        (dtd_fst_valid),
+      .dtd_fst_channel      (dtd_fst_channel),
+      .dtd_fst_x_level      (dtd_fst_x_level),
+      .dtd_fst_z_level      (dtd_fst_z_level),
+      .dtd_fst_tone_disabled(dtd_fst_tone_disabled),
+      .dtd_fst_far_level    (dtd_fst_far_level),
+      .dtd_fst_near_end     (dtd_fst_near_end),
+      .dtd_fst_path_change  (dtd_fst_path_change),
+      .fg_cf_valid          (fg_cf_valid),
+      .fg_cf_ready          (fg_cf_ready),
+      .fg_cf_channel        (fg_cf_channel),
+      .fg_cf_data           (fg_cf_data),
+      .fg_cf_raw            (fg_cf_raw),
+      .fg_cf_flags          (fg_cf_flags),
+      .fg_cf_law            (fg_cf_law),
+      .fg_cf_bypass         (fg_cf_bypass),
+      .fg_cf_mute           (fg_cf_mute),
+      .fg_done              (fg_done),
+      .nlp_done             (nlp_done),
+      .cf_valid             (cf_valid),
+      .cf_ready             (cf_ready),
+      .cf_channel           (cf_channel),
+      .cf_data              (cf_data),
+      .cf_raw               (cf_raw),
+      .cf_flags             (cf_flags),
+      .cf_law               (cf_law),
+      .cf_bypass            (cf_bypass),
+      .cf_mute              (cf_mute),
+      .stat_valid           (nlp_stat_valid),
+      .stat_ready           (nlp_stat_ready),
+      .stat_channel         (nlp_stat_channel),
+      .stat_id              (nlp_stat_id),
+      .stat_value           (nlp_stat_value)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Transfer control
+  // ---------------------------------------------------------------------------
+  slec_xfer #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_SLOTS   (NUM_SLOTS)
+  ) u_xfer (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_valid           (init_valid),
+      .init_index           (init_index),
+      .apply_valid          (apply_valid),
+      .apply_channel        (apply_channel),
+      .apply_cfg            (apply_cfg),
+      .apply_new_call       (apply_new_call),
+      .apply_tail_change    (apply_tail_change),
+      .seq_boundary_start   (seq_boundary_start),
+      .seq_frame_lost       (seq_frame_lost),
+      .xfer_done            (xfer_done),
+      .dtd_fst_valid        (dtd_fst_valid),
+      .dtd_fst_channel      (dtd_fst_channel),
+      .dtd_fst_x_level      (dtd_fst_x_level),
+      .dtd_fst_z_level      (dtd_fst_z_level),
+      .dtd_fst_tone_disabled(dtd_fst_tone_disabled),
+      .dtd_fst_near_end     (dtd_fst_near_end),
+      .dtd_fst_path_change  (dtd_fst_path_change),
+      .fg_fst_valid         (fg_fst_valid),
+      .fg_fst_channel       (fg_fst_channel),
+      .fg_fst_level         (fg_fst_level),
+      .bg_fst_valid         (bg_fst_valid),
+      .bg_fst_channel       (bg_fst_channel),
+      .bg_fst_level         (bg_fst_level),
+      .grant_valid          (grant_valid),
+      .grant_channel        (grant_channel),
+      .grant_slot           (grant_slot),
+      .release_valid        (release_valid),
+      .release_channel      (release_channel),
+      .release_slot         (release_slot),
+      .xfer_req_valid       (xfer_req_valid),
+      .xfer_req_ready       (xfer_req_ready),
+      .xfer_req_channel     (xfer_req_channel),
+      .xfer_req_slot        (xfer_req_slot),
+      .xfer_req_tail        (xfer_req_tail),
+      .cls_valid            (xfer_cls_valid),
+      .cls_ready            (xfer_cls_ready),
+      .cls_channel          (xfer_cls_channel),
+      .cls_urgent           (xfer_cls_urgent),
+      .cls_active           (xfer_cls_active),
+      .stat_valid           (xfer_stat_valid),
+      .stat_ready           (xfer_stat_ready),
+      .stat_channel         (xfer_stat_channel),
+      .stat_id              (xfer_stat_id),
+      .stat_value           (xfer_stat_value)
   );
 
   // ---------------------------------------------------------------------------
@@ -814,12 +1015,10 @@ module slec_top #(
   // Outputs without a consumer
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
-  // The busy levels are observed by the capacity measurement. slec_csr raises
-  // the TRANSFER event from the transfer count statistic, so the transfer
-  // control's own event port is left open.
-  wire unused_outputs = &{1'b0, seq_quantum_end, apply_last, copy_idle, fg_busy, bg_busy, xfer_ev_valid,
-                          xfer_ev_channel, xfer_ev_stream, xfer_ev_code, tone_frequency, tone_release,
-                          mem_stat_ready, dtd_stat_ready, nlp_stat_ready, tone_stat_ready};
+  // The busy levels are observed by the capacity measurement. The end of an
+  // apply pass, the copy engine's idle level and the quantum-end level serve
+  // the unit testbenches and checkers only.
+  wire unused_outputs = &{1'b0, seq_quantum_end, apply_last, copy_idle, fg_busy, bg_busy};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
