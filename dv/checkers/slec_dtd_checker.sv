@@ -50,13 +50,18 @@ module slec_dtd_checker #(
   // Armed after the first reset
   // ---------------------------------------------------------------------------
   reg  armed_reg;
+  reg  held_reg;
   wire off = !rst_n || !armed_reg;
 
   initial armed_reg = 1'b0;
+  initial held_reg = 1'b0;
 
+  // Outputs are checked in reset only from its second cycle, because the
+  // first reset edge may meet the start of simulation
   always @(posedge clk) begin
     if (!rst_n) begin
       armed_reg <= 1'b1;
+      held_reg  <= armed_reg;
     end
   end
 
@@ -167,7 +172,7 @@ module slec_dtd_checker #(
   // Nothing leaves during reset
   // ---------------------------------------------------------------------------
   a_reset_outputs :
-  assert property (@(posedge clk) disable iff (!armed_reg) $past(
+  assert property (@(posedge clk) disable iff (!held_reg) $past(
       !rst_n
   ) |-> !cls_valid && !stat_valid && !dtd_fst_valid);
 
