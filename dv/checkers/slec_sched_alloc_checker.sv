@@ -82,9 +82,9 @@ module slec_sched_alloc_checker #(
     input wire [             2:0] req_group
 );
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_THRESH_Q = 4'd3;
-  localparam [3:0] ST_RELEASE = 4'd4;
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_THRESH_Q = 4'd3;
+  localparam [3:0] STATE_RELEASE = 4'd4;
   localparam PASS_LIMIT = NUM_CHANNELS + 4;
 
   // -------------------------------------------------------------------------
@@ -134,7 +134,7 @@ module slec_sched_alloc_checker #(
 
   a_apply_quiet :
   assert property (@(posedge clk) disable iff (off)
-    apply_valid |-> !pass_busy && (ctrl_state == ST_IDLE));
+    apply_valid |-> !pass_busy && (ctrl_state == STATE_IDLE));
 
   a_cls_window :
   assert property (@(posedge clk) disable iff (off) cls_valid && cls_ready |-> !pass_busy);
@@ -338,7 +338,7 @@ module slec_sched_alloc_checker #(
       bound_ok_reg   <= 1'b0;
       bound_prev_reg <= 1'b0;
     end else begin
-      if (ctrl_state == ST_RELEASE && state_prev_reg == ST_THRESH_Q) begin
+      if (ctrl_state == STATE_RELEASE && state_prev_reg == STATE_THRESH_Q) begin
         bound_ok_reg   <= (total <= 2 * NUM_SLOTS);
         bound_prev_reg <= bound_ok_reg;
       end

@@ -66,36 +66,36 @@ module slec_ingress_commit #(
   localparam PTR_W = 2;
   localparam COUNT_W = 3;
 
-  localparam [1:0] P_IDLE = 2'd0;
-  localparam [1:0] P_RUN = 2'd1;
-  localparam [1:0] P_ADVANCE = 2'd2;
-  localparam [1:0] P_DONE = 2'd3;
+  localparam [1:0] PASS_IDLE = 2'd0;
+  localparam [1:0] PASS_RUN = 2'd1;
+  localparam [1:0] PASS_ADVANCE = 2'd2;
+  localparam [1:0] PASS_DONE = 2'd3;
 
   // -------------------------------------------------------------------------
   // Pass control and read issue
   // -------------------------------------------------------------------------
-  reg  [              1:0] pass_state_reg;
-  reg  [`SLEC_HKIND_W-1:0] kind_reg;
-  reg  [       BANK_W-1:0] rin_bank_reg;
-  reg  [       BANK_W-1:0] sin_bank_reg;
-  reg  [           CH_W:0] issue_reg;
-  reg                      issue_d1_reg;
-  reg                      issue_d2_reg;
-  reg  [         CH_W-1:0] channel_d1_reg;
-  reg  [         CH_W-1:0] channel_d2_reg;
-  reg  [      COUNT_W-1:0] count_reg;
+  reg [1:0] pass_state_reg;
+  reg [`SLEC_HKIND_W-1:0] kind_reg;
+  reg [BANK_W-1:0] rin_bank_reg;
+  reg [BANK_W-1:0] sin_bank_reg;
+  reg [CH_W:0] issue_reg;
+  reg issue_d1_reg;
+  reg issue_d2_reg;
+  reg [CH_W-1:0] channel_d1_reg;
+  reg [CH_W-1:0] channel_d2_reg;
+  reg [COUNT_W-1:0] count_reg;
 
-  wire                     frame_pass = (kind_reg == `SLEC_HKIND_FRAME);
-  wire                     silent_pass = (kind_reg == `SLEC_HKIND_SILENT);
+  wire frame_pass = (kind_reg == `SLEC_HKIND_FRAME);
+  wire silent_pass = (kind_reg == `SLEC_HKIND_SILENT);
   // NUM_CHANNELS is a power of two, so the top bit marks the end
-  wire                     issue_left = !issue_reg[CH_W];
-  wire [      COUNT_W-1:0] in_flight = count_reg + {2'd0, issue_d1_reg} + {2'd0, issue_d2_reg};
-  wire                     issue = (pass_state_reg == P_RUN) && issue_left && (in_flight < DEPTH);
-  wire                     pop;
+  wire issue_left = !issue_reg[CH_W];
+  wire [COUNT_W-1:0] in_flight = count_reg + {2'd0, issue_d1_reg} + {2'd0, issue_d2_reg};
+  wire issue = (pass_state_reg == PASS_RUN) && issue_left && (in_flight < DEPTH);
+  wire pop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pass_state_reg <= P_IDLE;
+      pass_state_reg <= PASS_IDLE;
       issue_reg      <= {(CH_W + 1) {1'b0}};
       issue_d1_reg   <= 1'b0;
       issue_d2_reg   <= 1'b0;
@@ -103,28 +103,28 @@ module slec_ingress_commit #(
       issue_d1_reg <= issue;
       issue_d2_reg <= issue_d1_reg;
       case (pass_state_reg)
-        P_IDLE: begin
+        PASS_IDLE: begin
           if (seq_hist_start) begin
-            pass_state_reg <= P_RUN;
+            pass_state_reg <= PASS_RUN;
             issue_reg      <= {(CH_W + 1) {1'b0}};
           end
         end
-        P_RUN: begin
+        PASS_RUN: begin
           if (issue) begin
             issue_reg <= issue_reg + 1'b1;
           end
           if (!issue_left && !issue_d1_reg && !issue_d2_reg && ((count_reg == 1) && pop)) begin
-            pass_state_reg <= P_ADVANCE;
+            pass_state_reg <= PASS_ADVANCE;
           end
         end
-        P_ADVANCE: pass_state_reg <= P_DONE;
-        default:   pass_state_reg <= P_IDLE;
+        PASS_ADVANCE: pass_state_reg <= PASS_DONE;
+        default: pass_state_reg <= PASS_IDLE;
       endcase
     end
   end
 
   always @(posedge clk) begin
-    if (seq_hist_start && (pass_state_reg == P_IDLE)) begin
+    if (seq_hist_start && (pass_state_reg == PASS_IDLE)) begin
       kind_reg     <= seq_hist_kind;
       rin_bank_reg <= seq_hist_rin_bank;
       sin_bank_reg <= seq_process_sin_bank;
@@ -185,55 +185,55 @@ module slec_ingress_commit #(
   // -------------------------------------------------------------------------
   // Output stage
   // -------------------------------------------------------------------------
-  reg        wr_done_reg;
-  reg        rin_ev_done_reg;
-  reg        sin_ev_done_reg;
+  reg write_done_reg;
+  reg rin_event_done_reg;
+  reg sin_event_done_reg;
 
-  wire       head_valid = (count_reg != 0);
+  wire head_valid = (count_reg != 0);
   wire [2:0] head_rin = queue_rin_flags_reg[rd_ptr_reg];
   wire [2:0] head_sin = queue_sin_flags_reg[rd_ptr_reg];
-  wire       rin_absent = head_rin[2] && !head_rin[1];
-  wire       sin_absent = head_sin[2] && !head_sin[1];
-  wire       rin_ev_need = frame_pass && rin_absent && !rin_ev_done_reg;
-  wire       sin_ev_need = frame_pass && sin_absent && !sin_ev_done_reg;
-  wire       ev_is_rin = rin_ev_need;
-  wire       ev_fire = ev_valid && ev_ready;
-  wire       wr_fire = hist_wr_valid && hist_wr_ready;
-  wire       wr_finished = wr_done_reg || wr_fire;
-  wire       rin_ev_finished = !rin_ev_need || (ev_fire && ev_is_rin);
-  wire       sin_ev_finished = !sin_ev_need || (ev_fire && !ev_is_rin && !rin_ev_need);
+  wire rin_absent = head_rin[2] && !head_rin[1];
+  wire sin_absent = head_sin[2] && !head_sin[1];
+  wire rin_event_need = frame_pass && rin_absent && !rin_event_done_reg;
+  wire sin_event_need = frame_pass && sin_absent && !sin_event_done_reg;
+  wire event_is_rin = rin_event_need;
+  wire event_fire = ev_valid && ev_ready;
+  wire write_fire = hist_wr_valid && hist_wr_ready;
+  wire write_finished = write_done_reg || write_fire;
+  wire rin_event_finished = !rin_event_need || (event_fire && event_is_rin);
+  wire sin_event_finished = !sin_event_need || (event_fire && !event_is_rin && !rin_event_need);
 
-  assign pop = head_valid && wr_finished && rin_ev_finished && sin_ev_finished;
+  assign pop = head_valid && write_finished && rin_event_finished && sin_event_finished;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_done_reg     <= 1'b0;
-      rin_ev_done_reg <= 1'b0;
-      sin_ev_done_reg <= 1'b0;
+      write_done_reg     <= 1'b0;
+      rin_event_done_reg <= 1'b0;
+      sin_event_done_reg <= 1'b0;
     end else if (pop) begin
-      wr_done_reg     <= 1'b0;
-      rin_ev_done_reg <= 1'b0;
-      sin_ev_done_reg <= 1'b0;
+      write_done_reg     <= 1'b0;
+      rin_event_done_reg <= 1'b0;
+      sin_event_done_reg <= 1'b0;
     end else begin
-      if (wr_fire) begin
-        wr_done_reg <= 1'b1;
+      if (write_fire) begin
+        write_done_reg <= 1'b1;
       end
-      if (ev_fire && ev_is_rin) begin
-        rin_ev_done_reg <= 1'b1;
+      if (event_fire && event_is_rin) begin
+        rin_event_done_reg <= 1'b1;
       end
-      if (ev_fire && !ev_is_rin) begin
-        sin_ev_done_reg <= 1'b1;
+      if (event_fire && !event_is_rin) begin
+        sin_event_done_reg <= 1'b1;
       end
     end
   end
 
-  assign hist_wr_valid = head_valid && !wr_done_reg;
+  assign hist_wr_valid = head_valid && !write_done_reg;
   assign hist_wr_channel = queue_channel_reg[rd_ptr_reg];
   assign hist_wr_data = queue_x_data_reg[rd_ptr_reg];
-  assign hist_advance = (pass_state_reg == P_ADVANCE);
-  assign hist_done = (pass_state_reg == P_DONE);
+  assign hist_advance = (pass_state_reg == PASS_ADVANCE);
+  assign hist_done = (pass_state_reg == PASS_DONE);
 
-  assign fst_valid = wr_fire && frame_pass && head_rin[2];
+  assign fst_valid = write_fire && frame_pass && head_rin[2];
   assign fst_channel = queue_channel_reg[rd_ptr_reg];
   assign fst_x_level = queue_x_level_reg[rd_ptr_reg];
   assign fst_z_level = queue_z_level_reg[rd_ptr_reg];
@@ -245,9 +245,9 @@ module slec_ingress_commit #(
   assign flags_late = rin_enable && !rin_present && rin_late;
   assign flags_missing = rin_enable && !rin_present && !rin_late;
 
-  assign ev_valid = head_valid && (rin_ev_need || sin_ev_need);
+  assign ev_valid = head_valid && (rin_event_need || sin_event_need);
   assign ev_channel = queue_channel_reg[rd_ptr_reg];
-  assign ev_stream = ev_is_rin ? `SLEC_STREAM_RIN : `SLEC_STREAM_SIN;
-  assign ev_code = (ev_is_rin ? head_rin[0] : head_sin[0]) ? `SLEC_EV_LATE : `SLEC_EV_MISSING;
+  assign ev_stream = event_is_rin ? `SLEC_STREAM_RIN : `SLEC_STREAM_SIN;
+  assign ev_code = (event_is_rin ? head_rin[0] : head_sin[0]) ? `SLEC_EV_LATE : `SLEC_EV_MISSING;
 
 endmodule

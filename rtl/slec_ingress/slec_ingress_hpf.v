@@ -26,24 +26,24 @@ module slec_ingress_hpf (
   localparam FRAME_W = `SLEC_FRAME_W;
   localparam NUM_SAMPLES = `SLEC_FRAME_SAMPLES;
   localparam LEVEL_W = `SLEC_LEVEL_W;
-  localparam ACC_W = 26;
-  localparam DIFF_W = SAMPLE_W + 1;
-  localparam ROUND_W = ACC_W + 1;
-  localparam SAT_MAX = 16'sh7FFF;
-  localparam SAT_MIN = 16'sh8000;
+  localparam ACCUMULATOR_W = 26;
+  localparam DIFFERENCE_W = SAMPLE_W + 1;
+  localparam ROUND_W = ACCUMULATOR_W + 1;
+  localparam SATURATION_MAX = 16'sh7FFF;
+  localparam SATURATION_MIN = 16'sh8000;
 
-  integer                k;
+  integer                    k;
 
   // -------------------------------------------------------------------------
   // Differences
   // -------------------------------------------------------------------------
-  reg     [  DIFF_W-1:0] diff_reg   [0:NUM_SAMPLES-1];
-  reg     [ FRAME_W-1:0] input_reg;
-  reg                    hpf_en_reg;
-  reg     [SAMPLE_W-1:0] last_reg;
+  reg     [DIFFERENCE_W-1:0] diff_reg   [0:NUM_SAMPLES-1];
+  reg     [     FRAME_W-1:0] input_reg;
+  reg                        hpf_en_reg;
+  reg     [    SAMPLE_W-1:0] last_reg;
 
-  wire    [SAMPLE_W-1:0] sample_at  [0:NUM_SAMPLES-1];
-  wire    [SAMPLE_W-1:0] previous_at[0:NUM_SAMPLES-1];
+  wire    [    SAMPLE_W-1:0] sample_at  [0:NUM_SAMPLES-1];
+  wire    [    SAMPLE_W-1:0] previous_at[0:NUM_SAMPLES-1];
 
   genvar g;
   generate
@@ -72,14 +72,16 @@ module slec_ingress_hpf (
   // -------------------------------------------------------------------------
   // Recursion, one sample per cycle
   // -------------------------------------------------------------------------
-  reg               run_reg;
-  reg  [       2:0] step_reg;
-  reg  [ ACC_W-1:0] acc_reg;
+  reg run_reg;
+  reg [2:0] step_reg;
+  reg [ACCUMULATOR_W-1:0] accumulator_reg;
 
-  wire [DIFF_W-1:0] diff_now = diff_reg[step_reg];
-  wire [ ACC_W-1:0] diff_term = {diff_now[DIFF_W-1], diff_now, 8'd0};
-  wire [ ACC_W-1:0] acc_decay = {{8{acc_reg[ACC_W-1]}}, acc_reg[ACC_W-1:8]};
-  wire [ ACC_W-1:0] acc_next = diff_term + acc_reg - acc_decay;
+  wire [DIFFERENCE_W-1:0] diff_now = diff_reg[step_reg];
+  wire [ACCUMULATOR_W-1:0] diff_term = {diff_now[DIFFERENCE_W-1], diff_now, 8'd0};
+  wire [ACCUMULATOR_W-1:0] acc_decay = {
+    {8{accumulator_reg[ACCUMULATOR_W-1]}}, accumulator_reg[ACCUMULATOR_W-1:8]
+  };
+  wire [ACCUMULATOR_W-1:0] acc_next = diff_term + accumulator_reg - acc_decay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -96,9 +98,9 @@ module slec_ingress_hpf (
 
   always @(posedge clk) begin
     if (start) begin
-      acc_reg <= state_s;
+      accumulator_reg <= state_s;
     end else if (run_reg) begin
-      acc_reg <= acc_next;
+      accumulator_reg <= acc_next;
     end
   end
 
@@ -110,11 +112,11 @@ module slec_ingress_hpf (
   reg [FRAME_W-1:0] out_reg;
 
   // Adding 128 before the shift is the same as adding bit 7 after it
-  wire [ROUND_W-9:0]           shifted = {acc_reg[ACC_W-1], acc_reg[ACC_W-1:8]} +
-                                           {{(ROUND_W - 9) {1'b0}}, acc_reg[7]};
+  wire [ROUND_W-9:0]           shifted = {accumulator_reg[ACCUMULATOR_W-1], accumulator_reg[ACCUMULATOR_W-1:8]} +
+                                           {{(ROUND_W - 9) {1'b0}}, accumulator_reg[7]};
   wire over = !shifted[ROUND_W-9] && (|shifted[ROUND_W-10:SAMPLE_W-1]);
   wire under = shifted[ROUND_W-9] && !(&shifted[ROUND_W-10:SAMPLE_W-1]);
-  wire [SAMPLE_W-1:0] saturated = over ? SAT_MAX : (under ? SAT_MIN : shifted[SAMPLE_W-1:0]);
+  wire [SAMPLE_W-1:0] saturated = over ? SATURATION_MAX : (under ? SATURATION_MIN : shifted[SAMPLE_W-1:0]);
   wire [SAMPLE_W-1:0] unfiltered = input_reg[out_step_reg*SAMPLE_W+:SAMPLE_W];
   wire [SAMPLE_W-1:0] chosen = hpf_en_reg ? saturated : unfiltered;
 
@@ -170,6 +172,6 @@ module slec_ingress_hpf (
   assign filtered = out_reg;
   assign level    = level_reg;
   assign next_u   = last_reg;
-  assign next_s   = acc_reg;
+  assign next_s   = accumulator_reg;
 
 endmodule

@@ -62,21 +62,21 @@ module slec_ingress_rx #(
   localparam BANK_W = `SLEC_BANK_W;
   localparam LAW_W = `SLEC_LAW_W;
   localparam NUM_BANKS = `SLEC_NUM_BANKS;
-  localparam ACC_W = 26;
-  localparam STATE_W = SAMPLE_W + ACC_W;
+  localparam ACCUMULATOR_W = 26;
+  localparam STATE_W = SAMPLE_W + ACCUMULATOR_W;
   localparam ZERO_DEPTH = 8;
   localparam ZERO_PTR_W = 3;
   localparam RAW_W = HAS_RAW ? FRAME_W : 0;
 
-  localparam W_Z = 0;
-  localparam W_LEVEL = W_Z + FRAME_W;
-  localparam W_PRESENT = W_LEVEL + LEVEL_W;
-  localparam W_LATE = W_PRESENT + 1;
-  localparam W_ENABLE = W_LATE + 1;
-  localparam W_LAW = W_ENABLE + 1;
-  localparam W_HPF = W_LAW + LAW_W;
-  localparam W_RAW = W_HPF + 1;
-  localparam WORD_W = W_RAW + RAW_W;
+  localparam WORD_Z = 0;
+  localparam WORD_LEVEL = WORD_Z + FRAME_W;
+  localparam WORD_PRESENT = WORD_LEVEL + LEVEL_W;
+  localparam WORD_LATE = WORD_PRESENT + 1;
+  localparam WORD_ENABLE = WORD_LATE + 1;
+  localparam WORD_LAW = WORD_ENABLE + 1;
+  localparam WORD_HPF = WORD_LAW + LAW_W;
+  localparam WORD_RAW = WORD_HPF + 1;
+  localparam WORD_W = WORD_RAW + RAW_W;
 
   localparam [2:0] LINEAR_BEATS = 3'd4;
   localparam [2:0] G711_BEATS = 3'd2;
@@ -85,13 +85,13 @@ module slec_ingress_rx #(
   // -------------------------------------------------------------------------
   // Engine states
   // -------------------------------------------------------------------------
-  localparam [2:0] E_IDLE = 3'd0;
-  localparam [2:0] E_READ = 3'd1;
-  localparam [2:0] E_CHECK = 3'd2;
-  localparam [2:0] E_START = 3'd3;
-  localparam [2:0] E_FILTER = 3'd4;
-  localparam [2:0] E_WRITE = 3'd5;
-  localparam [2:0] E_DROP = 3'd6;
+  localparam [2:0] ENGINE_IDLE = 3'd0;
+  localparam [2:0] ENGINE_READ = 3'd1;
+  localparam [2:0] ENGINE_CHECK = 3'd2;
+  localparam [2:0] ENGINE_START = 3'd3;
+  localparam [2:0] ENGINE_FILTER = 3'd4;
+  localparam [2:0] ENGINE_WRITE = 3'd5;
+  localparam [2:0] ENGINE_DROP = 3'd6;
 
   localparam [1:0] JOB_FRAME = 2'd0;
   localparam [1:0] JOB_RANGE = 2'd1;
@@ -296,7 +296,7 @@ module slec_ingress_rx #(
   reg  [`SLEC_EV_W-1:0] ev_code_reg;
 
   wire                  hold_in_range = ((hold_tuser_reg >> CH_W) == 0);
-  wire                  engine_idle = (state_reg == E_IDLE);
+  wire                  engine_idle = (state_reg == ENGINE_IDLE);
   wire                  event_free = !ev_valid_reg;
 
   assign engine_take = engine_idle && hold_valid_reg && (hold_in_range || event_free);
@@ -309,9 +309,9 @@ module slec_ingress_rx #(
   wire [ BANK_W-1:0] read_bank = late_take ? late_bank_reg : hold_bank_reg;
 
   // Word fields
-  wire               word_enable = word_reg[W_ENABLE];
-  wire               word_present = word_reg[W_PRESENT];
-  wire [  LAW_W-1:0] word_law = word_reg[W_LAW+:LAW_W];
+  wire               word_enable = word_reg[WORD_ENABLE];
+  wire               word_present = word_reg[WORD_PRESENT];
+  wire [  LAW_W-1:0] word_law = word_reg[WORD_LAW+:LAW_W];
   wire               word_linear = (word_law == `SLEC_LAW_LINEAR);
   wire [        2:0] law_beats = word_linear ? LINEAR_BEATS : G711_BEATS;
   wire               job_malformed = job_bad_reg || (job_count_reg != law_beats);
@@ -331,20 +331,20 @@ module slec_ingress_rx #(
   endgenerate
 
   // Filter
-  wire                hpf_done;
-  wire [ FRAME_W-1:0] hpf_filtered;
-  wire [ LEVEL_W-1:0] hpf_level;
-  wire [SAMPLE_W-1:0] hpf_next_u;
-  wire [   ACC_W-1:0] hpf_next_s;
+  wire                     hpf_done;
+  wire [      FRAME_W-1:0] hpf_filtered;
+  wire [      LEVEL_W-1:0] hpf_level;
+  wire [     SAMPLE_W-1:0] hpf_next_u;
+  wire [ACCUMULATOR_W-1:0] hpf_next_s;
 
   slec_ingress_hpf u_hpf (
       .clk     (clk),
       .rst_n   (rst_n),
-      .start   (state_reg == E_START),
-      .hpf_en  (word_reg[W_HPF]),
+      .start   (state_reg == ENGINE_START),
+      .hpf_en  (word_reg[WORD_HPF]),
       .samples (expanded_reg),
-      .state_u (filter_state_reg[ACC_W+:SAMPLE_W]),
-      .state_s (filter_state_reg[ACC_W-1:0]),
+      .state_u (filter_state_reg[ACCUMULATOR_W+:SAMPLE_W]),
+      .state_s (filter_state_reg[ACCUMULATOR_W-1:0]),
       .done    (hpf_done),
       .filtered(hpf_filtered),
       .level   (hpf_level),
@@ -356,55 +356,55 @@ module slec_ingress_rx #(
                                       !job_state_done_reg && (job_channel == zero_channel);
   // A zero that arrives in the last cycle of a dropped job is written now
   wire drop_zero = job_zero_reg || zero_hit_job;
-  wire               state_write = (((state_reg == E_WRITE) && !job_state_done_reg) ||
-                                      ((state_reg == E_DROP) && drop_zero &&
+  wire               state_write = (((state_reg == ENGINE_WRITE) && !job_state_done_reg) ||
+                                      ((state_reg == ENGINE_DROP) && drop_zero &&
                                        !job_state_done_reg));
-  wire               word_write = (state_reg == E_WRITE) ||
-                                    ((state_reg == E_CHECK) && (job_kind_reg == JOB_LATE) &&
+  wire               word_write = (state_reg == ENGINE_WRITE) ||
+                                    ((state_reg == ENGINE_CHECK) && (job_kind_reg == JOB_LATE) &&
                                      word_enable && !word_present);
-  wire drop_event_push = (state_reg == E_DROP) && drop_event_reg && event_free;
-  wire               drop_finished = (state_reg == E_DROP) &&
+  wire drop_event_push = (state_reg == ENGINE_DROP) && drop_event_reg && event_free;
+  wire               drop_finished = (state_reg == ENGINE_DROP) &&
                                        (!drop_event_reg || event_free) &&
                                        (!drop_zero || job_state_done_reg || state_write);
-  wire write_finished = (state_reg == E_WRITE) && (job_state_done_reg || state_write);
+  wire write_finished = (state_reg == ENGINE_WRITE) && (job_state_done_reg || state_write);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= E_IDLE;
+      state_reg <= ENGINE_IDLE;
     end else begin
       case (state_reg)
-        E_IDLE: begin
+        ENGINE_IDLE: begin
           if (read_take) begin
-            state_reg <= E_READ;
+            state_reg <= ENGINE_READ;
           end
         end
-        E_READ:  state_reg <= E_CHECK;
-        E_CHECK: begin
+        ENGINE_READ: state_reg <= ENGINE_CHECK;
+        ENGINE_CHECK: begin
           if (job_kind_reg == JOB_LATE) begin
-            state_reg <= E_IDLE;
+            state_reg <= ENGINE_IDLE;
           end else if (!word_enable || job_malformed || word_present) begin
-            state_reg <= E_DROP;
+            state_reg <= ENGINE_DROP;
           end else begin
-            state_reg <= E_START;
+            state_reg <= ENGINE_START;
           end
         end
-        E_START: state_reg <= E_FILTER;
-        E_FILTER: begin
+        ENGINE_START: state_reg <= ENGINE_FILTER;
+        ENGINE_FILTER: begin
           if (hpf_done) begin
-            state_reg <= E_WRITE;
+            state_reg <= ENGINE_WRITE;
           end
         end
-        E_WRITE: begin
+        ENGINE_WRITE: begin
           if (write_finished) begin
-            state_reg <= E_IDLE;
+            state_reg <= ENGINE_IDLE;
           end
         end
-        E_DROP: begin
+        ENGINE_DROP: begin
           if (drop_finished) begin
-            state_reg <= E_IDLE;
+            state_reg <= ENGINE_IDLE;
           end
         end
-        default: state_reg <= E_IDLE;
+        default: state_reg <= ENGINE_IDLE;
       endcase
     end
   end
@@ -432,7 +432,7 @@ module slec_ingress_rx #(
           job_state_done_reg <= 1'b1;
         end
       end
-      if (state_reg == E_CHECK) begin
+      if (state_reg == ENGINE_CHECK) begin
         drop_event_reg <= word_enable && (job_kind_reg == JOB_FRAME);
       end else if (drop_event_push) begin
         drop_event_reg <= 1'b0;
@@ -453,7 +453,7 @@ module slec_ingress_rx #(
       job_tuser_reg <= {{(TUSER_W - CH_W) {1'b0}}, late_channel_reg};
       job_bank_reg  <= late_bank_reg;
     end
-    if (state_reg == E_CHECK) begin
+    if (state_reg == ENGINE_CHECK) begin
       expanded_reg  <= word_linear ? job_beats_reg : g711_samples;
       raw_reg       <= word_linear ? job_beats_reg : g711_raw;
       drop_code_reg <= job_malformed ? `SLEC_EV_MALFORMED : `SLEC_EV_OVERFLOW;
@@ -591,7 +591,7 @@ module slec_ingress_rx #(
         {FRAME_W{1'b0}}
       };
       assign frame_word = {
-        raw_reg, word_reg[W_HPF], word_law, word_enable, 1'b0, 1'b1, hpf_level, hpf_filtered
+        raw_reg, word_reg[WORD_HPF], word_law, word_enable, 1'b0, 1'b1, hpf_level, hpf_filtered
       };
     end else begin : g_no_raw
       assign idle_word = {WORD_W{1'b0}};
@@ -599,12 +599,12 @@ module slec_ingress_rx #(
         rxcfg_hpf, rxcfg_law, rxcfg_enable, 1'b0, 1'b0, {LEVEL_W{1'b0}}, {FRAME_W{1'b0}}
       };
       assign frame_word = {
-        word_reg[W_HPF], word_law, word_enable, 1'b0, 1'b1, hpf_level, hpf_filtered
+        word_reg[WORD_HPF], word_law, word_enable, 1'b0, 1'b1, hpf_level, hpf_filtered
       };
     end
   endgenerate
 
-  assign late_word = word_reg | ({{(WORD_W - 1) {1'b0}}, 1'b1} << W_LATE);
+  assign late_word = word_reg | ({{(WORD_W - 1) {1'b0}}, 1'b1} << WORD_LATE);
 
   reg [BANK_W-1:0] rd_bank_d1_reg;
   reg              rd_valid_d1_reg;
@@ -625,7 +625,7 @@ module slec_ingress_rx #(
                                    engine_write_hit ? job_channel : rd_channel;
       wire [WORD_W-1:0] wdata = init_valid ? idle_word :
                                       pass_hit ? pass_word :
-                                      (state_reg == E_WRITE) ? frame_word : late_word;
+                                      (state_reg == ENGINE_WRITE) ? frame_word : late_word;
 
       slec_ram_sp #(
           .WIDTH(WORD_W),
@@ -665,15 +665,15 @@ module slec_ingress_rx #(
     end
   end
 
-  assign rd_z       = rd_word_reg[W_Z+:FRAME_W];
-  assign rd_level   = rd_word_reg[W_LEVEL+:LEVEL_W];
-  assign rd_enable  = rd_word_reg[W_ENABLE];
-  assign rd_present = rd_word_reg[W_PRESENT];
-  assign rd_late    = rd_word_reg[W_LATE];
+  assign rd_z       = rd_word_reg[WORD_Z+:FRAME_W];
+  assign rd_level   = rd_word_reg[WORD_LEVEL+:LEVEL_W];
+  assign rd_enable  = rd_word_reg[WORD_ENABLE];
+  assign rd_present = rd_word_reg[WORD_PRESENT];
+  assign rd_late    = rd_word_reg[WORD_LATE];
 
   generate
     if (HAS_RAW) begin : g_rd_raw
-      assign rd_raw = rd_word_reg[W_RAW+:FRAME_W];
+      assign rd_raw = rd_word_reg[WORD_RAW+:FRAME_W];
     end else begin : g_rd_no_raw
       assign rd_raw = {FRAME_W{1'b0}};
     end

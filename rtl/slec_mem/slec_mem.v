@@ -111,12 +111,12 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
   localparam WORD_W = $clog2(FG_WORDS);
-  localparam FG_AW = CH_W + WORD_W;
-  localparam BG_AW = SL_W + WORD_W - 1;
+  localparam FG_ADDR_W = CH_W + WORD_W;
+  localparam BG_ADDR_W = SL_W + WORD_W - 1;
   localparam HIST_WORDS = NUM_TAPS / `SLEC_FRAME_SAMPLES + 1;
   localparam HIST_SHIFT = $clog2(NUM_TAPS / `SLEC_FRAME_SAMPLES);
   localparam HIST_DEPTH = NUM_CHANNELS * HIST_WORDS;
-  localparam HIST_AW = $clog2(HIST_DEPTH);
+  localparam HIST_ADDR_W = $clog2(HIST_DEPTH);
   localparam FILL_W = $clog2(HIST_WORDS + 1);
   localparam HEAD_W = $clog2(HIST_WORDS);
   localparam FG_W = `SLEC_FG_WORD_W;
@@ -235,11 +235,11 @@ module slec_mem #(
     end
   endfunction
 
-  function [HIST_AW-1:0] hist_base;
+  function [HIST_ADDR_W-1:0] hist_base;
     input [CH_W-1:0] channel;
     begin
-      hist_base = ({{(HIST_AW - CH_W) {1'b0}}, channel} << HIST_SHIFT)
-                + {{(HIST_AW - CH_W) {1'b0}}, channel};
+      hist_base = ({{(HIST_ADDR_W - CH_W) {1'b0}}, channel} << HIST_SHIFT)
+                + {{(HIST_ADDR_W - CH_W) {1'b0}}, channel};
     end
   endfunction
 
@@ -331,23 +331,23 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Copy engine
   // ---------------------------------------------------------------------------
-  wire              copy_fg_ce;
-  wire              copy_fg_we;
-  wire [ FG_AW-1:0] copy_fg_addr;
-  wire [  FG_W-1:0] copy_fg_wdata;
-  wire              copy_park_ce;
-  wire              copy_park_we;
-  wire [ FG_AW-1:0] copy_park_addr;
-  wire [  FG_W-1:0] copy_park_wdata;
-  wire [       1:0] copy_bg_ce;
-  wire              copy_bg_we;
-  wire [ BG_AW-1:0] copy_bg_addr;
-  wire [  BG_W-1:0] copy_bg_wdata;
-  reg  [  FG_W-1:0] fg_rdata_reg;
-  reg  [  FG_W-1:0] park_rdata_reg;
-  reg  [HIST_W-1:0] hist_rdata_reg;
-  reg  [  BG_W-1:0] bg0_rdata_reg;
-  reg  [  BG_W-1:0] bg1_rdata_reg;
+  wire                 copy_fg_ce;
+  wire                 copy_fg_we;
+  wire [FG_ADDR_W-1:0] copy_fg_addr;
+  wire [     FG_W-1:0] copy_fg_wdata;
+  wire                 copy_park_ce;
+  wire                 copy_park_we;
+  wire [FG_ADDR_W-1:0] copy_park_addr;
+  wire [     FG_W-1:0] copy_park_wdata;
+  wire [          1:0] copy_bg_ce;
+  wire                 copy_bg_we;
+  wire [BG_ADDR_W-1:0] copy_bg_addr;
+  wire [     BG_W-1:0] copy_bg_wdata;
+  reg  [     FG_W-1:0] fg_rdata_reg;
+  reg  [     FG_W-1:0] park_rdata_reg;
+  reg  [   HIST_W-1:0] hist_rdata_reg;
+  reg  [     BG_W-1:0] bg0_rdata_reg;
+  reg  [     BG_W-1:0] bg1_rdata_reg;
 
   slec_mem_copy #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -399,17 +399,17 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Readback
   // ---------------------------------------------------------------------------
-  wire               fg_free;
-  wire               park_free;
-  wire               hist_free;
-  wire [        1:0] bg_free;
-  wire               rb_fg_ce;
-  wire               rb_park_ce;
-  wire               rb_hist_ce;
-  wire [        1:0] rb_bg_ce;
-  wire [  FG_AW-1:0] rb_coef_addr;
-  wire [  BG_AW-1:0] rb_bg_addr;
-  wire [HIST_AW-1:0] rb_hist_addr;
+  wire                   fg_free;
+  wire                   park_free;
+  wire                   hist_free;
+  wire [            1:0] bg_free;
+  wire                   rb_fg_ce;
+  wire                   rb_park_ce;
+  wire                   rb_hist_ce;
+  wire [            1:0] rb_bg_ce;
+  wire [  FG_ADDR_W-1:0] rb_coef_addr;
+  wire [  BG_ADDR_W-1:0] rb_bg_addr;
+  wire [HIST_ADDR_W-1:0] rb_hist_addr;
 
   slec_mem_rb #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -420,7 +420,7 @@ module slec_mem #(
       .WORD_W      (WORD_W),
       .HIST_WORDS  (HIST_WORDS),
       .HIST_SHIFT  (HIST_SHIFT),
-      .HIST_AW     (HIST_AW),
+      .HIST_ADDR_W (HIST_ADDR_W),
       .FILL_W      (FILL_W),
       .HEAD_W      (HEAD_W)
   ) u_rb (
@@ -462,11 +462,11 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Foreground memory
   // ---------------------------------------------------------------------------
-  reg              fg_ce;
-  reg              fg_we;
-  reg  [FG_AW-1:0] fg_addr;
-  reg  [ FG_W-1:0] fg_wdata;
-  wire [ FG_W-1:0] fg_rdata;
+  reg                  fg_ce;
+  reg                  fg_we;
+  reg  [FG_ADDR_W-1:0] fg_addr;
+  reg  [     FG_W-1:0] fg_wdata;
+  wire [     FG_W-1:0] fg_rdata;
 
   assign fg_free = !coef_valid1_reg && !copy_fg_ce;
 
@@ -502,10 +502,10 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Park memory
   // ---------------------------------------------------------------------------
-  reg              park_ce;
-  reg              park_we;
-  reg  [FG_AW-1:0] park_addr;
-  wire [ FG_W-1:0] park_rdata;
+  reg                  park_ce;
+  reg                  park_we;
+  reg  [FG_ADDR_W-1:0] park_addr;
+  wire [     FG_W-1:0] park_rdata;
 
   assign park_free = !copy_park_ce;
 
@@ -536,10 +536,10 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // History memory
   // ---------------------------------------------------------------------------
-  reg                hist_ce;
-  reg                hist_we;
-  reg  [HIST_AW-1:0] hist_addr;
-  wire [ HIST_W-1:0] hist_rdata;
+  reg                    hist_ce;
+  reg                    hist_we;
+  reg  [HIST_ADDR_W-1:0] hist_addr;
+  wire [     HIST_W-1:0] hist_rdata;
 
   assign hist_free = !fg_hist_valid1_reg && !hist_wr_valid1_reg && !bg_hist_valid1_reg;
 
@@ -549,14 +549,14 @@ module slec_mem #(
     hist_addr = rb_hist_addr;
     if (fg_hist_valid1_reg) begin
       hist_addr = hist_base(fg_hist_channel1_reg) +
-          {{(HIST_AW - HEAD_W) {1'b0}}, fg_hist_word1_reg};
+          {{(HIST_ADDR_W - HEAD_W) {1'b0}}, fg_hist_word1_reg};
     end else if (hist_wr_valid1_reg) begin
       hist_we = 1'b1;
       hist_addr = hist_base(hist_wr_channel1_reg) +
-          {{(HIST_AW - HEAD_W) {1'b0}}, hist_wr_word1_reg};
+          {{(HIST_ADDR_W - HEAD_W) {1'b0}}, hist_wr_word1_reg};
     end else if (bg_hist_valid1_reg) begin
       hist_addr = hist_base(bg_hist_channel1_reg) +
-          {{(HIST_AW - HEAD_W) {1'b0}}, bg_hist_word1_reg};
+          {{(HIST_ADDR_W - HEAD_W) {1'b0}}, bg_hist_word1_reg};
     end else if (!rb_hist_ce) begin
       hist_ce = 1'b0;
     end
@@ -579,21 +579,21 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   // Both banks' controls side by side, for the bound checker.
-  wire [        1:0] bg_ce;
-  wire [        1:0] bg_we;
-  wire [2*BG_AW-1:0] bg_addr;
+  wire [            1:0] bg_ce;
+  wire [            1:0] bg_we;
+  wire [2*BG_ADDR_W-1:0] bg_addr;
   // verilator lint_on UNUSEDSIGNAL
-  wire [ 2*BG_W-1:0] bg_rdata;
+  wire [     2*BG_W-1:0] bg_rdata;
 
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bg_bank
-      wire             read_hit = bg_rd_valid1_reg && (bg_rd_word1_reg[0] == b);
-      wire             write_hit = bg_wr_valid1_reg && (bg_wr_word1_reg[0] == b);
-      reg              bank_ce;
-      reg              bank_we;
-      reg  [BG_AW-1:0] bank_addr;
-      reg  [ BG_W-1:0] bank_wdata;
+      wire                 read_hit = bg_rd_valid1_reg && (bg_rd_word1_reg[0] == b);
+      wire                 write_hit = bg_wr_valid1_reg && (bg_wr_word1_reg[0] == b);
+      reg                  bank_ce;
+      reg                  bank_we;
+      reg  [BG_ADDR_W-1:0] bank_addr;
+      reg  [     BG_W-1:0] bank_wdata;
 
       assign bg_free[b] = !read_hit && !write_hit && !copy_bg_ce[b];
 
@@ -616,9 +616,9 @@ module slec_mem #(
         end
       end
 
-      assign bg_ce[b]                = bank_ce;
-      assign bg_we[b]                = bank_we;
-      assign bg_addr[b*BG_AW+:BG_AW] = bank_addr;
+      assign bg_ce[b]                        = bank_ce;
+      assign bg_we[b]                        = bank_we;
+      assign bg_addr[b*BG_ADDR_W+:BG_ADDR_W] = bank_addr;
 
       slec_ram_sp #(
           .WIDTH(BG_W),

@@ -64,8 +64,8 @@ module slec_mem_copy #(
   // ---------------------------------------------------------------------------
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
   localparam FIFO_DEPTH = 4;
-  localparam FIFO_AW = 2;
-  localparam CMD_W = `SLEC_COPY_W + CH_W + SL_W + `SLEC_TAIL_W;
+  localparam FIFO_ADDR_W = 2;
+  localparam COMMAND_W = `SLEC_COPY_W + CH_W + SL_W + `SLEC_TAIL_W;
   localparam COUNT_W = `SLEC_TAIL_W + 2;
   localparam LANES = `SLEC_WORD_TAPS;
   localparam FG_BITS = `SLEC_FG_COEF_W;
@@ -85,37 +85,37 @@ module slec_mem_copy #(
   // ---------------------------------------------------------------------------
   // Command queue
   // ---------------------------------------------------------------------------
-  reg  [  CMD_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
-  reg  [FIFO_AW-1:0] fifo_rd_reg;
-  reg  [FIFO_AW-1:0] fifo_wr_reg;
-  reg  [  FIFO_AW:0] fifo_count_reg;
-  wire               fifo_push;
-  wire               fifo_pop;
-  wire [  CMD_W-1:0] fifo_head;
+  reg  [  COMMAND_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
+  reg  [FIFO_ADDR_W-1:0] fifo_read_reg;
+  reg  [FIFO_ADDR_W-1:0] fifo_write_reg;
+  reg  [  FIFO_ADDR_W:0] fifo_count_reg;
+  wire                   fifo_push;
+  wire                   fifo_pop;
+  wire [  COMMAND_W-1:0] fifo_head;
 
   assign copy_cmd_ready = accept_enable && (fifo_count_reg != FIFO_DEPTH);
   assign fifo_push      = copy_cmd_valid && copy_cmd_ready;
-  assign fifo_head      = fifo_mem[fifo_rd_reg];
+  assign fifo_head      = fifo_mem[fifo_read_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fifo_rd_reg    <= {FIFO_AW{1'b0}};
-      fifo_wr_reg    <= {FIFO_AW{1'b0}};
-      fifo_count_reg <= {(FIFO_AW + 1) {1'b0}};
+      fifo_read_reg  <= {FIFO_ADDR_W{1'b0}};
+      fifo_write_reg <= {FIFO_ADDR_W{1'b0}};
+      fifo_count_reg <= {(FIFO_ADDR_W + 1) {1'b0}};
     end else begin
       if (fifo_push) begin
-        fifo_wr_reg <= fifo_wr_reg + 1'b1;
+        fifo_write_reg <= fifo_write_reg + 1'b1;
       end
       if (fifo_pop) begin
-        fifo_rd_reg <= fifo_rd_reg + 1'b1;
+        fifo_read_reg <= fifo_read_reg + 1'b1;
       end
-      fifo_count_reg <= fifo_count_reg + {{FIFO_AW{1'b0}}, fifo_push} - {{FIFO_AW{1'b0}}, fifo_pop};
+      fifo_count_reg <= fifo_count_reg + {{FIFO_ADDR_W{1'b0}}, fifo_push} - {{FIFO_ADDR_W{1'b0}}, fifo_pop};
     end
   end
 
   always @(posedge clk) begin
     if (fifo_push) begin
-      fifo_mem[fifo_wr_reg] <= {copy_cmd_kind, copy_cmd_channel, copy_cmd_slot, copy_cmd_tail};
+      fifo_mem[fifo_write_reg] <= {copy_cmd_kind, copy_cmd_channel, copy_cmd_slot, copy_cmd_tail};
     end
   end
 
@@ -125,7 +125,7 @@ module slec_mem_copy #(
   // A command that reverses the direction of the previous one (to or from the
   // background) waits for the previous writes to drain, so that it reads
   // what they wrote and sees the flags they set.
-  wire [`SLEC_COPY_W-1:0] head_kind = fifo_head[CMD_W-1-:`SLEC_COPY_W];
+  wire [`SLEC_COPY_W-1:0] head_kind = fifo_head[COMMAND_W-1-:`SLEC_COPY_W];
   wire [        CH_W-1:0] head_channel = fifo_head[SL_W+`SLEC_TAIL_W+:CH_W];
   wire [        SL_W-1:0] head_slot = fifo_head[`SLEC_TAIL_W+:SL_W];
   wire [`SLEC_TAIL_W-1:0] head_tail = fifo_head[`SLEC_TAIL_W-1:0];

@@ -96,7 +96,7 @@ module slec_sched_alloc #(
   localparam COPY_W = `SLEC_COPY_W + CH_W + SL_W + `SLEC_TAIL_W;
   localparam STAT_W = CH_W + 34;
   localparam QUEUE_DEPTH = 4;
-  localparam QUEUE_CNT_W = 3;
+  localparam QUEUE_COUNT_W = 3;
 
   // ---------------------------------------------------------------------------
   // Interconnect
@@ -118,19 +118,19 @@ module slec_sched_alloc #(
   wire [              CH_W-1:0] pointer;
   wire [                  15:0] frame_now;
 
-  wire [        NUM_GROUPS-1:0] res_valid;
-  wire [NUM_GROUPS*LEVEL_W-1:0] res_level;
-  wire [  NUM_GROUPS*VAL_W-1:0] res_count;
-  wire [NUM_GROUPS*LEVEL_W-1:0] gen_level;
-  wire [  NUM_GROUPS*VAL_W-1:0] gen_count;
+  wire [        NUM_GROUPS-1:0] reserved_valid;
+  wire [NUM_GROUPS*LEVEL_W-1:0] reserved_level;
+  wire [  NUM_GROUPS*VAL_W-1:0] reserved_count;
+  wire [NUM_GROUPS*LEVEL_W-1:0] general_level;
+  wire [  NUM_GROUPS*VAL_W-1:0] general_count;
   wire                          cut_valid;
   wire [           LEVEL_W-1:0] cut_level;
   wire [             VAL_W-1:0] cut_count;
 
   wire                          hist_clear;
-  wire                          cand_valid;
-  wire [           GROUP_W-1:0] cand_group;
-  wire [           LEVEL_W-1:0] cand_level;
+  wire                          candidate_valid;
+  wire [           GROUP_W-1:0] candidate_group;
+  wire [           LEVEL_W-1:0] candidate_level;
   wire                          req_valid;
   wire [           GROUP_W-1:0] req_group;
   wire                          hold_valid;
@@ -163,10 +163,10 @@ module slec_sched_alloc #(
   wire                          stat_push_state_valid;
   wire [                  15:0] stat_push_state;
 
-  wire [       QUEUE_CNT_W-1:0] copy_count;
-  wire [       QUEUE_CNT_W-1:0] stat_count;
-  wire                          copy_full = (copy_count == QUEUE_DEPTH[QUEUE_CNT_W-1:0]);
-  wire                          stat_full = (stat_count == QUEUE_DEPTH[QUEUE_CNT_W-1:0]);
+  wire [     QUEUE_COUNT_W-1:0] copy_count;
+  wire [     QUEUE_COUNT_W-1:0] stat_count;
+  wire                          copy_full = (copy_count == QUEUE_DEPTH[QUEUE_COUNT_W-1:0]);
+  wire                          stat_full = (stat_count == QUEUE_DEPTH[QUEUE_COUNT_W-1:0]);
 
   // ---------------------------------------------------------------------------
   // Class update arbiter
@@ -226,7 +226,7 @@ module slec_sched_alloc #(
       .xfer_done_in      (xfer_done_in),
       .xfer_push         (xfer_push),
       .copy_full         (copy_full),
-      .copy_empty        (copy_count == {QUEUE_CNT_W{1'b0}}),
+      .copy_empty        (copy_count == {QUEUE_COUNT_W{1'b0}}),
       .copy_accept       (copy_cmd_valid && copy_cmd_ready),
       .copy_done         (copy_done),
       .cls_open          (cls_open),
@@ -282,11 +282,11 @@ module slec_sched_alloc #(
       .pointer              (pointer),
       .frame_now            (frame_now),
       .pass_done            (pass_done),
-      .res_valid            (res_valid),
-      .res_level            (res_level),
-      .res_count            (res_count),
-      .gen_level            (gen_level),
-      .gen_count            (gen_count),
+      .reserved_valid       (reserved_valid),
+      .reserved_level       (reserved_level),
+      .reserved_count       (reserved_count),
+      .general_level        (general_level),
+      .general_count        (general_count),
       .cut_valid            (cut_valid),
       .cut_level            (cut_level),
       .cut_count            (cut_count),
@@ -299,9 +299,9 @@ module slec_sched_alloc #(
       .free_push_valid      (pass_free_push_valid),
       .free_push_slot       (pass_free_push_slot),
       .hist_clear           (hist_clear),
-      .cand_valid           (cand_valid),
-      .cand_group           (cand_group),
-      .cand_level           (cand_level),
+      .candidate_valid      (candidate_valid),
+      .candidate_group      (candidate_group),
+      .candidate_level      (candidate_level),
       .req_valid            (req_valid),
       .req_group            (req_group),
       .hold_valid           (hold_valid),
@@ -348,29 +348,29 @@ module slec_sched_alloc #(
       .VAL_W       (VAL_W),
       .LEVEL_W     (LEVEL_W)
   ) u_thresh (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (hist_clear),
-      .cand_valid  (cand_valid),
-      .cand_group  (cand_group),
-      .cand_level  (cand_level),
-      .req_valid   (req_valid),
-      .req_group   (req_group),
-      .hold_valid  (hold_valid),
-      .hold_group  (hold_group),
-      .start       (thresh_start),
-      .quantum_mode(thresh_mode),
-      .reserve     (reserve),
-      .free_count  (free_count),
-      .done        (thresh_done),
-      .res_valid   (res_valid),
-      .res_level   (res_level),
-      .res_count   (res_count),
-      .gen_level   (gen_level),
-      .gen_count   (gen_count),
-      .cut_valid   (cut_valid),
-      .cut_level   (cut_level),
-      .cut_count   (cut_count)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (hist_clear),
+      .candidate_valid(candidate_valid),
+      .candidate_group(candidate_group),
+      .candidate_level(candidate_level),
+      .req_valid      (req_valid),
+      .req_group      (req_group),
+      .hold_valid     (hold_valid),
+      .hold_group     (hold_group),
+      .start          (thresh_start),
+      .quantum_mode   (thresh_mode),
+      .reserve        (reserve),
+      .free_count     (free_count),
+      .done           (thresh_done),
+      .reserved_valid (reserved_valid),
+      .reserved_level (reserved_level),
+      .reserved_count (reserved_count),
+      .general_level  (general_level),
+      .general_count  (general_count),
+      .cut_valid      (cut_valid),
+      .cut_level      (cut_level),
+      .cut_count      (cut_count)
   );
 
   // ---------------------------------------------------------------------------

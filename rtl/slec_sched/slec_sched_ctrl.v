@@ -54,18 +54,18 @@ module slec_sched_ctrl #(
   localparam [2:0] PASS_SCAN = 3'd3;
   localparam [2:0] PASS_GRANT_F = 3'd4;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_XFER = 4'd1;
-  localparam [3:0] ST_HIST = 4'd2;
-  localparam [3:0] ST_THRESH_Q = 4'd3;
-  localparam [3:0] ST_RELEASE = 4'd4;
-  localparam [3:0] ST_GRANT_Q = 4'd5;
-  localparam [3:0] ST_SCAN = 4'd6;
-  localparam [3:0] ST_THRESH_F = 4'd7;
-  localparam [3:0] ST_GRANT_F = 4'd8;
-  localparam [3:0] ST_DRAIN = 4'd9;
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_XFER = 4'd1;
+  localparam [3:0] STATE_HIST = 4'd2;
+  localparam [3:0] STATE_THRESH_Q = 4'd3;
+  localparam [3:0] STATE_RELEASE = 4'd4;
+  localparam [3:0] STATE_GRANT_Q = 4'd5;
+  localparam [3:0] STATE_SCAN = 4'd6;
+  localparam [3:0] STATE_THRESH_F = 4'd7;
+  localparam [3:0] STATE_GRANT_F = 4'd8;
+  localparam [3:0] STATE_DRAIN = 4'd9;
 
-  localparam OUT_W = CH_W + 2;
+  localparam OUTSTANDING_W = CH_W + 2;
 
   reg [3:0] state_reg;
   reg quantum_reg;
@@ -79,9 +79,9 @@ module slec_sched_ctrl #(
   reg [CH_W-1:0] pointer_reg;
   reg [15:0] frame_reg;
   reg [NUM_GROUPS*9-1:0] reserve_reg;
-  reg [OUT_W-1:0] outstanding_reg;
+  reg [OUTSTANDING_W-1:0] outstanding_reg;
 
-  wire xfer_done_now = xfer_done_in && ((state_reg != ST_IDLE) || seq_boundary_start);
+  wire xfer_done_now = xfer_done_in && ((state_reg != STATE_IDLE) || seq_boundary_start);
   wire xfer_seen = xfer_seen_reg || xfer_done_now;
 
   // ---------------------------------------------------------------------------
@@ -89,7 +89,7 @@ module slec_sched_ctrl #(
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg        <= ST_IDLE;
+      state_reg        <= STATE_IDLE;
       quantum_reg      <= 1'b0;
       xfer_seen_reg    <= 1'b0;
       cls_open_reg     <= 1'b0;
@@ -112,17 +112,17 @@ module slec_sched_ctrl #(
       end
 
       case (state_reg)
-        ST_IDLE: begin
+        STATE_IDLE: begin
           if (seq_boundary_start) begin
             quantum_reg <= seq_quantum_end;
             reserve_reg <= group_reserve;
             frame_reg   <= frame_reg + 1'b1;
-            state_reg   <= ST_XFER;
+            state_reg   <= STATE_XFER;
           end
         end
 
         // Transfers first, then every class input drains
-        ST_XFER: begin
+        STATE_XFER: begin
           if (xfer_seen && !cls_pending) begin
             cls_open_reg <= 1'b0;
           end
@@ -130,82 +130,82 @@ module slec_sched_ctrl #(
             pass_start_reg <= 1'b1;
             if (quantum_reg) begin
               pass_kind_reg <= PASS_HIST;
-              state_reg     <= ST_HIST;
+              state_reg     <= STATE_HIST;
             end else begin
               pass_kind_reg <= PASS_SCAN;
-              state_reg     <= ST_SCAN;
+              state_reg     <= STATE_SCAN;
             end
           end
         end
 
-        ST_HIST: begin
+        STATE_HIST: begin
           if (pass_done) begin
             thresh_start_reg <= 1'b1;
             thresh_mode_reg  <= 1'b1;
-            state_reg        <= ST_THRESH_Q;
+            state_reg        <= STATE_THRESH_Q;
           end
         end
 
-        ST_THRESH_Q: begin
+        STATE_THRESH_Q: begin
           if (thresh_done) begin
             pass_start_reg <= 1'b1;
             pass_kind_reg  <= PASS_RELEASE;
-            state_reg      <= ST_RELEASE;
+            state_reg      <= STATE_RELEASE;
           end
         end
 
-        ST_RELEASE: begin
+        STATE_RELEASE: begin
           if (pass_done) begin
             pass_start_reg <= 1'b1;
             pass_kind_reg  <= PASS_GRANT_Q;
-            state_reg      <= ST_GRANT_Q;
+            state_reg      <= STATE_GRANT_Q;
           end
         end
 
-        ST_GRANT_Q: begin
+        STATE_GRANT_Q: begin
           if (pass_done) begin
             pass_start_reg <= 1'b1;
             pass_kind_reg  <= PASS_SCAN;
-            state_reg      <= ST_SCAN;
+            state_reg      <= STATE_SCAN;
           end
         end
 
-        ST_SCAN: begin
+        STATE_SCAN: begin
           if (pass_done) begin
             thresh_start_reg <= 1'b1;
             thresh_mode_reg  <= 1'b0;
-            state_reg        <= ST_THRESH_F;
+            state_reg        <= STATE_THRESH_F;
           end
         end
 
-        ST_THRESH_F: begin
+        STATE_THRESH_F: begin
           if (thresh_done) begin
             pass_start_reg <= 1'b1;
             pass_kind_reg  <= PASS_GRANT_F;
-            state_reg      <= ST_GRANT_F;
+            state_reg      <= STATE_GRANT_F;
           end
         end
 
-        ST_GRANT_F: begin
+        STATE_GRANT_F: begin
           if (pass_done) begin
-            state_reg <= ST_DRAIN;
+            state_reg <= STATE_DRAIN;
           end
         end
 
-        ST_DRAIN: begin
-          if (copy_empty && (outstanding_reg == {OUT_W{1'b0}})) begin
+        STATE_DRAIN: begin
+          if (copy_empty && (outstanding_reg == {OUTSTANDING_W{1'b0}})) begin
             done_reg      <= 1'b1;
             xfer_seen_reg <= 1'b0;
-            state_reg     <= ST_IDLE;
+            state_reg     <= STATE_IDLE;
           end
         end
 
-        default: state_reg <= ST_IDLE;
+        default: state_reg <= STATE_IDLE;
       endcase
 
       // The last pick of the release pass lands with its pass_done, so the
       // tie pointer moves one cycle later, before the grant pass reads it.
-      if (state_reg == ST_GRANT_Q && pass_start_reg) begin
+      if (state_reg == STATE_GRANT_Q && pass_start_reg) begin
         pointer_reg <= cut_last_valid ? cut_last_channel + 1'b1 : pointer_reg + 1'b1;
       end
     end
@@ -216,15 +216,15 @@ module slec_sched_ctrl #(
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      outstanding_reg <= {OUT_W{1'b0}};
+      outstanding_reg <= {OUTSTANDING_W{1'b0}};
     end else begin
-      outstanding_reg <= outstanding_reg + {{(OUT_W - 1) {1'b0}}, copy_accept} -
-          {{(OUT_W - 1) {1'b0}}, copy_done};
+      outstanding_reg <= outstanding_reg + {{(OUTSTANDING_W - 1) {1'b0}}, copy_accept} -
+          {{(OUTSTANDING_W - 1) {1'b0}}, copy_done};
     end
   end
 
   assign reserve        = reserve_reg;
-  assign xfer_req_ready = (state_reg == ST_XFER) && !copy_full;
+  assign xfer_req_ready = (state_reg == STATE_XFER) && !copy_full;
   assign xfer_push      = xfer_req_valid && xfer_req_ready;
   assign cls_open       = cls_open_reg;
   assign pass_start     = pass_start_reg;

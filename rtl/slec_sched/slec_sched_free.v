@@ -23,7 +23,7 @@ module slec_sched_free #(
   // must be at least 4.
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_PTR_W = 2;
-  localparam CNT_W = SL_W + 1;
+  localparam COUNT_W = SL_W + 1;
 
   // ---------------------------------------------------------------------------
   // RAM part
@@ -32,11 +32,11 @@ module slec_sched_free #(
   reg [SL_W-1:0] rd_ptr_reg;
   reg [SL_W:0] ram_count_reg;
   reg rd_pending_reg;
-  reg [CNT_W-1:0] queue_count_reg;
+  reg [COUNT_W-1:0] queue_count_reg;
   wire [SL_W-1:0] ram_rdata;
 
   // A push owns the port, so the prefetch waits for a cycle without one
-  wire queue_room = (queue_count_reg + {{SL_W{1'b0}}, rd_pending_reg}) < QUEUE_DEPTH[CNT_W-1:0];
+  wire queue_room = (queue_count_reg + {{SL_W{1'b0}}, rd_pending_reg}) < QUEUE_DEPTH[COUNT_W-1:0];
   wire fetch = !push_valid && (ram_count_reg != {(SL_W + 1) {1'b0}}) && queue_room;
 
   slec_ram_sp #(
@@ -72,17 +72,17 @@ module slec_sched_free #(
   // ---------------------------------------------------------------------------
   // Head queue
   // ---------------------------------------------------------------------------
-  reg  [       SL_W-1:0] queue_reg                                             [0:QUEUE_DEPTH-1];
+  reg  [       SL_W-1:0] queue_reg                                               [0:QUEUE_DEPTH-1];
   reg  [QUEUE_PTR_W-1:0] queue_wr_reg;
   reg  [QUEUE_PTR_W-1:0] queue_rd_reg;
 
-  wire                   queue_pop = pop && (queue_count_reg != {CNT_W{1'b0}});
+  wire                   queue_pop = pop && (queue_count_reg != {COUNT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
       queue_wr_reg    <= {QUEUE_PTR_W{1'b0}};
       queue_rd_reg    <= {QUEUE_PTR_W{1'b0}};
-      queue_count_reg <= {CNT_W{1'b0}};
+      queue_count_reg <= {COUNT_W{1'b0}};
     end else begin
       if (rd_pending_reg) begin
         queue_wr_reg <= queue_wr_reg + 1'b1;
@@ -101,7 +101,7 @@ module slec_sched_free #(
     end
   end
 
-  assign head_valid = (queue_count_reg != {CNT_W{1'b0}});
+  assign head_valid = (queue_count_reg != {COUNT_W{1'b0}});
   assign head_slot  = queue_reg[queue_rd_reg];
   assign free_count = ram_count_reg + {{SL_W{1'b0}}, rd_pending_reg} + queue_count_reg;
 

@@ -46,11 +46,11 @@ module slec_sched_pass #(
     input  wire [    15:0] frame_now,
     output wire            pass_done,
 
-    input wire [        NUM_GROUPS-1:0] res_valid,
-    input wire [NUM_GROUPS*LEVEL_W-1:0] res_level,
-    input wire [  NUM_GROUPS*VAL_W-1:0] res_count,
-    input wire [NUM_GROUPS*LEVEL_W-1:0] gen_level,
-    input wire [  NUM_GROUPS*VAL_W-1:0] gen_count,
+    input wire [        NUM_GROUPS-1:0] reserved_valid,
+    input wire [NUM_GROUPS*LEVEL_W-1:0] reserved_level,
+    input wire [  NUM_GROUPS*VAL_W-1:0] reserved_count,
+    input wire [NUM_GROUPS*LEVEL_W-1:0] general_level,
+    input wire [  NUM_GROUPS*VAL_W-1:0] general_count,
     input wire                          cut_valid,
     input wire [           LEVEL_W-1:0] cut_level,
     input wire [             VAL_W-1:0] cut_count,
@@ -66,9 +66,9 @@ module slec_sched_pass #(
     output wire [SL_W-1:0] free_push_slot,
 
     output wire               hist_clear,
-    output wire               cand_valid,
-    output wire [GROUP_W-1:0] cand_group,
-    output wire [LEVEL_W-1:0] cand_level,
+    output wire               candidate_valid,
+    output wire [GROUP_W-1:0] candidate_group,
+    output wire [LEVEL_W-1:0] candidate_level,
     output wire               req_valid,
     output wire [GROUP_W-1:0] req_group,
     output wire               hold_valid,
@@ -118,30 +118,30 @@ module slec_sched_pass #(
 
   localparam [1:0] OP_PASS = 2'd0;
   localparam [1:0] OP_APPLY = 2'd1;
-  localparam [1:0] OP_CLS = 2'd2;
+  localparam [1:0] OP_CLASS = 2'd2;
 
   // ---------------------------------------------------------------------------
   // Entry fields
   // ---------------------------------------------------------------------------
-  localparam F_ENABLE = 0;
-  localparam F_BYPASS = 1;
-  localparam F_INHIBIT = 2;
-  localparam F_GROUP = 3;
-  localparam F_TAIL = 6;
-  localparam F_STICKY = 11;
-  localparam F_ERLE = 12;
-  localparam F_TONE_OFF = 13;
-  localparam F_ACT_CUR = 14;
-  localparam F_ACT_PREV = 15;
-  localparam F_HOLD = 16;
-  localparam F_HELD_FULL = 17;
-  localparam F_WIN = 18;
-  localparam F_AGE = 19;
-  localparam F_GRANT_GROUP = 21;
-  localparam F_REP_CLASS = 24;
-  localparam F_STAMP = 26;
-  localparam F_SLOT = 42;
-  localparam ENTRY_W = F_SLOT + SL_W;
+  localparam FIELD_ENABLE = 0;
+  localparam FIELD_BYPASS = 1;
+  localparam FIELD_INHIBIT = 2;
+  localparam FIELD_GROUP = 3;
+  localparam FIELD_TAIL = 6;
+  localparam FIELD_STICKY = 11;
+  localparam FIELD_ERLE = 12;
+  localparam FIELD_TONE_OFF = 13;
+  localparam FIELD_ACT_CUR = 14;
+  localparam FIELD_ACT_PREV = 15;
+  localparam FIELD_HOLD = 16;
+  localparam FIELD_HELD_FULL = 17;
+  localparam FIELD_WIN = 18;
+  localparam FIELD_AGE = 19;
+  localparam FIELD_GRANT_GROUP = 21;
+  localparam FIELD_REP_CLASS = 24;
+  localparam FIELD_STAMP = 26;
+  localparam FIELD_SLOT = 42;
+  localparam ENTRY_W = FIELD_SLOT + SL_W;
   localparam BANK_DEPTH = NUM_CHANNELS / 2;
   localparam BANK_W = CH_W - 1;
 
@@ -214,7 +214,7 @@ module slec_sched_pass #(
         apply_cfg[`SLEC_CFG_ENABLE]
       };
     end else if (cls_take) begin
-      s0_op = OP_CLS;
+      s0_op = OP_CLASS;
       s0_channel = cls_channel;
       s0_payload = {{(PAYLOAD_W - 4) {1'b0}}, cls_active, cls_urgent, cls_source};
     end else begin
@@ -291,39 +291,39 @@ module slec_sched_pass #(
   // ---------------------------------------------------------------------------
   // Stage 2: class and rank
   // ---------------------------------------------------------------------------
-  wire e2_hold = s2_entry_reg[F_HOLD];
-  wire [1:0] e2_age = s2_entry_reg[F_AGE+:2];
-  wire [GROUP_W-1:0] e2_group = s2_entry_reg[F_GROUP+:GROUP_W];
+  wire s2_entry_hold = s2_entry_reg[FIELD_HOLD];
+  wire [1:0] s2_entry_age = s2_entry_reg[FIELD_AGE+:2];
+  wire [GROUP_W-1:0] s2_entry_group = s2_entry_reg[FIELD_GROUP+:GROUP_W];
   wire quantum_pass = (kind_reg == PASS_HIST) || (kind_reg == PASS_RELEASE);
 
-  wire e2_active = s2_entry_reg[F_ACT_CUR] || (s2_entry_reg[F_ACT_PREV] && !quantum_pass);
-  wire e2_sticky = s2_entry_reg[F_STICKY] &&
-      !(quantum_pass && e2_hold && s2_entry_reg[F_HELD_FULL]);
-  wire e2_request = s2_entry_reg[F_ENABLE] && !s2_entry_reg[F_BYPASS] &&
-      !s2_entry_reg[F_INHIBIT] && !s2_entry_reg[F_TONE_OFF] && e2_active;
-  wire e2_urgent = e2_sticky || s2_entry_reg[F_ERLE];
+  wire s2_entry_active = s2_entry_reg[FIELD_ACT_CUR] || (s2_entry_reg[FIELD_ACT_PREV] && !quantum_pass);
+  wire s2_entry_sticky = s2_entry_reg[FIELD_STICKY] &&
+      !(quantum_pass && s2_entry_hold && s2_entry_reg[FIELD_HELD_FULL]);
+  wire s2_entry_request = s2_entry_reg[FIELD_ENABLE] && !s2_entry_reg[FIELD_BYPASS] &&
+      !s2_entry_reg[FIELD_INHIBIT] && !s2_entry_reg[FIELD_TONE_OFF] && s2_entry_active;
+  wire s2_entry_urgent = s2_entry_sticky || s2_entry_reg[FIELD_ERLE];
 
-  reg [`SLEC_CLASS_W-1:0] e2_class;
-  reg [LEVEL_W-1:0] e2_level;
+  reg [`SLEC_CLASS_W-1:0] s2_entry_class;
+  reg [LEVEL_W-1:0] s2_entry_level;
 
   always @(*) begin
-    if (!e2_request) begin
-      e2_class = `SLEC_CLASS_IDLE;
-    end else if (e2_urgent) begin
-      e2_class = `SLEC_CLASS_URGENT;
+    if (!s2_entry_request) begin
+      s2_entry_class = `SLEC_CLASS_IDLE;
+    end else if (s2_entry_urgent) begin
+      s2_entry_class = `SLEC_CLASS_URGENT;
     end else begin
-      e2_class = `SLEC_CLASS_TRACKING;
+      s2_entry_class = `SLEC_CLASS_TRACKING;
     end
-    if (e2_urgent) begin
-      e2_level = e2_hold ? LEVEL_URGENT_HOLD : LEVEL_URGENT_NEW - {2'b00, e2_age};
+    if (s2_entry_urgent) begin
+      s2_entry_level = s2_entry_hold ? LEVEL_URGENT_HOLD : LEVEL_URGENT_NEW - {2'b00, s2_entry_age};
     end else begin
-      e2_level = e2_hold ? LEVEL_TRACK_HOLD : LEVEL_TRACK_NEW - {2'b00, e2_age};
+      s2_entry_level = s2_entry_hold ? LEVEL_TRACK_HOLD : LEVEL_TRACK_NEW - {2'b00, s2_entry_age};
     end
   end
 
-  wire                     e2_candidate = e2_request && (quantum_pass || !e2_hold);
-  wire [      LEVEL_W-1:0] e2_res_level = res_level[e2_group*LEVEL_W+:LEVEL_W];
-  wire [      LEVEL_W-1:0] e2_gen_level = gen_level[e2_group*LEVEL_W+:LEVEL_W];
+  wire                     e2_candidate = s2_entry_request && (quantum_pass || !s2_entry_hold);
+  wire [      LEVEL_W-1:0] e2_res_level = reserved_level[s2_entry_group*LEVEL_W+:LEVEL_W];
+  wire [      LEVEL_W-1:0] e2_gen_level = general_level[s2_entry_group*LEVEL_W+:LEVEL_W];
 
   reg                      s3_request_reg;
   reg                      s3_sticky_reg;
@@ -341,17 +341,17 @@ module slec_sched_pass #(
   always @(posedge clk) begin
     if (advance) begin
       s3_entry_reg     <= s2_entry_reg;
-      s3_request_reg   <= e2_request;
-      s3_sticky_reg    <= e2_sticky;
+      s3_request_reg   <= s2_entry_request;
+      s3_sticky_reg    <= s2_entry_sticky;
       s3_candidate_reg <= e2_candidate;
-      s3_class_reg     <= e2_class;
-      s3_level_reg     <= e2_level;
-      s3_res_valid_reg <= res_valid[e2_group];
-      s3_res_below_reg <= e2_level < e2_res_level;
-      s3_res_at_reg    <= e2_level == e2_res_level;
-      s3_gen_below_reg <= e2_level < e2_gen_level;
-      s3_gen_at_reg    <= e2_level == e2_gen_level;
-      s3_cut_at_reg    <= cut_valid && (e2_level == cut_level);
+      s3_class_reg     <= s2_entry_class;
+      s3_level_reg     <= s2_entry_level;
+      s3_res_valid_reg <= reserved_valid[s2_entry_group];
+      s3_res_below_reg <= s2_entry_level < e2_res_level;
+      s3_res_at_reg    <= s2_entry_level == e2_res_level;
+      s3_gen_below_reg <= s2_entry_level < e2_gen_level;
+      s3_gen_at_reg    <= s2_entry_level == e2_gen_level;
+      s3_cut_at_reg    <= cut_valid && (s2_entry_level == cut_level);
     end
   end
 
@@ -364,7 +364,7 @@ module slec_sched_pass #(
   reg cut_seen_reg;
   reg [CH_W-1:0] cut_channel_reg;
 
-  wire [GROUP_W-1:0] e3_group = s3_entry_reg[F_GROUP+:GROUP_W];
+  wire [GROUP_W-1:0] e3_group = s3_entry_reg[FIELD_GROUP+:GROUP_W];
   wire res_open = res_left_reg[e3_group] != {VAL_W{1'b0}};
   wire gen_open = gen_left_reg[e3_group] != {VAL_W{1'b0}};
   wire cut_open = cut_left_reg != {VAL_W{1'b0}};
@@ -392,8 +392,8 @@ module slec_sched_pass #(
   always @(posedge clk) begin
     if (pass_start) begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        res_left_reg[g] <= res_count[g*VAL_W+:VAL_W];
-        gen_left_reg[g] <= gen_count[g*VAL_W+:VAL_W];
+        res_left_reg[g] <= reserved_count[g*VAL_W+:VAL_W];
+        gen_left_reg[g] <= general_count[g*VAL_W+:VAL_W];
       end
       cut_left_reg <= cut_count;
     end else if (count_step) begin
@@ -413,12 +413,12 @@ module slec_sched_pass #(
   // ---------------------------------------------------------------------------
   // Stage 3: entry update and events
   // ---------------------------------------------------------------------------
-  wire                       e3_hold = s3_entry_reg[F_HOLD];
-  wire [           SL_W-1:0] e3_slot = s3_entry_reg[F_SLOT+:SL_W];
-  wire [               15:0] e3_stamp = s3_entry_reg[F_STAMP+:16];
-  wire [                1:0] e3_age = s3_entry_reg[F_AGE+:2];
-  wire [   `SLEC_TAIL_W-1:0] e3_tail = s3_entry_reg[F_TAIL+:`SLEC_TAIL_W];
-  wire [                1:0] e3_rep_class = s3_entry_reg[F_REP_CLASS+:2];
+  wire                       e3_hold = s3_entry_reg[FIELD_HOLD];
+  wire [           SL_W-1:0] e3_slot = s3_entry_reg[FIELD_SLOT+:SL_W];
+  wire [               15:0] e3_stamp = s3_entry_reg[FIELD_STAMP+:16];
+  wire [                1:0] e3_age = s3_entry_reg[FIELD_AGE+:2];
+  wire [   `SLEC_TAIL_W-1:0] e3_tail = s3_entry_reg[FIELD_TAIL+:`SLEC_TAIL_W];
+  wire [                1:0] e3_rep_class = s3_entry_reg[FIELD_REP_CLASS+:2];
   wire [                1:0] age_up = (e3_age == 2'd3) ? 2'd3 : e3_age + 1'b1;
   wire                       free_ok = free_count != {(SL_W + 1) {1'b0}};
   wire                       p_enable = s3_payload_reg[0];
@@ -458,40 +458,40 @@ module slec_sched_pass #(
     case (s3_op_reg)
       // Apply broadcast
       OP_APPLY: begin
-        do_write                        = 1'b1;
-        new_entry[F_ENABLE]             = p_enable;
-        new_entry[F_BYPASS]             = p_bypass;
-        new_entry[F_INHIBIT]            = p_inhibit;
-        new_entry[F_GROUP+:3]           = p_group;
-        new_entry[F_TAIL+:`SLEC_TAIL_W] = p_tail;
+        do_write                            = 1'b1;
+        new_entry[FIELD_ENABLE]             = p_enable;
+        new_entry[FIELD_BYPASS]             = p_bypass;
+        new_entry[FIELD_INHIBIT]            = p_inhibit;
+        new_entry[FIELD_GROUP+:3]           = p_group;
+        new_entry[FIELD_TAIL+:`SLEC_TAIL_W] = p_tail;
         if (p_new_call) begin
-          new_entry[F_STICKY]    = 1'b1;
-          new_entry[F_ACT_CUR]   = 1'b1;
-          new_entry[F_ERLE]      = 1'b0;
-          new_entry[F_TONE_OFF]  = 1'b0;
-          new_entry[F_HELD_FULL] = 1'b0;
+          new_entry[FIELD_STICKY]    = 1'b1;
+          new_entry[FIELD_ACT_CUR]   = 1'b1;
+          new_entry[FIELD_ERLE]      = 1'b0;
+          new_entry[FIELD_TONE_OFF]  = 1'b0;
+          new_entry[FIELD_HELD_FULL] = 1'b0;
         end
         do_model_reset = (p_new_call || p_tail_change) && e3_hold;
       end
 
       // Class update
-      OP_CLS: begin
+      OP_CLASS: begin
         do_write = 1'b1;
         case (c_source)
           `SLEC_CLS_XFER: begin
-            new_entry[F_ERLE] = c_urgent;
+            new_entry[FIELD_ERLE] = c_urgent;
             if (c_active) begin
-              new_entry[F_ACT_CUR] = 1'b1;
+              new_entry[FIELD_ACT_CUR] = 1'b1;
             end
           end
           `SLEC_CLS_DTD: begin
             if (c_urgent) begin
-              new_entry[F_STICKY]    = 1'b1;
-              new_entry[F_HELD_FULL] = 1'b0;
+              new_entry[FIELD_STICKY]    = 1'b1;
+              new_entry[FIELD_HELD_FULL] = 1'b0;
             end
           end
           `SLEC_CLS_TONE: begin
-            new_entry[F_TONE_OFF] = !c_active;
+            new_entry[FIELD_TONE_OFF] = !c_active;
           end
           default: begin
             do_write = 1'b0;
@@ -508,28 +508,28 @@ module slec_sched_pass #(
           end
 
           PASS_RELEASE: begin
-            do_write               = 1'b1;
-            new_entry[F_STICKY]    = s3_sticky_reg;
-            new_entry[F_AGE+:2]    = (s3_request_reg && !pick) ? age_up : 2'd0;
-            new_entry[F_HELD_FULL] = pick;
-            new_entry[F_ACT_PREV]  = s3_entry_reg[F_ACT_CUR];
-            new_entry[F_ACT_CUR]   = 1'b0;
+            do_write                   = 1'b1;
+            new_entry[FIELD_STICKY]    = s3_sticky_reg;
+            new_entry[FIELD_AGE+:2]    = (s3_request_reg && !pick) ? age_up : 2'd0;
+            new_entry[FIELD_HELD_FULL] = pick;
+            new_entry[FIELD_ACT_PREV]  = s3_entry_reg[FIELD_ACT_CUR];
+            new_entry[FIELD_ACT_CUR]   = 1'b0;
             if (e3_hold && !pick) begin
               do_release = 1'b1;
             end else if (e3_hold) begin
-              new_entry[F_GRANT_GROUP+:3] = s3_entry_reg[F_GROUP+:3];
-              new_entry[F_STAMP+:16]      = frame_now;
-              send_time                   = 1'b1;
+              new_entry[FIELD_GRANT_GROUP+:3] = s3_entry_reg[FIELD_GROUP+:3];
+              new_entry[FIELD_STAMP+:16]      = frame_now;
+              send_time                       = 1'b1;
             end else if (pick) begin
-              new_entry[F_WIN] = 1'b1;
+              new_entry[FIELD_WIN] = 1'b1;
             end
           end
 
           PASS_GRANT_Q: begin
-            if (s3_entry_reg[F_WIN]) begin
-              do_write         = 1'b1;
-              new_entry[F_WIN] = 1'b0;
-              do_grant         = free_ok;
+            if (s3_entry_reg[FIELD_WIN]) begin
+              do_write             = 1'b1;
+              new_entry[FIELD_WIN] = 1'b0;
+              do_grant             = free_ok;
             end
           end
 
@@ -537,8 +537,8 @@ module slec_sched_pass #(
             do_write   = 1'b1;
             do_release = e3_hold && !s3_request_reg;
             if (do_release) begin
-              new_entry[F_AGE+:2]    = 2'd0;
-              new_entry[F_HELD_FULL] = 1'b0;
+              new_entry[FIELD_AGE+:2]    = 2'd0;
+              new_entry[FIELD_HELD_FULL] = 1'b0;
             end
             send_state = s3_class_reg != e3_rep_class;
             count_cand = s3_candidate_reg;
@@ -559,22 +559,22 @@ module slec_sched_pass #(
         endcase
 
         if (do_release) begin
-          new_entry[F_HOLD] = 1'b0;
-          new_entry[F_SLOT+:SL_W] = {SL_W{1'b0}};
+          new_entry[FIELD_HOLD] = 1'b0;
+          new_entry[FIELD_SLOT+:SL_W] = {SL_W{1'b0}};
           send_time = 1'b1;
           send_state = 1'b1;
         end
         if (do_grant) begin
-          new_entry[F_HOLD]           = 1'b1;
-          new_entry[F_SLOT+:SL_W]     = free_head_slot;
-          new_entry[F_GRANT_GROUP+:3] = s3_entry_reg[F_GROUP+:3];
-          new_entry[F_STAMP+:16]      = frame_now;
-          new_entry[F_AGE+:2]         = 2'd0;
-          new_entry[F_HELD_FULL]      = quantum_reg;
-          send_state                  = 1'b1;
+          new_entry[FIELD_HOLD]           = 1'b1;
+          new_entry[FIELD_SLOT+:SL_W]     = free_head_slot;
+          new_entry[FIELD_GRANT_GROUP+:3] = s3_entry_reg[FIELD_GROUP+:3];
+          new_entry[FIELD_STAMP+:16]      = frame_now;
+          new_entry[FIELD_AGE+:2]         = 2'd0;
+          new_entry[FIELD_HELD_FULL]      = quantum_reg;
+          send_state                      = 1'b1;
         end
         if (send_state) begin
-          new_entry[F_REP_CLASS+:2] = s3_class_reg;
+          new_entry[FIELD_REP_CLASS+:2] = s3_class_reg;
         end
       end
     endcase
@@ -681,9 +681,9 @@ module slec_sched_pass #(
 
   generate
     if (SL_W < 8) begin : g_slot_pad
-      assign state_slot = {{(8 - SL_W) {1'b0}}, new_entry[F_SLOT+:SL_W]};
+      assign state_slot = {{(8 - SL_W) {1'b0}}, new_entry[FIELD_SLOT+:SL_W]};
     end else begin : g_slot_full
-      assign state_slot = new_entry[F_SLOT+:8];
+      assign state_slot = new_entry[FIELD_SLOT+:8];
     end
   endgenerate
 
@@ -701,16 +701,16 @@ module slec_sched_pass #(
   assign stat_push_time_valid = send_time;
   assign stat_push_time = frame_now - e3_stamp;
   assign stat_push_state_valid = send_state;
-  assign stat_push_state = {state_slot, 5'd0, new_entry[F_HOLD], s3_class_reg};
+  assign stat_push_state = {state_slot, 5'd0, new_entry[FIELD_HOLD], s3_class_reg};
 
   assign hist_clear = pass_start && ((pass_kind == PASS_HIST) || (pass_kind == PASS_SCAN));
-  assign cand_valid = s3_pass_fire && count_cand;
-  assign cand_group = e3_group;
-  assign cand_level = s3_level_reg;
+  assign candidate_valid = s3_pass_fire && count_cand;
+  assign candidate_group = e3_group;
+  assign candidate_level = s3_level_reg;
   assign req_valid = s3_pass_fire && count_req;
   assign req_group = e3_group;
   assign hold_valid = s3_pass_fire && count_hold;
-  assign hold_group = s3_entry_reg[F_GRANT_GROUP+:GROUP_W];
+  assign hold_group = s3_entry_reg[FIELD_GRANT_GROUP+:GROUP_W];
 
   assign cut_last_valid = cut_seen_reg;
   assign cut_last_channel = cut_channel_reg;

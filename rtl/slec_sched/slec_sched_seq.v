@@ -44,8 +44,8 @@ module slec_sched_seq (
   // Parameters
   // -------------------------------------------------------------------------
   localparam BANK_W = `SLEC_BANK_W;
-  localparam FC_W = `SLEC_FRAME_CYCLES_W;
-  localparam Q_W = `SLEC_QUANTUM_W;
+  localparam FRAME_CYCLES_W = `SLEC_FRAME_CYCLES_W;
+  localparam QUANTUM_W = `SLEC_QUANTUM_W;
   localparam SILENT_W = 8;
   localparam SILENT_MAX = 8'd129;
 
@@ -54,17 +54,17 @@ module slec_sched_seq (
   localparam [BANK_W-1:0] BANK_2 = 2'd2;
 
   localparam STATE_W = 4;
-  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
-  localparam [STATE_W-1:0] ST_KEPT_APPLY = 4'd1;
-  localparam [STATE_W-1:0] ST_KEPT_APPLY_WAIT = 4'd2;
-  localparam [STATE_W-1:0] ST_KEPT_HIST_WAIT = 4'd3;
-  localparam [STATE_W-1:0] ST_SILENT = 4'd4;
-  localparam [STATE_W-1:0] ST_SILENT_WAIT = 4'd5;
-  localparam [STATE_W-1:0] ST_FRAME_APPLY = 4'd6;
-  localparam [STATE_W-1:0] ST_FRAME_APPLY_WAIT = 4'd7;
-  localparam [STATE_W-1:0] ST_FRAME_HIST_WAIT = 4'd8;
-  localparam [STATE_W-1:0] ST_PROCESS_WAIT = 4'd9;
-  localparam [STATE_W-1:0] ST_BOUNDARY_WAIT = 4'd10;
+  localparam [STATE_W-1:0] STATE_IDLE = 4'd0;
+  localparam [STATE_W-1:0] STATE_KEPT_APPLY = 4'd1;
+  localparam [STATE_W-1:0] STATE_KEPT_APPLY_WAIT = 4'd2;
+  localparam [STATE_W-1:0] STATE_KEPT_HIST_WAIT = 4'd3;
+  localparam [STATE_W-1:0] STATE_SILENT = 4'd4;
+  localparam [STATE_W-1:0] STATE_SILENT_WAIT = 4'd5;
+  localparam [STATE_W-1:0] STATE_FRAME_APPLY = 4'd6;
+  localparam [STATE_W-1:0] STATE_FRAME_APPLY_WAIT = 4'd7;
+  localparam [STATE_W-1:0] STATE_FRAME_HIST_WAIT = 4'd8;
+  localparam [STATE_W-1:0] STATE_PROCESS_WAIT = 4'd9;
+  localparam [STATE_W-1:0] STATE_BOUNDARY_WAIT = 4'd10;
 
   // -------------------------------------------------------------------------
   // Bank rules
@@ -106,20 +106,20 @@ module slec_sched_seq (
   // -------------------------------------------------------------------------
   // Frame timer
   // -------------------------------------------------------------------------
-  reg            running_reg;
-  reg            tick_reg;
-  reg [FC_W-1:0] count_reg;
+  reg                      running_reg;
+  reg                      tick_reg;
+  reg [FRAME_CYCLES_W-1:0] count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg <= 1'b0;
       tick_reg    <= 1'b0;
-      count_reg   <= {FC_W{1'b0}};
+      count_reg   <= {FRAME_CYCLES_W{1'b0}};
     end else if (init_busy) begin
       running_reg <= 1'b0;
       tick_reg    <= 1'b0;
-      count_reg   <= {FC_W{1'b0}};
-    end else if (!running_reg || count_reg == {FC_W{1'b0}}) begin
+      count_reg   <= {FRAME_CYCLES_W{1'b0}};
+    end else if (!running_reg || count_reg == {FRAME_CYCLES_W{1'b0}}) begin
       running_reg <= 1'b1;
       tick_reg    <= 1'b1;
       count_reg   <= frame_cycles - 1'b1;
@@ -161,8 +161,8 @@ module slec_sched_seq (
   reg                     rx_busy_reg;
 
   reg                     frame_lost_reg;
-  reg [          Q_W-1:0] quantum_count_reg;
-  reg [          Q_W-1:0] quantum_len_reg;
+  reg [    QUANTUM_W-1:0] quantum_count_reg;
+  reg [    QUANTUM_W-1:0] quantum_len_reg;
   reg                     quantum_end_reg;
 
   reg                     rx_start_reg;
@@ -214,8 +214,8 @@ module slec_sched_seq (
   wire take_pending;
 
   assign rx_complete  = !rx_req_reg && (!rx_busy_reg || rx_done);
-  assign in_idle      = (state_reg == ST_IDLE);
-  assign boundary_end = (state_reg == ST_BOUNDARY_WAIT) && boundary_done;
+  assign in_idle      = (state_reg == STATE_IDLE);
+  assign boundary_end = (state_reg == STATE_BOUNDARY_WAIT) && boundary_done;
 
   assign tick_stale   = tick_reg && !rx_complete;
   assign tick_fresh   = tick_reg && rx_complete && in_idle && !pending_reg;
@@ -240,7 +240,7 @@ module slec_sched_seq (
   assign rin_fill_busy = (process_rin_busy_reg && process_rin_reg == fill_rin_reg) ||
                            (commit_kept_valid_reg && commit_kept_bank_reg == fill_rin_reg);
   assign sin_fill_busy = process_sin_busy_reg && process_sin_reg == fill_sin_reg;
-  assign apply_running = (state_reg == ST_KEPT_APPLY_WAIT) || (state_reg == ST_FRAME_APPLY_WAIT);
+  assign apply_running = (state_reg == STATE_KEPT_APPLY_WAIT) || (state_reg == STATE_FRAME_APPLY_WAIT);
   assign rx_go = rx_req_reg && !rin_fill_busy && !sin_fill_busy && !apply_running;
   assign apply_ok = !rx_busy_reg && !(rx_req_reg && !rin_fill_busy && !sin_fill_busy);
 
@@ -249,7 +249,7 @@ module slec_sched_seq (
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg             <= ST_IDLE;
+      state_reg             <= STATE_IDLE;
       phase_reg             <= `SLEC_PHASE_IDLE;
       pending_reg           <= 1'b0;
       fill_rin_reg          <= BANK_0;
@@ -271,8 +271,8 @@ module slec_sched_seq (
       rx_req_reg            <= 1'b0;
       rx_busy_reg           <= 1'b0;
       frame_lost_reg        <= 1'b0;
-      quantum_count_reg     <= {Q_W{1'b0}};
-      quantum_len_reg       <= {Q_W{1'b0}};
+      quantum_count_reg     <= {QUANTUM_W{1'b0}};
+      quantum_len_reg       <= {QUANTUM_W{1'b0}};
       quantum_end_reg       <= 1'b0;
       rx_start_reg          <= 1'b0;
       apply_start_reg       <= 1'b0;
@@ -341,90 +341,90 @@ module slec_sched_seq (
 
       // Phase steps
       case (state_reg)
-        ST_IDLE: begin
+        STATE_IDLE: begin
           if (tick_fresh || take_pending) begin
-            state_reg <= ST_KEPT_APPLY;
+            state_reg <= STATE_KEPT_APPLY;
             phase_reg <= `SLEC_PHASE_COMMIT;
           end
         end
 
-        ST_KEPT_APPLY: begin
+        STATE_KEPT_APPLY: begin
           if (!commit_kept_valid_reg) begin
-            state_reg <= ST_SILENT;
+            state_reg <= STATE_SILENT;
           end else if (apply_ok) begin
             apply_start_reg <= 1'b1;
             apply_bank_reg  <= commit_kept_bank_reg;
-            state_reg       <= ST_KEPT_APPLY_WAIT;
+            state_reg       <= STATE_KEPT_APPLY_WAIT;
           end
         end
 
-        ST_KEPT_APPLY_WAIT: begin
+        STATE_KEPT_APPLY_WAIT: begin
           if (apply_done) begin
             hist_start_reg <= 1'b1;
             hist_kind_reg  <= `SLEC_HKIND_LOST;
             hist_bank_reg  <= commit_kept_bank_reg;
-            state_reg      <= ST_KEPT_HIST_WAIT;
+            state_reg      <= STATE_KEPT_HIST_WAIT;
           end
         end
 
-        ST_KEPT_HIST_WAIT: begin
+        STATE_KEPT_HIST_WAIT: begin
           if (hist_done) begin
             commit_kept_valid_reg <= 1'b0;
-            state_reg             <= ST_SILENT;
+            state_reg             <= STATE_SILENT;
           end
         end
 
-        ST_SILENT: begin
+        STATE_SILENT: begin
           if (commit_silent_reg != {SILENT_W{1'b0}}) begin
             hist_start_reg    <= 1'b1;
             hist_kind_reg     <= `SLEC_HKIND_SILENT;
             hist_bank_reg     <= process_rin_reg;
             commit_silent_reg <= commit_silent_reg - 1'b1;
-            state_reg         <= ST_SILENT_WAIT;
+            state_reg         <= STATE_SILENT_WAIT;
           end else begin
-            state_reg <= ST_FRAME_APPLY;
+            state_reg <= STATE_FRAME_APPLY;
           end
         end
 
-        ST_SILENT_WAIT: begin
+        STATE_SILENT_WAIT: begin
           if (hist_done) begin
-            state_reg <= ST_SILENT;
+            state_reg <= STATE_SILENT;
           end
         end
 
-        ST_FRAME_APPLY: begin
+        STATE_FRAME_APPLY: begin
           if (apply_ok) begin
             apply_start_reg <= 1'b1;
             apply_bank_reg  <= process_rin_reg;
-            state_reg       <= ST_FRAME_APPLY_WAIT;
+            state_reg       <= STATE_FRAME_APPLY_WAIT;
           end
         end
 
-        ST_FRAME_APPLY_WAIT: begin
+        STATE_FRAME_APPLY_WAIT: begin
           if (apply_done) begin
             hist_start_reg <= 1'b1;
             hist_kind_reg  <= `SLEC_HKIND_FRAME;
             hist_bank_reg  <= process_rin_reg;
-            state_reg      <= ST_FRAME_HIST_WAIT;
+            state_reg      <= STATE_FRAME_HIST_WAIT;
           end
         end
 
-        ST_FRAME_HIST_WAIT: begin
+        STATE_FRAME_HIST_WAIT: begin
           if (hist_done) begin
             process_rin_busy_reg <= 1'b0;
             process_start_reg    <= 1'b1;
-            state_reg            <= ST_PROCESS_WAIT;
+            state_reg            <= STATE_PROCESS_WAIT;
             phase_reg            <= `SLEC_PHASE_PROCESS;
           end
         end
 
-        ST_PROCESS_WAIT: begin
+        STATE_PROCESS_WAIT: begin
           if (process_done) begin
             process_sin_busy_reg <= 1'b0;
             boundary_start_reg   <= 1'b1;
-            state_reg            <= ST_BOUNDARY_WAIT;
+            state_reg            <= STATE_BOUNDARY_WAIT;
             phase_reg            <= `SLEC_PHASE_BOUNDARY;
-            if (quantum_count_reg == {Q_W{1'b0}}) begin
+            if (quantum_count_reg == {QUANTUM_W{1'b0}}) begin
               quantum_len_reg <= quantum_frames;
               quantum_end_reg <= ({1'b0, quantum_count_reg} + 1'b1 >= {1'b0, quantum_frames});
             end else begin
@@ -433,23 +433,23 @@ module slec_sched_seq (
           end
         end
 
-        ST_BOUNDARY_WAIT: begin
+        STATE_BOUNDARY_WAIT: begin
           if (boundary_done) begin
             frame_lost_reg    <= 1'b0;
             quantum_end_reg   <= 1'b0;
-            quantum_count_reg <= quantum_end_reg ? {Q_W{1'b0}} : quantum_count_reg + 1'b1;
+            quantum_count_reg <= quantum_end_reg ? {QUANTUM_W{1'b0}} : quantum_count_reg + 1'b1;
             if (take_pending) begin
-              state_reg <= ST_KEPT_APPLY;
+              state_reg <= STATE_KEPT_APPLY;
               phase_reg <= `SLEC_PHASE_COMMIT;
             end else begin
-              state_reg <= ST_IDLE;
+              state_reg <= STATE_IDLE;
               phase_reg <= `SLEC_PHASE_IDLE;
             end
           end
         end
 
         default: begin
-          state_reg <= ST_IDLE;
+          state_reg <= STATE_IDLE;
           phase_reg <= `SLEC_PHASE_IDLE;
         end
       endcase

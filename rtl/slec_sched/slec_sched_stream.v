@@ -35,7 +35,7 @@ module slec_sched_stream #(
   localparam ENTRY_W = CH_W + 1;
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_PTR_W = 2;
-  localparam QUEUE_CNT_W = 3;
+  localparam QUEUE_COUNT_W = 3;
   localparam [SL_W-1:0] LAST_SLOT = NUM_SLOTS[SL_W-1:0] - 1'b1;
 
   // ---------------------------------------------------------------------------
@@ -47,11 +47,11 @@ module slec_sched_stream #(
   reg rd_pending_reg;
   reg [SL_W-1:0] rd_pending_slot_reg;
   reg frame_lost_reg;
-  reg [QUEUE_CNT_W-1:0] queue_count_reg;
+  reg [QUEUE_COUNT_W-1:0] queue_count_reg;
   wire [ENTRY_W-1:0] ram_rdata;
 
-  wire queue_room = (queue_count_reg + {{(QUEUE_CNT_W - 1) {1'b0}}, rd_pending_reg}) <
-                    QUEUE_DEPTH[QUEUE_CNT_W-1:0];
+  wire queue_room = (queue_count_reg + {{(QUEUE_COUNT_W - 1) {1'b0}}, rd_pending_reg}) <
+                    QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
   wire fetch = issuing_reg && !table_wr_valid && queue_room;
   wire handshake = slot_valid && slot_ready;
 
@@ -111,7 +111,7 @@ module slec_sched_stream #(
     if (!rst_n) begin
       queue_wr_reg    <= {QUEUE_PTR_W{1'b0}};
       queue_rd_reg    <= {QUEUE_PTR_W{1'b0}};
-      queue_count_reg <= {QUEUE_CNT_W{1'b0}};
+      queue_count_reg <= {QUEUE_COUNT_W{1'b0}};
     end else begin
       if (rd_pending_reg) begin
         queue_wr_reg <= queue_wr_reg + 1'b1;
@@ -119,8 +119,8 @@ module slec_sched_stream #(
       if (handshake) begin
         queue_rd_reg <= queue_rd_reg + 1'b1;
       end
-      queue_count_reg <= queue_count_reg + {{(QUEUE_CNT_W - 1) {1'b0}}, rd_pending_reg} -
-          {{(QUEUE_CNT_W - 1) {1'b0}}, handshake};
+      queue_count_reg <= queue_count_reg + {{(QUEUE_COUNT_W - 1) {1'b0}}, rd_pending_reg} -
+          {{(QUEUE_COUNT_W - 1) {1'b0}}, handshake};
     end
   end
 
@@ -152,7 +152,7 @@ module slec_sched_stream #(
     end
   end
 
-  assign slot_valid    = active_reg && (queue_count_reg != {QUEUE_CNT_W{1'b0}});
+  assign slot_valid    = active_reg && (queue_count_reg != {QUEUE_COUNT_W{1'b0}});
   assign slot_index    = head_slot;
   assign slot_channel  = head_entry[CH_W-1:0];
   assign slot_occupied = head_entry[CH_W];

@@ -17,9 +17,9 @@ module slec_sched_thresh #(
     input wire rst_n,
 
     input wire               clear,
-    input wire               cand_valid,
-    input wire [GROUP_W-1:0] cand_group,
-    input wire [LEVEL_W-1:0] cand_level,
+    input wire               candidate_valid,
+    input wire [GROUP_W-1:0] candidate_group,
+    input wire [LEVEL_W-1:0] candidate_level,
     input wire               req_valid,
     input wire [GROUP_W-1:0] req_group,
     input wire               hold_valid,
@@ -31,11 +31,11 @@ module slec_sched_thresh #(
     input  wire [          SL_W:0] free_count,
     output wire                    done,
 
-    output wire [        NUM_GROUPS-1:0] res_valid,
-    output wire [NUM_GROUPS*LEVEL_W-1:0] res_level,
-    output wire [  NUM_GROUPS*VAL_W-1:0] res_count,
-    output wire [NUM_GROUPS*LEVEL_W-1:0] gen_level,
-    output wire [  NUM_GROUPS*VAL_W-1:0] gen_count,
+    output wire [        NUM_GROUPS-1:0] reserved_valid,
+    output wire [NUM_GROUPS*LEVEL_W-1:0] reserved_level,
+    output wire [  NUM_GROUPS*VAL_W-1:0] reserved_count,
+    output wire [NUM_GROUPS*LEVEL_W-1:0] general_level,
+    output wire [  NUM_GROUPS*VAL_W-1:0] general_count,
     output wire                          cut_valid,
     output wire [           LEVEL_W-1:0] cut_level,
     output wire [             VAL_W-1:0] cut_count
@@ -49,14 +49,14 @@ module slec_sched_thresh #(
   localparam [VAL_W-1:0] SLOTS = NUM_SLOTS[VAL_W-1:0];
   localparam SUM_W = VAL_W + GROUP_W;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_QUOTA = 3'd1;
-  localparam [2:0] ST_SUM = 3'd2;
-  localparam [2:0] ST_INIT = 3'd3;
-  localparam [2:0] ST_SPLIT = 3'd4;
-  localparam [2:0] ST_TOTAL = 3'd5;
-  localparam [2:0] ST_CUT = 3'd6;
-  localparam [2:0] ST_DONE = 3'd7;
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_QUOTA = 3'd1;
+  localparam [2:0] STATE_SUM = 3'd2;
+  localparam [2:0] STATE_INIT = 3'd3;
+  localparam [2:0] STATE_SPLIT = 3'd4;
+  localparam [2:0] STATE_TOTAL = 3'd5;
+  localparam [2:0] STATE_CUT = 3'd6;
+  localparam [2:0] STATE_DONE = 3'd7;
 
   integer             g;
 
@@ -83,10 +83,12 @@ module slec_sched_thresh #(
       req_all_reg     <= {VAL_W{1'b0}};
       urgent_wait_reg <= 1'b0;
     end else begin
-      if (cand_valid) begin
-        hist_reg[{cand_group, cand_level}] <= hist_reg[{cand_group, cand_level}] + 1'b1;
-        cand_total_reg[cand_group] <= cand_total_reg[cand_group] + 1'b1;
-        if (cand_level <= LAST_URGENT_WAIT) begin
+      if (candidate_valid) begin
+        hist_reg[{
+          candidate_group, candidate_level
+        }] <= hist_reg[{candidate_group, candidate_level}] + 1'b1;
+        cand_total_reg[candidate_group] <= cand_total_reg[candidate_group] + 1'b1;
+        if (candidate_level <= LAST_URGENT_WAIT) begin
           urgent_wait_reg <= 1'b1;
         end
       end
@@ -176,7 +178,7 @@ module slec_sched_thresh #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= ST_IDLE;
+      state_reg     <= STATE_IDLE;
       level_reg     <= {LEVEL_W{1'b0}};
       done_reg      <= 1'b0;
       cut_valid_reg <= 1'b0;
@@ -185,28 +187,28 @@ module slec_sched_thresh #(
     end else begin
       done_reg <= 1'b0;
       case (state_reg)
-        ST_IDLE: begin
+        STATE_IDLE: begin
           if (start) begin
-            state_reg <= ST_QUOTA;
+            state_reg <= STATE_QUOTA;
           end
         end
 
         // Quotas and caps of every group
-        ST_QUOTA: begin
+        STATE_QUOTA: begin
           for (g = 0; g < NUM_GROUPS; g = g + 1) begin
             quota_reg[g] <= quota_next[g];
             cap_reg[g]   <= cap_next[g];
           end
-          state_reg <= ST_SUM;
+          state_reg <= STATE_SUM;
         end
 
-        ST_SUM: begin
+        STATE_SUM: begin
           quota_sum_reg <= quota_sum_next;
-          state_reg     <= ST_INIT;
+          state_reg     <= STATE_INIT;
         end
 
         // General count and the mode of the walk
-        ST_INIT: begin
+        STATE_INIT: begin
           if (quantum_mode) begin
             general_left_reg <= ({{GROUP_W{1'b0}}, SLOTS} > quota_sum_reg) ?
                 SLOTS - quota_sum_reg[VAL_W-1:0] : {VAL_W{1'b0}};
@@ -244,11 +246,11 @@ module slec_sched_thresh #(
           cut_level_reg <= {LEVEL_W{1'b0}};
           cut_count_reg <= {VAL_W{1'b0}};
           level_reg     <= {LEVEL_W{1'b0}};
-          state_reg     <= ST_SPLIT;
+          state_reg     <= STATE_SPLIT;
         end
 
         // Reserved picks and the remainder at this level
-        ST_SPLIT: begin
+        STATE_SPLIT: begin
           if (level_reg == {LEVEL_W{1'b0}} && general_left_reg == {VAL_W{1'b0}}) begin
             cut_valid_reg <= 1'b1;
             for (g = 0; g < NUM_GROUPS; g = g + 1) begin
@@ -266,16 +268,16 @@ module slec_sched_thresh #(
             avail_reg[g]      <= avail_next[g];
             capped_reg[g]     <= capped_next[g];
           end
-          state_reg <= ST_TOTAL;
+          state_reg <= STATE_TOTAL;
         end
 
-        ST_TOTAL: begin
+        STATE_TOTAL: begin
           avail_sum_reg <= avail_sum_next;
-          state_reg     <= ST_CUT;
+          state_reg     <= STATE_CUT;
         end
 
         // General picks at this level
-        ST_CUT: begin
+        STATE_CUT: begin
           if (!cut_valid_reg) begin
             if (avail_sum_reg >= {{GROUP_W{1'b0}}, general_left_reg}) begin
               cut_valid_reg    <= 1'b1;
@@ -304,19 +306,19 @@ module slec_sched_thresh #(
                 {VAL_W{1'b0}};
           end
           if (level_reg == LAST_LEVEL) begin
-            state_reg <= ST_DONE;
+            state_reg <= STATE_DONE;
           end else begin
             level_reg <= level_reg + 1'b1;
-            state_reg <= ST_SPLIT;
+            state_reg <= STATE_SPLIT;
           end
         end
 
-        ST_DONE: begin
+        STATE_DONE: begin
           done_reg  <= 1'b1;
-          state_reg <= ST_IDLE;
+          state_reg <= STATE_IDLE;
         end
 
-        default: state_reg <= ST_IDLE;
+        default: state_reg <= STATE_IDLE;
       endcase
     end
   end
@@ -327,11 +329,11 @@ module slec_sched_thresh #(
   genvar gi;
   generate
     for (gi = 0; gi < NUM_GROUPS; gi = gi + 1) begin : g_out
-      assign res_valid[gi]                  = res_valid_reg[gi];
-      assign res_level[gi*LEVEL_W+:LEVEL_W] = res_level_reg[gi];
-      assign res_count[gi*VAL_W+:VAL_W]     = res_count_reg[gi];
-      assign gen_level[gi*LEVEL_W+:LEVEL_W] = gen_level_reg[gi];
-      assign gen_count[gi*VAL_W+:VAL_W]     = gen_count_reg[gi];
+      assign reserved_valid[gi]                  = res_valid_reg[gi];
+      assign reserved_level[gi*LEVEL_W+:LEVEL_W] = res_level_reg[gi];
+      assign reserved_count[gi*VAL_W+:VAL_W]     = res_count_reg[gi];
+      assign general_level[gi*LEVEL_W+:LEVEL_W]  = gen_level_reg[gi];
+      assign general_count[gi*VAL_W+:VAL_W]      = gen_count_reg[gi];
     end
   endgenerate
 
