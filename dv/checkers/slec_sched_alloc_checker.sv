@@ -241,8 +241,11 @@ module slec_sched_alloc_checker #(
   // Requesters per group, counted during the quantum-end histogram pass
   reg     [      3:0] state_prev_reg;
 
+  reg     [      3:0] state_prev2_reg;
+
   always @(posedge clk) begin
-    state_prev_reg <= ctrl_state;
+    state_prev_reg  <= ctrl_state;
+    state_prev2_reg <= state_prev_reg;
     if (hist_clear && hist_quantum) begin
       for (g = 0; g < GROUP_SPAN; g = g + 1) begin
         demand_reg[g] <= {VAL_W{1'b0}};
@@ -252,12 +255,15 @@ module slec_sched_alloc_checker #(
     end
   end
 
+  wire quantum_granted = ctrl_quantum && (ctrl_state == 4'd6) && (state_prev_reg == 4'd6) &&
+      (state_prev2_reg == 4'd5);
+
   always @(*) begin
     reserve_ok = 1'b1;
     for (g = 0; g < GROUP_SPAN; g = g + 1) begin
       held_count[g] = {VAL_W{1'b0}};
     end
-    if (alloc_done && ctrl_quantum) begin
+    if ((alloc_done && ctrl_quantum) || quantum_granted) begin
       for (i = 0; i < NUM_CHANNELS; i = i + 1) begin
         if (chan_holds_reg[i]) begin
           held_count[chan_group_reg[i]] = held_count[chan_group_reg[i]] + 1'b1;
@@ -277,6 +283,12 @@ module slec_sched_alloc_checker #(
   // count is taken when alloc_done pulses.
   a_reserve_held :
   assert property (@(posedge clk) disable iff (off) alloc_done && ctrl_quantum |-> reserve_ok);
+
+  // The same count right after the quantum-end grant pass, before the scan
+  // pass can release anything. Its grants reach the shadow two cycles after
+  // the scan pass starts.
+  a_reserve_granted :
+  assert property (@(posedge clk) disable iff (off) quantum_granted |-> reserve_ok);
 
   // -------------------------------------------------------------------------
   // An urgent channel does not lose two quantum ends in a row

@@ -220,6 +220,315 @@ module slec_sched_alloc_formal #(
       .stat_value        ()
   );
 
+`ifdef CHECK_OWNERSHIP
+  // ---------------------------------------------------------------------------
+  // Strengthening invariants for the induction of the ownership proof
+  // ---------------------------------------------------------------------------
+  localparam HOLD_BIT = 16;
+  localparam WIN_BIT = 18;
+  localparam SLOT_LSB = 42;
+  localparam [1:0] OP_APPLY = 2'd1;
+  localparam [1:0] OP_CLS = 2'd2;
+  localparam [2:0] PASS_HIST = 3'd0;
+  localparam [2:0] PASS_RELEASE = 3'd1;
+  localparam [3:0] CTRL_IDLE = 4'd0;
+
+  wire                      inv_on = (phase_reg != PH_RESET);
+  wire                      in_init = (phase_reg == PH_INIT);
+  wire [3:0] ctrl_state = u_dut.u_ctrl.state_reg;
+  wire [2:0] state_kind = (ctrl_state == 4'd2) ? 3'd0 : (ctrl_state == 4'd4) ? 3'd1 :
+      (ctrl_state == 4'd5) ? 3'd2 : (ctrl_state == 4'd6) ? 3'd3 : 3'd4;
+  wire                      pass_state = (ctrl_state == 4'd2) || (ctrl_state == 4'd4) ||
+      (ctrl_state == 4'd5) || (ctrl_state == 4'd6) || (ctrl_state == 4'd8);
+  wire                      between_boundaries = (phase_reg == PH_INIT) ||
+      (phase_reg == PH_COMMIT) || (phase_reg == PH_PROCESS_START) ||
+      (phase_reg == PH_PROCESS) || (phase_reg == PH_BOUNDARY_START);
+
+  // Shadow ownership of the bound properties
+  wire [   NUM_SLOTS-1:0] used = u_dut.u_props.slot_used_reg;
+  wire [NUM_SLOTS*CH_W-1:0] owner = u_dut.u_props.slot_owner_reg;
+  wire [NUM_CHANNELS-1:0] holds = u_dut.u_props.chan_holds_reg;
+  wire [NUM_CHANNELS*SL_W-1:0] held_slot = u_dut.u_props.chan_slot_reg;
+
+  // Events registered but not yet seen by the shadow
+  wire                      ev_grant = u_dut.u_pass.grant_valid_reg;
+  wire                      ev_release = u_dut.u_pass.release_valid_reg;
+  wire [        CH_W-1:0] ev_channel = u_dut.u_pass.event_channel_reg;
+  wire [        SL_W-1:0] ev_grant_slot = u_dut.u_pass.grant_slot_reg;
+  wire [        SL_W-1:0] ev_release_slot = u_dut.u_pass.release_slot_reg;
+
+  // Pass pipeline
+  wire                      s1_valid = u_dut.u_pass.s1_valid_reg;
+  wire                      s2_valid = u_dut.u_pass.s2_valid_reg;
+  wire                      s3_valid = u_dut.u_pass.s3_valid_reg;
+  wire [        CH_W-1:0] s1_channel = u_dut.u_pass.s1_channel_reg;
+  wire [        CH_W-1:0] s2_channel = u_dut.u_pass.s2_channel_reg;
+  wire [        CH_W-1:0] s3_channel = u_dut.u_pass.s3_channel_reg;
+  wire [             1:0] s1_op = u_dut.u_pass.s1_op_reg;
+  wire                      s1_last = u_dut.u_pass.s1_valid_reg && u_dut.u_pass.s1_last_reg;
+  wire                      s2_last = u_dut.u_pass.s2_valid_reg && u_dut.u_pass.s2_last_reg;
+  wire                      s3_last = u_dut.u_pass.s3_valid_reg && u_dut.u_pass.s3_last_reg;
+  wire [             1:0] s2_op = u_dut.u_pass.s2_op_reg;
+  wire [             1:0] s3_op = u_dut.u_pass.s3_op_reg;
+  wire [SLOT_LSB+SL_W-1:0] s2_entry = u_dut.u_pass.s2_entry_reg;
+  wire [SLOT_LSB+SL_W-1:0] s3_entry = u_dut.u_pass.s3_entry_reg;
+  wire [             2:0] kind = u_dut.u_pass.kind_reg;
+  wire                      pass_active = u_dut.u_pass.pass_active_reg;
+  wire                      pass_busy = u_dut.u_pass.pass_busy_reg;
+
+  // Channel table and its read ports
+  wire [SLOT_LSB+SL_W-1:0] entry      [0:NUM_CHANNELS-1];
+  wire [SLOT_LSB+SL_W-1:0] bank_rdata [0:1];
+  assign bank_rdata[0] = u_dut.u_pass.g_bank[0].u_ram.rdata_reg;
+  assign bank_rdata[1] = u_dut.u_pass.g_bank[1].u_ram.rdata_reg;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_CHANNELS; gc = gc + 1) begin : g_entry
+      if (gc % 2 == 0) begin : g_even
+        assign entry[gc] = u_dut.u_pass.g_bank[0].u_ram.mem[gc/2];
+      end else begin : g_odd
+        assign entry[gc] = u_dut.u_pass.g_bank[1].u_ram.mem[gc/2];
+      end
+    end
+  endgenerate
+
+  // Free-slot FIFO
+  wire [SL_W-1:0] free_mem     [0:NUM_SLOTS-1];
+  wire [SL_W-1:0] free_queue   [0:3];
+  wire [SL_W-1:0] free_rdata = u_dut.u_free.u_ram.rdata_reg;
+  wire [SL_W-1:0] free_wr = u_dut.u_free.wr_ptr_reg;
+  wire [SL_W-1:0] free_rd = u_dut.u_free.rd_ptr_reg;
+  wire [  SL_W:0] free_ram_count = u_dut.u_free.ram_count_reg;
+  wire            free_pending = u_dut.u_free.rd_pending_reg;
+  wire [     1:0] free_queue_wr = u_dut.u_free.queue_wr_reg;
+  wire [     1:0] free_queue_rd = u_dut.u_free.queue_rd_reg;
+  wire [  SL_W:0] free_queue_count = u_dut.u_free.queue_count_reg;
+
+  // Slot table and slot stream
+  wire [CH_W:0] stream_mem   [0:NUM_SLOTS-1];
+  wire [CH_W:0] stream_entry [0:3];
+  wire [SL_W-1:0] stream_slot[0:3];
+  wire [CH_W:0] stream_rdata = u_dut.u_stream.u_ram.rdata_reg;
+  wire          stream_active = u_dut.u_stream.active_reg;
+  wire          stream_issuing = u_dut.u_stream.issuing_reg;
+  wire [SL_W-1:0] stream_rd_slot = u_dut.u_stream.rd_slot_reg;
+  wire          stream_pending = u_dut.u_stream.rd_pending_reg;
+  wire [SL_W-1:0] stream_pending_slot = u_dut.u_stream.rd_pending_slot_reg;
+  wire [     2:0] stream_count = u_dut.u_stream.queue_count_reg;
+  wire [     1:0] stream_queue_wr = u_dut.u_stream.queue_wr_reg;
+  wire [     1:0] stream_queue_rd = u_dut.u_stream.queue_rd_reg;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < NUM_SLOTS; gs = gs + 1) begin : g_slot
+      assign free_mem[gs]   = u_dut.u_free.u_ram.mem[gs];
+      assign stream_mem[gs] = u_dut.u_stream.u_ram.mem[gs];
+    end
+    for (gs = 0; gs < 4; gs = gs + 1) begin : g_queue
+      assign free_queue[gs]   = u_dut.u_free.queue_reg[gs];
+      assign stream_entry[gs] = u_dut.u_stream.queue_entry_reg[gs];
+      assign stream_slot[gs]  = u_dut.u_stream.queue_slot_reg[gs];
+    end
+  endgenerate
+
+  // Copies of each slot in the FIFO
+  integer i;
+  integer s;
+  integer c;
+  reg     [3:0] occurrences [0:NUM_SLOTS-1];
+  reg     [2:0] stream_fetched;
+  reg     [2:0] stream_handed;
+  reg     [3:0] issued;
+  reg     [3:0] processed;
+  wire    [CH_W-1:0] pointer = u_dut.u_ctrl.pointer_reg;
+
+  always @(*) begin
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+      occurrences[s] = 4'd0;
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        if ({1'b0, 2'(i - free_rd)} < free_ram_count && free_mem[i] == s)
+          occurrences[s] = occurrences[s] + 1'b1;
+      end
+      if (free_pending && free_rdata == s) occurrences[s] = occurrences[s] + 1'b1;
+      for (i = 0; i < 4; i = i + 1) begin
+        if ({1'b0, 2'(i - free_queue_rd)} < free_queue_count && free_queue[i] == s)
+          occurrences[s] = occurrences[s] + 1'b1;
+      end
+    end
+    issued = pass_active ? {1'b0, u_dut.u_pass.index_reg} : 4'd8;
+    processed = issued - s1_valid - s2_valid - s3_valid;
+    stream_fetched = stream_issuing ? {1'b0, stream_rd_slot} : 3'd4;
+    stream_handed  = stream_fetched - {2'd0, stream_pending} - stream_count;
+  end
+
+  always @(*) begin
+    if (inv_on) begin
+      assert (u_dut.u_props.armed_reg);
+
+      // Shadow agrees with itself
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        if (holds[c]) begin
+          assert (used[held_slot[c*SL_W+:SL_W]]);
+          assert (owner[held_slot[c*SL_W+:SL_W]*CH_W+:CH_W] == c);
+        end
+      end
+      for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+        if (used[s]) begin
+          assert (holds[owner[s*CH_W+:CH_W]]);
+          assert (held_slot[owner[s*CH_W+:CH_W]*SL_W+:SL_W] == s);
+        end
+      end
+
+      // Registered events
+      assert (u_dut.u_pass.free_push_valid_reg == ev_release);
+      assert (u_dut.u_pass.table_wr_valid_reg == (ev_grant || ev_release));
+      assert (u_dut.u_pass.table_wr_occupied_reg == ev_grant || !u_dut.u_pass.table_wr_valid_reg);
+      if ((ev_grant || ev_release) && s3_valid) assert (s3_channel != ev_channel);
+
+      // Pipeline order
+      if (s1_valid) assert (s1_op != 2'd3);
+      if (s2_valid) assert (s2_op != 2'd3);
+      if (s3_valid) assert (s3_op != 2'd3);
+      if (s1_valid && s3_valid) assert (s2_valid);
+      if (s1_valid && s2_valid) assert (s1_channel == s2_channel + 1'b1);
+      if (s2_valid && s3_valid) assert (s2_channel == s3_channel + 1'b1);
+      if (s1_valid && s1_op == OP_CLS) assert (!s2_valid && !s3_valid);
+      if (s2_valid && s2_op == OP_CLS) assert (!s1_valid && !s3_valid);
+      if (s3_valid && s3_op == OP_CLS) assert (!s1_valid && !s2_valid);
+      if (s1_valid && s1_op == 2'd0) assert (pass_busy);
+      if (s2_valid && s2_op == 2'd0) assert (pass_busy);
+      if (s3_valid && s3_op == 2'd0) assert (pass_busy);
+      if (pass_active) assert (pass_busy);
+      if (ctrl_state > 4'd1) assert (!u_dut.u_ctrl.cls_open_reg);
+      if (pass_busy) begin
+        assert (!s1_valid || s1_op == 2'd0);
+        assert (!s2_valid || s2_op == 2'd0);
+        assert (!s3_valid || s3_op == 2'd0);
+      end
+      if (s1_last) assert (s1_op == 2'd0);
+      if (s2_last) assert (s2_op == 2'd0 && !s1_valid);
+      if (s3_last) assert (s3_op == 2'd0 && !s1_valid && !s2_valid);
+      if (pass_active) assert (!s1_last && !s2_last && !s3_last);
+      if (pass_active) begin
+        assert (s1_valid == (issued >= 1));
+        assert (s2_valid == (issued >= 2));
+        assert (s3_valid == (issued >= 3));
+      end
+      if (pass_busy && s1_valid) assert (s1_channel == 3'(pointer + issued - 1));
+      if (pass_busy && s2_valid) assert (s2_channel == 3'(pointer + issued - 1 - s1_valid));
+      if (pass_busy && s3_valid)
+        assert (s3_channel == 3'(pointer + issued - 1 - s1_valid - s2_valid));
+      if (pass_busy && !pass_active) assert (s1_last || s2_last || s3_last);
+      if (u_dut.u_ctrl.pass_start_reg) begin
+        assert (!s1_valid && !s2_valid && !s3_valid && !pass_active);
+      end
+      assert (u_dut.u_ctrl.state_reg <= 4'd9);
+      if (pass_busy) assert (kind == state_kind);
+      if (u_dut.u_ctrl.pass_start_reg) assert (u_dut.u_ctrl.pass_kind_reg == state_kind);
+      if (pass_state) assert (u_dut.u_ctrl.pass_start_reg != pass_busy);
+      else assert (!u_dut.u_ctrl.pass_start_reg && !pass_busy);
+      if (s3_valid && s3_op == 2'd0 && kind != PASS_HIST && kind != PASS_RELEASE &&
+          u_dut.u_pass.s3_candidate_reg)
+        assert (!s3_entry[HOLD_BIT]);
+
+      // Phases of the environment
+      if (between_boundaries) begin
+        assert (u_dut.u_ctrl.state_reg == CTRL_IDLE);
+        assert (!pass_busy && !u_dut.u_ctrl.pass_start_reg && !u_dut.u_ctrl.done_reg);
+        assert (!ev_grant && !ev_release);
+      end
+      if (in_init || phase_reg == PH_COMMIT) begin
+        assert (!s1_valid || s1_op == OP_APPLY);
+        assert (!s2_valid || s2_op == OP_APPLY);
+        assert (!s3_valid || s3_op == OP_APPLY);
+      end
+      if (in_init) assert (!s1_valid && !s2_valid && !s3_valid);
+      if ((s1_valid && s1_op == OP_APPLY) || (s2_valid && s2_op == OP_APPLY) ||
+          (s3_valid && s3_op == OP_APPLY))
+        assert (phase_reg == PH_COMMIT || phase_reg == PH_PROCESS_START ||
+                phase_reg == PH_PROCESS);
+      if (phase_reg == PH_COMMIT && s1_valid) assert (s1_channel == count_reg - 1'b1);
+      assert (stream_active == (phase_reg == PH_PROCESS));
+      if (!stream_active) assert (!stream_issuing && !stream_pending && stream_count == 0);
+
+      // Channel table against the shadow
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        if (in_init) begin
+          if (c < count_reg) assert (!entry[c][HOLD_BIT] && !entry[c][WIN_BIT]);
+        end else begin
+          assert (entry[c][HOLD_BIT] == (holds[c] ?
+              !(ev_release && ev_channel == c) : (ev_grant && ev_channel == c)));
+          if (entry[c][HOLD_BIT]) begin
+            assert (entry[c][SLOT_LSB+:SL_W] == ((ev_grant && ev_channel == c) ?
+                ev_grant_slot : held_slot[c*SL_W+:SL_W]));
+          end
+          if (entry[c][WIN_BIT]) begin
+            assert (!entry[c][HOLD_BIT]);
+            assert (ctrl_state == 4'd4 || ctrl_state == 4'd5);
+            if (ctrl_state == 4'd5 && pass_busy) assert (3'(c - pointer) >= processed);
+          end
+        end
+      end
+      if (s1_valid) begin
+        assert (bank_rdata[s1_channel[0]][HOLD_BIT] == entry[s1_channel][HOLD_BIT]);
+        assert (bank_rdata[s1_channel[0]][WIN_BIT] == entry[s1_channel][WIN_BIT]);
+        assert (bank_rdata[s1_channel[0]][SLOT_LSB+:SL_W] == entry[s1_channel][SLOT_LSB+:SL_W]);
+      end
+      if (s2_valid) begin
+        assert (s2_entry[HOLD_BIT] == entry[s2_channel][HOLD_BIT]);
+        assert (s2_entry[WIN_BIT] == entry[s2_channel][WIN_BIT]);
+        assert (s2_entry[SLOT_LSB+:SL_W] == entry[s2_channel][SLOT_LSB+:SL_W]);
+      end
+      if (s3_valid) begin
+        assert (s3_entry[HOLD_BIT] == entry[s3_channel][HOLD_BIT]);
+        assert (s3_entry[WIN_BIT] == entry[s3_channel][WIN_BIT]);
+        assert (s3_entry[SLOT_LSB+:SL_W] == entry[s3_channel][SLOT_LSB+:SL_W]);
+      end
+      if (in_init) begin
+        assert (holds == 0 && used == 0);
+      end
+
+      // Free-slot FIFO holds every free slot once
+      assert (free_ram_count <= NUM_SLOTS);
+      assert (free_wr == free_rd + free_ram_count[SL_W-1:0]);
+      assert ({1'b0, free_queue_count} + {3'd0, free_pending} + {1'b0, free_ram_count} <= NUM_SLOTS);
+      assert (free_queue_wr == free_queue_rd + free_queue_count[1:0]);
+      for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+        if (in_init) begin
+          assert (occurrences[s] == ((s < count_reg) ? 4'd1 : 4'd0));
+        end else begin
+          assert (occurrences[s] == ((used[s] || (ev_grant && ev_grant_slot == s)) ? 4'd0 : 4'd1));
+        end
+      end
+
+      // Slot table and the stream queue
+      for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+        if (in_init) begin
+          if (s < count_reg) assert (stream_mem[s] == 0);
+        end else begin
+          assert (stream_mem[s] == {used[s], used[s] ? owner[s*CH_W+:CH_W] : {CH_W{1'b0}}});
+        end
+      end
+      assert (stream_count + {2'd0, stream_pending} <= 4);
+      assert (stream_queue_wr == stream_queue_rd + stream_count[1:0]);
+      if (stream_active) begin
+        assert (stream_fetched >= {2'd0, stream_pending} + stream_count);
+        if (stream_pending) begin
+          assert (stream_pending_slot == 2'(stream_fetched - 1'b1));
+          assert (stream_rdata == stream_mem[stream_pending_slot]);
+        end
+        for (i = 0; i < 4; i = i + 1) begin
+          if ({1'b0, 2'(i - stream_queue_rd)} < stream_count) begin
+            assert (stream_slot[i] == 2'(stream_handed + 2'(i - stream_queue_rd)));
+            assert (stream_entry[i] == stream_mem[stream_slot[i]]);
+          end
+        end
+      end
+    end
+  end
+`endif
+
 endmodule
 
 // -----------------------------------------------------------------------------
@@ -277,6 +586,8 @@ module slec_sched_alloc_props #(
   localparam [3:0] ST_HIST = 4'd2;
   localparam [3:0] ST_THRESH_Q = 4'd3;
   localparam [3:0] ST_RELEASE = 4'd4;
+  localparam [3:0] ST_GRANT_Q = 4'd5;
+  localparam [3:0] ST_SCAN = 4'd6;
 
   reg armed_reg = 1'b0;
   always @(posedge clk) begin
@@ -346,11 +657,13 @@ module slec_sched_alloc_props #(
   // ---------------------------------------------------------------------------
   reg [CH_W:0] demand_reg [0:NUM_GROUPS-1];
   reg [3:0]    state_prev_reg;
+  reg [3:0]    state_prev2_reg;
   integer g;
   integer c;
 
   always @(posedge clk) begin
-    state_prev_reg <= ctrl_state;
+    state_prev_reg  <= ctrl_state;
+    state_prev2_reg <= state_prev_reg;
     if (hist_clear && hist_quantum) begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) demand_reg[g] <= {(CH_W + 1) {1'b0}};
     end else if (req_strobe && ctrl_state == ST_HIST) begin
@@ -377,8 +690,14 @@ module slec_sched_alloc_props #(
     end
   end
 
+  // The grants of the quantum-end grant pass reach the shadow two cycles
+  // after the scan pass starts, and its first release reaches it later.
+  wire quantum_granted = ctrl_quantum && (ctrl_state == ST_SCAN) &&
+      (state_prev_reg == ST_SCAN) && (state_prev2_reg == ST_GRANT_Q);
+
 `ifdef CHECK_SHARING
   always @(posedge clk) begin
+    if (on && quantum_granted) assert (reserve_ok);
     if (on && alloc_done && ctrl_quantum) assert (reserve_ok);
   end
 `endif
