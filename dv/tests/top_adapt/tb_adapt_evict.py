@@ -1,0 +1,111 @@
+# =============================================================================
+# tb_adapt_evict.py
+# Transfer that qualifies at the quantum end evicting its slot
+# =============================================================================
+
+import os
+
+import cocotb
+
+from adapt import PARK, TRANSFER
+from adapt_env import CHECK_POINT, EchoCall, open_env, short_path
+from slecmodel import codec
+from slecmodel import regmap as rm
+
+EVICTED = 1
+NEWCOMER = 6
+SHARED_GROUP = 1
+OTHERS = (0, 2, 3, 4, 5, 7)
+QUALIFY = 3
+AFTER_FRAMES = 16
+READ_CHUNK = 16
+
+
+async def start_grouped_call(env, channel, call, group):
+    """Linear channel without high-pass, D = 3, one interval per quantum."""
+    xfer = 224 | (32 << 8) | (0 << 16) | (QUALIFY << 20)
+    await env.apb.write(rm.cfg_addr(channel, rm.CH_XFER), xfer)
+    await env.configure(channel, law=codec.LINEAR, hpf=False, group=group)
+    env.echo.calls[channel] = call
+
+
+@cocotb.test()
+async def test_transfer_in_eviction_frame(dut):
+    limit = int(os.environ.get("ADAPT_FRAMES", "120"))
+    env = await open_env(dut)
+    model = env.model
+    quantum = env.params["QUANTUM_INIT"]
+    assert quantum == 8, "interval of channel 1 must end on every quantum end"
+    assert env.num_channels == 8 and env.params["NUM_SLOTS"] == 4
+
+    # Channel 1 keeps its slot through the reservation of group 1
+    rng = env.numpy_rng
+    taps = env.num_taps
+    await env.apb.write(rm.GROUP_BASE + 4 * SHARED_GROUP, 1)
+    for channel in OTHERS + (EVICTED,):
+        group = SHARED_GROUP if channel == EVICTED else 0
+        call = EchoCall(rng, limit + 8, short_path(rng, taps))
+        await start_grouped_call(env, channel, call, group)
+    newcomer = EchoCall(rng, limit + 8, short_path(rng, taps))
+
+    # Once channel 1 has D - 1 qualifying intervals, a new call in its group
+    # takes the group's reserved pick at the next quantum end. The caps then
+    # keep channel 1 from a general pick, so it loses its slot there.
+    armed = []
+
+    async def arm(index, tick):
+        if armed:
+            # Statistics of channel 1 are steady until its next interval end
+            if len(model.outputs) == armed[0] + 2:
+                for offset in (rm.ST_STATE, rm.ST_ERL, rm.ST_ERLE, rm.ST_XFER_COUNT):
+                    await env.apb.read(rm.stat_addr(EVICTED, offset))
+            return
+        boundaries = model.adapt.boundaries
+        state = model.adapt.xfer.channels[EVICTED]
+        holding = model.adapt.sched.table[EVICTED].hold
+        if boundaries % quantum == 0 and state.count == QUALIFY - 1 and holding:
+            armed.append(boundaries + quantum - 1)
+            await start_grouped_call(env, NEWCOMER, newcomer, SHARED_GROUP)
+
+    await env.wait_tick()
+    index = 0
+    while index < limit and (not armed or len(model.outputs) <= armed[0] + AFTER_FRAMES):
+        await env.run_echo(1, check_every=1 if index % 4 == 3 else 0, between=arm)
+        index += 1
+    assert armed, f"channel {EVICTED} never reached {QUALIFY - 1} qualifying intervals"
+    await env.settle()
+
+    # The model must show the transfer and the eviction in one BOUNDARY
+    boundary = armed[0]
+    output = model.outputs[boundary]
+    evicted = [slot for channel, slot in output.releases if channel == EVICTED]
+    dut._log.info(f"BOUNDARY {boundary}: transfers {output.transfers}, "
+                  f"releases {output.releases}, grants {output.grants}")
+    assert EVICTED in output.transfers, f"channel {EVICTED} did not transfer at {boundary}"
+    assert evicted, f"channel {EVICTED} kept its slot at {boundary}"
+    assert NEWCOMER in [channel for channel, _ in output.grants], \
+        f"channel {NEWCOMER} was not granted at {boundary}"
+    kinds = [(kind, channel) for kind, channel, _, _ in output.copies]
+    assert kinds.index((TRANSFER, EVICTED)) < kinds.index((PARK, EVICTED)), \
+        "the model parks the slot before the transfer"
+    assert model.adapt.memory.fg_valid[EVICTED]
+
+    # Send-out after the eviction carries the transferred foreground
+    after = env.send_out[EVICTED][-AFTER_FRAMES:]
+    sent = env.echo.sent[EVICTED][-AFTER_FRAMES:]
+    assert all(list(e) != list(z) for e, z in zip(after, sent)), \
+        "send-out equals send-in after the transfer"
+
+    # Foreground and park region of channel 1
+    await env.read_region(rm.RB_FG, EVICTED, taps, chunk=READ_CHUNK)
+    await env.read_region(rm.RB_PARK, EVICTED, taps, chunk=READ_CHUNK)
+
+    # Every channel's statistics, one channel in the quiet part of each
+    # traffic-free period
+    if os.environ.get("ALL_STATISTICS") == "1":
+        for channel in range(env.num_channels):
+            tick = await env.wait_tick()
+            await env.until(tick + int(CHECK_POINT * model.period_cycles))
+            for offset in (rm.ST_STATE, rm.ST_ERL, rm.ST_ERLE, rm.ST_XFER_COUNT):
+                await env.apb.read(rm.stat_addr(channel, offset))
+    dut._log.info(env.summary())
