@@ -48,7 +48,7 @@ mutants:
 # Formal proofs (SymbiYosys)
 # -----------------------------------------------------------------------------
 formal:
-	$(PYTHON) dv/formal/run_formal.py
+	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py
 
 # -----------------------------------------------------------------------------
 # Full-size synthesis and timing, layout (outside CI)

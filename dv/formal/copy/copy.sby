@@ -6,7 +6,7 @@ bmc: mode bmc
 bmc: depth 30
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -I. slec_mem_copy.v slec_mem_copy_formal.sv --top slec_mem_copy_formal

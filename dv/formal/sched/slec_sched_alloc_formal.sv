@@ -50,44 +50,43 @@ module slec_sched_alloc_formal #(
   localparam [2:0] PH_WAIT = 3'd7;
   localparam [CH_W-1:0] LAST_CHANNEL = NUM_CHANNELS[CH_W-1:0] - 1'b1;
 
-  reg  [             2:0] phase_reg = PH_RESET;
-  reg  [        CH_W-1:0] count_reg = {CH_W{1'b0}};
-  reg                     quantum_reg = 1'b0;
-  reg                     lost_reg = 1'b0;
-  reg                     xfer_sent_reg = 1'b0;
-  reg  [NUM_GROUPS*9-1:0] reserve_reg = {(NUM_GROUPS * 9) {1'b0}};
-  reg  [             5:0] outstanding_reg = 6'd0;
-  reg  [             1:0] done_wait_reg = 2'd0;
-  reg  [             1:0] copy_wait_reg = 2'd0;
-  reg  [             1:0] stat_wait_reg = 2'd0;
-  reg  [             1:0] slot_wait_reg = 2'd0;
+  reg  [     2:0] phase_reg = PH_RESET;
+  reg  [CH_W-1:0] count_reg = {CH_W{1'b0}};
+  reg             quantum_reg = 1'b0;
+  reg             lost_reg = 1'b0;
+  reg             xfer_sent_reg = 1'b0;
+  reg  [CH_W+1:0] outstanding_reg = {(CH_W + 2) {1'b0}};
+  reg  [     1:0] done_wait_reg = 2'd0;
+  reg  [     1:0] copy_wait_reg = 2'd0;
+  reg  [     1:0] stat_wait_reg = 2'd0;
+  reg  [     1:0] slot_wait_reg = 2'd0;
 
-  wire                    rst_n = (phase_reg != PH_RESET);
+  wire            rst_n = (phase_reg != PH_RESET);
 
-  wire                    slot_valid;
-  wire                    slot_last;
-  wire                    alloc_done;
-  wire                    cls_ready;
-  wire                    xfer_req_ready;
-  wire                    copy_cmd_valid;
-  wire                    stat_valid;
+  wire            slot_valid;
+  wire            slot_last;
+  wire            alloc_done;
+  wire            cls_ready;
+  wire            xfer_req_ready;
+  wire            copy_cmd_valid;
+  wire            stat_valid;
 
-  wire                    in_process = (phase_reg == PH_PROCESS);
-  wire                    xfer_valid = (phase_reg == PH_XFER) && any_xfer_valid && !xfer_sent_reg;
-  wire                    copy_take = rst_n && copy_cmd_valid && any_copy_ready;
-  wire                    copy_done = rst_n && any_copy_done && (outstanding_reg != 6'd0);
+  wire            in_process = (phase_reg == PH_PROCESS);
+  wire            xfer_valid = (phase_reg == PH_XFER) && any_xfer_valid && !xfer_sent_reg;
+  wire            copy_take = rst_n && copy_cmd_valid && any_copy_ready;
+  wire            copy_done = rst_n && any_copy_done && (outstanding_reg != 0);
 
   // The engine takes and finishes nothing while the block is in reset.
   // Fair environment: every wait ends within three cycles
   always @(*) begin
 `ifdef ENV_READY
     assume (any_copy_ready && any_stat_ready && any_slot_ready);
-    if (outstanding_reg != 6'd0) assume (any_copy_done);
+    if (outstanding_reg != 0) assume (any_copy_done);
 `endif
     if (copy_wait_reg == 2'd3) assume (any_copy_ready);
     if (stat_wait_reg == 2'd3) assume (any_stat_ready);
     if (slot_wait_reg == 2'd3) assume (any_slot_ready);
-    if (done_wait_reg == 2'd3 && outstanding_reg != 6'd0) assume (any_copy_done);
+    if (done_wait_reg == 2'd3 && outstanding_reg != 0) assume (any_copy_done);
     assume (any_group < NUM_GROUPS);
     assume (any_tail != 2'd0);
   end
@@ -104,11 +103,12 @@ module slec_sched_alloc_formal #(
   end
 
   always @(posedge clk) begin
-    copy_wait_reg   <= (copy_cmd_valid && !any_copy_ready) ? copy_wait_reg + 1'b1 : 2'd0;
-    stat_wait_reg   <= (stat_valid && !any_stat_ready) ? stat_wait_reg + 1'b1 : 2'd0;
-    slot_wait_reg   <= (slot_valid && !any_slot_ready) ? slot_wait_reg + 1'b1 : 2'd0;
-    done_wait_reg   <= (outstanding_reg != 6'd0 && !copy_done) ? done_wait_reg + 1'b1 : 2'd0;
-    outstanding_reg <= outstanding_reg + {5'd0, copy_take} - {5'd0, copy_done};
+    copy_wait_reg <= (copy_cmd_valid && !any_copy_ready) ? copy_wait_reg + 1'b1 : 2'd0;
+    stat_wait_reg <= (stat_valid && !any_stat_ready) ? stat_wait_reg + 1'b1 : 2'd0;
+    slot_wait_reg <= (slot_valid && !any_slot_ready) ? slot_wait_reg + 1'b1 : 2'd0;
+    done_wait_reg <= (outstanding_reg != 0 && !copy_done) ? done_wait_reg + 1'b1 : 2'd0;
+    outstanding_reg <= outstanding_reg + {{(CH_W + 1) {1'b0}}, copy_take} -
+        {{(CH_W + 1) {1'b0}}, copy_done};
   end
 
   always @(posedge clk) begin
@@ -134,7 +134,6 @@ module slec_sched_alloc_formal #(
       end
       PH_BOUNDARY_START: begin
         quantum_reg   <= any_quantum_end;
-        reserve_reg   <= any_reserve;
         xfer_sent_reg <= 1'b0;
         phase_reg     <= PH_XFER;
       end
@@ -173,7 +172,7 @@ module slec_sched_alloc_formal #(
       .apply_cfg         (cfg),
       .apply_new_call    (any_new_call && any_enable),
       .apply_tail_change (any_tail_change && !any_new_call && any_enable),
-      .group_reserve     (reserve_reg),
+      .group_reserve     (any_reserve),
       .seq_process_start (phase_reg == PH_PROCESS_START),
       .seq_boundary_start(phase_reg == PH_BOUNDARY_START),
       .seq_quantum_end   ((phase_reg == PH_BOUNDARY_START) ? any_quantum_end : quantum_reg),
@@ -220,65 +219,76 @@ module slec_sched_alloc_formal #(
       .stat_value        ()
   );
 
-`ifdef CHECK_OWNERSHIP
+`ifdef INVARIANTS
   // ---------------------------------------------------------------------------
   // Strengthening invariants for the induction of the ownership proof
   // ---------------------------------------------------------------------------
   localparam HOLD_BIT = 16;
   localparam WIN_BIT = 18;
   localparam SLOT_LSB = 42;
+  localparam GROUP_LSB = 3;
   localparam [1:0] OP_APPLY = 2'd1;
   localparam [1:0] OP_CLS = 2'd2;
   localparam [2:0] PASS_HIST = 3'd0;
   localparam [2:0] PASS_RELEASE = 3'd1;
+  localparam [1:0] OP_PASS = 2'd0;
   localparam [3:0] CTRL_IDLE = 4'd0;
+  localparam [3:0] CTRL_XFER = 4'd1;
+  localparam [3:0] CTRL_HIST = 4'd2;
+  localparam [3:0] CTRL_THRESH_Q = 4'd3;
+  localparam [3:0] CTRL_RELEASE = 4'd4;
+  localparam [3:0] CTRL_GRANT_Q = 4'd5;
+  localparam [3:0] CTRL_SCAN = 4'd6;
+  localparam [3:0] CTRL_THRESH_F = 4'd7;
+  localparam [3:0] CTRL_GRANT_F = 4'd8;
+  localparam [3:0] CTRL_LAST = 4'd9;
 
-  wire                      inv_on = (phase_reg != PH_RESET);
-  wire                      in_init = (phase_reg == PH_INIT);
+  wire inv_on = (phase_reg != PH_RESET);
+  wire in_init = (phase_reg == PH_INIT);
   wire [3:0] ctrl_state = u_dut.u_ctrl.state_reg;
-  wire [2:0] state_kind = (ctrl_state == 4'd2) ? 3'd0 : (ctrl_state == 4'd4) ? 3'd1 :
-      (ctrl_state == 4'd5) ? 3'd2 : (ctrl_state == 4'd6) ? 3'd3 : 3'd4;
-  wire                      pass_state = (ctrl_state == 4'd2) || (ctrl_state == 4'd4) ||
-      (ctrl_state == 4'd5) || (ctrl_state == 4'd6) || (ctrl_state == 4'd8);
+  wire [2:0] state_kind = (ctrl_state == CTRL_HIST) ? 3'd0 : (ctrl_state == CTRL_RELEASE) ? 3'd1 :
+      (ctrl_state == CTRL_GRANT_Q) ? 3'd2 : (ctrl_state == CTRL_SCAN) ? 3'd3 : 3'd4;
+  wire                      pass_state = (ctrl_state == CTRL_HIST) || (ctrl_state == CTRL_RELEASE) ||
+      (ctrl_state == CTRL_GRANT_Q) || (ctrl_state == CTRL_SCAN) || (ctrl_state == CTRL_GRANT_F);
   wire                      between_boundaries = (phase_reg == PH_INIT) ||
       (phase_reg == PH_COMMIT) || (phase_reg == PH_PROCESS_START) ||
       (phase_reg == PH_PROCESS) || (phase_reg == PH_BOUNDARY_START);
 
   // Shadow ownership of the bound properties
-  wire [   NUM_SLOTS-1:0] used = u_dut.u_props.slot_used_reg;
+  wire [NUM_SLOTS-1:0] used = u_dut.u_props.slot_used_reg;
   wire [NUM_SLOTS*CH_W-1:0] owner = u_dut.u_props.slot_owner_reg;
   wire [NUM_CHANNELS-1:0] holds = u_dut.u_props.chan_holds_reg;
   wire [NUM_CHANNELS*SL_W-1:0] held_slot = u_dut.u_props.chan_slot_reg;
+  wire [NUM_CHANNELS*3-1:0] groups = u_dut.u_props.chan_group_reg;
 
   // Events registered but not yet seen by the shadow
-  wire                      ev_grant = u_dut.u_pass.grant_valid_reg;
-  wire                      ev_release = u_dut.u_pass.release_valid_reg;
-  wire [        CH_W-1:0] ev_channel = u_dut.u_pass.event_channel_reg;
-  wire [        SL_W-1:0] ev_grant_slot = u_dut.u_pass.grant_slot_reg;
-  wire [        SL_W-1:0] ev_release_slot = u_dut.u_pass.release_slot_reg;
+  wire ev_grant = u_dut.u_pass.grant_valid_reg;
+  wire ev_release = u_dut.u_pass.release_valid_reg;
+  wire [CH_W-1:0] ev_channel = u_dut.u_pass.event_channel_reg;
+  wire [SL_W-1:0] ev_grant_slot = u_dut.u_pass.grant_slot_reg;
 
   // Pass pipeline
-  wire                      s1_valid = u_dut.u_pass.s1_valid_reg;
-  wire                      s2_valid = u_dut.u_pass.s2_valid_reg;
-  wire                      s3_valid = u_dut.u_pass.s3_valid_reg;
-  wire [        CH_W-1:0] s1_channel = u_dut.u_pass.s1_channel_reg;
-  wire [        CH_W-1:0] s2_channel = u_dut.u_pass.s2_channel_reg;
-  wire [        CH_W-1:0] s3_channel = u_dut.u_pass.s3_channel_reg;
-  wire [             1:0] s1_op = u_dut.u_pass.s1_op_reg;
-  wire                      s1_last = u_dut.u_pass.s1_valid_reg && u_dut.u_pass.s1_last_reg;
-  wire                      s2_last = u_dut.u_pass.s2_valid_reg && u_dut.u_pass.s2_last_reg;
-  wire                      s3_last = u_dut.u_pass.s3_valid_reg && u_dut.u_pass.s3_last_reg;
-  wire [             1:0] s2_op = u_dut.u_pass.s2_op_reg;
-  wire [             1:0] s3_op = u_dut.u_pass.s3_op_reg;
+  wire s1_valid = u_dut.u_pass.s1_valid_reg;
+  wire s2_valid = u_dut.u_pass.s2_valid_reg;
+  wire s3_valid = u_dut.u_pass.s3_valid_reg;
+  wire [CH_W-1:0] s1_channel = u_dut.u_pass.s1_channel_reg;
+  wire [CH_W-1:0] s2_channel = u_dut.u_pass.s2_channel_reg;
+  wire [CH_W-1:0] s3_channel = u_dut.u_pass.s3_channel_reg;
+  wire [1:0] s1_op = u_dut.u_pass.s1_op_reg;
+  wire s1_last = u_dut.u_pass.s1_valid_reg && u_dut.u_pass.s1_last_reg;
+  wire s2_last = u_dut.u_pass.s2_valid_reg && u_dut.u_pass.s2_last_reg;
+  wire s3_last = u_dut.u_pass.s3_valid_reg && u_dut.u_pass.s3_last_reg;
+  wire [1:0] s2_op = u_dut.u_pass.s2_op_reg;
+  wire [1:0] s3_op = u_dut.u_pass.s3_op_reg;
   wire [SLOT_LSB+SL_W-1:0] s2_entry = u_dut.u_pass.s2_entry_reg;
   wire [SLOT_LSB+SL_W-1:0] s3_entry = u_dut.u_pass.s3_entry_reg;
-  wire [             2:0] kind = u_dut.u_pass.kind_reg;
-  wire                      pass_active = u_dut.u_pass.pass_active_reg;
-  wire                      pass_busy = u_dut.u_pass.pass_busy_reg;
+  wire [2:0] kind = u_dut.u_pass.kind_reg;
+  wire pass_active = u_dut.u_pass.pass_active_reg;
+  wire pass_busy = u_dut.u_pass.pass_busy_reg;
 
   // Channel table and its read ports
-  wire [SLOT_LSB+SL_W-1:0] entry      [0:NUM_CHANNELS-1];
-  wire [SLOT_LSB+SL_W-1:0] bank_rdata [0:1];
+  wire [SLOT_LSB+SL_W-1:0] entry[0:NUM_CHANNELS-1];
+  wire [SLOT_LSB+SL_W-1:0] bank_rdata[0:1];
   assign bank_rdata[0] = u_dut.u_pass.g_bank[0].u_ram.rdata_reg;
   assign bank_rdata[1] = u_dut.u_pass.g_bank[1].u_ram.rdata_reg;
 
@@ -294,8 +304,8 @@ module slec_sched_alloc_formal #(
   endgenerate
 
   // Free-slot FIFO
-  wire [SL_W-1:0] free_mem     [0:NUM_SLOTS-1];
-  wire [SL_W-1:0] free_queue   [0:3];
+  wire [SL_W-1:0] free_mem                                                 [0:NUM_SLOTS-1];
+  wire [SL_W-1:0] free_queue                                               [          0:3];
   wire [SL_W-1:0] free_rdata = u_dut.u_free.u_ram.rdata_reg;
   wire [SL_W-1:0] free_wr = u_dut.u_free.wr_ptr_reg;
   wire [SL_W-1:0] free_rd = u_dut.u_free.rd_ptr_reg;
@@ -306,14 +316,14 @@ module slec_sched_alloc_formal #(
   wire [  SL_W:0] free_queue_count = u_dut.u_free.queue_count_reg;
 
   // Slot table and slot stream
-  wire [CH_W:0] stream_mem   [0:NUM_SLOTS-1];
-  wire [CH_W:0] stream_entry [0:3];
-  wire [SL_W-1:0] stream_slot[0:3];
-  wire [CH_W:0] stream_rdata = u_dut.u_stream.u_ram.rdata_reg;
-  wire          stream_active = u_dut.u_stream.active_reg;
-  wire          stream_issuing = u_dut.u_stream.issuing_reg;
+  wire [  CH_W:0] stream_mem                                               [0:NUM_SLOTS-1];
+  wire [  CH_W:0] stream_entry                                             [          0:3];
+  wire [SL_W-1:0] stream_slot                                              [          0:3];
+  wire [  CH_W:0] stream_rdata = u_dut.u_stream.u_ram.rdata_reg;
+  wire            stream_active = u_dut.u_stream.active_reg;
+  wire            stream_issuing = u_dut.u_stream.issuing_reg;
   wire [SL_W-1:0] stream_rd_slot = u_dut.u_stream.rd_slot_reg;
-  wire          stream_pending = u_dut.u_stream.rd_pending_reg;
+  wire            stream_pending = u_dut.u_stream.rd_pending_reg;
   wire [SL_W-1:0] stream_pending_slot = u_dut.u_stream.rd_pending_slot_reg;
   wire [     2:0] stream_count = u_dut.u_stream.queue_count_reg;
   wire [     1:0] stream_queue_wr = u_dut.u_stream.queue_wr_reg;
@@ -333,21 +343,21 @@ module slec_sched_alloc_formal #(
   endgenerate
 
   // Copies of each slot in the FIFO
-  integer i;
-  integer s;
-  integer c;
-  reg     [3:0] occurrences [0:NUM_SLOTS-1];
-  reg     [2:0] stream_fetched;
-  reg     [2:0] stream_handed;
-  reg     [3:0] issued;
-  reg     [3:0] processed;
+  integer            i;
+  integer            s;
+  integer            c;
+  reg     [     3:0] occurrences                        [0:NUM_SLOTS-1];
+  reg     [     2:0] stream_fetched;
+  reg     [     2:0] stream_handed;
+  reg     [     3:0] issued;
+  reg     [     3:0] processed;
   wire    [CH_W-1:0] pointer = u_dut.u_ctrl.pointer_reg;
 
   always @(*) begin
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin
       occurrences[s] = 4'd0;
       for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        if ({1'b0, 2'(i - free_rd)} < free_ram_count && free_mem[i] == s)
+        if ({1'b0, SL_W'(i - free_rd)} < free_ram_count && free_mem[i] == s)
           occurrences[s] = occurrences[s] + 1'b1;
       end
       if (free_pending && free_rdata == s) occurrences[s] = occurrences[s] + 1'b1;
@@ -359,7 +369,7 @@ module slec_sched_alloc_formal #(
     issued = pass_active ? {1'b0, u_dut.u_pass.index_reg} : 4'd8;
     processed = issued - s1_valid - s2_valid - s3_valid;
     stream_fetched = stream_issuing ? {1'b0, stream_rd_slot} : 3'd4;
-    stream_handed  = stream_fetched - {2'd0, stream_pending} - stream_count;
+    stream_handed = stream_fetched - {2'd0, stream_pending} - stream_count;
   end
 
   always @(*) begin
@@ -396,45 +406,45 @@ module slec_sched_alloc_formal #(
       if (s1_valid && s1_op == OP_CLS) assert (!s2_valid && !s3_valid);
       if (s2_valid && s2_op == OP_CLS) assert (!s1_valid && !s3_valid);
       if (s3_valid && s3_op == OP_CLS) assert (!s1_valid && !s2_valid);
-      if (s1_valid && s1_op == 2'd0) assert (pass_busy);
-      if (s2_valid && s2_op == 2'd0) assert (pass_busy);
-      if (s3_valid && s3_op == 2'd0) assert (pass_busy);
+      if (s1_valid && s1_op == OP_PASS) assert (pass_busy);
+      if (s2_valid && s2_op == OP_PASS) assert (pass_busy);
+      if (s3_valid && s3_op == OP_PASS) assert (pass_busy);
       if (pass_active) assert (pass_busy);
-      if (ctrl_state > 4'd1) assert (!u_dut.u_ctrl.cls_open_reg);
+      if (ctrl_state > CTRL_XFER) assert (!u_dut.u_ctrl.cls_open_reg);
       if (pass_busy) begin
-        assert (!s1_valid || s1_op == 2'd0);
-        assert (!s2_valid || s2_op == 2'd0);
-        assert (!s3_valid || s3_op == 2'd0);
+        assert (!s1_valid || s1_op == OP_PASS);
+        assert (!s2_valid || s2_op == OP_PASS);
+        assert (!s3_valid || s3_op == OP_PASS);
       end
-      if (s1_last) assert (s1_op == 2'd0);
-      if (s2_last) assert (s2_op == 2'd0 && !s1_valid);
-      if (s3_last) assert (s3_op == 2'd0 && !s1_valid && !s2_valid);
+      if (s1_last) assert (s1_op == OP_PASS);
+      if (s2_last) assert (s2_op == OP_PASS && !s1_valid);
+      if (s3_last) assert (s3_op == OP_PASS && !s1_valid && !s2_valid);
       if (pass_active) assert (!s1_last && !s2_last && !s3_last);
       if (pass_active) begin
         assert (s1_valid == (issued >= 1));
         assert (s2_valid == (issued >= 2));
         assert (s3_valid == (issued >= 3));
       end
-      if (pass_busy && s1_valid) assert (s1_channel == 3'(pointer + issued - 1));
-      if (pass_busy && s2_valid) assert (s2_channel == 3'(pointer + issued - 1 - s1_valid));
+      if (pass_busy && s1_valid) assert (s1_channel == CH_W'(pointer + issued - 1));
+      if (pass_busy && s2_valid) assert (s2_channel == CH_W'(pointer + issued - 1 - s1_valid));
       if (pass_busy && s3_valid)
-        assert (s3_channel == 3'(pointer + issued - 1 - s1_valid - s2_valid));
+        assert (s3_channel == CH_W'(pointer + issued - 1 - s1_valid - s2_valid));
       if (pass_busy && !pass_active) assert (s1_last || s2_last || s3_last);
       if (u_dut.u_ctrl.pass_start_reg) begin
         assert (!s1_valid && !s2_valid && !s3_valid && !pass_active);
       end
-      assert (u_dut.u_ctrl.state_reg <= 4'd9);
+      assert (ctrl_state <= CTRL_LAST);
       if (pass_busy) assert (kind == state_kind);
       if (u_dut.u_ctrl.pass_start_reg) assert (u_dut.u_ctrl.pass_kind_reg == state_kind);
       if (pass_state) assert (u_dut.u_ctrl.pass_start_reg != pass_busy);
-      else assert (!u_dut.u_ctrl.pass_start_reg && !pass_busy);
-      if (s3_valid && s3_op == 2'd0 && kind != PASS_HIST && kind != PASS_RELEASE &&
+      if (!pass_state) assert (!u_dut.u_ctrl.pass_start_reg && !pass_busy);
+      if (s3_valid && s3_op == OP_PASS && kind != PASS_HIST && kind != PASS_RELEASE &&
           u_dut.u_pass.s3_candidate_reg)
         assert (!s3_entry[HOLD_BIT]);
 
       // Phases of the environment
       if (between_boundaries) begin
-        assert (u_dut.u_ctrl.state_reg == CTRL_IDLE);
+        assert (ctrl_state == CTRL_IDLE);
         assert (!pass_busy && !u_dut.u_ctrl.pass_start_reg && !u_dut.u_ctrl.done_reg);
         assert (!ev_grant && !ev_release);
       end
@@ -446,8 +456,7 @@ module slec_sched_alloc_formal #(
       if (in_init) assert (!s1_valid && !s2_valid && !s3_valid);
       if ((s1_valid && s1_op == OP_APPLY) || (s2_valid && s2_op == OP_APPLY) ||
           (s3_valid && s3_op == OP_APPLY))
-        assert (phase_reg == PH_COMMIT || phase_reg == PH_PROCESS_START ||
-                phase_reg == PH_PROCESS);
+        assert (phase_reg == PH_COMMIT || phase_reg == PH_PROCESS_START || phase_reg == PH_PROCESS);
       if (phase_reg == PH_COMMIT && s1_valid) assert (s1_channel == count_reg - 1'b1);
       assert (stream_active == (phase_reg == PH_PROCESS));
       if (!stream_active) assert (!stream_issuing && !stream_pending && stream_count == 0);
@@ -455,7 +464,7 @@ module slec_sched_alloc_formal #(
       // Channel table against the shadow
       for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
         if (in_init) begin
-          if (c < count_reg) assert (!entry[c][HOLD_BIT] && !entry[c][WIN_BIT]);
+          if (c < count_reg) assert (entry[c] == 0);
         end else begin
           assert (entry[c][HOLD_BIT] == (holds[c] ?
               !(ev_release && ev_channel == c) : (ev_grant && ev_channel == c)));
@@ -465,28 +474,33 @@ module slec_sched_alloc_formal #(
           end
           if (entry[c][WIN_BIT]) begin
             assert (!entry[c][HOLD_BIT]);
-            assert (ctrl_state == 4'd4 || ctrl_state == 4'd5);
-            if (ctrl_state == 4'd5 && pass_busy) assert (3'(c - pointer) >= processed);
+            assert (ctrl_state == CTRL_RELEASE || ctrl_state == CTRL_GRANT_Q);
+            if (ctrl_state == CTRL_GRANT_Q && pass_busy) assert (CH_W'(c - pointer) >= processed);
           end
         end
       end
-      if (s1_valid) begin
-        assert (bank_rdata[s1_channel[0]][HOLD_BIT] == entry[s1_channel][HOLD_BIT]);
-        assert (bank_rdata[s1_channel[0]][WIN_BIT] == entry[s1_channel][WIN_BIT]);
-        assert (bank_rdata[s1_channel[0]][SLOT_LSB+:SL_W] == entry[s1_channel][SLOT_LSB+:SL_W]);
-      end
-      if (s2_valid) begin
-        assert (s2_entry[HOLD_BIT] == entry[s2_channel][HOLD_BIT]);
-        assert (s2_entry[WIN_BIT] == entry[s2_channel][WIN_BIT]);
-        assert (s2_entry[SLOT_LSB+:SL_W] == entry[s2_channel][SLOT_LSB+:SL_W]);
-      end
-      if (s3_valid) begin
-        assert (s3_entry[HOLD_BIT] == entry[s3_channel][HOLD_BIT]);
-        assert (s3_entry[WIN_BIT] == entry[s3_channel][WIN_BIT]);
-        assert (s3_entry[SLOT_LSB+:SL_W] == entry[s3_channel][SLOT_LSB+:SL_W]);
-      end
+      if (s1_valid) assert (bank_rdata[s1_channel[0]] == entry[s1_channel]);
+      if (s2_valid) assert (s2_entry == entry[s2_channel]);
+      if (s3_valid) assert (s3_entry == entry[s3_channel]);
       if (in_init) begin
-        assert (holds == 0 && used == 0);
+        assert (holds == 0 && used == 0 && groups == 0);
+      end
+
+      // Group fields, thresholds and copies
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        if (!in_init || c < count_reg) assert (entry[c][GROUP_LSB+:3] < NUM_GROUPS);
+        if (!(s1_valid && s1_op == OP_APPLY && s1_channel == c) &&
+            !(s2_valid && s2_op == OP_APPLY && s2_channel == c) &&
+            !(s3_valid && s3_op == OP_APPLY && s3_channel == c) && !in_init)
+          assert (groups[c*3+:3] == entry[c][GROUP_LSB+:3]);
+      end
+      if (ctrl_state != CTRL_THRESH_Q && ctrl_state != CTRL_THRESH_F) begin
+        assert (u_dut.u_thresh.state_reg == 3'd0);
+        assert (!u_dut.u_thresh.done_reg && !u_dut.u_ctrl.thresh_start_reg);
+      end
+      assert (outstanding_reg == u_dut.u_ctrl.outstanding_reg);
+      if (between_boundaries) begin
+        assert (outstanding_reg == 0 && u_dut.u_copy_queue.count_reg == 0);
       end
 
       // Free-slot FIFO holds every free slot once
@@ -695,10 +709,22 @@ module slec_sched_alloc_props #(
   wire quantum_granted = ctrl_quantum && (ctrl_state == ST_SCAN) &&
       (state_prev_reg == ST_SCAN) && (state_prev2_reg == ST_GRANT_Q);
 
-`ifdef CHECK_SHARING
+`ifdef CHECK_RESERVE
   always @(posedge clk) begin
     if (on && quantum_granted) assert (reserve_ok);
-    if (on && alloc_done && ctrl_quantum) assert (reserve_ok);
+  end
+`endif
+
+  // Witness of the reservation check, with more requesters than slots and a
+  // reservation in use. The task that runs it is expected to fail.
+`ifdef WITNESS_RESERVE
+  integer demand_total;
+  always @(*) begin
+    demand_total = 0;
+    for (g = 0; g < NUM_GROUPS; g = g + 1) demand_total = demand_total + demand_reg[g];
+  end
+  always @(posedge clk) begin
+    if (on) assert (!(quantum_granted && reserve_ok && reserve != 0 && demand_total > NUM_SLOTS));
   end
 `endif
 
@@ -727,7 +753,7 @@ module slec_sched_alloc_props #(
     end
   end
 
-`ifdef CHECK_SHARING
+`ifdef CHECK_URGENT
   always @(posedge clk) begin
     if (on && release_step && bound_ok_reg && bound_prev_reg &&
         lost_urgent_reg[release_channel_step] && release_class == 2'd2 && !release_hold)

@@ -16,14 +16,17 @@ EVICTED = 1
 NEWCOMER = 6
 SHARED_GROUP = 1
 OTHERS = (0, 2, 3, 4, 5, 7)
+THETA = 224
+GAMMA = 32
 QUALIFY = 3
 AFTER_FRAMES = 16
 READ_CHUNK = 16
 
 
 async def start_grouped_call(env, channel, call, group):
-    """Linear channel without high-pass, D = 3, one interval per quantum."""
-    xfer = 224 | (32 << 8) | (0 << 16) | (QUALIFY << 20)
+    """Linear channel without high-pass. MSEL 0 gives eight-frame intervals,
+    one per quantum."""
+    xfer = THETA | (GAMMA << 8) | (QUALIFY << 20)
     await env.apb.write(rm.cfg_addr(channel, rm.CH_XFER), xfer)
     await env.configure(channel, law=codec.LINEAR, hpf=False, group=group)
     env.echo.calls[channel] = call
