@@ -1448,9 +1448,8 @@ copies in every order of direction, and a reset in mid-traffic followed by
 requests in the first cycle after it. It runs at 8 channels and 64 taps, at
 16 channels and 128 taps, and at 16 channels and 256 taps on the macro array
 of the synthesis path with macro models. The wrapper is also tested alone on
-five tilings. A SymbiYosys run on the copy engine at 2 channels, 2 slots and
-4 words checks the copy properties of the bound checker as immediate
-assertions.
+five tilings. A SymbiYosys run on the copy engine checks the copy
+properties of the bound checker as immediate assertions (section 8.13).
 
 8.13 Verification
 -----------------
@@ -1502,33 +1501,63 @@ Free slot grant latency          0 periods (granted at the BOUNDARY of the
 Model without caps               9 of 400 scenarios lose two quantum ends
 ================================ ==============================================
 
-The bounded proofs run at 8 channels, 4 slots and 2 groups. The environment
-drives reset, the initialization stream, whole apply passes and periods with
-free configuration, class updates, reservations within NUM_SLOTS, transfer
-requests and quantum ends, and ends every wait within three cycles (or at
-once in the ready variants). The proofs and their outcome are listed below.
+The proofs run at 8 channels, 4 slots and 2 groups, from reset. The
+environment drives the initialization stream, whole apply passes and periods
+with free configuration, class updates, reservations within NUM_SLOTS,
+transfer requests and quantum ends, and ends every wait of the copy engine,
+the statistics port and the slot stream within three cycles. The proofs of
+the allocation and of the copy engine, with their run times under
+``make formal`` on two cores (248 s in all), are listed below.
 
-=============== ============================================== ===== ===========
-Proof           Properties                                     Depth Result
-=============== ============================================== ===== ===========
-ownership       No slot holds two channels and no channel      150   Open at 111
-                holds two slots. The stream matches the
+=============== ============================================ ========= ===========
+Proof           Properties                                   Depth     Result
+=============== ============================================ ========= ===========
+ownership       No slot holds two channels and no channel    Unbounded Proved,
+                holds two slots. The stream matches the      (k = 4)   43 s
                 grants, no bank conflict occurs and the
                 free-slot FIFO stays in range.
-ownership_ready The same, with every consumer ready.           250   Open at 123
-sharing         Reservations hold after a quantum end, and an  300   Open at 231
-                urgent channel that lost one quantum end wins
-                the next.
-sharing_ready   The same, with every consumer ready.           300   Open at 231
-bound           Every allocation state ends within 100 cycles. 200   Passed
-=============== ============================================== ===== ===========
+reserve         Every group holds min(R(g), D(g)) slots      98        Passed,
+                once the quantum-end grant pass has ended.             205 s
+reserve_witness The check of reserve is reached with a       98        Reached at
+                reservation in use and more requesters                 96, 29 s
+                than slots. The task must fail.
+bound           Every allocation state ends within 100       180       Passed,
+                cycles.                                                174 s
+copy            The copy properties of the bound checker at  30        Passed,
+                2 channels, 2 slots and 4 words.                       42 s
+=============== ============================================ ========= ===========
 
-The depth is counted in clock cycles from reset. A result of "Open at n"
-means that no counterexample exists in the first n cycles and that the run
-was stopped before its depth, so the proof is not complete. A depth of about
-250 is needed before the urgent property can fail, because the second quantum
-end is the first at which a channel can have lost before. The checker states
-every property as a concurrent assertion as well.
+The ownership proof is complete. Its induction step holds because the
+environment also asserts invariants that tie the shadow ownership of the
+checker to the channel table, the slot table, the free-slot FIFO, the pass
+pipeline and the registered grant and release events, and the allocation
+states to the phase of the environment. They are proved with the properties.
+
+The other depths are counted in clock cycles from reset, and each covers only
+the start of a run. The reservation check falls two cycles after the scan pass
+of a quantum end starts, before that pass can release anything, and is first
+reached at cycle 96 in a first BOUNDARY that is a quantum end. The depth of 98
+covers the traces in which this check falls at cycle 96 to 98, with free
+configuration, classes and reservations. The slot stream is left out of this
+proof, so PROCESS may end in any cycle. Channels 0 to 3 are placed in group 0
+and channels 4 to 7 in group 1, because with a free group per channel abc bmc3
+does not pass cycle 96 in 6 minutes. The same count at ``alloc_done`` is
+asserted in simulation only. It follows from the earlier one because the scan
+pass releases only channels that no longer request.
+
+The bound proof covers the first BOUNDARY, which starts at about cycle 20.
+A quantum end without stalls lasts about 145 cycles, so the depth leaves
+about 15 cycles for stalls. The limit of 400 cycles on a whole BOUNDARY
+cannot fail within the depth and is covered by the BOUNDARY length test. A
+copy command of one block takes 5 cycles, 8 after a change of direction, so
+30 cycles cover the four-entry queue filling and at least three commands in
+any order of direction.
+
+The urgent bound of section 8.11 is not proved. Its check falls in the
+release pass of the second quantum end, about 230 cycles after reset, and
+abc bmc3 reached 173 cycles in 14 minutes with every consumer ready. It is
+covered by the simulation results above, and the checker asserts it in
+every test.
 
 10. Synthesis and timing
 ========================

@@ -79,15 +79,14 @@ module slec_sched_alloc_formal #(
   // The engine takes and finishes nothing while the block is in reset.
   // Fair environment: every wait ends within three cycles
   always @(*) begin
-`ifdef ENV_READY
-    assume (any_copy_ready && any_stat_ready && any_slot_ready);
-    if (outstanding_reg != 0) assume (any_copy_done);
-`endif
     if (copy_wait_reg == 2'd3) assume (any_copy_ready);
     if (stat_wait_reg == 2'd3) assume (any_stat_ready);
     if (slot_wait_reg == 2'd3) assume (any_slot_ready);
     if (done_wait_reg == 2'd3 && outstanding_reg != 0) assume (any_copy_done);
     assume (any_group < NUM_GROUPS);
+`ifdef FIXED_GROUPS
+    assume (any_group == {2'd0, count_reg[CH_W-1]});
+`endif
     assume (any_tail != 2'd0);
   end
 
@@ -582,11 +581,6 @@ module slec_sched_alloc_props #(
     input wire                    bank0_write,
     input wire                    bank1_read,
     input wire                    bank1_write,
-    input wire                    release_step,
-    input wire [             1:0] release_class,
-    input wire                    release_hold,
-    input wire                    release_pick,
-    input wire [        CH_W-1:0] release_channel_step,
     input wire [          SL_W:0] free_count,
     input wire                    free_push,
     input wire                    free_pop,
@@ -598,8 +592,6 @@ module slec_sched_alloc_props #(
 );
 
   localparam [3:0] ST_HIST = 4'd2;
-  localparam [3:0] ST_THRESH_Q = 4'd3;
-  localparam [3:0] ST_RELEASE = 4'd4;
   localparam [3:0] ST_GRANT_Q = 4'd5;
   localparam [3:0] ST_SCAN = 4'd6;
 
@@ -688,11 +680,9 @@ module slec_sched_alloc_props #(
   reg     [CH_W:0] held       [0:NUM_GROUPS-1];
   reg              reserve_ok;
   integer          need;
-  integer          total;
 
   always @(*) begin
     reserve_ok = 1'b1;
-    total = 0;
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
       held[g] = {(CH_W + 1) {1'b0}};
       for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
@@ -700,7 +690,6 @@ module slec_sched_alloc_props #(
       end
       need = (reserve[g*9+:9] < demand_reg[g]) ? reserve[g*9+:9] : demand_reg[g];
       if (held[g] < need) reserve_ok = 1'b0;
-      total = total + ((2 * need > demand_reg[g]) ? 2 * need : demand_reg[g]);
     end
   end
 
@@ -725,39 +714,6 @@ module slec_sched_alloc_props #(
   end
   always @(posedge clk) begin
     if (on) assert (!(quantum_granted && reserve_ok && reserve != 0 && demand_total > NUM_SLOTS));
-  end
-`endif
-
-  // ---------------------------------------------------------------------------
-  // Urgent channels lose at most one quantum end in a row
-  // ---------------------------------------------------------------------------
-  reg [NUM_CHANNELS-1:0] lost_urgent_reg;
-  reg                    bound_ok_reg;
-  reg                    bound_prev_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lost_urgent_reg <= {NUM_CHANNELS{1'b0}};
-      bound_ok_reg    <= 1'b0;
-      bound_prev_reg  <= 1'b0;
-    end else begin
-      if (ctrl_state == ST_RELEASE && state_prev_reg == ST_THRESH_Q) begin
-        bound_ok_reg   <= (total <= 2 * NUM_SLOTS);
-        bound_prev_reg <= bound_ok_reg;
-      end
-      if (release_step) begin
-        lost_urgent_reg[release_channel_step] <=
-            (release_class == 2'd2) && !release_hold && !release_pick;
-      end
-      if (grant_valid) lost_urgent_reg[grant_channel] <= 1'b0;
-    end
-  end
-
-`ifdef CHECK_URGENT
-  always @(posedge clk) begin
-    if (on && release_step && bound_ok_reg && bound_prev_reg &&
-        lost_urgent_reg[release_channel_step] && release_class == 2'd2 && !release_hold)
-      assert (release_pick);
   end
 `endif
 
@@ -805,40 +761,35 @@ bind slec_sched_alloc slec_sched_alloc_props #(
     .NUM_SLOTS   (NUM_SLOTS),
     .NUM_GROUPS  (NUM_GROUPS)
 ) u_props (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .apply_valid         (apply_valid),
-    .apply_channel       (apply_channel),
-    .apply_group         (apply_cfg[`SLEC_CFG_GROUP_MSB:`SLEC_CFG_GROUP_LSB]),
-    .seq_boundary_start  (seq_boundary_start),
-    .alloc_done          (alloc_done),
-    .slot_valid          (slot_valid),
-    .slot_index          (slot_index),
-    .slot_channel        (slot_channel),
-    .slot_occupied       (slot_occupied),
-    .grant_valid         (grant_valid),
-    .grant_channel       (grant_channel),
-    .grant_slot          (grant_slot),
-    .release_valid       (release_valid),
-    .release_channel     (release_channel),
-    .release_slot        (release_slot),
-    .ctrl_quantum        (u_ctrl.quantum_reg),
-    .ctrl_state          (u_ctrl.state_reg),
-    .bank0_read          (u_pass.g_bank[0].read_hit),
-    .bank0_write         (u_pass.g_bank[0].write_hit || u_pass.g_bank[0].init_hit),
-    .bank1_read          (u_pass.g_bank[1].read_hit),
-    .bank1_write         (u_pass.g_bank[1].write_hit || u_pass.g_bank[1].init_hit),
-    .release_step        (u_pass.count_step && u_pass.kind_reg == 3'd1),
-    .release_class       (u_pass.s3_class_reg),
-    .release_hold        (u_pass.s3_entry_reg[16]),
-    .release_pick        (u_pass.pick),
-    .release_channel_step(u_pass.s3_channel_reg),
-    .free_count          (u_free.free_count),
-    .free_push           (u_free.push_valid),
-    .free_pop            (u_free.queue_pop),
-    .reserve             (u_ctrl.reserve_reg),
-    .hist_clear          (u_pass.hist_clear),
-    .hist_quantum        (u_pass.pass_kind == 3'd0),
-    .req_strobe          (u_pass.req_valid),
-    .req_group           (3'(u_pass.req_group))
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .apply_valid       (apply_valid),
+    .apply_channel     (apply_channel),
+    .apply_group       (apply_cfg[`SLEC_CFG_GROUP_MSB:`SLEC_CFG_GROUP_LSB]),
+    .seq_boundary_start(seq_boundary_start),
+    .alloc_done        (alloc_done),
+    .slot_valid        (slot_valid),
+    .slot_index        (slot_index),
+    .slot_channel      (slot_channel),
+    .slot_occupied     (slot_occupied),
+    .grant_valid       (grant_valid),
+    .grant_channel     (grant_channel),
+    .grant_slot        (grant_slot),
+    .release_valid     (release_valid),
+    .release_channel   (release_channel),
+    .release_slot      (release_slot),
+    .ctrl_quantum      (u_ctrl.quantum_reg),
+    .ctrl_state        (u_ctrl.state_reg),
+    .bank0_read        (u_pass.g_bank[0].read_hit),
+    .bank0_write       (u_pass.g_bank[0].write_hit || u_pass.g_bank[0].init_hit),
+    .bank1_read        (u_pass.g_bank[1].read_hit),
+    .bank1_write       (u_pass.g_bank[1].write_hit || u_pass.g_bank[1].init_hit),
+    .free_count        (u_free.free_count),
+    .free_push         (u_free.push_valid),
+    .free_pop          (u_free.queue_pop),
+    .reserve           (u_ctrl.reserve_reg),
+    .hist_clear        (u_pass.hist_clear),
+    .hist_quantum      (u_pass.pass_kind == 3'd0),
+    .req_strobe        (u_pass.req_valid),
+    .req_group         (3'(u_pass.req_group))
 );
