@@ -307,15 +307,19 @@ missing otherwise. That late frame, when it ends, belongs to the next period.
 
 Send-out carries, in order of precedence:
 
-============ ===============================================================
-Setting      Send-out samples
-============ ===============================================================
-MUTE         Silence (zero, or the silence code of the law)
-BYPASS       The received send-in frame exactly as it arrived: linear
-             samples or G.711 codes, unfiltered. A missing send-in frame
-             gives silence.
-otherwise    e(n), compressed with the frame's law
-============ ===============================================================
+============== =============================================================
+Setting        Send-out samples
+============== =============================================================
+MUTE           Silence (zero, or the silence code of the law)
+BYPASS         The received send-in frame exactly as it arrived: linear
+               samples or G.711 codes, unfiltered. A missing send-in frame
+               gives silence.
+Tone disabled  As BYPASS, for a frame in which the tone disabler holds the
+               canceller off (section 6.9)
+NLP            Comfort noise or silence, compressed with the frame's law,
+               for a frame that the NLP suppresses (section 6.8)
+otherwise      e(n), compressed with the frame's law
+============== =============================================================
 
 The law of a send-out frame is the law its channel had when the frame's period
 began (section 6.1).
@@ -340,17 +344,229 @@ scheduler are specified in the Stint-LEC Microarchitecture document, sections
 6.7 Near-end speech and echo path change
 ----------------------------------------
 
-To be written with slec_dtd.
+Every enabled channel has a detector that decides for each frame whether
+send-in carries near-end speech and whether the echo path has changed. The
+transfer control and the NLP use both decisions. Adaptation of the background
+model never stops for near-end speech. With NEAR_GATE set, an interval in
+which near-end speech was declared in any frame does not qualify for a
+transfer.
+
+Near-end speech is declared for a frame when the send-in level is higher than
+the far-end level and the channel's measured echo return loss can explain, by
+more than NEAR_MARGIN. The far-end level is the largest receive-in frame
+level of the frame and the 128 to 159 frames before it, so it covers every
+echo delay within the tail. The echo return loss is the detector's own
+estimate, the smallest apparent loss of the last 128 to 159 frames of far-end
+single talk. It is
+6 dB for a new call until 128 such frames have passed, and it is frozen while
+near-end speech is declared. Send-in frames below an average absolute sample
+of 64 are never declared. Speech that rises above the threshold is declared
+in the same frame. While the declaration is held, a frame above half the
+margin renews it, and it is released NEAR_HOLD frames after the last frame
+that renewed it.
+
+An echo path change is declared when the foreground ERLE falls more than
+PATH_MARGIN below its recent best while the background ERLE is more than
+PATH_MARGIN above the foreground ERLE, with far-end signal and no near-end
+speech, in four frames more than it fails (a near-end frame starts the count
+again). The background ERLE is known only while the channel holds an
+adaptation slot. In double talk both errors rise together, so double talk is
+not taken for a path change. A declared path change makes the channel urgent
+for the slot scheduler and ends a running transfer hangover, so that the new
+path is learned and transferred without waiting out the hangover. A new call
+or a tail change resets the detector.
+
+The CH_DETECT fields are listed below.
+
+====== ========= ================= ===== ====================================
+Offset Register  Field             Reset Meaning
+====== ========= ================= ===== ====================================
+0x14   CH_DETECT [7:0] NEAR_MARGIN 12    Near-end margin in steps of
+                                         0.25 dB (3 dB)
+\                [15:8] NEAR_HOLD  32    Near-end release hold in frames
+\                [23:16]           24    Path-change margin in steps of
+                 PATH_MARGIN             0.25 dB (6 dB)
+\                [24] NEAR_GATE    1     Near-end frames spoil the transfer
+                                         interval
+====== ========= ================= ===== ====================================
+
+The detector reports through the channel statistics as listed below.
+
+=============== ============ =================================================
+Register        Field        Meaning
+=============== ============ =================================================
+ST_STATE        [6]          Near-end speech declared for the last processed
+                             frame
+ST_STATE        [7]          An echo path change was declared in the last
+                             64 frames
+ST_NEAR_FRAMES  [31:0]       Frames with near-end speech declared, counted
+                             saturating, cleared by CLR_STATS
+=============== ============ =================================================
+
+A rise of ST_STATE bit 6 raises the NEAR_END event (code 9, IRQ_STATUS bit 11)
+and a rise of bit 7 raises the PATH_CHANGE event (code 7, IRQ_STATUS bit 9). A
+second path change within 64 frames of the first raises no new event. The
+state bits and the count are updated in the period in which the frame is
+processed, and at a heavy statistics load an update can be deferred by one
+period of the channel, never lost. A disabled channel keeps its last reported
+bits.
 
 6.8 Residual echo suppression and comfort noise
 -----------------------------------------------
 
-To be written with slec_nlp.
+After cancellation a non-linear processor (NLP) removes the residual echo
+that the linear model leaves. While the far end talks, no near-end speech is
+declared (section 6.7) and the frame's error level is below the far-end
+reference level by at least the channel's margin, the send-out frame is
+replaced by comfort noise at the measured send-in background noise level.
+The decision is made per channel and frame, to the bit as in section 12 of
+the Stint-LEC Microarchitecture document.
+
+Suppression starts only after ATTACK frames that meet the condition, and it
+is held for up to RELEASE frames after the far end stops, so that the echo of
+the end of a far-end word is not let through. A frame whose error level fails
+the margin test is never suppressed and ends the hold at once, so the first
+frame of near-end speech passes.
+
+The background noise is measured in frames with neither far-end activity nor
+declared near-end speech. The estimate rises slowly (a time constant of 64
+frames) and falls four times faster, so speech missed by the detector raises
+it little. The comfort noise is white. Its generator restarts from a seed derived from
+the channel number at every new call, so the noise of a call can be
+reproduced.
+
+The CH_NLP register (offset 0x18 in the channel configuration block) holds
+the fields listed below. They are processing fields, applied at the COMMIT of
+the frame they govern.
+
+======= ============== ======= ==============================================
+Field   Name           Reset   Meaning
+======= ============== ======= ==============================================
+[7:0]   NLP_MARGIN     64      Margin = NLP_MARGIN / 16 as a ratio of levels
+                               (64 is 12 dB)
+[11:8]  ATTACK         2       Frames that must meet the condition before
+                               suppression starts
+[23:16] RELEASE        32      Hold after the last frame that met the
+                               condition, in frames (ms)
+======= ============== ======= ==============================================
+
+CH_CTRL bits 6 (NLP) and 7 (CNG) switch the function per channel. The
+settings and their results are listed below.
+
+=============================== ============================================
+Setting                         Suppressed frames carry
+=============================== ============================================
+NLP = 1, CNG = 1, CNG_EN = 1    Comfort noise
+NLP = 1, CNG = 0 or CNG_EN = 0  Silence
+NLP = 0                         No frame is suppressed
+=============================== ============================================
+
+The NLP does not act on a frame that leaves with BYPASS or MUTE, nor on a
+tone-disabled frame (section 6.9). A tone-disabled frame leaves as a
+bypassed frame. On a converged channel in far-end single talk, the comfort
+noise power after 1 s of background noise is within 2 dB of the send-in
+background noise power.
+
+A frame held in the NLP by a stalled send-out port keeps PROCESS running,
+because the period ends only when the NLP is empty. A stall that outlasts the
+period is therefore an overrun (section 5.4), and the frame is still
+processed and sent with the configuration and detector state of its own
+period.
+
+The statistics are listed below. They sit in the second per-channel
+statistics block at 0x30000 + 32c.
+
+====== ================ ====================================================
+Offset Register         Fields
+====== ================ ====================================================
+0x00   ST_NOISE         [18:0] Background noise estimate as a frame level
+                        (sum of eight absolute send-in samples)
+0x08   ST_NEAR_CLIPPED  Frames with near-end speech declared that were
+                        suppressed (in the hold), saturating
+====== ================ ====================================================
+
+ST_NOISE is updated when its value changes and at the first frame of a call.
+It is not a count, so CLR_STATS leaves it unchanged. ST_STATE bit 16 is set
+while the channel is suppressing. It is updated when it changes and at the
+first frame of a call.
+
+ERLE (ST_ERLE) is measured from e before the NLP, so it is unaffected by
+suppression. An ERLE measured as the ratio of send-in to send-out power must
+be taken with NLP clear for the channel, because comfort noise replaces the
+residual echo at send-out.
 
 6.9 Tone disabler
 -----------------
 
-To be written with slec_tone.
+The tone disabler watches receive-in and send-in of every channel whose TONE
+bit is set for a single tone at the frequency of TONE_FREQ. When either
+stream carries the tone long enough, and with REVERSAL set only when the tone
+has also reversed its phase, the channel becomes tone-disabled. A
+tone-disabled channel sends its send-in frames to send-out as in bypass
+(section 6.5), with the NLP off, no transfers and no adaptation slot. MUTE
+still takes precedence. The state holds until both streams have stayed below
+a release level for a release time, so data that follows an answer tone
+keeps the canceller out of the path.
+
+Detection is made at the end of blocks of four frames (4 ms) from the last
+eight frames of each stream, and it affects send-out from the next frame.
+ST_STATE bit 17 shows that a tone is present on either stream and bit 18 that
+the channel is tone-disabled. The TONE event (IRQ_STATUS bit 10, code 8,
+stream 0) is raised when bit 18 sets. The arithmetic is given to the bit in
+section 13 of the Stint-LEC Microarchitecture document.
+
+The fields are listed below.
+
+============ ============= ======= =========================================
+Register     Field         Reset   Meaning
+============ ============= ======= =========================================
+TONE_FREQ    [15:0] FREQ   17203   Tone frequency in units of
+                                   8,000 / 65,536 Hz, programmed as
+                                   round(f x 8.192), 2,099.98 Hz at reset
+TONE_RELEASE [15:0] LEVEL  1800    Release level, compared with the sum of
+                                   abs(x) and of abs(z) over each frame
+TONE_RELEASE [25:16] TIME  250     Release time in frames
+CH_TONE      [7:0] LEVEL   90      Lowest tone, about 4 x LEVEL peak
+                                   (-36 dBm0 at reset)
+CH_TONE      [15:8] PURITY 128     In-band share of the level, in units of
+                                   about 1/200 of a pure tone
+CH_TONE      [16] REVERSAL 1       1: disable only on a tone with phase
+                                   reversals, 0: on the tone alone
+CH_TONE      [31:24]       75      Tone duration before disabling, in
+             MIN_TIME              blocks of 4 ms (300 ms at reset)
+CH_CTRL      [8] TONE      1       Tone disabler enabled for the channel
+============ ============= ======= =========================================
+
+TONE_FREQ and TONE_RELEASE are global. CH_TONE is at offset 0x1C of the
+channel configuration and is applied with the processing fields (section
+6.1). Unused bits are reserved. TONE_FREQ and TONE_RELEASE take effect at the
+next period in which any channel is enabled.
+
+With the reset values the block behaves as listed below. Levels are for a
+sine in the 16-bit linear scale, in which 0 dBm0 is a peak of 22,650.
+
+=============================================== ===========================
+Signal on either stream                         Outcome
+=============================================== ===========================
+2,100 Hz +/- 15 Hz, -31 dBm0 or above, phase    Disabled 2 to 10 ms after
+reversals of 180 +/- 25 degrees every 450 ms    the first reversal, about
+                                                455 ms after the tone starts
+2,100 Hz +/- 21 Hz without reversals            Never disabled, or with
+                                                REVERSAL = 0 disabled 296 to
+                                                304 ms after the tone starts
+A tone 70 Hz or more from TONE_FREQ             Never disabled
+A tone below -40 dBm0                           Never disabled
+Speech, noise                                   Never disabled
+Both streams below the release level after a    Released after 250 frames,
+detection                                       from the next frame
+=============================================== ===========================
+
+A new call or a tail change releases the channel and restarts detection.
+Clearing TONE releases it from the first frame processed with TONE clear. A lost period (section 5.4)
+shifts the detector's reference by one frame, so a reversal in the next
+12 ms can be missed or one can be reported that did not happen. With
+TONE_EN = 0 no channel is ever tone-disabled, and the TONE fields read back
+as written.
 
 7. Register map
 ===============
@@ -409,6 +625,10 @@ Offset  Name           Type Reset        Fields
 0x0002C LOST_COUNT     RO   0            Lost periods, saturating
 0x00030 RANGE_COUNT    RO   0            Frames with a channel at or above
                                          NUM_CHANNELS, saturating
+0x00034 TONE_FREQ      RW   0x00004333   Tone disabler frequency setting
+                                         (section 6.9)
+0x00038 TONE_RELEASE   RW   0x00FA0708   Tone disabler release setting
+                                         (section 6.9)
 0x00040 GROUP_RESERVE  RW   0            8 registers at 0x40 + 4g:
                                          [8:0] slots reserved for group g
 0x00080 RB_ADDR        RW   0            [31:30] kind (0 foreground,
@@ -417,6 +637,9 @@ Offset  Name           Type Reset        Fields
                                          [10:0] element
 0x00084 RB_DATA        RO   0            Readback data (section 7.6)
 ======= ============== ==== ============ ==================================
+
+TONE_FREQ and TONE_RELEASE take any 32-bit value and are shared by every
+channel.
 
 A FRAME_CYCLES value below 2,048, a QUANTUM of zero, or a GROUP_RESERVE write
 that would make the sum of all eight reservations exceed NUM_SLOTS is refused
@@ -471,10 +694,30 @@ Offset Register  Field          Reset   Meaning
 \                [23:16] ERLE   8       Urgent while L(z) < ERLE x L(e_f)
 0x10   CH_CMD    [0] NEW_CALL   -       Write 1: start a new call
 \                [1] CLR_STATS  -       Write 1: clear the channel's counts
+0x14   CH_DETECT [7:0]          12      Near-end speech margin (section 6.7)
+                 NEAR_MARGIN
+\                [15:8]         32      Near-end hold
+                 NEAR_HOLD
+\                [23:16]        24      Echo path change margin
+                 PATH_MARGIN
+\                [24] NEAR_GATE 1       Intervals with near-end speech do
+                                        not qualify for a transfer
+0x18   CH_NLP    [7:0]          64      Suppression margin (section 6.8)
+                 NLP_MARGIN
+\                [11:8] ATTACK  2       Suppression attack
+\                [23:16]        32      Suppression release
+                 RELEASE
+0x1C   CH_TONE   [7:0] LEVEL    90      Tone level threshold (section 6.9)
+\                [15:8] PURITY  128     Tone purity threshold
+\                [16] REVERSAL  1       1: disable only on a tone with
+                                        phase reversals
+\                [31:24]        75      Minimum tone duration
+                 MIN_TIME
 ====== ========= ============== ======= ====================================
 
 Unused bits read as zero and are ignored on write. A write with LAW 3, TAIL 0,
 TAIL above NT, GROUP at or above NUM_GROUPS or D 0 is refused with PSLVERR.
+Every value of the CH_DETECT, CH_NLP and CH_TONE fields is legal.
 A CH_CTRL write that changes ENABLE or GROUP is also refused when it would
 break the sharing rule of section 7.2.
 CH_CMD is write-only. NEW_CALL is held until the next tick's reception pass.
@@ -483,17 +726,15 @@ CLR_STATS takes effect at once.
 7.4 Channel statistics
 ----------------------
 
-The statistics of channel c are at 0x20000 + 32c and are read-only. Counts
-saturate at their maximum and are cleared by CLR_STATS. An APB read that meets
-an update returns either the old or the new value.
+The statistics of channel c are in two read-only blocks, at 0x20000 + 32c and
+at 0x30000 + 32c. Counts saturate at their maximum and are cleared by
+CLR_STATS. An APB read that meets an update returns either the old or the new
+value. The first block is listed below.
 
 ====== ============== ======================================================
 Offset Register       Fields
 ====== ============== ======================================================
-0x00   ST_STATE       [1:0] class (0 idle, 1 tracking, 2 urgent),
-                      [2] holding a slot, [3] foreground valid,
-                      [4] park valid, [5] hangover running,
-                      [15:8] slot held
+0x00   ST_STATE       Channel state (table below)
 0x04   ST_ERL         [15:0] ERL of the last interval, dB in Q8.8, signed
 0x08   ST_ERLE        [15:0] ERLE of the last interval, dB in Q8.8, signed
 0x0C   ST_SLOT_TIME   Frames the channel held a slot
@@ -502,9 +743,44 @@ Offset Register       Fields
 0x18   ST_ERRORS      [15:0] malformed frames, [31:16] overflow frames
 ====== ============== ======================================================
 
-Late, missing, malformed and overflow counts add both streams. ST_STATE, ST_ERL
-and ST_ERLE are not counts, so CLR_STATS leaves them unchanged. Every event
-accepted before a CLR_STATS write completes is cleared by it.
+The second block is listed below. Its offsets 0x0C to 0x1C are unmapped.
+
+====== =============== =====================================================
+Offset Register        Fields
+====== =============== =====================================================
+0x00   ST_NOISE        Background noise level last reported by the NLP
+                       (section 6.8)
+0x04   ST_NEAR_FRAMES  Frames with near-end speech declared (section 6.7)
+0x08   ST_NEAR_CLIPPED Frames in which the NLP suppressed near-end speech
+                       (section 6.8)
+====== =============== =====================================================
+
+Late, missing, malformed and overflow counts add both streams and saturate at
+65,535. ST_SLOT_TIME, ST_XFER_COUNT, ST_NEAR_FRAMES and ST_NEAR_CLIPPED
+saturate at 2^32 - 1. ST_STATE, ST_ERL, ST_ERLE and ST_NOISE are not counts,
+so CLR_STATS leaves them unchanged. Every event accepted before a CLR_STATS
+write completes is cleared by it.
+
+Each ST_STATE field is reported by one unit, and a report from a unit changes
+only the fields of that unit. Reports of different units on one channel can
+therefore arrive in any order with the same result. The fields are listed
+below, and every other bit reads as zero.
+
+======= ============================================ ========================
+Bits    Meaning                                      Reported by
+======= ============================================ ========================
+[1:0]   Class (0 idle, 1 tracking, 2 urgent)         Slot scheduler
+[2]     Holding a slot                               Slot scheduler
+[3]     Foreground valid                             Memory copy engine
+[4]     Park valid                                   Memory copy engine
+[5]     Hangover running                             Transfer control
+[6]     Near-end speech                              Detector
+[7]     Echo path change declared                    Detector
+[15:8]  Slot held                                    Slot scheduler
+[16]    NLP suppressing                              NLP
+[17]    Tone present                                 Tone disabler
+[18]    Tone disabled                                Tone disabler
+======= ============================================ ========================
 
 7.5 Interrupts and events
 -------------------------
@@ -525,14 +801,22 @@ Bit Name             Set by                          Event code
 6   RANGE            Channel out of range            -
 7   EVENT_OVERFLOW   Event FIFO full at a push       -
 8   TRANSFER         Foreground transfer             6
-9   PATH_CHANGE      Echo path change                7
-10  TONE             Tone disabler detection         8
+9   PATH_CHANGE      ST_STATE[7] rises               7
+10  TONE             ST_STATE[18] rises              8
+11  NEAR_END         ST_STATE[6] rises               9
 === ================ =============================== ===========
 
 Events with a code push (channel, stream, code) into the 32-entry event FIFO.
 When the FIFO is full the new event is dropped and EVENT_OVERFLOW is set.
 Events of one stream enter the FIFO in the order they occurred. A read of
 EVENT with the FIFO empty returns zero.
+
+TRANSFER, PATH_CHANGE, TONE and NEAR_END are raised from the channel
+statistics, with stream 0. A transfer raises TRANSFER, and a report that
+changes a stored ST_STATE bit 7, 18 or 6 from 0 to 1 raises the event of that
+bit. A report that leaves the bit set, or clears it, raises nothing. These
+events enter the FIFO in the order of their reports, and in code order when
+one report raises two. Their order against frame events is free.
 
 7.6 Readback window
 -------------------

@@ -211,9 +211,19 @@ A frame is one transfer. Low ``cf_ready`` stalls the foreground engine.
 
 ``fst_valid``, ``fst_channel``, ``fst_source`` and ``fst_level`` carry the
 level of one frame: X and Z from ingress during the FRAME history pass, EF from
-fg and EB from bg during PROCESS. There is no backpressure. Each source has its
-own port into slec_xfer. Ingress sends X and Z of a channel in one strobe
-(``fst_x_level`` and ``fst_z_level``), once per enabled channel.
+fg and EB from bg during PROCESS. There is no backpressure. Ingress sends X
+and Z of a channel in one strobe (``fst_x_level`` and ``fst_z_level``), once
+per enabled channel. The same strobe carries the eight filtered samples
+behind each level in ``fst_x_data`` and ``fst_z_data`` (128 bits each,
+sample 0 in bits 15:0). The ingress strobe passes through slec_tone and
+slec_dtd, which add their flags, and reaches slec_xfer as ``dtd_fst_*``.
+The EF and EB strobes go to slec_xfer and slec_dtd directly.
+
+The ingress strobe also carries the eight filtered samples of each stream
+and passes through slec_tone before the other units. slec_tone analyses the
+frames during the FRAME history pass of COMMIT, alongside the history commit,
+and forwards each strobe three cycles later with the channel's tone-disabled
+state (section 13).
 
 4.10 Events and statistics
 --------------------------
@@ -223,7 +233,11 @@ Ingress sends frame events to csr on ``ev_valid``, ``ev_ready``,
 ``stat_valid``, ``stat_ready``, ``stat_channel``, ``stat_id`` and
 ``stat_value`` (32 bits); a value replaces the register, except SLOT_TIME and
 XFER_COUNT, which are incremented by it. A nonzero XFER_COUNT update also
-raises the TRANSFER event of its channel (stream 0). The event stream accepts
+raises the TRANSFER event of its channel (stream 0). A STATE update carries a
+whole ST_STATE image, of which csr keeps only the bits owned by the sending
+port (``SLEC_STATE_MASK_*``): class, holding and slot from slec_sched,
+FG-valid and park-valid from slec_mem (``mem_stat_*``), and the hangover bit
+from slec_xfer. The event stream accepts
 every code of section 7.5 of the interface specification, so PATH_CHANGE and
 TONE events can be merged into it. csr takes one event per cycle while
 consecutive events belong to one channel, and at least one every two cycles
@@ -652,6 +666,14 @@ three conditions at the end of each interval and requests a transfer after D
 consecutive qualifying intervals. At the same interval ends it reports ERL,
 ERLE and the channel's class to slec_csr and slec_sched.
 
+The x and z levels arrive from slec_dtd with three flags of the frame:
+near-end speech, tone-disabled and echo path change. A tone-disabled frame
+spoils its interval, and so does a near-end frame of a channel whose
+NEAR_GATE is set. A path change ends a running hangover, because the new path
+must be learned and transferred quickly and the hangover only protects
+against near-end speech. With every flag clear the transfer control behaves
+as it did without the detector.
+
 The frame levels of one period arrive as strobes and are stored as they come,
 one word per channel and source. Nothing is added at strobe time, so every
 source can deliver one strobe a cycle. In every BOUNDARY an evaluation pass
@@ -682,17 +704,20 @@ init_valid            1      in   Initialization stream (section 4.1)
 init_index            CH     in   Channel to initialize
 apply_valid           1      in   Apply broadcast (section 4.4)
 apply_channel         CH     in   Channel of the apply beat
-apply_cfg             87     in   Configuration fields (``SLEC_CFG_*``)
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
 apply_new_call        1      in   The channel starts a new call
 apply_tail_change     1      in   The channel's tail changes
 seq_boundary_start    1      in   Start of BOUNDARY
 seq_frame_lost        1      in   A period was lost, sampled at
                                   ``seq_boundary_start``
 xfer_done             1      out  Pulse, the BOUNDARY work is complete
-ingress_fst_valid     1      in   x and z frame levels of one channel
-ingress_fst_channel   CH     in   Channel of the levels
-ingress_fst_x_level   19     in   Sum of the eight values of abs(x)
-ingress_fst_z_level   19     in   Sum of the eight values of abs(z)
+dtd_fst_valid         1      in   x and z frame levels of one channel
+dtd_fst_channel       CH     in   Channel of the levels
+dtd_fst_x_level       19     in   Sum of the eight values of abs(x)
+dtd_fst_z_level       19     in   Sum of the eight values of abs(z)
+dtd_fst_tone_disabled 1      in   The frame is tone-disabled
+dtd_fst_near_end      1      in   Near-end speech declared for the frame
+dtd_fst_path_change   1      in   Echo path change declared in the frame
 fg_fst_valid          1      in   e_f frame level of one channel
 fg_fst_channel        CH     in   Channel of the level
 fg_fst_level          19     in   Sum of the eight values of abs(e_f)
@@ -713,21 +738,20 @@ xfer_req_tail         5      out  Tail of the channel in blocks of 64 taps
 cls_valid             1      out  Class update
 cls_ready             1      in   Class update accepted
 cls_channel           CH     out  Channel of the update
-cls_source            2      out  Always ``SLEC_CLS_XFER``
 cls_urgent            1      out  Foreground ERLE below threshold
 cls_active            1      out  Far-end activity in the interval
 stat_valid            1      out  Statistics update (section 4.10)
 stat_ready            1      in   Statistics update accepted
 stat_channel          CH     out  Channel of the update
-stat_id               3      out  ``SLEC_STAT_ERL``, ``SLEC_STAT_ERLE`` or
-                                  ``SLEC_STAT_XFER_COUNT``
+stat_id               3      out  ``SLEC_STAT_ERL``, ``SLEC_STAT_ERLE``,
+                                  ``SLEC_STAT_XFER_COUNT`` or
+                                  ``SLEC_STAT_STATE``
 stat_value            32     out  Value of the update
-ev_valid              1      out  Transfer event
-ev_ready              1      in   Transfer event accepted
-ev_channel            9      out  Channel of the event
-ev_stream             1      out  Always 0
-ev_code               4      out  Always ``SLEC_EV_TRANSFER``
 ===================== ====== ==== ============================================
+
+The detector's far-end reference level (``dtd_fst_far_level``) is not used
+and has no port. slec_csr raises the TRANSFER event from the XFER_COUNT
+update, so the unit has no event port.
 
 The strobe, grant and release ports have no backpressure. A strobe writes the
 stored level of its channel, so a second strobe of one source for one channel
@@ -744,35 +768,40 @@ the reset values. The fields are split over several single-port RAM wrappers
 by writer, and every RAM that the pass both reads and writes is split into two
 banks by channel parity.
 
-========== ===== ======= ======================================================
-Field      Bits  Reset   Meaning
-========== ===== ======= ======================================================
-FX, FZ     19    0       x and z levels of the current period
-FEF        19    0       e_f level of the current period
-FEB        19    0       e_b level of the current period
-NC         1     0       A new call was applied since the last pass
-CFG        48    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D, HANG,
-                         ERLE and the tail-change flag of the last apply beat
-HOLD       1     0       The channel holds a slot
-SLOT       SL    0       Slot held
-CHG        1     0       A grant or release reached the channel since the
-                         last pass
-LX, LZ     28    0       Interval sums of abs(x) and abs(z)
-LEF, LEB   28    0       Interval sums of abs(e_f) and abs(e_b)
-SP         1     1       The running interval cannot qualify
-FIRST      1     0       The last pass ended the channel's interval
-MR         2     0       MSEL of the last pass
-CNT        4     0       Consecutive qualifying intervals
-HG         10    0       Hangover frames remaining
-========== ===== ======= ======================================================
+=============== ===== ======= =================================================
+Field           Bits  Reset   Meaning
+=============== ===== ======= =================================================
+FX, FZ          19    0       x and z levels of the current period
+TONE            1     0       The current period is tone-disabled
+NEAR            1     0       Near-end speech in the current period
+PATH            1     0       Path change in the current period
+FEF             19    0       e_f level of the current period
+FEB             19    0       e_b level of the current period
+NEW_CALL        1     0       A new call was applied since the last pass
+CFG             49    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D,
+                              HANG, ERLE, NEAR_GATE and the tail-change flag
+                              of the last apply beat
+HOLD            1     0       The channel holds a slot
+SLOT            SL    0       Slot held
+CHANGED         1     0       A grant or release reached the channel since
+                              the last pass
+SUM_X, SUM_Z    28    0       Interval sums of abs(x) and abs(z)
+SUM_EF, SUM_EB  28    0       Interval sums of abs(e_f) and abs(e_b)
+SPOILED         1     1       The running interval cannot qualify
+FIRST           1     0       The last pass ended the channel's interval
+MSEL_RUN        2     0       MSEL of the last pass
+COUNT           4     0       Consecutive qualifying intervals
+HANG_LEFT       10    0       Hangover frames remaining
+=============== ===== ======= =================================================
 
 A channel is disabled after the stream and produces no output until an apply
 beat enables it, so the zero configuration is never used.
 
-A strobe writes FX and FZ, FEF or FEB. An apply beat writes CFG, and with
-``apply_new_call`` it also sets NC. A grant writes HOLD = 1, SLOT and CHG = 1,
-and a release writes HOLD = 0 and CHG = 1. Only the pass writes the other
-fields, and it clears FX, FZ, FEF, FEB, NC and CHG of every channel it visits.
+A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB. An apply beat
+writes CFG, and with ``apply_new_call`` it also sets NEW_CALL. A grant writes
+HOLD = 1, SLOT and CHANGED = 1, and a release writes HOLD = 0 and
+CHANGED = 1. Only the pass writes the other fields, and it clears FX, FZ,
+TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of every channel it visits.
 
 7.4 Evaluation pass
 -------------------
@@ -783,30 +812,31 @@ and primed names are the values written back::
 
     K     = 8 << MSEL
     end   = ((F + c) mod K) = 0
-    S     = 0 if NC, else (LX, LZ, LEF, LEB)
-    lx    = S.LX + FX,   lz  = S.LZ + FZ
-    lef   = S.LEF + FEF, leb = S.LEB + FEB
-    h     = 0 if NC, else HG
-    bad   = SP or NC or TC or lost or not ENABLE or INHIBIT
-            or MSEL != MR or not HOLD or (CHG and not FIRST)
+    S     = 0 if NEW_CALL, else (SUM_X, SUM_Z, SUM_EF, SUM_EB)
+    lx    = S.SUM_X + FX,   lz  = S.SUM_Z + FZ
+    lef   = S.SUM_EF + FEF, leb = S.SUM_EB + FEB
+    h     = 0 if NEW_CALL or PATH, else HANG_LEFT
+    bad   = SPOILED or NEW_CALL or TC or lost or not ENABLE or INHIBIT
+            or MSEL != MSEL_RUN or not HOLD or (CHANGED and not FIRST)
+            or TONE or (NEAR and NEAR_GATE)
     c1    = 256 leb < THETA lef
     c2    = 256 leb < GAMMA lz
     c3raw = lz < lx
     qual  = not bad and c1 and c2 and c3raw and h = 0
 
     if end:
-        xfer   = qual and CNT + 1 >= D
-        CNT'   = CNT + 1 if qual and not xfer, else 0
-        HG'    = HANG if ENABLE and not c3raw, else max(h - 1, 0)
-        sums'  = 0,  SP' = 0,  FIRST' = 1
+        xfer       = qual and COUNT + 1 >= D
+        COUNT'     = COUNT + 1 if qual and not xfer, else 0
+        HANG_LEFT' = HANG if ENABLE and not c3raw, else max(h - 1, 0)
+        sums'      = 0,  SPOILED' = 0,  FIRST' = 1
     else:
-        xfer   = 0
-        CNT'   = CNT
-        HG'    = max(h - 1, 0)
-        sums'  = (lx, lz, lef, leb),  SP' = bad,  FIRST' = 0
-    MR' = MSEL
+        xfer       = 0
+        COUNT'     = COUNT
+        HANG_LEFT' = max(h - 1, 0)
+        sums'      = (lx, lz, lef, leb),  SPOILED' = bad,  FIRST' = 0
+    MSEL_RUN' = MSEL
 
-TC is the tail-change flag in CFG. Unlike NC it is not sticky, but a COMMIT
+TC is the tail-change flag in CFG. Unlike NEW_CALL it is not sticky, but a COMMIT
 with two apply passes always has ``lost`` set, so a tail change in the first
 of them still spoils the interval. The configuration fields are those of the
 last apply beat, so THETA, GAMMA, D and the others take effect at the next
@@ -823,12 +853,17 @@ A transfer that qualifies in the BOUNDARY where its slot is evicted is
 therefore requested from that slot, because the pass runs before the
 allocation passes.
 
-A failure of (iii) at an interval end of an enabled channel loads HG with
-HANG, also when a hangover is running. The hangover counts down by one in
-every pass, so (iii) counts as failed at every interval end in the HANG
+A failure of (iii) at an interval end of an enabled channel loads HANG_LEFT
+with HANG, also when a hangover is running. The hangover counts down by one
+in every pass, so (iii) counts as failed at every interval end in the HANG
 frames that follow. A new call clears the hangover and the sums of the old
-call. A transfer returns CNT to zero, so the next transfer needs D new
-qualifying intervals.
+call. A path change clears the hangover but not the sums, and a failure of
+(iii) at an interval end in the same pass starts a new hangover. A transfer
+returns COUNT to zero, so the next transfer needs D new qualifying intervals.
+
+TONE and NEAR act like INHIBIT. They spoil the interval of the frame that
+carries them, with NEAR_GATE taken from the last apply beat before the pass,
+so a NEAR_GATE change takes effect from the next frame.
 
 The sums never saturate. An interval spans at most 64 frames, so a sum stays
 below 2^25.
@@ -867,8 +902,9 @@ replaced by 1, the two values in Q8.8 dB are::
 7.6 Outputs
 -----------
 
-Every interval end of an enabled channel produces one record. The record
-drives the outputs listed below.
+Every interval end of an enabled channel produces one record, and so does
+every pass in which the hangover bit (HANG_LEFT' != 0) differs from the stored
+one (HANG_LEFT != 0). The record drives the outputs listed below.
 
 ==================== ======================================================
 Output               Content
@@ -878,11 +914,17 @@ Statistics           ERL, then ERLE, then XFER_COUNT with value 1 when xfer
 Class update         ``cls_active`` = active, ``cls_urgent`` = active and
                      lz < ERLE x lef
 Transfer request     When xfer is set, the channel, SLOT and TAIL
-Event                When xfer is set, the channel with ``SLEC_EV_TRANSFER``
+State update         When the hangover bit changes, a STATE update after
+                     the other statistics of the record, with the new bit
+                     in bit 5 (``SLEC_STATE_HANGOVER``) and every other bit
+                     zero
 ==================== ======================================================
 
+A record made only by a hangover change carries the state update alone. Its
+channel may be disabled, because the hangover counts down in every pass.
+
 The far end is active when lx >= 2^(12 + MSEL), an average absolute sample of
-at least 64 over the interval. The four output ports run independently. Each
+at least 64 over the interval. The three output ports run independently. Each
 port carries its parts of the records in channel order, and a record leaves
 the queue once every part has been accepted. The queue holds four records, and
 the pass stalls while it is full.
@@ -904,6 +946,11 @@ Evaluation pass without stalls      NUM_CHANNELS + 9
 always ready
 Strobes                             one per source per cycle
 =================================== ========================================
+
+The budget holds while hangover changes stay staggered like the interval
+ends. A path change or a new call on many channels in one frame can add up
+to three cycles for every eight such channels, because the statistics port
+then carries more than one beat per channel.
 
 8. Slot scheduler
 =================
@@ -928,10 +975,16 @@ completed.
 
 At ``seq_process_start`` the slot table is streamed to slec_bg in slot order.
 During COMMIT the apply broadcast updates the channel table. Class updates
-from slec_xfer, slec_dtd and slec_tone are accepted from
-``seq_process_start`` until the passes start, one at a time and only while no
-other table access is in flight. ``seq_quantum_end`` and ``group_reserve`` are
-sampled at ``seq_boundary_start``. NUM_SLOTS must be at least 4.
+from slec_xfer, slec_dtd and slec_tone arrive on a port of their own each and
+are accepted from ``seq_process_start`` until the passes start, one at a time
+and only while no other table access is in flight. A fixed-priority arbiter
+takes the transfer control first, then the detector, then the tone disabler.
+The three sources write disjoint fields of the entry (section 8.4), so the
+order between them never changes the outcome. The passes of a BOUNDARY start
+only after ``xfer_done_in`` and in a cycle in which no class input is valid,
+so every update offered before the passes takes effect in the same BOUNDARY.
+``seq_quantum_end`` and ``group_reserve`` are sampled at
+``seq_boundary_start``. NUM_SLOTS must be at least 4.
 
 8.2 Ports
 ---------
@@ -946,7 +999,7 @@ init_valid            1      in   Initialization stream (section 4.1)
 init_index            CH     in   Channel and slot to initialize
 apply_valid           1      in   Apply broadcast (section 4.4)
 apply_channel         CH     in   Channel of the apply beat
-apply_cfg             87     in   Configuration fields (``SLEC_CFG_*``)
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
 apply_new_call        1      in   The channel starts a new call
 apply_tail_change     1      in   The channel's tail changes
 group_reserve         9 G    in   Reserved slots of group g in bits
@@ -956,12 +1009,21 @@ seq_boundary_start    1      in   Start of BOUNDARY
 seq_quantum_end       1      in   This BOUNDARY ends a quantum
 seq_frame_lost        1      in   Every occupied slot is sent as reset
 alloc_done            1      out  Pulse, the BOUNDARY work is complete
-cls_valid             1      in   Class update valid
-cls_ready             1      out  Class update accepted
-cls_channel           CH     in   Channel of the class update
-cls_source            2      in   Source (``SLEC_CLS_*``)
-cls_urgent            1      in   Urgent reason (meaning by source)
-cls_active            1      in   Activity (meaning by source)
+xfer_cls_valid        1      in   Class update from slec_xfer
+xfer_cls_ready        1      out  Class update accepted
+xfer_cls_channel      CH     in   Channel of the class update
+xfer_cls_urgent       1      in   Urgent reason (section 8.4)
+xfer_cls_active       1      in   Activity (section 8.4)
+dtd_cls_valid         1      in   Class update from slec_dtd
+dtd_cls_ready         1      out  Class update accepted
+dtd_cls_channel       CH     in   Channel of the class update
+dtd_cls_urgent        1      in   Urgent reason (section 8.4)
+dtd_cls_active        1      in   Activity, unused
+tone_cls_valid        1      in   Class update from slec_tone
+tone_cls_ready        1      out  Class update accepted
+tone_cls_channel      CH     in   Channel of the class update
+tone_cls_urgent       1      in   Urgent reason, unused
+tone_cls_active       1      in   Activity (section 8.4)
 slot_valid            1      out  Slot stream valid
 slot_ready            1      in   Slot stream ready
 slot_index            SL     out  Slot number
@@ -1051,18 +1113,18 @@ except in the quantum-end passes, where only ACT_CUR counts. A requesting
 channel is urgent when STICKY or ERLE_URGENT is set, and tracking otherwise.
 A channel that does not request is idle.
 
-Class updates change the entry as listed below. ``cls_urgent`` and
-``cls_active`` are ignored where the table shows no use.
+Class updates change the entry as listed below. The urgent and active
+fields are ignored where the table shows no use.
 
 =============== ================ =============================================
-Source          cls_urgent       cls_active
+Port            Urgent           Active
 =============== ================ =============================================
-SLEC_CLS_XFER   ERLE_URGENT is   1 sets ACT_CUR, 0 leaves it
+xfer_cls        ERLE_URGENT is   1 sets ACT_CUR, 0 leaves it
                 set to the value
-SLEC_CLS_DTD    1 sets STICKY    -
+dtd_cls         1 sets STICKY    -
                 and clears
                 HELD_FULL
-SLEC_CLS_TONE   -                TONE_OFF is set to the inverse
+tone_cls        -                TONE_OFF is set to the inverse
 =============== ================ =============================================
 
 An apply beat writes ENABLE, BYPASS, INHIBIT, GROUP and TAIL. With
@@ -1254,8 +1316,9 @@ NUM_CHANNELS + 5 cycles plus its stalls.
 slec_mem holds the foreground, park, history and background memories, the
 validity flags, the readback path and the copy engine. Every request is
 registered when it is accepted and drives its memory in the next cycle, so at
-most one access reaches each memory in a cycle. Read data are registered once
-after the memory and the response is registered again, which gives every read
+most one access reaches each memory in a cycle. The four memories have a read
+latency of three cycles (section 9.7), and their registered read data are
+zeroed or selected by bank on the way to the port, which gives every read
 port a fixed latency of four cycles (``SLEC_FG_RD_LAT`` and
 ``SLEC_BG_RD_LAT``).
 
@@ -1296,7 +1359,7 @@ Port group             Widths       Dir  Handshake and latency
 ====================== ============ ==== =====================================
 init_valid, _index     1, CH        in   none
 seq_phase              2            in   level
-apply_*                1, CH, 87,   in   none
+apply_*                1, CH, 157,  in   none
                        1, 1
 hist_wr_*              1, CH, 128   in   valid/ready; ready is low while
                                          fg requests history
@@ -1319,6 +1382,8 @@ copy_cmd_*             1, 2, CH,    in   valid/ready
 copy_done, copy_idle   1, 1         out  pulse, level
 rb_req/rsp             1, 2, 9, 11  in   valid/ready, one request open
                        / 24
+mem_stat_*             1, CH, 3, 32 out  valid/ready, STATE updates
+                                         (section 9.3)
 ====================== ============ ==== =====================================
 
 Every ready output is low while ``rst_n`` is low.
@@ -1352,6 +1417,19 @@ order, so the write uses the new ENABLE and counts from zero after a reset.
 A clear of BG-valid wins over a set in the same cycle, and the init stream
 wins over every other event.
 
+FG-valid and park-valid are reported to slec_csr as ST_STATE bits 3 and 4 on
+``mem_stat_*``, with ``mem_stat_id`` = ``SLEC_STAT_STATE`` and every other
+bit zero. Each channel keeps a copy of the two flags it last reported, cleared
+with the flags. A scan visits one channel per cycle in ascending order and
+wraps. When the channel's flags differ from its copy, the flags are loaded
+into a one-entry output register, the copy takes them, and the scan moves on.
+While the register is still full, the scan waits at that channel. No other
+port ever waits for a report, and the last value reported for a channel
+always equals its flags once the scan has passed it after the last change.
+Changes that cancel each other between two visits of the scan are not
+reported, and a report follows its change by at most NUM_CHANNELS cycles plus
+the stalls of ``mem_stat_ready``.
+
 9.4 History addressing
 ----------------------
 
@@ -1366,7 +1444,7 @@ access stays inside the channel's region, and returns zero.
 
 Readback takes one request at a time. The request is decoded in the cycle
 after acceptance and issued in the first cycle in which its memory is free
-(and, for history, COMMIT has ended). The response follows three cycles after
+(and, for history, COMMIT has ended). The response follows four cycles after
 the issue, and the next request can be accepted in the cycle of the response.
 Invalid data read as zero as in section 7.6 of the Stint-LEC Interface
 Specification, and foreground and park taps at or above the channel's applied
@@ -1379,8 +1457,8 @@ before or after the copy.
 Commands are queued in a four-entry FIFO and executed in the order they are
 accepted, only in BOUNDARY. A command moves TAIL x 4 words, one word a cycle,
 from word 0 upwards. A read is issued in the cycle after the command starts,
-the word is converted two cycles after its read, and it is written in the
-next cycle. The kinds are listed below.
+and the word is converted and written three cycles after its read, in the
+cycle in which the memory returns it. The kinds are listed below.
 
 ========= ====================== =================== ========================
 Kind      Source                 Destination         Conversion
@@ -1415,8 +1493,28 @@ fakeram macro in rows (by address) and columns (by bit), and a memory under
 4,096 bits stays in flops. The kind is the one with the smallest total area,
 where each macro is charged 1,500 square microns on top of its own area for
 halo and pin access. The macros drive undefined data except in the cycle
-after a read, so the wrapper selects the row read in that cycle and holds the
-word in flops until the next read.
+after a read, so the wrapper takes the word only in that cycle and holds it
+in flops until the next read.
+
+The wrapper parameter ``READ_LATENCY`` selects one of two forms, and the
+behavioural model of simulation has the same latency as the tiling in both.
+Every RAM outside slec_mem uses the plain form.
+
+============ ======= ==========================================================
+Form         Latency Structure
+============ ======= ==========================================================
+Plain        1       Address, data and enable go straight to every macro. The
+                     row read is selected in the next cycle and held in flops.
+Staged       3       Every macro row has its own registered enable, address
+                     and write data, and every macro its own registered read
+                     select. The columns are AND-OR multiplexed into an output
+                     register that loads only in the cycle after a read.
+============ ======= ==========================================================
+
+The staged form is used by the foreground, park, history and background
+memories of slec_mem, so no net drives more than one row of macros (at most
+10 macros at full size). The row copies carry the synthesis keep attribute,
+because Yosys would otherwise merge registers with equal inputs.
 
 The tilings of the memories are listed below.
 
@@ -1712,14 +1810,1029 @@ set up yet. make pnr has not been run.
 11. Near-end and path-change detector
 =====================================
 
-To be written with slec_dtd.
+11.1 Operation
+--------------
+
+slec_dtd sits in the frame-state chain between slec_tone and slec_xfer and
+slec_nlp. For every beat of the FRAME pass it decides whether the frame
+carries near-end speech and whether the channel's echo path has changed, and
+it forwards the beat with its far-end reference level and both decisions. It
+never stalls the chain and adds no cycles to the engines.
+
+The near-end test compares send-in with what the far end can explain. The
+far-end reference is the largest receive-in frame level of at least the last
+128 frames, kept as the maxima of blocks of 32 frames, so echo alone never
+looks louder than the far end explains at any echo delay within the tail. In
+the log2 domain of section 7.5 the apparent echo return loss of a frame is the
+far-end reference minus the send-in level. Near-end speech is declared when the
+apparent loss falls below the channel's own ERL estimate by more than
+NEAR_MARGIN, and the declaration is held for NEAR_HOLD frames after the last
+frame that met the test. While the hold runs, half the margin is enough to
+meet the test. The ERL estimate is the smallest apparent loss of at least the
+last 128 frames of far-end single talk, kept in the same way as block minima.
+It is frozen while near-end speech is declared.
+
+The path-change test looks at the error levels of the previous frame. On a
+path change the foreground ERLE drops while the background, which keeps
+adapting, soon cancels better than the foreground. In double talk both errors
+carry the near-end speech, so neither ERLE is better than the other. A path
+change is declared when the foreground ERLE has fallen below its recent best by
+more than PATH_MARGIN, the background ERLE is above the foreground ERLE by more
+than PATH_MARGIN, no near-end speech is declared, and this has held for a net
+count of four evaluated frames. The level-comparison rule that the transfer
+control keeps as its condition (iii) is described in Echo Canceler with Two
+Echo Path Models (IEEE Transactions on Communications, 1977), section A,
+Transfer Control Logic.
+
+Decisions reach slec_xfer and slec_nlp on ``dtd_fst``. A path change also sends
+an urgent class update to slec_sched. The STATE bits and the NEAR_FRAMES count
+go to slec_csr when the foreground engine reports the channel's e_f level in
+PROCESS.
+
+11.2 Ports
+----------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH is the width of a
+channel number. The unit uses no sequencer signal.
+
+===================== ====== ==== ============================================
+Port                  Width  Dir  Description
+===================== ====== ==== ============================================
+init_valid            1      in   Initialization stream (section 4.1)
+init_index            CH     in   Channel to initialize
+apply_valid           1      in   Apply broadcast (section 4.4)
+apply_channel         CH     in   Channel of the apply beat
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call        1      in   The channel starts a new call
+apply_tail_change     1      in   The channel's tail changes
+tone_fst_valid        1      in   Frame beat from slec_tone
+tone_fst_channel      CH     in   Channel of the beat
+tone_fst_x_level      19     in   Sum of the eight values of abs(x)
+tone_fst_z_level      19     in   Sum of the eight values of abs(z)
+tone_fst_disabled     1      in   The frame is tone-disabled
+fg_fst_valid          1      in   e_f frame level of one channel
+fg_fst_channel        CH     in   Channel of the level
+fg_fst_level          19     in   Sum of the eight values of abs(e_f)
+bg_fst_valid          1      in   e_b frame level of one channel
+bg_fst_channel        CH     in   Channel of the level
+bg_fst_level          19     in   Sum of the eight values of abs(e_b)
+dtd_fst_valid         1      out  Frame beat to slec_xfer and slec_nlp
+dtd_fst_channel       CH     out  Channel of the beat
+dtd_fst_x_level       19     out  Forwarded
+dtd_fst_z_level       19     out  Forwarded
+dtd_fst_tone_disabled 1      out  Forwarded
+dtd_fst_far_level     19     out  Far-end reference FAR of the frame
+dtd_fst_near_end      1      out  Near-end speech declared for the frame
+dtd_fst_path_change   1      out  Path change declared in this frame
+cls_valid             1      out  Class update
+cls_ready             1      in   Class update accepted
+cls_channel           CH     out  Channel of the update
+cls_urgent            1      out  Always 1 (path change)
+cls_active            1      out  Always 1, ignored by slec_sched
+stat_valid            1      out  Statistics update (section 4.10)
+stat_ready            1      in   Statistics update accepted
+stat_channel          CH     out  Channel of the update
+stat_id               3      out  ``SLEC_STAT_STATE`` or
+                                  ``SLEC_STAT_NEAR_FRAMES``
+stat_value            32     out  Value of the update
+===================== ====== ==== ============================================
+
+The beat, strobe, apply and initialization inputs have no backpressure. Beats
+arrive only in the FRAME pass of COMMIT, in ascending channel order and at most
+one per cycle, and channels may be skipped. ``dtd_fst`` repeats every beat
+exactly 8 cycles after it arrives, in the same order. The strobes arrive only
+in PROCESS, at most one of each source per cycle, and never in the same cycle
+as a beat or an apply beat. Apply beats never meet a beat either. The output
+ports hold their payload stable while valid is high and not accepted.
+
+11.3 State
+----------
+
+Each channel keeps the detector fields listed below. They are reset by the
+initialization stream and by a new call or a tail change. Levels in the log2
+domain (written L) are in units of 2^-8 of a factor of two, about 0.0235 dB.
+
+========== ===== ======= ======================================================
+Field      Bits  Reset   Meaning
+========== ===== ======= ======================================================
+FN         5     0       Beats in the current far-end block, 0 to 31
+FC         19    0       Largest X of the current far-end block
+FM0 to FM3 19    0       Largest X of each of the last four far-end blocks,
+                         FM0 the newest
+EN         5     0       Update frames in the current ERL block, 0 to 31
+EC         12    2,560   Smallest clipped apparent loss of the current ERL
+                         block, L
+EM0 to EM3 12    256     Smallest clipped apparent loss of each of the last
+                         four ERL blocks, L, EM0 the newest (256 is 6.02 dB)
+HC         8     0       Near-end hold frames remaining
+NEP        1     0       Near-end speech was declared for the last frame
+PV         1     0       A beat was processed since the reset
+LZP        13    0       L of the send-in level of the last frame
+QF         14    0       Best recent foreground ERLE, L, signed
+PCNT       2     0       Net count of path-change frames, 0 to 3
+PH         7     0       Frames left with the path-change bit set
+CP         1     0       A class update is waiting for room
+========== ===== ======= ======================================================
+
+The reporting fields listed below follow what slec_csr holds. They are reset
+only by the initialization stream, because a new call does not change the
+stored ST_STATE bits.
+
+========== ===== ======= ======================================================
+Field      Bits  Reset   Meaning
+========== ===== ======= ======================================================
+CS         2     0       Bits 7 and 6 of ST_STATE as last delivered
+RS         2     0       Bits 7 and 6 in the last record
+RQ         1     0       The last record carries a STATE update
+RN         8     0       NEAR_FRAMES increment carried by the last record
+P          1     0       The last record has not been delivered
+========== ===== ======= ======================================================
+
+An apply beat stores NEAR_MARGIN, NEAR_HOLD and PATH_MARGIN of the channel.
+With ``apply_new_call`` or ``apply_tail_change`` it also marks the channel, and
+the channel's next beat starts from the reset values of the detector fields.
+A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets the
+channel's BV flag. A beat clears BV after reading it. The initialization stream
+clears the configuration, EF, EB, BV and the mark.
+
+11.4 Beat arithmetic
+--------------------
+
+A beat of channel c carries X and Z, the frame levels of frame p. EF, EB and BV
+hold what the strobes stored in the PROCESS that followed the channel's
+previous beat, which is the PROCESS of frame p - 1, so LZP and EF belong to the
+same frame even across lost periods. ``lg`` is the function of section 7.5,
+and all values are integers. Primed names are the values written back. When
+the channel is marked, every detector field is first set to its reset value::
+
+    FAR   = max(X, FC, FM0, FM1, FM2, FM3)
+    ERL   = min(EC, EM0, EM1, EM2, EM3)
+    lf    = lg(max(FAR, 1))
+    lz    = lg(max(Z, 1))
+    a     = lf - lz
+    mn    = (NEAR_MARGIN * 2721 + 128) >> 8
+    mp    = (PATH_MARGIN * 2721 + 128) >> 8
+    far   = FAR >= 512
+
+FAR covers the current frame, the FN earlier frames of the current block and
+the 128 frames of the four completed blocks. mn and mp are the margins in L,
+because one step of a margin field is 0.25 dB.
+
+Far-end blocks, at every beat::
+
+    if FN = 31:  FM3' = FM2, FM2' = FM1, FM1' = FM0, FM0' = max(FC, X),
+                 FC' = 0, FN' = 0
+    otherwise:   FC' = max(FC, X), FN' = FN + 1, FM0' to FM3' unchanged
+
+Near-end speech::
+
+    mh    = mn >> 1 if HC > 0, else mn
+    raw   = Z >= 512 and a < ERL - mh
+    near  = raw or HC > 0
+    HC'   = NEAR_HOLD if raw, else max(HC - 1, 0)
+
+The comparison is signed. The send-in floor of 512 (an average absolute sample
+of 64) keeps line noise without far-end signal from being declared. The halved
+margin keeps a weak syllable from ending the declaration early. Echo alone
+still does not meet it, because ERL is the smallest loss of the window.
+
+ERL blocks, only in an update frame, which is a beat with far set, Z >= 512
+and near clear. In any other beat EN, EC and EM0 to EM3 keep their values::
+
+    ac    = min(max(a, 0), 2560)
+    if EN = 31:  EM3' = EM2, EM2' = EM1, EM1' = EM0, EM0' = min(EC, ac),
+                 EC' = 2560, EN' = 0
+    otherwise:   EC' = min(EC, ac), EN' = EN + 1, EM0' to EM3' unchanged
+
+FAR bounds every echo frame within the tail from above, so on echo alone a is
+never much below the true loss, and ERL, the smallest a of at least 128 update
+frames, lies close to it. A path change to a lower loss lowers ERL in its
+first update frame. A change to a higher loss is followed once the old block
+minima have left the window. After a reset the estimate stays at 6.02 dB, a
+conservative value, until 128 update frames have passed. Near-end frames never
+enter the estimate, so it cannot creep during double talk.
+
+Path change, only when PV and BV are both set (BV needs a slot in the previous
+PROCESS)::
+
+    qf    = LZP - lg(max(EF, 1))
+    qb    = LZP - lg(max(EB, 1))
+    quiet = not near and not NEP
+    eval  = far and quiet
+    hit   = eval and qf + mp < QF and qb > qf + mp
+    pc    = hit and PCNT = 3
+
+When PV is set and BV is clear, hit and pc are 0 and eval is computed from far
+and quiet alone. When PV is clear (the first beat after a reset), hit, pc and
+eval are 0 and PCNT and QF keep their values. The counter and the foreground
+reference are then updated as below::
+
+    PCNT' = 0            if not quiet or pc
+            PCNT + 1     if hit
+            PCNT - 1     if eval and BV and PCNT > 0
+            PCNT         otherwise
+    QF'   = qf                  if pc
+            max(qf, QF - 1)     if PV and far and quiet
+            QF                  otherwise
+    PH'   = 64 if pc, else max(PH - 1, 0)
+
+A frame that is evaluated with both levels and misses lowers the count by one,
+and any near-end frame clears it, so double talk never completes a count. QF
+decays by 1 L per frame (3 dB in 128 frames), so a converged foreground keeps
+its reference well past the 100 ms that a declaration may take. After a
+declaration QF restarts from the poor ERLE of that frame, so the same change is
+declared once.
+
+The remaining fields::
+
+    NEP'  = near
+    LZP'  = lz
+    PV'   = 1
+
+Sums and differences are exact. Frame levels are at most 2^18, so lg is at most
+4,611 and fits 13 bits, and a, qf, qb and QF fit 14 bits signed.
+
+11.5 Outputs of a beat
+----------------------
+
+``dtd_fst`` forwards the beat's x and z levels and tone-disabled flag and adds
+``far_level`` = FAR, ``near_end`` = near and ``path_change`` = pc. The state
+bits of the frame are S = {PH' > 0, near}, bit 7 first.
+
+slec_xfer ends a running hangover on ``path_change``. The hangover only guards
+against near-end speech, which the detector has just ruled out, and the new
+path must be learned and transferred quickly. Holding the old foreground for
+the rest of a 128 ms hangover would leave the new echo uncancelled for that
+time.
+
+A class update for channel c is raised when pc is set or CP is set. It is
+pushed into the class FIFO if the FIFO has room in that cycle, and CP' = 0.
+Otherwise CP' = 1 and the update is tried again at the channel's next beat. A
+new call clears CP. The FIFO holds four updates and sends them in push order on
+``cls_*`` with ``cls_urgent`` = 1 and ``cls_active`` = 1. Updates are therefore
+in channel order within a COMMIT.
+
+The record for slec_csr is prepared at the beat. When P is clear, the previous
+record was delivered, so CS takes RS if RQ was set, and the new record starts
+from a count of zero. When P is still set, CS is kept and the count is carried::
+
+    CS'  = RS if (not P and RQ), else CS
+    RS'  = S
+    RQ'  = (S != CS')
+    RN'  = min((RN if P, else 0) + near, 255)
+    P'   = 1
+
+11.6 Reports in PROCESS
+-----------------------
+
+When ``fg_fst`` names channel c, the unit stores EF and, when P of the channel
+is set, offers the record to the statistics FIFO. The record needs one entry
+for a STATE update when RQ is set and one for a NEAR_FRAMES update when RN is
+not zero. When the FIFO has that many free entries the updates are pushed, the
+STATE update first, and P is cleared. Otherwise P stays set and the record is
+merged into the next one at the channel's next beat, so no count or state
+change is lost. A record that needs no entry just clears P.
+
+The free entries of either FIFO are counted at the start of the cycle, so an
+entry that leaves in the same cycle does not make room. The updates are listed
+below. The FIFO holds four updates and sends them in push order.
+
+===================== ===============================================
+stat_id               stat_value
+===================== ===============================================
+SLEC_STAT_STATE       RS in bits 7 and 6, every other bit 0
+SLEC_STAT_NEAR_FRAMES RN, added to ST_NEAR_FRAMES by slec_csr
+===================== ===============================================
+
+With ``stat_ready`` held high and strobes at least two cycles apart a record is
+never deferred. ST_STATE bit 6 is thus the near-end decision of the channel's
+last processed frame, and bit 7 is set from the frame of a declaration through
+the 63 frames that follow it. A channel that is disabled keeps its last
+reported bits until it is enabled again, which is a new call.
+
+11.7 Structure and timing
+-------------------------
+
+The detector fields and the reporting fields of a channel share one state word.
+Beats skip disabled channels, so a read and a write of one cycle can meet in
+any bank. The word is therefore kept in two full-depth single-port RAMs with a
+one-bit table per channel that records which RAM holds the newest copy. A write
+goes to the RAM that is not being read in that cycle, and the table is updated.
+The configuration, EF and EB live in single-port RAMs of their own, and the
+mark, BV, P and the table are flip-flops.
+
+The beat pipeline is listed below. The cycle of ``tone_fst_valid`` is 0.
+
+===== ==========================================================================
+Cycle Work
+===== ==========================================================================
+0     Reads of state, configuration, EF and EB. Mark and BV are read and
+      cleared
+1     Reset of a marked channel, first two levels of the FAR maximum and the
+      ERL minimum, margins, leading-one positions of Z, EF and EB
+2     FAR, ERL, the far-end test and mh, normalization of Z, EF and EB
+3     Leading-one position of FAR, lg of Z, EF and EB, ERL - mh
+4     Thresholds moved into the terms of lz, qf and qb, normalization of FAR
+5     Path-change comparisons, lg of FAR
+6     Near-end comparison against lf, a and ac
+7     Decisions, block updates and new state
+8     ``dtd_fst`` valid, state written back, class push
+===== ==========================================================================
+
+A strobe from fg reads the state word in its own cycle and offers the record
+in the next. Two strobes of consecutive cycles can therefore both push, and the
+FIFO lets the second through only when it has room.
+
+11.8 Register reset values
+--------------------------
+
+The CH_DETECT fields take the reset values listed below.
+
+============ ======= ===========================================================
+Field        Reset   Reason
+============ ======= ===========================================================
+NEAR_MARGIN  12      3 dB, so that near-end speech at the receive-in level is
+                     declared on paths of 12 dB ERL and more
+NEAR_HOLD    32      32 ms covers the gaps between syllables
+PATH_MARGIN  24      6 dB, well above the frame-to-frame spread of the two
+                     ERLE values in far-end single talk
+NEAR_GATE    1       The transfer conditions alone let the first syllable of
+                     break-in speech through at 1,024 taps, which costs ERLE.
+                     Gating on the detector removes that loss
+============ ======= ===========================================================
+
+NEAR_GATE is used by slec_xfer only. Its value is to be confirmed by the
+double-talk measurement.
 
 12. Residual echo suppression
 =============================
 
-To be written with slec_nlp.
+12.1 Operation
+--------------
+
+slec_nlp sits on the cancelled-frame stream between slec_fg and slec_egress.
+It replaces the samples of a frame by comfort noise or silence while the far
+end talks, no near-end speech is declared and the residual echo is well below
+the far-end level. Every frame leaves in the order it arrived, with every
+field unchanged except ``cf_data`` and ``cf_bypass``.
+
+The unit keeps three single-port RAMs of one word per channel. They are
+split by writer so that no pass needs a read-modify-write outside PROCESS,
+and are listed below.
+
+============ ======================== =========================================
+RAM          Written by               Contents
+============ ======================== =========================================
+Config       Apply broadcast, init    NLP, CNG, NLP_MARGIN, ATTACK, RELEASE
+Snapshot     dtd_fst beat, init       far_level, z_level, near_end,
+                                      tone_disabled of the current period
+State        Frame pipeline, new-call Noise estimate, generator, suppression
+             reset, init              counters
+============ ======================== =========================================
+
+During COMMIT the apply broadcast writes the config word of every channel,
+and a beat with ``apply_new_call`` or ``apply_tail_change`` also writes the
+reset image of the channel's state word. Each dtd_fst beat writes the
+snapshot word of its channel. During PROCESS each accepted frame reads all
+three words of its channel, is processed by the rule of section 12.4 and
+writes the state word back. The snapshot of a frame is therefore the dtd_fst
+beat of the same period.
+
+12.2 Ports
+----------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH is the width of
+a channel number.
+
+======================= ====== ==== =========================================
+Port                    Width  Dir  Description
+======================= ====== ==== =========================================
+init_valid              1      in   Initialization stream (section 4.1)
+init_index              CH     in   Channel to initialize
+apply_valid             1      in   Apply broadcast (section 4.4)
+apply_channel           CH     in   Channel of the apply beat
+apply_cfg               157    in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call          1      in   The channel starts a new call
+apply_tail_change       1      in   The channel's tail changes
+dtd_fst_valid           1      in   Frame-state beat from slec_dtd
+dtd_fst_channel         CH     in   Channel of the beat
+dtd_fst_x_level         19     in   Receive-in frame level (not used)
+dtd_fst_z_level         19     in   Send-in frame level
+dtd_fst_tone_disabled   1      in   The frame is tone-disabled
+dtd_fst_far_level       19     in   Far-end reference level
+dtd_fst_near_end        1      in   Near-end speech declared
+dtd_fst_path_change     1      in   Echo path change (not used)
+fg_cf_*                        in   Cancelled frame from slec_fg
+                                    (section 4.8), ``fg_cf_ready`` out
+cf_*                           out  Cancelled frame to slec_egress
+                                    (section 4.8), ``cf_ready`` in
+fg_done                 1      in   End of PROCESS pulse from slec_fg
+nlp_done                1      out  End of PROCESS pulse to slec_sched
+                                    (section 12.8)
+stat_valid              1      out  Statistics update (section 4.10)
+stat_ready              1      in   Statistics update accepted
+stat_channel            CH     out  Channel of the update
+stat_id                 3      out  ``SLEC_STAT_STATE``, ``SLEC_STAT_NOISE``
+                                    or ``SLEC_STAT_NEAR_CLIPPED``
+stat_value              32     out  Value of the update
+======================= ====== ==== =========================================
+
+The parameters are NUM_CHANNELS, CH_W and CNG_EN. With CNG_EN = 0 the
+generator and its state field are not built, and suppressed frames carry
+zero samples. The noise estimate is built in both cases because it feeds
+ST_NOISE.
+
+12.3 State
+----------
+
+The fields of each channel are listed below. The initialization stream
+writes the reset values into all three RAMs. A new-call or tail-change apply
+beat writes the reset values of the state word only.
+
+============ ===== ================ ============================================
+Field        Bits  Reset            Meaning
+============ ===== ================ ============================================
+NLP, CNG     1, 1  0, 0             CH_CTRL bits of the last apply beat
+MARGIN       8     0                NLP_MARGIN of the last apply beat
+ATTACK       4     0                ATTACK of the last apply beat
+RELEASE      8     0                RELEASE of the last apply beat
+FL           19    0                ``dtd_fst_far_level`` of the last beat
+ZL           19    0                ``dtd_fst_z_level`` of the last beat
+NE           1     0                ``dtd_fst_near_end`` of the last beat
+TD           1     0                ``dtd_fst_tone_disabled`` of the last beat
+NOISE        23    0                Noise estimate, frame level with four
+                                    fraction bits
+SEED         32    0x5EED0000 + c   Generator state (CNG_EN = 1 only)
+SUP          1     0                Suppressing
+CNT          8     0                Attack count, or hangover frames left
+                                    while SUP is set
+REF          19    0                Far level of the last far-active frame
+FIRST        1     1                No frame processed since the reset
+============ ===== ================ ============================================
+
+The config and snapshot reset values are never used by a frame, because a
+channel is processed only in a period for which the apply broadcast and the
+detector have both written it.
+
+12.4 Frame rule
+---------------
+
+A frame of channel c with samples e(0) to e(7) (``cf_data``, sample 0 in bits
+15:0) is processed as below. All values are integers, ``>>`` on a signed
+value is an arithmetic shift, and primed names are the values written back::
+
+    far   = FL >= 512
+    quiet = not far and not NE
+
+    z16 = ZL << 4
+    if quiet and z16 > NOISE:  NOISE' = NOISE + ((z16 - NOISE) >> 6)
+    elif quiet:                NOISE' = NOISE - ((NOISE - z16) >> 4)
+    else:                      NOISE' = NOISE
+
+    el   = abs(e(0)) + ... + abs(e(7))
+    ref  = FL if far else REF
+    REF' = ref
+    ok   = el * MARGIN < ref << 4
+    run  = NLP and not cf_bypass and not cf_mute and not TD
+
+    if not run or not ok:
+        SUP' = 0, CNT' = 0
+    elif far and not NE:
+        if SUP:                 SUP' = 1, CNT' = RELEASE
+        elif CNT + 1 > ATTACK:  SUP' = 1, CNT' = RELEASE
+        else:                   SUP' = 0, CNT' = CNT + 1
+    elif SUP and CNT > 0:
+        SUP' = 1, CNT' = CNT - 1
+    else:
+        SUP' = 0, CNT' = 0
+
+    FIRST' = 0
+
+The far end is active at a far level of 512, an average absolute sample of
+64, the same threshold that slec_xfer uses for an interval. The margin is
+MARGIN / 16 as a ratio of levels, so the reset value 64 suppresses only a
+residual at least 12 dB below the far-end reference. With MARGIN = 0 the
+level test passes whenever ref is not zero.
+
+ATTACK frames must meet the full condition (far, no near end, ok) before
+suppression starts, so the first suppressed frame is frame ATTACK + 1 of a
+run. Once suppressing, a frame that is ok but has no far-end activity or a
+declared near end is still suppressed for up to RELEASE frames after the last
+frame that met the full condition. A frame that fails the level test is never
+suppressed and ends the hangover at once. This is what passes the first frame
+of near-end speech, because its e is far above the residual. During the
+hangover the level test uses REF, the far level of the last far-active frame.
+
+The frame leaves with the fields below. A frame that is not suppressed keeps
+its samples.
+
+===================================== =======================================
+Case                                  Output
+===================================== =======================================
+run and SUP'                          ``cf_data`` = comfort noise n(k) when
+                                      CNG_EN = 1 and CNG is set, else zero
+TD and not ``cf_mute``                ``cf_bypass`` = 1, samples unchanged
+otherwise                             Unchanged
+===================================== =======================================
+
+Every frame updates NOISE and SEED, including frames that are bypassed,
+muted, tone-disabled or have NLP clear, so ST_NOISE keeps tracking.
+
+12.5 Comfort noise
+------------------
+
+The generator is a 32-bit Fibonacci LFSR with the recurrence
+b(n) = b(n-32) xor b(n-22) xor b(n-2) xor b(n-1), whose characteristic
+polynomial is the reciprocal of the primitive x^32 + x^22 + x^2 + x + 1. One
+step is::
+
+    b    = SEED[31] ^ SEED[21] ^ SEED[1] ^ SEED[0]
+    SEED = ((SEED << 1) | b) & 0xFFFFFFFF
+
+Every frame advances SEED by exactly 64 steps and yields the bits b(0) to
+b(63) in the order they were made. Sample k takes bits b(8k) to b(8k+7), with
+b(8k) as the most significant bit of r(k). The noise sample is::
+
+    u(k) = 2 r(k) + 1 - 256                     odd, -255 to 255
+    amp  = min((NOISE' * 163) >> 10, 65535)
+    n(k) = (u(k) * amp) >> 11                   -8160 to 8159
+
+The noise is white. The send-in noise that reaches the NLP has already passed
+the telephone band filtering of the network and the DC-blocking filter, and a
+shaping filter would cost a per-channel state of several words. The power
+match needed at the send-out port does not depend on the spectrum.
+
+The gain constant 163 includes the bias of the estimator. For Gaussian noise
+the estimator settles at about 0.68 of eight times the standard deviation,
+rather than the mean level of 0.80, because it falls four times faster than
+it rises. The factor (163 / 2^10) x 2^-11 x 16 x 147.8 then gives a comfort
+noise whose RMS value matches the send-in noise within 0.2 dB for white and
+for 300 to 3,400 Hz noise. 147.8 is the RMS value of u(k). amp saturates at
+a noise level of about -17 dBm0, well above any line noise.
+
+The seed of channel c is 0x5EED0000 + c, never zero, and is loaded at every
+reset of the state word. Two channels therefore run shifted copies of one
+sequence.
+
+12.6 Statistics
+---------------
+
+A frame produces up to three statistics updates, in the order below. They
+keep the order of the frames.
+
+================ ============================ ================================
+Update           Sent when                    Value
+================ ============================ ================================
+STATE            SUP' differs from SUP, or    SUP' << 16 (bit 16 of ST_STATE)
+                 FIRST is set
+NEAR_CLIPPED     run and SUP' and NE          1, added to the count
+NOISE            NOISE' >> 4 differs from     NOISE' >> 4
+                 NOISE >> 4, or FIRST is set
+================ ============================ ================================
+
+FIRST makes the first frame after a reset report both values, because csr
+still holds the values of the previous call.
+
+12.7 Timing
+-----------
+
+An accepted frame waits in an input register until its three reads can be
+issued. The reads are issued in one cycle, and the state word is written back
+five cycles later. A read is not issued in a cycle with a write to any of the
+three RAMs, so ``fg_cf_ready`` returns one cycle after each issue and the unit
+takes at most one frame every two cycles. Two frames of one channel must be
+at least six cycles apart, because the second would read the state before
+the first has written it. This always holds, because slec_fg sends each
+channel once per period and PROCESS ends only after the write-back of every
+frame (section 12.8).
+
+The stream waits in the cases listed below.
+
+============================================ ================================
+Case                                         Effect
+============================================ ================================
+``apply_valid``, ``dtd_fst_valid`` or        The read waits, the write wins
+``init_valid`` high
+Write-back of an earlier frame               The read waits one cycle
+State reset waiting in its queue             The read waits until the queue
+                                             is empty
+Output queue full, or four frames hold       The read waits
+statistics entries
+============================================ ================================
+
+A state reset from an apply beat is written only when no frame is in flight,
+so it always lands after the write-back of an earlier frame of the channel.
+It waits in a queue of eight entries, which cannot fill because no read is
+issued while a reset waits. The output queue holds four frames, counted from
+the issue, and the statistics queue holds the updates of four frames. With
+every output ready, a frame accepted in cycle t is issued in cycle t + 1 and
+is offered on ``cf_*`` in cycle t + 7.
+
+12.8 End of PROCESS
+-------------------
+
+slec_top routes the done pulse of slec_fg through the unit, and the
+sequencer takes ``nlp_done`` in place of ``fg_done`` in ``process_done``.
+PROCESS therefore ends only when no frame of the period is left in the NLP.
+
+The unit is empty when the input register holds no frame and the output
+queue holds no entry. An entry is counted from its issue until slec_egress
+takes it, and it is offered only after its state word has been written back,
+so an empty unit has finished every frame it accepted. ``nlp_done`` is high
+for one cycle, in the first cycle in which the unit is empty after an
+``fg_done`` pulse in an earlier cycle. The delays are listed below.
+
+============================================ ================================
+Case                                         ``nlp_done``
+============================================ ================================
+Unit empty in cycle t + 1 (``fg_done`` in t) Cycle t + 1
+Last frame taken by slec_egress in cycle u,  Cycle u + 1
+after ``fg_done``
+============================================ ================================
+
+Every ``fg_done`` is answered by exactly one ``nlp_done``. A second
+``fg_done`` must not arrive before that answer, which holds because slec_fg
+pulses once per PROCESS and the next PROCESS starts only after it.
+
+While ``cf_ready`` is low the unit takes at most five frames, four counted in
+the output queue and one in the input register, and then holds
+``fg_cf_ready`` low, which stalls slec_fg. In both cases PROCESS cannot end,
+so a send-out stall that outlasts the period holds the next tick and is
+handled as an overrun (section 5.4 of the Stint-LEC Interface
+Specification). A frame that waits in the unit is never reached by the
+config, snapshot or state-reset writes of the next COMMIT.
+
+The unit orders a snapshot write and a frame read of the same channel only by
+the cycle in which they happen. A ``dtd_fst`` write wins over a read in the
+same cycle, and a read issued in any later cycle returns the new word. The
+unit does not hold a frame back until the snapshot of its period has
+arrived. The snapshot that a frame reads is the one of its own period for
+two reasons:
+
+* COMMIT ends only after slec_tone and slec_dtd have delivered their last
+  beat, so every ``dtd_fst`` write of a period comes before the first frame
+  of that period.
+* PROCESS ends only at ``nlp_done``, so every frame of a period has read its
+  words before the next COMMIT writes them.
+
+The config word from the apply broadcast and the state resets of a new call
+or tail change follow the same order.
 
 13. Tone disabler
 =================
 
-To be written with slec_tone.
+13.1 Operation
+--------------
+
+slec_tone looks for a single tone at the frequency of TONE_FREQ on receive-in
+and on send-in of every channel, and tone-disables a channel that carries the
+tone for long enough, with phase reversals when the channel's REVERSAL bit is
+set. A tone-disabled channel is passed through as in bypass with the NLP off,
+takes no transfers and requests no slot. The state ends after both streams
+have stayed quiet for the time in TONE_RELEASE.
+
+The unit sits in the frame-state chain between slec_ingress and slec_dtd. It
+takes the ``ingress_fst`` beats of the FRAME history pass, one enabled channel
+a cycle in channel order with no backpressure, and forwards each beat on
+``tone_fst`` three cycles later with the channel's tone-disabled state added.
+Every channel is analysed in every period, and nothing waits for the unit.
+
+Each beat carries the eight filtered samples of each stream. Both streams are
+correlated with a reference tone whose phase is common to all channels,
+because every channel shares the sample clock. The correlations are summed
+over blocks of four frames, and at the end of each block three tests are
+made per stream:
+
+* in-band level against a threshold (LEVEL),
+* in-band level against total level (PURITY),
+* the phase of the block against the block two blocks back (reversal).
+
+A channel is tone-disabled at the end of a block in which either stream has
+held the tone for MIN_TIME blocks and, with REVERSAL set, has shown a
+reversal during the tone.
+
+With ``TONE_EN = 0`` the module is wiring only: ``tone_fst`` repeats
+``ingress_fst`` in the same cycle with ``tone_fst_disabled`` at 0, and the
+class and statistics ports are idle.
+
+13.2 Ports
+----------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH is the width of
+a channel number.
+
+===================== ====== ==== ============================================
+Port                  Width  Dir  Description
+===================== ====== ==== ============================================
+init_valid            1      in   Initialization stream (section 4.1)
+init_index            CH     in   Channel to initialize
+apply_valid           1      in   Apply broadcast (section 4.4)
+apply_channel         CH     in   Channel of the apply beat
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call        1      in   The channel starts a new call
+apply_tail_change     1      in   The channel's tail changes
+tone_frequency        32     in   TONE_FREQ register
+tone_release          32     in   TONE_RELEASE register
+ingress_fst_valid     1      in   Frame of one channel
+ingress_fst_channel   CH     in   Channel of the frame
+ingress_fst_x_level   19     in   Sum of the eight values of abs(x)
+ingress_fst_z_level   19     in   Sum of the eight values of abs(z)
+ingress_fst_x_data    128    in   Filtered receive-in, sample 0 in bits 15:0
+ingress_fst_z_data    128    in   Filtered send-in, sample 0 in bits 15:0
+tone_fst_valid        1      out  Frame of one channel
+tone_fst_channel      CH     out  Channel, forwarded
+tone_fst_x_level      19     out  x level, forwarded
+tone_fst_z_level      19     out  z level, forwarded
+tone_fst_disabled     1      out  The channel is tone-disabled in this frame
+cls_valid             1      out  Class update
+cls_ready             1      in   Class update accepted
+cls_channel           CH     out  Channel of the update
+cls_urgent            1      out  Always 0
+cls_active            1      out  0 when tone-disabled, 1 on release
+stat_valid            1      out  State update
+stat_ready            1      in   State update accepted
+stat_channel          CH     out  Channel of the update
+stat_id               3      out  Always ``SLEC_STAT_STATE``
+stat_value            32     out  ST_STATE image, bits 17 and 18 set as
+                                  listed in section 13.8, every other bit 0
+===================== ====== ==== ============================================
+
+The parameters are NUM_CHANNELS, CH_W (the width CH) and TONE_EN. The apply
+broadcast and the ``ingress_fst`` beats never overlap, because the sequencer
+runs the apply pass before the history pass, and the bound checker asserts
+it. The output ports hold their payload stable while valid is high and not
+accepted.
+
+13.3 Reference
+--------------
+
+TONE_FREQ[15:0] is the phase step of the reference per sample in units of
+2^-16 of a turn, so the frequency is TONE_FREQ x 8,000 / 65,536 Hz and
+software programs round(f x 8.192). The reset value 17,203 gives 2,099.98 Hz.
+Bits 31:16 are reserved and ignored.
+
+The unit keeps a pass phase P (16 bits), a pass step F (16 bits), a frame
+position J (2 bits) and the release settings RL and RT of section 13.7, with
+reset values 0, 0, 3, 0 and 0. A pass opens at the first
+``apply_valid`` cycle after reset and at the first ``apply_valid`` cycle after
+any ``ingress_fst`` beat. When a pass opens, in this order::
+
+    P  = (P + 8 F) mod 2^16
+    F  = tone_frequency[15:0]
+    J  = (J + 1) mod 4
+    RL = tone_release[15:0]
+    RT = tone_release[25:16]
+
+Every beat up to the next opening belongs to this pass and uses its P, F and
+J. A pass therefore opens once in every COMMIT that follows a FRAME pass with
+at least one enabled channel, whatever the number of apply passes in the
+COMMIT. A block ends with the frame of a pass with J = 3.
+
+Sample k (0 to 7) of a frame is correlated with the coefficients::
+
+    i(k)  = ((P + k F) mod 2^16) >> 8
+    c(k)  = T(i(k))
+    s(k)  = T((i(k) + 192) mod 256)
+
+where T(i) = round(127 cos(2 pi i / 256)). No entry lies within 0.001 of a
+rounding tie. T(i) for i = 0 to 64 is listed below by rows of 13 entries, and
+the rest follows from T(128 - i) = -T(i) and T(256 - i) = T(i).
+
+=== =======================================================================
+i   T(i) to T(i + 12)
+=== =======================================================================
+0   127 127 127 127 126 126 126 125 125 124 123 122 122
+13  121 120 118 117 116 115 113 112 111 109 107 106 104
+26  102 100 98  96  94  92  90  88  85  83  81  78  76
+39  73  71  68  65  63  60  57  54  51  49  46  43  40
+52  37  34  31  28  25  22  19  16  12  9   6   3   0
+=== =======================================================================
+
+The coefficients depend only on P and F, so they are formed once per pass
+and shared by both streams and every channel. A lost period is not seen by
+the unit, so the reference falls one frame behind the signal after it. The
+blocks around it can then miss a reversal or report one that did not happen.
+A write to TONE_FREQ or TONE_RELEASE takes effect at the next pass opening,
+and after a new frequency the detector settles within three blocks.
+
+13.4 Frame correlation
+----------------------
+
+For each stream, with v(k) the signed 16-bit samples of the frame and lv the
+frame level from ``ingress_fst`` (19 bits)::
+
+    I  = sum over k of v(k) c(k)              exact, 26 bits signed
+    Q  = sum over k of v(k) s(k)              exact, 26 bits signed
+    fI = (I + 1024) >> 11                     15 bits signed
+    fQ = (Q + 1024) >> 11                     15 bits signed
+    AI = AI + fI,  AQ = AQ + fQ               17 bits signed
+    LA = LA + lv                              21 bits unsigned
+
+``>>`` is an arithmetic shift. None of the sums can overflow, so there is no
+saturation. The 32 products use 16 x 8 bit signed multipliers, the only
+multipliers of the unit besides the two of the purity test.
+
+13.5 Block tests
+----------------
+
+At the end of a block (J = 3), after the frame of the pass has been added,
+each stream is tested with its block sums (AI, AQ, LA) and the two previous
+blocks (S1I, S1Q and L1 for the last, S2I and S2Q for the one before). The
+magnitude of a pair is::
+
+    mag(a, b) = max(|a|, |b|) + (min(|a|, |b|) >> 1)
+
+The tests are::
+
+    M      = mag(AI + S1I, AQ + S1Q)
+    L8     = LA + L1
+    inband = (M >= 8 LEVEL) and (4096 M >= PURITY L8)
+    rev    = (mag(AI + S2I, AQ + S2Q) < mag(AI - S2I, AQ - S2Q))
+             and (mag(AI, AQ) >= 4 LEVEL) and (mag(S2I, S2Q) >= 4 LEVEL)
+
+Then S2 = S1, S1 = A, L1 = LA, and A and LA are cleared.
+
+The in-band test uses two blocks (64 samples). A steady tone of peak amplitude
+a at the reference frequency gives M of about 2a and L8 of about 40.7a, so a
+pure tone passes the purity test for PURITY up to about 200. The reset PURITY
+of 128 admits a tone within 21 Hz of TONE_FREQ and rejects a tone 70 Hz or
+more away, speech and noise. M >= 8 LEVEL sets the lowest tone at about
+4 LEVEL peak, which is -36 dBm0 for the reset LEVEL of 90.
+
+The reversal test compares blocks two apart (8 ms), so a reversal that falls
+inside a block is still seen between two whole blocks. It declares a
+reversal when the phase difference exceeds about 90 degrees. A tone 21 Hz off
+the reference drifts 60 degrees in 8 ms, which the test never takes for a
+reversal, and a reversal of 180 +/- 25 degrees on a tone within 15 Hz of the
+reference is always seen.
+
+13.6 Stream state
+-----------------
+
+Each stream keeps PRESENT (1 bit), MISS (2 bits), DUR (8 bits, blocks),
+SEEN (1 bit) and HOLD (2 bits), all reset to 0. At the end of a block, in this
+order::
+
+    was = PRESENT
+    if inband:                        PRESENT = 1, MISS = 0
+    else if PRESENT and MISS < 2:     MISS = MISS + 1
+    else:                             PRESENT = 0, MISS = 0
+    DUR = 0                    if not PRESENT
+          1                    if PRESENT and not was
+          min(DUR + 1, 255)    otherwise
+    if PRESENT and rev and HOLD = 0:  SEEN = 1, HOLD = 3
+    else if HOLD > 0:                 HOLD = HOLD - 1
+    if not PRESENT:                   SEEN = 0, HOLD = 0
+    qualify = PRESENT and DUR >= MIN_TIME and (SEEN or not REVERSAL)
+
+MISS lets the tone survive the one or two failing blocks around a reversal.
+HOLD makes one reversal count once, since it can pass the test in up to three
+consecutive blocks.
+
+13.7 Channel state and release
+------------------------------
+
+The channel keeps DIS (1 bit) and QUIET (10 bits), reset to 0. TONE_RELEASE
+holds the release level RL in bits 15:0 (a frame level, reset 1,800, about a
+-36 dBm0 sine) and the release time RT in bits 25:16 (frames, reset 250).
+Bits 31:26 are reserved. Every frame of the channel is processed in this
+order:
+
+1. ``tone_fst_disabled`` is sent as DIS as stored before this frame, or as 0
+   when a reset is pending or the channel's TONE bit is clear.
+2. Release, while DIS is set: a frame with both levels below RL increments
+   QUIET, and DIS and QUIET are cleared when the incremented count reaches
+   RT. Any other frame clears QUIET. RT = 0 releases at the first quiet
+   frame.
+3. Correlation and, at a block end, the stream tests and updates.
+4. Detection, at a block end: DIS = 1 and QUIET = 0 when DIS is clear and
+   either stream qualifies.
+
+A detection made from frame p therefore disables the channel from frame
+p + 1. The answer tone at 2,100 Hz with reversals every 450 ms at -31 dBm0 or
+above is detected 2 to 10 ms after its first reversal, about 455 ms after it
+starts, and released RT frames after it ends.
+
+A new call or a tail change in the apply broadcast resets every field of
+sections 13.4 to 13.7 before the channel's next beat. A channel whose TONE
+bit is clear is held at the reset values and sends ``tone_fst_disabled`` as
+0. In both cases the class and state updates of section 13.8 still report
+the change.
+
+13.8 Class and state updates
+----------------------------
+
+Each channel keeps three reported bits: SD (DIS as last accepted by the class
+FIFO), SP (tone present) and SX (DIS as last accepted by the state FIFO). A
+new call does not reset them, so a channel that was disabled reports its
+release. At the end of the processing of each frame, with TP = PRESENT(x)
+or PRESENT(z):
+
+* If DIS differs from SD, an update (channel, urgent 0, active = not DIS) is
+  offered to the class FIFO, and SD = DIS if it is accepted.
+* If TP differs from SP or DIS from SX, an update (channel, SLEC_STAT_STATE,
+  value with bit 17 = TP and bit 18 = DIS) is offered to the state FIFO, and
+  SP = TP and SX = DIS if it is accepted.
+
+Both FIFOs hold four entries and accept an offer whenever fewer than four
+entries are held at the start of the cycle. An offer that finds its FIFO
+full is dropped and made again at the channel's next beat, so every change
+is reported within a period after room appears, updates of one channel stay
+in order, and a channel whose value returned before it could be reported
+sends nothing. csr raises the TONE event when bit 18 of a STATE update sets
+its stored bit.
+
+13.9 Storage and pipeline
+-------------------------
+
+The per-channel fields are listed below with their widths.
+
+================================== ===== ======================================
+Fields                             Bits  Kept in
+================================== ===== ======================================
+AI, AQ, S1I, S1Q, S2I, S2Q per     102   State RAM
+stream (17 bits each)
+LA, L1 per stream (21 bits each)   42    State RAM
+PRESENT, MISS, DUR, SEEN, HOLD per 14    State RAM
+stream
+DIS, QUIET                         11    State RAM
+TONE, LEVEL, PURITY, REVERSAL,     26    Configuration RAM
+MIN_TIME
+Reset pending                      1     Flops
+SD, SP, SX                         3     Flops
+================================== ===== ======================================
+
+The state is 327 bits, held as a control word of 39 bits (DIS, QUIET and the
+stream fields) and a sums word of 288 bits. The control word is read at a
+beat and written back 12 cycles later, and the sums word is written 2 cycles
+after its own read. Because the beat stream can skip channels and pause, a
+split by channel parity with a fixed read-to-write distance can still meet a
+read in the bank being written. Both words are therefore kept in two copies,
+each a single-port RAM of NUM_CHANNELS words. A pass reads one copy and writes the
+other, and the copies change roles when the next pass opens. The
+initialization stream writes the reset state into copy 0, which the first
+pass reads. A channel that misses a pass is disabled and returns only with a
+new call, so its stale copy is never used. The reset-pending bit is set by
+an apply beat with ``apply_new_call`` or ``apply_tail_change`` and cleared by
+the channel's beat, and the reported bits must outlive the stale copy, so
+both stay in flops. The configuration RAM is written by every apply beat and
+by the initialization stream (TONE clear) and read at each beat.
+
+The unit has 32 multipliers of 16 x 8 bits for the correlation and two of
+22 x 8 bits for the purity test. The pipeline stages are listed below,
+counted from the cycle in which the beat is on the input ports.
+
+===== ==========================================================================
+Stage Work
+===== ==========================================================================
+0     Beat on the input ports
+1     Beat registered, configuration and control RAMs read, products
+2     RAM data, ``tone_fst`` registered, adder tree level 1
+3     ``tone_fst`` on the ports, control with reset applied, release,
+      adder tree level 2
+4     Adder tree level 3
+5     Sums RAM read, rounding of I and Q
+6     Block sums A and LA
+7     Sums written, pair sums and L8
+8     Absolute values, PURITY x L8
+9     Larger and smaller parts
+10    Magnitudes
+11    Comparisons
+12    Stream state and detection
+13    Control word written, updates offered to the FIFOs
+===== ==========================================================================
+
+13.10 Timing in the frame
+-------------------------
+
+The unit works only on the beats of the FRAME history pass, which carries at
+most NUM_CHANNELS beats, one a cycle. Its own work ends 13 cycles after the
+last beat, and its ``tone_fst`` stream is the input stream delayed by three
+cycles, so it adds three cycles to the chain and none to the foreground or
+background budget. The next apply pass must not start before the work of the
+last beat has ended, which the bound checker asserts. At 512 channels the pass takes 512 cycles plus the stalls
+of the history commit, well inside the 2 x 512 + 64 cycles of COMMIT. Class
+and state updates drain at the rate of their consumers, four at a time at
+most per FIFO, and a channel that could not be reported is retried one
+period later.
+
+13.11 Reset values
+------------------
+
+The reset values that csr must use are listed below.
+
+============ ============= ============ =========================================
+Register     Field         Reset        Value
+============ ============= ============ =========================================
+TONE_FREQ    [15:0]        17,203       2,099.98 Hz
+TONE_RELEASE [15:0] RL     1,800        Frame level, about -36 dBm0 sine
+TONE_RELEASE [25:16] RT    250          Frames (250 ms)
+CH_TONE      [7:0] LEVEL   90           Lowest tone about -36 dBm0
+CH_TONE      [15:8] PURITY 128          About 64% of a pure tone
+CH_TONE      [16] REVERSAL 1            Reversals required
+CH_TONE      [31:24]       75           Blocks of 4 ms (300 ms)
+             MIN_TIME
+============ ============= ============ =========================================
+
+The register words are 0x0000_4333 for TONE_FREQ, 0x00FA_0708 for
+TONE_RELEASE and 0x4B01_805A for CH_TONE. CH_CTRL.TONE resets to 1.

@@ -55,12 +55,23 @@ module slec_sched #(
     input wire                   apply_new_call,
     input wire                   apply_tail_change,
 
-    input  wire                       cls_valid,
-    output wire                       cls_ready,
-    input  wire [           CH_W-1:0] cls_channel,
-    input  wire [`SLEC_CLS_SRC_W-1:0] cls_source,
-    input  wire                       cls_urgent,
-    input  wire                       cls_active,
+    input  wire            xfer_cls_valid,
+    output wire            xfer_cls_ready,
+    input  wire [CH_W-1:0] xfer_cls_channel,
+    input  wire            xfer_cls_urgent,
+    input  wire            xfer_cls_active,
+
+    input  wire            dtd_cls_valid,
+    output wire            dtd_cls_ready,
+    input  wire [CH_W-1:0] dtd_cls_channel,
+    input  wire            dtd_cls_urgent,
+    input  wire            dtd_cls_active,
+
+    input  wire            tone_cls_valid,
+    output wire            tone_cls_ready,
+    input  wire [CH_W-1:0] tone_cls_channel,
+    input  wire            tone_cls_urgent,
+    input  wire            tone_cls_active,
 
     output wire            slot_valid,
     input  wire            slot_ready,
@@ -131,6 +142,25 @@ module slec_sched #(
   end
 
   // -------------------------------------------------------------------------
+  // History pass completion
+  // -------------------------------------------------------------------------
+  // The end of a history pass is delayed by the depth of the frame-state chain
+  // (tone disabler and detector, 11 cycles), so that PROCESS starts only after
+  // the NLP has stored every frame beat of the period.
+  localparam HIST_DRAIN = 16;
+
+  reg  [HIST_DRAIN-1:0] hist_done_delay_reg;
+  wire                  hist_done_drained = hist_done_delay_reg[HIST_DRAIN-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hist_done_delay_reg <= {HIST_DRAIN{1'b0}};
+    end else begin
+      hist_done_delay_reg <= {hist_done_delay_reg[HIST_DRAIN-2:0], hist_done};
+    end
+  end
+
+  // -------------------------------------------------------------------------
   // Sequencer
   // -------------------------------------------------------------------------
   slec_sched_seq u_seq (
@@ -160,7 +190,7 @@ module slec_sched #(
       .seq_lost            (seq_lost),
       .rx_done             (rx_done),
       .apply_done          (apply_done),
-      .hist_done           (hist_done),
+      .hist_done           (hist_done_drained),
       .process_done        (seq_process_done),
       .boundary_done       (alloc_done)
   );
@@ -189,12 +219,21 @@ module slec_sched #(
       .seq_quantum_end   (seq_quantum_end),
       .seq_frame_lost    (seq_frame_lost),
       .alloc_done        (alloc_done),
-      .cls_valid         (cls_valid),
-      .cls_ready         (cls_ready),
-      .cls_channel       (cls_channel),
-      .cls_source        (cls_source),
-      .cls_urgent        (cls_urgent),
-      .cls_active        (cls_active),
+      .xfer_cls_valid    (xfer_cls_valid),
+      .xfer_cls_ready    (xfer_cls_ready),
+      .xfer_cls_channel  (xfer_cls_channel),
+      .xfer_cls_urgent   (xfer_cls_urgent),
+      .xfer_cls_active   (xfer_cls_active),
+      .dtd_cls_valid     (dtd_cls_valid),
+      .dtd_cls_ready     (dtd_cls_ready),
+      .dtd_cls_channel   (dtd_cls_channel),
+      .dtd_cls_urgent    (dtd_cls_urgent),
+      .dtd_cls_active    (dtd_cls_active),
+      .tone_cls_valid    (tone_cls_valid),
+      .tone_cls_ready    (tone_cls_ready),
+      .tone_cls_channel  (tone_cls_channel),
+      .tone_cls_urgent   (tone_cls_urgent),
+      .tone_cls_active   (tone_cls_active),
       .slot_valid        (slot_valid),
       .slot_ready        (slot_ready),
       .slot_index        (slot_index),

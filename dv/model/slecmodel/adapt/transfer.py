@@ -3,11 +3,19 @@
 # Transfer control, interval sums and the three conditions
 # =============================================================================
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from .fixed import level_ratio_db_q88
 
 HISTORY_BOUNDARIES = 64
+
+# Output codes
+STAT_ERL = 1
+STAT_ERLE = 2
+STAT_XFER_COUNT = 4
+CLS_XFER = 0
+EV_TRANSFER = 6
+STREAM_RIN = 0
 
 
 @dataclass
@@ -21,7 +29,13 @@ class TransferConfig:
     qualify_count: int = 3
     hangover: int = 128
     erle_threshold: int = 8
+    near_gate: bool = False
     tail_change: bool = False
+
+
+# The initialization stream writes every field to zero
+CLEARED_CONFIG = TransferConfig(tail=0, theta=0, gamma=0, msel=0, qualify_count=0,
+                                hangover=0, erle_threshold=0)
 
 
 @dataclass
@@ -40,11 +54,14 @@ class IntervalRecord:
 
 @dataclass
 class ChannelTransfer:
-    config: TransferConfig = field(default_factory=TransferConfig)
+    config: TransferConfig = field(default_factory=lambda: replace(CLEARED_CONFIG))
     frame_x: int = 0
     frame_z: int = 0
     frame_ef: int = 0
     frame_eb: int = 0
+    frame_tone: bool = False
+    frame_near: bool = False
+    frame_path: bool = False
     new_call: bool = False
     hold: bool = False
     slot: int = 0
@@ -55,16 +72,18 @@ class ChannelTransfer:
     sum_eb: int = 0
     spoiled: bool = True
     first: bool = False
-    running_msel: int = 1
+    running_msel: int = 0
     count: int = 0
     hang: int = 0
 
 
 class TransferControl:
-    def __init__(self, num_channels, num_taps):
+    def __init__(self, num_channels):
         self.num_channels = num_channels
-        self.channels = [ChannelTransfer(TransferConfig(tail=num_taps // 64))
-                         for _ in range(num_channels)]
+        self.reset()
+
+    def reset(self):
+        self.channels = [ChannelTransfer() for _ in range(self.num_channels)]
         self.boundaries = 0
 
     # -------------------------------------------------------------------------
@@ -76,10 +95,14 @@ class TransferControl:
         if new_call:
             state.new_call = True
 
-    def levels(self, channel, x=None, z=None, ef=None, eb=None):
+    def levels(self, channel, x=None, z=None, ef=None, eb=None, tone=False, near=False,
+               path=False):
+        """A strobe. The frame-state beat carries x and z with the three
+        flags of the frame."""
         state = self.channels[channel]
         if x is not None:
             state.frame_x, state.frame_z = x, z
+            state.frame_tone, state.frame_near, state.frame_path = tone, near, path
         if ef is not None:
             state.frame_ef = ef
         if eb is not None:
@@ -113,10 +136,9 @@ class TransferControl:
         end = (frame + channel) % length == 0
         if state.new_call:
             sums = (0, 0, 0, 0)
-            hang = 0
         else:
             sums = (state.sum_x, state.sum_z, state.sum_ef, state.sum_eb)
-            hang = state.hang
+        hang = 0 if state.new_call or state.frame_path else state.hang
         lx = sums[0] + state.frame_x
         lz = sums[1] + state.frame_z
         lef = sums[2] + state.frame_ef
@@ -125,7 +147,8 @@ class TransferControl:
         bad = (state.spoiled or state.new_call or config.tail_change or lost
                or not config.enable or config.inhibit
                or config.msel != state.running_msel or not state.hold
-               or (state.changed and not state.first))
+               or (state.changed and not state.first)
+               or state.frame_tone or (state.frame_near and config.near_gate))
         below_f = 256 * leb < config.theta * lef
         below_z = 256 * leb < config.gamma * lz
         loss = lz < lx
@@ -163,6 +186,25 @@ class TransferControl:
         state.running_msel = config.msel
 
         state.frame_x = state.frame_z = state.frame_ef = state.frame_eb = 0
+        state.frame_tone = state.frame_near = state.frame_path = False
         state.new_call = False
         state.changed = False
         return record
+
+
+# -----------------------------------------------------------------------------
+# Port beats
+# -----------------------------------------------------------------------------
+def port_streams(records):
+    """Split the records of one pass into the expected beats of each port."""
+    stats, classes, requests, events = [], [], [], []
+    for record in records:
+        channel = record.channel
+        stats.append((channel, STAT_ERL, record.erl & 0xFFFFFFFF))
+        stats.append((channel, STAT_ERLE, record.erle & 0xFFFFFFFF))
+        if record.transfer:
+            stats.append((channel, STAT_XFER_COUNT, 1))
+            requests.append((channel, record.slot, record.tail))
+            events.append((channel, STREAM_RIN, EV_TRANSFER))
+        classes.append((channel, CLS_XFER, int(record.urgent), int(record.active)))
+    return {"stat": stats, "cls": classes, "req": requests, "ev": events}

@@ -10,7 +10,7 @@ import numpy as np
 from .background import AdaptConfig, SlotState, run_slot
 from .fixed import replica, sat16
 from .memory import TRANSFER, ModelMemory
-from .scheduler import SOURCE_XFER, SlotScheduler
+from .scheduler import CLS_XFER, SlotScheduler
 from .transfer import TransferConfig, TransferControl
 
 FRAME_SAMPLES = 8
@@ -33,9 +33,10 @@ class ChannelConfig:
     qualify_count: int = 3
     hangover: int = 128
     erle_threshold: int = 8
+    near_gate: bool = False
 
     @classmethod
-    def from_registers(cls, ctrl, adapt, xfer, timing, enable=None):
+    def from_registers(cls, ctrl, adapt, xfer, timing, enable=None, detect=0):
         proportion = (adapt >> 8) & 0xF
         return cls(
             enable=bool(ctrl & 1) if enable is None else enable,
@@ -52,7 +53,8 @@ class ChannelConfig:
             msel=(xfer >> 16) & 3,
             qualify_count=(xfer >> 20) & 0xF,
             hangover=timing & 0x3FF,
-            erle_threshold=(timing >> 16) & 0xFF)
+            erle_threshold=(timing >> 16) & 0xFF,
+            near_gate=bool(detect >> 24 & 1))
 
 
 @dataclass
@@ -81,7 +83,7 @@ class AdaptSystem:
         self.quantum = quantum
         self.ipnlms_en = ipnlms_en
         self.memory = ModelMemory(num_channels, num_taps, self.num_slots)
-        self.xfer = TransferControl(num_channels, num_taps)
+        self.xfer = TransferControl(num_channels)
         self.sched = SlotScheduler(num_channels, self.num_slots, num_groups)
         self.slots = [SlotState() for _ in range(self.num_slots)]
         self.history = np.zeros((num_channels, num_taps + FRAME_SAMPLES), dtype=np.int64)
@@ -123,7 +125,8 @@ class AdaptSystem:
             enable=config.enable, inhibit=config.inhibit, tail=config.tail,
             theta=config.theta, gamma=config.gamma, msel=config.msel,
             qualify_count=config.qualify_count, hangover=config.hangover,
-            erle_threshold=config.erle_threshold, tail_change=tail_change),
+            erle_threshold=config.erle_threshold, near_gate=config.near_gate,
+            tail_change=tail_change),
             new_call)
         cleared = self.sched.apply(channel, config.enable, config.bypass,
                                    config.inhibit, config.group, config.tail,
@@ -147,7 +150,9 @@ class AdaptSystem:
         return replica(self.memory.foreground[channel], window, taps)
 
     def process_background(self, send_in, frame_lost, output):
-        for slot, channel, reset in self.sched.slot_stream(frame_lost):
+        for slot, occupied, channel, reset, _ in self.sched.slot_stream(frame_lost):
+            if not occupied:
+                continue
             config = self.active[channel]
             taps = config.tail * 64
             window = self.history[channel, -(taps + FRAME_SAMPLES):]
@@ -167,7 +172,7 @@ class AdaptSystem:
         records = self.xfer.evaluate(frame_lost)
         requests = []
         for record in records:
-            self.sched.class_update(record.channel, SOURCE_XFER, record.urgent,
+            self.sched.class_update(record.channel, CLS_XFER, record.urgent,
                                     record.active)
             if record.transfer:
                 requests.append((record.channel, record.slot, record.tail))
@@ -186,14 +191,21 @@ class AdaptSystem:
         output.copies = result.copies
         self.boundaries += 1
 
-    def period(self, frames, frame_lost=False):
+    def period(self, frames, frame_lost=False, class_updates=(), flags=None):
         """frames maps an enabled channel to (x, z); missing frames are silence.
+        class_updates are (channel, source, urgent, active) updates that reach
+        slec_sched after the apply pass and before BOUNDARY. flags maps a
+        channel to the (tone, near, path) flags of its frame-state beat, all
+        clear when left out.
 
         Returns a FrameOutput whose send_out holds e for every enabled channel.
         """
+        flags = flags or {}
         output = FrameOutput()
         for channel in range(self.num_channels):
             self._apply(channel)
+        for update in class_updates:
+            self.sched.class_update(*update)
 
         send_in = {}
         for channel in range(self.num_channels):
@@ -203,7 +215,9 @@ class AdaptSystem:
             x = [int(v) for v in x]
             z = [int(v) for v in z]
             self.commit(channel, x)
-            self.xfer.levels(channel, x=sum(abs(v) for v in x), z=sum(abs(v) for v in z))
+            tone, near, path = flags.get(channel, (False, False, False))
+            self.xfer.levels(channel, x=sum(abs(v) for v in x), z=sum(abs(v) for v in z),
+                             tone=tone, near=near, path=path)
             send_in[channel] = z
 
         for channel, z in send_in.items():
