@@ -70,6 +70,8 @@ def main():
         else:
             verdict = "fail"
         failed += verdict != "pass"
+        if code == 0 and status == "FAIL":
+            status = "failed as expected"
         print(f"{job.relative_to(ROOT)} {task or '-'}: {verdict} ({status}, mode {mode}, "
               f"depth {depth}, {seconds:.0f} s)")
         if verdict != "pass" and log:

@@ -297,8 +297,8 @@ module slec_sched_alloc_formal #(
   // Channel table and its read ports
   wire [SLOT_LSB+SL_W-1:0] entry[0:NUM_CHANNELS-1];
   wire [SLOT_LSB+SL_W-1:0] bank_rdata[0:1];
-  assign bank_rdata[0] = u_dut.u_pass.g_bank[0].u_ram.rdata_reg;
-  assign bank_rdata[1] = u_dut.u_pass.g_bank[1].u_ram.rdata_reg;
+  assign bank_rdata[0] = u_dut.u_pass.g_bank[0].u_ram.read_reg;
+  assign bank_rdata[1] = u_dut.u_pass.g_bank[1].u_ram.read_reg;
 
   genvar gc;
   generate
@@ -314,7 +314,7 @@ module slec_sched_alloc_formal #(
   // Free-slot FIFO
   wire [SL_W-1:0] free_mem                                                 [0:NUM_SLOTS-1];
   wire [SL_W-1:0] free_queue                                               [          0:3];
-  wire [SL_W-1:0] free_rdata = u_dut.u_free.u_ram.rdata_reg;
+  wire [SL_W-1:0] free_rdata = u_dut.u_free.u_ram.read_reg;
   wire [SL_W-1:0] free_wr = u_dut.u_free.wr_ptr_reg;
   wire [SL_W-1:0] free_rd = u_dut.u_free.rd_ptr_reg;
   wire [  SL_W:0] free_ram_count = u_dut.u_free.ram_count_reg;
@@ -327,7 +327,7 @@ module slec_sched_alloc_formal #(
   wire [  CH_W:0] stream_mem                                               [0:NUM_SLOTS-1];
   wire [  CH_W:0] stream_entry                                             [          0:3];
   wire [SL_W-1:0] stream_slot                                              [          0:3];
-  wire [  CH_W:0] stream_rdata = u_dut.u_stream.u_ram.rdata_reg;
+  wire [  CH_W:0] stream_rdata = u_dut.u_stream.u_ram.read_reg;
   wire            stream_active = u_dut.u_stream.active_reg;
   wire            stream_issuing = u_dut.u_stream.issuing_reg;
   wire [SL_W-1:0] stream_rd_slot = u_dut.u_stream.rd_slot_reg;
