@@ -1605,7 +1605,7 @@ with free configuration, class updates, reservations within NUM_SLOTS,
 transfer requests and quantum ends, and ends every wait of the copy engine,
 the statistics port and the slot stream within three cycles. The proofs of
 the allocation and of the copy engine, with their run times under
-``make formal`` on two cores (248 s in all), are listed below.
+``make formal`` on two cores (256 s in all), are listed below.
 
 =============== ============================================ ========= ===========
 Proof           Properties                                   Depth     Result
@@ -1615,14 +1615,14 @@ ownership       No slot holds two channels and no channel    Unbounded Proved,
                 grants, no bank conflict occurs and the
                 free-slot FIFO stays in range.
 reserve         Every group holds min(R(g), D(g)) slots      98        Passed,
-                once the quantum-end grant pass has ended.             205 s
+                once the quantum-end grant pass has ended.             146 s
 reserve_witness The check of reserve is reached with a       98        Reached at
-                reservation in use and more requesters                 96, 29 s
+                reservation in use and more requesters                 96, 25 s
                 than slots. The task must fail.
 bound           Every allocation state ends within 100       180       Passed,
-                cycles.                                                174 s
+                cycles.                                                184 s
 copy            The copy properties of the bound checker at  30        Passed,
-                2 channels, 2 slots and 4 words.                       42 s
+                2 channels, 2 slots and 4 words.                       47 s
 =============== ============================================ ========= ===========
 
 The ownership proof is complete. Its induction step holds because the

@@ -7,7 +7,7 @@ import os
 
 import cocotb
 
-from adapt import PARK, TRANSFER
+from slecmodel.adapt import PARK, TRANSFER
 from adapt_env import CHECK_POINT, EchoCall, open_env, short_path
 from slecmodel import codec
 from slecmodel import regmap as rm
@@ -65,7 +65,7 @@ async def test_transfer_in_eviction_frame(dut):
             return
         boundaries = model.adapt.boundaries
         state = model.adapt.xfer.channels[EVICTED]
-        holding = model.adapt.sched.table[EVICTED].hold
+        holding = model.adapt.sched.entries[EVICTED].hold
         if boundaries % quantum == 0 and state.count == QUALIFY - 1 and holding:
             armed.append(boundaries + quantum - 1)
             await start_grouped_call(env, NEWCOMER, newcomer, SHARED_GROUP)
