@@ -1561,9 +1561,12 @@ every property as a concurrent assertion as well.
 with the slang front end and ``SYNTH_ARGS = -noabc``. The front end defines
 ``SYNTHESIS``, so every RAM wrapper of 4,096 bits or more is tiled onto
 fakeram macros and no large array reaches Yosys as a memory. The block is
-synthesized at full size (512 channels, 1,024 taps, 256 slots), and every unit
+synthesized at full size (512 channels, 1,024 taps, 256 slots), every unit
 top is synthesized alone at full size and at the layout size of 16 channels
-and 256 taps. OpenSTA then times every netlist at the slow corner (WC, SS
+and 256 taps, and the submodules that layout takes alone (section 10.5) at
+the layout size. ``RUNS`` selects a subset, for example
+``make -C syn synth RUNS=slec_mem/full``, and ``make -C syn report`` summarizes
+runs already made. OpenSTA then times every netlist at the slow corner (WC, SS
 libraries) and the fast corner (BC, FF libraries). ``syn/report.py`` collects
 the cell counts, the slack and the worst path into and within every unit and
 memory, and the target fails when a netlist or a report section is missing or
@@ -1602,39 +1605,41 @@ single stage takes nanoseconds is therefore load-bound rather than
 logic-bound, and the report gives the largest stage delay of each worst path
 to tell the two apart.
 
+The netlist has no clock tree either. The staged RAM form drives every macro
+pin straight from a flop, and at BC the flop's clock-to-output delay (about
+44 to 48 ps) falls just short of the 50 ps hold time of the fakeram pins.
+These pins are left to the hold repair that the flow runs after clock tree
+synthesis, and no exception is written for them.
+
 10.3 Results
 ------------
 
-The block was last synthesized at full size before slec_bg, slec_xfer and the
-slot allocator joined ``rtl/slec.f``, so its figures cover the other units. It
-has 201,499 cells, 472 of them fakeram macros, and took 21 minutes. A block
-run with every unit has not been made yet. The timing at both corners is
-listed below in picoseconds.
+The runs made on the present RTL are listed below in picoseconds. Cell counts
+include the fakeram macros, whose number follows in parentheses. The memory
+unit was measured by ``make synth RUNS=slec_mem/full`` in ``syn/``.
 
-====== ============ ========== ================= ==================
-Corner Worst setup  Worst hold Setup TNS         Hold TNS
-====== ============ ========== ================= ==================
-WC     -4,827.7     65.8       -12,127,664       0
-BC     -658.5       19.7       -1,064,708        0
-====== ============ ========== ================= ==================
+============= ============= ====== ========== ========= ========== ===========
+Run           Cells         Corner Setup      Hold      Setup TNS  Hold TNS
+============= ============= ====== ========== ========= ========== ===========
+slec_mem full 126,378 (436) WC     684.9      25.9      0          0
+\                           BC     789.7      -2.3      0          -35,262.0
+============= ============= ====== ========== ========= ========== ===========
 
-Every failing path of the block ends in the memory unit and is load-bound
-(section 10.4). Outside it, the worst setup slack at WC is 1,047.8 ps (ingress
-receive path from ``s_axis_sin_tuser``), and no unit has a hold violation at
-either corner.
+The block with every unit at full size, slec_bg alone at full size and the
+new layout splits have not completed on the present RTL, so no figure is
+given for them.
 
-Each unit top synthesized alone gives the figures below. Cell counts include
-the macros, whose number follows in parentheses. Slack is the worst setup
-slack at WC and the worst hold slack at BC, at full size except for slec_bg,
-whose full-size run did not fit in the time available and is shown at 16
-channels and 256 taps.
+The figures of the previous RTL are kept below for the other unit tops,
+which the staged RAM form does not change. Slack is the worst setup slack at
+WC and the worst hold slack at BC, at full size except for slec_bg, whose
+full-size run did not fit in the time available and is shown at 16 channels
+and 256 taps.
 
 ============ ================ ================ ========== =========
 Unit         Cells, full size Cells, 16 ch,    Setup (WC) Hold (BC)
                               256 taps
 ============ ================ ================ ========== =========
 slec_ingress 44,395 (22)      78,055 (6)       635.4      20.9
-slec_mem     128,264 (436)    21,426 (9)       -13,362.0  25.9
 slec_fg      57,608 (2)       57,873 (0)       574.1      15.4
 slec_bg      not run          249,908 (0)      428.9      26.9
 slec_xfer    40,255 (10)      35,091 (0)       644.8      15.4
@@ -1646,60 +1651,62 @@ slec_egress  5,915 (0)        5,827 (0)        1,205.3    27.2
 At 16 channels every array under 4,096 bits is built from flops, which is why
 ingress grows at the smaller size. The worst unit paths are a 16x16 multiply
 (slec_fg lanes at a logic depth of 35, slec_bg lanes at 37) or an input port
-into a RAM wrapper, and every unit but slec_mem keeps at least 428 ps of
-setup slack at WC.
+into a RAM wrapper.
 
-10.4 Failing paths
-------------------
+10.4 Memory unit timing
+-----------------------
 
-The failing paths of slec_mem alone at full size are listed below, with times
-in picoseconds at WC. Each ends at the history, foreground or park macros or
-at the read-row flops of their wrapper. The logic depth is small, but one
-cell drives the address or select net of 132 (history) or 112 (foreground,
-park) macros, and that single stage takes 2 to 13 ns before any buffer is
-inserted. The block run failed on the same nets.
+Before the staged RAM form, slec_mem alone at full size failed setup by
+13,362 ps at WC, and the block by 4,828 ps. One cell drove the address or
+select net of 132 (history) or 112 (foreground, park) macros, and that single
+stage took 2 to 13 ns before any buffer was inserted.
 
-==================== ============================ ========= ===== ======
-Start                End                          Slack     Depth Stage
-==================== ============================ ========= ===== ======
-u_copy.valid3_reg    u_park_ram macro addr_in     -13,362.0 6     13,427
-fg_hist_valid1_reg   u_hist_ram macro addr_in     -5,176.1  4     5,027
-seq_phase[1] (port)  u_fg_ram macro addr_in       -2,462.4  10    3,616
-fg_hist_valid1_reg   u_hist_ram read_row_reg      -897.5    7     2,151
-==================== ============================ ========= ===== ======
+With the staged form, a row register drives at most 10 macro pins and the
+worst setup path of slec_mem at WC is an input-to-output path of the
+handshake logic (``hist_wr_valid`` to ``bg_hist_req_ready``). The worst paths
+of the unit at WC are listed below.
 
-The flow buffers these nets after placement, and whether that closes them is
-known only then. A tree over the 132 history macros (about 0.44 mm2) adds
-several hundred picoseconds to a path whose start flop also drives a large
-load. The suggested cut is one register stage between the address and control
-logic and the macros, replicated per macro row inside the tiled wrapper, with
-the read latency of the memory ports raised by one cycle to match.
+===================== ================================== ======= ===== =====
+Start                 End                                Slack   Depth Stage
+===================== ================================== ======= ===== =====
+hist_wr_valid (port)  bg_hist_req_ready (port)           684.9   5     61.7
+hist_wr_channel[0]    u_flags fill count flop            685.9   20    59.4
+seq_phase[1] (port)   u_fg_ram row enable flop           1,065.1 12    66.7
+seq_phase[1] (port)   u_hist_ram row enable flop         1,135.6 11    72.2
+u_copy.word3_reg[0]   background row write data flop     1,544.8 12    107.3
+row write enable flop background macro ``we_in``         1,987.8 0     184.2
+===================== ================================== ======= ===== =====
+
+The only negative slack left is the hold of the flop-to-macro pins at BC
+(section 10.2).
 
 10.5 Layout plan
 ----------------
 
-make pnr runs the flow unit by unit at 16 channels and 256 taps, since about
-60,000 cells take 18 GB and the layout of 30,000 cells routes in about an
-hour. The runs are listed below.
+make pnr runs the flow at 16 channels and 256 taps, since about 60,000 cells
+take 18 GB and the layout of 30,000 cells routes in about an hour. A unit
+over about 40,000 cells is split along its submodules. The runs are listed
+below with the cell counts of the previous RTL, except for slec_mem.
 
 =============== ========== ===================================================
 Run             Cells      Plan
 =============== ========== ===================================================
-slec_mem        21,426     One run
-slec_fg         57,873     One run, at the limit of the machine
+slec_mem        21,426     One run (previous RTL, not yet rerun)
 slec_xfer       35,091     One run
 slec_sched      30,931     One run
 slec_csr        35,749     One run
 slec_egress     5,827      One run
 slec_ingress_rx 20,212     Once, placed for receive-in and for send-in
+slec_fg_mac     not run    One run, the MAC array of slec_fg (57,873 cells)
 slec_bg_lane    10,730     Once, placed for each of the 16 lanes
 slec_bg_step    21,444     One run
+slec_bg_sum     not run    Once, placed for each of the three lane sums
 =============== ========== ===================================================
 
-The rest of slec_ingress (about 37,600 cells) and of slec_bg (about 56,800
-cells of window buffers, sums and control) fit one run each, but they must be
-laid out around the split parts as block abstracts of the flow, which are not
-set up yet. make pnr has not been run.
+The rest of slec_ingress (about 37,600 cells), of slec_fg and of slec_bg
+(about 56,800 cells less the lane sums) must be laid out around the split
+parts as block abstracts of the flow, which are not set up yet. make pnr has
+not been run.
 
 11. Near-end and path-change detector
 =====================================
