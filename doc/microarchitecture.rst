@@ -1616,18 +1616,27 @@ synthesis, and no exception is written for them.
 
 The runs made on the present RTL are listed below in picoseconds. Cell counts
 include the fakeram macros, whose number follows in parentheses. The memory
-unit was measured by ``make synth RUNS=slec_mem/full`` in ``syn/``.
+unit was measured by ``make synth RUNS=slec_mem/full`` in ``syn/``, and the
+block by ``make netlists timing RUNS=slec_top/full`` followed by
+``make report RUNS=slec_top/full``. The block contains every unit of
+``rtl/slec.f``, slec_bg and slec_xfer included, and its synthesis took 67
+minutes and 2.4 GB.
 
 ============= ============= ====== ========== ========= ========== ===========
 Run           Cells         Corner Setup      Hold      Setup TNS  Hold TNS
 ============= ============= ====== ========== ========= ========== ===========
 slec_mem full 126,378 (436) WC     684.9      25.9      0          0
 \                           BC     789.7      -2.3      0          -35,262.0
+slec_top full 591,211 (490) WC     334.0      47.3      0          0
+\                           BC     1,312.4    -2.3      0          -35,262.0
 ============= ============= ====== ========== ========= ========== ===========
 
-The block with every unit at full size, slec_bg alone at full size and the
-new layout splits have not completed on the present RTL, so no figure is
-given for them.
+The worst setup path of the block at WC is a lane multiply of slec_bg at a
+logic depth of 42, followed by slec_csr (368.7), slec_xfer (375.6) and
+slec_fg (382.6), and slec_mem keeps 712.9 ps. The only hold violations at
+either corner are the staged flop-to-macro pins of slec_mem (section 10.2).
+slec_bg alone at full size and the new layout splits have not been run on the
+present RTL, so no figure is given for them.
 
 The figures of the previous RTL are kept below for the other unit tops,
 which the staged RAM form does not change. Slack is the worst setup slack at
