@@ -1618,7 +1618,8 @@ The runs made on the present RTL are listed below in picoseconds. Cell counts
 include the fakeram macros, whose number follows in parentheses. The memory
 unit was measured by ``make synth RUNS=slec_mem/full`` in ``syn/``, and the
 block by ``make netlists timing RUNS=slec_top/full`` followed by
-``make report RUNS=slec_top/full``. The block contains every unit of
+``make report RUNS=slec_top/full``, and slec_mem at 16 channels and 256 taps
+(red.) likewise. The block contains every unit of
 ``rtl/slec.f``, slec_bg and slec_xfer included, and its synthesis took 67
 minutes and 2.4 GB.
 
@@ -1627,6 +1628,8 @@ Run           Cells         Corner Setup      Hold      Setup TNS  Hold TNS
 ============= ============= ====== ========== ========= ========== ===========
 slec_mem full 126,378 (436) WC     684.9      25.9      0          0
 \                           BC     789.7      -2.3      0          -35,262.0
+slec_mem red. 19,112 (9)    WC     707.3      25.9      0          0
+\                           BC     803.1      -2.3      0          -3,899.0
 slec_top full 591,211 (490) WC     334.0      47.3      0          0
 \                           BC     1,312.4    -2.3      0          -35,262.0
 ============= ============= ====== ========== ========= ========== ===========
@@ -1700,7 +1703,7 @@ below with the cell counts of the previous RTL, except for slec_mem.
 =============== ========== ===================================================
 Run             Cells      Plan
 =============== ========== ===================================================
-slec_mem        21,426     One run (previous RTL, not yet rerun)
+slec_mem        19,112     One run
 slec_xfer       35,091     One run
 slec_sched      30,931     One run
 slec_csr        35,749     One run
