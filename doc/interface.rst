@@ -372,9 +372,11 @@ speech, in four frames more than it fails (a near-end frame starts the count
 again). The background ERLE is known only while the channel holds an
 adaptation slot. In double talk both errors rise together, so double talk is
 not taken for a path change. A declared path change makes the channel urgent
-for the slot scheduler and ends a running transfer hangover, so that the new
-path is learned and transferred without waiting out the hangover. A new call
-or a tail change resets the detector.
+for the slot scheduler. With PATH_HANG set it also ends a running transfer
+hangover, so that the new path is transferred without waiting out the
+hangover. PATH_HANG is clear after reset, because a path change declared
+during undetected near-end speech would then let a disturbed background model
+reach the foreground. A new call or a tail change resets the detector.
 
 The CH_DETECT fields are listed below.
 
@@ -388,6 +390,8 @@ Offset Register  Field             Reset Meaning
                  PATH_MARGIN             0.25 dB (6 dB)
 \                [24] NEAR_GATE    1     Near-end frames spoil the transfer
                                          interval
+\                [25] PATH_HANG    0     A path change ends the transfer
+                                         hangover
 ====== ========= ================= ===== ====================================
 
 The detector reports through the channel statistics as listed below.
@@ -702,6 +706,8 @@ Offset Register  Field          Reset   Meaning
                  PATH_MARGIN
 \                [24] NEAR_GATE 1       Intervals with near-end speech do
                                         not qualify for a transfer
+\                [25] PATH_HANG 0       A path change ends the transfer
+                                        hangover
 0x18   CH_NLP    [7:0]          64      Suppression margin (section 6.8)
                  NLP_MARGIN
 \                [11:8] ATTACK  2       Suppression attack

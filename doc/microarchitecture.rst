@@ -669,10 +669,13 @@ ERLE and the channel's class to slec_csr and slec_sched.
 The x and z levels arrive from slec_dtd with three flags of the frame:
 near-end speech, tone-disabled and echo path change. A tone-disabled frame
 spoils its interval, and so does a near-end frame of a channel whose
-NEAR_GATE is set. A path change ends a running hangover, because the new path
-must be learned and transferred quickly and the hangover only protects
-against near-end speech. With every flag clear the transfer control behaves
-as it did without the detector.
+NEAR_GATE is set. A path change ends a running hangover only when the
+channel's PATH_HANG bit is set (``SLEC_CFG_PATH_HANG``, reset value 0). The
+bit is clear after reset because the detector can declare a path change in
+double talk when it misses the near-end speech, and ending the hangover then
+lets a background model disturbed by that speech reach the foreground. With
+every flag clear the transfer control behaves as it did without the
+detector.
 
 The frame levels of one period arrive as strobes and are stored as they come,
 one word per channel and source. Nothing is added at strobe time, so every
@@ -857,7 +860,7 @@ A failure of (iii) at an interval end of an enabled channel loads HANG_LEFT
 with HANG, also when a hangover is running. The hangover counts down by one
 in every pass, so (iii) counts as failed at every interval end in the HANG
 frames that follow. A new call clears the hangover and the sums of the old
-call. A path change clears the hangover but not the sums, and a failure of
+call. A path change with PATH_HANG set clears the hangover but not the sums, and a failure of
 (iii) at an interval end in the same pass starts a new hangover. A transfer
 returns COUNT to zero, so the next transfer needs D new qualifying intervals.
 
@@ -2078,11 +2081,10 @@ Sums and differences are exact. Frame levels are at most 2^18, so lg is at most
 ``far_level`` = FAR, ``near_end`` = near and ``path_change`` = pc. The state
 bits of the frame are S = {PH' > 0, near}, bit 7 first.
 
-slec_xfer ends a running hangover on ``path_change``. The hangover only guards
-against near-end speech, which the detector has just ruled out, and the new
-path must be learned and transferred quickly. Holding the old foreground for
-the rest of a 128 ms hangover would leave the new echo uncancelled for that
-time.
+slec_xfer ends a running hangover on ``path_change`` when the channel's
+PATH_HANG bit is set. The bit is clear after reset, because a path change
+declared during near-end speech that the detector missed would let a disturbed
+background reach the foreground. Software that prefers fast recovery sets it.
 
 A class update for channel c is raised when pc is set or CP is set. It is
 pushed into the class FIFO if the FIFO has room in that cycle, and CP' = 0.

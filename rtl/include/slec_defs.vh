@@ -204,7 +204,8 @@
 `define SLEC_CFG_TONE_REVERSAL     148
 `define SLEC_CFG_TONE_MIN_LSB      149
 `define SLEC_CFG_TONE_MIN_MSB      156
-`define SLEC_CFG_W                 157
+`define SLEC_CFG_PATH_HANG         157
+`define SLEC_CFG_W                 158
 
 // -----------------------------------------------------------------------------
 // Register map: global block

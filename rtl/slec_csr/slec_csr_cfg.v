@@ -59,7 +59,7 @@ module slec_csr_cfg #(
   localparam ADAPT_W = `SLEC_CFG_FLOOR_MSB - `SLEC_CFG_MU_LSB + 1;
   localparam XFER_W = `SLEC_CFG_D_MSB - `SLEC_CFG_THETA_LSB + 1;
   localparam TIME_W = `SLEC_CFG_ERLE_MSB - `SLEC_CFG_HANG_LSB + 1;
-  localparam DETECT_W = `SLEC_CFG_NEAR_GATE - `SLEC_CFG_NEAR_MARGIN_LSB + 1;
+  localparam DETECT_W = `SLEC_CFG_NEAR_GATE - `SLEC_CFG_NEAR_MARGIN_LSB + 2;
   localparam NLP_W = `SLEC_CFG_NLP_RELEASE_MSB - `SLEC_CFG_NLP_MARGIN_LSB + 1;
   localparam TONE_W = `SLEC_CFG_TONE_MIN_MSB - `SLEC_CFG_TONE_LEVEL_LSB + 1;
   localparam TAG_W = 4;
@@ -88,7 +88,7 @@ module slec_csr_cfg #(
   localparam [31:0] DETECT_RESET_WORD = `SLEC_CH_DETECT_RESET;
   localparam [31:0] NLP_RESET_WORD = `SLEC_CH_NLP_RESET;
   localparam [31:0] TONE_RESET_WORD = `SLEC_CH_TONE_RESET;
-  localparam [DETECT_W-1:0] DETECT_RESET = DETECT_RESET_WORD[24:0];
+  localparam [DETECT_W-1:0] DETECT_RESET = DETECT_RESET_WORD[DETECT_W-1:0];
   localparam [NLP_W-1:0] NLP_RESET = {NLP_RESET_WORD[23:16], NLP_RESET_WORD[11:0]};
   localparam [TONE_W-1:0] TONE_RESET = {TONE_RESET_WORD[31:24], TONE_RESET_WORD[16:0]};
 
@@ -232,7 +232,7 @@ module slec_csr_cfg #(
     acc_wdata[23:20], acc_wdata[17:16], acc_wdata[15:8], acc_wdata[7:0]
   };
   wire [TIME_W-1:0] acc_time_word = {acc_wdata[23:16], acc_wdata[9:0]};
-  wire [DETECT_W-1:0] acc_detect_word = acc_wdata[24:0];
+  wire [DETECT_W-1:0] acc_detect_word = acc_wdata[DETECT_W-1:0];
   wire [NLP_W-1:0] acc_nlp_word = {acc_wdata[23:16], acc_wdata[11:0]};
   wire [TONE_W-1:0] acc_tone_word = {acc_wdata[31:24], acc_wdata[16:0]};
 
@@ -486,10 +486,12 @@ module slec_csr_cfg #(
   wire [`SLEC_LAW_W-1:0] tag_law = tag_q_reg[2:1];
   wire tag_new_call = tag_q_reg[3];
 
+  // PATH_HANG sits above the tone fields, so the older fields keep their places
   wire [`SLEC_CFG_W-1:0] merged_cfg = {
+    detect_q_reg[DETECT_W-1],
     tone_q_reg,
     nlp_q_reg,
-    detect_q_reg,
+    detect_q_reg[DETECT_W-2:0],
     time_q_reg,
     xfer_q_reg,
     adapt_q_reg,
@@ -584,7 +586,7 @@ module slec_csr_cfg #(
       REG_ADAPT: acc_rdata_reg <= {adapt_rdata[27:12], 4'd0, adapt_rdata[11:0]};
       REG_XFER: acc_rdata_reg <= {8'd0, xfer_rdata[21:18], 2'd0, xfer_rdata[17:0]};
       REG_TIME: acc_rdata_reg <= {8'd0, time_rdata[17:10], 6'd0, time_rdata[9:0]};
-      REG_DETECT: acc_rdata_reg <= {7'd0, detect_rdata};
+      REG_DETECT: acc_rdata_reg <= {{(32 - DETECT_W) {1'b0}}, detect_rdata};
       REG_NLP: acc_rdata_reg <= {8'd0, nlp_rdata[19:12], 4'd0, nlp_rdata[11:0]};
       REG_TONE: acc_rdata_reg <= {tone_rdata[24:17], 7'd0, tone_rdata[16:0]};
       default: acc_rdata_reg <= 32'd0;

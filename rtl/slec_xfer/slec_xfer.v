@@ -92,7 +92,8 @@ module slec_xfer #(
   localparam CFG_ERLE_LSB = CFG_HANG_LSB + HANG_W;
   localparam CFG_TAIL_CHANGE = CFG_ERLE_LSB + 8;
   localparam CFG_NEAR_GATE = CFG_TAIL_CHANGE + 1;
-  localparam CFG_W = CFG_NEAR_GATE + 1;
+  localparam CFG_PATH_HANG = CFG_NEAR_GATE + 1;
+  localparam CFG_W = CFG_PATH_HANG + 1;
 
   // Frame word of the COMMIT strobe
   localparam FRAME_X_LSB = 0;
@@ -305,6 +306,7 @@ module slec_xfer #(
   assign apply_word[CFG_ERLE_LSB+:8] = apply_cfg[`SLEC_CFG_ERLE_MSB:`SLEC_CFG_ERLE_LSB];
   assign apply_word[CFG_TAIL_CHANGE] = apply_tail_change;
   assign apply_word[CFG_NEAR_GATE] = apply_cfg[`SLEC_CFG_NEAR_GATE];
+  assign apply_word[CFG_PATH_HANG] = apply_cfg[`SLEC_CFG_PATH_HANG];
 
   slec_ram_sp #(
       .WIDTH(CFG_W),
@@ -369,9 +371,9 @@ module slec_xfer #(
   // Detector flags of the frame
   wire s2_tone_disabled = s2_frame_xz_reg[FRAME_TONE];
   wire s2_near_gated = s2_frame_xz_reg[FRAME_NEAR] && s2_cfg_reg[CFG_NEAR_GATE];
-  wire s2_path_change = s2_frame_xz_reg[FRAME_PATH];
+  wire s2_path_change = s2_frame_xz_reg[FRAME_PATH] && s2_cfg_reg[CFG_PATH_HANG];
 
-  // A path change ends a running hangover
+  // A path change ends a running hangover where PATH_HANG allows it
   wire [HANG_W-1:0] s2_hang_stored = s2_state_reg[STATE_HANG_LSB+:HANG_W];
   wire [HANG_W-1:0] s2_hang_left = (s2_new_call_reg || s2_path_change) ? {HANG_W{1'b0}} :
                                    s2_hang_stored;

@@ -66,7 +66,7 @@ CFG_MASK = {
     CH_ADAPT:  0xFFFF0FFF,
     CH_XFER:   0x00F3FFFF,
     CH_TIME:   0x00FF03FF,
-    CH_DETECT: 0x01FFFFFF,
+    CH_DETECT: 0x03FFFFFF,
     CH_NLP:    0x00FF0FFF,
     CH_TONE:   CH_TONE_MASK,
 }
@@ -102,6 +102,7 @@ DETECT_NEAR_MARGIN_LSB = 0
 DETECT_NEAR_HOLD_LSB = 8
 DETECT_PATH_MARGIN_LSB = 16
 DETECT_NEAR_GATE = 1 << 24
+DETECT_PATH_HANG = 1 << 25
 
 NLP_MARGIN_LSB = 0
 NLP_ATTACK_LSB = 8
@@ -190,10 +191,11 @@ def ch_ctrl(enable=True, law=0, bypass=False, mute=False, hpf=True, nlp=True,
     return value
 
 
-def ch_detect(near_margin, near_hold, path_margin, near_gate=False):
+def ch_detect(near_margin, near_hold, path_margin, near_gate=False, path_hang=False):
     return (near_margin | (near_hold << DETECT_NEAR_HOLD_LSB)
             | (path_margin << DETECT_PATH_MARGIN_LSB)
-            | (DETECT_NEAR_GATE if near_gate else 0))
+            | (DETECT_NEAR_GATE if near_gate else 0)
+            | (DETECT_PATH_HANG if path_hang else 0))
 
 
 def ch_nlp(margin, attack, release):

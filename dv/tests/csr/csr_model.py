@@ -47,7 +47,7 @@ CTRL_MASK = 0x001F77FF
 ADAPT_MASK = 0xFFFF0FFF
 XFER_MASK = 0x00F3FFFF
 TIME_MASK = 0x00FF03FF
-DETECT_MASK = 0x01FFFFFF
+DETECT_MASK = 0x03FFFFFF
 NLP_MASK = 0x00FF0FFF
 TONE_MASK = 0xFF01FFFF
 STATE_MASK = 0x0007FFFF
@@ -140,6 +140,7 @@ class Channel:
         cfg |= field(self.detect, 8, 8) << 95
         cfg |= field(self.detect, 16, 8) << 103
         cfg |= field(self.detect, 24, 1) << 111
+        cfg |= field(self.detect, 25, 1) << 157
         cfg |= field(self.nlp, 0, 8) << 112
         cfg |= field(self.nlp, 8, 4) << 120
         cfg |= field(self.nlp, 16, 8) << 124

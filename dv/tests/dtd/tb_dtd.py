@@ -11,7 +11,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-CFG_W = 157
+CFG_W = 158
 NEAR_MARGIN_LSB = 87
 NEAR_HOLD_LSB = 95
 PATH_MARGIN_LSB = 103

@@ -16,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from slecmodel.adapt import transfer as model_lib  # noqa: E402
 
 # Apply word fields
-CFG_W = 157
+CFG_W = 158
 CFG_FIELDS = {
     "enable": (0, 1),
     "inhibit": (10, 1),
@@ -28,6 +28,7 @@ CFG_FIELDS = {
     "hang": (69, 10),
     "erle": (79, 8),
     "near_gate": (111, 1),
+    "path_hang": (157, 1),
 }
 
 # Reset values of the transfer fields
@@ -58,7 +59,7 @@ def transfer_config(cfg, tail_change):
         enable=bool(cfg["enable"]), inhibit=bool(cfg["inhibit"]), tail=cfg["tail"],
         theta=cfg["theta"], gamma=cfg["gamma"], msel=cfg["msel"], qualify_count=cfg["d"],
         hangover=cfg["hang"], erle_threshold=cfg["erle"], tail_change=bool(tail_change),
-        near_gate=bool(cfg["near_gate"]))
+        near_gate=bool(cfg["near_gate"]), path_hang=bool(cfg["path_hang"]))
 
 
 # -----------------------------------------------------------------------------
@@ -101,7 +102,7 @@ class Env:
         self.model = model_lib.TransferControl(self.channels)
         self.ready_rate = {port: ready_rate for port in PORTS}
         self.gap_rate = gap_rate
-        self.cfg = [dict(RESET_CFG, near_gate=0) for _ in range(self.channels)]
+        self.cfg = [dict(RESET_CFG, near_gate=0, path_hang=0) for _ in range(self.channels)]
         self.check_model = True
         self.flags = {}
         self.requests_seen = []
@@ -685,10 +686,10 @@ async def tone_disabled_blocks(dut):
 
 @cocotb.test()
 async def path_change_ends_hangover(dut):
-    """A path change clears a running hangover and its state bit."""
+    """With PATH_HANG set, a path change clears a running hangover and its state bit."""
     env = await start(dut, seed=26)
     env.check_model = False
-    setup_channels(env, (0, 1), msel=0, d=1, hang=40)
+    setup_channels(env, (0, 1), msel=0, d=1, hang=40, path_hang=1)
     env.regime[0] = env.regime[1] = "good"
     await first_frame(env, (0, 1), grants=(0, 1))
     for frame in range(1, 65):
@@ -704,6 +705,25 @@ async def path_change_ends_hangover(dut):
     states = [(f, c, v) for f, c, v in env.states_seen if c in (0, 1)]
     assert states == [(15, 1, STATE_HANGOVER), (16, 0, STATE_HANGOVER), (20, 0, 0),
                       (55, 1, 0)], states
+
+
+@cocotb.test()
+async def path_change_keeps_hangover(dut):
+    """With PATH_HANG clear (reset), a path change leaves the hangover running."""
+    env = await start(dut, seed=27)
+    env.check_model = False
+    setup_channels(env, (0,), msel=0, d=1, hang=40)
+    env.regime[0] = "good"
+    await first_frame(env, (0,), grants=(0,))
+    for frame in range(1, 65):
+        env.regime[0] = "fail3" if 9 <= frame <= 16 else "good"
+        if frame == 20:
+            env.flags = {0: (0, 0, 1)}
+        await env.frame_step()
+    # The hangover started at 16 runs its 40 frames, so no request before 56
+    assert env.requested_frames(0) == [8, 64], env.requested_frames(0)
+    states = [(f, c, v) for f, c, v in env.states_seen if c == 0]
+    assert states == [(16, 0, STATE_HANGOVER), (56, 0, 0)], states
 
 
 # -----------------------------------------------------------------------------

@@ -34,6 +34,7 @@ class ChannelConfig:
     hangover: int = 128
     erle_threshold: int = 8
     near_gate: bool = False
+    path_hang: bool = False
 
     @classmethod
     def from_registers(cls, ctrl, adapt, xfer, timing, enable=None, detect=0):
@@ -54,7 +55,7 @@ class ChannelConfig:
             qualify_count=(xfer >> 20) & 0xF,
             hangover=timing & 0x3FF,
             erle_threshold=(timing >> 16) & 0xFF,
-            near_gate=bool(detect >> 24 & 1))
+            near_gate=bool(detect >> 24 & 1), path_hang=bool(detect >> 25 & 1))
 
 
 @dataclass
@@ -126,6 +127,7 @@ class AdaptSystem:
             theta=config.theta, gamma=config.gamma, msel=config.msel,
             qualify_count=config.qualify_count, hangover=config.hangover,
             erle_threshold=config.erle_threshold, near_gate=config.near_gate,
+            path_hang=config.path_hang,
             tail_change=tail_change),
             new_call)
         cleared = self.sched.apply(channel, config.enable, config.bypass,

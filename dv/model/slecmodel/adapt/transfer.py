@@ -30,6 +30,7 @@ class TransferConfig:
     hangover: int = 128
     erle_threshold: int = 8
     near_gate: bool = False
+    path_hang: bool = False
     tail_change: bool = False
 
 
@@ -138,7 +139,7 @@ class TransferControl:
             sums = (0, 0, 0, 0)
         else:
             sums = (state.sum_x, state.sum_z, state.sum_ef, state.sum_eb)
-        hang = 0 if state.new_call or state.frame_path else state.hang
+        hang = 0 if state.new_call or (state.frame_path and config.path_hang) else state.hang
         lx = sums[0] + state.frame_x
         lz = sums[1] + state.frame_z
         lef = sums[2] + state.frame_ef
