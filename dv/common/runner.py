@@ -6,10 +6,13 @@
 import fcntl
 import hashlib
 import os
+import shutil
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+import cocotb_tools.runner
+from cocotb_tools.runner import VerilatorControlFile, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("SLEC_BUILD", ROOT / "build"))
@@ -31,6 +34,22 @@ VERILATOR_ARGS = [
     "-Wno-DECLFILENAME",
     "-O2",
 ]
+
+# Line and branch coverage for make coverage, on by default in make test
+COVERAGE = os.environ.get("SLEC_COVERAGE", "0") == "1"
+if COVERAGE:
+    VERILATOR_ARGS += ["--coverage-line", "--coverage-user"]
+
+# The C++ compile takes as many jobs as this process may use cores, not the
+# machine's count, so that a build under taskset does not oversubscribe.
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = len(os.sched_getaffinity(0))
+
+# Every model compiles the same Verilator runtime, so ccache keeps one copy
+# of its objects for the whole suite and for the mutant builds.
+if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros")
 
 
 def read_filelist(path):
@@ -66,7 +85,8 @@ def redirect(source):
 
 def _build(runner, sources, parameters, defines, toplevel, build_dir):
     runner.build(
-        sources=[str(s) for s in sources],
+        sources=[VerilatorControlFile(str(s)) if Path(s).suffix == ".vlt" else str(s)
+                 for s in sources],
         includes=[str(rtl_path("rtl/include"))],
         defines=defines or {},
         parameters=parameters or {},
@@ -91,6 +111,13 @@ def build_key(toplevel, sources, parameters, defines):
     return digest.hexdigest()[:16]
 
 
+def log_time(kind, name, start):
+    """Append one build or run time to build/timing.tsv."""
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / "timing.tsv", "a") as log:
+        log.write(f"{kind}\t{name}\t{time.monotonic() - start:.1f}\n")
+
+
 def model(name, toplevel, sources, parameters, defines):
     """Build a model once per digest; tests with the same build share it."""
     key = build_key(toplevel, sources, parameters, defines)
@@ -101,11 +128,13 @@ def model(name, toplevel, sources, parameters, defines):
         stamp = model_dir / "built"
         if not stamp.exists():
             runner = get_runner("verilator")
+            start = time.monotonic()
             try:
                 _build(runner, sources, parameters, defines, toplevel, model_dir)
             except (SystemExit, Exception) as error:
                 raise RuntimeError(f"BUILD_FAILED {name}: {error}") from None
             stamp.write_text(key + "\n")
+            log_time("build", model_dir.name, start)
     return model_dir
 
 
@@ -119,6 +148,7 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
     model_dir = model(name, toplevel, sources, parameters, defines)
     work_dir = BUILD / name
     work_dir.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
     results = get_runner("verilator").test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -126,11 +156,13 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
         build_dir=model_dir,
         test_dir=test_dir or work_dir,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        + ([f"+verilator+coverage+file+{work_dir / 'coverage.dat'}"] if COVERAGE else []),
         extra_env=extra_env or {},
         testcase=testcase,
         results_xml=str(work_dir / "results.xml"),
     )
+    log_time("run", name, start)
     tree = ElementTree.parse(results)
     cases = tree.findall(".//testcase")
     failed = [c.get("name") for c in cases
