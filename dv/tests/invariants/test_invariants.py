@@ -13,11 +13,12 @@ DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV / "common"), str(DV / "model")]
 
 import runner  # noqa: E402
-from cocotb_tools.runner import VerilatorControlFile, get_runner  # noqa: E402
+from cocotb_tools.runner import get_runner  # noqa: E402
 
 PARAMETERS = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_GROUPS=8, FRAME_INIT=4096, QUANTUM_INIT=4)
 SEED = 2203
 CHECKER = runner.ROOT / "dv" / "checkers" / "slec_top_invariants.sv"
+FORCEABLE = HERE / "forceable.vlt"
 TESTS = ("test_clean_echo_run", "test_forced_faults")
 
 LABEL = re.compile(r"^\s*(a_\w+)\s*:", re.MULTILINE)
@@ -29,30 +30,24 @@ FAILURE = re.compile(r"^\[(\d+)\] %Error: \S+ Assertion failed in (\S+?):", re.M
 # -----------------------------------------------------------------------------
 # The simulation keeps running past a failed assertion, so that every forced
 # fault reports in one run, and Verilator then exits with an error code. The
-# outcome is judged from the log and the fault windows instead.
-def simulate(build_dir):
+# outcome is judged from the log and the fault windows instead. The model is
+# the one the default top-level test uses.
+def simulate(work_dir):
     sources = runner.read_filelist(runner.ROOT / "rtl" / "slec.f")
     sources += sorted((runner.ROOT / "dv" / "checkers").glob("*.sv"))
-    sources = [str(runner.redirect(source)) for source in sources]
-    sources.append(VerilatorControlFile(str(HERE / "forceable.vlt")))
-
+    sources = [runner.redirect(source) for source in sources] + [FORCEABLE]
+    build_dir = runner.model("invariants", "slec_top", sources, PARAMETERS, None)
+    work_dir.mkdir(parents=True, exist_ok=True)
     simulator = get_runner("verilator")
-    try:
-        simulator.build(sources=sources, includes=[str(runner.rtl_path("rtl/include"))],
-                        parameters=PARAMETERS, build_args=runner.VERILATOR_ARGS,
-                        hdl_toplevel="slec_top", build_dir=build_dir, always=True,
-                        timescale=("1ns", "1ps"))
-    except (SystemExit, Exception) as error:
-        raise RuntimeError(f"BUILD_FAILED invariants: {error}") from None
 
-    log = build_dir / "sim.log"
-    windows = build_dir / "windows.json"
-    results = build_dir / "results.xml"
+    log = work_dir / "sim.log"
+    windows = work_dir / "windows.json"
+    results = work_dir / "results.xml"
     for stale in (log, windows, results):
         stale.unlink(missing_ok=True)
     try:
         simulator.test(test_module="tb_invariants", hdl_toplevel="slec_top",
-                       hdl_toplevel_lang="verilog", build_dir=build_dir, test_dir=build_dir,
+                       hdl_toplevel_lang="verilog", build_dir=build_dir, test_dir=work_dir,
                        seed=SEED, results_xml=str(results), log_file=str(log),
                        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}",
                                  "+verilator+error+limit+1000000"],

@@ -23,6 +23,9 @@ REDUCED = dict(NUM_CHANNELS=16, NUM_TAPS=128, NUM_GROUPS=4, TONE_EN=0, CNG_EN=0,
                IPNLMS_EN=0, FRAME_INIT=6144, QUANTUM_INIT=2)
 
 
+FORCEABLE = DV / "tests" / "invariants" / "forceable.vlt"
+
+
 def sources():
     checkers = sorted((runner.ROOT / "dv" / "checkers").glob("*.sv"))
     return runner.read_filelist(runner.ROOT / "rtl" / "slec.f") + checkers
@@ -30,10 +33,11 @@ def sources():
 
 # Each build runs in its own directory because results.xml is written to the
 # test directory and the builds run in parallel. Two modules share a build to
-# keep the suite within its time budget.
+# keep the suite within its time budget. The default build carries the
+# invariant test's forceable signals, so that both tests use one model.
 def test_top_default():
-    runner.run("top_default", "slec_top", sources(), ["tb_top_cancel", "tb_top_errors"],
-               parameters=DEFAULT, seed=1101)
+    runner.run("top_default", "slec_top", sources() + [FORCEABLE],
+               ["tb_top_cancel", "tb_top_errors"], parameters=DEFAULT, seed=1101)
 
 
 def test_top_reduced():
