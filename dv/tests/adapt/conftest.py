@@ -1,33 +1,12 @@
 # =============================================================================
 # conftest.py
-# Import paths and the slow marker of the adaptation tests
+# Import paths of the adaptation tests
 # =============================================================================
 
-import os
 import sys
 from pathlib import Path
-
-import pytest
 
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parents[1], HERE.parents[1] / "model", HERE.parents[1] / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
-
-
-def pytest_configure(config):
-    config.addinivalue_line("markers", "slow: long target run, left out of CI")
-
-
-# Slow runs are deselected unless a marker expression is given or SLEC_SLOW=1,
-# so the plain CI command leaves them out.
-def pytest_collection_modifyitems(config, items):
-    if config.getoption("markexpr") or os.environ.get("SLEC_SLOW") == "1":
-        return
-    keep, drop = [], []
-    for item in items:
-        in_here = HERE in Path(str(item.fspath)).resolve().parents
-        (drop if in_here and item.get_closest_marker("slow") else keep).append(item)
-    if drop:
-        config.hook.pytest_deselected(items=drop)
-        items[:] = keep
