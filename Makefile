@@ -1,10 +1,11 @@
 # =============================================================================
 # Makefile
-# Lint, test, elaboration, mutation and synthesis entry points
+# Lint, test, coverage, elaboration, mutation and synthesis entry points
 # =============================================================================
 
 PYTHON   ?= python3
 JOBS     ?= $(shell nproc)
+COVERAGE ?= 1
 TOP      := slec_top
 FILELIST := rtl/slec.f
 INCDIR   := rtl/include
@@ -12,7 +13,7 @@ REDUCED  := -GTONE_EN=0 -GCNG_EN=0 -GIPNLMS_EN=0
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab mutants formal synth pnr clean
+.PHONY: all lint test coverage elab mutants formal synth pnr clean
 
 all: lint test elab
 
@@ -26,10 +27,22 @@ lint:
 	slang -q -I$(INCDIR) -f $(FILELIST) --top $(TOP) $(REDUCED)
 
 # -----------------------------------------------------------------------------
-# Unit and top-level tests
+# Unit and top-level tests, with coverage counters unless COVERAGE=0
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) -m pytest -n $(JOBS) -q -rxXs --junitxml=build/test-results.xml dv/tests
+	mkdir -p build
+	find build -name coverage.dat -not -path 'build/mutants/*' -delete
+	SLEC_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -q -rxXs \
+		--junitxml=build/test-results.xml dv/tests
+
+# -----------------------------------------------------------------------------
+# Coverage: merges the data of the last make test, running it first if absent
+# -----------------------------------------------------------------------------
+coverage: build/test-results.xml
+	$(PYTHON) dv/common/coverage.py
+
+build/test-results.xml:
+	-$(MAKE) test COVERAGE=1
 
 # -----------------------------------------------------------------------------
 # Elaboration checks: latches, loops, undriven and multiply driven nets
