@@ -344,7 +344,72 @@ scheduler are specified in the Stint-LEC Microarchitecture document, sections
 6.7 Near-end speech and echo path change
 ----------------------------------------
 
-To be written with slec_dtd.
+Every enabled channel has a detector that decides for each frame whether
+send-in carries near-end speech and whether the echo path has changed. The
+transfer control and the NLP use both decisions. Adaptation of the background
+model never stops for near-end speech. With NEAR_GATE set, an interval in
+which near-end speech was declared in any frame does not qualify for a
+transfer.
+
+Near-end speech is declared for a frame when the send-in level is higher than
+the far-end level and the channel's measured echo return loss can explain, by
+more than NEAR_MARGIN. The far-end level is the largest receive-in frame
+level of the frame and the 128 to 159 frames before it, so it covers every
+echo delay within the tail. The echo return loss is the detector's own
+estimate, the smallest apparent loss of the last 128 to 159 frames of far-end
+single talk. It is
+6 dB for a new call until 128 such frames have passed, and it is frozen while
+near-end speech is declared. Send-in frames below an average absolute sample
+of 64 are never declared. Speech that rises above the threshold is declared
+in the same frame. While the declaration is held, a frame above half the
+margin renews it, and it is released NEAR_HOLD frames after the last frame
+that renewed it.
+
+An echo path change is declared when the foreground ERLE falls more than
+PATH_MARGIN below its recent best while the background ERLE is more than
+PATH_MARGIN above the foreground ERLE, with far-end signal and no near-end
+speech, in four frames more than it fails (a near-end frame starts the count
+again). The background ERLE is known only while the channel holds an
+adaptation slot. In double talk both errors rise together, so double talk is
+not taken for a path change. A declared path change makes the channel urgent
+for the slot scheduler and ends a running transfer hangover, so that the new
+path is learned and transferred without waiting out the hangover. A new call
+or a tail change resets the detector.
+
+The CH_DETECT fields are listed below.
+
+====== ========= ================= ===== ====================================
+Offset Register  Field             Reset Meaning
+====== ========= ================= ===== ====================================
+0x14   CH_DETECT [7:0] NEAR_MARGIN 12    Near-end margin in steps of
+                                         0.25 dB (3 dB)
+\                [15:8] NEAR_HOLD  32    Near-end release hold in frames
+\                [23:16]           24    Path-change margin in steps of
+                 PATH_MARGIN             0.25 dB (6 dB)
+\                [24] NEAR_GATE    1     Near-end frames spoil the transfer
+                                         interval
+====== ========= ================= ===== ====================================
+
+The detector reports through the channel statistics as listed below.
+
+=============== ============ =================================================
+Register        Field        Meaning
+=============== ============ =================================================
+ST_STATE        [6]          Near-end speech declared for the last processed
+                             frame
+ST_STATE        [7]          An echo path change was declared in the last
+                             64 frames
+ST_NEAR_FRAMES  [31:0]       Frames with near-end speech declared, counted
+                             saturating, cleared by CLR_STATS
+=============== ============ =================================================
+
+A rise of ST_STATE bit 6 raises the NEAR_END event (code 9, IRQ_STATUS bit 11)
+and a rise of bit 7 raises the PATH_CHANGE event (code 7, IRQ_STATUS bit 9). A
+second path change within 64 frames of the first raises no new event. The
+state bits and the count are updated in the period in which the frame is
+processed, and at a heavy statistics load an update can be deferred by one
+period of the channel, never lost. A disabled channel keeps its last reported
+bits.
 
 6.8 Residual echo suppression and comfort noise
 -----------------------------------------------
@@ -401,6 +466,12 @@ tone-disabled frame (section 6.9). A tone-disabled frame leaves as a
 bypassed frame. On a converged channel in far-end single talk, the comfort
 noise power after 1 s of background noise is within 2 dB of the send-in
 background noise power.
+
+A frame held in the NLP by a stalled send-out port keeps PROCESS running,
+because the period ends only when the NLP is empty. A stall that outlasts the
+period is therefore an overrun (section 5.4), and the frame is still
+processed and sent with the configuration and detector state of its own
+period.
 
 The statistics are listed below. They sit in the second per-channel
 statistics block at 0x30000 + 32c.
@@ -554,6 +625,10 @@ Offset  Name           Type Reset        Fields
 0x0002C LOST_COUNT     RO   0            Lost periods, saturating
 0x00030 RANGE_COUNT    RO   0            Frames with a channel at or above
                                          NUM_CHANNELS, saturating
+0x00034 TONE_FREQ      RW   0x00004333   Tone disabler frequency setting
+                                         (section 6.9)
+0x00038 TONE_RELEASE   RW   0x00FA0708   Tone disabler release setting
+                                         (section 6.9)
 0x00040 GROUP_RESERVE  RW   0            8 registers at 0x40 + 4g:
                                          [8:0] slots reserved for group g
 0x00080 RB_ADDR        RW   0            [31:30] kind (0 foreground,
@@ -562,6 +637,9 @@ Offset  Name           Type Reset        Fields
                                          [10:0] element
 0x00084 RB_DATA        RO   0            Readback data (section 7.6)
 ======= ============== ==== ============ ==================================
+
+TONE_FREQ and TONE_RELEASE take any 32-bit value and are shared by every
+channel.
 
 A FRAME_CYCLES value below 2,048, a QUANTUM of zero, or a GROUP_RESERVE write
 that would make the sum of all eight reservations exceed NUM_SLOTS is refused
@@ -616,10 +694,30 @@ Offset Register  Field          Reset   Meaning
 \                [23:16] ERLE   8       Urgent while L(z) < ERLE x L(e_f)
 0x10   CH_CMD    [0] NEW_CALL   -       Write 1: start a new call
 \                [1] CLR_STATS  -       Write 1: clear the channel's counts
+0x14   CH_DETECT [7:0]          12      Near-end speech margin (section 6.7)
+                 NEAR_MARGIN
+\                [15:8]         32      Near-end hold
+                 NEAR_HOLD
+\                [23:16]        24      Echo path change margin
+                 PATH_MARGIN
+\                [24] NEAR_GATE 1       Intervals with near-end speech do
+                                        not qualify for a transfer
+0x18   CH_NLP    [7:0]          64      Suppression margin (section 6.8)
+                 NLP_MARGIN
+\                [11:8] ATTACK  2       Suppression attack
+\                [23:16]        32      Suppression release
+                 RELEASE
+0x1C   CH_TONE   [7:0] LEVEL    90      Tone level threshold (section 6.9)
+\                [15:8] PURITY  128     Tone purity threshold
+\                [16] REVERSAL  1       1: disable only on a tone with
+                                        phase reversals
+\                [31:24]        75      Minimum tone duration
+                 MIN_TIME
 ====== ========= ============== ======= ====================================
 
 Unused bits read as zero and are ignored on write. A write with LAW 3, TAIL 0,
 TAIL above NT, GROUP at or above NUM_GROUPS or D 0 is refused with PSLVERR.
+Every value of the CH_DETECT, CH_NLP and CH_TONE fields is legal.
 A CH_CTRL write that changes ENABLE or GROUP is also refused when it would
 break the sharing rule of section 7.2.
 CH_CMD is write-only. NEW_CALL is held until the next tick's reception pass.
@@ -628,17 +726,15 @@ CLR_STATS takes effect at once.
 7.4 Channel statistics
 ----------------------
 
-The statistics of channel c are at 0x20000 + 32c and are read-only. Counts
-saturate at their maximum and are cleared by CLR_STATS. An APB read that meets
-an update returns either the old or the new value.
+The statistics of channel c are in two read-only blocks, at 0x20000 + 32c and
+at 0x30000 + 32c. Counts saturate at their maximum and are cleared by
+CLR_STATS. An APB read that meets an update returns either the old or the new
+value. The first block is listed below.
 
 ====== ============== ======================================================
 Offset Register       Fields
 ====== ============== ======================================================
-0x00   ST_STATE       [1:0] class (0 idle, 1 tracking, 2 urgent),
-                      [2] holding a slot, [3] foreground valid,
-                      [4] park valid, [5] hangover running,
-                      [15:8] slot held
+0x00   ST_STATE       Channel state (table below)
 0x04   ST_ERL         [15:0] ERL of the last interval, dB in Q8.8, signed
 0x08   ST_ERLE        [15:0] ERLE of the last interval, dB in Q8.8, signed
 0x0C   ST_SLOT_TIME   Frames the channel held a slot
@@ -647,9 +743,44 @@ Offset Register       Fields
 0x18   ST_ERRORS      [15:0] malformed frames, [31:16] overflow frames
 ====== ============== ======================================================
 
-Late, missing, malformed and overflow counts add both streams. ST_STATE, ST_ERL
-and ST_ERLE are not counts, so CLR_STATS leaves them unchanged. Every event
-accepted before a CLR_STATS write completes is cleared by it.
+The second block is listed below. Its offsets 0x0C to 0x1C are unmapped.
+
+====== =============== =====================================================
+Offset Register        Fields
+====== =============== =====================================================
+0x00   ST_NOISE        Background noise level last reported by the NLP
+                       (section 6.8)
+0x04   ST_NEAR_FRAMES  Frames with near-end speech declared (section 6.7)
+0x08   ST_NEAR_CLIPPED Frames in which the NLP suppressed near-end speech
+                       (section 6.8)
+====== =============== =====================================================
+
+Late, missing, malformed and overflow counts add both streams and saturate at
+65,535. ST_SLOT_TIME, ST_XFER_COUNT, ST_NEAR_FRAMES and ST_NEAR_CLIPPED
+saturate at 2^32 - 1. ST_STATE, ST_ERL, ST_ERLE and ST_NOISE are not counts,
+so CLR_STATS leaves them unchanged. Every event accepted before a CLR_STATS
+write completes is cleared by it.
+
+Each ST_STATE field is reported by one unit, and a report from a unit changes
+only the fields of that unit. Reports of different units on one channel can
+therefore arrive in any order with the same result. The fields are listed
+below, and every other bit reads as zero.
+
+======= ============================================ ========================
+Bits    Meaning                                      Reported by
+======= ============================================ ========================
+[1:0]   Class (0 idle, 1 tracking, 2 urgent)         Slot scheduler
+[2]     Holding a slot                               Slot scheduler
+[3]     Foreground valid                             Memory copy engine
+[4]     Park valid                                   Memory copy engine
+[5]     Hangover running                             Transfer control
+[6]     Near-end speech                              Detector
+[7]     Echo path change declared                    Detector
+[15:8]  Slot held                                    Slot scheduler
+[16]    NLP suppressing                              NLP
+[17]    Tone present                                 Tone disabler
+[18]    Tone disabled                                Tone disabler
+======= ============================================ ========================
 
 7.5 Interrupts and events
 -------------------------
@@ -670,14 +801,22 @@ Bit Name             Set by                          Event code
 6   RANGE            Channel out of range            -
 7   EVENT_OVERFLOW   Event FIFO full at a push       -
 8   TRANSFER         Foreground transfer             6
-9   PATH_CHANGE      Echo path change                7
-10  TONE             Tone disabler detection         8
+9   PATH_CHANGE      ST_STATE[7] rises               7
+10  TONE             ST_STATE[18] rises              8
+11  NEAR_END         ST_STATE[6] rises               9
 === ================ =============================== ===========
 
 Events with a code push (channel, stream, code) into the 32-entry event FIFO.
 When the FIFO is full the new event is dropped and EVENT_OVERFLOW is set.
 Events of one stream enter the FIFO in the order they occurred. A read of
 EVENT with the FIFO empty returns zero.
+
+TRANSFER, PATH_CHANGE, TONE and NEAR_END are raised from the channel
+statistics, with stream 0. A transfer raises TRANSFER, and a report that
+changes a stored ST_STATE bit 7, 18 or 6 from 0 to 1 raises the event of that
+bit. A report that leaves the bit set, or clears it, raises nothing. These
+events enter the FIFO in the order of their reports, and in code order when
+one report raises two. Their order against frame events is free.
 
 7.6 Readback window
 -------------------

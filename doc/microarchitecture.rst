@@ -1689,7 +1689,359 @@ set up yet. make pnr has not been run.
 11. Near-end and path-change detector
 =====================================
 
-To be written with slec_dtd.
+11.1 Operation
+--------------
+
+slec_dtd sits in the frame-state chain between slec_tone and slec_xfer and
+slec_nlp. For every beat of the FRAME pass it decides whether the frame
+carries near-end speech and whether the channel's echo path has changed, and
+it forwards the beat with its far-end reference level and both decisions. It
+never stalls the chain and adds no cycles to the engines.
+
+The near-end test compares send-in with what the far end can explain. The
+far-end reference is the largest receive-in frame level of at least the last
+128 frames, kept as the maxima of blocks of 32 frames, so echo alone never
+looks louder than the far end explains at any echo delay within the tail. In
+the log2 domain of section 7.5 the apparent echo return loss of a frame is the
+far-end reference minus the send-in level. Near-end speech is declared when the
+apparent loss falls below the channel's own ERL estimate by more than
+NEAR_MARGIN, and the declaration is held for NEAR_HOLD frames after the last
+frame that met the test. While the hold runs, half the margin is enough to
+meet the test. The ERL estimate is the smallest apparent loss of at least the
+last 128 frames of far-end single talk, kept in the same way as block minima.
+It is frozen while near-end speech is declared.
+
+The path-change test looks at the error levels of the previous frame. On a
+path change the foreground ERLE drops while the background, which keeps
+adapting, soon cancels better than the foreground. In double talk both errors
+carry the near-end speech, so neither ERLE is better than the other. A path
+change is declared when the foreground ERLE has fallen below its recent best by
+more than PATH_MARGIN, the background ERLE is above the foreground ERLE by more
+than PATH_MARGIN, no near-end speech is declared, and this has held for a net
+count of four evaluated frames. The level-comparison rule that the transfer
+control keeps as its condition (iii) is described in Echo Canceler with Two
+Echo Path Models (IEEE Transactions on Communications, 1977), section A,
+Transfer Control Logic.
+
+Decisions reach slec_xfer and slec_nlp on ``dtd_fst``. A path change also sends
+an urgent class update to slec_sched. The STATE bits and the NEAR_FRAMES count
+go to slec_csr when the foreground engine reports the channel's e_f level in
+PROCESS.
+
+11.2 Ports
+----------
+
+The ports besides ``clk`` and ``rst_n`` are listed below. CH is the width of a
+channel number. The unit uses no sequencer signal.
+
+===================== ====== ==== ============================================
+Port                  Width  Dir  Description
+===================== ====== ==== ============================================
+init_valid            1      in   Initialization stream (section 4.1)
+init_index            CH     in   Channel to initialize
+apply_valid           1      in   Apply broadcast (section 4.4)
+apply_channel         CH     in   Channel of the apply beat
+apply_cfg             157    in   Configuration fields (``SLEC_CFG_*``)
+apply_new_call        1      in   The channel starts a new call
+apply_tail_change     1      in   The channel's tail changes
+tone_fst_valid        1      in   Frame beat from slec_tone
+tone_fst_channel      CH     in   Channel of the beat
+tone_fst_x_level      19     in   Sum of the eight values of abs(x)
+tone_fst_z_level      19     in   Sum of the eight values of abs(z)
+tone_fst_disabled     1      in   The frame is tone-disabled
+fg_fst_valid          1      in   e_f frame level of one channel
+fg_fst_channel        CH     in   Channel of the level
+fg_fst_level          19     in   Sum of the eight values of abs(e_f)
+bg_fst_valid          1      in   e_b frame level of one channel
+bg_fst_channel        CH     in   Channel of the level
+bg_fst_level          19     in   Sum of the eight values of abs(e_b)
+dtd_fst_valid         1      out  Frame beat to slec_xfer and slec_nlp
+dtd_fst_channel       CH     out  Channel of the beat
+dtd_fst_x_level       19     out  Forwarded
+dtd_fst_z_level       19     out  Forwarded
+dtd_fst_tone_disabled 1      out  Forwarded
+dtd_fst_far_level     19     out  Far-end reference FAR of the frame
+dtd_fst_near_end      1      out  Near-end speech declared for the frame
+dtd_fst_path_change   1      out  Path change declared in this frame
+cls_valid             1      out  Class update
+cls_ready             1      in   Class update accepted
+cls_channel           CH     out  Channel of the update
+cls_urgent            1      out  Always 1 (path change)
+cls_active            1      out  Always 1, ignored by slec_sched
+stat_valid            1      out  Statistics update (section 4.10)
+stat_ready            1      in   Statistics update accepted
+stat_channel          CH     out  Channel of the update
+stat_id               3      out  ``SLEC_STAT_STATE`` or
+                                  ``SLEC_STAT_NEAR_FRAMES``
+stat_value            32     out  Value of the update
+===================== ====== ==== ============================================
+
+The beat, strobe, apply and initialization inputs have no backpressure. Beats
+arrive only in the FRAME pass of COMMIT, in ascending channel order and at most
+one per cycle, and channels may be skipped. ``dtd_fst`` repeats every beat
+exactly 8 cycles after it arrives, in the same order. The strobes arrive only
+in PROCESS, at most one of each source per cycle, and never in the same cycle
+as a beat or an apply beat. Apply beats never meet a beat either. The output
+ports hold their payload stable while valid is high and not accepted.
+
+11.3 State
+----------
+
+Each channel keeps the detector fields listed below. They are reset by the
+initialization stream and by a new call or a tail change. Levels in the log2
+domain (written L) are in units of 2^-8 of a factor of two, about 0.0235 dB.
+
+========== ===== ======= ======================================================
+Field      Bits  Reset   Meaning
+========== ===== ======= ======================================================
+FN         5     0       Beats in the current far-end block, 0 to 31
+FC         19    0       Largest X of the current far-end block
+FM0 to FM3 19    0       Largest X of each of the last four far-end blocks,
+                         FM0 the newest
+EN         5     0       Update frames in the current ERL block, 0 to 31
+EC         12    2,560   Smallest clipped apparent loss of the current ERL
+                         block, L
+EM0 to EM3 12    256     Smallest clipped apparent loss of each of the last
+                         four ERL blocks, L, EM0 the newest (256 is 6.02 dB)
+HC         8     0       Near-end hold frames remaining
+NEP        1     0       Near-end speech was declared for the last frame
+PV         1     0       A beat was processed since the reset
+LZP        13    0       L of the send-in level of the last frame
+QF         14    0       Best recent foreground ERLE, L, signed
+PCNT       2     0       Net count of path-change frames, 0 to 3
+PH         7     0       Frames left with the path-change bit set
+CP         1     0       A class update is waiting for room
+========== ===== ======= ======================================================
+
+The reporting fields listed below follow what slec_csr holds. They are reset
+only by the initialization stream, because a new call does not change the
+stored ST_STATE bits.
+
+========== ===== ======= ======================================================
+Field      Bits  Reset   Meaning
+========== ===== ======= ======================================================
+CS         2     0       Bits 7 and 6 of ST_STATE as last delivered
+RS         2     0       Bits 7 and 6 in the last record
+RQ         1     0       The last record carries a STATE update
+RN         8     0       NEAR_FRAMES increment carried by the last record
+P          1     0       The last record has not been delivered
+========== ===== ======= ======================================================
+
+An apply beat stores NEAR_MARGIN, NEAR_HOLD and PATH_MARGIN of the channel.
+With ``apply_new_call`` or ``apply_tail_change`` it also marks the channel, and
+the channel's next beat starts from the reset values of the detector fields.
+A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets the
+channel's BV flag. A beat clears BV after reading it. The initialization stream
+clears the configuration, EF, EB, BV and the mark.
+
+11.4 Beat arithmetic
+--------------------
+
+A beat of channel c carries X and Z, the frame levels of frame p. EF, EB and BV
+hold what the strobes stored in the PROCESS that followed the channel's
+previous beat, which is the PROCESS of frame p - 1, so LZP and EF belong to the
+same frame even across lost periods. ``lg`` is the function of section 7.5,
+and all values are integers. Primed names are the values written back. When
+the channel is marked, every detector field is first set to its reset value::
+
+    FAR   = max(X, FC, FM0, FM1, FM2, FM3)
+    ERL   = min(EC, EM0, EM1, EM2, EM3)
+    lf    = lg(max(FAR, 1))
+    lz    = lg(max(Z, 1))
+    a     = lf - lz
+    mn    = (NEAR_MARGIN * 2721 + 128) >> 8
+    mp    = (PATH_MARGIN * 2721 + 128) >> 8
+    far   = FAR >= 512
+
+FAR covers the current frame, the FN earlier frames of the current block and
+the 128 frames of the four completed blocks. mn and mp are the margins in L,
+because one step of a margin field is 0.25 dB.
+
+Far-end blocks, at every beat::
+
+    if FN = 31:  FM3' = FM2, FM2' = FM1, FM1' = FM0, FM0' = max(FC, X),
+                 FC' = 0, FN' = 0
+    otherwise:   FC' = max(FC, X), FN' = FN + 1, FM0' to FM3' unchanged
+
+Near-end speech::
+
+    mh    = mn >> 1 if HC > 0, else mn
+    raw   = Z >= 512 and a < ERL - mh
+    near  = raw or HC > 0
+    HC'   = NEAR_HOLD if raw, else max(HC - 1, 0)
+
+The comparison is signed. The send-in floor of 512 (an average absolute sample
+of 64) keeps line noise without far-end signal from being declared. The halved
+margin keeps a weak syllable from ending the declaration early. Echo alone
+still does not meet it, because ERL is the smallest loss of the window.
+
+ERL blocks, only in an update frame, which is a beat with far set, Z >= 512
+and near clear. In any other beat EN, EC and EM0 to EM3 keep their values::
+
+    ac    = min(max(a, 0), 2560)
+    if EN = 31:  EM3' = EM2, EM2' = EM1, EM1' = EM0, EM0' = min(EC, ac),
+                 EC' = 2560, EN' = 0
+    otherwise:   EC' = min(EC, ac), EN' = EN + 1, EM0' to EM3' unchanged
+
+FAR bounds every echo frame within the tail from above, so on echo alone a is
+never much below the true loss, and ERL, the smallest a of at least 128 update
+frames, lies close to it. A path change to a lower loss lowers ERL in its
+first update frame. A change to a higher loss is followed once the old block
+minima have left the window. After a reset the estimate stays at 6.02 dB, a
+conservative value, until 128 update frames have passed. Near-end frames never
+enter the estimate, so it cannot creep during double talk.
+
+Path change, only when PV and BV are both set (BV needs a slot in the previous
+PROCESS)::
+
+    qf    = LZP - lg(max(EF, 1))
+    qb    = LZP - lg(max(EB, 1))
+    quiet = not near and not NEP
+    eval  = far and quiet
+    hit   = eval and qf + mp < QF and qb > qf + mp
+    pc    = hit and PCNT = 3
+
+When PV is set and BV is clear, hit and pc are 0 and eval is computed from far
+and quiet alone. When PV is clear (the first beat after a reset), hit, pc and
+eval are 0 and PCNT and QF keep their values. The counter and the foreground
+reference are then updated as below::
+
+    PCNT' = 0            if not quiet or pc
+            PCNT + 1     if hit
+            PCNT - 1     if eval and BV and PCNT > 0
+            PCNT         otherwise
+    QF'   = qf                  if pc
+            max(qf, QF - 1)     if PV and far and quiet
+            QF                  otherwise
+    PH'   = 64 if pc, else max(PH - 1, 0)
+
+A frame that is evaluated with both levels and misses lowers the count by one,
+and any near-end frame clears it, so double talk never completes a count. QF
+decays by 1 L per frame (3 dB in 128 frames), so a converged foreground keeps
+its reference well past the 100 ms that a declaration may take. After a
+declaration QF restarts from the poor ERLE of that frame, so the same change is
+declared once.
+
+The remaining fields::
+
+    NEP'  = near
+    LZP'  = lz
+    PV'   = 1
+
+Sums and differences are exact. Frame levels are at most 2^18, so lg is at most
+4,611 and fits 13 bits, and a, qf, qb and QF fit 14 bits signed.
+
+11.5 Outputs of a beat
+----------------------
+
+``dtd_fst`` forwards the beat's x and z levels and tone-disabled flag and adds
+``far_level`` = FAR, ``near_end`` = near and ``path_change`` = pc. The state
+bits of the frame are S = {PH' > 0, near}, bit 7 first.
+
+slec_xfer ends a running hangover on ``path_change``. The hangover only guards
+against near-end speech, which the detector has just ruled out, and the new
+path must be learned and transferred quickly. Holding the old foreground for
+the rest of a 128 ms hangover would leave the new echo uncancelled for that
+time.
+
+A class update for channel c is raised when pc is set or CP is set. It is
+pushed into the class FIFO if the FIFO has room in that cycle, and CP' = 0.
+Otherwise CP' = 1 and the update is tried again at the channel's next beat. A
+new call clears CP. The FIFO holds four updates and sends them in push order on
+``cls_*`` with ``cls_urgent`` = 1 and ``cls_active`` = 1. Updates are therefore
+in channel order within a COMMIT.
+
+The record for slec_csr is prepared at the beat. When P is clear, the previous
+record was delivered, so CS takes RS if RQ was set, and the new record starts
+from a count of zero. When P is still set, CS is kept and the count is carried::
+
+    CS'  = RS if (not P and RQ), else CS
+    RS'  = S
+    RQ'  = (S != CS')
+    RN'  = min((RN if P, else 0) + near, 255)
+    P'   = 1
+
+11.6 Reports in PROCESS
+-----------------------
+
+When ``fg_fst`` names channel c, the unit stores EF and, when P of the channel
+is set, offers the record to the statistics FIFO. The record needs one entry
+for a STATE update when RQ is set and one for a NEAR_FRAMES update when RN is
+not zero. When the FIFO has that many free entries the updates are pushed, the
+STATE update first, and P is cleared. Otherwise P stays set and the record is
+merged into the next one at the channel's next beat, so no count or state
+change is lost. A record that needs no entry just clears P.
+
+The free entries of either FIFO are counted at the start of the cycle, so an
+entry that leaves in the same cycle does not make room. The updates are listed
+below. The FIFO holds four updates and sends them in push order.
+
+===================== ===============================================
+stat_id               stat_value
+===================== ===============================================
+SLEC_STAT_STATE       RS in bits 7 and 6, every other bit 0
+SLEC_STAT_NEAR_FRAMES RN, added to ST_NEAR_FRAMES by slec_csr
+===================== ===============================================
+
+With ``stat_ready`` held high and strobes at least two cycles apart a record is
+never deferred. ST_STATE bit 6 is thus the near-end decision of the channel's
+last processed frame, and bit 7 is set from the frame of a declaration through
+the 63 frames that follow it. A channel that is disabled keeps its last
+reported bits until it is enabled again, which is a new call.
+
+11.7 Structure and timing
+-------------------------
+
+The detector fields and the reporting fields of a channel share one state word.
+Beats skip disabled channels, so a read and a write of one cycle can meet in
+any bank. The word is therefore kept in two full-depth single-port RAMs with a
+one-bit table per channel that records which RAM holds the newest copy. A write
+goes to the RAM that is not being read in that cycle, and the table is updated.
+The configuration, EF and EB live in single-port RAMs of their own, and the
+mark, BV, P and the table are flip-flops.
+
+The beat pipeline is listed below. The cycle of ``tone_fst_valid`` is 0.
+
+===== ==========================================================================
+Cycle Work
+===== ==========================================================================
+0     Reads of state, configuration, EF and EB. Mark and BV are read and
+      cleared
+1     Reset of a marked channel, first two levels of the FAR maximum and the
+      ERL minimum, margins, leading-one positions of Z, EF and EB
+2     FAR, ERL, the far-end test and mh, normalization of Z, EF and EB
+3     Leading-one position of FAR, lg of Z, EF and EB, ERL - mh
+4     Thresholds moved into the terms of lz, qf and qb, normalization of FAR
+5     Path-change comparisons, lg of FAR
+6     Near-end comparison against lf, a and ac
+7     Decisions, block updates and new state
+8     ``dtd_fst`` valid, state written back, class push
+===== ==========================================================================
+
+A strobe from fg reads the state word in its own cycle and offers the record
+in the next. Two strobes of consecutive cycles can therefore both push, and the
+FIFO lets the second through only when it has room.
+
+11.8 Register reset values
+--------------------------
+
+The CH_DETECT fields take the reset values listed below.
+
+============ ======= ===========================================================
+Field        Reset   Reason
+============ ======= ===========================================================
+NEAR_MARGIN  12      3 dB, so that near-end speech at the receive-in level is
+                     declared on paths of 12 dB ERL and more
+NEAR_HOLD    32      32 ms covers the gaps between syllables
+PATH_MARGIN  24      6 dB, well above the frame-to-frame spread of the two
+                     ERLE values in far-end single talk
+NEAR_GATE    1       The transfer conditions alone let the first syllable of
+                     break-in speech through at 1,024 taps, which costs ERLE.
+                     Gating on the detector removes that loss
+============ ======= ===========================================================
+
+NEAR_GATE is used by slec_xfer only. Its value is to be confirmed by the
+double-talk measurement.
 
 12. Residual echo suppression
 =============================
@@ -1753,6 +2105,9 @@ fg_cf_*                        in   Cancelled frame from slec_fg
                                     (section 4.8), ``fg_cf_ready`` out
 cf_*                           out  Cancelled frame to slec_egress
                                     (section 4.8), ``cf_ready`` in
+fg_done                 1      in   End of PROCESS pulse from slec_fg
+nlp_done                1      out  End of PROCESS pulse to slec_sched
+                                    (section 12.8)
 stat_valid              1      out  Statistics update (section 4.10)
 stat_ready              1      in   Statistics update accepted
 stat_channel            CH     out  Channel of the update
@@ -1927,7 +2282,8 @@ three RAMs, so ``fg_cf_ready`` returns one cycle after each issue and the unit
 takes at most one frame every two cycles. Two frames of one channel must be
 at least six cycles apart, because the second would read the state before
 the first has written it. This always holds, because slec_fg sends each
-channel once per period.
+channel once per period and PROCESS ends only after the write-back of every
+frame (section 12.8).
 
 The stream waits in the cases listed below.
 
@@ -1950,6 +2306,56 @@ issued while a reset waits. The output queue holds four frames, counted from
 the issue, and the statistics queue holds the updates of four frames. With
 every output ready, a frame accepted in cycle t is issued in cycle t + 1 and
 is offered on ``cf_*`` in cycle t + 7.
+
+12.8 End of PROCESS
+-------------------
+
+slec_top routes the done pulse of slec_fg through the unit, and the
+sequencer takes ``nlp_done`` in place of ``fg_done`` in ``process_done``.
+PROCESS therefore ends only when no frame of the period is left in the NLP.
+
+The unit is empty when the input register holds no frame and the output
+queue holds no entry. An entry is counted from its issue until slec_egress
+takes it, and it is offered only after its state word has been written back,
+so an empty unit has finished every frame it accepted. ``nlp_done`` is high
+for one cycle, in the first cycle in which the unit is empty after an
+``fg_done`` pulse in an earlier cycle. The delays are listed below.
+
+============================================ ================================
+Case                                         ``nlp_done``
+============================================ ================================
+Unit empty in cycle t + 1 (``fg_done`` in t) Cycle t + 1
+Last frame taken by slec_egress in cycle u,  Cycle u + 1
+after ``fg_done``
+============================================ ================================
+
+Every ``fg_done`` is answered by exactly one ``nlp_done``. A second
+``fg_done`` must not arrive before that answer, which holds because slec_fg
+pulses once per PROCESS and the next PROCESS starts only after it.
+
+While ``cf_ready`` is low the unit takes at most five frames, four counted in
+the output queue and one in the input register, and then holds
+``fg_cf_ready`` low, which stalls slec_fg. In both cases PROCESS cannot end,
+so a send-out stall that outlasts the period holds the next tick and is
+handled as an overrun (section 5.4 of the Stint-LEC Interface
+Specification). A frame that waits in the unit is never reached by the
+config, snapshot or state-reset writes of the next COMMIT.
+
+The unit orders a snapshot write and a frame read of the same channel only by
+the cycle in which they happen. A ``dtd_fst`` write wins over a read in the
+same cycle, and a read issued in any later cycle returns the new word. The
+unit does not hold a frame back until the snapshot of its period has
+arrived. The snapshot that a frame reads is the one of its own period for
+two reasons:
+
+* COMMIT ends only after slec_tone and slec_dtd have delivered their last
+  beat, so every ``dtd_fst`` write of a period comes before the first frame
+  of that period.
+* PROCESS ends only at ``nlp_done``, so every frame of a period has read its
+  words before the next COMMIT writes them.
+
+The config word from the apply broadcast and the state resets of a new call
+or tail change follow the same order.
 
 13. Tone disabler
 =================

@@ -6,6 +6,7 @@
 -f rtl/slec_fg/slec_fg.f
 -f rtl/slec_bg/slec_bg.f
 -f rtl/slec_xfer/slec_xfer.f
+-f rtl/slec_dtd/slec_dtd.f
 -f rtl/slec_egress/slec_egress.f
 -f rtl/slec_top/slec_top.f
 -f rtl/slec_tone/slec_tone.f

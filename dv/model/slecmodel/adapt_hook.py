@@ -3,18 +3,11 @@
 # Block model with the adaptation units attached
 # =============================================================================
 
-import sys
-from pathlib import Path
-
-MODEL = Path(__file__).resolve().parents[1]
-if str(MODEL) not in sys.path:
-    sys.path.insert(0, str(MODEL))
-
-from adapt import AdaptSystem, ChannelConfig  # noqa: E402
-
-from . import regmap as rm  # noqa: E402
-from .block import SlecModel  # noqa: E402
-from .codec import FRAME_SAMPLES, encode_samples  # noqa: E402
+from . import regmap as rm
+from .adapt import CLS_TONE, AdaptSystem, ChannelConfig
+from .block import SlecModel
+from .codec import FRAME_SAMPLES, encode_samples
+from .tone import STATE_TONE_MASK
 
 COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
@@ -40,7 +33,7 @@ class AdaptiveSlecModel(SlecModel):
         self.periods = []
         self.xfer_counts = [0] * self.num_channels
         self.last_record = [None] * self.num_channels
-        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD
+        self.state_mask = rm.STATE_FG_VALID | STATE_HOLD | STATE_TONE_MASK
 
     # -------------------------------------------------------------------------
     # Period
@@ -59,7 +52,8 @@ class AdaptiveSlecModel(SlecModel):
         added = list(self.expected)[start:]
         for position, entry in enumerate(added):
             channel = entry.channel
-            if self.active_mute[channel] or self.active_bypass[channel]:
+            if (self.active_mute[channel] or self.active_bypass[channel]
+                    or self.tone_disabled[channel]):
                 continue
             words = encode_samples(entry.law, output.send_out[channel])
             self.expected[start + position] = entry._replace(words=words)
@@ -83,7 +77,9 @@ class AdaptiveSlecModel(SlecModel):
                 z = period.frames[rm.STREAM_SIN].get(channel)
                 frames[channel] = (x[1] if x else silence, z[1] if z else silence)
 
-        output = adapt.period(frames)
+        tone_classes = [(channel, CLS_TONE, urgent, active)
+                        for channel, urgent, active in self.tone_classes]
+        output = adapt.period(frames, class_updates=tone_classes)
         for record in output.records:
             self.last_record[record.channel] = record
         for channel in output.transfers:
@@ -117,8 +113,9 @@ class AdaptiveSlecModel(SlecModel):
         if offset == rm.ST_XFER_COUNT:
             return self.xfer_counts[channel], COUNT32, False
         if offset == rm.ST_STATE:
-            entry = self.adapt.sched.table[channel]
+            entry = self.adapt.sched.entries[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
+            value |= self.tone_state[channel]
             mask = self.state_mask
             if entry.hold:
                 value |= STATE_HOLD | (entry.slot << 8)
