@@ -8,15 +8,16 @@ import os
 # Longest runs start first, and tests that share a model are kept apart, so
 # that two workers end together and neither waits on the other's build.
 FIRST = (
-    "test_top_adapt.py::test_adapt_slots",
-    "test_top.py::test_top_reduced",
-    "test_top_adapt.py::test_adapt_converge_short",
     "test_top.py::test_top_default",
-    "test_top_adapt.py::test_adapt_capacity_short",
+    "test_top.py::test_top_reduced",
     "test_top_adapt.py::test_adapt_long_delay_short",
-    "test_xfer.py::test_xfer_random",
-    "test_top_adapt.py::test_adapt_transfer",
+    "test_top_adapt.py::test_adapt_converge_short",
+    "test_top_tone.py::test_tone_default_build",
+    "test_top_tone.py::test_tone_reduced_build",
+    "test_top_adapt.py::test_adapt_capacity_short",
+    "test_top_adapt.py::test_adapt_slots",
     "test_invariants.py::test_invariants",
+    "test_top_adapt.py::test_adapt_transfer",
     "test_top_adapt.py::test_adapt_state_after_transfer",
 )
 
