@@ -3,6 +3,8 @@
 # Register addresses, fields and reset values
 # =============================================================================
 
+from .tone import CH_TONE_MASK, CH_TONE_RESET
+
 # -----------------------------------------------------------------------------
 # Global registers
 # -----------------------------------------------------------------------------
@@ -53,12 +55,20 @@ ST_XFER_COUNT = 0x10
 ST_FRAMES = 0x14
 ST_ERRORS = 0x18
 
+CH_STAT2_BASE = 0x30000
+ST_NOISE = 0x00
+ST_NEAR_FRAMES = 0x04
+ST_NEAR_CLIPPED = 0x08
+
 # Writable bits of each configuration register
 CFG_MASK = {
-    CH_CTRL:  0x001F77FF,
-    CH_ADAPT: 0xFFFF0FFF,
-    CH_XFER:  0x00F3FFFF,
-    CH_TIME:  0x00FF03FF,
+    CH_CTRL:   0x001F77FF,
+    CH_ADAPT:  0xFFFF0FFF,
+    CH_XFER:   0x00F3FFFF,
+    CH_TIME:   0x00FF03FF,
+    CH_DETECT: 0x01FFFFFF,
+    CH_NLP:    0x00FF0FFF,
+    CH_TONE:   CH_TONE_MASK,
 }
 
 # -----------------------------------------------------------------------------
@@ -81,6 +91,21 @@ CMD_NEW_CALL = 1 << 0
 CMD_CLR_STATS = 1 << 1
 
 STATE_FG_VALID = 1 << 3
+STATE_NEAR_END = 1 << 6
+STATE_PATH_CHANGE = 1 << 7
+STATE_SUPPRESS = 1 << 16
+
+# -----------------------------------------------------------------------------
+# CH_DETECT and CH_NLP fields
+# -----------------------------------------------------------------------------
+DETECT_NEAR_MARGIN_LSB = 0
+DETECT_NEAR_HOLD_LSB = 8
+DETECT_PATH_MARGIN_LSB = 16
+DETECT_NEAR_GATE = 1 << 24
+
+NLP_MARGIN_LSB = 0
+NLP_ATTACK_LSB = 8
+NLP_RELEASE_LSB = 16
 
 # -----------------------------------------------------------------------------
 # Interrupt bits and event codes
@@ -96,14 +121,20 @@ IRQ_EVENT_OVERFLOW = 7
 IRQ_TRANSFER = 8
 IRQ_PATH_CHANGE = 9
 IRQ_TONE = 10
-IRQ_MASK = 0x7FF
+IRQ_NEAR_END = 11
+IRQ_MASK = 0xFFF
 
 EV_LATE = 1
 EV_MISSING = 2
 EV_MALFORMED = 3
 EV_OVERFLOW = 4
 EV_TRANSFER = 6
+EV_PATH_CHANGE = 7
 EV_TONE = 8
+EV_NEAR_END = 9
+
+# Events raised by csr from statistics updates rather than by ingress
+STAT_EVENTS = (EV_TRANSFER, EV_PATH_CHANGE, EV_TONE, EV_NEAR_END)
 
 EVENT_IRQ = {
     EV_LATE: IRQ_LATE,
@@ -111,7 +142,9 @@ EVENT_IRQ = {
     EV_MALFORMED: IRQ_MALFORMED,
     EV_OVERFLOW: IRQ_OVERFLOW,
     EV_TRANSFER: IRQ_TRANSFER,
+    EV_PATH_CHANGE: IRQ_PATH_CHANGE,
     EV_TONE: IRQ_TONE,
+    EV_NEAR_END: IRQ_NEAR_END,
 }
 
 STREAM_RIN = 0
@@ -131,9 +164,12 @@ def ctrl_reset(num_taps):
 
 
 CFG_RESET_FIXED = {
-    CH_ADAPT: 128 | (0 << 8) | (16 << 16),
-    CH_XFER:  224 | (32 << 8) | (1 << 16) | (3 << 20),
-    CH_TIME:  128 | (8 << 16),
+    CH_ADAPT:  128 | (0 << 8) | (16 << 16),
+    CH_XFER:   224 | (32 << 8) | (1 << 16) | (3 << 20),
+    CH_TIME:   128 | (8 << 16),
+    CH_DETECT: 12 | (32 << 8) | (24 << 16) | DETECT_NEAR_GATE,
+    CH_NLP:    64 | (2 << 8) | (32 << 16),
+    CH_TONE:   CH_TONE_RESET,
 }
 
 
@@ -154,12 +190,26 @@ def ch_ctrl(enable=True, law=0, bypass=False, mute=False, hpf=True, nlp=True,
     return value
 
 
+def ch_detect(near_margin, near_hold, path_margin, near_gate=False):
+    return (near_margin | (near_hold << DETECT_NEAR_HOLD_LSB)
+            | (path_margin << DETECT_PATH_MARGIN_LSB)
+            | (DETECT_NEAR_GATE if near_gate else 0))
+
+
+def ch_nlp(margin, attack, release):
+    return margin | (attack << NLP_ATTACK_LSB) | (release << NLP_RELEASE_LSB)
+
+
 def cfg_addr(channel, offset):
     return CH_CFG_BASE + CH_STRIDE * channel + offset
 
 
 def stat_addr(channel, offset):
     return CH_STAT_BASE + CH_STRIDE * channel + offset
+
+
+def stat2_addr(channel, offset):
+    return CH_STAT2_BASE + CH_STRIDE * channel + offset
 
 
 def rb_addr(kind, index, element):
