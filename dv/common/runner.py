@@ -35,7 +35,7 @@ VERILATOR_ARGS = [
     "-O2",
 ]
 
-# Line and branch coverage for make coverage, on by default in make test
+# Coverage counters, set by make test
 COVERAGE = os.environ.get("SLEC_COVERAGE", "0") == "1"
 if COVERAGE:
     VERILATOR_ARGS += ["--coverage-line", "--coverage-user"]

@@ -4,9 +4,11 @@
 # =============================================================================
 
 import os
+from pathlib import Path
 
 # Longest runs start first, and tests that share a model are kept apart, so
-# that two workers end together and neither waits on the other's build.
+# that two workers end together and neither waits on the other's build. Other
+# top-level tests follow them, ahead of the unit tests.
 FIRST = (
     "test_top.py::test_top_default",
     "test_top.py::test_top_reduced",
@@ -30,7 +32,9 @@ def rank(item):
     for index, name in enumerate(FIRST):
         if item.nodeid.endswith(name):
             return index
-    return len(FIRST)
+    if Path(str(item.fspath)).parent.name.startswith("top"):
+        return len(FIRST)
+    return len(FIRST) + 1
 
 
 # Slow runs are deselected unless a marker expression is given or SLEC_SLOW=1,
