@@ -9,6 +9,7 @@ import cocotb
 import numpy as np
 
 import signals
+from slecmodel import regmap as rm
 from slecmodel.adapt import URGENT
 from adapt_env import short_path
 from near_env import FrameCall, measurement_call, open_near
@@ -106,7 +107,9 @@ async def test_path_change_in_hangover(dut):
     burst = signals.band_limited_noise(rng, BURST_FRAMES * 8, BURST_DBFS)
     call, _ = change_call(rng, env.num_taps, converge, after, near=(burst_start, burst),
                           erl_db=(8.0, 18.0))
-    await env.start_call(CHANNEL, call, msel=0, nlp=False)
+    # PATH_HANG lets the declaration end the running hangover
+    detect = rm.ch_detect(12, 32, 24, near_gate=True, path_hang=True)
+    await env.start_call(CHANNEL, call, msel=0, nlp=False, detect=detect)
     await env.wait_tick()
 
     hangover = {}
