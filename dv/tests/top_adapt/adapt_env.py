@@ -114,7 +114,7 @@ class AdaptEnv(TopEnv):
                                  tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
                                  ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
                                  quantum_init=p["QUANTUM_INIT"])
-        # ST_STATE[3] is left out unless asked for, because no unit reports it
+        # ST_STATE[3] compared only on request
         if os.environ.get("STATE_FG_VALID") != "1":
             model.state_mask &= ~rm.STATE_FG_VALID
         return model

@@ -36,8 +36,6 @@ def test_adapt_transfer():
     run("top_adapt_transfer", "tb_adapt_transfer", CONVERGE, seed=5101, ADAPT_FRAMES=72)
 
 
-@pytest.mark.xfail(reason="known issue: ST_STATE[3] reads 0 after a transfer, because no "
-                   "unit reports the foreground-valid bit to slec_csr")
 def test_adapt_state_after_transfer():
     run("top_adapt_state", "tb_adapt_transfer", CONVERGE, seed=5101, ADAPT_FRAMES=72,
         STATE_FG_VALID=1)
