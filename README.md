@@ -11,26 +11,23 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 ## Block diagram
 
 ```
- receive-in  ──► ┌──────────────┐   history    ┌──────────┐
- (AXI4-Stream)   │ slec_ingress │ ───────────► │ slec_mem │ ◄── copy engine
- send-in     ──► │ G.711, HPF,  │              │ FG, park │
- (AXI4-Stream)   │ 3 banks      │              │ history  │
-                 └──────┬───────┘              │ BG       │
-                        │ send-in frames       └──┬────┬──┘
-                        ▼                         │    │
-                 ┌──────────────┐  coefficients   │    │   ┌──────────┐
-                 │   slec_fg    │ ◄───────────────┘    └──►│ slec_bg  │
-                 │ 16 MAC lanes │                          │ NLMS,    │
-                 └──────┬───────┘                          │ IPNLMS   │
-                        │ cancelled frames                 └────┬─────┘
-                        ▼                                       │ levels
-                 ┌──────────────┐                          ┌────▼─────┐
- send-out    ◄── │ slec_egress  │                          │slec_xfer │
- (AXI4-Stream)   └──────────────┘                          └────┬─────┘
-                                                                │
- APB4, irq   ◄─► ┌──────────────┐  apply broadcast,        ┌────▼─────┐
-                 │   slec_csr   │ ◄────────────────────────│slec_sched│ ──► frame_tick
-                 └──────────────┘  statistics              └──────────┘
+ receive-in, send-in            frame beats
+ (AXI4-Stream) ──► slec_ingress ───────────► slec_tone ──► slec_dtd ──┬──► slec_xfer
+                   G.711, HPF        │                  levels,      │    conditions,
+                   3 banks           │ history           near end,   │    hangover, D
+                                     ▼                   path change ▼        │
+                                  slec_mem ◄── copy engine ─────────────── slec_sched
+                                  FG, park,                               slots, phases,
+                                  history, BG                             frame_tick
+                                   │      │
+                            coef.  ▼      ▼  coef., history
+                              slec_fg    slec_bg
+                              16 MACs    NLMS, IPNLMS
+                                 │
+          cancelled frames       ▼
+ send-out ◄── slec_egress ◄── slec_nlp (suppression, comfort noise)
+
+ APB4, irq ◄─► slec_csr (configuration, statistics, events, readback)
 ```
 
 ## Features
@@ -47,7 +44,9 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Background NLMS and IPNLMS with weighted normalization, 16 lanes | Built |
 | Two-model transfer control with hangover, ERL and ERLE | Built |
 | Slot scheduler with classes, group reservations and caps, park and warm load | Built |
-| Double-talk and path-change detection, NLP with comfort noise, tone disabler | Not built |
+| Near-end speech and echo path change detection (slec_dtd) | Built, targets not met (known issues) |
+| Residual echo suppression with comfort noise (slec_nlp) | Built |
+| Single-tone disabler with phase-reversal detection (slec_tone) | Built |
 
 ## Use
 
@@ -56,8 +55,11 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | `make lint` | Verilator -Wall and slang on the default build and the build without tone disabler, comfort noise and proportionate update |
 | `make test` | Unit and top-level cocotb tests on Verilator |
 | `make elab` | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
+| `make coverage` | Line and branch coverage of rtl/ per unit, merged from the `make test` builds, with the exclusions in `dv/coverage_exclusions.txt` |
 | `make mutants` | The committed mutant table, each fault applied to a copy of rtl/ |
-| `.ci/run` | Installs the Python packages and runs lint, elab, test and mutants |
+| `make formal` | SymbiYosys proofs of the slot allocation and the copy engine |
+| `make synth` | Full-size synthesis and two-corner timing through the OpenROAD flow (outside CI) |
+| `.ci/run` | Installs the Python packages and runs lint, elab, test, coverage, mutants and formal |
 
 The test command is `make test`. Tests need Verilator 5.052 and Python 3.11
 with the packages in `dv/requirements.txt`.
@@ -77,26 +79,45 @@ with the packages in `dv/requirements.txt`.
 The figures below were measured on this repository's tests. Each names the
 command that measured it. Runs marked slow are left out of CI and are started
 with `python3 -m pytest -m slow` on the folder named, or with `SLEC_SLOW=1` for
-the model runs.
+the model runs. Figures marked "before the added units" were measured before
+slec_tone, slec_dtd and slec_nlp joined the top level and have not been rerun.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | 515.5 worst frame, 398.4 average, 521.8 worst with amortized copy traffic | `make test` (slow run of `dv/tests/top_adapt`, capacity) |
+| Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | 515.5 worst frame, 398.4 average, 521.8 worst with amortized copy traffic (before the added units) | `make test` (slow run of `dv/tests/top_adapt`, capacity) |
 | Foreground cycles per channel-frame, engine alone | 560 | 515.6 | `make test` (`dv/tests/fg`) |
-| Background cycles per slot-frame, 1,024 taps | 1,100 | 1,045 worst frame, 965.7 average, 1,057.8 worst with amortized copy traffic; 1,107.8 when a quantum end's copies are all charged to its frame | `make test` (slow run of `dv/tests/top_adapt`, capacity) |
+| Background cycles per slot-frame, 1,024 taps | 1,100 | 1,045 worst frame, 965.7 average, 1,057.8 worst with amortized copy traffic; 1,107.8 when a quantum end's copies are all charged to its frame (before the added units) | `make test` (slow run of `dv/tests/top_adapt`, capacity) |
 | Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 32.7 to 49.8 dB over 10 paths | `make test` (slow run of `dv/tests/adapt`) |
 | Model ERLE against the double-precision model | within 1 dB | up to 3.0 dB apart (known issue) | `make test` (slow run of `dv/tests/adapt`) |
-| RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.7 dB | `make test` (slow run of `dv/tests/top_adapt`) |
-| RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | 1,332 frames matched over 600 periods, first transfer in period 254 | `make test` (slow run of `dv/tests/top_adapt`, long delay) |
-| ERLE loss in double talk, 256 taps | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
-| ERLE loss in double talk, 1,024 taps | 3 dB, 0.1 % false transfers | 3.74 dB, no false transfer in 939 intervals (known issue) | `make test` (slow run of `dv/tests/adapt`) |
+| RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.7 dB (before the added units) | `make test` (slow run of `dv/tests/top_adapt`) |
+| RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | every frame matched, with the added units | `make test` (slow run of `dv/tests/top_adapt`, long delay) |
+| ERLE loss in double talk, 256 taps, transfer rule alone | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
+| ERLE loss in double talk, 1,024 taps, transfer rule alone | 3 dB, 0.1 % false transfers | 3.74 dB, no false transfer in 939 intervals (known issue) | `make test` (slow run of `dv/tests/adapt`) |
+| ERLE loss in double talk with the detector, model, with a path change ending the hangover | 3 dB, 0.1 % | 19.0 dB worst at 256 taps with 0.17 % false transfers, 3.59 dB at 1,024 taps with 0.14 %, equal with and without NEAR_GATE (known issue; PATH_HANG is now clear after reset and the figure has not been rerun) | `python3 -m pytest -m slow dv/tests/top_near/test_near_model.py` |
+| Path change detection on a converged channel, model | 100 ms | 15 to 17 ms on four cases, 153 ms for a change to louder echo (known issue) | `dv/tests/top_near/test_near_model.py` |
+| Comfort noise against send-in noise after 1 s | within 2 dB | -1.17 to +0.01 dB (model), -0.86 to +0.77 dB over 12 channels (RTL unit) | `dv/tests/top_nlp/test_nlp_model.py`, `dv/tests/nlp` |
+| Answer tone with reversals, disabling time | section 6.9 of the interface specification | within 12 ms of the first reversal on either stream | `dv/tests/tone` |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
-| Cells of the block at full size, synthesized before slec_bg, slec_xfer and the slot allocator joined it | | 201,499, of which 472 are fakeram macros | `make synth` |
-| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | -4,827.7 and -658.5 ps, all on unbuffered macro nets of slec_mem (Stint-LEC Microarchitecture, section 10.4) | `make synth` |
-| Worst hold slack, block at full size, WC and BC | 0 ps | 65.8 and 19.7 ps | `make synth` |
-| Worst setup slack of every unit but slec_mem alone at WC, full size (slec_bg at 16 channels) | 0 ps | 428.9 ps or more | `make synth` |
-| Worst setup slack of slec_mem alone at full size, WC | 0 ps | -13,362.0 ps on unbuffered macro nets | `make synth` |
-| Largest units at 16 channels and 256 taps | about 60,000 cells per layout run | slec_bg 249,908 and slec_ingress 78,055 cells, both split for `make pnr` | `make synth` |
+| Block at full size, every unit but slec_tone, slec_dtd and slec_nlp | | 591,211 cells, of which 490 are fakeram macros | `make netlists timing RUNS=slec_top/full` then `make report` in syn/ |
+| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +334.0 and +1,312.4 ps | same run |
+| Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps (known issue) | same run |
+| Worst setup slack of slec_mem alone at full size, WC | 0 ps | +684.9 ps | `make synth RUNS=slec_mem/full` in syn/ |
+| Coverage of rtl/, lines and branches | 90 % | 99.9 % and 99.4 % before slec_dtd and slec_nlp joined the top level | `make coverage` |
+| Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
+| Reservations after a quantum end, BOUNDARY bound, copy engine | bounded proofs | passed at depths 98, 180 and 30 (Stint-LEC Microarchitecture, section 9) | `make formal` |
+
+The times of the CI targets below were measured with taskset on two cores of
+an 8-core, 24 GB machine that other jobs kept at a load average of 11 to 25, so
+they are upper bounds. They predate the top-level tests of the added units.
+
+| Target | Time on 2 cores |
+| --- | --- |
+| make lint | 36 s |
+| make elab | 26 s |
+| make test | 38 min 54 s (54 min 32 s before builds were shared and cached) |
+| make coverage | 3 s after make test |
+| make mutants | 8 min 5 s |
+| make formal | 256 s |
 
 ## Known issues
 
@@ -104,20 +125,26 @@ the model runs.
 | --- | --- |
 | Bit-exact model and double-precision model differ by up to 3.0 dB of foreground ERLE at 1,024 taps | The two models transfer at different frames near the theta threshold, so their frozen foregrounds differ. Kept as an expected failure. |
 | Background ERLE 1.1 dB below double precision on one 200-sample-delay path | Likely the filter product with the coefficient rounded to Q1.15. Kept as an expected failure on the slow run. |
-| Double talk at 1,024 taps loses 3.74 dB, and 939 intervals do not resolve 0.1 % | One channel's foreground had already degraded without near end. Transfers during far-end speech can lower the foreground ERLE in both models, and the cause is not found. |
-| ST_STATE bits 3 to 5 (foreground valid, park valid, hangover) read zero | No unit reports them to the register block. The top-level check runs as an expected failure. |
+| Double talk at 1,024 taps loses 3.74 dB with the transfer rule alone, and 939 intervals do not resolve 0.1 % | One channel's foreground had already degraded without near end. Transfers during far-end speech can lower the foreground ERLE in both models, and the cause is not found. |
+| With the detector, double talk still gives false transfers (0.17 % at 256 taps, 0.14 % at 1,024 taps) and NEAR_GATE changes nothing | The false transfers come from near-end frames that the detector does not declare, and the declared ones mostly fall in a hangover already. Measured while a path change always ended the hangover; PATH_HANG now keeps the hangover after reset and the figure has not been rerun. The model figure tests stay in the suite as expected failures. |
+| The detector declares path changes in double talk, during the convergence of a new call, and more than once for one change, and one change to louder echo took 153 ms | The path-change rule compares the foreground and background ERLE, and undeclared near-end speech disturbs both. Expected failures in `dv/tests/top_near`. |
+| After a path change inside a hangover the foreground ERLE is 25.4 dB at 0.5 s (target 30 dB at 64 taps) | The background restarts from the old path's model, and no slot reset follows a path change |
+| ST_NEAR_CLIPPED counts only suppressed frames in which near end was declared, and the first frame of near-end speech passes only when it is louder than the NLP margin | As specified in section 12 of the microarchitecture; the requirement's wording is wider |
+| A steady tone 32 to 60 Hz from TONE_FREQ can pass the reversal test and disable the channel (review finding N3) | The phase drift over a block exceeds 90 degrees. The proposed fix, a steady-tone history before a reversal counts, is not built. |
+| Comfort noise stays near silence while receive-in carries noise at -48 dBm0 (review finding N4) | The quiet frames that train the noise estimate are chosen by a fixed far-end threshold |
+| Near-end speech right after far-end speech can be suppressed for up to one tail window (review finding N5) | The far-end reference is the largest frame level over the tail window |
+| A tone released with a release time under 13 frames is disabled again for a few frames, and ST_STATE bit 17 flickers for tones 70 Hz or more off frequency | The in-band test spans two blocks |
+| A lost period slips the tone disabler's reference phase by one frame | The unit does not see lost periods, so a reversal can be missed or added in the next 12 ms |
+| slec_tone keeps four flags per channel in flops and its state in two RAM copies, and slec_dtd keeps a 225-bit state word in two RAM copies | Chosen for read-modify-write at one channel a cycle without bank rules; the area is not yet reviewed |
 | Background cycles reach 1,107.8 in a quantum-end frame when all its copies are charged to it | The 1,100 budget holds with copy traffic amortized, as the architecture budgets it |
 | QUANTUM must be at least M/8 frames | Activity reaches the scheduler only at interval ends, so a shorter quantum can let a channel fall idle |
 | The hangover counts processed frames, so lost periods do not shorten it | Chosen for simplicity, documented in the microarchitecture |
-| The register block takes events of different channels at one every two cycles | A single-port statistics RAM cannot do one read-modify-write a cycle. Ingress waits, and no event is lost. |
-| Double-talk and path-change detection, NLP with comfort noise and the tone disabler are not built | Later units. The build options for them exist. |
-| Four of the five bounded proofs of the slot allocation stop undecided before their depth (ownership at step 111 of 150, ownership with backpressure at 123 of 250, sharing at 231 of 300, both variants) | The state space at 8 channels and 4 slots is too large for abc bmc3 in 90 minutes. The BOUNDARY bound (depth 200) and the copy engine (depth 30) pass. An undecided proof counts as failed, so `make formal` fails. |
-| The two-quanta urgent bound is shown by tests and a model search, not by a proof | See the row above |
-| The top-level test of a transfer that qualifies in the frame its slot is evicted is not written | Covered by the transfer-control unit test and the model only |
-| Coverage is not measured, make pnr has not been run | They join once every unit runs at the top level |
-| Setup fails at 450 MHz in slec_mem before placement: -4,827.7 ps (WC) and -658.5 ps (BC) for the block, -13,362 ps for slec_mem alone | One cell drives the address and select nets of 112 to 132 macros, and no buffer tree exists before placement. A register stage per macro row inside the RAM tile is the planned fix, at one cycle more read latency. Not yet attempted. |
-| The full-size block synthesis predates slec_bg, slec_xfer and the slot allocation in the top level, and slec_bg has no full-size run | The runs took longer than the machine allowed under load. `make synth` as committed exits with an error for the missing slec_bg results. |
-| slec_bg is 249,908 cells at 16 channels and 256 taps | Well above the architecture's estimate for the whole block. Layout must split it into its lane and step parts, and the area of the lanes is not yet reviewed. |
-| The reset timing exception is kept through layout, so the reset tree is never timed | Resets are unbuffered before placement. A post-placement reset timing check is still needed. |
+| The register block takes statistics updates at one every two cycles, shared by six sources | A single-port statistics RAM cannot do one read-modify-write a cycle. The sources wait, and no update is lost. |
+| The reservation proof covers only the first quantum end after reset with a fixed group layout, and the two-quanta urgent bound is not proved | bmc3 reached 173 of the 230 cycles the urgent check needs in 14 minutes; PDR stopped undecided. The bound is shown by simulation and by the concurrent assertion. |
+| ST_ERL of a channel in a traffic-free period reads the previous interval one period longer than the model says | Found by the eviction test; kept as a strict expected failure (`test_adapt_evict_statistics`) |
+| Hold slack at BC is -2.3 ps on paths from a flop straight to a fakeram pin | Flop clock-to-output is about 47 ps against a 50 ps macro hold time. Hold repair after clock-tree synthesis is expected to fix it, which only make pnr can show. |
+| The full-size block synthesis predates slec_tone, slec_dtd and slec_nlp, slec_bg has no full-size run of its own, and make pnr has not been run | Block synthesis takes over an hour on this machine |
+| slec_bg is 249,908 cells at 16 channels and 256 taps | Layout must split it into its lane and step parts |
+| rst_n is still a false path, also in layout, and no unit registers its reset | The local reset stage per unit is not built yet |
+| A full CI run takes well over ten minutes on two cores | Top-level builds dominate. Builds are shared and cached, and the tests of the added units have not been trimmed. |
 | The invariant fault test reads the simulator's assertion lines from a log that Python also writes | It runs Python unbuffered. With buffered output a chunk could split an assertion line and a fault seemed not to fire. |
-| A full CI run takes well over ten minutes on two cores | Many units compile their own Verilator models. Builds with equal sources and parameters are shared. |
