@@ -184,12 +184,13 @@ that held (N1 to N8) are listed below.
        channels the next frame of the same channel is issued two or four
        cycles later and reads the state before the write-back.
      - High
-     - slec_nlp reports idle when no accepted frame waits for its issue or
-       write-back, and ``process_done`` takes it together with fg and bg. A
-       stalled send-out then holds PROCESS and is handled as an overrun.
-     - A ``dv/tests/top`` overrun test that ends PROCESS under the stall and
-       checks send-out against the model, at 8 and at 2 enabled channels
-       (not yet run)
+     - slec_nlp takes slec_fg's done pulse and gives its own only when
+       every accepted frame has left on the cancelled-frame stream and its
+       state is written back, so a stalled send-out holds PROCESS and is
+       handled as an overrun.
+     - ``dv/tests/nlp``: ``stall_at_stream_end`` (16, 2 and 1 channels),
+       ``state_order_across_periods``, ``done_without_frames``. The
+       top-level overrun run under this stall is not yet run.
    * - N2
      - NEAR_GATE is 1 and one frame of an otherwise qualifying interval has
        ``near_end`` set. Interface section 6.7 says the interval does not
@@ -205,8 +206,10 @@ that held (N1 to N8) are listed below.
        frame with NEAR_GATE set or a tone-disabled frame sets SP. A path
        change clears h before the interval-end update, so a failure of
        (iii) in the same pass still loads HANG.
-     - ``dv/tests/xfer`` cases for each of the three rules against the model
-       (not yet run)
+     - ``dv/tests/xfer``: ``near_end_gate``, ``tone_disabled_blocks``,
+       ``path_change_ends_hangover``, ``path_change_keeps_hangover``.
+       A path change ends the hangover only with PATH_HANG set, which is
+       clear after reset.
    * - N3
      - A steady tone 32 to 60 Hz from TONE_FREQ (2,140 Hz at -20 dBm0, no
        phase reversal) with the reset settings and REVERSAL set. It passes
@@ -262,12 +265,11 @@ that held (N1 to N8) are listed below.
        statistics port and no rule to hold or retry them, so the value of
        those bits after the new calls is not specified.
      - Medium
-     - slec_mem keeps the reported value of both bits per channel in flops
-       and offers one changed channel per cycle on its statistics port from
-       a scan, as slec_tone does with its reported bits. Section 9 gives the
-       port and a bound on the report delay.
-     - A ``dv/tests/mem`` case with a new call on every channel and a
-       stalled statistics port, and a top-level ST_STATE check (not yet run)
+     - slec_mem keeps the reported value of both bits per channel and a
+       scan sends a STATE update for every channel whose flags differ, so
+       no change is lost and nothing stalls.
+     - ``dv/tests/mem`` (reported flags against the model);
+       ``test_adapt_state_after_transfer`` in ``dv/tests/top_adapt``
    * - N7
      - Sections 8.2 and 8.4 give slec_sched one class input with
        ``cls_source``, while slec_xfer, slec_dtd and slec_tone each drive a
@@ -279,8 +281,8 @@ that held (N1 to N8) are listed below.
      - Three class ports on slec_sched with the source set by the port and a
        fixed priority among them. Sections 1, 4.8 and 4.12 show slec_nlp
        on the cancelled-frame stream and the frame-state chain.
-     - make elab of both builds, and a ``dv/tests/sched`` case with updates
-       on all three ports in one cycle (not yet run)
+     - make lint and make elab of both builds; ``dv/tests/sched``
+       (updates still valid at BOUNDARY start)
    * - N8
      - One enabled channel on a new call, so FG-valid is clear. Its ingress
        beat is the last of the FRAME pass and its ``dtd_fst`` beat reaches
@@ -289,7 +291,8 @@ that held (N1 to N8) are listed below.
        because it skips the convolution. No section orders the snapshot
        write before the frame's read.
      - Low
-     - ``hist_done`` waits until slec_tone and slec_dtd hold no beat, which
-       adds 11 cycles to COMMIT.
-     - A ``dv/tests/top`` case with a single enabled channel on a new call,
-       send-out against the model (not yet run)
+     - The end of a history pass reaches the sequencer 16 cycles late, so
+       PROCESS starts after the tone disabler and the detector have
+       delivered their last beat (11 cycles).
+     - The top-level suites, which run with the NLP on from random state.
+       No test isolates the ordering.
