@@ -1,6 +1,6 @@
 // =============================================================================
 // slec_dtd_checker.sv
-// Detector handshake, FIFO, order and latency assertions
+// Detector handshake, queue, order and latency assertions
 // =============================================================================
 
 `include "slec_defs.vh"
@@ -36,15 +36,15 @@ module slec_dtd_checker #(
     input wire [ 2:0] stat_id,
     input wire [31:0] stat_value,
 
-    input wire       cls_push,
-    input wire [2:0] cls_free,
-    input wire       stat_push_first,
-    input wire       stat_push_second,
-    input wire [2:0] stat_free
+    input wire            cls_push,
+    input wire [     2:0] cls_free,
+    input wire            queue_push,
+    input wire [CH_W+1:0] queue_used
 );
 
   localparam LATENCY = 8;
   localparam DEPTH = 4;
+  localparam QUEUE_DEPTH = NUM_CHANNELS + 4;
 
   // ---------------------------------------------------------------------------
   // Armed after the first reset
@@ -147,26 +147,30 @@ module slec_dtd_checker #(
     stat_valid && stat_id == `SLEC_STAT_NEAR_FRAMES |-> stat_value != 32'd0 && stat_value < 32'd256);
 
   // ---------------------------------------------------------------------------
-  // FIFOs
+  // Class FIFO
   // ---------------------------------------------------------------------------
   a_cls_room :
   assert property (@(posedge clk) disable iff (off) cls_push |-> cls_free != 3'd0);
 
-  a_stat_room :
-  assert property (@(posedge clk) disable iff (off)
-    stat_push_second |-> stat_push_first && stat_free >= 3'd2);
-
-  a_stat_room_one :
-  assert property (@(posedge clk) disable iff (off) stat_push_first |-> stat_free != 3'd0);
-
-  a_free_range :
-  assert property (@(posedge clk) disable iff (off) cls_free <= DEPTH && stat_free <= DEPTH);
+  a_cls_free_range :
+  assert property (@(posedge clk) disable iff (off) cls_free <= DEPTH);
 
   a_cls_valid_free :
   assert property (@(posedge clk) disable iff (off) cls_valid == (cls_free != DEPTH));
 
-  a_stat_valid_free :
-  assert property (@(posedge clk) disable iff (off) stat_valid == (stat_free != DEPTH));
+  // ---------------------------------------------------------------------------
+  // Report queue
+  // ---------------------------------------------------------------------------
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (off) queue_push |-> queue_used < QUEUE_DEPTH);
+
+  a_queue_range :
+  assert property (@(posedge clk) disable iff (off) queue_used <= QUEUE_DEPTH);
+
+  // Every record of a PROCESS must be out of the RAM before the next COMMIT,
+  // because the depth covers only one record per channel
+  a_queue_empty_at_beat :
+  assert property (@(posedge clk) disable iff (off) tone_fst_valid |-> queue_used == 0);
 
   // ---------------------------------------------------------------------------
   // Nothing leaves during reset
@@ -206,7 +210,6 @@ bind slec_dtd slec_dtd_checker #(
     .stat_value         (stat_value),
     .cls_push           (cls_push),
     .cls_free           (cls_free),
-    .stat_push_first    (push_state || push_near),
-    .stat_push_second   (push_state && push_near),
-    .stat_free          (stat_free)
+    .queue_push         (push_valid_reg),
+    .queue_used         ((CH_W + 2)'(queue_used))
 );

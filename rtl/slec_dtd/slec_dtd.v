@@ -68,7 +68,8 @@ module slec_dtd #(
   localparam RN_W = 8;
   localparam FIFO_DEPTH = 4;
   localparam FREE_W = $clog2(FIFO_DEPTH + 1);
-  localparam STAT_W = CH_W + `SLEC_STAT_ID_W + 32;
+  localparam QUEUE_DEPTH = NUM_CHANNELS + 4;
+  localparam QUEUE_USED_W = $clog2(QUEUE_DEPTH + 1);
 
   // Reporting fields, the low bits of the state word
   localparam ST_RN_LSB = 0;
@@ -83,7 +84,7 @@ module slec_dtd #(
   // Per-channel flags
   // ===========================================================================
   // mark: new call or tail change applied, bg_seen: e_b level stored since
-  // the last beat, pending: the last record is not yet delivered
+  // the last beat, pending: the last record has not met its strobe
   reg  [NUM_CHANNELS-1:0] mark_reg;
   reg  [NUM_CHANNELS-1:0] bg_seen_reg;
   reg  [NUM_CHANNELS-1:0] pending_reg;
@@ -286,44 +287,52 @@ module slec_dtd #(
   wire report_state = state_rdata[ST_RQ];
   wire [1:0] report_bits = state_rdata[ST_RS_LSB+:2];
   wire report_near = (report_count != {RN_W{1'b0}});
-  wire [FREE_W-1:0] report_need = {{(FREE_W - 1) {1'b0}}, report_state} + {{(FREE_W - 1) {1'b0}}, report_near};
-  wire [FREE_W-1:0] stat_free;
 
-  wire report_fits = report_valid_reg && report_pending_reg && (stat_free >= report_need);
+  // A record is always taken at its strobe
+  assign report_clear = report_valid_reg && report_pending_reg;
 
-  assign report_clear = report_fits;
+  reg            push_valid_reg;
+  reg [CH_W-1:0] push_channel_reg;
+  reg            push_state_reg;
+  reg [     1:0] push_bits_reg;
+  reg [RN_W-1:0] push_count_reg;
 
-  wire [31:0] state_image = {24'd0, report_bits, 6'd0};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid_reg <= 1'b0;
+    end else begin
+      push_valid_reg <= report_clear && (report_state || report_near);
+    end
+    push_channel_reg <= report_channel_reg;
+    push_state_reg   <= report_state;
+    push_bits_reg    <= report_bits;
+    push_count_reg   <= report_count;
+  end
 
-  wire [STAT_W-1:0] state_update = {report_channel_reg, `SLEC_STAT_STATE, state_image};
-  wire [STAT_W-1:0] near_update = {
-    report_channel_reg, `SLEC_STAT_NEAR_FRAMES, {(32 - RN_W) {1'b0}}, report_count
-  };
+  // ===========================================================================
+  // Report queue
+  // ===========================================================================
+  wire [QUEUE_USED_W-1:0] queue_used;
 
-  wire push_state = report_fits && report_state;
-  wire push_near = report_fits && report_near;
-
-  wire [STAT_W-1:0] stat_data;
-
-  // The STATE update goes first when both are pushed
-  slec_dtd_fifo #(
-      .WIDTH(STAT_W),
-      .DEPTH(FIFO_DEPTH)
-  ) u_stat_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_first (push_state || push_near),
-      .first_data (push_state ? state_update : near_update),
-      .push_second(push_state && push_near),
-      .second_data(near_update),
-      .pop_valid  (stat_valid),
-      .pop_ready  (stat_ready),
-      .pop_data   (stat_data),
-      .free       (stat_free)
+  slec_dtd_queue #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CH_W        (CH_W),
+      .COUNT_W     (RN_W),
+      .DEPTH       (QUEUE_DEPTH)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (push_valid_reg),
+      .push_channel(push_channel_reg),
+      .push_state  (push_state_reg),
+      .push_bits   (push_bits_reg),
+      .push_count  (push_count_reg),
+      .stat_valid  (stat_valid),
+      .stat_ready  (stat_ready),
+      .stat_channel(stat_channel),
+      .stat_id     (stat_id),
+      .stat_value  (stat_value),
+      .used        (queue_used)
   );
-
-  assign stat_channel = stat_data[STAT_W-1-:CH_W];
-  assign stat_id      = stat_data[32+:`SLEC_STAT_ID_W];
-  assign stat_value   = stat_data[31:0];
 
 endmodule

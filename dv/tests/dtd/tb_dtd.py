@@ -6,10 +6,15 @@
 import math
 import os
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from slecmodel.detector import NearEndDetector  # noqa: E402
 
 CFG_W = 158
 NEAR_MARGIN_LSB = 87
@@ -24,6 +29,8 @@ LATENCY = 8
 FIFO_DEPTH = 4
 
 DEFAULTS = {"near_margin": 12, "near_hold": 32, "path_margin": 24}
+STAT_IDS = {"detect_state": STAT_STATE, "near_frames": STAT_NEAR_FRAMES}
+CSR_TURN = 12
 
 
 def db(value):
@@ -102,12 +109,18 @@ class Env:
         self.cls_ready_rate = 1.0
         self.stat_ready_rate = 1.0
         self.cls_hold_low = False
+        self.stat_hold_low = False
+        self.stat_turn = 0
+        self.clock = 0
         self.period = 0
         self.beats_sent = []
         self.frames = {c: [] for c in range(self.channels)}
         self.cls_seen = []
         self.stats = []
         self.cfg = [dict(DEFAULTS) for _ in range(self.channels)]
+        self.model = NearEndDetector(self.channels)
+        self.model_frames = {c: [] for c in range(self.channels)}
+        self.model_stats = []
 
     def idle_inputs(self):
         dut = self.dut
@@ -121,8 +134,14 @@ class Env:
         self.idle_inputs()
         for name, value in drive.items():
             getattr(dut, name).value = value
+        self.clock += 1
         cls_ready = 0 if self.cls_hold_low else int(self.rng.random() < self.cls_ready_rate)
-        stat_ready = int(self.rng.random() < self.stat_ready_rate)
+        if self.stat_hold_low:
+            stat_ready = 0
+        elif self.stat_turn:
+            stat_ready = int(self.clock % self.stat_turn == 0)
+        else:
+            stat_ready = int(self.rng.random() < self.stat_ready_rate)
         dut.cls_ready.value = cls_ready
         dut.stat_ready.value = stat_ready
         if int(dut.dtd_fst_valid.value):
@@ -160,8 +179,14 @@ class Env:
             word = (word & ~(0xFF << lsb)) | (value << lsb)
         return word
 
+    def register(self, channel):
+        cfg = self.cfg[channel]
+        return cfg["near_margin"] | (cfg["near_hold"] << 8) | (cfg["path_margin"] << 16)
+
     async def apply_pass(self, new_call=(), tail_change=()):
         for channel in range(self.channels):
+            self.model.apply(channel, self.register(channel), channel in new_call,
+                             channel in tail_change)
             await self.cycle(apply_valid=1, apply_channel=channel, apply_cfg=self.encode(channel),
                              apply_new_call=int(channel in new_call),
                              apply_tail_change=int(channel in tail_change))
@@ -169,7 +194,11 @@ class Env:
             await self.cycle()
 
     async def frame_pass(self, beats, gap_rate=0.0):
+        self.model.start_pass()
         for channel, x, z in sorted(beats):
+            beat, _ = self.model.beat(channel, x, z)
+            self.model_frames[channel].append((beat.far_level, int(beat.near_end),
+                                               int(beat.path_change)))
             while self.rng.random() < gap_rate:
                 await self.cycle()
             await self.cycle(tone_fst_valid=1, tone_fst_channel=channel, tone_fst_x_level=x,
@@ -185,7 +214,10 @@ class Env:
         index = 0
         for channel in strobes:
             drive = {"fg_fst_valid": 1, "fg_fst_channel": channel, "fg_fst_level": ef_levels[channel]}
+            for update in self.model.foreground_level(channel, ef_levels[channel]):
+                self.model_stats.append((update.channel, STAT_IDS[update.kind], update.value))
             if index < len(bg):
+                self.model.background_level(bg[index], eb_levels[bg[index]])
                 drive.update(bg_fst_valid=1, bg_fst_channel=bg[index],
                              bg_fst_level=eb_levels[bg[index]])
                 index += 1
@@ -193,6 +225,7 @@ class Env:
             for _ in range(spacing - 1):
                 await self.cycle()
         while index < len(bg):
+            self.model.background_level(bg[index], eb_levels[bg[index]])
             await self.cycle(bg_fst_valid=1, bg_fst_channel=bg[index], bg_fst_level=eb_levels[bg[index]])
             index += 1
         for _ in range(4):
@@ -211,14 +244,41 @@ class Env:
                 eb[channel] = e_b
         await self.frame_pass(beats, gap_rate=gap_rate)
         await self.process(ef, eb, spacing=spacing)
+        await self.settle()
         self.period += 1
 
+    async def settle(self, limit=None):
+        """Idle until the statistics stream has been quiet for four cycles,
+        as the rest of a real period would. Returns the cycles taken."""
+        limit = limit or 200 * self.channels + 200
+        quiet, cycles = 0, 0
+        while quiet < 4:
+            await self.cycle()
+            cycles += 1
+            quiet = 0 if int(self.dut.stat_valid.value) else quiet + 1
+            assert cycles < limit, f"statistics still flowing after {cycles} cycles"
+        return cycles - 4
+
+    def check_model(self):
+        """Beats and the statistics stream against the reference model."""
+        for channel in range(self.channels):
+            seen = [(f["far"], f["near"], f["path"]) for f in self.frames[channel]]
+            assert seen == self.model_frames[channel], f"channel {channel}: beats differ from the model"
+        seen = [(c, i, v) for (_, c, i, v) in self.stats]
+        for index, (got, want) in enumerate(zip(seen, self.model_stats)):
+            assert got == want, f"update {index}: seen {got}, expected {want}"
+        assert len(seen) == len(self.model_stats), (
+            f"{len(seen)} statistics updates, expected {len(self.model_stats)}")
+
     async def drain(self, cycles=200):
-        saved = (self.cls_ready_rate, self.stat_ready_rate, self.cls_hold_low)
+        saved = (self.cls_ready_rate, self.stat_ready_rate, self.cls_hold_low, self.stat_hold_low,
+                 self.stat_turn)
         self.cls_ready_rate, self.stat_ready_rate, self.cls_hold_low = 1.0, 1.0, False
+        self.stat_hold_low, self.stat_turn = False, 0
         for _ in range(cycles):
             await self.cycle()
-        self.cls_ready_rate, self.stat_ready_rate, self.cls_hold_low = saved
+        (self.cls_ready_rate, self.stat_ready_rate, self.cls_hold_low, self.stat_hold_low,
+         self.stat_turn) = saved
 
 
 async def start(dut, seed=1):
@@ -389,38 +449,51 @@ async def class_retry(dut):
 
 
 # -----------------------------------------------------------------------------
-# Statistics under backpressure are deferred, never lost
+# Records held back by the csr are delivered whole and in strobe order
 # -----------------------------------------------------------------------------
-def check_reports(env):
-    for channel in range(env.channels):
-        frames = env.frames[channel]
-        counts = sum(v for (_, c, i, v) in env.stats if c == channel and i == STAT_NEAR_FRAMES)
-        assert counts == sum(f["near"] for f in frames), f"channel {channel}: NEAR_FRAMES {counts}"
-        states = [v for (_, c, i, v) in env.stats if c == channel and i == STAT_STATE]
-        last_path = max([i for i, f in enumerate(frames) if f["path"]], default=-1000)
-        bits = (frames[-1]["near"] << 6) | ((len(frames) - 1 - last_path < 64) << 7)
-        assert (states[-1] if states else 0) == bits, f"channel {channel}: ST_STATE {states}"
-        for previous, current in zip([0] + states, states):
-            assert previous != current, f"channel {channel}: STATE update without a change"
-
-
 @cocotb.test()
 async def stat_backpressure(dut):
     env = await start(dut, seed=17)
-    env.stat_ready_rate = 0.3
     models = [Channel(env.rng, erl=15.0, delay=5 * c) for c in range(env.channels)]
-    for frame in range(600):
+    drains, held = [], []
+    for frame in range(400):
         if frame % 100 == 50:
             for model in models:
-                model.near = Talker(env.rng, model.far.base * db(env.rng.choice([0.0, -6.0])))
+                model.near = Talker(env.rng, model.far.base * db(env.rng.choice([0.0, 3.0])),
+                                    steady=env.rng.random() < 0.5)
         if frame % 100 == 90:
             for model in models:
                 model.near = None
-        await env.period_run(models)
-    env.stat_ready_rate = 1.0
-    await env.period_run(models, spacing=4)
+
+        # Every third period the csr takes nothing through PROCESS and long after
+        # it, then only one update in each of its turns
+        if frame % 3 == 0:
+            env.stat_hold_low = True
+            await env.apply_pass()
+            beats, ef, eb = [], {}, {}
+            for channel in range(env.channels):
+                x, z, e_f, e_b = models[channel].step()
+                beats.append((channel, x, z))
+                ef[channel], eb[channel] = e_f, e_b
+            await env.frame_pass(beats)
+            await env.process(ef, eb)
+            for _ in range(4 * env.channels + 50):
+                await env.cycle()
+            env.stat_hold_low = False
+            env.stat_turn = CSR_TURN
+            before = len(env.stats)
+            drains.append(await env.settle())
+            held.append(len(env.stats) - before)
+            env.stat_turn = 0
+            env.period += 1
+        else:
+            env.stat_ready_rate = 0.3
+            await env.period_run(models)
     await env.drain()
-    check_reports(env)
+    env.check_model()
+    bound = 2 * CSR_TURN * env.channels + CSR_TURN
+    assert max(drains) <= bound, f"drain took {max(drains)} cycles, bound {bound}"
+    assert max(held) >= env.channels // 2, f"the queue never held records of half the channels {held}"
 
 
 # -----------------------------------------------------------------------------
@@ -504,3 +577,4 @@ async def random_traffic(dut):
         assert counts == sum(f["near"] for f in env.frames[channel]), f"channel {channel}"
     declared = sum(f["path"] for c in range(env.channels) for f in env.frames[c])
     assert len(env.cls_seen) == declared, f"{len(env.cls_seen)} class updates, {declared} declarations"
+    env.check_model()
