@@ -411,9 +411,10 @@ A rise of ST_STATE bit 6 raises the NEAR_END event (code 9, IRQ_STATUS bit 11)
 and a rise of bit 7 raises the PATH_CHANGE event (code 7, IRQ_STATUS bit 9). A
 second path change within 64 frames of the first raises no new event. The
 state bits and the count are updated in the period in which the frame is
-processed, and at a heavy statistics load an update can be deferred by one
-period of the channel, never lost. A disabled channel keeps its last reported
-bits.
+processed, in the order in which the channels are processed. No update is
+deferred to a later period, provided FRAME_CYCLES leaves 24 x NUM_CHANNELS
+cycles after PROCESS for the statistics to be taken. A disabled channel keeps
+its last reported bits.
 
 6.8 Residual echo suppression and comfort noise
 -----------------------------------------------

@@ -1967,7 +1967,7 @@ CS         2     0       Bits 7 and 6 of ST_STATE as last delivered
 RS         2     0       Bits 7 and 6 in the last record
 RQ         1     0       The last record carries a STATE update
 RN         8     0       NEAR_FRAMES increment carried by the last record
-P          1     0       The last record has not been delivered
+P          1     0       The last record has not yet met an fg strobe
 ========== ===== ======= ======================================================
 
 An apply beat stores NEAR_MARGIN, NEAR_HOLD and PATH_MARGIN of the channel.
@@ -2094,8 +2094,10 @@ new call clears CP. The FIFO holds four updates and sends them in push order on
 in channel order within a COMMIT.
 
 The record for slec_csr is prepared at the beat. When P is clear, the previous
-record was delivered, so CS takes RS if RQ was set, and the new record starts
-from a count of zero. When P is still set, CS is kept and the count is carried::
+record was taken by its strobe, so CS takes RS if RQ was set, and the new
+record starts from a count of zero. P is still set only when the channel had a
+beat but no fg strobe in the PROCESS that followed it. CS is then kept and the
+count is carried::
 
     CS'  = RS if (not P and RQ), else CS
     RS'  = S
@@ -2106,17 +2108,19 @@ from a count of zero. When P is still set, CS is kept and the count is carried::
 11.6 Reports in PROCESS
 -----------------------
 
-When ``fg_fst`` names channel c, the unit stores EF and, when P of the channel
-is set, offers the record to the statistics FIFO. The record needs one entry
-for a STATE update when RQ is set and one for a NEAR_FRAMES update when RN is
-not zero. When the FIFO has that many free entries the updates are pushed, the
-STATE update first, and P is cleared. Otherwise P stays set and the record is
-merged into the next one at the channel's next beat, so no count or state
-change is lost. A record that needs no entry just clears P.
+When ``fg_fst`` names channel c, the unit stores EF and reads the state word of
+the channel. In the next cycle the record is taken when P is set, and P is
+cleared. A record that carries a STATE update (RQ set) or a NEAR_FRAMES
+increment (RN not zero) is written into the report queue one cycle later. A
+record that carries neither only clears P. Records are never deferred or
+merged, and their updates reach ``stat_*`` in strobe order.
 
-The free entries of either FIFO are counted at the start of the cycle, so an
-entry that leaves in the same cycle does not make room. The updates are listed
-below. The FIFO holds four updates and sends them in push order.
+An entry of the queue holds the channel, RS, RQ and RN. A write has priority
+over a read in its cycle. A read moves the oldest entry into an output
+register, which offers the STATE update first and then the NEAR_FRAMES update.
+The next read is issued in the cycle in which the last update of the register
+is taken, so the following record is offered two cycles later. The updates are
+listed below.
 
 ===================== ===============================================
 stat_id               stat_value
@@ -2125,11 +2129,27 @@ SLEC_STAT_STATE       RS in bits 7 and 6, every other bit 0
 SLEC_STAT_NEAR_FRAMES RN, added to ST_NEAR_FRAMES by slec_csr
 ===================== ===============================================
 
-With ``stat_ready`` held high and strobes at least two cycles apart a record is
-never deferred. ST_STATE bit 6 is thus the near-end decision of the channel's
-last processed frame, and bit 7 is set from the frame of a declaration through
-the 63 frames that follow it. A channel that is disabled keeps its last
-reported bits until it is enabled again, which is a new call.
+A strobe gives at most one record and a channel has at most one strobe in a
+PROCESS, so one PROCESS writes at most NUM_CHANNELS entries. The queue holds
+NUM_CHANNELS + 4 entries and therefore cannot overflow as long as it is empty
+when PROCESS starts. slec_csr takes an update from each of its six sources at
+least once in every 2 x 6 cycles, and a record has at most two updates, so the
+queue is empty at most 24 x NUM_CHANNELS cycles after PROCESS ends. The period
+must leave that time before the first beat of the next COMMIT, which holds
+when::
+
+    FRAME_CYCLES >= COMMIT + PROCESS + 24 x NUM_CHANNELS
+
+At 512 channels and 1,024 taps COMMIT takes at most 1,088 cycles and PROCESS
+about 264,200 cycles (512 channel-frames at the rate of section 5.4), so the
+minimum is about 277,600 cycles. The reset value of 450,000 cycles meets it.
+The checker asserts that no entry is written into a full queue and that the
+queue is empty at every beat.
+
+ST_STATE bit 6 is the near-end decision of the channel's last processed
+frame, and bit 7 is set from the frame of a declaration through the 63 frames
+that follow it. A channel that is disabled keeps its last reported bits until
+it is enabled again, which is a new call.
 
 11.7 Structure and timing
 -------------------------
@@ -2139,8 +2159,8 @@ Beats skip disabled channels, so a read and a write of one cycle can meet in
 any bank. The word is therefore kept in two full-depth single-port RAMs with a
 one-bit table per channel that records which RAM holds the newest copy. A write
 goes to the RAM that is not being read in that cycle, and the table is updated.
-The configuration, EF and EB live in single-port RAMs of their own, and the
-mark, BV, P and the table are flip-flops.
+The configuration, EF, EB and the report queue live in single-port RAMs of
+their own, and the mark, BV, P and the table are flip-flops.
 
 The beat pipeline is listed below. The cycle of ``tone_fst_valid`` is 0.
 
@@ -2160,9 +2180,10 @@ Cycle Work
 8     ``dtd_fst`` valid, state written back, class push
 ===== ==========================================================================
 
-A strobe from fg reads the state word in its own cycle and offers the record
-in the next. Two strobes of consecutive cycles can therefore both push, and the
-FIFO lets the second through only when it has room.
+A strobe from fg reads the state word in its own cycle, the record is taken in
+the next cycle and written into the queue in the cycle after. Strobes of
+consecutive cycles each write one entry, and reads of the queue wait until
+the writes stop.
 
 11.8 Register reset values
 --------------------------
