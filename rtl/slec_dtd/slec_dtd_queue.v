@@ -36,24 +36,24 @@ module slec_dtd_queue #(
   // ===========================================================================
   // Pointers and fill level
   // ===========================================================================
-  reg  [ PTR_W-1:0] wr_ptr_reg;
-  reg  [ PTR_W-1:0] rd_ptr_reg;
-  reg  [USED_W-1:0] used_reg;
-  reg               read_busy_reg;
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [USED_W-1:0] used_reg;
+  reg read_busy_reg;
 
-  reg               out_valid_reg;
-  reg  [  CH_W-1:0] out_channel_reg;
-  reg               out_state_reg;
-  reg  [       1:0] out_bits_reg;
-  reg  [COUNT_W-1:0] out_count_reg;
+  reg out_valid_reg;
+  reg [CH_W-1:0] out_channel_reg;
+  reg out_state_reg;
+  reg [1:0] out_bits_reg;
+  reg [COUNT_W-1:0] out_count_reg;
 
   // The output register is free when empty or when its last update leaves now
-  wire              out_last = !out_state_reg || (out_count_reg == {COUNT_W{1'b0}});
-  wire              out_take = out_valid_reg && stat_ready;
-  wire              out_free = !out_valid_reg || (stat_ready && out_last);
+  wire out_last = !out_state_reg || (out_count_reg == {COUNT_W{1'b0}});
+  wire out_take = out_valid_reg && stat_ready;
+  wire out_free = !out_valid_reg || (stat_ready && out_last);
 
   // A push owns the RAM in its cycle
-  wire              pop = (used_reg != {USED_W{1'b0}}) && !push_valid && !read_busy_reg && out_free;
+  wire pop = (used_reg != {USED_W{1'b0}}) && !push_valid && !read_busy_reg && out_free;
 
   function [PTR_W-1:0] next_ptr;
     input [PTR_W-1:0] ptr;
@@ -75,7 +75,7 @@ module slec_dtd_queue #(
       if (pop) begin
         rd_ptr_reg <= next_ptr(rd_ptr_reg);
       end
-      used_reg      <= used_reg + {{(USED_W - 1) {1'b0}}, push_valid} - {{(USED_W - 1) {1'b0}}, pop};
+      used_reg <= used_reg + {{(USED_W - 1) {1'b0}}, push_valid} - {{(USED_W - 1) {1'b0}}, pop};
       read_busy_reg <= pop;
     end
   end
@@ -118,10 +118,13 @@ module slec_dtd_queue #(
   end
 
   // STATE goes ahead of NEAR_FRAMES within a record
+  wire [31:0] state_value = {24'd0, out_bits_reg, 6'd0};
+  wire [31:0] count_value = {{(32 - COUNT_W) {1'b0}}, out_count_reg};
+
   assign stat_valid   = out_valid_reg;
   assign stat_channel = out_channel_reg;
   assign stat_id      = out_state_reg ? `SLEC_STAT_STATE : `SLEC_STAT_NEAR_FRAMES;
-  assign stat_value   = out_state_reg ? {24'd0, out_bits_reg, 6'd0} : {{(32 - COUNT_W) {1'b0}}, out_count_reg};
+  assign stat_value   = out_state_reg ? state_value : count_value;
   assign used         = used_reg;
 
 endmodule
