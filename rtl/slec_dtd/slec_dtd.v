@@ -312,7 +312,10 @@ module slec_dtd #(
   // ===========================================================================
   // Report queue
   // ===========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  // Queue level, read by the bound checker only
   wire [QUEUE_USED_W-1:0] queue_used;
+  // verilator lint_on UNUSEDSIGNAL
 
   slec_dtd_queue #(
       .NUM_CHANNELS(NUM_CHANNELS),
