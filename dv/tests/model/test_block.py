@@ -351,7 +351,7 @@ def test_detector_nlp_tone_registers():
     assert model.write(rm.TONE_RELEASE, 0xFFFFFFFF) is False
     assert model.read(rm.TONE_FREQ)[0] & 0xFFFF == 0x1234
     assert model.read(rm.TONE_RELEASE)[0] & 0x03FFFFFF == 0x03FFFFFF
-    for offset, fields in ((rm.CH_DETECT, 0x01FFFFFF), (rm.CH_NLP, 0x00FF0FFF),
+    for offset, fields in ((rm.CH_DETECT, 0x03FFFFFF), (rm.CH_NLP, 0x00FF0FFF),
                            (rm.CH_TONE, 0xFF01FFFF)):
         assert model.write(rm.cfg_addr(3, offset), 0xFFFFFFFF) is False
         assert model.read(rm.cfg_addr(3, offset))[0] == fields
