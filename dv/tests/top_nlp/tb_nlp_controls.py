@@ -49,7 +49,7 @@ async def test_switching(dut):
             roll = rng.random()
             await env.set_ctrl(channel, nlp=roll > 0.3, cng=rng.random() > 0.4,
                                bypass=0.85 < roll < 0.92, mute=roll >= 0.92)
-        if index % 8 == 7:
+        if index % 8 == 5:
             await env.check_near()
     await env.run_echo(140, check_every=4, between=switch)
     await env.settle()
