@@ -781,9 +781,9 @@ PATH            1     0       Path change in the current period
 FEF             19    0       e_f level of the current period
 FEB             19    0       e_b level of the current period
 NEW_CALL        1     0       A new call was applied since the last pass
-CFG             49    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D,
-                              HANG, ERLE, NEAR_GATE and the tail-change flag
-                              of the last apply beat
+CFG             50    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D,
+                              HANG, ERLE, NEAR_GATE, PATH_HANG and the
+                              tail-change flag of the last apply beat
 HOLD            1     0       The channel holds a slot
 SLOT            SL    0       Slot held
 CHANGED         1     0       A grant or release reached the channel since
@@ -818,7 +818,7 @@ and primed names are the values written back::
     S     = 0 if NEW_CALL, else (SUM_X, SUM_Z, SUM_EF, SUM_EB)
     lx    = S.SUM_X + FX,   lz  = S.SUM_Z + FZ
     lef   = S.SUM_EF + FEF, leb = S.SUM_EB + FEB
-    h     = 0 if NEW_CALL or PATH, else HANG_LEFT
+    h     = 0 if NEW_CALL or (PATH and PATH_HANG), else HANG_LEFT
     bad   = SPOILED or NEW_CALL or TC or lost or not ENABLE or INHIBIT
             or MSEL != MSEL_RUN or not HOLD or (CHANGED and not FIRST)
             or TONE or (NEAR and NEAR_GATE)
