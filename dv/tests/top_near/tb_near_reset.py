@@ -14,6 +14,7 @@ PATH_CHANNEL = 2
 TALK_CHANNEL = 5
 CONVERGE_FRAMES = 120
 LIMIT_FRAMES = 80
+QUIET_POINT = 0.6
 
 
 def talk_call(rng, taps, frames):
@@ -59,11 +60,25 @@ async def check_all(env):
     await env.check_adaptation()
 
 
+async def run_checked(env, count, check_every=1):
+    """Echo periods with the full check in the quiet part of the last one.
+    The model takes a period at its tick, but the RTL reports it only by the
+    end of BOUNDARY, so a check made at the tick reads stale values."""
+    await env.run_echo(count - 1, check_every=check_every)
+
+    # Early enough that the reads end before the next tick
+    tick = env.monitor.ticks[-1]
+    env.drive(tick, env.echo.plan(env.model.reception_tags(), env.model.period_cycles))
+    await env.until(tick + int(QUIET_POINT * env.model.period_cycles))
+    await check_all(env)
+    await env.wait_tick()
+
+
 @cocotb.test()
 async def test_reset_while_declared(dut):
     env = await open_near(dut, ready=0.7)
     assert await declare_both(env), "near end and path change never declared together"
-    await check_all(env)
+    await run_checked(env, 1)
 
     # Reset in the middle of the next period's reception
     tick = env.monitor.ticks[-1]
@@ -77,7 +92,7 @@ async def test_reset_while_declared(dut):
 
     # Both channels start again from reset state
     assert await declare_both(env), "detector did not declare again after reset"
-    await check_all(env)
+    await run_checked(env, 1)
     await env.settle()
     dut._log.info(env.summary())
 
@@ -88,14 +103,12 @@ async def test_new_call_while_declared(dut):
     assert await declare_both(env), "near end and path change never declared together"
     for channel in (PATH_CHANNEL, TALK_CHANNEL):
         await env.apb.write(rm.cfg_addr(channel, rm.CH_CMD), rm.CMD_NEW_CALL)
-    await env.run_echo(3, check_every=1)
-    await check_all(env)
+    await run_checked(env, 3)
     for channel in (PATH_CHANNEL, TALK_CHANNEL):
         frames = env.decisions(channel)
         assert len(frames) <= 3 and not any(path for _, path, _ in frames), \
             f"channel {channel}: detector not reset by the new call"
-    await env.run_echo(20, check_every=5)
-    await check_all(env)
+    await run_checked(env, 20, check_every=5)
     await env.settle()
     dut._log.info(env.summary())
 
@@ -107,11 +120,9 @@ async def test_tail_change_while_declared(dut):
     assert await declare_both(env), "near end and path change never declared together"
     for channel in (PATH_CHANNEL, TALK_CHANNEL):
         await env.set_ctrl(channel, tail=2)
-    await env.run_echo(3, check_every=1)
-    await check_all(env)
+    await run_checked(env, 3)
     held = env.model.detector.state[PATH_CHANNEL].path_hold
     assert held == 0, "path-change hold survived the tail change"
-    await env.run_echo(20, check_every=5)
-    await check_all(env)
+    await run_checked(env, 20, check_every=5)
     await env.settle()
     dut._log.info(env.summary())
