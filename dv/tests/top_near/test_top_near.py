@@ -69,14 +69,13 @@ def test_near_path_recovery():
 # Reset, new call and tail change
 # -----------------------------------------------------------------------------
 RESET_MISMATCH = pytest.mark.xfail(
-    reason="known issue: the PATH_CHANGE interrupt and ST_ERL differ between the RTL and the "
-    "model around a reset or tail change while declared", strict=False)
+    reason="known issue: after the reset the detector's ERL estimate learns near-end speech as "
+    "echo on a 6 dB path and never declares near end again", strict=False)
 
 
 @pytest.mark.parametrize("case", [pytest.param("test_reset_while_declared", marks=RESET_MISMATCH),
                                   "test_new_call_while_declared",
-                                  pytest.param("test_tail_change_while_declared",
-                                               marks=RESET_MISMATCH)])
+                                  "test_tail_change_while_declared"])
 def test_near_reset(case):
     run(f"top_near_reset_{case[5:]}", "tb_near_reset", RESET, seed=7201, testcase=case)
 
