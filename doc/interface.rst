@@ -848,6 +848,10 @@ and leaves the element field unchanged. History element e is
 x(8p + 7 - e) of the most recently committed frame p. Foreground and park taps at
 or above the channel's tail read as zero.
 
+A history read made during COMMIT waits until COMMIT ends and returns the
+newly committed frame. A read that reached the memory before COMMIT began can
+be answered after the tick, and then returns the history from before it.
+
 8. Reset and initialization
 ===========================
 
