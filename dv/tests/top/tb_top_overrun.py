@@ -12,6 +12,11 @@ from slectb import TopEnv
 LAWS = (codec.LINEAR, codec.ALAW, codec.ULAW)
 RELEASE = 300
 
+# History reads wait out the cycles around a tick. A read that reaches the
+# memory just before COMMIT is answered after the tick with the older history,
+# while the model commits the new frame at the tick.
+TICK_GUARD = 32
+
 
 async def open_env(dut):
     env = TopEnv(dut, cocotb.RANDOM_SEED)
@@ -29,6 +34,9 @@ async def read_history(env, channels, count):
     for channel in channels:
         await env.apb.write(rm.RB_ADDR, rm.rb_addr(rm.RB_HIST, channel, 0))
         for _ in range(count):
+            next_tick = env.monitor.ticks[-1] + env.model.period_cycles
+            if next_tick - env.cycle < TICK_GUARD:
+                await env.until(next_tick + TICK_GUARD)
             await env.apb.read(rm.RB_DATA)
 
 
