@@ -10,7 +10,6 @@ HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV / "common"), str(DV / "tb"), str(DV / "model")]
 
-import pytest  # noqa: E402
 import runner  # noqa: E402
 
 # -----------------------------------------------------------------------------
@@ -41,20 +40,6 @@ def test_top_default():
                ["tb_top_cancel", "tb_top_errors"], parameters=DEFAULT, seed=1101)
 
 
-REDUCED_CASES = ["test_backpressure", "test_one_overrun", "test_reset_values",
-                 "test_access_rules", "test_rb_data_write_refused",
-                 "test_unmapped_write_aliases", "test_taps_beyond_tail", "test_sharing_rule",
-                 "test_first_cycle_after_reset", "test_reset_mid_traffic"]
-
-
 def test_top_reduced():
     runner.run("top_reduced", "slec_top", sources(), ["tb_top_overrun", "tb_top_reset"],
-               parameters=REDUCED, seed=3307, testcase=REDUCED_CASES)
-
-
-@pytest.mark.xfail(reason="known issue: a history readback after two held ticks returns a "
-                   "sample one commit away from the model's since the added units joined "
-                   "the top level", strict=False)
-def test_top_reduced_two_overruns():
-    runner.run("top_reduced_overruns", "slec_top", sources(), ["tb_top_overrun"],
-               parameters=REDUCED, seed=3307, testcase="test_two_overruns")
+               parameters=REDUCED, seed=3307)

@@ -136,7 +136,6 @@ they are upper bounds. They predate the top-level tests of the added units.
 | A tone released with a release time under 13 frames is disabled again for a few frames, and ST_STATE bit 17 flickers for tones 70 Hz or more off frequency | The in-band test spans two blocks |
 | A lost period slips the tone disabler's reference phase by one frame | The unit does not see lost periods, so a reversal can be missed or added in the next 12 ms |
 | slec_tone keeps four flags per channel in flops and its state in two RAM copies, and slec_dtd keeps a 225-bit state word in two RAM copies | Chosen for read-modify-write at one channel a cycle without bank rules; the area is not yet reviewed |
-| A history readback after two held ticks returns a sample one commit away from the model's (`test_top_reduced_two_overruns`) | Seen since the added units joined the top level; the test passed before. The testbench model commits the kept period when the last send-out frame leaves, and the cause is not yet found. Listed expected failure. |
 | The NLP reset test reads IRQ_STATUS at 0.8 of a 2,048-cycle period, before BOUNDARY has evaluated the transfer (`test_nlp_controls_mismatch`) | COMMIT and PROCESS grew with the added units, so the check point of the shared testbench races BOUNDARY. The switching case had the same kind of race and was moved to a quieter period. |
 | After a reset in near-end speech on a 6 dB path, the detector never declares near end again (`test_near_reset[test_reset_while_declared]`) | Frames not declared as near end train the ERL estimate as echo, which pulls it to 0 dB. Section 11 promises declaration only from 12 dB ERL, and the test's path can be lower. Listed expected failure. |
 | The model logs no tone-disabled frame for a tone that starts while the channel holds a slot (`test_tone_default_holding_slot`) | Not yet analysed. Listed expected failure. |
