@@ -130,8 +130,12 @@ seq_lost              1    Pulse, a period was lost
 ===================== ==== =================================================
 
 The done inputs are ``rx_done`` (csr and ingress), ``apply_done`` (csr),
-``hist_done`` (ingress), ``process_done`` (AND of fg and bg), and
-``boundary_done`` (AND of xfer, sched allocation and the copy engine). A
+``hist_done`` (ingress, delayed 16 cycles inside slec_sched), ``process_done``
+(AND of the NLP's done, which follows fg, and bg), and ``boundary_done`` (AND
+of xfer, sched allocation and the copy engine). The delay of ``hist_done``
+lets the tone disabler and the detector deliver the last frame beat of the
+pass (11 cycles after ingress) before PROCESS starts, because the NLP reads
+those beats. A
 COMMIT runs its steps in order: for a lost period kept, an apply pass and a
 LOST history pass; then one SILENT history pass per further lost period; then
 an apply pass and a FRAME history pass for the period to process.
