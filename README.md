@@ -102,7 +102,7 @@ slec_tone, slec_dtd and slec_nlp joined the top level and have not been rerun.
 | Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +334.0 and +1,312.4 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps (known issue) | same run |
 | Worst setup slack of slec_mem alone at full size, WC | 0 ps | +684.9 ps | `make synth RUNS=slec_mem/full` in syn/ |
-| Coverage of rtl/, lines and branches | 90 % | 99.9 % and 99.4 % before slec_dtd and slec_nlp joined the top level | `make coverage` |
+| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.3 % | `make coverage` |
 | Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
 | Reservations after a quantum end, BOUNDARY bound, copy engine | bounded proofs | passed at depths 98, 180 and 30 (Stint-LEC Microarchitecture, section 9) | `make formal` |
 
@@ -114,7 +114,7 @@ they are upper bounds. They predate the top-level tests of the added units.
 | --- | --- |
 | make lint | 36 s |
 | make elab | 26 s |
-| make test | 38 min 54 s (54 min 32 s before builds were shared and cached) |
+| make test | 38 min 54 s (54 min 32 s before builds were shared and cached); 39 min 44 s on all 8 cores with the added units' top-level tests, 268 passed and 18 expected failures |
 | make coverage | 3 s after make test |
 | make mutants | 8 min 5 s |
 | make formal | 256 s |
@@ -140,6 +140,7 @@ they are upper bounds. They predate the top-level tests of the added units.
 | After a reset in near-end speech on a 6 dB path, the detector never declares near end again (`test_near_reset[test_reset_while_declared]`) | Frames not declared as near end train the ERL estimate as echo, which pulls it to 0 dB. Section 11 promises declaration only from 12 dB ERL, and the test's path can be lower. Listed expected failure. |
 | The model logs no tone-disabled frame for a tone that starts while the channel holds a slot (`test_tone_default_holding_slot`) | Not yet analysed. Listed expected failure. |
 | Whole-word names are applied in slec_xfer, slec_ingress and slec_sched but not yet in slec_mem | The renames of the memory unit met the staged RAM change and were held back |
+| No cover properties are declared in the checkers, so make coverage reports no cover points | The design review names tests, not cover points. Line and branch coverage stand alone. |
 | Background cycles reach 1,107.8 in a quantum-end frame when all its copies are charged to it | The 1,100 budget holds with copy traffic amortized, as the architecture budgets it |
 | QUANTUM must be at least M/8 frames | Activity reaches the scheduler only at interval ends, so a shorter quantum can let a channel fall idle |
 | The hangover counts processed frames, so lost periods do not shorten it | Chosen for simplicity, documented in the microarchitecture |
