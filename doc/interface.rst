@@ -855,13 +855,23 @@ be answered after the tick, and then returns the history from before it.
 8. Reset and initialization
 ===========================
 
-While ``rst_n`` is low every port is idle: TREADY, PREADY, TVALID of send-out,
-``irq`` and ``frame_tick`` are low. After ``rst_n`` rises the block runs an
-initialization stream that writes the reset value into every per-channel and
-per-slot control memory, one address per cycle, for NUM_CHANNELS + 8 cycles.
-TREADY and PREADY stay low until it ends, and the frame timer does not run.
-Memory contents are never relied on: data memories are read only through
-validity flags that the stream clears.
+Every unit registers ``rst_n`` once before it reaches any other flop, so the
+block follows ``rst_n`` exactly one cycle late, on entry and on release. Edges
+are counted below from the first rising edge of ``clk`` at which ``rst_n`` is
+sampled low (entry edge) or sampled high again (release edge).
+
+At the entry edge the block still runs one ordinary cycle. Whatever a port
+accepts in that cycle is abandoned. From the edge after it until the
+initialization stream ends every port is idle: TREADY, PREADY, TVALID of
+send-out, ``irq`` and ``frame_tick`` are low. A pulse of one cycle on
+``rst_n`` resets the whole block.
+
+One cycle after the release edge the block runs an initialization stream that
+writes the reset value into every per-channel and per-slot control memory, one
+address per cycle, for NUM_CHANNELS + 8 cycles. TREADY and PREADY stay low
+until it ends, and the frame timer does not run. Memory contents are never
+relied on: data memories are read only through validity flags that the stream
+clears.
 
 After the stream every channel is disabled with the reset configuration, every
 slot is free, the statistics and counters are zero, and the first tick is

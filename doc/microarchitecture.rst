@@ -1707,11 +1707,19 @@ Input drive         BUFx2
 Output load         3.9 fF
 =================== ======== ================================================
 
-The only timing exception is a false path from ``rst_n``. The reset is a
-synchronous input of every control flop, and before placement its net is one
-unbuffered driver with thousands of loads, so its delay means nothing until
-the placer's repair step has built a buffer tree. Note that the flow copies
-the SDC into every later stage, so make pnr also keeps the exception.
+Every unit registers ``rst_n`` in its own reset stage (``slec_reset_stage``)
+and resets its flops from the stage outputs only. The block port therefore
+drives a few flops, one or more per unit, and every reset path inside a unit
+is one register-to-register hop. A unit takes one stage copy per submodule
+group that holds reset flops, so that no copy drives more than one part of the
+floorplan. The copies carry a keep attribute, because synthesis would
+otherwise merge flops with equal inputs.
+
+make pnr times every path, the reset nets included. make synth alone cuts the
+paths from the stage outputs (sta.tcl), because before placement each copy is
+one unbuffered driver with up to thousands of loads, and its delay means
+nothing until the placer's repair step has built a buffer tree. The constraint
+file has no exception.
 
 Synthesis builds no buffer trees for high-fanout nets. A path whose largest
 single stage takes nanoseconds is therefore load-bound rather than

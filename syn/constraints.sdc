@@ -31,13 +31,3 @@ set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
-
-# -----------------------------------------------------------------------------
-# Exceptions
-# -----------------------------------------------------------------------------
-# Reset is not timed. rst_n is a synchronous input of every control flop, and
-# before placement its net is one unbuffered driver with thousands of loads,
-# so its path delay means nothing until the placer's repair step has built a
-# buffer tree. The flow carries this file into layout unchanged, so the reset
-# tree must be timed separately once it exists.
-set_false_path -from [get_ports rst_n]

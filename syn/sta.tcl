@@ -15,6 +15,18 @@ link_design $top
 read_sdc $::env(SLEC_SDC)
 
 # -----------------------------------------------------------------------------
+# Reset stages
+# -----------------------------------------------------------------------------
+# Paths from the reset stage copies are cut here, before placement only. Each
+# copy is one unbuffered driver of up to thousands of flops until the placer's
+# repair step builds its buffer tree, so its delay means nothing yet. Layout
+# reads the constraint file alone and times these paths.
+set reset_stages [get_cells -quiet *u_reset_stage*stage_reg*]
+if {[llength $reset_stages] > 0} {
+  set_false_path -from $reset_stages
+}
+
+# -----------------------------------------------------------------------------
 # Path groups
 # -----------------------------------------------------------------------------
 # The netlist is flat, so a cell belongs to the unit named before the first

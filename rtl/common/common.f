@@ -1,3 +1,4 @@
+rtl/common/slec_reset_stage.v
 rtl/common/slec_ram_sp.v
 rtl/common/slec_ram_tile.v
 rtl/common/slec_ram_macro.v
