@@ -11,6 +11,7 @@ from slectb import TopEnv, item
 
 LAWS = (codec.LINEAR, codec.ALAW, codec.ULAW)
 QUIET = 300
+TICK_GUARD = 32
 
 
 async def open_env(dut):
@@ -21,8 +22,13 @@ async def open_env(dut):
 
 
 async def read_history(env, channel, count):
+    """A history read that reaches memory just before a tick may be answered
+    after it, with either frame (interface 7.6), so reads keep clear of it."""
     await env.apb.write(rm.RB_ADDR, rm.rb_addr(rm.RB_HIST, channel, 0))
     for _ in range(count):
+        next_tick = env.monitor.ticks[-1] + env.model.period_cycles
+        if next_tick - env.cycle < TICK_GUARD:
+            await env.until(next_tick + TICK_GUARD)
         await env.apb.read(rm.RB_DATA)
 
 
