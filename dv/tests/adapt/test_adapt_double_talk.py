@@ -118,7 +118,7 @@ def test_double_talk_256_taps():
 
 @pytest.mark.slow
 def test_double_talk_full_tail():
-    loss, intervals, false = double_talk([52, 53], 1024, 8, 4000)
+    loss, intervals, false = double_talk([52, 53, 54], 1024, 8, 4000)
     assert max(loss) <= ERLE_LOSS_DB
     assert intervals >= RESOLVE_INTERVALS, "too few intervals to resolve 0.1%"
     assert len(false) <= FALSE_RATE * intervals, f"false transfers {false}"
