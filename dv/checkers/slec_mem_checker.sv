@@ -74,16 +74,16 @@ module slec_mem_checker #(
     input logic [CH_W-1:0] coef_channel1_reg,
     input logic            fg_hist_valid1_reg,
     input logic [CH_W-1:0] fg_hist_channel1_reg,
-    input logic            hist_wr_valid1_reg,
-    input logic [CH_W-1:0] hist_wr_channel1_reg,
+    input logic            hist_write_valid1_reg,
+    input logic [CH_W-1:0] hist_write_channel1_reg,
     input logic            bg_hist_valid1_reg,
     input logic [CH_W-1:0] bg_hist_channel1_reg,
-    input logic            bg_rd_valid1_reg,
-    input logic [SL_W-1:0] bg_rd_slot1_reg,
-    input logic            bg_rd_bank1,
-    input logic            bg_wr_valid1_reg,
-    input logic [SL_W-1:0] bg_wr_slot1_reg,
-    input logic            bg_wr_bank1,
+    input logic            bg_read_valid1_reg,
+    input logic [SL_W-1:0] bg_read_slot1_reg,
+    input logic            bg_read_bank1,
+    input logic            bg_write_valid1_reg,
+    input logic [SL_W-1:0] bg_write_slot1_reg,
+    input logic            bg_write_bank1,
 
     // Copy engine
     input logic                                copy_fg_ce,
@@ -107,10 +107,10 @@ module slec_mem_checker #(
 
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
   localparam WORD_W = $clog2(FG_WORDS);
-  localparam BG_AW = SL_W + WORD_W - 1;
+  localparam BG_ADDR_W = SL_W + WORD_W - 1;
   localparam HIST_WORDS = NUM_TAPS / `SLEC_FRAME_SAMPLES + 1;
-  localparam LAT = `SLEC_FG_RD_LAT;
-  localparam BG_LAT = `SLEC_BG_RD_LAT;
+  localparam READ_LATENCY = `SLEC_FG_RD_LAT;
+  localparam BG_READ_LATENCY = `SLEC_BG_RD_LAT;
 
   // ---------------------------------------------------------------------------
   // Fixed latencies
@@ -136,23 +136,23 @@ module slec_mem_checker #(
 
   a_fgv_latency :
   assert property (@(posedge clk) disable iff (!settled) fg_fgv_rsp_valid == $past(
-      fg_fgv_req_valid, LAT
+      fg_fgv_req_valid, READ_LATENCY
   ));
   a_coef_latency :
   assert property (@(posedge clk) disable iff (!settled) fg_coef_rsp_valid == $past(
-      fg_coef_req_valid, LAT
+      fg_coef_req_valid, READ_LATENCY
   ));
   a_fg_hist_latency :
   assert property (@(posedge clk) disable iff (!settled) fg_hist_rsp_valid == $past(
-      fg_hist_req_valid, LAT
+      fg_hist_req_valid, READ_LATENCY
   ));
   a_bg_coef_latency :
   assert property (@(posedge clk) disable iff (!settled) bg_coef_rd_rsp_valid == $past(
-      bg_coef_rd_req_valid, BG_LAT
+      bg_coef_rd_req_valid, BG_READ_LATENCY
   ));
   a_bg_hist_latency :
   assert property (@(posedge clk) disable iff (!settled) bg_hist_rsp_valid == $past(
-      bg_hist_req_valid && bg_hist_req_ready, LAT
+      bg_hist_req_valid && bg_hist_req_ready, READ_LATENCY
   ));
 
   // ---------------------------------------------------------------------------
@@ -267,29 +267,29 @@ module slec_mem_checker #(
   ));
   a_hist_wr_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    !fg_hist_valid1_reg && hist_wr_valid1_reg |-> hist_ce && hist_we && in_hist_region(
-      hist_wr_channel1_reg, int'(hist_addr)
+    !fg_hist_valid1_reg && hist_write_valid1_reg |-> hist_ce && hist_we && in_hist_region(
+      hist_write_channel1_reg, int'(hist_addr)
   ));
   a_bg_hist_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    !fg_hist_valid1_reg && !hist_wr_valid1_reg && bg_hist_valid1_reg |-> hist_ce && !hist_we
+    !fg_hist_valid1_reg && !hist_write_valid1_reg && bg_hist_valid1_reg |-> hist_ce && !hist_we
                                                 && in_hist_region(
       bg_hist_channel1_reg, int'(hist_addr)
   ));
   a_fg_hist_no_write :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) !(fg_hist_valid1_reg && hist_wr_valid1_reg));
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) !(fg_hist_valid1_reg && hist_write_valid1_reg));
 
   a_bg_read_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    bg_rd_valid1_reg |-> bg_ce[bg_rd_bank1] && bg_addr[bg_rd_bank1*BG_AW+WORD_W-1+:SL_W] == bg_rd_slot1_reg);
+    bg_read_valid1_reg |-> bg_ce[bg_read_bank1] && bg_addr[bg_read_bank1*BG_ADDR_W+WORD_W-1+:SL_W] == bg_read_slot1_reg);
   a_bg_write_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    bg_wr_valid1_reg |-> bg_ce[bg_wr_bank1] && bg_addr[bg_wr_bank1*BG_AW+WORD_W-1+:SL_W] == bg_wr_slot1_reg);
+    bg_write_valid1_reg |-> bg_ce[bg_write_bank1] && bg_addr[bg_write_bank1*BG_ADDR_W+WORD_W-1+:SL_W] == bg_write_slot1_reg);
 
   // ---------------------------------------------------------------------------
   // Copy engine
   // ---------------------------------------------------------------------------
-  localparam NT = NUM_TAPS / 64;
+  localparam MAX_TAIL = NUM_TAPS / 64;
   localparam QUEUE = 8;
 
   wire copy_any = copy_fg_ce || copy_park_ce || (|copy_bg_ce);
@@ -302,7 +302,7 @@ module slec_mem_checker #(
     copy_cmd_valid |-> seq_phase == `SLEC_PHASE_BOUNDARY);
   a_copy_tail_legal :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_cmd_valid |-> copy_cmd_tail >= 1 && int'(copy_cmd_tail) <= NT);
+    copy_cmd_valid |-> copy_cmd_tail >= 1 && int'(copy_cmd_tail) <= MAX_TAIL);
   a_copy_idle_in_boundary_end :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     $past(seq_phase) == `SLEC_PHASE_BOUNDARY && seq_phase != `SLEC_PHASE_BOUNDARY
@@ -312,7 +312,7 @@ module slec_mem_checker #(
     !(copy_fg_ce && coef_valid1_reg));
   a_copy_no_engine_bg :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    !((|copy_bg_ce) && (bg_rd_valid1_reg || bg_wr_valid1_reg)));
+    !((|copy_bg_ce) && (bg_read_valid1_reg || bg_write_valid1_reg)));
 
   // Accepted commands, oldest first, and the writes of the oldest
   logic [`SLEC_COPY_W-1:0] q_kind   [QUEUE];
@@ -430,82 +430,82 @@ bind slec_mem slec_mem_checker #(
     .CH_W        (CH_W),
     .SL_W        (SL_W)
 ) u_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .seq_phase            (seq_phase),
-    .hist_wr_valid        (hist_wr_valid),
-    .hist_wr_ready        (hist_wr_ready),
-    .hist_wr_channel      (hist_wr_channel),
-    .hist_wr_data         (hist_wr_data),
-    .hist_advance         (hist_advance),
-    .fg_fgv_req_valid     (fg_fgv_req_valid),
-    .fg_fgv_rsp_valid     (fg_fgv_rsp_valid),
-    .fg_coef_req_valid    (fg_coef_req_valid),
-    .fg_coef_rsp_valid    (fg_coef_rsp_valid),
-    .fg_hist_req_valid    (fg_hist_req_valid),
-    .fg_hist_rsp_valid    (fg_hist_rsp_valid),
-    .bg_hist_req_valid    (bg_hist_req_valid),
-    .bg_hist_req_ready    (bg_hist_req_ready),
-    .bg_hist_req_channel  (bg_hist_req_channel),
-    .bg_hist_req_lag      (bg_hist_req_lag),
-    .bg_hist_rsp_valid    (bg_hist_rsp_valid),
-    .bg_coef_rd_req_valid (bg_coef_rd_req_valid),
-    .bg_coef_rd_req_parity(bg_coef_rd_req_word[0]),
-    .bg_coef_rd_rsp_valid (bg_coef_rd_rsp_valid),
-    .bg_coef_wr_valid     (bg_coef_wr_valid),
-    .bg_coef_wr_parity    (bg_coef_wr_word[0]),
-    .copy_cmd_valid       (copy_cmd_valid),
-    .copy_cmd_ready       (copy_cmd_ready),
-    .copy_cmd_kind        (copy_cmd_kind),
-    .copy_cmd_channel     (copy_cmd_channel),
-    .copy_cmd_slot        (copy_cmd_slot),
-    .copy_cmd_tail        (copy_cmd_tail),
-    .rb_req_valid         (rb_req_valid),
-    .rb_req_ready         (rb_req_ready),
-    .rb_req_kind          (rb_req_kind),
-    .rb_req_index         (rb_req_index),
-    .rb_req_element       (rb_req_element),
-    .rb_rsp_valid         (rb_rsp_valid),
-    .mem_stat_valid       (mem_stat_valid),
-    .mem_stat_ready       (mem_stat_ready),
-    .mem_stat_channel     (mem_stat_channel),
-    .mem_stat_value       (mem_stat_value),
-    .fg_ce                (fg_ce),
-    .fg_addr              (fg_addr),
-    .hist_ce              (hist_ce),
-    .hist_we              (hist_we),
-    .hist_addr            (hist_addr),
-    .bg_ce                (bg_ce),
-    .bg_addr              (bg_addr),
-    .coef_valid1_reg          (coef_valid1_reg),
-    .coef_channel1_reg         (coef_channel1_reg),
-    .fg_hist_valid1_reg           (fg_hist_valid1_reg),
-    .fg_hist_channel1_reg          (fg_hist_channel1_reg),
-    .hist_wr_valid1_reg            (hist_wr_valid1_reg),
-    .hist_wr_channel1_reg           (hist_wr_channel1_reg),
-    .bg_hist_valid1_reg           (bg_hist_valid1_reg),
-    .bg_hist_channel1_reg          (bg_hist_channel1_reg),
-    .bg_rd_valid1_reg           (bg_rd_valid1_reg),
-    .bg_rd_slot1_reg        (bg_rd_slot1_reg),
-    .bg_rd_bank1            (bg_rd_word1_reg[0]),
-    .bg_wr_valid1_reg           (bg_wr_valid1_reg),
-    .bg_wr_slot1_reg        (bg_wr_slot1_reg),
-    .bg_wr_bank1            (bg_wr_word1_reg[0]),
-    .copy_fg_ce           (copy_fg_ce),
-    .copy_fg_we           (copy_fg_we),
-    .copy_fg_addr         (copy_fg_addr),
-    .copy_park_ce         (copy_park_ce),
-    .copy_park_we         (copy_park_we),
-    .copy_park_addr       (copy_park_addr),
-    .copy_bg_ce           (copy_bg_ce),
-    .copy_bg_we           (copy_bg_we),
-    .copy_bg_addr         (copy_bg_addr),
-    .copy_fgv_set_valid   (copy_fgv_set_valid),
-    .copy_fgv_set_channel (copy_fgv_set_channel),
-    .copy_parkv_set_valid (copy_parkv_set_valid),
-    .copy_parkv_set_channel(copy_parkv_set_channel),
-    .copy_bgv_set_valid   (copy_bgv_set_valid),
-    .copy_bgv_set_slot    (copy_bgv_set_slot),
-    .copy_done            (copy_done),
-    .copy_idle            (copy_idle)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .seq_phase              (seq_phase),
+    .hist_wr_valid          (hist_wr_valid),
+    .hist_wr_ready          (hist_wr_ready),
+    .hist_wr_channel        (hist_wr_channel),
+    .hist_wr_data           (hist_wr_data),
+    .hist_advance           (hist_advance),
+    .fg_fgv_req_valid       (fg_fgv_req_valid),
+    .fg_fgv_rsp_valid       (fg_fgv_rsp_valid),
+    .fg_coef_req_valid      (fg_coef_req_valid),
+    .fg_coef_rsp_valid      (fg_coef_rsp_valid),
+    .fg_hist_req_valid      (fg_hist_req_valid),
+    .fg_hist_rsp_valid      (fg_hist_rsp_valid),
+    .bg_hist_req_valid      (bg_hist_req_valid),
+    .bg_hist_req_ready      (bg_hist_req_ready),
+    .bg_hist_req_channel    (bg_hist_req_channel),
+    .bg_hist_req_lag        (bg_hist_req_lag),
+    .bg_hist_rsp_valid      (bg_hist_rsp_valid),
+    .bg_coef_rd_req_valid   (bg_coef_rd_req_valid),
+    .bg_coef_rd_req_parity  (bg_coef_rd_req_word[0]),
+    .bg_coef_rd_rsp_valid   (bg_coef_rd_rsp_valid),
+    .bg_coef_wr_valid       (bg_coef_wr_valid),
+    .bg_coef_wr_parity      (bg_coef_wr_word[0]),
+    .copy_cmd_valid         (copy_cmd_valid),
+    .copy_cmd_ready         (copy_cmd_ready),
+    .copy_cmd_kind          (copy_cmd_kind),
+    .copy_cmd_channel       (copy_cmd_channel),
+    .copy_cmd_slot          (copy_cmd_slot),
+    .copy_cmd_tail          (copy_cmd_tail),
+    .rb_req_valid           (rb_req_valid),
+    .rb_req_ready           (rb_req_ready),
+    .rb_req_kind            (rb_req_kind),
+    .rb_req_index           (rb_req_index),
+    .rb_req_element         (rb_req_element),
+    .rb_rsp_valid           (rb_rsp_valid),
+    .mem_stat_valid         (mem_stat_valid),
+    .mem_stat_ready         (mem_stat_ready),
+    .mem_stat_channel       (mem_stat_channel),
+    .mem_stat_value         (mem_stat_value),
+    .fg_ce                  (fg_ce),
+    .fg_addr                (fg_addr),
+    .hist_ce                (hist_ce),
+    .hist_we                (hist_we),
+    .hist_addr              (hist_addr),
+    .bg_ce                  (bg_ce),
+    .bg_addr                (bg_addr),
+    .coef_valid1_reg        (coef_valid1_reg),
+    .coef_channel1_reg      (coef_channel1_reg),
+    .fg_hist_valid1_reg     (fg_hist_valid1_reg),
+    .fg_hist_channel1_reg   (fg_hist_channel1_reg),
+    .hist_write_valid1_reg  (hist_write_valid1_reg),
+    .hist_write_channel1_reg(hist_write_channel1_reg),
+    .bg_hist_valid1_reg     (bg_hist_valid1_reg),
+    .bg_hist_channel1_reg   (bg_hist_channel1_reg),
+    .bg_read_valid1_reg     (bg_read_valid1_reg),
+    .bg_read_slot1_reg      (bg_read_slot1_reg),
+    .bg_read_bank1          (bg_read_word1_reg[0]),
+    .bg_write_valid1_reg    (bg_write_valid1_reg),
+    .bg_write_slot1_reg     (bg_write_slot1_reg),
+    .bg_write_bank1         (bg_write_word1_reg[0]),
+    .copy_fg_ce             (copy_fg_ce),
+    .copy_fg_we             (copy_fg_we),
+    .copy_fg_addr           (copy_fg_addr),
+    .copy_park_ce           (copy_park_ce),
+    .copy_park_we           (copy_park_we),
+    .copy_park_addr         (copy_park_addr),
+    .copy_bg_ce             (copy_bg_ce),
+    .copy_bg_we             (copy_bg_we),
+    .copy_bg_addr           (copy_bg_addr),
+    .copy_fgv_set_valid     (copy_fgv_set_valid),
+    .copy_fgv_set_channel   (copy_fgv_set_channel),
+    .copy_parkv_set_valid   (copy_parkv_set_valid),
+    .copy_parkv_set_channel (copy_parkv_set_channel),
+    .copy_bgv_set_valid     (copy_bgv_set_valid),
+    .copy_bgv_set_slot      (copy_bgv_set_slot),
+    .copy_done              (copy_done),
+    .copy_idle              (copy_idle)
 );

@@ -111,12 +111,12 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
   localparam WORD_W = $clog2(FG_WORDS);
-  localparam FG_AW = CH_W + WORD_W;
-  localparam BG_AW = SL_W + WORD_W - 1;
+  localparam FG_ADDR_W = CH_W + WORD_W;
+  localparam BG_ADDR_W = SL_W + WORD_W - 1;
   localparam HIST_WORDS = NUM_TAPS / `SLEC_FRAME_SAMPLES + 1;
   localparam HIST_SHIFT = $clog2(NUM_TAPS / `SLEC_FRAME_SAMPLES);
   localparam HIST_DEPTH = NUM_CHANNELS * HIST_WORDS;
-  localparam HIST_AW = $clog2(HIST_DEPTH);
+  localparam HIST_ADDR_W = $clog2(HIST_DEPTH);
   localparam FILL_W = $clog2(HIST_WORDS + 1);
   localparam HEAD_W = $clog2(HIST_WORDS);
   localparam FG_W = `SLEC_FG_WORD_W;
@@ -124,12 +124,12 @@ module slec_mem #(
   localparam HIST_W = `SLEC_HIST_WORD_W;
 
   // The response stages below are laid out for this latency.
-  localparam RAM_LAT = 3;
+  localparam RAM_LATENCY = 3;
 
   // verilator lint_off WIDTHTRUNC
   // HIST_WORDS always fits in HEAD_W bits.
-  localparam [HEAD_W-1:0] HIST_WORDS_H = HIST_WORDS;
-  localparam [`SLEC_LAG_W:0] HIST_WORDS_L = HIST_WORDS;
+  localparam [HEAD_W-1:0] HIST_WORDS_HEAD = HIST_WORDS;
+  localparam [`SLEC_LAG_W:0] HIST_WORDS_LAG = HIST_WORDS;
   // verilator lint_on WIDTHTRUNC
 
   // ---------------------------------------------------------------------------
@@ -154,7 +154,7 @@ module slec_mem #(
   wire [                NUM_SLOTS-1:0] bgv_bits;
   wire [                   HEAD_W-1:0] head;
   wire [                   HEAD_W-1:0] head_next;
-  wire                                 hist_wr_fire;
+  wire                                 hist_write_fire;
   wire                                 copy_fgv_set_valid;
   wire [                     CH_W-1:0] copy_fgv_set_channel;
   wire                                 copy_parkv_set_valid;
@@ -183,7 +183,7 @@ module slec_mem #(
       .apply_enable      (apply_cfg[`SLEC_CFG_ENABLE]),
       .apply_tail        (apply_cfg[`SLEC_CFG_TAIL_MSB:`SLEC_CFG_TAIL_LSB]),
       .apply_reset       (apply_new_call || apply_tail_change),
-      .hist_write_valid  (hist_wr_fire),
+      .hist_write_valid  (hist_write_fire),
       .hist_write_channel(hist_wr_channel),
       .hist_advance      (hist_advance),
       .fgv_set_valid     (copy_fgv_set_valid),
@@ -233,16 +233,16 @@ module slec_mem #(
     input [`SLEC_LAG_W-1:0] lag;
     reg [HEAD_W-1:0] lag_in;
     begin
-      lag_in   = ({1'b0, lag} < HIST_WORDS_L) ? lag[HEAD_W-1:0] : {HEAD_W{1'b0}};
-      lag_word = (head_word >= lag_in) ? head_word - lag_in : head_word + HIST_WORDS_H - lag_in;
+      lag_in   = ({1'b0, lag} < HIST_WORDS_LAG) ? lag[HEAD_W-1:0] : {HEAD_W{1'b0}};
+      lag_word = (head_word >= lag_in) ? head_word - lag_in : head_word + HIST_WORDS_HEAD - lag_in;
     end
   endfunction
 
-  function [HIST_AW-1:0] hist_base;
+  function [HIST_ADDR_W-1:0] hist_base;
     input [CH_W-1:0] channel;
     begin
-      hist_base = ({{(HIST_AW - CH_W) {1'b0}}, channel} << HIST_SHIFT)
-                + {{(HIST_AW - CH_W) {1'b0}}, channel};
+      hist_base = ({{(HIST_ADDR_W - CH_W) {1'b0}}, channel} << HIST_SHIFT)
+                + {{(HIST_ADDR_W - CH_W) {1'b0}}, channel};
     end
   endfunction
 
@@ -252,7 +252,7 @@ module slec_mem #(
   // Every request is registered here and drives its memory in the next
   // cycle. The ports with a fixed latency always win their memory.
   wire                   bg_hist_fire;
-  wire                   rb_accept_enable = active;
+  wire                   readback_accept_enable = active;
 
   reg                    fgv_valid1_reg;
   reg  [       CH_W-1:0] fgv_channel1_reg;
@@ -267,20 +267,20 @@ module slec_mem #(
   reg  [       CH_W-1:0] bg_hist_channel1_reg;
   reg  [     HEAD_W-1:0] bg_hist_word1_reg;
   reg  [`SLEC_LAG_W-1:0] bg_hist_lag1_reg;
-  reg                    hist_wr_valid1_reg;
-  reg  [       CH_W-1:0] hist_wr_channel1_reg;
-  reg  [     HEAD_W-1:0] hist_wr_word1_reg;
-  reg  [     HIST_W-1:0] hist_wr_data1_reg;
-  reg                    bg_rd_valid1_reg;
-  reg  [       SL_W-1:0] bg_rd_slot1_reg;
-  reg  [     WORD_W-1:0] bg_rd_word1_reg;
-  reg                    bg_wr_valid1_reg;
-  reg  [       SL_W-1:0] bg_wr_slot1_reg;
-  reg  [     WORD_W-1:0] bg_wr_word1_reg;
-  reg  [       BG_W-1:0] bg_wr_data1_reg;
+  reg                    hist_write_valid1_reg;
+  reg  [       CH_W-1:0] hist_write_channel1_reg;
+  reg  [     HEAD_W-1:0] hist_write_word1_reg;
+  reg  [     HIST_W-1:0] hist_write_data1_reg;
+  reg                    bg_read_valid1_reg;
+  reg  [       SL_W-1:0] bg_read_slot1_reg;
+  reg  [     WORD_W-1:0] bg_read_word1_reg;
+  reg                    bg_write_valid1_reg;
+  reg  [       SL_W-1:0] bg_write_slot1_reg;
+  reg  [     WORD_W-1:0] bg_write_word1_reg;
+  reg  [       BG_W-1:0] bg_write_data1_reg;
 
   assign hist_wr_ready = active && !fg_hist_req_valid;
-  assign hist_wr_fire = hist_wr_valid && hist_wr_ready;
+  assign hist_write_fire = hist_wr_valid && hist_wr_ready;
   assign bg_hist_req_ready = active && !fg_hist_req_valid && !hist_wr_valid
                            && (seq_phase != `SLEC_PHASE_COMMIT);
   assign bg_hist_fire = bg_hist_req_valid && bg_hist_req_ready;
@@ -291,17 +291,17 @@ module slec_mem #(
       coef_valid1_reg <= 1'b0;
       fg_hist_valid1_reg <= 1'b0;
       bg_hist_valid1_reg <= 1'b0;
-      hist_wr_valid1_reg <= 1'b0;
-      bg_rd_valid1_reg <= 1'b0;
-      bg_wr_valid1_reg <= 1'b0;
+      hist_write_valid1_reg <= 1'b0;
+      bg_read_valid1_reg <= 1'b0;
+      bg_write_valid1_reg <= 1'b0;
     end else begin
       fgv_valid1_reg <= fg_fgv_req_valid;
       coef_valid1_reg <= fg_coef_req_valid;
       fg_hist_valid1_reg <= fg_hist_req_valid;
       bg_hist_valid1_reg <= bg_hist_fire;
-      hist_wr_valid1_reg <= hist_wr_fire;
-      bg_rd_valid1_reg <= bg_coef_rd_req_valid;
-      bg_wr_valid1_reg <= bg_coef_wr_valid;
+      hist_write_valid1_reg <= hist_write_fire;
+      bg_read_valid1_reg <= bg_coef_rd_req_valid;
+      bg_write_valid1_reg <= bg_coef_wr_valid;
     end
   end
 
@@ -312,44 +312,44 @@ module slec_mem #(
     fg_hist_channel1_reg    <= fg_hist_req_channel;
     fg_hist_word1_reg  <= lag_word(head, fg_hist_req_lag);
     fg_hist_lag1_reg   <= fg_hist_req_lag;
-    bg_rd_slot1_reg  <= bg_coef_rd_req_slot;
-    bg_rd_word1_reg  <= bg_coef_rd_req_word[WORD_W-1:0];
+    bg_read_slot1_reg  <= bg_coef_rd_req_slot;
+    bg_read_word1_reg  <= bg_coef_rd_req_word[WORD_W-1:0];
     if (bg_hist_fire) begin
       bg_hist_channel1_reg <= bg_hist_req_channel;
       bg_hist_word1_reg <= lag_word(head, bg_hist_req_lag);
       bg_hist_lag1_reg <= bg_hist_req_lag;
     end
-    if (hist_wr_fire) begin
-      hist_wr_channel1_reg <= hist_wr_channel;
-      hist_wr_word1_reg <= head_next;
-      hist_wr_data1_reg <= hist_wr_data;
+    if (hist_write_fire) begin
+      hist_write_channel1_reg <= hist_wr_channel;
+      hist_write_word1_reg <= head_next;
+      hist_write_data1_reg <= hist_wr_data;
     end
     if (bg_coef_wr_valid) begin
-      bg_wr_slot1_reg <= bg_coef_wr_slot;
-      bg_wr_word1_reg <= bg_coef_wr_word[WORD_W-1:0];
-      bg_wr_data1_reg <= bg_coef_wr_data;
+      bg_write_slot1_reg <= bg_coef_wr_slot;
+      bg_write_word1_reg <= bg_coef_wr_word[WORD_W-1:0];
+      bg_write_data1_reg <= bg_coef_wr_data;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Copy engine
   // ---------------------------------------------------------------------------
-  wire              copy_fg_ce;
-  wire              copy_fg_we;
-  wire [ FG_AW-1:0] copy_fg_addr;
-  wire [  FG_W-1:0] copy_fg_wdata;
-  wire              copy_park_ce;
-  wire              copy_park_we;
-  wire [ FG_AW-1:0] copy_park_addr;
-  wire [  FG_W-1:0] copy_park_wdata;
-  wire [       1:0] copy_bg_ce;
-  wire              copy_bg_we;
-  wire [ BG_AW-1:0] copy_bg_addr;
-  wire [  BG_W-1:0] copy_bg_wdata;
-  wire [  FG_W-1:0] fg_rdata;
-  wire [  FG_W-1:0] park_rdata;
-  wire [HIST_W-1:0] hist_rdata;
-  wire [2*BG_W-1:0] bg_rdata;
+  wire                 copy_fg_ce;
+  wire                 copy_fg_we;
+  wire [FG_ADDR_W-1:0] copy_fg_addr;
+  wire [     FG_W-1:0] copy_fg_wdata;
+  wire                 copy_park_ce;
+  wire                 copy_park_we;
+  wire [FG_ADDR_W-1:0] copy_park_addr;
+  wire [     FG_W-1:0] copy_park_wdata;
+  wire [          1:0] copy_bg_ce;
+  wire                 copy_bg_we;
+  wire [BG_ADDR_W-1:0] copy_bg_addr;
+  wire [     BG_W-1:0] copy_bg_wdata;
+  wire [     FG_W-1:0] fg_rdata;
+  wire [     FG_W-1:0] park_rdata;
+  wire [   HIST_W-1:0] hist_rdata;
+  wire [   2*BG_W-1:0] bg_rdata;
 
   slec_mem_copy #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -401,17 +401,17 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Readback
   // ---------------------------------------------------------------------------
-  wire               fg_free;
-  wire               park_free;
-  wire               hist_free;
-  wire [        1:0] bg_free;
-  wire               rb_fg_ce;
-  wire               rb_park_ce;
-  wire               rb_hist_ce;
-  wire [        1:0] rb_bg_ce;
-  wire [  FG_AW-1:0] rb_coef_addr;
-  wire [  BG_AW-1:0] rb_bg_addr;
-  wire [HIST_AW-1:0] rb_hist_addr;
+  wire                   fg_free;
+  wire                   park_free;
+  wire                   hist_free;
+  wire [            1:0] bg_free;
+  wire                   readback_fg_ce;
+  wire                   readback_park_ce;
+  wire                   readback_hist_ce;
+  wire [            1:0] readback_bg_ce;
+  wire [  FG_ADDR_W-1:0] readback_coef_addr;
+  wire [  BG_ADDR_W-1:0] readback_bg_addr;
+  wire [HIST_ADDR_W-1:0] readback_hist_addr;
 
   slec_mem_rb #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -422,13 +422,13 @@ module slec_mem #(
       .WORD_W      (WORD_W),
       .HIST_WORDS  (HIST_WORDS),
       .HIST_SHIFT  (HIST_SHIFT),
-      .HIST_AW     (HIST_AW),
+      .HIST_ADDR_W (HIST_ADDR_W),
       .FILL_W      (FILL_W),
       .HEAD_W      (HEAD_W)
   ) u_rb (
       .clk           (clk),
       .rst_n         (rst_n),
-      .accept_enable (rb_accept_enable),
+      .accept_enable (readback_accept_enable),
       .seq_phase     (seq_phase),
       .rb_req_valid  (rb_req_valid),
       .rb_req_ready  (rb_req_ready),
@@ -447,13 +447,13 @@ module slec_mem #(
       .park_free     (park_free),
       .hist_free     (hist_free),
       .bg_free       (bg_free),
-      .fg_ce         (rb_fg_ce),
-      .park_ce       (rb_park_ce),
-      .hist_ce       (rb_hist_ce),
-      .bg_ce         (rb_bg_ce),
-      .coef_addr     (rb_coef_addr),
-      .bg_addr       (rb_bg_addr),
-      .hist_addr     (rb_hist_addr),
+      .fg_ce         (readback_fg_ce),
+      .park_ce       (readback_park_ce),
+      .hist_ce       (readback_hist_ce),
+      .bg_ce         (readback_bg_ce),
+      .coef_addr     (readback_coef_addr),
+      .bg_addr       (readback_bg_addr),
+      .hist_addr     (readback_hist_addr),
       .fg_rdata      (fg_rdata),
       .park_rdata    (park_rdata),
       .hist_rdata    (hist_rdata),
@@ -464,10 +464,10 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Foreground memory
   // ---------------------------------------------------------------------------
-  reg              fg_ce;
-  reg              fg_we;
-  reg  [FG_AW-1:0] fg_addr;
-  reg  [ FG_W-1:0] fg_wdata;
+  reg                 fg_ce;
+  reg                 fg_we;
+  reg [FG_ADDR_W-1:0] fg_addr;
+  reg [     FG_W-1:0] fg_wdata;
 
   assign fg_free = !coef_valid1_reg && !copy_fg_ce;
 
@@ -481,8 +481,8 @@ module slec_mem #(
     end else if (copy_fg_ce) begin
       fg_we   = copy_fg_we;
       fg_addr = copy_fg_addr;
-    end else if (rb_fg_ce) begin
-      fg_addr = rb_coef_addr;
+    end else if (readback_fg_ce) begin
+      fg_addr = readback_coef_addr;
     end else begin
       fg_ce = 1'b0;
     end
@@ -491,7 +491,7 @@ module slec_mem #(
   slec_ram_sp #(
       .WIDTH       (FG_W),
       .DEPTH       (NUM_CHANNELS * FG_WORDS),
-      .READ_LATENCY(RAM_LAT)
+      .READ_LATENCY(RAM_LATENCY)
   ) u_fg_ram (
       .clk  (clk),
       .ce   (fg_ce),
@@ -504,20 +504,20 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Park memory
   // ---------------------------------------------------------------------------
-  reg              park_ce;
-  reg              park_we;
-  reg  [FG_AW-1:0] park_addr;
+  reg                 park_ce;
+  reg                 park_we;
+  reg [FG_ADDR_W-1:0] park_addr;
 
   assign park_free = !copy_park_ce;
 
   always @(*) begin
     park_ce   = 1'b1;
     park_we   = 1'b0;
-    park_addr = rb_coef_addr;
+    park_addr = readback_coef_addr;
     if (copy_park_ce) begin
       park_we   = copy_park_we;
       park_addr = copy_park_addr;
-    end else if (!rb_park_ce) begin
+    end else if (!readback_park_ce) begin
       park_ce = 1'b0;
     end
   end
@@ -525,7 +525,7 @@ module slec_mem #(
   slec_ram_sp #(
       .WIDTH       (FG_W),
       .DEPTH       (NUM_CHANNELS * FG_WORDS),
-      .READ_LATENCY(RAM_LAT)
+      .READ_LATENCY(RAM_LATENCY)
   ) u_park_ram (
       .clk  (clk),
       .ce   (park_ce),
@@ -538,27 +538,27 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // History memory
   // ---------------------------------------------------------------------------
-  reg                hist_ce;
-  reg                hist_we;
-  reg  [HIST_AW-1:0] hist_addr;
+  reg                   hist_ce;
+  reg                   hist_we;
+  reg [HIST_ADDR_W-1:0] hist_addr;
 
-  assign hist_free = !fg_hist_valid1_reg && !hist_wr_valid1_reg && !bg_hist_valid1_reg;
+  assign hist_free = !fg_hist_valid1_reg && !hist_write_valid1_reg && !bg_hist_valid1_reg;
 
   always @(*) begin
     hist_ce   = 1'b1;
     hist_we   = 1'b0;
-    hist_addr = rb_hist_addr;
+    hist_addr = readback_hist_addr;
     if (fg_hist_valid1_reg) begin
       hist_addr = hist_base(fg_hist_channel1_reg) +
-          {{(HIST_AW - HEAD_W) {1'b0}}, fg_hist_word1_reg};
-    end else if (hist_wr_valid1_reg) begin
+          {{(HIST_ADDR_W - HEAD_W) {1'b0}}, fg_hist_word1_reg};
+    end else if (hist_write_valid1_reg) begin
       hist_we = 1'b1;
-      hist_addr = hist_base(hist_wr_channel1_reg) +
-          {{(HIST_AW - HEAD_W) {1'b0}}, hist_wr_word1_reg};
+      hist_addr = hist_base(hist_write_channel1_reg) +
+          {{(HIST_ADDR_W - HEAD_W) {1'b0}}, hist_write_word1_reg};
     end else if (bg_hist_valid1_reg) begin
       hist_addr = hist_base(bg_hist_channel1_reg) +
-          {{(HIST_AW - HEAD_W) {1'b0}}, bg_hist_word1_reg};
-    end else if (!rb_hist_ce) begin
+          {{(HIST_ADDR_W - HEAD_W) {1'b0}}, bg_hist_word1_reg};
+    end else if (!readback_hist_ce) begin
       hist_ce = 1'b0;
     end
   end
@@ -566,13 +566,13 @@ module slec_mem #(
   slec_ram_sp #(
       .WIDTH       (HIST_W),
       .DEPTH       (HIST_DEPTH),
-      .READ_LATENCY(RAM_LAT)
+      .READ_LATENCY(RAM_LATENCY)
   ) u_hist_ram (
       .clk  (clk),
       .ce   (hist_ce),
       .we   (hist_we),
       .addr (hist_addr),
-      .wdata(hist_wr_data1_reg),
+      .wdata(hist_write_data1_reg),
       .rdata(hist_rdata)
   );
 
@@ -581,50 +581,50 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   // Both banks' controls side by side, for the bound checker.
-  wire [        1:0] bg_ce;
-  wire [        1:0] bg_we;
-  wire [2*BG_AW-1:0] bg_addr;
+  wire [            1:0] bg_ce;
+  wire [            1:0] bg_we;
+  wire [2*BG_ADDR_W-1:0] bg_addr;
   // verilator lint_on UNUSEDSIGNAL
 
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bg_bank
-      wire             read_hit = bg_rd_valid1_reg && (bg_rd_word1_reg[0] == b);
-      wire             write_hit = bg_wr_valid1_reg && (bg_wr_word1_reg[0] == b);
-      reg              bank_ce;
-      reg              bank_we;
-      reg  [BG_AW-1:0] bank_addr;
-      reg  [ BG_W-1:0] bank_wdata;
+      wire                 read_hit = bg_read_valid1_reg && (bg_read_word1_reg[0] == b);
+      wire                 write_hit = bg_write_valid1_reg && (bg_write_word1_reg[0] == b);
+      reg                  bank_ce;
+      reg                  bank_we;
+      reg  [BG_ADDR_W-1:0] bank_addr;
+      reg  [     BG_W-1:0] bank_wdata;
 
       assign bg_free[b] = !read_hit && !write_hit && !copy_bg_ce[b];
 
       always @(*) begin
         bank_ce    = 1'b1;
         bank_we    = 1'b0;
-        bank_addr  = rb_bg_addr;
-        bank_wdata = bg_wr_data1_reg;
+        bank_addr  = readback_bg_addr;
+        bank_wdata = bg_write_data1_reg;
         if (write_hit) begin
           bank_we   = 1'b1;
-          bank_addr = {bg_wr_slot1_reg, bg_wr_word1_reg[WORD_W-1:1]};
+          bank_addr = {bg_write_slot1_reg, bg_write_word1_reg[WORD_W-1:1]};
         end else if (read_hit) begin
-          bank_addr = {bg_rd_slot1_reg, bg_rd_word1_reg[WORD_W-1:1]};
+          bank_addr = {bg_read_slot1_reg, bg_read_word1_reg[WORD_W-1:1]};
         end else if (copy_bg_ce[b]) begin
           bank_we    = copy_bg_we;
           bank_addr  = copy_bg_addr;
           bank_wdata = copy_bg_wdata;
-        end else if (!rb_bg_ce[b]) begin
+        end else if (!readback_bg_ce[b]) begin
           bank_ce = 1'b0;
         end
       end
 
-      assign bg_ce[b]                = bank_ce;
-      assign bg_we[b]                = bank_we;
-      assign bg_addr[b*BG_AW+:BG_AW] = bank_addr;
+      assign bg_ce[b]                        = bank_ce;
+      assign bg_we[b]                        = bank_we;
+      assign bg_addr[b*BG_ADDR_W+:BG_ADDR_W] = bank_addr;
 
       slec_ram_sp #(
           .WIDTH       (BG_W),
           .DEPTH       (NUM_SLOTS * FG_WORDS / 2),
-          .READ_LATENCY(RAM_LAT)
+          .READ_LATENCY(RAM_LATENCY)
       ) u_bg_ram (
           .clk  (clk),
           .ce   (bank_ce),
@@ -666,15 +666,15 @@ module slec_mem #(
   reg bg_hist_ok2_reg;
   reg bg_hist_ok3_reg;
   reg bg_hist_ok4_reg;
-  reg bg_rd_valid2_reg;
-  reg bg_rd_valid3_reg;
-  reg bg_rd_valid4_reg;
-  reg bg_rd_ok2_reg;
-  reg bg_rd_ok3_reg;
-  reg bg_rd_ok4_reg;
-  reg bg_rd_bank2_reg;
-  reg bg_rd_bank3_reg;
-  reg bg_rd_bank4_reg;
+  reg bg_read_valid2_reg;
+  reg bg_read_valid3_reg;
+  reg bg_read_valid4_reg;
+  reg bg_read_ok2_reg;
+  reg bg_read_ok3_reg;
+  reg bg_read_ok4_reg;
+  reg bg_read_bank2_reg;
+  reg bg_read_bank3_reg;
+  reg bg_read_bank4_reg;
 
   wire [FILL_W-1:0] fg_hist_fill = fill_bits[fg_hist_channel1_reg*FILL_W+:FILL_W];
   wire [FILL_W-1:0] bg_hist_fill = fill_bits[bg_hist_channel1_reg*FILL_W+:FILL_W];
@@ -693,9 +693,9 @@ module slec_mem #(
       bg_hist_valid2_reg <= 1'b0;
       bg_hist_valid3_reg <= 1'b0;
       bg_hist_valid4_reg <= 1'b0;
-      bg_rd_valid2_reg <= 1'b0;
-      bg_rd_valid3_reg <= 1'b0;
-      bg_rd_valid4_reg <= 1'b0;
+      bg_read_valid2_reg <= 1'b0;
+      bg_read_valid3_reg <= 1'b0;
+      bg_read_valid4_reg <= 1'b0;
     end else begin
       fgv_valid2_reg <= fgv_valid1_reg;
       fgv_valid3_reg <= fgv_valid2_reg;
@@ -709,9 +709,9 @@ module slec_mem #(
       bg_hist_valid2_reg <= bg_hist_valid1_reg;
       bg_hist_valid3_reg <= bg_hist_valid2_reg;
       bg_hist_valid4_reg <= bg_hist_valid3_reg;
-      bg_rd_valid2_reg <= bg_rd_valid1_reg;
-      bg_rd_valid3_reg <= bg_rd_valid2_reg;
-      bg_rd_valid4_reg <= bg_rd_valid3_reg;
+      bg_read_valid2_reg <= bg_read_valid1_reg;
+      bg_read_valid3_reg <= bg_read_valid2_reg;
+      bg_read_valid4_reg <= bg_read_valid3_reg;
     end
   end
 
@@ -728,15 +728,15 @@ module slec_mem #(
     bg_hist_ok2_reg   <= {1'b0, bg_hist_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, bg_hist_fill};
     bg_hist_ok3_reg <= bg_hist_ok2_reg;
     bg_hist_ok4_reg <= bg_hist_ok3_reg;
-    bg_rd_ok2_reg <= bgv_bits[bg_rd_slot1_reg];
-    bg_rd_ok3_reg <= bg_rd_ok2_reg;
-    bg_rd_ok4_reg <= bg_rd_ok3_reg;
-    bg_rd_bank2_reg <= bg_rd_word1_reg[0];
-    bg_rd_bank3_reg <= bg_rd_bank2_reg;
-    bg_rd_bank4_reg <= bg_rd_bank3_reg;
+    bg_read_ok2_reg <= bgv_bits[bg_read_slot1_reg];
+    bg_read_ok3_reg <= bg_read_ok2_reg;
+    bg_read_ok4_reg <= bg_read_ok3_reg;
+    bg_read_bank2_reg <= bg_read_word1_reg[0];
+    bg_read_bank3_reg <= bg_read_bank2_reg;
+    bg_read_bank4_reg <= bg_read_bank3_reg;
   end
 
-  wire [BG_W-1:0] bg_rd_word = bg_rd_bank4_reg ? bg_rdata[BG_W+:BG_W] : bg_rdata[0+:BG_W];
+  wire [BG_W-1:0] bg_read_data = bg_read_bank4_reg ? bg_rdata[BG_W+:BG_W] : bg_rdata[0+:BG_W];
 
   assign fg_fgv_rsp_valid     = fgv_valid4_reg;
   assign fg_fgv_rsp_set       = fgv_set4_reg;
@@ -746,7 +746,7 @@ module slec_mem #(
   assign fg_hist_rsp_data     = fg_hist_ok4_reg ? hist_rdata : {HIST_W{1'b0}};
   assign bg_hist_rsp_valid    = bg_hist_valid4_reg;
   assign bg_hist_rsp_data     = bg_hist_ok4_reg ? hist_rdata : {HIST_W{1'b0}};
-  assign bg_coef_rd_rsp_valid = bg_rd_valid4_reg;
-  assign bg_coef_rd_rsp_data  = bg_rd_ok4_reg ? bg_rd_word : {BG_W{1'b0}};
+  assign bg_coef_rd_rsp_valid = bg_read_valid4_reg;
+  assign bg_coef_rd_rsp_data  = bg_read_ok4_reg ? bg_read_data : {BG_W{1'b0}};
 
 endmodule

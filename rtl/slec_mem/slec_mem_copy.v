@@ -64,18 +64,18 @@ module slec_mem_copy #(
   // ---------------------------------------------------------------------------
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
   localparam FIFO_DEPTH = 4;
-  localparam FIFO_AW = 2;
-  localparam CMD_W = `SLEC_COPY_W + CH_W + SL_W + `SLEC_TAIL_W;
+  localparam FIFO_ADDR_W = 2;
+  localparam COMMAND_W = `SLEC_COPY_W + CH_W + SL_W + `SLEC_TAIL_W;
   localparam COUNT_W = `SLEC_TAIL_W + 2;
   localparam LANES = `SLEC_WORD_TAPS;
   localparam FG_BITS = `SLEC_FG_COEF_W;
   localparam BG_BITS = `SLEC_BG_COEF_W;
 
-  localparam SRC_W = 2;
-  localparam [SRC_W-1:0] SRC_BG = 2'd0;
-  localparam [SRC_W-1:0] SRC_FG = 2'd1;
-  localparam [SRC_W-1:0] SRC_PARK = 2'd2;
-  localparam [SRC_W-1:0] SRC_ZERO = 2'd3;
+  localparam SOURCE_W = 2;
+  localparam [SOURCE_W-1:0] SOURCE_BG = 2'd0;
+  localparam [SOURCE_W-1:0] SOURCE_FG = 2'd1;
+  localparam [SOURCE_W-1:0] SOURCE_PARK = 2'd2;
+  localparam [SOURCE_W-1:0] SOURCE_ZERO = 2'd3;
 
   // verilator lint_off WIDTHTRUNC
   // FG_WORDS is at most 64, so it fits in COUNT_W bits.
@@ -85,37 +85,37 @@ module slec_mem_copy #(
   // ---------------------------------------------------------------------------
   // Command queue
   // ---------------------------------------------------------------------------
-  reg  [  CMD_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
-  reg  [FIFO_AW-1:0] fifo_rd_reg;
-  reg  [FIFO_AW-1:0] fifo_wr_reg;
-  reg  [  FIFO_AW:0] fifo_count_reg;
-  wire               fifo_push;
-  wire               fifo_pop;
-  wire [  CMD_W-1:0] fifo_head;
+  reg  [  COMMAND_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
+  reg  [FIFO_ADDR_W-1:0] fifo_read_reg;
+  reg  [FIFO_ADDR_W-1:0] fifo_write_reg;
+  reg  [  FIFO_ADDR_W:0] fifo_count_reg;
+  wire                   fifo_push;
+  wire                   fifo_pop;
+  wire [  COMMAND_W-1:0] fifo_head;
 
   assign copy_cmd_ready = accept_enable && (fifo_count_reg != FIFO_DEPTH);
   assign fifo_push      = copy_cmd_valid && copy_cmd_ready;
-  assign fifo_head      = fifo_mem[fifo_rd_reg];
+  assign fifo_head      = fifo_mem[fifo_read_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fifo_rd_reg    <= {FIFO_AW{1'b0}};
-      fifo_wr_reg    <= {FIFO_AW{1'b0}};
-      fifo_count_reg <= {(FIFO_AW + 1) {1'b0}};
+      fifo_read_reg  <= {FIFO_ADDR_W{1'b0}};
+      fifo_write_reg <= {FIFO_ADDR_W{1'b0}};
+      fifo_count_reg <= {(FIFO_ADDR_W + 1) {1'b0}};
     end else begin
       if (fifo_push) begin
-        fifo_wr_reg <= fifo_wr_reg + 1'b1;
+        fifo_write_reg <= fifo_write_reg + 1'b1;
       end
       if (fifo_pop) begin
-        fifo_rd_reg <= fifo_rd_reg + 1'b1;
+        fifo_read_reg <= fifo_read_reg + 1'b1;
       end
-      fifo_count_reg <= fifo_count_reg + {{FIFO_AW{1'b0}}, fifo_push} - {{FIFO_AW{1'b0}}, fifo_pop};
+      fifo_count_reg <= fifo_count_reg + {{FIFO_ADDR_W{1'b0}}, fifo_push} - {{FIFO_ADDR_W{1'b0}}, fifo_pop};
     end
   end
 
   always @(posedge clk) begin
     if (fifo_push) begin
-      fifo_mem[fifo_wr_reg] <= {copy_cmd_kind, copy_cmd_channel, copy_cmd_slot, copy_cmd_tail};
+      fifo_mem[fifo_write_reg] <= {copy_cmd_kind, copy_cmd_channel, copy_cmd_slot, copy_cmd_tail};
     end
   end
 
@@ -125,7 +125,7 @@ module slec_mem_copy #(
   // A command that reverses the direction of the previous one (to or from the
   // background) waits for the previous writes to drain, so that it reads
   // what they wrote and sees the flags they set.
-  wire [`SLEC_COPY_W-1:0] head_kind = fifo_head[CMD_W-1-:`SLEC_COPY_W];
+  wire [`SLEC_COPY_W-1:0] head_kind = fifo_head[COMMAND_W-1-:`SLEC_COPY_W];
   wire [        CH_W-1:0] head_channel = fifo_head[SL_W+`SLEC_TAIL_W+:CH_W];
   wire [        SL_W-1:0] head_slot = fifo_head[`SLEC_TAIL_W+:SL_W];
   wire [`SLEC_TAIL_W-1:0] head_tail = fifo_head[`SLEC_TAIL_W-1:0];
@@ -139,7 +139,7 @@ module slec_mem_copy #(
   reg  [        SL_W-1:0] slot_reg;
   reg  [     COUNT_W-1:0] words_reg;
   reg  [     COUNT_W-1:0] word_reg;
-  reg  [       SRC_W-1:0] src_reg;
+  reg  [    SOURCE_W-1:0] source_reg;
   reg                     to_bg_reg;
   reg                     valid1_reg;
   reg                     valid2_reg;
@@ -179,13 +179,13 @@ module slec_mem_copy #(
       words_reg   <= head_words;
       word_reg    <= {COUNT_W{1'b0}};
       if (!head_to_bg) begin
-        src_reg <= bgv_bits[head_slot] ? SRC_BG : SRC_ZERO;
+        source_reg <= bgv_bits[head_slot] ? SOURCE_BG : SOURCE_ZERO;
       end else if (parkv_bits[head_channel]) begin
-        src_reg <= SRC_PARK;
+        source_reg <= SOURCE_PARK;
       end else if (fgv_bits[head_channel]) begin
-        src_reg <= SRC_FG;
+        source_reg <= SOURCE_FG;
       end else begin
-        src_reg <= SRC_ZERO;
+        source_reg <= SOURCE_ZERO;
       end
     end else if (issue) begin
       word_reg <= word_reg + 1'b1;
@@ -196,9 +196,9 @@ module slec_mem_copy #(
   // Read issue
   // ---------------------------------------------------------------------------
   wire [      WORD_W-1:0] issue_word = word_reg[WORD_W-1:0];
-  wire                    read_bg = issue && (src_reg == SRC_BG);
-  wire                    read_fg = issue && (src_reg == SRC_FG);
-  wire                    read_park = issue && (src_reg == SRC_PARK);
+  wire                    read_bg = issue && (source_reg == SOURCE_BG);
+  wire                    read_fg = issue && (source_reg == SOURCE_FG);
+  wire                    read_park = issue && (source_reg == SOURCE_PARK);
 
   // ---------------------------------------------------------------------------
   // Pipeline tags
@@ -217,9 +217,9 @@ module slec_mem_copy #(
   reg  [      WORD_W-1:0] word1_reg;
   reg  [      WORD_W-1:0] word2_reg;
   reg  [      WORD_W-1:0] word3_reg;
-  reg  [       SRC_W-1:0] src1_reg;
-  reg  [       SRC_W-1:0] src2_reg;
-  reg  [       SRC_W-1:0] src3_reg;
+  reg  [    SOURCE_W-1:0] source1_reg;
+  reg  [    SOURCE_W-1:0] source2_reg;
+  reg  [    SOURCE_W-1:0] source3_reg;
   reg                     last1_reg;
   reg                     last2_reg;
   reg                     last3_reg;
@@ -243,19 +243,19 @@ module slec_mem_copy #(
     channel1_reg <= channel_reg;
     slot1_reg    <= slot_reg;
     word1_reg    <= issue_word;
-    src1_reg     <= src_reg;
+    source1_reg  <= source_reg;
     last1_reg    <= last_issue;
     kind2_reg    <= kind1_reg;
     channel2_reg <= channel1_reg;
     slot2_reg    <= slot1_reg;
     word2_reg    <= word1_reg;
-    src2_reg     <= src1_reg;
+    source2_reg  <= source1_reg;
     last2_reg    <= last1_reg;
     kind3_reg    <= kind2_reg;
     channel3_reg <= channel2_reg;
     slot3_reg    <= slot2_reg;
     word3_reg    <= word2_reg;
-    src3_reg     <= src2_reg;
+    source3_reg  <= source2_reg;
     last3_reg    <= last2_reg;
   end
 
@@ -265,7 +265,7 @@ module slec_mem_copy #(
   // Background to foreground rounds (b + 128) >> 8 and saturates to 16 bits,
   // foreground to background shifts left by 8.
   wire [`SLEC_BG_WORD_W-1:0] bg_source = word3_reg[0] ? bg1_rdata : bg0_rdata;
-  wire [`SLEC_FG_WORD_W-1:0] fg_source = (src3_reg == SRC_PARK) ? park_rdata : fg_rdata;
+  wire [`SLEC_FG_WORD_W-1:0] fg_source = (source3_reg == SOURCE_PARK) ? park_rdata : fg_rdata;
   wire [`SLEC_FG_WORD_W-1:0] narrow_word;
   wire [`SLEC_BG_WORD_W-1:0] wide_word;
 
@@ -284,8 +284,8 @@ module slec_mem_copy #(
       wire too_low = (top == 2'b10);
       wire [FG_BITS-1:0] narrow = too_high ? 16'h7FFF : too_low ? 16'h8000 : shifted[FG_BITS-1:0];
 
-      assign narrow_word[j*FG_BITS+:FG_BITS] = (src3_reg == SRC_BG) ? narrow : {FG_BITS{1'b0}};
-      assign wide_word[j*BG_BITS+:BG_BITS] = (src3_reg == SRC_FG || src3_reg == SRC_PARK)
+      assign narrow_word[j*FG_BITS+:FG_BITS] = (source3_reg == SOURCE_BG) ? narrow : {FG_BITS{1'b0}};
+      assign wide_word[j*BG_BITS+:BG_BITS] = (source3_reg == SOURCE_FG || source3_reg == SOURCE_PARK)
                                            ? {fg_source[j*FG_BITS+:FG_BITS], 8'h00}
                                            : {BG_BITS{1'b0}};
     end

@@ -225,12 +225,12 @@ module slec_mem_flags #(
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
       reg bgv_reg;
       wire init_hit = init_valid && (init_index == s);
-      wire clr_hit = bgv_clr_valid && (bgv_clr_slot == s);
+      wire clear_hit = bgv_clr_valid && (bgv_clr_slot == s);
       wire set_hit = (bgv_set_valid && (bgv_set_slot == s))
                    || (warm_bgv_set_valid && (warm_bgv_set_slot == s));
 
       always @(posedge clk) begin
-        if (!rst_n || init_hit || clr_hit) begin
+        if (!rst_n || init_hit || clear_hit) begin
           bgv_reg <= 1'b0;
         end else if (set_hit) begin
           bgv_reg <= 1'b1;

@@ -14,7 +14,7 @@ module slec_mem_rb #(
     parameter WORD_W       = $clog2(NUM_TAPS / `SLEC_WORD_TAPS),
     parameter HIST_WORDS   = NUM_TAPS / `SLEC_FRAME_SAMPLES + 1,
     parameter HIST_SHIFT   = $clog2(NUM_TAPS / `SLEC_FRAME_SAMPLES),
-    parameter HIST_AW      = $clog2(NUM_CHANNELS * HIST_WORDS),
+    parameter HIST_ADDR_W  = $clog2(NUM_CHANNELS * HIST_WORDS),
     parameter FILL_W       = $clog2(HIST_WORDS + 1),
     parameter HEAD_W       = $clog2(HIST_WORDS)
 ) (
@@ -49,7 +49,7 @@ module slec_mem_rb #(
     output wire [            1:0] bg_ce,
     output wire [CH_W+WORD_W-1:0] coef_addr,
     output wire [SL_W+WORD_W-2:0] bg_addr,
-    output wire [    HIST_AW-1:0] hist_addr,
+    output wire [HIST_ADDR_W-1:0] hist_addr,
 
     input wire [  `SLEC_FG_WORD_W-1:0] fg_rdata,
     input wire [  `SLEC_FG_WORD_W-1:0] park_rdata,
@@ -62,15 +62,15 @@ module slec_mem_rb #(
   // Targets
   // ---------------------------------------------------------------------------
   localparam TARGET_W = 5;
-  localparam T_FG = 0;
-  localparam T_PARK = 1;
-  localparam T_HIST = 2;
-  localparam T_BG0 = 3;
-  localparam T_BG1 = 4;
+  localparam TARGET_FG = 0;
+  localparam TARGET_PARK = 1;
+  localparam TARGET_HIST = 2;
+  localparam TARGET_BG0 = 3;
+  localparam TARGET_BG1 = 4;
 
   // verilator lint_off WIDTHTRUNC
   // Build sizes as sized constants, each of which fits its width.
-  localparam [HEAD_W-1:0] HIST_WORDS_H = HIST_WORDS;
+  localparam [HEAD_W-1:0] HIST_WORDS_HEAD = HIST_WORDS;
   localparam [`SLEC_RB_ELEM_W:0] TAP_LIMIT = NUM_TAPS;
   localparam [`SLEC_RB_ELEM_W:0] LAG_LIMIT = HIST_WORDS * `SLEC_FRAME_SAMPLES;
   localparam [9:0] CHANNEL_LIMIT = NUM_CHANNELS;
@@ -138,49 +138,49 @@ module slec_mem_rb #(
   reg [SL_W-1:0] slot_reg;
   reg [CH_W+WORD_W-1:0] coef_addr_reg;
   reg [SL_W+WORD_W-2:0] bg_addr_reg;
-  reg [HIST_AW-1:0] hist_base_reg;
+  reg [HIST_ADDR_W-1:0] hist_base_reg;
   reg [HEAD_W-1:0] lag_reg;
   reg [3:0] lane_reg;
   reg [`SLEC_TAIL_W-1:0] block_reg;
 
-  wire [CH_W-1:0] req_channel = index_reg[CH_W-1:0];
-  wire [SL_W-1:0] req_slot = index_reg[SL_W-1:0];
-  wire [WORD_W-1:0] req_word = element_reg[WORD_W+3:4];
+  wire [CH_W-1:0] request_channel = index_reg[CH_W-1:0];
+  wire [SL_W-1:0] request_slot = index_reg[SL_W-1:0];
+  wire [WORD_W-1:0] request_word = element_reg[WORD_W+3:4];
   wire channel_ok = {1'b0, index_reg} < CHANNEL_LIMIT;
   wire slot_ok = {1'b0, index_reg} < SLOT_LIMIT;
   wire tap_ok = {1'b0, element_reg} < TAP_LIMIT;
   wire lag_ok = {1'b0, element_reg} < LAG_LIMIT;
-  wire [     HIST_AW-1:0] req_hist_base = ({{(HIST_AW - CH_W) {1'b0}}, req_channel} << HIST_SHIFT)
-                                        + {{(HIST_AW - CH_W) {1'b0}}, req_channel};
+  wire [     HIST_ADDR_W-1:0] request_hist_base = ({{(HIST_ADDR_W - CH_W) {1'b0}}, request_channel} << HIST_SHIFT)
+                                        + {{(HIST_ADDR_W - CH_W) {1'b0}}, request_channel};
 
   always @(posedge clk) begin
     if (busy_reg && !decoded_reg) begin
-      channel_reg   <= req_channel;
-      slot_reg      <= req_slot;
-      coef_addr_reg <= {req_channel, req_word};
-      bg_addr_reg   <= {req_slot, req_word[WORD_W-1:1]};
-      hist_base_reg <= req_hist_base;
+      channel_reg   <= request_channel;
+      slot_reg      <= request_slot;
+      coef_addr_reg <= {request_channel, request_word};
+      bg_addr_reg   <= {request_slot, request_word[WORD_W-1:1]};
+      hist_base_reg <= request_hist_base;
       lane_reg      <= element_reg[3:0];
       block_reg     <= element_reg[10:6];
       lag_reg       <= lag_ok ? element_reg[HEAD_W+2:3] : {HEAD_W{1'b0}};
       target_reg    <= {TARGET_W{1'b0}};
       case (kind_reg)
         `SLEC_RB_FG: begin
-          target_reg[T_FG] <= 1'b1;
+          target_reg[TARGET_FG] <= 1'b1;
           static_ok_reg    <= channel_ok && tap_ok;
         end
         `SLEC_RB_PARK: begin
-          target_reg[T_PARK] <= 1'b1;
-          static_ok_reg      <= channel_ok && tap_ok;
+          target_reg[TARGET_PARK] <= 1'b1;
+          static_ok_reg           <= channel_ok && tap_ok;
         end
         `SLEC_RB_BG: begin
-          target_reg[T_BG0] <= !req_word[0];
-          target_reg[T_BG1] <= req_word[0];
-          static_ok_reg     <= slot_ok && tap_ok;
+          target_reg[TARGET_BG0] <= !request_word[0];
+          target_reg[TARGET_BG1] <= request_word[0];
+          static_ok_reg          <= slot_ok && tap_ok;
         end
         default: begin
-          target_reg[T_HIST] <= 1'b1;
-          static_ok_reg      <= channel_ok && lag_ok;
+          target_reg[TARGET_HIST] <= 1'b1;
+          static_ok_reg           <= channel_ok && lag_ok;
         end
       endcase
     end
@@ -197,31 +197,31 @@ module slec_mem_rb #(
   wire [`SLEC_TAIL_W-1:0] channel_tail = tail_bits[channel_reg*`SLEC_TAIL_W+:`SLEC_TAIL_W];
   reg dynamic_ok;
 
-  assign free_bits[T_FG]   = fg_free;
-  assign free_bits[T_PARK] = park_free;
-  assign free_bits[T_HIST] = hist_free && (seq_phase != `SLEC_PHASE_COMMIT);
-  assign free_bits[T_BG0]  = bg_free[0];
-  assign free_bits[T_BG1]  = bg_free[1];
+  assign free_bits[TARGET_FG] = fg_free;
+  assign free_bits[TARGET_PARK] = park_free;
+  assign free_bits[TARGET_HIST] = hist_free && (seq_phase != `SLEC_PHASE_COMMIT);
+  assign free_bits[TARGET_BG0] = bg_free[0];
+  assign free_bits[TARGET_BG1] = bg_free[1];
 
-  assign issue             = decoded_reg && !issued_reg && |(target_reg & free_bits);
-  assign hist_word         = (head >= lag_reg) ? head - lag_reg : head + HIST_WORDS_H - lag_reg;
+  assign issue = decoded_reg && !issued_reg && |(target_reg & free_bits);
+  assign hist_word = (head >= lag_reg) ? head - lag_reg : head + HIST_WORDS_HEAD - lag_reg;
 
   always @(*) begin
     case (1'b1)
-      target_reg[T_FG]:   dynamic_ok = fgv_bits[channel_reg] && (block_reg < channel_tail);
-      target_reg[T_PARK]: dynamic_ok = parkv_bits[channel_reg] && (block_reg < channel_tail);
-      target_reg[T_HIST]: dynamic_ok = lag_reg < channel_fill;
-      default:            dynamic_ok = bgv_bits[slot_reg];
+      target_reg[TARGET_FG]:   dynamic_ok = fgv_bits[channel_reg] && (block_reg < channel_tail);
+      target_reg[TARGET_PARK]: dynamic_ok = parkv_bits[channel_reg] && (block_reg < channel_tail);
+      target_reg[TARGET_HIST]: dynamic_ok = lag_reg < channel_fill;
+      default:                 dynamic_ok = bgv_bits[slot_reg];
     endcase
   end
 
-  assign fg_ce     = issue && target_reg[T_FG];
-  assign park_ce   = issue && target_reg[T_PARK];
-  assign hist_ce   = issue && target_reg[T_HIST];
-  assign bg_ce     = {issue && target_reg[T_BG1], issue && target_reg[T_BG0]};
+  assign fg_ce     = issue && target_reg[TARGET_FG];
+  assign park_ce   = issue && target_reg[TARGET_PARK];
+  assign hist_ce   = issue && target_reg[TARGET_HIST];
+  assign bg_ce     = {issue && target_reg[TARGET_BG1], issue && target_reg[TARGET_BG0]};
   assign coef_addr = coef_addr_reg;
   assign bg_addr   = bg_addr_reg;
-  assign hist_addr = hist_base_reg + {{(HIST_AW - HEAD_W) {1'b0}}, hist_word};
+  assign hist_addr = hist_base_reg + {{(HIST_ADDR_W - HEAD_W) {1'b0}}, hist_word};
 
   // ---------------------------------------------------------------------------
   // Response
@@ -243,16 +243,16 @@ module slec_mem_rb #(
   // Coefficients and samples of 16 bits are sign-extended to 24
   always @(*) begin
     case (1'b1)
-      target_reg[T_FG]: begin
+      target_reg[TARGET_FG]: begin
         value = {{8{fg_rdata[lane_reg*16+15]}}, fg_rdata[lane_reg*16+:16]};
       end
-      target_reg[T_PARK]: begin
+      target_reg[TARGET_PARK]: begin
         value = {{8{park_rdata[lane_reg*16+15]}}, park_rdata[lane_reg*16+:16]};
       end
-      target_reg[T_HIST]: begin
+      target_reg[TARGET_HIST]: begin
         value = {{8{hist_rdata[sample*16+15]}}, hist_rdata[sample*16+:16]};
       end
-      target_reg[T_BG1]: begin
+      target_reg[TARGET_BG1]: begin
         value = bg1_rdata[lane_reg*24+:24];
       end
       default: begin

@@ -41,13 +41,13 @@ forceable -module "slec_mem" -var "fg_addr"
 forceable -module "slec_mem" -var "park_ce"
 forceable -module "slec_mem" -var "park_we"
 forceable -module "slec_mem" -var "hist_we"
-forceable -module "slec_mem" -var "hist_wr_channel1_reg"
+forceable -module "slec_mem" -var "hist_write_channel1_reg"
 forceable -module "slec_mem" -var "copy_park_ce"
 forceable -module "slec_mem" -var "copy_park_we"
 forceable -module "slec_mem" -var "copy_fgv_set_valid"
 forceable -module "slec_mem_flags" -var "apply_reset"
 forceable -module "slec_mem_copy" -var "start"
-forceable -module "slec_mem_copy" -var "src_reg"
+forceable -module "slec_mem_copy" -var "source_reg"
 forceable -module "slec_mem_copy" -var "channel3_reg"
 forceable -module "slec_mem_copy" -var "slot3_reg"
 

@@ -522,7 +522,7 @@ async def warm_reads_background(bench, dut):
     copy = dut.u_mem.u_copy
     await bench.start([0])
     await bench.until(lambda: copying(copy, COPY_WARM), PHASE_BOUNDARY, what="warm load")
-    await bench.pulse({copy.src_reg: SOURCE_BG})
+    await bench.pulse({copy.source_reg: SOURCE_BG})
 
 
 async def park_reads_foreground(bench, dut):
@@ -532,10 +532,10 @@ async def park_reads_foreground(bench, dut):
     await bench.disable([1, 2])
     await bench.until(lambda: copying(copy, COPY_PARK), PHASE_BOUNDARY, what="park")
     first = int(copy.channel_reg.value)
-    await bench.pulse({copy.src_reg: SOURCE_FG})
+    await bench.pulse({copy.source_reg: SOURCE_FG})
     await bench.until(lambda: copying(copy, COPY_PARK) and int(copy.channel_reg.value) != first,
                       PHASE_BOUNDARY, what="second park")
-    await bench.pulse({copy.src_reg: SOURCE_PARK})
+    await bench.pulse({copy.source_reg: SOURCE_PARK})
 
 
 # =============================================================================
@@ -636,7 +636,7 @@ async def history_write_other_channel(bench, dut):
     await bench.start()
     await bench.until(lambda: commit_take(dut, 2), PHASE_COMMIT, what="commit write")
     await FallingEdge(dut.clk)
-    await bench.pulse({dut.u_mem.hist_wr_channel1_reg: 5})
+    await bench.pulse({dut.u_mem.hist_write_channel1_reg: 5})
 
 
 async def history_write_dropped(bench, dut):
