@@ -306,14 +306,14 @@ module slec_mem #(
   end
 
   always @(posedge clk) begin
-    fgv_channel1_reg    <= fg_fgv_req_channel;
-    coef_channel1_reg   <= fg_coef_req_channel;
+    fgv_channel1_reg <= fg_fgv_req_channel;
+    coef_channel1_reg <= fg_coef_req_channel;
     coef_word1_reg <= fg_coef_req_word[WORD_W-1:0];
-    fg_hist_channel1_reg    <= fg_hist_req_channel;
-    fg_hist_word1_reg  <= lag_word(head, fg_hist_req_lag);
-    fg_hist_lag1_reg   <= fg_hist_req_lag;
-    bg_read_slot1_reg  <= bg_coef_rd_req_slot;
-    bg_read_word1_reg  <= bg_coef_rd_req_word[WORD_W-1:0];
+    fg_hist_channel1_reg <= fg_hist_req_channel;
+    fg_hist_word1_reg <= lag_word(head, fg_hist_req_lag);
+    fg_hist_lag1_reg <= fg_hist_req_lag;
+    bg_read_slot1_reg <= bg_coef_rd_req_slot;
+    bg_read_word1_reg <= bg_coef_rd_req_word[WORD_W-1:0];
     if (bg_hist_fire) begin
       bg_hist_channel1_reg <= bg_hist_req_channel;
       bg_hist_word1_reg <= lag_word(head, bg_hist_req_lag);

@@ -150,8 +150,8 @@ module slec_mem_rb #(
   wire slot_ok = {1'b0, index_reg} < SLOT_LIMIT;
   wire tap_ok = {1'b0, element_reg} < TAP_LIMIT;
   wire lag_ok = {1'b0, element_reg} < LAG_LIMIT;
-  wire [     HIST_ADDR_W-1:0] request_hist_base = ({{(HIST_ADDR_W - CH_W) {1'b0}}, request_channel} << HIST_SHIFT)
-                                        + {{(HIST_ADDR_W - CH_W) {1'b0}}, request_channel};
+  wire [HIST_ADDR_W-1:0] request_hist_base = ({{(HIST_ADDR_W - CH_W) {1'b0}}, request_channel} << HIST_SHIFT)
+                                           + {{(HIST_ADDR_W - CH_W) {1'b0}}, request_channel};
 
   always @(posedge clk) begin
     if (busy_reg && !decoded_reg) begin
