@@ -91,8 +91,8 @@ slec_tone, slec_dtd and slec_nlp joined the top level and have not been rerun.
 | Model ERLE against the double-precision model | within 1 dB | up to 3.0 dB apart (known issue) | `make test` (slow run of `dv/tests/adapt`) |
 | RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.7 dB (before the added units) | `make test` (slow run of `dv/tests/top_adapt`) |
 | RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | every frame matched, with the added units | `make test` (slow run of `dv/tests/top_adapt`, long delay) |
-| ERLE loss in double talk, 256 taps, transfer rule alone | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
-| ERLE loss in double talk, 1,024 taps, transfer rule alone | 3 dB, 0.1 % false transfers | 3.74 dB, no false transfer in 939 intervals (known issue) | `make test` (slow run of `dv/tests/adapt`) |
+| ERLE loss in double talk, 256 taps, transfer rule alone | 3 dB | 0.26 dB, no false transfer in 132 double-talk intervals | `make test` (`dv/tests/adapt`) |
+| ERLE loss in double talk, 1,024 taps, transfer rule alone | 3 dB, 0.1 % false transfers | 0.11 dB, 1 false transfer in 1,790 double-talk intervals (0.056 %) | `make test` (slow run of `dv/tests/adapt`) |
 | ERLE loss in double talk with the detector, model, with a path change ending the hangover | 3 dB, 0.1 % | 19.0 dB worst at 256 taps with 0.17 % false transfers, 3.59 dB at 1,024 taps with 0.14 %, equal with and without NEAR_GATE (known issue; PATH_HANG is now clear after reset and the figure has not been rerun) | `python3 -m pytest -m slow dv/tests/top_near/test_near_model.py` |
 | Path change detection on a converged channel, model | 100 ms | 15 to 17 ms on four cases, 153 ms for a change to louder echo (known issue) | `dv/tests/top_near/test_near_model.py` |
 | Comfort noise against send-in noise after 1 s | within 2 dB | -1.17 to +0.01 dB (model), -0.86 to +0.77 dB over 12 channels (RTL unit) | `dv/tests/top_nlp/test_nlp_model.py`, `dv/tests/nlp` |
@@ -125,7 +125,6 @@ they are upper bounds. They predate the top-level tests of the added units.
 | --- | --- |
 | Bit-exact model and double-precision model differ by up to 3.0 dB of foreground ERLE at 1,024 taps | The two models transfer at different frames near the theta threshold, so their frozen foregrounds differ. Kept as an expected failure. |
 | Background ERLE 1.1 dB below double precision on one 200-sample-delay path | Likely the filter product with the coefficient rounded to Q1.15. Kept as an expected failure on the slow run. |
-| Double talk at 1,024 taps loses 3.74 dB with the transfer rule alone, and 939 intervals do not resolve 0.1 % | One channel's foreground had already degraded without near end. Transfers during far-end speech can lower the foreground ERLE in both models, and the cause is not found. |
 | With the detector, double talk still gives false transfers (0.17 % at 256 taps, 0.14 % at 1,024 taps) and NEAR_GATE changes nothing | The false transfers come from near-end frames that the detector does not declare, and the declared ones mostly fall in a hangover already. Measured while a path change always ended the hangover; PATH_HANG now keeps the hangover after reset and the figure has not been rerun. The model figure tests stay in the suite as expected failures. |
 | The detector declares path changes in double talk, during the convergence of a new call, and more than once for one change, and one change to louder echo took 153 ms | The path-change rule compares the foreground and background ERLE, and undeclared near-end speech disturbs both. Expected failures in `dv/tests/top_near`. |
 | After a path change inside a hangover the foreground ERLE is 25.4 dB at 0.5 s (target 30 dB at 64 taps) | The background restarts from the old path's model, and no slot reset follows a path change |
@@ -139,7 +138,6 @@ they are upper bounds. They predate the top-level tests of the added units.
 | The NLP reset test reads IRQ_STATUS at 0.8 of a 2,048-cycle period, before BOUNDARY has evaluated the transfer (`test_nlp_controls_mismatch`) | COMMIT and PROCESS grew with the added units, so the check point of the shared testbench races BOUNDARY. The switching case had the same kind of race and was moved to a quieter period. |
 | After a reset in near-end speech on a 6 dB path, the detector never declares near end again (`test_near_reset[test_reset_while_declared]`) | Frames not declared as near end train the ERL estimate as echo, which pulls it to 0 dB. Section 11 promises declaration only from 12 dB ERL, and the test's path can be lower. Listed expected failure. |
 | The model logs no tone-disabled frame for a tone that starts while the channel holds a slot (`test_tone_default_holding_slot`) | Not yet analysed. Listed expected failure. |
-| Whole-word names are applied in slec_xfer, slec_ingress and slec_sched but not yet in slec_mem | The renames of the memory unit met the staged RAM change and were held back |
 | No cover properties are declared in the checkers, so make coverage reports no cover points | The design review names tests, not cover points. Line and branch coverage stand alone. |
 | Background cycles reach 1,107.8 in a quantum-end frame when all its copies are charged to it | The 1,100 budget holds with copy traffic amortized, as the architecture budgets it |
 | QUANTUM must be at least M/8 frames | Activity reaches the scheduler only at interval ends, so a shorter quantum can let a channel fall idle |
