@@ -53,7 +53,7 @@ run_size = $(word 2,$(subst /, ,$(1)))
 # One synthesis at a time, to leave memory and cores to other builds.
 .NOTPARALLEL:
 
-.PHONY: synth pnr netlists timing report clean
+.PHONY: synth pnr netlists timing report layouts pnr_report clean
 
 synth: netlists timing report
 
@@ -106,9 +106,36 @@ timing:
 PNR_TOPS := slec_mem slec_xfer slec_sched slec_csr slec_egress \
             slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step slec_bg_sum
 
-pnr:
+PNR_CORES ?= 1
+
+pnr: layouts pnr_report
+
+# A failed layout does not stop the others, and the report finds its results
+# missing.
+layouts:
+	@mkdir -p $(BUILD)
 	@$(foreach top,$(PNR_TOPS), \
-	  $(FLOW) SLEC_TOP=$(top) SLEC_SIZE=reduced finish || exit 1;)
+	  echo "layout $(top)"; \
+	  $(FLOW) SLEC_TOP=$(top) SLEC_SIZE=reduced NUM_CORES=$(PNR_CORES) \
+	    finish > $(BUILD)/layout_$(top).log 2>&1 \
+	    || echo "layout $(top) failed, see $(BUILD)/layout_$(top).log";)
+
+# Timing of every routed layout at both corners from its extracted parasitics
+pnr_report:
+	@mkdir -p $(BUILD)/pnr
+	@$(foreach top,$(PNR_TOPS),$(foreach corner,$(CORNERS), \
+	  results=$(BUILD)/results/asap7/$(top)/reduced; \
+	  report=$(BUILD)/pnr/$(top)_$(corner).rpt; \
+	  rm -f $$report; \
+	  if [ -f $$results/6_final.odb ]; then \
+	    SLEC_RESULTS=$$results SLEC_CORNER=$(corner) SLEC_LIBS="$(LIBS_$(corner))" \
+	    SLEC_REPORT=$$report \
+	      openroad -no_init -no_splash -exit pnr_sta.tcl > $$report.log 2>&1 \
+	      || echo "sta $(top) $(corner) failed"; \
+	  fi;))
+	@$(PYTHON) pnr_report.py --build $(BUILD) --tops $(PNR_TOPS) \
+	  --corners $(CORNERS) > $(BUILD)/pnr_summary.txt; status=$$?; \
+	  cat $(BUILD)/pnr_summary.txt; exit $$status
 
 clean:
 	rm -rf $(BUILD)
