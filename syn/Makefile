@@ -53,7 +53,7 @@ run_size = $(word 2,$(subst /, ,$(1)))
 # One synthesis at a time, to leave memory and cores to other builds.
 .NOTPARALLEL:
 
-.PHONY: synth pnr netlists timing report layouts pnr_report clean
+.PHONY: synth pnr netlists timing report layouts pnr_report gate clean
 
 synth: netlists timing report
 
@@ -108,7 +108,12 @@ PNR_TOPS := slec_mem slec_xfer slec_sched slec_csr slec_egress \
 
 PNR_CORES ?= 1
 
-pnr: layouts pnr_report
+# The gate-level tests run even when a layout fails its checks.
+pnr: layouts
+	@status=0; \
+	  $(MAKE) --no-print-directory pnr_report || status=1; \
+	  $(MAKE) --no-print-directory gate || status=1; \
+	  exit $$status
 
 # A failed layout does not stop the others, and the report finds its results
 # missing.
@@ -136,6 +141,10 @@ pnr_report:
 	@$(PYTHON) pnr_report.py --build $(BUILD) --tops $(PNR_TOPS) \
 	  --corners $(CORNERS) > $(BUILD)/pnr_summary.txt; status=$$?; \
 	  cat $(BUILD)/pnr_summary.txt; exit $$status
+
+# The block netlist from X through reset, and one top-level test on it
+gate:
+	cd $(ROOT) && SLEC_SLOW=1 $(PYTHON) -m pytest -q dv/tests/gate
 
 clean:
 	rm -rf $(BUILD)

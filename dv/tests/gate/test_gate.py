@@ -1,0 +1,125 @@
+# =============================================================================
+# test_gate.py
+# Block netlist: reset from X and one top-level test
+# =============================================================================
+
+import fcntl
+import hashlib
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parents[1]
+sys.path[:0] = [str(HERE), str(DV / "common"), str(DV / "tb"), str(DV / "model")]
+
+import runner  # noqa: E402
+from cocotb_tools.runner import get_runner  # noqa: E402
+
+ROOT = runner.ROOT
+WORK = runner.BUILD / "gate"
+
+# The default top-level build, so that Icarus runs a few periods in minutes.
+GATE = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_SLOTS=4, NUM_GROUPS=8, TONE_EN=1, CNG_EN=1,
+            IPNLMS_EN=1, FRAME_INIT=4096, QUANTUM_INIT=4)
+
+MACROS = ("fakeram7_2048x39", "fakeram7_256x256", "fakeram_256x128", "fakeram7_64x256",
+          "fakeram7_256x32")
+MACRO_MODELS = runner.read_filelist(ROOT / "rtl" / "common" / "sim" / "fakeram_sim.f")
+SHELL = HERE / "slec_gate_top.v"
+INCLUDE = ROOT / "rtl" / "include"
+
+
+# -----------------------------------------------------------------------------
+# Netlist
+# -----------------------------------------------------------------------------
+# Yosys maps the block to generic gates with SYNTHESIS defined, as the layout
+# flow reads it, so RAM wrappers take the fakeram macros or flops. The macros
+# stay black boxes and are simulated by their models. Initial values are
+# dropped, so every flop starts unknown.
+def synthesize():
+    sources = runner.read_filelist(ROOT / "rtl" / "slec.f")
+    digest = hashlib.sha256(repr(sorted(GATE.items())).encode())
+    for path in sources + sorted(INCLUDE.glob("*.vh")):
+        digest.update(Path(path).read_bytes())
+    key = digest.hexdigest()[:16]
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    netlist = WORK / f"slec_top_netlist_{key}.v"
+    with open(WORK / "netlist.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if netlist.exists():
+            return netlist
+        params = " ".join(f"-G {name}={value}" for name, value in GATE.items())
+        blackboxes = " ".join(f"--blackboxed-module {macro}" for macro in MACROS)
+        script = WORK / "netlist.ys"
+        script.write_text(
+            "read_slang -D SYNTHESIS -I rtl/include -f rtl/slec.f "
+            f"-f rtl/common/sim/fakeram_sim.f --top slec_top {params} {blackboxes}\n"
+            "hierarchy -top slec_top\n"
+            "attrmap -remove init\n"
+            "synth -flatten -noabc -top slec_top\n"
+            "delete t:$scopeinfo\n"
+            "attrmap -remove init\n"
+            "rename slec_top slec_top_netlist\n"
+            "opt_clean\n"
+            f"write_verilog -noattr {netlist}.tmp\n")
+        with open(WORK / "netlist.log", "w") as log:
+            subprocess.run(["yosys", "-q", "-l", str(WORK / "yosys.log"), "-s", str(script)],
+                           cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=True)
+        Path(f"{netlist}.tmp").rename(netlist)
+    return netlist
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@pytest.mark.slow
+def test_gate_reset_from_x():
+    """Every control output is known after reset and the initialization
+    stream, with every flop and macro word starting unknown."""
+    netlist = synthesize()
+    image = WORK / "xcheck.vvp"
+    params = [f"-Pslec_gate_xcheck.{name}={value}" for name, value in GATE.items()]
+    subprocess.run(["iverilog", "-g2005", "-o", str(image), "-I", str(INCLUDE),
+                    "-s", "slec_gate_xcheck", *params, str(netlist), str(SHELL),
+                    str(HERE / "slec_gate_xcheck.v"), *map(str, MACRO_MODELS)],
+                   check=True)
+    result = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True,
+                            check=True)
+    (WORK / "xcheck.log").write_text(result.stdout)
+    assert "PASS" in result.stdout and "FAIL" not in result.stdout, result.stdout[-4000:]
+
+
+@pytest.mark.slow
+def test_gate_top():
+    """Send-out and register reads of a few periods match the model."""
+    netlist = synthesize()
+    simulator = get_runner("icarus")
+    build_dir = WORK / "icarus"
+    simulator.build(
+        sources=[str(netlist), str(SHELL), *map(str, MACRO_MODELS)],
+        includes=[str(INCLUDE)],
+        parameters=GATE,
+        hdl_toplevel="slec_gate_top",
+        build_dir=build_dir,
+        always=True,
+        timescale=("1ns", "1ps"),
+    )
+    results = simulator.test(
+        test_module="tb_gate",
+        hdl_toplevel="slec_gate_top",
+        hdl_toplevel_lang="verilog",
+        build_dir=build_dir,
+        test_dir=WORK,
+        seed=4401,
+        results_xml=str(WORK / "results.xml"),
+    )
+    cases = ElementTree.parse(results).findall(".//testcase")
+    failed = [case.get("name") for case in cases
+              if case.find("failure") is not None or case.find("error") is not None]
+    assert cases, "no cocotb test ran"
+    assert not failed, f"failed {failed}"
