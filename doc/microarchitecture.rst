@@ -1813,13 +1813,15 @@ row write enable flop background macro ``we_in``         1,987.8 0     184.2
 The only negative slack left is the hold of the flop-to-macro pins at BC
 (section 10.2).
 
-10.5 Layout plan
-----------------
+10.5 Layout
+-----------
 
-make pnr runs the flow at 16 channels and 256 taps, since about 60,000 cells
-take 18 GB and the layout of 30,000 cells routes in about an hour. A unit
-over about 40,000 cells is split along its submodules. The runs are listed
-below with the cell counts of the previous RTL, except for slec_mem.
+make pnr runs the flow at 16 channels and 256 taps up to its ``finish`` step,
+one top after another on one core each (``PNR_CORES``), since about 60,000
+cells take 18 GB and the layout of 30,000 cells routes in about an hour. A
+unit over about 40,000 cells is split along its submodules. A layout that
+fails does not stop the others. The runs are listed below with their
+synthesized cell counts, from the previous RTL where no layout has been made.
 
 =============== ========== ===================================================
 Run             Cells      Plan
@@ -1838,8 +1840,72 @@ slec_bg_sum     not run    Once, placed for each of the three lane sums
 
 The rest of slec_ingress (about 37,600 cells), of slec_fg and of slec_bg
 (about 56,800 cells less the lane sums) must be laid out around the split
-parts as block abstracts of the flow, which are not set up yet. make pnr has
-not been run.
+parts as block abstracts of the flow, which are not set up yet.
+
+Every routed layout is then timed by OpenROAD (``syn/pnr_sta.tcl``) at WC
+and at BC, from the final database, the constraints written by the flow and
+the parasitics that the flow extracted after routing, with propagated clocks.
+The report counts cells and cell area without fillers and tap cells, takes
+the detailed router's violation count after its last iteration, counts
+signal nets without wires, and gives the worst setup and hold slack and the
+worst slack of the paths that start at ``rst_n`` or at a reset stage flop.
+The target fails when a figure is missing or cannot be parsed, or when a top
+has a router violation, an unrouted net or a negative slack.
+``PNR_TOPS`` selects the tops, for example
+``make -C syn pnr PNR_TOPS=slec_egress``, and ``make -C syn pnr_report``
+repeats the check on the layouts already made.
+
+10.6 Layout results
+-------------------
+
+make pnr was started for slec_egress and slec_bg_lane, two at a time on one
+core each, on the RTL in which ``rst_n`` still drives every flop directly.
+Neither reached the end of detailed routing in the time available, so no
+layout has passed the sign-off checks yet and the reset nets have not been
+timed after routing. The figures of the flow after global routing, from its
+own metrics with the resizing and buffering of that step and the slack taken
+over both corners, are listed below in picoseconds and square microns.
+
+=============== ================= =============== ========= ======== ========
+Run             Cells, synthesis  Cells, routed   Area      Setup    Hold
+=============== ================= =============== ========= ======== ========
+slec_egress     5,827             6,873           921.5     1,053.4  8.8
+slec_bg_lane    10,730            11,599          1,477.8   166.1    12.2
+=============== ================= =============== ========= ======== ========
+
+The other tops of the plan have not been laid out.
+
+10.7 Gate-level check
+---------------------
+
+``make -C syn gate``, which make pnr also runs, synthesizes the block with
+Yosys to generic gates at 8 channels and 64 taps, the size of the default
+top-level test build, so that Icarus runs a few frame periods in minutes.
+``SYNTHESIS`` is defined as in the flow, so the RAM wrappers take fakeram
+macros, which are simulated by the models of ``rtl/common/sim``, or flops.
+Initial values are removed, so every flop and macro word starts unknown. The
+two tests of ``dv/tests/gate`` are listed below.
+
+============== ==============================================================
+Test           Check
+============== ==============================================================
+Reset from X   Inputs idle and ``rst_n`` low for 8 cycles, then NUM_CHANNELS
+               + 64 cycles. In each of the next 512 cycles every ready,
+               valid, ``s_apb_pslverr``, ``irq`` and ``frame_tick`` output
+               must be known, the send-out beat whenever ``tvalid`` is high,
+               and ``s_apb_prdata`` whenever ``s_apb_pready`` is high.
+Frames         The top-level testbench resets the block, sets every channel
+               to linear coding with the odd channels bypassed, drives two
+               periods of traffic and compares send-out, status, counters
+               and channel state with the model.
+============== ==============================================================
+
+The ASAP7 netlists of the flow are not simulated, and the check does not
+run at the layout size.
+
+The netlist synthesis ran and gives 497,000 generic cells in 14 minutes.
+Icarus had not finished compiling the netlist after 20 minutes, so neither
+test has a result yet.
 
 11. Near-end and path-change detector
 =====================================
