@@ -1740,9 +1740,10 @@ include the fakeram macros, whose number follows in parentheses. The memory
 unit was measured by ``make synth RUNS=slec_mem/full`` in ``syn/``, and the
 block by ``make netlists timing RUNS=slec_top/full`` followed by
 ``make report RUNS=slec_top/full``, and slec_mem at 16 channels and 256 taps
-(red.) likewise. The block contains every unit of
-``rtl/slec.f``, slec_bg and slec_xfer included, and its synthesis took 67
-minutes and 2.4 GB.
+(red.) likewise. The block run predates slec_tone, slec_dtd and slec_nlp,
+and its synthesis took 67 minutes and 2.4 GB. A run with those units was
+started on a loaded machine and had not finished when these figures were
+written.
 
 ============= ============= ====== ========== ========= ========== ===========
 Run           Cells         Corner Setup      Hold      Setup TNS  Hold TNS
