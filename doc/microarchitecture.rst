@@ -1905,7 +1905,7 @@ The ASAP7 netlists of the flow are not simulated, and the check does not
 run at the layout size.
 
 The netlist synthesis ran and gives 497,000 generic cells in 14 minutes.
-Icarus had not finished compiling the netlist after 20 minutes, so neither
+Icarus had not finished compiling the netlist after 38 minutes, so neither
 test has a result yet.
 
 11. Near-end and path-change detector
