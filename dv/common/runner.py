@@ -35,6 +35,9 @@ VERILATOR_ARGS = [
     "-O2",
 ]
 
+# gcc optimization of the model's per-cycle code
+OPT_FAST = "-O1"
+
 # Coverage counters, set by make test
 COVERAGE = os.environ.get("SLEC_COVERAGE", "0") == "1"
 if COVERAGE:
@@ -83,6 +86,16 @@ def redirect(source):
     return path
 
 
+class Verilator(cocotb_tools.runner.Verilator):
+    """The cocotb Verilator runner, compiling the model at -O1, because gcc
+    at Verilator's default -Os takes more than twice as long on a top-level
+    model."""
+
+    def _build_command(self):
+        verilate, compile_model = super()._build_command()
+        return [verilate, compile_model + [f"OPT_FAST={OPT_FAST}"]]
+
+
 def _build(runner, sources, parameters, defines, toplevel, build_dir):
     runner.build(
         sources=[VerilatorControlFile(str(s)) if Path(s).suffix == ".vlt" else str(s)
@@ -102,7 +115,7 @@ def build_key(toplevel, sources, parameters, defines):
     """Digest of everything that shapes a Verilator model."""
     digest = hashlib.sha256()
     for item in (toplevel, repr(sorted((parameters or {}).items())),
-                 repr(sorted((defines or {}).items())), repr(VERILATOR_ARGS)):
+                 repr(sorted((defines or {}).items())), repr(VERILATOR_ARGS), OPT_FAST):
         digest.update(item.encode())
     headers = sorted(Path(rtl_path("rtl/include")).glob("*.vh"))
     for path in list(sources) + headers:
@@ -127,7 +140,7 @@ def model(name, toplevel, sources, parameters, defines):
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = model_dir / "built"
         if not stamp.exists():
-            runner = get_runner("verilator")
+            runner = Verilator()
             start = time.monotonic()
             try:
                 _build(runner, sources, parameters, defines, toplevel, model_dir)
