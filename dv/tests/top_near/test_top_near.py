@@ -4,30 +4,7 @@
 # =============================================================================
 
 import pytest
-import runner
-
-# -----------------------------------------------------------------------------
-# Builds
-# -----------------------------------------------------------------------------
-PATH = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_SLOTS=4, NUM_GROUPS=8, FRAME_INIT=2048,
-            QUANTUM_INIT=8)
-RESET = dict(PATH, NUM_TAPS=128, FRAME_INIT=3072)
-TALK = dict(NUM_CHANNELS=8, NUM_TAPS=256, NUM_SLOTS=4, NUM_GROUPS=8, FRAME_INIT=4096,
-            QUANTUM_INIT=16)
-TALK_FULL = dict(TALK, NUM_TAPS=1024, FRAME_INIT=8192)
-REDUCED = dict(PATH, TONE_EN=0, CNG_EN=0, IPNLMS_EN=0)
-
-
-def sources():
-    checkers = sorted((runner.ROOT / "dv" / "checkers").glob("*.sv"))
-    return runner.read_filelist(runner.ROOT / "rtl" / "slec.f") + checkers
-
-
-def run(name, module, parameters, seed, testcase=None, **settings):
-    environment = {key: str(value) for key, value in settings.items()}
-    runner.run(name, "slec_top", sources(), [module], parameters=parameters, seed=seed,
-               extra_env=environment, testcase=testcase)
-
+from top_builds import SMALL, SMALL_REDUCED, TAIL_256, TAIL_1024, run
 
 # -----------------------------------------------------------------------------
 # Path changes
@@ -49,19 +26,19 @@ EARLY_PATH = pytest.mark.xfail(
                                   pytest.param("test_talk_in_qualifying_interval",
                                                marks=TALK_TRANSFER)])
 def test_near_path(case):
-    run(f"top_near_path_{case[5:]}", "tb_near_path", PATH, seed=7101, testcase=case,
+    run(f"top_near_path_{case[5:]}", "tb_near_path", SMALL, seed=7101, testcase=case,
         CONVERGE_FRAMES=130, AFTER_FRAMES=50)
 
 
 @EARLY_PATH
 def test_near_path_reduced():
-    run("top_near_path_reduced", "tb_near_path", REDUCED, seed=7102,
+    run("top_near_path_reduced", "tb_near_path", SMALL_REDUCED, seed=7102,
         testcase="test_path_change", CONVERGE_FRAMES=130, AFTER_FRAMES=50)
 
 
 @pytest.mark.slow
 def test_near_path_recovery():
-    run("top_near_path_recovery", "tb_near_path", PATH, seed=7103,
+    run("top_near_path_recovery", "tb_near_path", SMALL, seed=7103,
         testcase="test_path_change", CONVERGE_FRAMES=300, AFTER_FRAMES=500, MEASURE_ERLE=1)
 
 
@@ -77,7 +54,7 @@ RESET_MISMATCH = pytest.mark.xfail(
                                   "test_new_call_while_declared",
                                   "test_tail_change_while_declared"])
 def test_near_reset(case):
-    run(f"top_near_reset_{case[5:]}", "tb_near_reset", RESET, seed=7201, testcase=case)
+    run(f"top_near_reset_{case[5:]}", "tb_near_reset", TAIL_256, seed=7201, testcase=case)
 
 
 # -----------------------------------------------------------------------------
@@ -85,19 +62,23 @@ def test_near_reset(case):
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("near_gate", [0, 1])
 def test_near_talk_short(near_gate):
-    run(f"top_near_talk_{near_gate}", "tb_near_talk", TALK, seed=7301 + near_gate,
+    run(f"top_near_talk_{near_gate}", "tb_near_talk", TAIL_256, seed=7301 + near_gate,
         CONVERGE_FRAMES=150, TALK_FRAMES=100, NEAR_GATE=near_gate, SOUT_READY=0.8)
 
 
 @pytest.mark.slow
 @pytest.mark.parametrize("near_gate", [0, 1])
 def test_near_talk(near_gate):
-    run(f"top_near_talk_long_{near_gate}", "tb_near_talk", TALK, seed=7311 + near_gate,
+    """Double talk over 3,000 frames. test_near_talk_short checks the same
+    limits in CI."""
+    run(f"top_near_talk_long_{near_gate}", "tb_near_talk", TAIL_256, seed=7311 + near_gate,
         CONVERGE_FRAMES=1500, TALK_FRAMES=3000, NEAR_GATE=near_gate)
 
 
 @pytest.mark.slow
 @pytest.mark.parametrize("near_gate", [0, 1])
 def test_near_talk_full_tail(near_gate):
-    run(f"top_near_talk_full_{near_gate}", "tb_near_talk", TALK_FULL, seed=7321 + near_gate,
+    """Double talk at 1,024 taps. test_near_talk_short checks the same limits
+    at 256 taps in CI."""
+    run(f"top_near_talk_full_{near_gate}", "tb_near_talk", TAIL_1024, seed=7321 + near_gate,
         CONVERGE_FRAMES=1500, TALK_FRAMES=1500, NEAR_GATE=near_gate)

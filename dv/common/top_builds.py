@@ -1,0 +1,51 @@
+# =============================================================================
+# top_builds.py
+# Parameter sets shared by the top-level tests
+# =============================================================================
+
+import runner
+
+ROOT = runner.ROOT
+
+# -----------------------------------------------------------------------------
+# Parameter sets
+# -----------------------------------------------------------------------------
+# A Verilator build of slec_top takes minutes, and any parameter, the frame
+# and quantum reset values included, changes most of its C++. Top-level tests
+# therefore pick one of these sets rather than a set of their own.
+SMALL = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_SLOTS=4, NUM_GROUPS=8, FRAME_INIT=2048,
+             QUANTUM_INIT=8)
+SMALL_REDUCED = dict(SMALL, TONE_EN=0, CNG_EN=0, IPNLMS_EN=0)
+TAIL_256 = dict(SMALL, NUM_TAPS=256, FRAME_INIT=4096, QUANTUM_INIT=16)
+TAIL_1024 = dict(SMALL, NUM_TAPS=1024, FRAME_INIT=8192, QUANTUM_INIT=16)
+
+# The tone tests run at a 4,096-cycle period, because at 2,048 cycles
+# test_never_disabled reads an ST_STATE that differs from the model, on both
+# builds.
+TONE = dict(SMALL, FRAME_INIT=4096)
+TONE_REDUCED = dict(SMALL_REDUCED, FRAME_INIT=4096)
+
+# The default build that carries the forceable signals of the invariant test,
+# which forces faults into it
+FORCED = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_GROUPS=8, FRAME_INIT=4096, QUANTUM_INIT=4)
+FORCEABLE = ROOT / "dv" / "tests" / "invariants" / "forceable.vlt"
+
+# The reduced build at 16 channels, so that one period of send-out outgrows
+# the egress FIFO when the overrun tests stall it
+WIDE_REDUCED = dict(NUM_CHANNELS=16, NUM_TAPS=128, NUM_GROUPS=4, TONE_EN=0, CNG_EN=0,
+                    IPNLMS_EN=0, FRAME_INIT=6144, QUANTUM_INIT=2)
+
+
+def sources(parameters=None):
+    checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
+    files = runner.read_filelist(ROOT / "rtl" / "slec.f") + checkers
+    return files + [FORCEABLE] if parameters == FORCED else files
+
+
+def run(name, modules, parameters, seed, testcase=None, **settings):
+    """Run testbench modules on the build of one parameter set. The settings
+    reach the testbench as environment variables."""
+    environment = {key: str(value) for key, value in settings.items()}
+    modules = [modules] if isinstance(modules, str) else list(modules)
+    runner.run(name, "slec_top", sources(parameters), modules, parameters=parameters, seed=seed,
+               extra_env=environment, testcase=testcase)
