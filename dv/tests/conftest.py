@@ -6,21 +6,24 @@
 import os
 from pathlib import Path
 
-# Longest runs start first, and tests that share a model are kept apart, so
-# that two workers end together and neither waits on the other's build. Other
-# top-level tests follow them, ahead of the unit tests.
+# The first test of every top-level build comes early, one build apart, so
+# that each worker compiles its own model while the other runs and neither
+# waits on a build in progress. Longer runs follow, then the other top-level
+# tests, ahead of the unit tests.
 FIRST = (
-    "test_top.py::test_top_default",
-    "test_top.py::test_top_reduced",
-    "test_top_adapt.py::test_adapt_long_delay_short",
-    "test_top_adapt.py::test_adapt_converge_short",
     "test_top_tone.py::test_tone_default_build",
     "test_top_tone.py::test_tone_reduced_build",
-    "test_top_adapt.py::test_adapt_capacity_short",
+    "test_top_near.py::test_near_talk_short[0]",
+    "test_top_adapt.py::test_adapt_long_delay_short",
+    "test_top.py::test_top_default",
+    "test_top_nlp.py::test_nlp_noise[default-parameters0]",
+    "test_top_nlp.py::test_nlp_noise[reduced-parameters1]",
+    "test_top.py::test_top_reduced",
+    "test_top_near.py::test_near_talk_short[1]",
+    "test_top_near.py::test_near_reset[test_new_call_while_declared]",
     "test_top_adapt.py::test_adapt_slots",
+    "test_top_adapt.py::test_adapt_capacity_short",
     "test_invariants.py::test_invariants",
-    "test_top_adapt.py::test_adapt_transfer",
-    "test_top_adapt.py::test_adapt_state_after_transfer",
 )
 
 
