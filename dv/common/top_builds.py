@@ -26,7 +26,7 @@ TONE = dict(SMALL, FRAME_INIT=4096)
 TONE_REDUCED = dict(SMALL_REDUCED, FRAME_INIT=4096)
 
 # Slot handover keeps its 4,096-cycle period and 16-frame quantum, because at
-# 2,048 cycles and 8 frames a statistics read differs from the model.
+# 2,048 cycles and 8 frames a register read differs from the model.
 SLOTS = dict(SMALL, FRAME_INIT=4096, QUANTUM_INIT=16)
 
 # The default build that carries the forceable signals of the invariant test,
