@@ -121,7 +121,7 @@ bind slec_egress slec_egress_checker #(
     .COUNT_W   (COUNT_W)
 ) u_checker (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (rst_n_local),
     .cf_valid          (cf_valid),
     .cf_ready          (cf_ready),
     .cf_channel        (cf_channel),

@@ -34,6 +34,19 @@ module slec_egress #(
 );
 
   // -------------------------------------------------------------------------
+  // Reset stage
+  // -------------------------------------------------------------------------
+  wire rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(1)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
+  // -------------------------------------------------------------------------
   // Parameters
   // -------------------------------------------------------------------------
   localparam SAMPLES = `SLEC_FRAME_SAMPLES;
@@ -67,7 +80,7 @@ module slec_egress #(
   assign accept   = cf_valid && cf_ready;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local) begin
       active_reg  <= 1'b0;
       credits_reg <= CREDITS_FULL;
     end else begin
@@ -151,7 +164,7 @@ module slec_egress #(
   reg [FRAME_W-1:0] s2_payload_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local) begin
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
     end else begin
@@ -193,7 +206,7 @@ module slec_egress #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local) begin
       wr_ptr_reg     <= {PTR_W{1'b0}};
       rd_ptr_reg     <= {PTR_W{1'b0}};
       fifo_count_reg <= {COUNT_W{1'b0}};
@@ -239,7 +252,7 @@ module slec_egress #(
   assign pop            = load && !fifo_empty && head_done;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local) begin
       beat_reg      <= 2'd0;
       out_valid_reg <= 1'b0;
     end else if (load) begin
