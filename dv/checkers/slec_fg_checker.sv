@@ -239,7 +239,7 @@ bind slec_fg slec_fg_checker #(
     .CF_DEPTH  (CF_DEPTH)
 ) u_slec_fg_checker (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (rst_n_local[RESET_UNIT]),
     .init_valid        (init_valid),
     .apply_valid       (apply_valid),
     .apply_enable      (apply_cfg[`SLEC_CFG_ENABLE]),

@@ -79,6 +79,25 @@ module slec_fg #(
 );
 
   // ---------------------------------------------------------------------------
+  // Reset stage
+  // ---------------------------------------------------------------------------
+  // One copy for the control and its FIFOs, one each for the MAC array\nand the output stage.
+  localparam RESET_UNIT = 0;
+  localparam RESET_MAC = 1;
+  localparam RESET_POST = 2;
+  localparam RESET_COPIES = 3;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
+  // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
   localparam TAIL_W = `SLEC_TAIL_W;
@@ -127,7 +146,7 @@ module slec_fg #(
   wire engine_idle;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       active_reg <= 1'b0;
       done_reg   <= 1'b0;
     end else begin
@@ -196,7 +215,7 @@ module slec_fg #(
   );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       walk_active_reg  <= 1'b0;
       walk_channel_reg <= {CH_W{1'b0}};
       read_valid_reg   <= 1'b0;
@@ -235,7 +254,7 @@ module slec_fg #(
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_local[RESET_UNIT]),
       .push     (job_push),
       .push_data(job_push_data),
       .pop      (dispatch),
@@ -266,7 +285,7 @@ module slec_fg #(
   integer stage;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       sin_req_valid_reg <= 1'b0;
       fgv_req_valid_reg <= 1'b0;
       fgv_pending_reg   <= {(AG_COUNT_W + 1) {1'b0}};
@@ -335,7 +354,7 @@ module slec_fg #(
 
   // A tail of T blocks reads 4T coefficient words and 8T+1 history lags
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       ag_active_reg    <= 1'b0;
       coef_left_reg    <= {COEF_LEFT_W{1'b0}};
       hist_left_reg    <= {HIST_LEFT_W{1'b0}};
@@ -398,7 +417,7 @@ module slec_fg #(
       .DEPTH(AG_DEPTH)
   ) u_ag_fifo (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_local[RESET_UNIT]),
       .push     (fgv_arrive),
       .push_data({fg_fgv_rsp_set, fgv_stage_job_reg[LAT]}),
       .pop      (ag_start),
@@ -411,7 +430,7 @@ module slec_fg #(
       .DEPTH(MAC_DEPTH)
   ) u_mac_fifo (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_local[RESET_UNIT]),
       .push     (ag_start),
       .push_data(ag_head),
       .pop      (mac_job_start),
@@ -424,7 +443,7 @@ module slec_fg #(
       .DEPTH(COEF_DEPTH)
   ) u_coef_fifo (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_local[RESET_UNIT]),
       .push     (fg_coef_rsp_valid),
       .push_data(fg_coef_rsp_data),
       .pop      (coef_pop),
@@ -438,7 +457,7 @@ module slec_fg #(
       .WINDOW(2)
   ) u_hist_fifo (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_local[RESET_UNIT]),
       .push     (fg_hist_rsp_valid),
       .push_data(fg_hist_rsp_data),
       .pop      (hist_pop),
@@ -463,7 +482,7 @@ module slec_fg #(
       .RESULT_W    (RESULT_W)
   ) u_mac (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_local[RESET_MAC]),
       .job_valid   (mac_count != {MAC_COUNT_W{1'b0}}),
       .job_fgv     (mac_head[JOB_W]),
       .job_tail    (mac_head[JOB_W-1-:TAIL_W]),
@@ -491,7 +510,7 @@ module slec_fg #(
       .RESULT_W (RESULT_W)
   ) u_post (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_local[RESET_POST]),
       .sin_reserve  (dispatch),
       .sin_credit   (sin_credit),
       .sin_rsp_valid(fg_sin_rsp_valid),
