@@ -117,7 +117,7 @@ bind slec_bg slec_bg_checker #(
     .SL_W(SL_W)
 ) u_slec_bg_checker (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (rst_n_local[RESET_UNIT]),
     .bg_busy             (bg_busy),
     .bg_done             (bg_done),
     .slot_valid          (slot_valid),

@@ -79,6 +79,23 @@ module slec_bg #(
     output wire [`SLEC_LEVEL_W-1:0] fst_level
 );
 
+  // ---------------------------------------------------------------------------
+  // Reset stage
+  // ---------------------------------------------------------------------------
+  localparam RESET_UNIT = 0;
+  localparam RESET_STEP = 1;
+  localparam RESET_COPIES = 2;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
   // The slot stream carries every reset, and a missing send-in frame already
   // arrives as silence, so these inputs are not needed here.
   // verilator lint_off UNUSEDSIGNAL
@@ -243,7 +260,7 @@ module slec_bg #(
   assign slot_ready = busy_reg && !stream_done_reg && (pf_state_reg == PF_IDLE);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       pf_state_reg      <= PF_IDLE;
       sin_pending_reg   <= 1'b0;
       sin_received_reg  <= 1'b0;
@@ -519,7 +536,7 @@ module slec_bg #(
       .IPNLMS_EN(IPNLMS_EN)
   ) u_step (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_local[RESET_STEP]),
       .in_valid      (step_start_reg),
       .filter_sum    (filter_acc_reg),
       .magnitude_sum (magnitude_acc),
@@ -552,7 +569,7 @@ module slec_bg #(
                    (count_reg == words_count + FILTER_SUM_AT);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       run_state_reg   <= RUN_IDLE;
       run_buffer_reg  <= 1'b0;
       count_reg       <= {COUNT_W{1'b0}};
@@ -664,7 +681,7 @@ module slec_bg #(
                   (run_state_reg == RUN_IDLE) && !fst_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       busy_reg        <= 1'b0;
       stream_done_reg <= 1'b0;
       done_reg        <= 1'b0;
