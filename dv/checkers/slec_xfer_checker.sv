@@ -152,7 +152,7 @@ bind slec_xfer slec_xfer_checker #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_slec_xfer_checker (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (rst_n_local[RESET_UNIT]),
     .init_valid        (init_valid),
     .apply_valid       (apply_valid),
     .seq_boundary_start(seq_boundary_start),

@@ -71,6 +71,30 @@ module slec_xfer #(
 );
 
   // ===========================================================================
+  // Reset stage
+  // ===========================================================================
+  // Each bank sits next to its own RAM, so each takes its own copy.
+  localparam RESET_UNIT = 0;
+  localparam RESET_FRAME_XZ = 1;
+  localparam RESET_FRAME_EF = 2;
+  localparam RESET_FRAME_EB = 3;
+  localparam RESET_NEW_CALL = 4;
+  localparam RESET_SLOT = 5;
+  localparam RESET_STATE = 6;
+  localparam RESET_OUT = 7;
+  localparam RESET_COPIES = 8;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
+  // ===========================================================================
   // Widths and word layouts
   // ===========================================================================
   localparam LEVEL_W = `SLEC_LEVEL_W;
@@ -141,7 +165,7 @@ module slec_xfer #(
   wire                     pass_finish = busy_reg && !issue_active_reg && !pipe_busy && out_empty;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       busy_reg          <= 1'b0;
       issue_active_reg  <= 1'b0;
       issue_channel_reg <= {CH_W{1'b0}};
@@ -192,7 +216,7 @@ module slec_xfer #(
       .CH_W        (CH_W)
   ) u_frame_xz (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_local[RESET_FRAME_XZ]),
       .rd_en     (pass_read),
       .rd_channel(issue_channel_reg),
       .wr_en     (clear_write || dtd_fst_valid),
@@ -207,7 +231,7 @@ module slec_xfer #(
       .CH_W        (CH_W)
   ) u_frame_ef (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_local[RESET_FRAME_EF]),
       .rd_en     (pass_read),
       .rd_channel(issue_channel_reg),
       .wr_en     (clear_write || fg_fst_valid),
@@ -222,7 +246,7 @@ module slec_xfer #(
       .CH_W        (CH_W)
   ) u_frame_eb (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_local[RESET_FRAME_EB]),
       .rd_en     (pass_read),
       .rd_channel(issue_channel_reg),
       .wr_en     (clear_write || bg_fst_valid),
@@ -240,7 +264,7 @@ module slec_xfer #(
       .CH_W        (CH_W)
   ) u_new_call (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_local[RESET_NEW_CALL]),
       .rd_en     (pass_read),
       .rd_channel(issue_channel_reg),
       .wr_en     (clear_write || (apply_valid && apply_new_call)),
@@ -262,7 +286,7 @@ module slec_xfer #(
       .CH_W        (CH_W)
   ) u_slot (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_local[RESET_SLOT]),
       .rd_en     (pass_read),
       .rd_channel(issue_channel_reg),
       .wr_en     (clear_write || grant_valid || release_valid),
@@ -281,7 +305,7 @@ module slec_xfer #(
       .CH_W        (CH_W)
   ) u_state (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_local[RESET_STATE]),
       .rd_en     (pass_read),
       .rd_channel(issue_channel_reg),
       .wr_en     (clear_write),
@@ -694,7 +718,7 @@ module slec_xfer #(
                      s5_valid_reg || s6_valid_reg || s7_valid_reg || s8_valid_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       s1_valid_reg   <= 1'b0;
       s1_channel_reg <= {CH_W{1'b0}};
       s2_valid_reg   <= 1'b0;
@@ -727,7 +751,7 @@ module slec_xfer #(
       .SL_W        (SL_W)
   ) u_out (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_local[RESET_OUT]),
       .push            (record_push && advance),
       .push_channel    (s8_channel_reg),
       .push_slot       (s8_slot_reg),
