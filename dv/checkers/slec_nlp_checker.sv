@@ -219,7 +219,7 @@ bind slec_nlp slec_nlp_checker #(
     .CH_W(CH_W)
 ) u_checker (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n_local[RESET_UNIT]),
     .init_valid       (init_valid),
     .apply_valid      (apply_valid),
     .dtd_fst_valid    (dtd_fst_valid),

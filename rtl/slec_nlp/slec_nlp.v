@@ -68,6 +68,25 @@ module slec_nlp #(
 );
 
   // -------------------------------------------------------------------------
+  // Reset stage
+  // -------------------------------------------------------------------------
+  localparam RESET_UNIT = 0;
+  localparam RESET_RULE = 1;
+  localparam RESET_OUT = 2;
+  localparam RESET_STAT = 3;
+  localparam RESET_COPIES = 4;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
+  // -------------------------------------------------------------------------
   // Parameters
   // -------------------------------------------------------------------------
   localparam SAMPLES = `SLEC_FRAME_SAMPLES;
@@ -132,7 +151,7 @@ module slec_nlp #(
   assign fg_cf_ready = active_reg && !in_valid_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       active_reg   <= 1'b0;
       in_valid_reg <= 1'b0;
     end else begin
@@ -184,7 +203,7 @@ module slec_nlp #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       reset_read_reg  <= {RESET_PTR_W{1'b0}};
       reset_write_reg <= {RESET_PTR_W{1'b0}};
       reset_count_reg <= {RESET_COUNT_W{1'b0}};
@@ -314,7 +333,7 @@ module slec_nlp #(
   reg                 s1_mute_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       s1_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= issue;
@@ -357,7 +376,7 @@ module slec_nlp #(
       .CNG_EN(CNG_EN)
   ) u_rule (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_local[RESET_RULE]),
       .in_valid         (s1_valid_reg),
       .in_channel       (s1_channel_reg),
       .in_index         (s1_index_reg),
@@ -448,7 +467,7 @@ module slec_nlp #(
       .COUNT_W(OUT_COUNT_W)
   ) u_out (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_local[RESET_OUT]),
       .alloc        (issue),
       .alloc_index  (out_index),
       .alloc_free   (out_free),
@@ -486,7 +505,7 @@ module slec_nlp #(
   wire frames_empty = !in_valid_reg && (out_count == {OUT_COUNT_W{1'b0}});
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       done_pending_reg <= 1'b0;
     end else begin
       done_pending_reg <= fg_done || (done_pending_reg && !frames_empty);
@@ -504,7 +523,7 @@ module slec_nlp #(
   wire stat_unused = rule_valid && !stat_push;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       stat_reserved_reg <= {STAT_COUNT_W{1'b0}};
     end else begin
       stat_reserved_reg <= stat_reserved_reg + issue - stat_unused - stat_pop;
@@ -518,7 +537,7 @@ module slec_nlp #(
       .COUNT_W(STAT_COUNT_W)
   ) u_stat (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_local[RESET_STAT]),
       .push            (stat_push),
       .push_channel    (rule_channel),
       .push_state      (rule_send_state),
