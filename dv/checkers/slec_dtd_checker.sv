@@ -186,7 +186,7 @@ bind slec_dtd slec_dtd_checker #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_slec_dtd_checker (
     .clk                (clk),
-    .rst_n              (rst_n),
+    .rst_n              (rst_n_local[RESET_UNIT]),
     .init_valid         (init_valid),
     .apply_valid        (apply_valid),
     .tone_fst_valid     (tone_fst_valid),

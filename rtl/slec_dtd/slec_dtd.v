@@ -60,6 +60,25 @@ module slec_dtd #(
 );
 
   // ===========================================================================
+  // Reset stage
+  // ===========================================================================
+  localparam RESET_UNIT = 0;
+  localparam RESET_STATE = 1;
+  localparam RESET_BEAT = 2;
+  localparam RESET_QUEUE = 3;
+  localparam RESET_COPIES = 4;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
+  // ===========================================================================
   // Widths and word layout
   // ===========================================================================
   localparam LEVEL_W = `SLEC_LEVEL_W;
@@ -95,7 +114,7 @@ module slec_dtd #(
   reg  [        CH_W-1:0] report_channel_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       mark_reg    <= {NUM_CHANNELS{1'b0}};
       bg_seen_reg <= {NUM_CHANNELS{1'b0}};
       pending_reg <= {NUM_CHANNELS{1'b0}};
@@ -194,7 +213,7 @@ module slec_dtd #(
       .CH_W        (CH_W)
   ) u_state (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_local[RESET_STATE]),
       .rd_en     (tone_fst_valid || fg_fst_valid),
       .rd_channel(tone_fst_valid ? tone_fst_channel : fg_fst_channel),
       .rd_data   (state_rdata),
@@ -217,7 +236,7 @@ module slec_dtd #(
       .CFG_W       (CFG_W)
   ) u_beat (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (rst_n_local[RESET_BEAT]),
       .beat_valid           (tone_fst_valid),
       .beat_channel         (tone_fst_channel),
       .beat_x_level         (tone_fst_x_level),
@@ -253,7 +272,7 @@ module slec_dtd #(
       .DEPTH(FIFO_DEPTH)
   ) u_cls_fifo (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n_local[RESET_UNIT]),
       .push_first (cls_push),
       .first_data (beat_write_channel),
       .push_second(1'b0),
@@ -274,7 +293,7 @@ module slec_dtd #(
   reg report_pending_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       report_valid_reg <= 1'b0;
     end else begin
       report_valid_reg <= fg_fst_valid;
@@ -298,7 +317,7 @@ module slec_dtd #(
   reg [RN_W-1:0] push_count_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       push_valid_reg <= 1'b0;
     end else begin
       push_valid_reg <= report_clear && (report_state || report_near);
@@ -324,7 +343,7 @@ module slec_dtd #(
       .DEPTH       (QUEUE_DEPTH)
   ) u_queue (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_local[RESET_QUEUE]),
       .push_valid  (push_valid_reg),
       .push_channel(push_channel_reg),
       .push_state  (push_state_reg),
