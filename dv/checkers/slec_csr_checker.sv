@@ -270,7 +270,7 @@ bind slec_csr slec_csr_checker #(
     .CH_W        (CH_W)
 ) u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n_local[RESET_UNIT]),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pready(s_apb_pready),

@@ -108,6 +108,25 @@ module slec_csr #(
 );
 
   // -------------------------------------------------------------------------
+  // Reset stage
+  // -------------------------------------------------------------------------
+  localparam RESET_UNIT = 0;
+  localparam RESET_CFG = 1;
+  localparam RESET_STATS = 2;
+  localparam RESET_EVENTS = 3;
+  localparam RESET_COPIES = 4;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
+  // -------------------------------------------------------------------------
   // Constants
   // -------------------------------------------------------------------------
   localparam NT = NUM_TAPS / `SLEC_TAIL_BLOCK;
@@ -470,7 +489,7 @@ module slec_csr #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       check_stage_reg   <= 4'd0;
       ctrl_checked_reg  <= 1'b0;
       enabled_count_reg <= {(NUM_GROUPS * COUNT_W) {1'b0}};
@@ -583,7 +602,7 @@ module slec_csr #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       state_reg       <= STATE_IDLE;
       cfg_granted_reg <= 1'b0;
       pready_reg      <= 1'b0;
@@ -612,7 +631,7 @@ module slec_csr #(
   wire rb_element_step = (state_reg == STATE_RB_RSP) && rb_rsp_valid;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       frame_cycles_reg   <= FRAME_INIT[`SLEC_FRAME_CYCLES_W-1:0];
       quantum_reg        <= QUANTUM_INIT[`SLEC_QUANTUM_W-1:0];
       tone_frequency_reg <= `SLEC_TONE_FREQ_RESET;
@@ -674,7 +693,7 @@ module slec_csr #(
       .CH_W        (CH_W)
   ) u_cfg (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_local[RESET_CFG]),
       .init_valid        (init_valid),
       .init_index        (init_index),
       .init_busy         (init_busy),
@@ -753,7 +772,7 @@ module slec_csr #(
       .SRC_W  (SRC_W)
   ) u_stat_merge (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n_local[RESET_STATS]),
       .in_valid   (source_valid),
       .in_ready   (source_ready),
       .in_channel (source_channel),
@@ -792,7 +811,7 @@ module slec_csr #(
       .CH_W        (CH_W)
   ) u_stats (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (rst_n_local[RESET_STATS]),
       .init_valid          (init_valid),
       .init_index          (init_index),
       .init_busy           (init_busy),
@@ -823,7 +842,7 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   slec_csr_events u_events (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_local[RESET_EVENTS]),
       .ev_take          (ev_valid && ev_ready),
       .ev_channel       (ev_channel),
       .ev_stream        (ev_stream),
