@@ -113,6 +113,24 @@ module slec_sched #(
 );
 
   // -------------------------------------------------------------------------
+  // Reset stage
+  // -------------------------------------------------------------------------
+  localparam RESET_UNIT = 0;
+  localparam RESET_SEQ = 1;
+  localparam RESET_ALLOC = 2;
+  localparam RESET_COPIES = 3;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
+  // -------------------------------------------------------------------------
   // Phase completion
   // -------------------------------------------------------------------------
   // Engine done pulses arrive in any order, so each is held in a sticky flag
@@ -129,7 +147,7 @@ module slec_sched #(
   assign seq_process_done = (seq_phase == `SLEC_PHASE_PROCESS) & fg_seen & bg_seen;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       fg_seen_reg <= 1'b0;
       bg_seen_reg <= 1'b0;
     end else if (seq_process_done) begin
@@ -153,7 +171,7 @@ module slec_sched #(
   wire                  hist_done_drained = hist_done_delay_reg[HIST_DRAIN-1];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       hist_done_delay_reg <= {HIST_DRAIN{1'b0}};
     end else begin
       hist_done_delay_reg <= {hist_done_delay_reg[HIST_DRAIN-2:0], hist_done};
@@ -165,7 +183,7 @@ module slec_sched #(
   // -------------------------------------------------------------------------
   slec_sched_seq u_seq (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (rst_n_local[RESET_SEQ]),
       .init_busy           (init_busy),
       .frame_cycles        (frame_cycles),
       .quantum_frames      (quantum_frames),
@@ -205,7 +223,7 @@ module slec_sched #(
       .NUM_GROUPS  (NUM_GROUPS)
   ) u_alloc (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_local[RESET_ALLOC]),
       .init_valid        (init_valid),
       .init_index        (init_index),
       .apply_valid       (apply_valid),
