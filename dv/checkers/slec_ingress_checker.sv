@@ -269,7 +269,7 @@ bind slec_ingress slec_ingress_checker #(
     .CH_W(CH_W)
 ) u_slec_ingress_checker (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n_local[RESET_UNIT]),
     .init_busy        (init_busy),
     .s_axis_rin_tready(s_axis_rin_tready),
     .s_axis_sin_tready(s_axis_sin_tready),

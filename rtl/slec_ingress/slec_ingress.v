@@ -92,6 +92,26 @@ module slec_ingress #(
     output wire [   `SLEC_EV_W-1:0] ev_code
 );
 
+  // -------------------------------------------------------------------------
+  // Reset stage
+  // -------------------------------------------------------------------------
+  // The two receivers sit at their ports, so each takes its own copy.
+  localparam RESET_UNIT = 0;
+  localparam RESET_RIN = 1;
+  localparam RESET_SIN = 2;
+  localparam RESET_COMMIT = 3;
+  localparam RESET_COPIES = 4;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
   localparam FRAME_W = `SLEC_FRAME_W;
   localparam LEVEL_W = `SLEC_LEVEL_W;
   localparam TUSER_W = `SLEC_TUSER_W;
@@ -112,11 +132,11 @@ module slec_ingress #(
 
   wire rin_drained;
   wire sin_drained;
-  wire accept_en = rst_n && !init_busy && fill_valid_reg && !rx_busy_reg;
+  wire accept_en = rst_n_local[RESET_UNIT] && !init_busy && fill_valid_reg && !rx_busy_reg;
   wire rx_finish = rx_busy_reg && rx_last_reg && rin_drained && sin_drained && !rx_done_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       fill_valid_reg <= 1'b0;
       rx_busy_reg    <= 1'b0;
       rx_last_reg    <= 1'b0;
@@ -166,7 +186,7 @@ module slec_ingress #(
       .HAS_RAW     (0)
   ) u_rin (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_local[RESET_RIN]),
       .init_valid    (init_valid),
       .init_index    (init_index),
       .s_axis_tdata  (s_axis_rin_tdata),
@@ -225,7 +245,7 @@ module slec_ingress #(
       .HAS_RAW     (1)
   ) u_sin (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_local[RESET_SIN]),
       .init_valid    (init_valid),
       .init_index    (init_index),
       .s_axis_tdata  (s_axis_sin_tdata),
@@ -277,7 +297,7 @@ module slec_ingress #(
       .CH_W        (CH_W)
   ) u_commit (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (rst_n_local[RESET_COMMIT]),
       .seq_hist_start      (seq_hist_start),
       .seq_hist_kind       (seq_hist_kind),
       .seq_hist_rin_bank   (seq_hist_rin_bank),
@@ -327,7 +347,7 @@ module slec_ingress #(
   reg [1:0] owner_d2_reg;
   reg [FLAG_W-1:0] rin_flags_reg;
 
-  wire port_blocked = !rst_n || init_busy || pass_sin_rd || flags_write || init_valid;
+  wire port_blocked = !rst_n_local[RESET_UNIT] || init_busy || pass_sin_rd || flags_write || init_valid;
   wire fg_fire = fg_sin_req_valid && fg_sin_req_ready;
   wire bg_fire = bg_sin_req_valid && bg_sin_req_ready;
   wire flags_ce = init_valid || flags_write || fg_fire || bg_fire;
@@ -358,7 +378,7 @@ module slec_ingress #(
   );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       owner_d1_reg <= OWNER_NONE;
       owner_d2_reg <= OWNER_NONE;
     end else begin
@@ -409,7 +429,7 @@ module slec_ingress #(
   assign sin_ev_ready  = grant_sin;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       ev_valid_reg   <= 1'b0;
       prefer_sin_reg <= 1'b0;
     end else begin
