@@ -79,12 +79,29 @@ module slec_tone #(
       assign stat_value        = 32'd0;
 
     end else begin : g_on
+
+      // -----------------------------------------------------------------------
+      // Reset stage
+      // -----------------------------------------------------------------------
+      wire rst_n_local;
+
+      slec_reset_stage #(
+          .COPIES(1)
+      ) u_reset_stage (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .rst_n_local(rst_n_local)
+      );
+
+      // -----------------------------------------------------------------------
+      // Disabler
+      // -----------------------------------------------------------------------
       slec_tone_core #(
           .NUM_CHANNELS(NUM_CHANNELS),
           .CH_W        (CH_W)
       ) u_core (
           .clk                (clk),
-          .rst_n              (rst_n),
+          .rst_n              (rst_n_local),
           .init_valid         (init_valid),
           .init_index         (init_index),
           .apply_valid        (apply_valid),
