@@ -700,7 +700,7 @@ bind slec_top slec_top_invariants #(
     .NUM_SLOTS   (NUM_SLOTS)
 ) u_invariants (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (u_sched.rst_n_local[0]),
     .seq_phase           (seq_phase),
     .seq_process_start   (seq_process_start),
     .seq_boundary_start  (seq_boundary_start),
