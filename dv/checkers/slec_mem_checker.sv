@@ -431,7 +431,7 @@ bind slec_mem slec_mem_checker #(
     .SL_W        (SL_W)
 ) u_checker (
     .clk                  (clk),
-    .rst_n                (rst_n),
+    .rst_n                (rst_n_local[RESET_UNIT]),
     .seq_phase            (seq_phase),
     .hist_wr_valid        (hist_wr_valid),
     .hist_wr_ready        (hist_wr_ready),

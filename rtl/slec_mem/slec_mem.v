@@ -107,6 +107,25 @@ module slec_mem #(
 );
 
   // ---------------------------------------------------------------------------
+  // Reset stage
+  // ---------------------------------------------------------------------------
+  localparam RESET_UNIT = 0;
+  localparam RESET_FLAGS = 1;
+  localparam RESET_COPY = 2;
+  localparam RESET_RB = 3;
+  localparam RESET_COPIES = 4;
+
+  wire [RESET_COPIES-1:0] rst_n_local;
+
+  slec_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_n_local(rst_n_local)
+  );
+
+  // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
@@ -135,13 +154,14 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Reset gate for the handshake ports
   // ---------------------------------------------------------------------------
-  // The registered term keeps the ready outputs off the reset net's timing
-  // after the first cycle of a reset, and the rst_n term covers that cycle.
+  // The registered term holds the ready outputs low in the cycle after the
+  // stage releases, before the unit's flops have run, and the stage term
+  // covers the first cycle of a reset.
   reg  active_reg;
-  wire active = active_reg && rst_n;
+  wire active = active_reg && rst_n_local[RESET_UNIT];
 
   always @(posedge clk) begin
-    active_reg <= rst_n;
+    active_reg <= rst_n_local[RESET_UNIT];
   end
 
   // ---------------------------------------------------------------------------
@@ -175,7 +195,7 @@ module slec_mem #(
       .HEAD_W      (HEAD_W)
   ) u_flags (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_local[RESET_FLAGS]),
       .init_valid        (init_valid),
       .init_index        (init_index),
       .apply_valid       (apply_valid),
@@ -286,7 +306,7 @@ module slec_mem #(
   assign bg_hist_fire = bg_hist_req_valid && bg_hist_req_ready;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       fgv_valid1_reg <= 1'b0;
       coef_valid1_reg <= 1'b0;
       fg_hist_valid1_reg <= 1'b0;
@@ -360,7 +380,7 @@ module slec_mem #(
       .WORD_W      (WORD_W)
   ) u_copy (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_local[RESET_COPY]),
       .accept_enable    (active),
       .seq_phase        (seq_phase),
       .copy_cmd_valid   (copy_cmd_valid),
@@ -427,7 +447,7 @@ module slec_mem #(
       .HEAD_W      (HEAD_W)
   ) u_rb (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_local[RESET_RB]),
       .accept_enable (rb_accept_enable),
       .seq_phase     (seq_phase),
       .rb_req_valid  (rb_req_valid),
@@ -680,7 +700,7 @@ module slec_mem #(
   wire [FILL_W-1:0] bg_hist_fill = fill_bits[bg_hist_channel1_reg*FILL_W+:FILL_W];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_local[RESET_UNIT]) begin
       fgv_valid2_reg <= 1'b0;
       fgv_valid3_reg <= 1'b0;
       fgv_valid4_reg <= 1'b0;
