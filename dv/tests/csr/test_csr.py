@@ -14,7 +14,8 @@ sys.path.insert(0, str(ROOT / "dv" / "common"))
 
 import runner  # noqa: E402
 
-SOURCES = [ROOT / "rtl" / "common" / "slec_ram_sp.v"] + runner.read_filelist(
+SOURCES = [ROOT / "rtl" / "common" / "slec_ram_sp.v",
+           ROOT / "rtl" / "common" / "slec_reset_stage.v"] + runner.read_filelist(
     ROOT / "rtl" / "slec_csr" / "slec_csr.f") + [
     ROOT / "dv" / "checkers" / "slec_csr_checker.sv",
 ]

@@ -14,7 +14,8 @@ sys.path.insert(0, str(ROOT / "dv" / "common"))
 
 import runner  # noqa: E402
 
-SOURCES = runner.read_filelist(ROOT / "rtl" / "slec_egress" / "slec_egress.f") + [
+SOURCES = [ROOT / "rtl" / "common" / "slec_reset_stage.v"]
+SOURCES += runner.read_filelist(ROOT / "rtl" / "slec_egress" / "slec_egress.f") + [
     ROOT / "dv" / "checkers" / "slec_egress_checker.sv",
 ]
 

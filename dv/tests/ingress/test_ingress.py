@@ -14,7 +14,8 @@ sys.path.insert(0, str(ROOT / "dv" / "common"))
 
 import runner  # noqa: E402
 
-SOURCES = [ROOT / "rtl" / "common" / "slec_ram_sp.v"]
+SOURCES = [ROOT / "rtl" / "common" / "slec_ram_sp.v",
+           ROOT / "rtl" / "common" / "slec_reset_stage.v"]
 SOURCES += runner.read_filelist(ROOT / "rtl" / "slec_ingress" / "slec_ingress.f")
 SOURCES += [ROOT / "dv" / "checkers" / "slec_ingress_checker.sv"]
 
