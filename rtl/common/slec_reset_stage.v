@@ -11,14 +11,22 @@ module slec_reset_stage #(
     output wire [COPIES-1:0] rst_n_local
 );
 
-  // Each copy drives its own part of the unit. The keep attribute stops
-  // synthesis from merging the copies, which share one input.
-  (* keep *) reg [COPIES-1:0] stage_reg;
+  // Each copy drives its own part of the unit. Every copy is a one-bit
+  // register whose process carries the keep attribute, because synthesis
+  // merges the bits of a vector and flops with one input whatever the
+  // attributes of their wires say.
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      reg stage_reg;
 
-  always @(posedge clk) begin
-    stage_reg <= {COPIES{rst_n}};
-  end
+      (* keep *)
+      always @(posedge clk) begin
+        stage_reg <= rst_n;
+      end
 
-  assign rst_n_local = stage_reg;
+      assign rst_n_local[copy] = stage_reg;
+    end
+  endgenerate
 
 endmodule
