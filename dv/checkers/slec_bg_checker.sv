@@ -33,69 +33,10 @@ module slec_bg_checker #(
   localparam WRITE_DISTANCE = 13;
 
   // ---------------------------------------------------------------------------
-  // Slot stream from the scheduler holds until taken
+  // Arming
   // ---------------------------------------------------------------------------
-  slot_entry_held :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && !slot_ready |=> slot_valid);
-
-  // ---------------------------------------------------------------------------
-  // Request handshakes hold until taken
-  // ---------------------------------------------------------------------------
-  sin_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bg_sin_req_valid && !bg_sin_req_ready |=> bg_sin_req_valid && $stable(
-      bg_sin_req_channel
-  ));
-
-  hist_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bg_hist_req_valid && !bg_hist_req_ready |=>
-      bg_hist_req_valid && $stable(
-      bg_hist_req_channel
-  ) && $stable(
-      bg_hist_req_lag
-  ));
-
-  hist_lag_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bg_hist_req_valid |-> bg_hist_req_lag <= 8'd128);
-
-  // ---------------------------------------------------------------------------
-  // Coefficient traffic
-  // ---------------------------------------------------------------------------
-  opposite_banks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bg_coef_rd_req_valid && bg_coef_wr_valid |-> bg_coef_rd_req_word[0] != bg_coef_wr_word[0]);
-
-  // verilator lint_off TICKCOUNT
-  write_follows_read :
-  assert property (@(posedge clk) disable iff (!rst_n) bg_coef_wr_valid |-> $past(
-      bg_coef_rd_req_valid, WRITE_DISTANCE
-  ) && $past(
-      bg_coef_rd_req_word, WRITE_DISTANCE
-  ) == bg_coef_wr_word && $past(
-      bg_coef_rd_req_slot, WRITE_DISTANCE
-  ) == bg_coef_wr_slot);
-
-  traffic_in_process :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bg_coef_rd_req_valid || bg_coef_wr_valid || bg_bgv_set_valid || fst_valid ||
-      bg_hist_req_valid || bg_sin_req_valid |-> bg_busy);
-
-  // ---------------------------------------------------------------------------
-  // Period control
-  // ---------------------------------------------------------------------------
-  done_single :
-  assert property (@(posedge clk) disable iff (!rst_n) bg_done |=> !bg_done);
-
-  done_ends_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) bg_done |-> !bg_busy);
-
-  ready_in_process :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_ready |-> bg_busy);
-
-  // The first edge of a simulation races the reset drive, so the check waits
-  // for one edge with reset seen low.
+  // The unit's reset is a flop that starts from a random value, so every check
+  // waits for one edge with reset seen low.
   reg reset_seen_reg;
 
   initial reset_seen_reg = 1'b0;
@@ -105,6 +46,70 @@ module slec_bg_checker #(
       reset_seen_reg <= 1'b1;
     end
   end
+
+  wire off = !rst_n || !reset_seen_reg;
+
+  // ---------------------------------------------------------------------------
+  // Slot stream from the scheduler holds until taken
+  // ---------------------------------------------------------------------------
+  slot_entry_held :
+  assert property (@(posedge clk) disable iff (off) slot_valid && !slot_ready |=> slot_valid);
+
+  // ---------------------------------------------------------------------------
+  // Request handshakes hold until taken
+  // ---------------------------------------------------------------------------
+  sin_request_held :
+  assert property (@(posedge clk) disable iff (off)
+    bg_sin_req_valid && !bg_sin_req_ready |=> bg_sin_req_valid && $stable(
+      bg_sin_req_channel
+  ));
+
+  hist_request_held :
+  assert property (@(posedge clk) disable iff (off)
+    bg_hist_req_valid && !bg_hist_req_ready |=>
+      bg_hist_req_valid && $stable(
+      bg_hist_req_channel
+  ) && $stable(
+      bg_hist_req_lag
+  ));
+
+  hist_lag_range :
+  assert property (@(posedge clk) disable iff (off)
+    bg_hist_req_valid |-> bg_hist_req_lag <= 8'd128);
+
+  // ---------------------------------------------------------------------------
+  // Coefficient traffic
+  // ---------------------------------------------------------------------------
+  opposite_banks :
+  assert property (@(posedge clk) disable iff (off)
+    bg_coef_rd_req_valid && bg_coef_wr_valid |-> bg_coef_rd_req_word[0] != bg_coef_wr_word[0]);
+
+  // verilator lint_off TICKCOUNT
+  write_follows_read :
+  assert property (@(posedge clk) disable iff (off) bg_coef_wr_valid |-> $past(
+      bg_coef_rd_req_valid, WRITE_DISTANCE
+  ) && $past(
+      bg_coef_rd_req_word, WRITE_DISTANCE
+  ) == bg_coef_wr_word && $past(
+      bg_coef_rd_req_slot, WRITE_DISTANCE
+  ) == bg_coef_wr_slot);
+
+  traffic_in_process :
+  assert property (@(posedge clk) disable iff (off)
+    bg_coef_rd_req_valid || bg_coef_wr_valid || bg_bgv_set_valid || fst_valid ||
+      bg_hist_req_valid || bg_sin_req_valid |-> bg_busy);
+
+  // ---------------------------------------------------------------------------
+  // Period control
+  // ---------------------------------------------------------------------------
+  done_single :
+  assert property (@(posedge clk) disable iff (off) bg_done |=> !bg_done);
+
+  done_ends_busy :
+  assert property (@(posedge clk) disable iff (off) bg_done |-> !bg_busy);
+
+  ready_in_process :
+  assert property (@(posedge clk) disable iff (off) slot_ready |-> bg_busy);
 
   idle_in_reset :
   assert property (@(posedge clk)
