@@ -858,13 +858,16 @@ be answered after the tick, and then returns the history from before it.
 Every unit registers ``rst_n`` once before it reaches any other flop, so the
 block follows ``rst_n`` exactly one cycle late, on entry and on release. Edges
 are counted below from the first rising edge of ``clk`` at which ``rst_n`` is
-sampled low (entry edge) or sampled high again (release edge).
+sampled low (entry edge, edge 0) or sampled high again (release edge, edge 0).
+A port value at edge k is the value that edge k samples.
 
 At the entry edge the block still runs one ordinary cycle. Whatever a port
-accepts in that cycle is abandoned. From the edge after it until the
-initialization stream ends every port is idle: TREADY, PREADY, TVALID of
-send-out, ``irq`` and ``frame_tick`` are low. A pulse of one cycle on
-``rst_n`` resets the whole block.
+accepts in that cycle, at edge 1, is abandoned. From the edge after it until
+the initialization stream ends every port is idle: TREADY, PREADY, TVALID of
+send-out, ``irq`` and ``frame_tick`` are low at edge 2 and every later edge
+while ``rst_n`` is low. A pulse of one cycle on ``rst_n`` resets the whole
+block. Its release edge is edge 1 after the entry edge and samples the
+ordinary cycle.
 
 One cycle after the release edge the block runs an initialization stream that
 writes the reset value into every per-channel and per-slot control memory, one
@@ -872,6 +875,17 @@ address per cycle, for NUM_CHANNELS + 8 cycles. TREADY and PREADY stay low
 until it ends, and the frame timer does not run. Memory contents are never
 relied on: data memories are read only through validity flags that the stream
 clears.
+
+The port values at the edges after the release edge are listed below.
+
+====================== ======================================================
+Edge                   Ports
+====================== ======================================================
+0 to NUM_CHANNELS + 9  Every port idle
+NUM_CHANNELS + 10      ``frame_tick`` high (first tick), every other port idle
+NUM_CHANNELS + 11      PREADY can be high for the first time
+After the tick         TREADY follows the reception pass (section 5.3)
+====================== ======================================================
 
 After the stream every channel is disabled with the reset configuration, every
 slot is free, the statistics and counters are zero, and the first tick is

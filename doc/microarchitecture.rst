@@ -1393,7 +1393,8 @@ mem_stat_*             1, CH, 3, 32 out  valid/ready, STATE updates
                                          (section 9.3)
 ====================== ============ ==== =====================================
 
-Every ready output is low while ``rst_n`` is low.
+Every ready output is low while the unit's registered reset is low and in
+the cycle after it rises, before the unit's flops have run.
 
 9.3 Validity flags
 ------------------
@@ -1712,8 +1713,32 @@ and resets its flops from the stage outputs only. The block port therefore
 drives a few flops, one or more per unit, and every reset path inside a unit
 is one register-to-register hop. A unit takes one stage copy per submodule
 group that holds reset flops, so that no copy drives more than one part of the
-floorplan. The copies carry a keep attribute, because synthesis would
-otherwise merge flops with equal inputs.
+floorplan. Each copy is a one-bit register whose process carries a keep
+attribute, because synthesis would otherwise merge the bits of a vector and
+flops with equal inputs. Submodules take a copy through their ``rst_n`` port
+and never register it again, so every flop of the block leaves reset at the
+same edge.
+
+The copies of each unit are listed below. slec_top holds no flops and has no
+stage.
+
+============ ====== ==========================================================
+Unit         Copies Parts driven, one copy each
+============ ====== ==========================================================
+slec_ingress 4      Unit control, receive-in receiver, send-in receiver,
+                    history commit
+slec_mem     4      Port arbitration, validity flags, copy engine, readback
+slec_fg      3      Control and its FIFOs, MAC array, output stage
+slec_bg      2      Unit control, step and reciprocal
+slec_xfer    8      Unit control, six state banks, output queue
+slec_sched   3      Phase completion, sequencer, slot allocator
+slec_csr     4      APB and unit control, configuration, statistics, events
+slec_egress  1      Whole unit
+slec_dtd     4      Unit control and class FIFO, state RAM, beat pipeline,
+                    queue
+slec_nlp     4      Unit control, rule pipeline, output stage, statistics
+slec_tone    1      Disabler core, absent when TONE_EN is 0
+============ ====== ==========================================================
 
 make pnr times every path, the reset nets included. make synth alone cuts the
 paths from the stage outputs (sta.tcl), because before placement each copy is
