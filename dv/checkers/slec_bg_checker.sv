@@ -37,12 +37,20 @@ module slec_bg_checker #(
   // ---------------------------------------------------------------------------
   // The unit's reset is a flop that starts from a random value, so every check
   // waits for one edge with reset seen low.
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   reg reset_seen_reg;
 
   initial reset_seen_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_was_low_reg) begin
       reset_seen_reg <= 1'b1;
     end
   end

@@ -75,10 +75,18 @@ module slec_csr_checker #(
   localparam [CH_W-1:0] LAST = NUM_CHANNELS - 1;
 
   // Checks start with the first reset, because state before it is random
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   logic armed = 1'b0;
 
   always @(posedge clk) begin
-    armed <= armed || !rst_n;
+    armed <= armed || (!rst_n && reset_was_low_reg);
   end
 
 

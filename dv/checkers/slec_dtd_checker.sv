@@ -56,10 +56,18 @@ module slec_dtd_checker #(
   initial armed_reg = 1'b0;
   initial held_reg = 1'b0;
 
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   // Outputs are checked in reset only from its second cycle, because the
   // first reset edge may meet the start of simulation
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_was_low_reg) begin
       armed_reg <= 1'b1;
       held_reg  <= armed_reg;
     end

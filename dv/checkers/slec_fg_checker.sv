@@ -69,6 +69,14 @@ module slec_fg_checker #(
   // Checking starts with the first reset. Simulation starts from random
   // state, so the reset input itself may read high before the testbench
   // drives it.
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   // verilator lint_off PROCASSINIT
   // Checker-only flag, the initializer is what makes it known before reset
   logic reset_seen = 1'b0;
@@ -76,7 +84,7 @@ module slec_fg_checker #(
   wire  checking = rst_n && reset_seen;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_was_low_reg) begin
       reset_seen <= 1'b1;
     end
   end

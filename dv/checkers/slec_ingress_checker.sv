@@ -45,9 +45,17 @@ module slec_ingress_checker #(
 );
 
   // Checks start at the first reset, because state before it is random
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   logic armed = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_was_low_reg) begin
       armed <= 1'b1;
     end
   end
@@ -180,9 +188,17 @@ module slec_ingress_rx_checker #(
 );
 
   // Checks start at the first reset, because state before it is random
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   logic armed = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_was_low_reg) begin
       armed <= 1'b1;
     end
   end
@@ -236,9 +252,17 @@ module slec_ingress_commit_checker (
     input logic       pop
 );
 
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   logic armed = 1'b0;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_was_low_reg) begin
       armed <= 1'b1;
     end
   end

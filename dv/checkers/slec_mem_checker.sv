@@ -118,6 +118,14 @@ module slec_mem_checker #(
   // Counts cycles since the end of the last reset, so that the properties
   // looking back across a reset or the start of simulation stay quiet. Both
   // start known, because nothing else sets them before the first reset.
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   /* verilator lint_off PROCASSINIT */
   int unsigned since_reset = 0;
   logic        seen_reset = 1'b0;
@@ -126,7 +134,7 @@ module slec_mem_checker #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       since_reset <= 0;
-      seen_reset  <= 1'b1;
+      seen_reset  <= seen_reset || reset_was_low_reg;
     end else if (since_reset < 64) begin
       since_reset <= since_reset + 1;
     end

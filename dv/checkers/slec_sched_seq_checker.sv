@@ -50,10 +50,18 @@ module slec_sched_seq_checker (
   reg  armed_reg;
   wire off = !rst_n || !armed_reg;
 
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   initial armed_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_was_low_reg) begin
       armed_reg <= 1'b1;
     end
   end

@@ -136,13 +136,21 @@ module slec_top_invariants #(
   // ===========================================================================
   // Shadow state is only meaningful once a reset has been seen, because the
   // design starts from random values.
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   logic armed_reg;
   wire  off = !rst_n || !armed_reg;
 
   initial armed_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) armed_reg <= 1'b1;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
   end
 
   logic [`SLEC_PHASE_W-1:0] phase_prev_reg;
