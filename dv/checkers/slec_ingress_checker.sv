@@ -8,6 +8,7 @@ module slec_ingress_checker #(
 ) (
     input logic            clk,
     input logic            rst_n,
+    input logic            port_rst_n,
     input logic            init_busy,
     input logic            s_axis_rin_tready,
     input logic            s_axis_sin_tready,
@@ -72,9 +73,10 @@ module slec_ingress_checker #(
   a_no_tick_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_busy && !rx_done |-> !seq_tick);
 
-  // Input side of the streams, as the sources must behave
+  // Input side of the streams, as the sources must behave. A source drops
+  // its beat when the block port enters reset, one cycle before the unit.
   a_rin_source_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) rin_tvalid && !s_axis_rin_tready |=> rin_tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !port_rst_n || !armed) rin_tvalid && !s_axis_rin_tready |=> rin_tvalid && $stable(
       rin_tdata
   ) && $stable(
       rin_tuser
@@ -83,7 +85,7 @@ module slec_ingress_checker #(
   ));
 
   a_sin_source_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) sin_tvalid && !s_axis_sin_tready |=> sin_tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !port_rst_n || !armed) sin_tvalid && !s_axis_sin_tready |=> sin_tvalid && $stable(
       sin_tdata
   ) && $stable(
       sin_tuser
@@ -294,6 +296,7 @@ bind slec_ingress slec_ingress_checker #(
 ) u_slec_ingress_checker (
     .clk              (clk),
     .rst_n            (rst_n_local[RESET_UNIT]),
+    .port_rst_n       (rst_n),
     .init_busy        (init_busy),
     .s_axis_rin_tready(s_axis_rin_tready),
     .s_axis_sin_tready(s_axis_sin_tready),

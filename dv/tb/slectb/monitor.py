@@ -12,6 +12,15 @@ from slecmodel import TAKEN
 # still running, so the test refuses the timing instead of guessing.
 BOUNDARY_GUARD = 512
 
+# Ports that stay idle during reset and until the first tick
+IDLE_PORTS = ("s_axis_rin_tready", "s_axis_sin_tready", "s_apb_pready",
+              "m_axis_sout_tvalid", "irq", "frame_tick")
+
+# Edges from the release edge to the one that samples the first tick, beyond
+# NUM_CHANNELS. The block leaves reset one edge after the release edge, and
+# the stream of NUM_CHANNELS + 8 cycles and the tick follow.
+FIRST_TICK_EXTRA = 10
+
 
 class CheckError(AssertionError):
     pass
@@ -33,13 +42,14 @@ class PortMonitor:
         self.errors = []
         self.release_cycle = None
         self.reset_cycles = 0
+        self.first_pready = None
         self.last_done_cycle = None
         self.period_length = None
         self.sout_beats = []
         self.stuck = [0, 0]
         self.stuck_limit = 2 * env.num_channels + 96
         self.tick_event = Event()
-        self.init_cycles = env.num_channels + 8
+        self.first_tick = env.num_channels + FIRST_TICK_EXTRA
         self.task = cocotb.start_soon(self._run())
 
     # -------------------------------------------------------------------------
@@ -61,29 +71,33 @@ class PortMonitor:
     def on_reset(self):
         self.release_cycle = None
         self.reset_cycles = 0
+        self.first_pready = None
         self.sout_beats = []
         self.ticks = []
         self.last_done_cycle = None
         self.period_length = None
         self.stuck = [0, 0]
 
+    # Ports are sampled at each edge. The block runs an ordinary cycle from the
+    # entry edge, so what edge 1 after it samples is not checked, and the ports
+    # are idle from edge 2 on.
     def _check_reset(self):
-        dut = self.dut
         self.reset_cycles += 1
-        if self.reset_cycles < 2:
+        edge = self.reset_cycles - 1
+        if edge < 2:
             return
-        for name in ("s_axis_rin_tready", "s_axis_sin_tready", "s_apb_pready",
-                     "m_axis_sout_tvalid", "irq", "frame_tick"):
-            if int(getattr(dut, name).value):
-                self.fail(f"{name} high during reset")
+        for name in IDLE_PORTS:
+            if int(getattr(self.dut, name).value):
+                self.fail(f"{name} high at edge {edge} after the entry edge")
 
     def _check_init(self, cycle):
-        dut = self.dut
         since = cycle - self.release_cycle
-        if since < self.init_cycles:
-            for name in ("s_axis_rin_tready", "s_axis_sin_tready", "s_apb_pready"):
-                if int(getattr(dut, name).value):
-                    self.fail(f"{name} high {since} cycles after reset, during initialization")
+        for name in IDLE_PORTS:
+            if name == "frame_tick" and since == self.first_tick:
+                continue
+            if int(getattr(self.dut, name).value):
+                self.fail(f"{name} high at edge {since} after the release edge, "
+                          f"before the first tick at edge {self.first_tick}")
 
     # -------------------------------------------------------------------------
     # Main loop
@@ -109,9 +123,16 @@ class PortMonitor:
             model = self.env.model
             if self.release_cycle is None:
                 self.release_cycle = cycle
+
+                # After a pulse of one cycle the release edge samples the
+                # ordinary cycle after the entry edge, which the reset abandons.
+                if self.reset_cycles < 2:
+                    continue
+            if self.first_pready is None and int(dut.s_apb_pready.value):
+                self.first_pready = cycle - self.release_cycle
             if model is None:
                 continue
-            if self.release_cycle + self.init_cycles + 2 > cycle:
+            if cycle - self.release_cycle <= self.first_tick:
                 self._check_init(cycle)
 
             for stream, (valid, ready, data, user, last) in enumerate(ports):
@@ -149,9 +170,9 @@ class PortMonitor:
     def _tick(self, cycle, model):
         if not self.ticks:
             since = cycle - self.release_cycle
-            if not self.init_cycles - 1 <= since <= self.init_cycles + 2:
-                self.fail(f"first tick {since} cycles after reset, "
-                          f"expected about {self.init_cycles}")
+            if since != self.first_tick:
+                self.fail(f"first tick at edge {since} after the release edge, "
+                          f"expected edge {self.first_tick}")
         elif cycle - self.ticks[-1] != self.period_length:
             self.fail(f"period of {cycle - self.ticks[-1]} cycles, "
                       f"expected {self.period_length}")

@@ -130,9 +130,14 @@ class Env:
         cocotb.start_soon(self.run())
 
     async def initialize(self):
-        """Release reset and run the initialization stream from the first cycle."""
+        """Release reset and run the initialization stream from the unit's first
+        cycle out of reset."""
         dut = self.dut
         dut.rst_n.value = 1
+
+        # The unit leaves reset one edge after the release edge
+        await FallingEdge(dut.clk)
+        self.check_quiet("after the release edge")
         for index in range(self.p["channels"]):
             dut.init_valid.value = 1
             dut.init_index.value = index
@@ -157,15 +162,22 @@ class Env:
         self.owner = [None] * self.p["slots"]
         self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
         self.cfg = [bg.AdaptConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
+
+        # The unit runs one ordinary cycle from the entry edge
+        await FallingEdge(dut.clk)
         for _ in range(cycles):
             await FallingEdge(dut.clk)
-            quiet = (int(dut.slot_ready.value), int(dut.bg_sin_req_valid.value),
-                     int(dut.bg_hist_req_valid.value), int(dut.bg_coef_rd_req_valid.value),
-                     int(dut.bg_coef_wr_valid.value), int(dut.fst_valid.value),
-                     int(dut.bg_done.value))
-            assert not any(quiet), f"port active in reset: {quiet}"
+            self.check_quiet("in reset")
         self.in_reset = False
         await self.initialize()
+
+    def check_quiet(self, when):
+        dut = self.dut
+        quiet = (int(dut.slot_ready.value), int(dut.bg_sin_req_valid.value),
+                 int(dut.bg_hist_req_valid.value), int(dut.bg_coef_rd_req_valid.value),
+                 int(dut.bg_coef_wr_valid.value), int(dut.fst_valid.value),
+                 int(dut.bg_done.value))
+        assert not any(quiet), f"port active {when}: {quiet}"
 
     def drive_idle(self):
         dut = self.dut

@@ -141,15 +141,24 @@ class Testbench:
             await FallingEdge(dut.clk)
             self.cycle += 1
             if not int(dut.rst_n.value):
-                # Outputs are checked once the first reset edge has been taken
-                if reset_cycles:
+                # Outputs are checked once the unit has taken its first reset
+                # edge, one edge after the entry edge
+                if reset_cycles >= 2:
                     self.check(int(dut.s_apb_pready.value) == 0, "PREADY high in reset")
                     self.check(int(dut.irq.value) == 0, "irq high in reset")
                     self.check(int(dut.init_busy.value) == 1, "init_busy low in reset")
                 reset_cycles += 1
                 init_cycles = 0
                 continue
-            reset_cycles = 0
+
+            # The release edge still resets the unit, so the cycle it samples
+            # belongs to the reset
+            if reset_cycles:
+                if reset_cycles >= 2:
+                    self.check(int(dut.s_apb_pready.value) == 0, "PREADY high before release")
+                    self.check(int(dut.irq.value) == 0, "irq high before release")
+                reset_cycles = 0
+                continue
 
             # Initialization stream
             if int(dut.init_busy.value):

@@ -144,6 +144,11 @@ class Env:
             stat_ready = int(self.rng.random() < self.stat_ready_rate)
         dut.cls_ready.value = cls_ready
         dut.stat_ready.value = stat_ready
+
+        # Outputs in the ordinary cycle after the entry edge are abandoned,
+        # and the unit is idle in the later reset cycles.
+        if not int(dut.rst_n.value):
+            return
         if int(dut.dtd_fst_valid.value):
             channel = int(dut.dtd_fst_channel.value)
             self.frames[channel].append({
@@ -514,6 +519,8 @@ async def reset_mid_traffic(dut):
     env.stat_ready_rate = 0.0
     await env.cycle(fg_fst_valid=1, fg_fst_channel=0, fg_fst_level=10)
     dut.rst_n.value = 0
+    # The unit runs one ordinary cycle from the entry edge
+    await env.cycle()
     for _ in range(3):
         await env.cycle()
         assert not int(dut.dtd_fst_valid.value) and not int(dut.cls_valid.value)

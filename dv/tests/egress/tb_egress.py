@@ -255,6 +255,8 @@ async def reset_mid_traffic(dut):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
+        # The unit runs one ordinary cycle from the entry edge
+        await RisingEdge(dut.clk)
         await RisingEdge(dut.clk)
         h.in_reset = True
         for _ in range(h.rng.randint(2, 6)):
@@ -270,5 +272,11 @@ async def reset_mid_traffic(dut):
         dut.rst_n.value = 1
         h.in_reset = False
         h.pending = list(frames)
+
+        # Still idle in the cycle after the release edge
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        assert int(dut.m_axis_sout_tvalid.value) == 0, "TVALID high after the release edge"
+        assert int(dut.cf_ready.value) == 0, "cf_ready high after the release edge"
         await h.drain(frames)
         h.check(frames)

@@ -254,6 +254,8 @@ class Environment:
 
     async def init_stream(self):
         dut = self.dut
+        # The unit leaves reset one edge after the release edge
+        await FallingEdge(dut.clk)
         for channel in range(self.channels):
             dut.init_valid.value = 1
             dut.init_index.value = channel

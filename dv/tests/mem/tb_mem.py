@@ -47,6 +47,7 @@ class Bench:
         self.cycle = 0
         self.in_reset = False
         self.reset_edge_pending = False
+        self.reset_step = 0
         self.phase = IDLE
         self.expect = {}
         self.rb_pending = None
@@ -113,7 +114,9 @@ class Bench:
         """Keep the ST_STATE bits that a register block would hold from the updates."""
         d = self.dut
         if self.in_reset:
-            assert to_int(d.mem_stat_valid) == 0, "mem_stat_valid high in reset"
+            # Checked from the second reset step, after the entry edge
+            assert self.reset_step < 2 or to_int(d.mem_stat_valid) == 0, \
+                "mem_stat_valid high in reset"
             return
         if not (to_int(d.mem_stat_valid) and to_int(d.mem_stat_ready)):
             return
@@ -209,8 +212,10 @@ class Bench:
         """Handshakes of this cycle, in the order the interface defines."""
         d = self.dut
         if self.in_reset:
+            # Checked from the second reset step, after the entry edge
             for name in ("hist_wr_ready", "bg_hist_req_ready", "rb_req_ready", "copy_cmd_ready"):
-                assert to_int(getattr(d, name)) == 0, f"{name} high in reset"
+                assert self.reset_step < 2 or to_int(getattr(d, name)) == 0, \
+                    f"{name} high in reset"
             return
         m = self.model
         if os.environ.get("MEM_TRACE"):
@@ -394,14 +399,23 @@ class Bench:
         self.bg_hist_pending = None
         self.copy_queue.clear()
         self.copy_open = 0
-        for _ in range(cycles):
+        for index in range(cycles):
+            self.reset_step = index + 1
             await self.step(lambda: self.drive_process(allow_bg_writes=False))
             self.bg_hist_pending = None
             self.rb_pending = None
             self.expect.clear()
+
+            # The unit runs one ordinary cycle from the entry edge, so the
+            # second step may still see responses
+            if index == 0:
+                self.reset_edge_pending = True
         self.model.reset()
         self.state_view = [0] * self.channels
         self.in_reset = False
+
+        # The release edge still resets the unit
+        await self.step(lambda: {})
 
     async def init_stream(self, with_traffic=True):
         """Init stream, with fixed-latency reads and readback from its first cycle."""

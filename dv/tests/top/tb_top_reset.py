@@ -231,9 +231,9 @@ async def test_sharing_rule(dut):
 @cocotb.test()
 async def test_first_cycle_after_reset(dut):
     """An APB write and an AXI frame offered in the first cycle after reset,
-    and offered around the last cycle of the initialization stream."""
+    and offered around the first tick, which ends the idle ports."""
     env = await open_env(dut)
-    stream_cycles = env.num_channels + 8
+    first_tick = env.monitor.first_tick
 
     def offer(delay, value):
         async def go():
@@ -245,11 +245,15 @@ async def test_first_cycle_after_reset(dut):
                                   [item(0, 0, words)]])
         return lambda: cocotb.start_soon(go())
 
-    for delay in [0] + list(range(stream_cycles - 3, stream_cycles + 3)):
+    for delay in [0] + list(range(first_tick - 3, first_tick + 3)):
         value = 0x00200040 + delay
         await env.reset(on_release=offer(delay, value))
         await env.wait_tick()
         await env.apb.wait()
+        # A write waiting since the release edge completes right after the tick
+        if delay == 0 and env.monitor.first_pready != first_tick + 1:
+            raise AssertionError(f"PREADY first high at edge {env.monitor.first_pready} "
+                                 f"after the release edge, expected {first_tick + 1}")
         env.model.write(rm.cfg_addr(3, rm.CH_ADAPT), value)
         await env.until(env.monitor.ticks[-1] + QUIET)
         await env.apb.read(rm.cfg_addr(3, rm.CH_ADAPT))
@@ -278,8 +282,9 @@ async def test_reset_mid_traffic(dut):
     await env.run_periods(2)
 
     # during send-out, during frame reception, during the reception pass,
-    # during a held tick, and during the initialization stream
-    for case in ("send-out", "frames", "reception", "held", "init"):
+    # during a held tick, during the initialization stream, and a pulse of one
+    # cycle during frame reception
+    for case in ("send-out", "frames", "reception", "held", "init", "pulse"):
         tick = env.monitor.ticks[-1]
         plan = env.traffic.plan(env.model.reception_tags(), env.model.period_cycles)
         env.drive(tick, plan)
@@ -295,12 +300,19 @@ async def test_reset_mid_traffic(dut):
             env.monitor.hold = True
             await env.wait_tick()
             await env.until(env.monitor.ticks[-1] + rng.randint(20, 200))
-        else:
+        elif case == "init":
             await env.reset()
             await env.until(env.cycle + rng.randint(1, env.num_channels))
+        else:
+            env.monitor.ready_probability = 0.5
+            await env.until(tick + rng.randint(600, 1500))
         dut._log.info(f"reset during {case} at cycle {env.cycle}")
         env.monitor.ready_probability = 1.0
-        await env.start()
+        if case == "pulse":
+            await env.reset(cycles=1)
+            await env.wait_tick()
+        else:
+            await env.start()
         await env.until(env.monitor.ticks[-1] + QUIET)
         await env.check_registers()
         await configure_all(env)
