@@ -150,6 +150,10 @@ class Env:
         dut = self.dut
         self.in_reset = True
         dut.rst_n.value = 0
+
+        # Inputs hold through the ordinary cycle after the entry edge, because
+        # the units that drive them run it too
+        await FallingEdge(dut.clk)
         self.drive_idle()
         for queue in (self.expected_writes, self.expected_levels, self.expected_bgv,
                       self.hist_queue, self.sin_queue, self.slot_queue, self.apply_queue):
@@ -162,9 +166,6 @@ class Env:
         self.owner = [None] * self.p["slots"]
         self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
         self.cfg = [bg.AdaptConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
-
-        # The unit runs one ordinary cycle from the entry edge
-        await FallingEdge(dut.clk)
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             self.check_quiet("in reset")

@@ -243,8 +243,12 @@ class Environment:
     async def reset(self, cycles=5):
         dut = self.dut
         await FallingEdge(dut.clk)
-        self.in_reset = True
         dut.rst_n.value = 0
+
+        # The memory ports keep answering through the entry edge, because the
+        # memory unit runs one ordinary cycle from it as the engine does
+        await FallingEdge(dut.clk)
+        self.in_reset = True
         self.drive_idle()
         await ClockCycles(dut.clk, cycles)
         await FallingEdge(dut.clk)
