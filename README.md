@@ -150,6 +150,5 @@ they are upper bounds. They predate the top-level tests of the added units.
 | Hold slack at BC is -2.3 ps on paths from a flop straight to a fakeram pin | Flop clock-to-output is about 47 ps against a 50 ps macro hold time. Hold repair after clock-tree synthesis is expected to fix it, which only make pnr can show. |
 | The full-size block synthesis predates slec_tone, slec_dtd and slec_nlp, slec_bg has no full-size run of its own, and make pnr has not been run | Block synthesis takes over an hour on this machine |
 | slec_bg is 249,908 cells at 16 channels and 256 taps | Layout must split it into its lane and step parts |
-| rst_n is still a false path, also in layout, and no unit registers its reset | The local reset stage per unit is not built yet |
 | A full CI run takes well over ten minutes on two cores | Top-level builds dominate. Builds are shared and cached, and the tests of the added units have not been trimmed. |
 | The invariant fault test reads the simulator's assertion lines from a log that Python also writes | It runs Python unbuffered. With buffered output a chunk could split an assertion line and a fault seemed not to fire. |
