@@ -1730,13 +1730,13 @@ slec_ingress 4      Unit control, receive-in receiver, send-in receiver,
 slec_mem     4      Port arbitration, validity flags, copy engine, readback
 slec_fg      3      Control and its FIFOs, MAC array, output stage
 slec_bg      2      Unit control, step and reciprocal
-slec_xfer    8      Unit control, six state banks, output queue
+slec_xfer    8      Unit control, six banked state RAMs, output queue
 slec_sched   3      Phase completion, sequencer, slot allocator
 slec_csr     4      APB and unit control, configuration, statistics, events
 slec_egress  1      Whole unit
 slec_dtd     4      Unit control and class FIFO, state RAM, beat pipeline,
-                    queue
-slec_nlp     4      Unit control, rule pipeline, output stage, statistics
+                    report queue
+slec_nlp     4      Unit control, rule pipeline, frame buffer, statistics
 slec_tone    1      Disabler core, absent when TONE_EN is 0
 ============ ====== ==========================================================
 
