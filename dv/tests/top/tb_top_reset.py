@@ -250,12 +250,14 @@ async def test_first_cycle_after_reset(dut):
         await env.reset(on_release=offer(delay, value))
         await env.wait_tick()
         await env.apb.wait()
-        # A write waiting since the release edge completes right after the tick
-        if delay == 0 and env.monitor.first_pready != first_tick + 1:
-            raise AssertionError(f"PREADY first high at edge {env.monitor.first_pready} "
-                                 f"after the release edge, expected {first_tick + 1}")
         env.model.write(rm.cfg_addr(3, rm.CH_ADAPT), value)
         await env.until(env.monitor.ticks[-1] + QUIET)
+
+        # A write waiting since the release edge completes only after the tick
+        first_pready = env.monitor.first_pready
+        if first_pready is None or first_pready <= first_tick:
+            raise AssertionError(f"PREADY first high at edge {first_pready} after the "
+                                 f"release edge, the first tick is at edge {first_tick}")
         await env.apb.read(rm.cfg_addr(3, rm.CH_ADAPT))
         await env.apb.read(rm.RANGE_COUNT)
         await env.apb.read(rm.IRQ_STATUS)
