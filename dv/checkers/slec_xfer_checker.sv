@@ -48,10 +48,18 @@ module slec_xfer_checker #(
   reg  armed_reg;
   wire off = !rst_n || !armed_reg;
 
+  // Reset copies start from random values, so arming waits for the reset to
+  // be low at two edges in a row. Every copy shares the second sample.
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+  end
+
   initial armed_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_was_low_reg) begin
       armed_reg <= 1'b1;
     end
   end
@@ -152,7 +160,7 @@ bind slec_xfer slec_xfer_checker #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_slec_xfer_checker (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (rst_n_local[RESET_UNIT]),
     .init_valid        (init_valid),
     .apply_valid       (apply_valid),
     .seq_boundary_start(seq_boundary_start),
