@@ -44,7 +44,6 @@ class ApbAccess:
         self.addr = addr
         self.data = data & 0xFFFFFFFF
         self.start = start
-        self.setup = None
         self.done = None
         self.abandoned = False
         self.abandon_edge = None
@@ -74,7 +73,6 @@ class ResetWatch:
         self.releases = []
         self.ticks = []
         self.errors = []
-        self.notes = []
         self.expected = {}
         self.actions = {}
         self.apb_queue = []
@@ -93,7 +91,7 @@ class ResetWatch:
             self.errors.append(message)
             self.dut._log.error(message)
         else:
-            self.notes.append(message)
+            self.dut._log.warning(message)
 
     def _error(self, message):
         message = f"edge {self.edge}: {message}"
@@ -102,7 +100,7 @@ class ResetWatch:
 
     def assert_clean(self):
         if self.errors:
-            shown = "\n  ".join(self.errors[:12])
+            shown = "\n  ".join(self.errors[:80])
             raise AssertionError(f"{len(self.errors)} reset check failures:\n  {shown}")
 
     @property
@@ -129,17 +127,13 @@ class ResetWatch:
         await waiter[2].wait()
         return waiter[1]
 
-    async def wait_edge(self, edge):
-        while self.edge < edge:
-            await RisingEdge(self.dut.clk)
-
-    async def reset_at(self, entry, cycles, on_release=None):
+    async def reset_at(self, entry, cycles):
         """Assert rst_n so that it is first sampled low at edge entry and
         sampled low for exactly cycles edges. Returns the release edge."""
         done = Event()
 
         async def pulse():
-            await self.env.reset(cycles=cycles, on_release=on_release)
+            await self.env.reset(cycles=cycles)
             done.set()
 
         self.at(entry - 1, lambda: cocotb.start_soon(pulse()))
@@ -178,7 +172,6 @@ class ResetWatch:
         dut.s_apb_pwdata.value = access.data
         dut.s_apb_pstrb.value = 0xF
         dut.s_apb_pprot.value = 0
-        access.setup = self.edge + 1
         access.phase = "setup"
 
     def _step_apb(self, rst, psel, penable, pready):

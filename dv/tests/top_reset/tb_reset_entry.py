@@ -10,8 +10,8 @@ from slecmodel import codec
 from slecmodel import regmap as rm
 from slectb import item, random_words
 
-from reset_steps import (QUIET, check_reset_values, configure_all, open_env,
-                         out_of_range, restart, traffic_check)
+from reset_steps import (QUIET, check_reset_values, configure_all, dirty_registers,
+                         open_env, out_of_range, restart, spoil, traffic_check)
 
 
 def pending_access(env, watch, start):
@@ -35,13 +35,12 @@ def pending_access(env, watch, start):
 # The ordinary cycle at the entry edge
 # -----------------------------------------------------------------------------
 @cocotb.test()
-async def test_entry_ordinary_cycle(dut):
+async def test_entry_outputs(dut):
     """The block runs the cycle at the entry edge as usual: a tick due in it
-    is issued, held beats are taken, a stalled send-out beat stays valid and
-    irq stays high. Every port is idle from the next cycle."""
+    is issued, a stalled send-out beat stays valid and irq stays high. Every
+    port is idle from the next cycle."""
     env, watch = await open_env(dut)
     rng = env.rng
-    channels = env.num_channels
 
     # tick due in the cycle at the entry edge
     await configure_all(env)
@@ -53,33 +52,12 @@ async def test_entry_ordinary_cycle(dut):
     await watch.reset_at(entry, rng.randint(2, 6))
     await restart(env)
 
-    # beats held on both slave ports across the entry edge, irq high, and an
-    # APB write still waiting
-    env.drive(env.cycle, [[item(1, out_of_range(env), random_words(rng, codec.LINEAR))], []])
-    await env.until(env.cycle + QUIET)
-    await env.apb.write(rm.IRQ_ENABLE, 1 << rm.IRQ_RANGE)
-    await env.check_registers()
-    assert int(dut.irq.value), "irq low with RANGE set and enabled"
-    entry = watch.edge + 40
-    for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
-        words = [rng.getrandbits(32) for _ in range(64)]
-        watch.hold_frame(stream, out_of_range(env), words, stop=entry + 1)
-    for port in ("s_axis_rin_tready", "s_axis_sin_tready"):
-        watch.expect(entry, port, 1, "a slave port takes one beat per cycle outside a pass")
-        watch.expect(entry + 1, port, 1, "the cycle at the entry edge is ordinary")
+    # irq high across the entry edge
+    await raise_range(env)
+    entry = watch.edge + 20
     watch.expect(entry, "irq", 1, "RANGE is set and enabled")
     watch.expect(entry + 1, "irq", 1, "the cycle at the entry edge is ordinary")
-    access = watch.offer(True, rm.cfg_addr(channels - 1, rm.CH_ADAPT), 0x00300055,
-                         start=entry - 1)
-    # TVALID falls while rst_n is still low, as AXI allows only in reset
-    await watch.reset_at(entry, rng.randint(3, 6))
-    for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
-        taken = watch.accepted[stream]
-        if not taken or taken[-1] != entry + 1:
-            watch.timing_fault(f"stream {stream}: no beat taken in the cycle at the entry "
-                               f"edge {entry}, last beats at {taken[-3:]}")
-    dut._log.info(f"APB write at the entry edge: done {access.done}, "
-                  f"abandoned {access.abandoned}")
+    await watch.reset_at(entry, rng.randint(2, 6))
     await restart(env)
 
     # send-out stalled with TVALID high
@@ -107,10 +85,59 @@ async def test_entry_ordinary_cycle(dut):
     dut._log.info(env.summary())
 
 
+@cocotb.test()
+async def test_entry_beats(dut):
+    """Beats held on both slave ports are taken up to and including the cycle
+    at the entry edge, which is ordinary, while an APB write waits. Nothing
+    taken in that cycle survives the reset."""
+    env, watch = await open_env(dut)
+    rng = env.rng
+    for number in range(3):
+        await raise_range(env)
+        entry = watch.edge + 40
+        for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
+            words = [rng.getrandbits(32) for _ in range(64)]
+            watch.hold_frame(stream, out_of_range(env), words, stop=entry + 1)
+        for port in ("s_axis_rin_tready", "s_axis_sin_tready"):
+            watch.expect(entry, port, 1, "a slave port takes one beat per cycle outside a pass")
+            watch.expect(entry + 1, port, 1, "the cycle at the entry edge is ordinary")
+        access = watch.offer(True, rm.cfg_addr(rng.randrange(env.num_channels), rm.CH_ADAPT),
+                             rng.getrandbits(32), start=entry - number)
+
+        # TVALID falls while rst_n is still low, as AXI allows only in reset
+        await watch.reset_at(entry, rng.randint(3, 6))
+        for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
+            taken = watch.accepted[stream]
+            if not taken or taken[-1] != entry + 1:
+                watch.timing_fault(f"stream {stream}: no beat taken in the cycle at the entry "
+                                   f"edge {entry}, last beats at {taken[-3:]}")
+        dut._log.info(f"APB write offered {number} edges before the entry edge: done "
+                      f"{access.done}, abandoned {access.abandoned}")
+        await restart(env)
+    await check_reset_values(env)
+    watch.assert_clean()
+
+
+async def raise_range(env):
+    """Set RANGE with a frame beyond the build and enable its interrupt."""
+    rng = env.rng
+    env.drive(env.cycle, [[item(1, out_of_range(env), random_words(rng, codec.LINEAR))], []])
+    await env.until(env.cycle + QUIET)
+    await env.apb.write(rm.IRQ_ENABLE, 1 << rm.IRQ_RANGE)
+    await env.check_registers()
+    assert int(env.dut.irq.value), "irq low with RANGE set and enabled"
+
+
 # -----------------------------------------------------------------------------
 # Random entry points and lengths
 # -----------------------------------------------------------------------------
 CASES = ("frames", "send-out", "reception", "initialization", "tick")
+
+
+def spoiled_plan(env):
+    plan = env.traffic.plan(env.model.reception_tags(), env.model.period_cycles)
+    spoil(env)(0, env.monitor.ticks[-1], plan)
+    return plan
 
 
 async def entry_point(env, watch, case):
@@ -118,14 +145,12 @@ async def entry_point(env, watch, case):
     activity."""
     rng = env.rng
     channels = env.num_channels
-    tick = env.monitor.ticks[-1]
-    length = env.model.period_cycles
-    env.drive(tick, env.traffic.plan(env.model.reception_tags(), length))
+    env.drive(env.monitor.ticks[-1], spoiled_plan(env))
     now = await watch.wait_ports(frame_tick=1)
     await ClockCycles(env.dut.clk, 1)
+    length = env.model.period_cycles
     if case == "frames":
-        env.drive(env.monitor.ticks[-1],
-                  env.traffic.plan(env.model.reception_tags(), length))
+        env.drive(env.monitor.ticks[-1], spoiled_plan(env))
         return now + rng.randint(60, int(0.45 * length))
     if case == "send-out":
         env.monitor.ready_probability = 0.5
@@ -141,14 +166,17 @@ async def entry_point(env, watch, case):
 @cocotb.test()
 async def test_entry_random_points(dut):
     """Resets of one, two and several cycles at random points of the traffic,
-    each with an APB transfer waiting. A one-cycle pulse must clear every
-    register, and after each reset the model must follow a restart."""
+    each with an APB transfer waiting. Before a one-cycle pulse every
+    writable register is given another value, and after it every register
+    must read its reset value and the model must follow a restart."""
     env, watch = await open_env(dut)
     rng = env.rng
     plan = [(case, cycles) for case in CASES for cycles in (1, 2, rng.randint(3, 12))]
     rng.shuffle(plan)
     for number, (case, cycles) in enumerate(plan):
         await configure_all(env)
+        if cycles == 1:
+            await dirty_registers(env)
         entry = await entry_point(env, watch, case)
         access = pending_access(env, watch, entry)
         await watch.reset_at(entry, cycles)
@@ -158,7 +186,7 @@ async def test_entry_random_points(dut):
         await restart(env)
         if cycles == 1:
             await check_reset_values(env)
-        if number % 3 == 2 or number == len(plan) - 1:
+        if cycles == 1 or number == len(plan) - 1:
             await traffic_check(env, periods=1)
     watch.assert_clean()
     dut._log.info(env.summary())
