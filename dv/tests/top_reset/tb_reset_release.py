@@ -20,7 +20,7 @@ def pass_cycles(env):
 async def first_accesses(env, watch, cycles, offer_at):
     """Reset for cycles edges. APB transfers and one frame on each slave port
     are offered at offer_at edges after the release edge (1 is the cycle
-    after it) and held until taken. Returns the release record and the two
+    after it) and held until taken. Returns the release record and the four
     APB transfers."""
     rng = env.rng
     channels = env.num_channels
@@ -63,17 +63,17 @@ def check_first(env, watch, release, accesses):
     # configuration pass runs, counted here from the tick that starts it.
     if write.done > tick + 2 * channels + 32:
         watch.timing_fault(f"per-channel write done {write.done - tick} edges after the "
-                            f"first tick, bound {2 * channels + 32}")
+                           f"first tick, bound {2 * channels + 32}")
     for stream, edge in enumerate(release.tready):
         taken = watch.accepted[stream]
         if edge is None or not taken:
             raise AssertionError(f"stream {stream}: no beat taken after the release")
         if taken[0] != edge:
             watch.timing_fault(f"stream {stream}: first TREADY at {edge}, first beat at "
-                                f"{taken[0]}")
+                               f"{taken[0]}")
         if not tick < edge <= tick + pass_cycles(env):
             watch.timing_fault(f"stream {stream}: first TREADY {edge - tick} edges after "
-                                f"the first tick, expected 1 to {pass_cycles(env)}")
+                               f"the first tick, expected 1 to {pass_cycles(env)}")
     env.dut._log.info(
         f"release at edge {release.edge}: first tick +{tick - release.edge}, first PREADY "
         f"+{release.pready - release.edge}, APB done at "
@@ -89,9 +89,9 @@ async def test_first_accesses(dut):
     the first cycle its port is ready."""
     env, watch = await open_env(dut)
     rng = env.rng
-    stream = watch.stream_cycles
+    length = watch.stream_cycles
     for cycles in (1, 2, 3, rng.randint(4, 24)):
-        for offer_at in (1, stream + 1, stream + 2):
+        for offer_at in (1, length + 1, length + 2):
             release, accesses = await first_accesses(env, watch, cycles, offer_at)
             await restart(env)
             check_first(env, watch, release, accesses)
