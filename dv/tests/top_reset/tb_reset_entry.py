@@ -15,7 +15,8 @@ from reset_steps import (QUIET, check_reset_values, configure_all, dirty_registe
 
 
 def pending_access(env, watch, start):
-    """A random APB transfer whose access phase is open at edge start."""
+    """A random APB transfer offered up to three cycles before edge start, so
+    that it is still waiting or just ends there."""
     rng = env.rng
     channel = rng.randrange(env.num_channels)
     choices = [
