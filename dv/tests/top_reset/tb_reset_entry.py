@@ -88,9 +88,9 @@ async def test_entry_outputs(dut):
 
 @cocotb.test()
 async def test_entry_beats(dut):
-    """Beats held on both slave ports are taken up to and including the cycle
-    at the entry edge, which is ordinary, while an APB write waits. Nothing
-    taken in that cycle survives the reset."""
+    """Beats held on both slave ports are taken until rst_n falls, while an
+    APB write waits. TREADY is already low in the cycle at the entry edge, so
+    no beat is taken in it, and nothing taken before it survives the reset."""
     env, watch = await open_env(dut)
     rng = env.rng
     for number in range(3):
@@ -101,7 +101,8 @@ async def test_entry_beats(dut):
             watch.hold_frame(stream, out_of_range(env), words, stop=entry + 1)
         for port in ("s_axis_rin_tready", "s_axis_sin_tready"):
             watch.expect(entry, port, 1, "a slave port takes one beat per cycle outside a pass")
-            watch.expect(entry + 1, port, 1, "the cycle at the entry edge is ordinary")
+            watch.expect(entry + 1, port, 0, "TREADY is gated by the reset stage in the "
+                         "cycle at the entry edge")
         access = watch.offer(True, rm.cfg_addr(rng.randrange(env.num_channels), rm.CH_ADAPT),
                              rng.getrandbits(32), start=entry - number)
 
@@ -109,8 +110,8 @@ async def test_entry_beats(dut):
         await watch.reset_at(entry, rng.randint(3, 6))
         for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
             taken = watch.accepted[stream]
-            if not taken or taken[-1] != entry + 1:
-                watch.timing_fault(f"stream {stream}: no beat taken in the cycle at the entry "
+            if not taken or taken[-1] > entry:
+                watch.timing_fault(f"stream {stream}: a beat taken in the cycle at the entry "
                                    f"edge {entry}, last beats at {taken[-3:]}")
         dut._log.info(f"APB write offered {number} edges before the entry edge: done "
                       f"{access.done}, abandoned {access.abandoned}")
