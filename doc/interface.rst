@@ -864,10 +864,9 @@ A port value at edge k is the value that edge k samples.
 At the entry edge the block still runs one ordinary cycle, except that TREADY
 of both receive ports is already low in it, because ingress gates it with its
 own reset stage. Whatever a port accepts in that cycle, at edge 1, is
-abandoned. From the edge after it until
-the initialization stream ends every port is idle: TREADY, PREADY, TVALID of
-send-out, ``irq`` and ``frame_tick`` are low at edge 2 and every later edge
-while ``rst_n`` is low. A pulse of one cycle on ``rst_n`` resets the whole
+abandoned. From the edge after it until the initialization stream ends every
+port is idle: TREADY, PREADY, TVALID of send-out, ``irq`` and ``frame_tick``
+are low at edge 2 and every later edge while ``rst_n`` is low. A pulse of one cycle on ``rst_n`` resets the whole
 block. Its release edge is edge 1 after the entry edge and samples the
 ordinary cycle.
 
