@@ -9,8 +9,8 @@ import pytest
 import signals
 from slecmodel.adapt import TransferConfig
 from adapt_env import short_path
-from near_model import ModelDriver, measurement_signal
-from signals.measure import TalkCount, detection_time_ms, total_false_rate
+from near_model import FRAME_SAMPLES, MEASURE_SETTLE, ModelDriver, measurement_signal
+from signals.measure import TalkCount, detection_time_ms, erle_db, total_false_rate
 from slecmodel import regmap as rm
 
 ERLE_LOSS_DB = 3.0
@@ -36,27 +36,42 @@ def require_near_gate():
 # -----------------------------------------------------------------------------
 # Double talk
 # -----------------------------------------------------------------------------
-def talk_run(seed, taps, channels, near, near_gate, frames=CONVERGE_FRAMES + TALK_FRAMES):
-    """Converge on noise, then far-end speech with or without near-end speech,
-    for the first frames of the call. Returns the frozen ERLE per channel and
-    the interval counts."""
+def foreground_erle(coefficients, measure):
+    """Frozen ERLE of Q1.15 foreground coefficients, with the replica rounding
+    of the foreground engine."""
+    x = measure[0].reshape(-1).astype(np.int64)
+    z = measure[1].reshape(-1).astype(np.int64)
+    acc = np.convolve(x, coefficients.astype(np.int64))[:len(x)]
+    replica = np.clip((acc + (1 << 14)) >> 15, -32768, 32767)
+    error = np.clip(z - replica, -32768, 32767)
+    start = MEASURE_SETTLE * FRAME_SAMPLES
+    return erle_db(z[start:], error[start:])
+
+
+def talk_run(seed, taps, channels, near_gate):
+    """Converge on noise, then far-end speech with near-end speech at the
+    receive-in level. The foreground ERLE is taken at the speech onset and
+    again whenever a transfer changes the foreground."""
     rng = np.random.default_rng(seed)
     driver = ModelDriver(num_channels=max(8, channels), num_taps=taps)
-    scenes, measures, counts = [], {}, []
+    foreground = driver.model.adapt.memory.foreground
+    scenes, measures, counts = [], [], []
     for channel in range(channels):
         path = signals.sparse_echo_path(rng, max_delay=taps - 128, max_length=taps)
-        scene = signals.converge_then_talk(rng, path, CONVERGE_FRAMES, TALK_FRAMES, near=near)
+        scene = signals.converge_then_talk(rng, path, CONVERGE_FRAMES, TALK_FRAMES)
         scenes.append(scene)
-        measures[channel] = measurement_signal(rng, path)
+        measures.append(measurement_signal(rng, path))
         counts.append(TalkCount(scene.near_active, INTERVAL_FRAMES, QUALIFY_COUNT,
                                 scene.far_active))
         driver.start_call(channel, msel=1, qualify=QUALIFY_COUNT, nlp=False,
                           detect=detect_register(near_gate))
     driver.idle()
 
+    levels = [[] for _ in range(channels)]
+    taken = [None] * channels
     declared = np.zeros((channels, CONVERGE_FRAMES + TALK_FRAMES), dtype=bool)
     changes = []
-    for frame in range(frames):
+    for frame in range(CONVERGE_FRAMES + TALK_FRAMES):
         driver.period({c: (s.receive_in[frame], s.send_in[frame])
                        for c, s in enumerate(scenes)})
         for record in driver.records():
@@ -67,29 +82,41 @@ def talk_run(seed, taps, channels, near, near_gate, frames=CONVERGE_FRAMES + TAL
             declared[channel, frame] = near_end
             if path_change and frame >= CONVERGE_FRAMES:
                 changes.append((channel, frame))
-    erle = driver.frozen_erle(range(channels), measures)
-    return [erle[c] for c in range(channels)], counts, declared, scenes, changes
+            if frame < CONVERGE_FRAMES - 1:
+                continue
+            coefficients = foreground[channel, :taps]
+            if taken[channel] is None or not np.array_equal(coefficients, taken[channel]):
+                taken[channel] = coefficients.copy()
+                levels[channel].append(foreground_erle(coefficients, measures[channel]))
+
+    erle = driver.frozen_erle(range(channels), dict(enumerate(measures)))
+    final = [erle[c] for c in range(channels)]
+    for channel_levels, value in zip(levels, final):
+        assert abs(channel_levels[-1] - value) < 0.05, "snapshot and frozen ERLE disagree"
+    return levels, final, counts, declared, scenes, changes
 
 
 def double_talk(seeds, taps, channels, near_gate):
+    """The loss of a channel is its highest foreground ERLE from the speech
+    onset on, less its frozen ERLE at the end."""
     loss, counts, changes = [], [], []
     for seed in seeds:
-        before, _, _, _, _ = talk_run(seed, taps, channels, False, near_gate,
-                                      frames=CONVERGE_FRAMES)
-        quiet, _, _, _, _ = talk_run(seed, taps, channels, False, near_gate)
-        talk, talk_counts, declared, scenes, talk_changes = talk_run(seed, taps, channels,
-                                                                     True, near_gate)
+        levels, final, talk_counts, declared, scenes, talk_changes = talk_run(
+            seed, taps, channels, near_gate)
         changes += [(seed, channel, frame) for channel, frame in talk_changes]
-        loss += [a - b for a, b in zip(quiet, talk)]
+        loss += [max(channel_levels) - value for channel_levels, value in zip(levels, final)]
         counts += talk_counts
         hits = sum(int(np.sum(d[CONVERGE_FRAMES:] & s.near_active[CONVERGE_FRAMES:]))
                    for d, s in zip(declared, scenes))
         speech = sum(int(np.sum(s.near_active[CONVERGE_FRAMES:])) for s in scenes)
-        print(f"\nseed {seed}, {taps} taps, NEAR_GATE {int(near_gate)}: ERLE before the talk "
-              + " ".join(f"{v:.1f}" for v in before) + ", after it without near end "
-              + " ".join(f"{v:.1f}" for v in quiet) + ", with near end "
-              + " ".join(f"{v:.1f}" for v in talk)
-              + f"; near end declared in {hits} of {speech} near-end frames")
+        false = [(channel, frame) for channel, count in enumerate(talk_counts)
+                 for frame in count.false_transfers]
+        print(f"\nseed {seed}, {taps} taps, NEAR_GATE {int(near_gate)}: ERLE at onset "
+              + " ".join(f"{v[0]:.1f}" for v in levels)
+              + "\n    highest " + " ".join(f"{max(v):.1f}" for v in levels)
+              + "\n    at end  " + " ".join(f"{v:.1f}" for v in final)
+              + f"\n    near end declared in {hits} of {speech} near-end frames, "
+              f"false transfers (channel, frame) {false}")
     false, talk_intervals = total_false_rate(counts)
     print(f"{taps} taps, NEAR_GATE {int(near_gate)}: worst ERLE loss {max(loss):.2f} dB, "
           f"{false} false transfers in {talk_intervals} double-talk intervals, "
