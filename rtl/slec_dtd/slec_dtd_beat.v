@@ -98,6 +98,11 @@ module slec_dtd_beat #(
   localparam [PH_W-1:0] PATH_FRAMES = 7'd64;
   localparam [PCNT_W-1:0] PATH_COUNT_LAST = 2'd3;
 
+  // Error sums are raised to a floor of four LSB a sample, because the ratio
+  // of two sums of a few LSB swings by tens of dB between frames on a
+  // converged channel and reads as a path change.
+  localparam ERROR_FLOOR = 32;
+
   localparam BLOCKS_W = BLOCK_W + LEVEL_W + BLOCKS * LEVEL_W + BLOCK_W + ERL_W + BLOCKS * ERL_W;
 
   localparam [DETECT_W-1:0] DETECT_RESET = {
@@ -171,13 +176,17 @@ module slec_dtd_beat #(
       .log_value(log_z)
   );
 
-  slec_dtd_log u_log_ef (
+  slec_dtd_log #(
+      .FLOOR(ERROR_FLOOR)
+  ) u_log_ef (
       .clk      (clk),
       .value    (ef_rdata),
       .log_value(log_ef)
   );
 
-  slec_dtd_log u_log_eb (
+  slec_dtd_log #(
+      .FLOOR(ERROR_FLOOR)
+  ) u_log_eb (
       .clk      (clk),
       .value    (eb_rdata),
       .log_value(log_eb)

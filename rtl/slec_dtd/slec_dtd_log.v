@@ -5,7 +5,8 @@
 
 module slec_dtd_log #(
     parameter VALUE_W = 19,
-    parameter LOG_W   = 13
+    parameter LOG_W   = 13,
+    parameter FLOOR   = 1
 ) (
     input  wire               clk,
     input  wire [VALUE_W-1:0] value,
@@ -19,7 +20,9 @@ module slec_dtd_log #(
   // ---------------------------------------------------------------------------
   // Leading one
   // ---------------------------------------------------------------------------
-  wire [VALUE_W-1:0] clamped = (value == {VALUE_W{1'b0}}) ? {{(VALUE_W - 1) {1'b0}}, 1'b1} : value;
+  localparam [VALUE_W-1:0] FLOOR_VALUE = FLOOR;
+
+  wire [VALUE_W-1:0] clamped = (value < FLOOR_VALUE) ? FLOOR_VALUE : value;
 
   reg [EXP_W-1:0] exponent;
   integer i;

@@ -16,6 +16,7 @@ BLOCK_FRAMES = 32
 BLOCKS = 4
 FAR_ACTIVE = 512
 NEAR_FLOOR = 512
+ERROR_FLOOR = 32
 MARGIN_STEP = 2721
 PATH_COUNT = 3
 PATH_HOLD = 64
@@ -162,8 +163,8 @@ class NearEndDetector:
         hit = change = evaluated = False
         count, best = state.path_count, state.best_erle
         if state.processed:
-            erle_fg = state.send_level_previous - lg(self.error_fg[channel])
-            erle_bg = state.send_level_previous - lg(self.error_bg[channel])
+            erle_fg = state.send_level_previous - lg(max(self.error_fg[channel], ERROR_FLOOR))
+            erle_bg = state.send_level_previous - lg(max(self.error_bg[channel], ERROR_FLOOR))
             evaluated = far and quiet
             if bg_valid:
                 hit = (evaluated and erle_fg + path_margin < best
