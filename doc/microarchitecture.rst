@@ -2043,18 +2043,24 @@ never much below the true loss, and ERL, the smallest a of at least 128 update
 frames, lies close to it. A path change to a lower loss lowers ERL in its
 first update frame. A change to a higher loss is followed once the old block
 minima have left the window. After a reset the estimate stays at 6.02 dB, a
-conservative value, until 128 update frames have passed. Near-end frames never
-enter the estimate, so it cannot creep during double talk.
+conservative value, until 128 update frames have passed. Declared near-end
+frames never enter the estimate. Near-end speech that is not declared does,
+and a syllable whose level rises by less than the margin from one frame to
+the next can pull the estimate down to 0 dB during double talk.
 
 Path change, only when PV and BV are both set (BV needs a slot in the previous
 PROCESS)::
 
-    qf    = LZP - lg(max(EF, 1))
-    qb    = LZP - lg(max(EB, 1))
+    qf    = LZP - lg(max(EF, 32))
+    qb    = LZP - lg(max(EB, 32))
     quiet = not near and not NEP
     eval  = far and quiet
     hit   = eval and qf + mp < QF and qb > qf + mp
     pc    = hit and PCNT = 3
+
+The error levels are raised to 32, four LSB a sample, because on a converged
+channel in far-end speech the ratio of two sums of a few LSB swings by more
+than 20 dB between frames and would be taken for a path change.
 
 When PV is set and BV is clear, hit and pc are 0 and eval is computed from far
 and quiet alone. When PV is clear (the first beat after a reset), hit, pc and
