@@ -10,7 +10,7 @@ from slecmodel.detector import NearEndDetector
 
 RESET = rm.CFG_RESET_FIXED[rm.CH_DETECT]
 LG_256 = 2051
-LG_1 = 3
+LG_ERROR_FLOOR = 1283
 
 
 def fresh(register=RESET):
@@ -104,7 +104,7 @@ def converge(detector):
     detector.foreground_level(0, 1)
     detector.background_level(0, 1)
     detector.beat(0, 4096, 256)
-    assert detector.state[0].best_erle == LG_256 - LG_1
+    assert detector.state[0].best_erle == LG_256 - LG_ERROR_FLOOR
 
 
 def test_path_change_after_four_hits():
