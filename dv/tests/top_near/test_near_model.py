@@ -124,8 +124,13 @@ def double_talk(seeds, taps, channels, near_gate):
     return loss, false, talk_intervals, changes
 
 
-@pytest.mark.xfail(reason="known issue: the ERLE loss in double talk with the detector "
-                   "exceeds 3 dB", strict=False)
+PATH_IN_TALK = pytest.mark.xfail(
+    reason="known issue: near-end frames that the detector does not declare pull its ERL "
+    "estimate down to 0 dB, after which near-end speech is taken for echo and path changes "
+    "are declared in double talk", strict=False)
+
+
+@PATH_IN_TALK
 @pytest.mark.parametrize("near_gate", [False, True])
 def test_double_talk_256_taps_short(near_gate):
     if near_gate:
