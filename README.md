@@ -93,7 +93,7 @@ slec_tone, slec_dtd and slec_nlp joined the top level and have not been rerun.
 | RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | every frame matched, with the added units | `make test` (slow run of `dv/tests/top_adapt`, long delay) |
 | ERLE loss in double talk, 256 taps, transfer rule alone | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
 | ERLE loss in double talk, 1,024 taps, transfer rule alone | 3 dB, 0.1 % false transfers | 3.74 dB, no false transfer in 939 intervals (known issue) | `make test` (slow run of `dv/tests/adapt`) |
-| ERLE loss in double talk with the detector, model, with a path change ending the hangover | 3 dB, 0.1 % | 19.0 dB worst at 256 taps with 0.17 % false transfers, 3.59 dB at 1,024 taps with 0.14 %, equal with and without NEAR_GATE (known issue; PATH_HANG is now clear after reset and the figure has not been rerun) | `python3 -m pytest -m slow dv/tests/top_near/test_near_model.py` |
+| ERLE loss in double talk with the detector, model | 3 dB, 0.1 % | NEAR_GATE 1: 3.08 dB worst at 256 taps (two transfers in far-end speech before any near-end speech), no false transfer in 2,369 double-talk intervals. At 1,024 taps 1.16 dB and no false transfer in 1,420 intervals. Path changes are declared after the speech onset (known issues) | `python3 -m pytest -m slow dv/tests/top_near/test_near_model.py` |
 | Path change detection on a converged channel, model | 100 ms | 15 to 17 ms on four cases, 153 ms for a change to louder echo (known issue) | `dv/tests/top_near/test_near_model.py` |
 | Comfort noise against send-in noise after 1 s | within 2 dB | -1.17 to +0.01 dB (model), -0.86 to +0.77 dB over 12 channels (RTL unit) | `dv/tests/top_nlp/test_nlp_model.py`, `dv/tests/nlp` |
 | Answer tone with reversals, disabling time | section 6.9 of the interface specification | within 12 ms of the first reversal on either stream | `dv/tests/tone` |
@@ -126,7 +126,7 @@ they are upper bounds. They predate the top-level tests of the added units.
 | Bit-exact model and double-precision model differ by up to 3.0 dB of foreground ERLE at 1,024 taps | The two models transfer at different frames near the theta threshold, so their frozen foregrounds differ. Kept as an expected failure. |
 | Background ERLE 1.1 dB below double precision on one 200-sample-delay path | Likely the filter product with the coefficient rounded to Q1.15. Kept as an expected failure on the slow run. |
 | Double talk at 1,024 taps loses 3.74 dB with the transfer rule alone, and 939 intervals do not resolve 0.1 % | One channel's foreground had already degraded without near end. Transfers during far-end speech can lower the foreground ERLE in both models, and the cause is not found. |
-| With the detector, double talk still gives false transfers (0.17 % at 256 taps, 0.14 % at 1,024 taps) and NEAR_GATE changes nothing | The false transfers come from near-end frames that the detector does not declare, and the declared ones mostly fall in a hangover already. Measured while a path change always ended the hangover; PATH_HANG now keeps the hangover after reset and the figure has not been rerun. The model figure tests stay in the suite as expected failures. |
+| With the detector, path changes are declared during double talk and far-end speech (179 declarations on 32 of 40 channels at 256 taps, 98 on 18 of 24 channels at 1,024 taps) | Near-end frames that the detector does not declare enter its ERL estimate. A syllable whose level rises by less than the 3 dB margin per frame pulls the estimate down step by step, to 0 dB on channels of 11 and 17 dB ERL, and later near-end speech is then taken for echo. In far-end speech the background beats the foreground by a median 20 dB while the foreground ERLE is still 22 to 43 dB, and at 1,024 taps frames of silent send-in are evaluated too. The model figure tests stay in the suite as expected failures. |
 | The detector declares path changes in double talk, during the convergence of a new call, and more than once for one change, and one change to louder echo took 153 ms | The path-change rule compares the foreground and background ERLE, and undeclared near-end speech disturbs both. Expected failures in `dv/tests/top_near`. |
 | After a path change inside a hangover the foreground ERLE is 25.4 dB at 0.5 s (target 30 dB at 64 taps) | The background restarts from the old path's model, and no slot reset follows a path change |
 | ST_NEAR_CLIPPED counts only suppressed frames in which near end was declared, and the first frame of near-end speech passes only when it is louder than the NLP margin | As specified in section 12 of the microarchitecture; the requirement's wording is wider |
