@@ -93,7 +93,7 @@ slec_tone, slec_dtd and slec_nlp joined the top level and have not been rerun.
 | RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | every frame matched, with the added units | `make test` (slow run of `dv/tests/top_adapt`, long delay) |
 | ERLE loss in double talk, 256 taps, transfer rule alone | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
 | ERLE loss in double talk, 1,024 taps, transfer rule alone | 3 dB, 0.1 % false transfers | 3.74 dB, no false transfer in 939 intervals (known issue) | `make test` (slow run of `dv/tests/adapt`) |
-| ERLE loss in double talk with the detector, model | 3 dB, 0.1 % | NEAR_GATE 1: 3.08 dB worst at 256 taps (two transfers in far-end speech before any near-end speech), no false transfer in 2,369 double-talk intervals. At 1,024 taps 1.16 dB and no false transfer in 1,420 intervals. Path changes are declared after the speech onset (known issues) | `python3 -m pytest -m slow dv/tests/top_near/test_near_model.py` |
+| ERLE loss in double talk with the detector, model | 3 dB, 0.1 % | 3.08 dB worst at 256 taps (two transfers in far-end speech before any near-end speech), no false transfer in 2,369 double-talk intervals. At 1,024 taps 1.16 dB and no false transfer in 1,420 intervals. NEAR_GATE 0 and 1 give the same figures. Path changes are declared after the speech onset (known issues) | `python3 -m pytest -m slow dv/tests/top_near/test_near_model.py` |
 | Path change detection on a converged channel, model | 100 ms | 15 to 17 ms on four cases, 153 ms for a change to louder echo (known issue) | `dv/tests/top_near/test_near_model.py` |
 | Comfort noise against send-in noise after 1 s | within 2 dB | -1.17 to +0.01 dB (model), -0.86 to +0.77 dB over 12 channels (RTL unit) | `dv/tests/top_nlp/test_nlp_model.py`, `dv/tests/nlp` |
 | Answer tone with reversals, disabling time | section 6.9 of the interface specification | within 12 ms of the first reversal on either stream | `dv/tests/tone` |
