@@ -409,7 +409,7 @@ one word a cycle, and for the 16 taps of each word, in 16 lanes:
 3. accumulates L1 and Q from the updated coefficient,
 4. writes the updated word back.
 
-Between sweeps the step of sample n is formed from e_b(n), the input power and,
+Between sweeps the step of sample n is formed from e_s(n), the input power and,
 for IPNLMS, the gain factor. The step of sample 8p + 7 is kept in the slot
 state and applied in the first sweep of the next period.
 
@@ -518,8 +518,11 @@ The gain g is in UQ10.6, so NLMS is the gain 1 and uses the narrower path. h'
 is written back. The sweep then forms::
 
     acc  = sum of hr * f
+    res  = 2^22 + sum of (h' - 256 hr) * f
     y_b  = sat16((acc + 2^14) >> 15)
     e_b  = sat16(z(n) - y_b)
+    y_s  = sat16((acc + (res >> 8)) >> 15)
+    e_s  = sat16(z(n) - y_s)
     L1   = sum of abs(hr)
     Q    = sum of ((abs(hr * f) + 2^14) >> 15) * abs(f)
 
@@ -527,6 +530,13 @@ The filter product uses the coefficient rounded to Q1.15, so y_b is the
 replica that the foreground would form after a transfer. Note that L1 and Q
 are formed from the same rounded coefficient. The frame level sent on
 ``fst_level`` is the sum of abs(e_b) over the eight sweeps.
+
+The step is formed from e_s instead, the error of the full Q1.23 model
+(y_s is sum of h' f / 2^23, rounded). Adapting on e_b would hold the
+background within about one Q1.15 step of the echo path and cost up to
+1.1 dB of ERLE near 48 dB. The residual h' - 256 hr lies between -128 and
+255, so each lane forms it in 10 bits and multiplies it beside the Q1.15
+product.
 
 6.6 Input power
 ---------------
@@ -584,21 +594,21 @@ speech.
 6.9 Step
 --------
 
-The step of sample n is formed from e_b(n) and D = max(N, max(FLOOR, 1) x
+The step of sample n is formed from e_s(n) and D = max(N, max(FLOOR, 1) x
 2^16). FLOOR = 0 therefore acts as FLOOR = 1::
 
     (r, b) = recip(D)
-    a      = abs(MU * e_b(n))
+    a      = abs(MU * e_s(n))
     c      = lz(a)
     em     = a << (15 - c)   if c <= 15,  else a >> (c - 15)
     pr     = em * r
     mag    = pr >> 17,  sh = b - c - 1      if pr >= 2^31
     mag    = pr >> 16,  sh = b - c          otherwise
     mag    = 32,767,    sh = 0              if sh < 0
-    S_M    = mag with the sign of e_b(n),   S_SH = sh
+    S_M    = mag with the sign of e_s(n),   S_SH = sh
 
 The step is zero (S_M = 0, S_SH = 0) when a = 0. With these values, h grows by
-about mu e_b g x 2^23 / D for each x, and a step that would exceed 32,767 x
+about mu e_s g x 2^23 / D for each x, and a step that would exceed 32,767 x
 2^0 is held there.
 
 6.10 Slot reset
@@ -1833,7 +1843,7 @@ slec_ingress_rx 20,212     Once, placed for receive-in and for send-in
 slec_fg_mac     not run    One run, the MAC array of slec_fg (57,873 cells)
 slec_bg_lane    10,730     Once, placed for each of the 16 lanes
 slec_bg_step    21,444     One run
-slec_bg_sum     not run    Once, placed for each of the three lane sums
+slec_bg_sum     not run    Once, placed for each of the four lane sums
 =============== ========== ===================================================
 
 The rest of slec_ingress (about 37,600 cells), of slec_fg and of slec_bg

@@ -95,6 +95,7 @@ module slec_bg #(
   localparam CFG_BITS = 34;
   localparam STATE_BITS = 92;
   localparam integer TAIL_BLOCKS = NUM_TAPS / `SLEC_TAIL_BLOCK;
+  localparam [35:0] RESIDUAL_ROUND = 36'd4194304;
 
   // Sweep timing, in cycles from the first read request of a sweep
   localparam [COUNT_W-1:0] LANE_IN = 8'd5;
@@ -391,6 +392,7 @@ module slec_bg #(
   reg  [`SLEC_BG_WORD_W-1:0] coef_word_reg;
   wire [`SLEC_BG_WORD_W-1:0] coef_updated;
   wire [       32*LANES-1:0] filter_products;
+  wire [       26*LANES-1:0] residual_products;
   wire [       17*LANES-1:0] coef_magnitudes;
   wire [       32*LANES-1:0] power_terms;
   wire [                6:0] gain_base = 7'd32 - {run_proportion_reg[3], run_proportion_reg, 2'b00};
@@ -420,6 +422,7 @@ module slec_bg #(
           .power_sweep   (power_sweep_reg),
           .coef_out      (coef_updated[t*COEF_W+:COEF_W]),
           .filter_product(filter_products[t*32+:32]),
+          .residual_product(residual_products[t*26+:26]),
           .coef_magnitude(magnitude),
           .power_term    (power_terms[t*32+:32])
       );
@@ -432,7 +435,9 @@ module slec_bg #(
   // Sums over the tail
   // ---------------------------------------------------------------------------
   wire [35:0] filter_word_sum;
+  wire [29:0] residual_word_sum;
   reg [47:0] filter_acc_reg;
+  reg [35:0] residual_acc_reg;
   wire [25:0] magnitude_acc;
   wire [47:0] weighted_acc;
 
@@ -450,10 +455,21 @@ module slec_bg #(
       .out_sum (filter_word_sum)
   );
 
+  slec_bg_sum #(
+      .IN_W(26)
+  ) u_residual_sum (
+      .clk     (clk),
+      .in_terms(residual_products),
+      .out_sum (residual_word_sum)
+  );
+
+  // The residual sum starts at 2^22, the rounding constant of the full product
   always @(posedge clk) begin
     if (filter_in_range) begin
       filter_acc_reg <= ((count_reg == FILTER_SUM_AT) ? 48'd0 : filter_acc_reg) +
                         {{12{filter_word_sum[35]}}, filter_word_sum};
+      residual_acc_reg <= ((count_reg == FILTER_SUM_AT) ? RESIDUAL_ROUND : residual_acc_reg) +
+                          {{6{residual_word_sum[29]}}, residual_word_sum};
     end
   end
 
@@ -522,6 +538,7 @@ module slec_bg #(
       .rst_n         (rst_n),
       .in_valid      (step_start_reg),
       .filter_sum    (filter_acc_reg),
+      .residual_sum  (residual_acc_reg),
       .magnitude_sum (magnitude_acc),
       .weighted_sum  (weighted_acc),
       .power_previous(run_power_reg),

@@ -27,6 +27,7 @@ module slec_bg_lane #(
     // Results
     output wire [`SLEC_BG_COEF_W-1:0] coef_out,
     output wire [               31:0] filter_product,
+    output wire [               25:0] residual_product,
     output wire [               15:0] coef_magnitude,
     output wire [               31:0] power_term
 );
@@ -218,11 +219,13 @@ module slec_bg_lane #(
   assign coef_out = coef8_reg;
 
   // ---------------------------------------------------------------------------
-  // Stages 9 and 10: rounded coefficient and filter product
+  // Stages 9 and 10: rounded coefficient, residual and filter products
   // ---------------------------------------------------------------------------
   reg signed  [        15:0] coef9_reg;
+  reg signed  [         9:0] residual9_reg;
   reg signed  [SAMPLE_W-1:0] filter9_reg;
   reg signed  [        31:0] product10_reg;
+  reg signed  [        25:0] residual10_reg;
   reg         [        15:0] magnitude10_reg;
   reg signed  [SAMPLE_W-1:0] filter10_reg;
 
@@ -230,18 +233,26 @@ module slec_bg_lane #(
   wire signed [    COEF_W:0] coef_rounded = $signed(coef8_reg) + 25'sd128;
   // verilator lint_on UNUSEDSIGNAL
   wire signed [  COEF_W-8:0] coef_scaled = coef_rounded[COEF_W:8];
+  wire signed [        15:0] coef_q15 = (coef_scaled > 17'sd32767) ? 16'sd32767 : coef_scaled[15:0];
   wire signed [        15:0] coef_operand = power_sweep ? filter9_reg : coef9_reg;
 
+  // The residual h - 256 rnd16(h) spans -128 to 255, so ten bits taken
+  // modulo 2^10 hold it exactly, the saturated coefficient included.
+  wire        [         9:0] residual = coef8_reg[9:0] - {coef_q15[1:0], 8'd0};
+
   always @(posedge clk) begin
-    coef9_reg       <= (coef_scaled > 17'sd32767) ? 16'sd32767 : coef_scaled[15:0];
+    coef9_reg       <= coef_q15;
+    residual9_reg   <= residual;
     filter9_reg     <= filter8_reg;
 
     product10_reg   <= coef_operand * filter9_reg;
+    residual10_reg  <= residual9_reg * filter9_reg;
     magnitude10_reg <= coef9_reg[15] ? (16'd0 - coef9_reg) : coef9_reg;
     filter10_reg    <= filter9_reg;
   end
 
   assign filter_product = product10_reg;
+  assign residual_product = residual10_reg;
   assign coef_magnitude = magnitude10_reg;
 
   // ---------------------------------------------------------------------------

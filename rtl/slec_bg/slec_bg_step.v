@@ -14,6 +14,7 @@ module slec_bg_step #(
     // Sweep results, held from in_valid until out_valid
     input wire        in_valid,
     input wire [47:0] filter_sum,
+    input wire [35:0] residual_sum,
     input wire [25:0] magnitude_sum,
     input wire [47:0] weighted_sum,
     input wire [47:0] power_previous,
@@ -77,25 +78,36 @@ module slec_bg_step #(
   // Stages 1 to 3: e_b and input power
   // ---------------------------------------------------------------------------
   reg signed [32:0] replica1_reg;
+  reg signed [32:0] fine1_reg;
   reg [31:0] square_new1_reg;
   reg [31:0] square_old1_reg;
   reg [25:0] l1_biased1_reg;
   reg [5:0] weighted_lead1_reg;
   reg [7:0] gain_scale1_reg;
   reg signed [15:0] replica2_reg;
+  reg signed [15:0] fine2_reg;
   reg [47:0] power_added2_reg;
   reg [4:0] weighted_exponent2_reg;
   reg signed [15:0] error3_reg;
+  reg signed [15:0] fine_error3_reg;
   reg [47:0] power3_reg;
   reg [15:0] weighted_mantissa3_reg;
 
   // verilator lint_off UNUSEDSIGNAL
   wire signed [48:0] replica_full = $signed({filter_sum[47], filter_sum}) + 49'sd16384;
+  wire signed [48:0] fine_full = $signed({filter_sum[47], filter_sum}) +
+                                 $signed({{21{residual_sum[35]}}, residual_sum[35:8]});
+  wire unused_residual = &{1'b0, residual_sum[7:0]};
   // verilator lint_on UNUSEDSIGNAL
   wire signed [16:0] error_full = $signed(
       {send_in[15], send_in}
   ) - $signed(
       {replica2_reg[15], replica2_reg}
+  );
+  wire signed [16:0] fine_error_full = $signed(
+      {send_in[15], send_in}
+  ) - $signed(
+      {fine2_reg[15], fine2_reg}
   );
   // verilator lint_off UNUSEDSIGNAL
   wire [47:0] weighted_shifted = weighted_sum >> weighted_exponent2_reg;
@@ -104,6 +116,7 @@ module slec_bg_step #(
 
   always @(posedge clk) begin
     replica1_reg       <= replica_full[47:15];
+    fine1_reg          <= fine_full[47:15];
     square_new1_reg    <= $signed(sample_new) * $signed(sample_new);
     square_old1_reg    <= $signed(sample_old) * $signed(sample_old);
     l1_biased1_reg     <= magnitude_sum + 26'd16;
@@ -117,6 +130,13 @@ module slec_bg_step #(
     end else begin
       replica2_reg <= replica1_reg[15:0];
     end
+    if (fine1_reg > 33'sd32767) begin
+      fine2_reg <= 16'sh7FFF;
+    end else if (fine1_reg < -33'sd32768) begin
+      fine2_reg <= 16'sh8000;
+    end else begin
+      fine2_reg <= fine1_reg[15:0];
+    end
     power_added2_reg <= power_previous + {16'd0, square_new1_reg};
     weighted_exponent2_reg <= (weighted_lead1_reg > 6'd15) ? (weighted_lead1_reg[4:0] - 5'd15) : 5'd0;
 
@@ -126,6 +146,13 @@ module slec_bg_step #(
       error3_reg <= 16'sh8000;
     end else begin
       error3_reg <= error_full[15:0];
+    end
+    if (fine_error_full > 17'sd32767) begin
+      fine_error3_reg <= 16'sh7FFF;
+    end else if (fine_error_full < -17'sd32768) begin
+      fine_error3_reg <= 16'sh8000;
+    end else begin
+      fine_error3_reg <= fine_error_full[15:0];
     end
     power3_reg <= power_direct ? power_previous : (power_added2_reg - {16'd0, square_old1_reg});
     weighted_mantissa3_reg <= weighted_shifted[15:0];
@@ -153,7 +180,7 @@ module slec_bg_step #(
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
-    scaled4_reg          <= $signed({1'b0, mu}) * error3_reg;
+    scaled4_reg          <= $signed({1'b0, mu}) * fine_error3_reg;
     scaled_abs5_reg      <= scaled_magnitude[22:0];
     scaled_lead6_reg     <= lead_one({25'd0, scaled_abs5_reg});
     scaled_abs6_reg      <= scaled_abs5_reg;
@@ -339,7 +366,7 @@ module slec_bg_step #(
       step_mantissa27_reg <= 16'd0;
       step_shift27_reg    <= 6'd0;
     end else begin
-      step_mantissa27_reg <= error3_reg[15] ? (16'd0 - {1'b0, magnitude}) : {1'b0, magnitude};
+      step_mantissa27_reg <= fine_error3_reg[15] ? (16'd0 - {1'b0, magnitude}) : {1'b0, magnitude};
       step_shift27_reg    <= shift_full[7] ? 6'd0 : shift_full[5:0];
     end
   end

@@ -129,12 +129,16 @@ def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=Fa
         if keep_sweeps:
             sweeps.append([int(v) for v in model])
 
-        # Filter, error and norms
+        # Filter, errors and norms
         rounded = rnd16_array(model)
         acc = int(np.dot(rounded, current))
-        replica = sat16((acc + (1 << 14)) >> 15)
-        error = sat16(int(send_in[k]) - replica)
-        errors.append(error)
+        errors.append(sat16(int(send_in[k]) - sat16((acc + (1 << 14)) >> 15)))
+
+        # The step uses the error of the full Q1.23 model. An error formed
+        # from the Q1.15 product holds the background near the rounding step.
+        residual = int(np.dot(model - (rounded << 8), current))
+        fine = acc + ((residual + (1 << 22)) >> 8)
+        error = sat16(int(send_in[k]) - sat16(fine >> 15))
         l1_sum = int(np.abs(rounded).sum())
         gain = gain_factor(l1_sum, proportion, config.tail)
         state.gain_mantissa, state.gain_shift = gain[0], gain[1]
