@@ -24,13 +24,16 @@ class DoubleConfig:
     qualify_count: int = 3
     hangover: int = 128
     channel: int = 0
+    schedule: tuple = None
 
 
 class DoubleCanceller:
     """One channel that holds a slot from its first BOUNDARY on.
 
     The background, the transfer rule and the interval stagger follow the
-    bit-exact model, with every quantity in double precision.
+    bit-exact model, with every quantity in double precision. A schedule of
+    BOUNDARY numbers replaces the model's own transfer decisions, so that its
+    foreground can be taken at the frames where another model transferred.
     """
 
     def __init__(self, config):
@@ -109,19 +112,22 @@ class DoubleCanceller:
         loss = lz < lx
         qualified = (not bad and leb < config.theta * lef and leb < config.gamma * lz
                      and loss and self.hang == 0)
+        transfer = False
         if end:
             transfer = qualified and self.count + 1 >= config.qualify_count
             self.count = self.count + 1 if qualified and not transfer else 0
             self.hang = config.hangover if not loss else max(self.hang - 1, 0)
             self.sums[:] = 0
             self.spoiled = False
-            if transfer:
-                self.foreground = self.background.copy()
-                self.fg_valid = True
-                self.transfers.append(self.boundaries)
         else:
             self.hang = max(self.hang - 1, 0)
             self.spoiled = bad
+        if config.schedule is not None:
+            transfer = self.boundaries in config.schedule
+        if transfer:
+            self.foreground = self.background.copy()
+            self.fg_valid = True
+            self.transfers.append(self.boundaries)
         self.boundaries += 1
         self.holding = not self.inhibit
 
