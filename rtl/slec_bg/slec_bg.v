@@ -392,7 +392,7 @@ module slec_bg #(
   reg  [`SLEC_BG_WORD_W-1:0] coef_word_reg;
   wire [`SLEC_BG_WORD_W-1:0] coef_updated;
   wire [       32*LANES-1:0] filter_products;
-  wire [       26*LANES-1:0] residual_products;
+  wire [       26*LANES-1:0] residual_terms;
   wire [       17*LANES-1:0] coef_magnitudes;
   wire [       32*LANES-1:0] power_terms;
   wire [                6:0] gain_base = 7'd32 - {run_proportion_reg[3], run_proportion_reg, 2'b00};
@@ -422,7 +422,7 @@ module slec_bg #(
           .power_sweep   (power_sweep_reg),
           .coef_out      (coef_updated[t*COEF_W+:COEF_W]),
           .filter_product(filter_products[t*32+:32]),
-          .residual_product(residual_products[t*26+:26]),
+          .residual_term (residual_terms[t*26+:26]),
           .coef_magnitude(magnitude),
           .power_term    (power_terms[t*32+:32])
       );
@@ -459,7 +459,7 @@ module slec_bg #(
       .IN_W(26)
   ) u_residual_sum (
       .clk     (clk),
-      .in_terms(residual_products),
+      .in_terms(residual_terms),
       .out_sum (residual_word_sum)
   );
 

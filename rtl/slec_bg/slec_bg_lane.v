@@ -27,7 +27,7 @@ module slec_bg_lane #(
     // Results
     output wire [`SLEC_BG_COEF_W-1:0] coef_out,
     output wire [               31:0] filter_product,
-    output wire [               25:0] residual_product,
+    output wire [               25:0] residual_term,
     output wire [               15:0] coef_magnitude,
     output wire [               31:0] power_term
 );
@@ -252,7 +252,7 @@ module slec_bg_lane #(
   end
 
   assign filter_product = product10_reg;
-  assign residual_product = residual10_reg;
+  assign residual_term  = residual10_reg;
   assign coef_magnitude = magnitude10_reg;
 
   // ---------------------------------------------------------------------------

@@ -95,8 +95,11 @@ module slec_bg_step #(
 
   // verilator lint_off UNUSEDSIGNAL
   wire signed [48:0] replica_full = $signed({filter_sum[47], filter_sum}) + 49'sd16384;
-  wire signed [48:0] fine_full = $signed({filter_sum[47], filter_sum}) +
-                                 $signed({{21{residual_sum[35]}}, residual_sum[35:8]});
+  wire signed [48:0] fine_full = $signed(
+      {filter_sum[47], filter_sum}
+  ) + $signed(
+      {{21{residual_sum[35]}}, residual_sum[35:8]}
+  );
   wire unused_residual = &{1'b0, residual_sum[7:0]};
   // verilator lint_on UNUSEDSIGNAL
   wire signed [16:0] error_full = $signed(
