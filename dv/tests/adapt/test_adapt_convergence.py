@@ -62,8 +62,8 @@ def check_target(rows):
 
 # The double-precision foreground is taken at the frames where the bit-exact
 # model transferred, so that both are copies of their backgrounds at the same
-# instant. On its own decisions, noise of one rounding step on send-in alone
-# moves the double-precision foreground ERLE by up to 2.2 dB.
+# instant. On its own decisions a transfer moves by an interval wherever the
+# interval sums lie within their rounding difference of the theta threshold.
 def check_double(rows, key):
     pairs = {"foreground": ("fixed", "double"), "background": ("fixed_bg", "double_bg"),
              "own": ("fixed", "own")}

@@ -87,8 +87,8 @@ slec_tone, slec_dtd and slec_nlp joined the top level and have not been rerun.
 | Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | 515.5 worst frame, 398.4 average, 521.8 worst with amortized copy traffic (before the added units) | `make test` (slow run of `dv/tests/top_adapt`, capacity) |
 | Foreground cycles per channel-frame, engine alone | 560 | 515.6 | `make test` (`dv/tests/fg`) |
 | Background cycles per slot-frame, 1,024 taps | 1,100 | 1,045 worst frame, 965.7 average, 1,057.8 worst with amortized copy traffic; 1,107.8 when a quantum end's copies are all charged to its frame (before the added units) | `make test` (slow run of `dv/tests/top_adapt`, capacity) |
-| Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 32.7 to 49.8 dB over 10 paths | `make test` (slow run of `dv/tests/adapt`) |
-| Model ERLE against the double-precision model | within 1 dB | up to 3.0 dB apart (known issue) | `make test` (slow run of `dv/tests/adapt`) |
+| Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 31.3 to 49.9 dB over 42 paths | `make test` (slow run of `dv/tests/adapt`) |
+| Model ERLE against the double-precision model, 1,024 taps | within 1 dB | foreground 0.00 to 0.79 dB below at the same transfer frames and background within 0.07 dB over 42 paths; up to 2.0 dB apart when each model makes its own transfer decisions (known issue) | `make test` (slow run of `dv/tests/adapt`) |
 | RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.7 dB (before the added units) | `make test` (slow run of `dv/tests/top_adapt`) |
 | RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | every frame matched, with the added units | `make test` (slow run of `dv/tests/top_adapt`, long delay) |
 | ERLE loss in double talk, 256 taps, transfer rule alone | 3 dB | 2.2 dB, no false transfer in 164 intervals | `make test` (`dv/tests/adapt`) |
@@ -123,8 +123,7 @@ they are upper bounds. They predate the top-level tests of the added units.
 
 | Item | Reason |
 | --- | --- |
-| Bit-exact model and double-precision model differ by up to 3.0 dB of foreground ERLE at 1,024 taps | The two models transfer at different frames near the theta threshold, so their frozen foregrounds differ. Kept as an expected failure. |
-| Background ERLE 1.1 dB below double precision on one 200-sample-delay path | Likely the filter product with the coefficient rounded to Q1.15. Kept as an expected failure on the slow run. |
+| On its own transfer decisions the double-precision model's foreground differs from the bit-exact one by up to 2.0 dB at 1,024 taps (4 of 42 paths beyond 1 dB) | The interval sums of the two models differ by about 1.4 % per interval on the 100 ms path of the CI run, mostly through the integer rounding of the errors, so a transfer whose sums lie closer than that to the theta threshold moves by an interval. The backgrounds agree within 0.07 dB, and taken at the same transfer frames the foregrounds agree within 0.79 dB. Kept as an expected failure on the slow run. |
 | Double talk at 1,024 taps loses 3.74 dB with the transfer rule alone, and 939 intervals do not resolve 0.1 % | One channel's foreground had already degraded without near end. Transfers during far-end speech can lower the foreground ERLE in both models, and the cause is not found. |
 | With the detector, double talk still gives false transfers (0.17 % at 256 taps, 0.14 % at 1,024 taps) and NEAR_GATE changes nothing | The false transfers come from near-end frames that the detector does not declare, and the declared ones mostly fall in a hangover already. Measured while a path change always ended the hangover; PATH_HANG now keeps the hangover after reset and the figure has not been rerun. The model figure tests stay in the suite as expected failures. |
 | The detector declares path changes in double talk, during the convergence of a new call, and more than once for one change, and one change to louder echo took 153 ms | The path-change rule compares the foreground and background ERLE, and undeclared near-end speech disturbs both. Expected failures in `dv/tests/top_near`. |
