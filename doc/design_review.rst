@@ -296,3 +296,56 @@ that held (N1 to N8) are listed below.
        delivered their last beat (11 cycles).
      - The top-level suites, which run with the NLP on from random state.
        No test isolates the ordering.
+
+A review of the landed block read its RTL, constraints and testbench, and the
+model runs against double precision were worked through to their causes. The
+findings that changed the architecture (L1 to L3) are listed below. They have
+not had a second review by reviewers outside the work.
+
+.. list-table:: Findings on the landed block
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - ``rst_n`` is a synchronous input of every control flop, cut by a
+       false path. At 450 MHz one net from the port cannot reach every flop
+       of the block in a cycle, so release is not timed and units can leave
+       reset in different cycles.
+     - High
+     - Every unit registers ``rst_n`` in its own reset stage, one copy per
+       part of the unit, and resets its flops from the copies only. The
+       block follows ``rst_n`` one cycle late (interface section 8). The
+       false path stays in make synth only, and make pnr times the reset
+       nets.
+     - ``dv/tests/top_reset`` (every port cycle by cycle at entry and
+       release, one-cycle pulses); ``test_reset_mid_traffic`` and
+       ``test_first_cycle_after_reset`` in ``dv/tests/top``. Reset paths in
+       a routed layout are not yet timed.
+   * - L2
+     - The background step uses the error of the coefficients rounded to
+       Q1.15, so its Q1.23 coefficients settle only within one rounding
+       step of the path. Near 48 dB the background falls 1.1 dB short of
+       double precision (delay 200, seed 22).
+     - Medium
+     - Each lane adds a 10 by 16 product of the coefficient's rounding
+       residual and a fourth lane sum, and the step takes the error of the
+       full-precision model. The frame level and ``e_b`` still use the
+       rounded product. Lane count, latency and cycle budgets are unchanged.
+     - ``test_convergence_full_tail_background_double`` and the slow
+       sweeps in ``dv/tests/adapt``; ``dv/tests/bg`` against the model
+   * - L3
+     - On a converged channel in far-end speech the detector's error sums
+       are a few LSB, so the frame ERLE that the path-change rule compares
+       swings by 30 dB from frame to frame and declares path changes that
+       did not happen (18 on one channel of seed 61).
+     - Medium
+     - The path-change rule floors EF and EB at 32 (microarchitecture
+       section 11.4).
+     - ``dv/tests/model/test_detector.py``; ``test_double_talk_256_taps_short``
+       in ``dv/tests/top_near`` (6 declarations instead of 24; still an
+       expected failure)
