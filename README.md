@@ -47,6 +47,7 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Near-end speech and echo path change detection (slec_dtd) | Built, targets not met (known issues) |
 | Residual echo suppression with comfort noise (slec_nlp) | Built |
 | Single-tone disabler with phase-reversal detection (slec_tone) | Built |
+| Reset registered in every unit, one cycle after `rst_n` (interface specification, section 8) | Built |
 
 ## Use
 
@@ -59,6 +60,7 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | `make mutants` | The committed mutant table, each fault applied to a copy of rtl/ |
 | `make formal` | SymbiYosys proofs of the slot allocation and the copy engine |
 | `make synth` | Full-size synthesis and two-corner timing through the OpenROAD flow (outside CI) |
+| `make pnr` | Layout of each unit at 16 channels and 256 taps, routed timing at WC and BC with the reset paths, and the gate-level reset check (outside CI) |
 | `.ci/run` | Installs the Python packages and runs lint, elab, test, coverage, mutants and formal |
 
 The test command is `make test`. Tests need Verilator 5.052 and Python 3.11
@@ -102,21 +104,24 @@ slec_tone, slec_dtd and slec_nlp joined the top level and have not been rerun.
 | Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +334.0 and +1,312.4 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps (known issue) | same run |
 | Worst setup slack of slec_mem alone at full size, WC | 0 ps | +684.9 ps | `make synth RUNS=slec_mem/full` in syn/ |
+| Layout of slec_egress and slec_bg_lane at 16 channels and 256 taps, after global routing, worst of WC and BC | 0 ps setup and hold | setup +1,053.4 and +166.1 ps, hold +8.8 and +12.2 ps; detailed routing not finished (known issue) | `make layouts PNR_TOPS="slec_egress slec_bg_lane"` in syn/ (the flow's global-routing report) |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.3 % | `make coverage` |
 | Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
 | Reservations after a quantum end, BOUNDARY bound, copy engine | bounded proofs | passed at depths 98, 180 and 30 (Stint-LEC Microarchitecture, section 9) | `make formal` |
 
 The times of the CI targets below were measured with taskset on two cores of
-an 8-core, 24 GB machine that other jobs kept at a load average of 11 to 25, so
-they are upper bounds. They predate the top-level tests of the added units.
+an 8-core, 24 GB machine while other jobs kept its load average at 11 to 38, so
+they are upper bounds. make test was measured with models compiled at -O1 and
+the top-level parameter sets shared, before the reset tests in
+`dv/tests/top_reset` were added.
 
 | Target | Time on 2 cores |
 | --- | --- |
-| make lint | 36 s |
-| make elab | 26 s |
-| make test | 38 min 54 s (54 min 32 s before builds were shared and cached); 39 min 44 s on all 8 cores with the added units' top-level tests, 268 passed and 18 expected failures |
+| make lint | 36 s (before the added units' tests) |
+| make elab | 26 s (before the added units' tests) |
+| make test | not finished after 55 min, when the run was stopped; the top-level builds took 1,009 s and 23 top-level runs 4,465 s of worker time, and the unit tests had not started |
 | make coverage | 3 s after make test |
-| make mutants | 8 min 5 s |
+| make mutants | 8 min 5 s (before -O1) |
 | make formal | 256 s |
 
 ## Known issues
@@ -145,7 +150,12 @@ they are upper bounds. They predate the top-level tests of the added units.
 | The reservation proof covers only the first quantum end after reset with a fixed group layout, and the two-quanta urgent bound is not proved | bmc3 reached 173 of the 230 cycles the urgent check needs in 14 minutes; PDR stopped undecided. The bound is shown by simulation and by the concurrent assertion. |
 | ST_ERL of a channel in a traffic-free period reads the previous interval one period longer than the model says | Found by the eviction test; kept as a strict expected failure (`test_adapt_evict_statistics`) |
 | Hold slack at BC is -2.3 ps on paths from a flop straight to a fakeram pin | Flop clock-to-output is about 47 ps against a 50 ps macro hold time. Hold repair after clock-tree synthesis is expected to fix it, which only make pnr can show. |
-| The full-size block synthesis predates slec_tone, slec_dtd and slec_nlp, slec_bg has no full-size run of its own, and make pnr has not been run | Block synthesis takes over an hour on this machine |
+| make pnr has laid out only slec_egress and slec_bg_lane, to global routing, so no top has routed timing, a DRC count or a timed reset path yet. The full-size block synthesis with every unit had not finished, and slec_bg has no full-size run of its own | Layout and block synthesis each take over an hour on this machine. A reset path of slec_egress was timed after placement (+1,405 ps at WC). |
+| The gate-level reset check and the netlist top-level test (`dv/tests/gate`, slow) have no result | Icarus did not finish compiling the 497,000-cell generic netlist of the block at 8 channels and 64 taps in 38 minutes |
 | slec_bg is 249,908 cells at 16 channels and 256 taps | Layout must split it into its lane and step parts |
-| A full CI run takes well over ten minutes on two cores | Top-level builds dominate. Builds are shared and cached, and the tests of the added units have not been trimmed. |
+| make test misses the ten-minute aim on two cores: it had not finished after 55 min | Top-level simulations dominate (tone 705 and 584 s, double talk 354 and 378 s, comfort noise 243 and 225 s). Two attempts were made: builds shared by parameter set and cached, and models compiled at -O1, which halved the build time. Reaching ten minutes needs shorter testbench runs, chiefly tone and double talk. |
+| At a 2,048-cycle period, `test_never_disabled` (tone, both builds) reads an ST_STATE and `test_slot_handover` a statistic that differ from the model | Found while sharing builds and not analysed. Both tests run at a 4,096-cycle period, where they pass. |
+| The 16-bit foreground limits ERLE to about 71 dB less the ERL at 1,024 taps | Rounding a 48.2 dB background to 16 bits cost 1.03 dB on one path, so a path of 18 dB ERL or more that converges to about 47 dB within 2 s would miss the 1 dB double-precision target on the foreground memory alone. None of the 42 paths tested did. |
+| The residual product added to each background lane has not been synthesized, and the layout cell counts of slec_bg predate it | Its Yosys run did not finish in the time available |
+| `tb_near_talk.py` in `dv/tests/top_near` takes its loss against a run without near-end speech | That reference also counts ERLE gained through ordinary transfers. The model tests were changed to the foreground's own highest ERLE after the onset; this RTL test was not. |
 | The invariant fault test reads the simulator's assertion lines from a log that Python also writes | It runs Python unbuffered. With buffered output a chunk could split an assertion line and a fault seemed not to fire. |
