@@ -124,6 +124,8 @@ the top-level parameter sets shared, before the reset tests in
 | make mutants | 8 min 5 s (before -O1) |
 | make formal | 256 s |
 
+A full `.ci/run` on a clean clone with an empty HOME took 28 min 40 s on all 8 cores of the same machine while three layout jobs ran, with make test at 20 min 19 s (280 passed, 13 expected failures, 0 failed).
+
 ## Known issues
 
 | Item | Reason |
