@@ -1894,22 +1894,23 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-make pnr was started for slec_egress and slec_bg_lane, two at a time on one
-core each, on the RTL in which ``rst_n`` still drives every flop directly.
-Neither reached the end of detailed routing in the time available, so no
-layout has passed the sign-off checks yet and the reset nets have not been
-timed after routing. The figures of the flow after global routing, from its
-own metrics with the resizing and buffering of that step and the slack taken
-over both corners, are listed below in picoseconds and square microns.
+slec_egress has been laid out with its reset stage and routed to the end. Its
+figures from make pnr's own timing of the routed layout, with extracted
+parasitics, are listed below in picoseconds and square microns. The reset
+column gives the worst slack of any path from ``rst_n`` or from the stage
+flop, which is the port-to-stage hold path at both corners.
 
-=============== ================= =============== ========= ======== ========
-Run             Cells, synthesis  Cells, routed   Area      Setup    Hold
-=============== ================= =============== ========= ======== ========
-slec_egress     5,827             6,873           921.5     1,053.4  8.8
-slec_bg_lane    10,730            11,599          1,477.8   166.1    12.2
-=============== ================= =============== ========= ======== ========
+=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
+Top         Cells  Area   DRC  Setup WC Hold WC  Reset WC Setup BC Hold BC  Reset BC
+=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
+slec_egress 6,488  914.8  0    1,095.0  18.0     20.8     1,349.5  15.1     15.1
+=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
 
-The other tops of the plan have not been laid out.
+slec_bg_lane was taken to global routing only, on the RTL before the reset
+stage, and its detailed routing did not finish. The flow's figures after
+global routing, with the slack taken over both corners, were 11,599 cells,
+1,477.8 square microns, 166.1 ps setup and 12.2 ps hold. The other tops of the
+plan have not been laid out.
 
 10.7 Gate-level check
 ---------------------

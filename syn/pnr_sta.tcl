@@ -55,7 +55,7 @@ puts $out "unrouted $unrouted"
 # -----------------------------------------------------------------------------
 # Reset paths start at the rst_n port and, once every unit has its reset
 # stage, at the stage flops.
-set reset_starts [concat [get_ports rst_n] [get_cells -quiet *u_reset_stage*stage_reg*]]
+set reset_starts [concat [get_ports rst_n] [get_cells -quiet *u_reset_stage.*]]
 foreach {kind check} {setup max hold min} {
   puts $out [format "%s worst %.1f" $kind [sta::time_sta_ui [sta::worst_slack_cmd $check]]]
   puts $out [format "%s tns %.1f" $kind [sta::time_sta_ui [sta::total_negative_slack_cmd $check]]]

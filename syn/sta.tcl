@@ -21,7 +21,7 @@ read_sdc $::env(SLEC_SDC)
 # copy is one unbuffered driver of up to thousands of flops until the placer's
 # repair step builds its buffer tree, so its delay means nothing yet. Layout
 # reads the constraint file alone and times these paths.
-set reset_stages [get_cells -quiet *u_reset_stage*stage_reg*]
+set reset_stages [get_cells -quiet *u_reset_stage.*]
 if {[llength $reset_stages] > 0} {
   set_false_path -from $reset_stages
 }

@@ -104,7 +104,8 @@ slec_tone, slec_dtd and slec_nlp joined the top level and have not been rerun.
 | Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +334.0 and +1,312.4 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps (known issue) | same run |
 | Worst setup slack of slec_mem alone at full size, WC | 0 ps | +684.9 ps | `make synth RUNS=slec_mem/full` in syn/ |
-| Layout of slec_egress and slec_bg_lane at 16 channels and 256 taps, after global routing, worst of WC and BC | 0 ps setup and hold | setup +1,053.4 and +166.1 ps, hold +8.8 and +12.2 ps; detailed routing not finished (known issue) | `make layouts PNR_TOPS="slec_egress slec_bg_lane"` in syn/ (the flow's global-routing report) |
+| Layout of slec_egress at 16 channels and 256 taps, routed, WC and BC | 0 DRC, 0 ps setup and hold | 0 DRC violations; setup +1,095.0 and +1,349.5 ps; hold +18.0 and +15.1 ps; worst reset path +20.8 and +15.1 ps | `make layouts pnr_report PNR_TOPS=slec_egress PNR_CORES=4` in syn/ |
+| Layout of slec_bg_lane at 16 channels and 256 taps, after global routing, worst of WC and BC | 0 ps setup and hold | setup +166.1 ps, hold +12.2 ps; detailed routing not finished (known issue) | `make layouts PNR_TOPS=slec_bg_lane` in syn/ (the flow's global-routing report) |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.3 % | `make coverage` |
 | Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
 | Reservations after a quantum end, BOUNDARY bound, copy engine | bounded proofs | passed at depths 98, 180 and 30 (Stint-LEC Microarchitecture, section 9) | `make formal` |
@@ -152,7 +153,7 @@ A full `.ci/run` on a clean clone with an empty HOME took 28 min 40 s on all 8 c
 | The reservation proof covers only the first quantum end after reset with a fixed group layout, and the two-quanta urgent bound is not proved | bmc3 reached 173 of the 230 cycles the urgent check needs in 14 minutes; PDR stopped undecided. The bound is shown by simulation and by the concurrent assertion. |
 | ST_ERL of a channel in a traffic-free period reads the previous interval one period longer than the model says | Found by the eviction test; kept as a strict expected failure (`test_adapt_evict_statistics`) |
 | Hold slack at BC is -2.3 ps on paths from a flop straight to a fakeram pin | Flop clock-to-output is about 47 ps against a 50 ps macro hold time. Hold repair after clock-tree synthesis is expected to fix it, which only make pnr can show. |
-| make pnr has laid out only slec_egress and slec_bg_lane, to global routing, so no top has routed timing, a DRC count or a timed reset path yet. The full-size block synthesis with every unit had not finished, and slec_bg has no full-size run of its own | Layout and block synthesis each take over an hour on this machine. A reset path of slec_egress was timed after placement (+1,405 ps at WC). |
+| make pnr has routed only slec_egress. slec_bg_lane reached global routing, and the other eight tops of the plan have not been laid out. The full-size block synthesis with every unit had not finished, and slec_bg has no full-size run of its own | Layout and block synthesis each take up to an hour or more per top on this machine |
 | The gate-level reset check and the netlist top-level test (`dv/tests/gate`, slow) have no result | Icarus did not finish compiling the 497,000-cell generic netlist of the block at 8 channels and 64 taps in 38 minutes |
 | slec_bg is 249,908 cells at 16 channels and 256 taps | Layout must split it into its lane and step parts |
 | make test misses the ten-minute aim on two cores: it had not finished after 55 min | Top-level simulations dominate (tone 705 and 584 s, double talk 354 and 378 s, comfort noise 243 and 225 s). Two attempts were made: builds shared by parameter set and cached, and models compiled at -O1, which halved the build time. Reaching ten minutes needs shorter testbench runs, chiefly tone and double talk. |
