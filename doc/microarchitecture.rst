@@ -1909,8 +1909,9 @@ slec_egress 6,488  914.8  0    1,095.0  18.0     20.8     1,349.5  15.1     15.1
 slec_bg_lane was taken to global routing only, on the RTL before the reset
 stage, and its detailed routing did not finish. The flow's figures after
 global routing, with the slack taken over both corners, were 11,599 cells,
-1,477.8 square microns, 166.1 ps setup and 12.2 ps hold. The other tops of the
-plan have not been laid out.
+1,477.8 square microns, 166.1 ps setup and 12.2 ps hold. slec_xfer was still in
+detailed routing when its run was stopped, and the other tops of the plan have
+not been laid out.
 
 10.7 Gate-level check
 ---------------------

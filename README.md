@@ -153,7 +153,7 @@ A full `.ci/run` on a clean clone with an empty HOME took 28 min 40 s on all 8 c
 | The reservation proof covers only the first quantum end after reset with a fixed group layout, and the two-quanta urgent bound is not proved | bmc3 reached 173 of the 230 cycles the urgent check needs in 14 minutes; PDR stopped undecided. The bound is shown by simulation and by the concurrent assertion. |
 | ST_ERL of a channel in a traffic-free period reads the previous interval one period longer than the model says | Found by the eviction test; kept as a strict expected failure (`test_adapt_evict_statistics`) |
 | Hold slack at BC is -2.3 ps on paths from a flop straight to a fakeram pin | Flop clock-to-output is about 47 ps against a 50 ps macro hold time. Hold repair after clock-tree synthesis is expected to fix it, which only make pnr can show. |
-| make pnr has routed only slec_egress. slec_bg_lane reached global routing, and the other eight tops of the plan have not been laid out. The full-size block synthesis with every unit had not finished, and slec_bg has no full-size run of its own | Layout and block synthesis each take up to an hour or more per top on this machine |
+| make pnr has routed only slec_egress. slec_bg_lane reached global routing, slec_xfer was still in detailed routing when the run was stopped, and the other seven tops of the plan have not been laid out. The full-size block synthesis with every unit had not finished, and slec_bg has no full-size run of its own | Layout and block synthesis each take up to an hour or more per top on this machine |
 | The gate-level reset check and the netlist top-level test (`dv/tests/gate`, slow) have no result | Icarus did not finish compiling the 497,000-cell generic netlist of the block at 8 channels and 64 taps in 38 minutes |
 | slec_bg is 249,908 cells at 16 channels and 256 taps | Layout must split it into its lane and step parts |
 | make test misses the ten-minute aim on two cores: it had not finished after 55 min | Top-level simulations dominate (tone 705 and 584 s, double talk 354 and 378 s, comfort noise 243 and 225 s). Two attempts were made: builds shared by parameter set and cached, and models compiled at -O1, which halved the build time. Reaching ten minutes needs shorter testbench runs, chiefly tone and double talk. |
