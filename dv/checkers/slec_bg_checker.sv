@@ -151,3 +151,91 @@ bind slec_bg slec_bg_checker #(
     .bg_bgv_set_valid    (bg_bgv_set_valid),
     .fst_valid           (fst_valid)
 );
+
+// -----------------------------------------------------------------------------
+// Cover points of the background engine
+// -----------------------------------------------------------------------------
+module slec_bg_cover #(
+    parameter NUM_SLOTS = 256,
+    parameter CH_W      = 9,
+    parameter SL_W      = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire            slot_valid,
+    input wire            slot_ready,
+    input wire [SL_W-1:0] slot_index,
+    input wire [CH_W-1:0] slot_channel,
+    input wire            slot_occupied,
+    input wire            slot_reset,
+    input wire [SL_W-1:0] run_slot,
+    input wire            floor_used,
+    input wire            step_start,
+    input wire [    15:0] send_in
+);
+
+  logic armed_reg = 1'b0;
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
+  end
+
+  wire off = !rst_n || !armed_reg;
+
+  // Owner of each slot and whether its last frames ran at the power floor
+  reg     [CH_W-1:0] owner_reg     [0:NUM_SLOTS-1];
+  reg                at_floor_reg  [0:NUM_SLOTS-1];
+  integer            s;
+
+  wire entry_taken = slot_valid && slot_ready && slot_occupied;
+  wire new_owner = entry_taken && (owner_reg[slot_index] != slot_channel);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+        owner_reg[s]    <= {CH_W{1'b0}};
+        at_floor_reg[s] <= 1'b0;
+      end
+    end else begin
+      if (new_owner) begin
+        owner_reg[slot_index]    <= slot_channel;
+        at_floor_reg[slot_index] <= 1'b0;
+      end
+      if (floor_used) at_floor_reg[run_slot] <= 1'b1;
+    end
+  end
+
+  c_power_floor :
+  cover property (@(posedge clk) disable iff (off) floor_used);
+
+  c_clipped_send_in :
+  cover property (@(posedge clk) disable iff (off)
+    step_start && (send_in == 16'h7FFF || send_in == 16'h8000));
+
+  c_handover_from_floor :
+  cover property (@(posedge clk) disable iff (off)
+    new_owner && slot_reset && at_floor_reg[slot_index]);
+
+endmodule
+
+bind slec_bg slec_bg_cover #(
+    .NUM_SLOTS(NUM_SLOTS),
+    .CH_W     (CH_W),
+    .SL_W     (SL_W)
+) u_slec_bg_cover (
+    .clk          (clk),
+    .rst_n        (rst_n_local[RESET_UNIT]),
+    .slot_valid   (slot_valid),
+    .slot_ready   (slot_ready),
+    .slot_index   (slot_index),
+    .slot_channel (slot_channel),
+    .slot_occupied(slot_occupied),
+    .slot_reset   (slot_reset),
+    .run_slot     (run_slot_reg),
+    .floor_used   (u_step.valid_reg[17] && (u_step.norm17_reg < u_step.floor_value)),
+    .step_start   (step_start_reg),
+    .send_in      (run_z_reg[sample_reg*16+:16])
+);

@@ -221,3 +221,40 @@ bind slec_dtd slec_dtd_checker #(
     .queue_push         (push_valid_reg),
     .queue_used         ((CH_W + 2)'(queue_used))
 );
+
+// -----------------------------------------------------------------------------
+// Cover points of the detector
+// -----------------------------------------------------------------------------
+module slec_dtd_cover (
+    input wire clk,
+    input wire rst_n,
+    input wire fst_valid,
+    input wire near_end,
+    input wire path_change
+);
+
+  logic armed_reg = 1'b0;
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
+  end
+
+  wire off = !rst_n || !armed_reg;
+
+  c_near_end_declared :
+  cover property (@(posedge clk) disable iff (off) fst_valid && near_end);
+
+  c_path_change_declared :
+  cover property (@(posedge clk) disable iff (off) fst_valid && path_change);
+
+endmodule
+
+bind slec_dtd slec_dtd_cover u_slec_dtd_cover (
+    .clk        (clk),
+    .rst_n      (rst_n_local[RESET_UNIT]),
+    .fst_valid  (dtd_fst_valid),
+    .near_end   (dtd_fst_near_end),
+    .path_change(dtd_fst_path_change)
+);

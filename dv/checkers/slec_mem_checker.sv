@@ -517,3 +517,77 @@ bind slec_mem slec_mem_checker #(
     .copy_done              (copy_done),
     .copy_idle              (copy_idle)
 );
+
+// -----------------------------------------------------------------------------
+// Cover points of the copy engine
+// -----------------------------------------------------------------------------
+module slec_mem_cover #(
+    parameter NUM_CHANNELS = 512,
+    parameter NUM_SLOTS    = 256,
+    parameter CH_W         = 9,
+    parameter SL_W         = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                    copy_taken,
+    input wire [             1:0] copy_kind,
+    input wire [        CH_W-1:0] copy_channel,
+    input wire [        SL_W-1:0] copy_slot,
+    input wire [NUM_CHANNELS-1:0] fgv_bits,
+    input wire [NUM_CHANNELS-1:0] parkv_bits,
+    input wire [   NUM_SLOTS-1:0] bgv_bits
+);
+
+  logic armed_reg = 1'b0;
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
+  end
+
+  wire off = !rst_n || !armed_reg;
+
+  // Slots whose BG-valid bit has been set since reset
+  reg [NUM_SLOTS-1:0] used_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      used_reg <= used_reg | bgv_bits;
+    end
+  end
+
+  wire warm = copy_taken && copy_kind == `SLEC_COPY_WARM;
+  wire park = copy_taken && copy_kind == `SLEC_COPY_PARK;
+
+  c_warm_unused_slot :
+  cover property (@(posedge clk) disable iff (off)
+    warm && fgv_bits[copy_channel] && !used_reg[copy_slot] && !bgv_bits[copy_slot]);
+
+  c_warm_from_park :
+  cover property (@(posedge clk) disable iff (off) warm && parkv_bits[copy_channel]);
+
+  c_park_valid_foreground :
+  cover property (@(posedge clk) disable iff (off) park && fgv_bits[copy_channel]);
+
+endmodule
+
+bind slec_mem slec_mem_cover #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_SLOTS   (NUM_SLOTS),
+    .CH_W        (CH_W),
+    .SL_W        (SL_W)
+) u_slec_mem_cover (
+    .clk         (clk),
+    .rst_n       (rst_n_local[RESET_UNIT]),
+    .copy_taken  (copy_cmd_valid && copy_cmd_ready),
+    .copy_kind   (copy_cmd_kind),
+    .copy_channel(copy_cmd_channel),
+    .copy_slot   (copy_cmd_slot),
+    .fgv_bits    (fgv_bits),
+    .parkv_bits  (parkv_bits),
+    .bgv_bits    (bgv_bits)
+);

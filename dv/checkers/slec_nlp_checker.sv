@@ -265,3 +265,36 @@ bind slec_nlp slec_nlp_checker #(
     .stat_count       (stat_count),
     .out_count        (out_count)
 );
+
+// -----------------------------------------------------------------------------
+// Cover points of the suppressor
+// -----------------------------------------------------------------------------
+module slec_nlp_cover (
+    input wire clk,
+    input wire rst_n,
+    input wire done_held,
+    input wire cf_valid,
+    input wire cf_ready
+);
+
+  logic armed_reg = 1'b0;
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
+  end
+
+  c_done_held_by_stall :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed_reg)
+    done_held && cf_valid && !cf_ready);
+
+endmodule
+
+bind slec_nlp slec_nlp_cover u_slec_nlp_cover (
+    .clk      (clk),
+    .rst_n    (rst_n_local[RESET_UNIT]),
+    .done_held(done_pending_reg && !frames_empty),
+    .cf_valid (cf_valid),
+    .cf_ready (cf_ready)
+);

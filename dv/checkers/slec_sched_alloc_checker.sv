@@ -446,3 +446,221 @@ bind slec_sched_alloc slec_sched_alloc_checker #(
     .req_strobe          (u_pass.req_valid),
     .req_group           (3'(u_pass.req_group))
 );
+
+// -----------------------------------------------------------------------------
+// Cover points of the slot allocation
+// -----------------------------------------------------------------------------
+module slec_sched_alloc_cover #(
+    parameter NUM_CHANNELS = 512,
+    parameter CH_W         = $clog2(NUM_CHANNELS),
+    parameter SL_W         = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire            apply_valid,
+    input wire [CH_W-1:0] apply_channel,
+    input wire [     2:0] apply_group,
+    input wire [     1:0] apply_law,
+    input wire            apply_tail_change,
+    input wire            seq_boundary_start,
+    input wire            xfer_req_valid,
+    input wire            xfer_req_ready,
+    input wire [CH_W-1:0] xfer_req_channel,
+    input wire            grant_valid,
+    input wire [CH_W-1:0] grant_channel,
+    input wire            release_valid,
+    input wire [CH_W-1:0] release_channel,
+    input wire            stat_valid,
+    input wire            stat_ready,
+    input wire [CH_W-1:0] stat_channel,
+    input wire [     2:0] stat_id,
+    input wire [     1:0] stat_class,
+
+    input wire [     3:0] ctrl_state,
+    input wire            ctrl_quantum,
+    input wire            release_step,
+    input wire [     1:0] release_class,
+    input wire [  SL_W:0] free_count,
+    input wire            caps
+);
+
+  localparam [3:0] STATE_THRESH_Q = 4'd3;
+  localparam [3:0] STATE_RELEASE = 4'd4;
+  localparam [3:0] STATE_GRANT_Q = 4'd5;
+  localparam [3:0] STATE_SCAN = 4'd6;
+  localparam [3:0] STATE_GRANT_F = 4'd8;
+  localparam [3:0] STATE_DRAIN = 4'd9;
+  localparam [1:0] IDLE = `SLEC_CLASS_IDLE;
+  localparam [1:0] TRACKING = `SLEC_CLASS_TRACKING;
+  localparam [1:0] URGENT = `SLEC_CLASS_URGENT;
+
+  // ---------------------------------------------------------------------------
+  // Armed after the first reset
+  // ---------------------------------------------------------------------------
+  logic armed_reg = 1'b0;
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
+  end
+
+  wire off = !rst_n || !armed_reg;
+
+  // ---------------------------------------------------------------------------
+  // Channel shadows
+  // ---------------------------------------------------------------------------
+  reg              holds_reg      [0:NUM_CHANNELS-1];
+  reg     [   2:0] group_reg      [0:NUM_CHANNELS-1];
+  reg     [   1:0] law_reg        [0:NUM_CHANNELS-1];
+  reg              transferred_reg[0:NUM_CHANNELS-1];
+  reg     [   1:0] class_reg      [0:NUM_CHANNELS-1];
+  reg     [CH_W:0] urgent_count_reg;
+  reg              empty_at_release_reg;
+  reg     [   3:0] state_prev_reg;
+  integer          c;
+
+  always @(posedge clk) begin
+    state_prev_reg <= ctrl_state;
+    if (!rst_n) begin
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        holds_reg[c]       <= 1'b0;
+        group_reg[c]       <= 3'd0;
+        law_reg[c]         <= 2'd0;
+        transferred_reg[c] <= 1'b0;
+        class_reg[c]       <= IDLE;
+      end
+      urgent_count_reg     <= {(CH_W + 1) {1'b0}};
+      empty_at_release_reg <= 1'b0;
+    end else begin
+      if (release_valid) holds_reg[release_channel] <= 1'b0;
+      if (grant_valid) holds_reg[grant_channel] <= 1'b1;
+      if (apply_valid) begin
+        group_reg[apply_channel] <= apply_group;
+        law_reg[apply_channel]   <= apply_law;
+      end
+
+      if (seq_boundary_start) begin
+        for (c = 0; c < NUM_CHANNELS; c = c + 1) transferred_reg[c] <= 1'b0;
+      end else if (xfer_req_valid && xfer_req_ready) begin
+        transferred_reg[xfer_req_channel] <= 1'b1;
+      end
+
+      if (stat_valid && stat_ready && stat_id == `SLEC_STAT_STATE) begin
+        class_reg[stat_channel] <= stat_class;
+      end
+
+      if (ctrl_state == STATE_THRESH_Q) begin
+        urgent_count_reg     <= {(CH_W + 1) {1'b0}};
+        empty_at_release_reg <= (free_count == {(SL_W + 1) {1'b0}});
+      end else if (release_step && release_class == URGENT) begin
+        urgent_count_reg <= urgent_count_reg + 1'b1;
+      end
+    end
+  end
+
+  wire state_update = stat_valid && stat_ready && stat_id == `SLEC_STAT_STATE;
+  wire [1:0] class_before = class_reg[stat_channel];
+
+  // ---------------------------------------------------------------------------
+  // Corner cases
+  // ---------------------------------------------------------------------------
+  c_transfer_in_eviction :
+  cover property (@(posedge clk) disable iff (off)
+    release_valid && ctrl_quantum && transferred_reg[release_channel]);
+
+  c_group_change_holding :
+  cover property (@(posedge clk) disable iff (off)
+    apply_valid && holds_reg[apply_channel] && apply_group != group_reg[apply_channel]);
+
+  c_law_change_holding :
+  cover property (@(posedge clk) disable iff (off)
+    apply_valid && holds_reg[apply_channel] && apply_law != law_reg[apply_channel]);
+
+  c_tail_change_holding :
+  cover property (@(posedge clk) disable iff (off)
+    apply_valid && holds_reg[apply_channel] && apply_tail_change);
+
+  c_all_urgent :
+  cover property (@(posedge clk) disable iff (off)
+    ctrl_state == STATE_GRANT_Q && state_prev_reg == STATE_RELEASE &&
+      urgent_count_reg == (CH_W + 1)'(NUM_CHANNELS));
+
+  // ---------------------------------------------------------------------------
+  // Class transitions, as reported in STATE updates
+  // ---------------------------------------------------------------------------
+  c_idle_to_tracking :
+  cover property (@(posedge clk) disable iff (off)
+    state_update && class_before == IDLE && stat_class == TRACKING);
+
+  c_idle_to_urgent :
+  cover property (@(posedge clk) disable iff (off)
+    state_update && class_before == IDLE && stat_class == URGENT);
+
+  c_tracking_to_urgent :
+  cover property (@(posedge clk) disable iff (off)
+    state_update && class_before == TRACKING && stat_class == URGENT);
+
+  c_tracking_to_idle :
+  cover property (@(posedge clk) disable iff (off)
+    state_update && class_before == TRACKING && stat_class == IDLE);
+
+  c_urgent_to_tracking :
+  cover property (@(posedge clk) disable iff (off)
+    state_update && class_before == URGENT && stat_class == TRACKING);
+
+  c_urgent_to_idle :
+  cover property (@(posedge clk) disable iff (off)
+    state_update && class_before == URGENT && stat_class == IDLE);
+
+  // ---------------------------------------------------------------------------
+  // Review cases
+  // ---------------------------------------------------------------------------
+  // Quantum-end grants land in the grant pass or the first cycles of the scan
+  // pass, which releases but never grants.
+  c_grant_from_released :
+  cover property (@(posedge clk) disable iff (off)
+    grant_valid && ctrl_quantum && empty_at_release_reg &&
+      (ctrl_state == STATE_GRANT_Q || ctrl_state == STATE_SCAN));
+
+  c_frame_grant :
+  cover property (@(posedge clk) disable iff (off)
+    grant_valid && !ctrl_quantum && (ctrl_state == STATE_GRANT_F || ctrl_state == STATE_DRAIN));
+
+  c_caps_on :
+  cover property (@(posedge clk) disable iff (off) ctrl_state == STATE_RELEASE && caps);
+
+endmodule
+
+bind slec_sched_alloc slec_sched_alloc_cover #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .SL_W        (SL_W)
+) u_slec_sched_alloc_cover (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .apply_valid       (apply_valid),
+    .apply_channel     (apply_channel),
+    .apply_group       (apply_cfg[`SLEC_CFG_GROUP_MSB:`SLEC_CFG_GROUP_LSB]),
+    .apply_law         (apply_cfg[`SLEC_CFG_LAW_MSB:`SLEC_CFG_LAW_LSB]),
+    .apply_tail_change (apply_tail_change),
+    .seq_boundary_start(seq_boundary_start),
+    .xfer_req_valid    (xfer_req_valid),
+    .xfer_req_ready    (xfer_req_ready),
+    .xfer_req_channel  (xfer_req_channel),
+    .grant_valid       (grant_valid),
+    .grant_channel     (grant_channel),
+    .release_valid     (release_valid),
+    .release_channel   (release_channel),
+    .stat_valid        (stat_valid),
+    .stat_ready        (stat_ready),
+    .stat_channel      (stat_channel),
+    .stat_id           (stat_id),
+    .stat_class        (stat_value[`SLEC_STATE_CLASS_MSB:`SLEC_STATE_CLASS_LSB]),
+    .ctrl_state        (u_ctrl.state_reg),
+    .ctrl_quantum      (u_ctrl.quantum_reg),
+    .release_step      (u_pass.count_step && u_pass.kind_reg == 3'd1),
+    .release_class     (u_pass.s3_class_reg),
+    .free_count        (u_free.free_count),
+    .caps              (u_thresh.caps_reg)
+);

@@ -195,6 +195,35 @@ module slec_sched_seq_checker (
   a_boundary_done_expected :
   assert property (@(posedge clk) disable iff (off) boundary_done |-> seq_phase == PHASE_BOUNDARY);
 
+  // -------------------------------------------------------------------------
+  // Cover points: overrun and reset in each phase
+  // -------------------------------------------------------------------------
+  localparam [1:0] PHASE_COMMIT = 2'd1;
+
+  c_overrun_one :
+  cover property (@(posedge clk) disable iff (off) seq_overrun);
+
+  c_overrun_two :
+  cover property (@(posedge clk) disable iff (off) seq_lost);
+
+  // The first edge with the reset low still shows the phase it interrupts.
+  wire reset_entry = armed_reg && !rst_n && !reset_was_low_reg;
+
+  c_reset_in_init :
+  cover property (@(posedge clk) reset_entry && init_busy);
+
+  c_reset_in_idle :
+  cover property (@(posedge clk) reset_entry && !init_busy && seq_phase == PHASE_IDLE);
+
+  c_reset_in_commit :
+  cover property (@(posedge clk) reset_entry && !init_busy && seq_phase == PHASE_COMMIT);
+
+  c_reset_in_process :
+  cover property (@(posedge clk) reset_entry && !init_busy && seq_phase == PHASE_PROCESS);
+
+  c_reset_in_boundary :
+  cover property (@(posedge clk) reset_entry && !init_busy && seq_phase == PHASE_BOUNDARY);
+
 endmodule
 
 bind slec_sched_seq slec_sched_seq_checker u_checker (

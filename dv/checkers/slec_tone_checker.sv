@@ -181,3 +181,33 @@ bind slec_tone_core slec_tone_checker #(
     .pipe_busy          (s1_valid_reg || s2_valid_reg || s3_valid_reg || s4_valid_reg ||
                          s5_valid_reg || s6_valid_reg || (|carry_valid_reg) || s13_valid_reg)
 );
+
+// -----------------------------------------------------------------------------
+// Cover points of the tone disabler
+// -----------------------------------------------------------------------------
+module slec_tone_cover (
+    input wire clk,
+    input wire rst_n,
+    input wire fst_valid,
+    input wire disabled
+);
+
+  logic armed_reg = 1'b0;
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
+  end
+
+  c_tone_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed_reg) fst_valid && disabled);
+
+endmodule
+
+bind slec_tone slec_tone_cover u_slec_tone_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .fst_valid(tone_fst_valid),
+    .disabled (tone_fst_disabled)
+);

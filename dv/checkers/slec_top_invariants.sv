@@ -793,3 +793,33 @@ bind slec_top slec_top_invariants #(
     .hist_ram_addr       (u_mem.hist_addr),
     .fgv_bits            (u_mem.fgv_bits)
 );
+
+// -----------------------------------------------------------------------------
+// Cover points across units
+// -----------------------------------------------------------------------------
+module slec_top_cover (
+    input wire clk,
+    input wire rst_n,
+    input wire overrun,
+    input wire nlp_done_held
+);
+
+  logic armed_reg = 1'b0;
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
+  end
+
+  c_overrun_nlp_stall :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed_reg) overrun && nlp_done_held);
+
+endmodule
+
+bind slec_top slec_top_cover u_slec_top_cover (
+    .clk          (clk),
+    .rst_n        (u_sched.rst_n_local[0]),
+    .overrun      (u_sched.u_seq.seq_overrun),
+    .nlp_done_held(u_nlp.done_pending_reg && !u_nlp.frames_empty)
+);

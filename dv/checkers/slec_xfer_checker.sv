@@ -190,3 +190,58 @@ bind slec_xfer slec_xfer_checker #(
     .queue_full        (u_out.full),
     .queue_empty       (u_out.empty)
 );
+
+// -----------------------------------------------------------------------------
+// Cover points of the transfer control
+// -----------------------------------------------------------------------------
+module slec_xfer_cover (
+    input wire clk,
+    input wire rst_n,
+
+    input wire step,
+    input wire interval_first,
+    input wire path_change,
+    input wire near_gated,
+    input wire hangover_running,
+    input wire slot_changed,
+    input wire slot_held,
+    input wire request_taken
+);
+
+  logic armed_reg = 1'b0;
+  logic reset_was_low_reg = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_low_reg <= !rst_n;
+    if (!rst_n && reset_was_low_reg) armed_reg <= 1'b1;
+  end
+
+  wire off = !rst_n || !armed_reg;
+
+  c_path_change_in_hangover :
+  cover property (@(posedge clk) disable iff (off) step && path_change && hangover_running);
+
+  c_near_end_gated :
+  cover property (@(posedge clk) disable iff (off) step && near_gated);
+
+  c_release_mid_interval :
+  cover property (@(posedge clk) disable iff (off)
+    step && slot_changed && !slot_held && !interval_first);
+
+  c_transfer_request :
+  cover property (@(posedge clk) disable iff (off) request_taken);
+
+endmodule
+
+bind slec_xfer slec_xfer_cover u_slec_xfer_cover (
+    .clk             (clk),
+    .rst_n           (rst_n_local[RESET_UNIT]),
+    .step            (s2_valid_reg && advance),
+    .interval_first  (s2_first),
+    .path_change     (s2_frame_xz_reg[FRAME_PATH]),
+    .near_gated      (s2_near_gated),
+    .hangover_running(s2_hang_was),
+    .slot_changed    (s2_slot_reg[SLOT_CHANGED]),
+    .slot_held       (s2_hold),
+    .request_taken   (xfer_req_valid && xfer_req_ready)
+);

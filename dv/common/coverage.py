@@ -59,33 +59,60 @@ def relative(name):
     return path.as_posix()
 
 
+HEADER = "# SystemC::Coverage-3"
+PAGES = ("v_line", "v_branch", "v_user", "v_toggle", "v_expr")
+LCOV = ("TN:", "SF:", "DA:", "BRDA:", "BRF:", "BRH:", "LF:", "LH:", "FN:", "FNDA:", "FNF:", "FNH:",
+        "end_of_record")
+
+
+class Unparsed(Exception):
+    pass
+
+
 def read_points(merged):
-    """Each coverage point as (file, line, column, page, arm) with its count."""
+    """Each coverage point as (file, line, column, page, arm) with its count,
+    and the cover properties as (file, label) with their counts summed over
+    the instances. A line of any other form stops the run."""
     points = defaultdict(int)
-    for text in merged.read_text().splitlines():
+    covers = defaultdict(int)
+    lines = merged.read_text().splitlines()
+    if not lines or lines[0] != HEADER:
+        raise Unparsed(f"{merged.name}:1: expected '{HEADER}'")
+    for number, text in enumerate(lines[1:], 2):
         match = POINT.match(text)
         if not match:
-            continue
-        fields = dict(FIELD.findall(match.group(1)))
-        name = relative(fields.get("f", ""))
+            raise Unparsed(f"{merged.name}:{number}: {text[:80]!r}")
+        found = FIELD.findall(match.group(1))
+        if "".join(f"\x01{key}\x02{value}" for key, value in found) != match.group(1):
+            raise Unparsed(f"{merged.name}:{number}: malformed fields {text[:80]!r}")
+        fields = dict(found)
+        page = fields.get("page", "").split("/")[0]
+        if page not in PAGES or "f" not in fields or "l" not in fields:
+            raise Unparsed(f"{merged.name}:{number}: unknown point {text[:80]!r}")
+        name = relative(fields["f"])
         if name is None:
             continue
-        page = fields.get("page", "").split("/")[0]
-        key = (name, int(fields.get("l", 0)), int(fields.get("n", 0)), page, fields.get("o", ""))
-        points[key] += int(match.group(2))
-    return points
+        count = int(match.group(2))
+        if page == "v_user":
+            covers[(name, fields.get("o", ""))] += count
+            continue
+        key = (name, int(fields["l"]), int(fields.get("n", 0)), page, fields.get("o", ""))
+        points[key] += count
+    return points, covers
 
 
 def read_lines(info):
     """Line counts from the lcov file, keyed by (file, line)."""
     lines = defaultdict(int)
     name = None
-    for text in info.read_text().splitlines():
+    for number, text in enumerate(info.read_text().splitlines(), 1):
+        if not text.startswith(LCOV):
+            raise Unparsed(f"{info.name}:{number}: {text[:80]!r}")
         if text.startswith("SF:"):
             name = relative(text[3:])
         elif text.startswith("DA:") and name is not None:
-            number, count = text[3:].split(",")[:2]
-            lines[(name, int(number))] += int(count)
+            number_text, count = text[3:].split(",")[:2]
+            lines[(name, int(number_text))] += int(count)
     return lines
 
 
@@ -181,18 +208,43 @@ def report(points, lines, rows, out):
     return total
 
 
-def cover_points(points):
-    """Cover properties of the bound checkers and their hit counts."""
-    declared = 0
+def declared_covers():
+    """Labels of the cover properties in the bound checkers, keyed by
+    (file, label). An unlabeled cover property cannot be reported by name."""
+    declared = []
     for path in sorted(CHECKERS.glob("*.sv")):
-        declared += len(re.findall(r"\bcover\s+property\b", path.read_text()))
-    user = {key: count for key, count in points.items() if key[3] == "v_user"}
-    print(f"cover properties: {declared} declared in the checkers, "
-          f"{sum(1 for c in user.values() if c)} of {len(user)} hit")
-    for key, count in sorted(user.items()):
-        if not count:
-            print(f"cover point not hit: {key[0]}:{key[1]}")
-    return declared, user
+        text = path.read_text()
+        name = path.relative_to(ROOT).as_posix()
+        total = len(re.findall(r"\bcover\s+property\b", text))
+        labels = re.findall(r"\b(\w+)\s*:\s*cover\s+property\b", text)
+        if len(labels) != total:
+            raise Unparsed(f"{name}: {total - len(labels)} cover properties without a label")
+        declared += [(name, label) for label in labels]
+    return declared
+
+
+def cover_report(covers, out):
+    """Hit count of every declared cover property. Returns the failures."""
+    declared = declared_covers()
+    problems = []
+    if not declared:
+        problems.append("no cover properties are declared in the checkers")
+    rows = [f"{'cover point':32s} {'checker':38s} {'hits':>10s}"]
+    for name, label in declared:
+        count = covers.get((name, label))
+        shown = "absent" if count is None else str(count)
+        rows.append(f"{label:32s} {Path(name).name:38s} {shown:>10s}")
+        if count is None:
+            problems.append(f"cover point {label} ({name}) is absent from the data")
+        elif not count:
+            problems.append(f"cover point {label} ({name}) is never hit")
+    for name, label in sorted(set(covers) - set(declared)):
+        problems.append(f"cover point {label} ({name}) is in the data but not declared")
+    hit = sum(1 for key in declared if covers.get(key))
+    rows.append(f"cover points: {len(declared)} declared, {hit} hit")
+    (out / "covers.txt").write_text("\n".join(rows) + "\n")
+    print("\n".join(rows))
+    return problems
 
 
 def main():
@@ -207,23 +259,23 @@ def main():
         return 1
     print(f"merging {len(files)} coverage files")
     merged = merge(files, out)
-    points = read_points(merged)
-    lines = read_lines(out / "merged.info")
+    try:
+        points, covers = read_points(merged)
+        lines = read_lines(out / "merged.info")
+        rows = read_exclusions()
+        line_hit, line_all, arm_hit, arm_all = report(points, lines, rows, out)
+        problems = cover_report(covers, out)
+    except Unparsed as error:
+        print(f"coverage data not understood: {error}")
+        return 1
 
-    rows = read_exclusions()
-    line_hit, line_all, arm_hit, arm_all = report(points, lines, rows, out)
-    failed = False
+    failed = bool(problems)
+    for text in problems:
+        print(text)
     for row in rows:
         if not row["used"]:
             print(f"exclusion at line {row['number']} matches nothing: {row['path']} {row['text']}")
             failed = True
-
-    declared, user = cover_points(points)
-    if declared and len(user) < declared:
-        print("cover properties are missing from the data, so the builds lack --coverage-user")
-        failed = True
-    if any(not count for count in user.values()):
-        failed = True
 
     for label, hit, total in (("lines", line_hit, line_all), ("branches", arm_hit, arm_all)):
         if not total:
