@@ -591,3 +591,42 @@ async def reset_in_boundary(dut):
     for _ in range(4):
         await env.period(cls_updates=active)
     env.report("reset_in_boundary")
+
+
+@cocotb.test()
+async def regroup_before_quantum_end(dut):
+    """Two channels disabled and two waiting channels moved to another group
+    in the period before a quantum end. Every write keeps the reservation rule
+    of slec_csr and the bound condition holds at both quantum ends, yet
+    channels 6 and 7 lose both."""
+    env = await start(dut, 19, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    env.reserve = [2, 0]
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+
+    # Group 0 (channels 2 to 5) takes every slot at frame boundaries
+    for c in range(2, 6):
+        env.cfg[c].update(enable=1, group=0)
+    for _ in range(2):
+        await env.period(quantum_end=False, cls_updates=active)
+    assert all(env.model.entries[c].hold for c in range(2, 6))
+
+    # New calls in group 1 wait, then the first quantum end keeps 2 and 3 by
+    # reservation and gives the general picks to 0 and 1
+    for c in (0, 1, 6, 7):
+        env.cfg[c].update(enable=1, group=1)
+    assert env.rule_holds()
+    await env.period(quantum_end=False, cls_updates=active)
+    await env.period(quantum_end=True, cls_updates=active)
+    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+    assert holders == [0, 1, 2, 3], f"holders after the first quantum end {holders}"
+
+    # Writes in the order slec_csr accepts them, then the second quantum end
+    for c in (0, 1):
+        env.cfg[c]["enable"] = 0
+        assert env.rule_holds()
+    for c in (4, 5):
+        env.cfg[c]["group"] = 1
+        assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=active)
+    env.report("regroup_before_quantum_end")

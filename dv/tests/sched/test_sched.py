@@ -43,6 +43,14 @@ def test_sched_directed(testcase):
     run(f"directed_{testcase}", 8, 2, testcase)
 
 
+@pytest.mark.xfail(strict=True, reason="known issue: the two-quanta bound of the urgent class "
+                   "does not hold when channels are disabled and waiting channels change "
+                   "group in the period before a quantum end, although every write keeps "
+                   "the reservation rule")
+def test_sched_regroup():
+    run("regroup", 8, 2, "regroup_before_quantum_end")
+
+
 @pytest.mark.parametrize("testcase", ["review_groups", "caps_case"])
 def test_sched_groups(testcase):
     run(testcase, 16, 3, testcase)
