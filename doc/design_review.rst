@@ -37,8 +37,10 @@ marked "not yet run" is required by the test plan and does not exist yet.
        engine zeroes the pending step and L1 norm, recomputes the power and
        uses NLMS gains in the first sweep.
      - ``dv/tests/top_adapt``: ``test_slot_handover`` (loud call, then a
-       quiet new call on the same slot); ``dv/tests/bg`` slot resets. A
-       slot handed from a channel at the power floor is not yet run.
+       quiet new call on the same slot); ``dv/tests/bg`` slot resets;
+       ``test_handover_from_floor`` in ``dv/tests/top_cover`` (a slot handed
+       from a channel at the power floor to a converged channel, against the
+       model)
    * - R3
      - Granting before releasing hangs the quantum end when every slot is
        held by losers that come later in the channel stream.
@@ -51,8 +53,9 @@ marked "not yet run" is required by the test plan and does not exist yet.
        BG-valid stays clear.
      - Medium
      - A warm load writes every tail word and sets BG-valid.
-     - ``dv/tests/mem`` copy sequences. The top-level re-grant into a
-       never-used slot is not yet run.
+     - ``dv/tests/mem`` copy sequences; ``test_regrant_unused_slot`` in
+       ``dv/tests/top_cover`` (a converged channel re-granted into a slot
+       unused since reset, send-out and transfer counts against the model)
    * - R5
      - Per-channel RAM state is read before it is written after reset, so one
        slot can hold two channels.
@@ -189,8 +192,9 @@ that held (N1 to N8) are listed below.
        state is written back, so a stalled send-out holds PROCESS and is
        handled as an overrun.
      - ``dv/tests/nlp``: ``stall_at_stream_end`` (16, 2 and 1 channels),
-       ``state_order_across_periods``, ``done_without_frames``. The
-       top-level overrun run under this stall is not yet run.
+       ``state_order_across_periods``, ``done_without_frames``;
+       ``test_overrun_nlp_stall`` in ``dv/tests/top_cover`` (one held tick,
+       then two, every frame against the model)
    * - N2
      - NEAR_GATE is 1 and one frame of an otherwise qualifying interval has
        ``near_end`` set. Interface section 6.7 says the interval does not
