@@ -1,0 +1,183 @@
+==========================================
+Stint-LEC Verification Plan
+==========================================
+
+1. Method
+=========
+
+Every test compares the block, or the unit under test, with the bit-exact
+transaction model: send-out frame by frame, registers and statistics over
+APB, and the grant, release and copy sequences of the scheduler. The bound
+checkers in ``dv/checkers`` are compiled into every unit and top-level build
+and carry the concurrent assertions of the block. They also carry the cover
+points of this plan as named cover properties, so that each point is counted
+in the same runs that check the results.
+
+``make coverage`` merges the coverage data of every ``make test`` build except
+the invariant test, which forces faults, and the mutant runs. It fails when any
+of the following holds:
+
+* RTL line or branch coverage is below 90 %,
+* an exclusion in ``dv/coverage_exclusions.txt`` matches no coverage point,
+* a cover property is never hit, is missing from the data or has no label,
+* no cover property is declared,
+* a line of the coverage data or of its lcov summary is not understood.
+
+The hit count of a cover point is the sum over every instance of its checker
+in every build. The report lists each point with its count in
+``build/coverage/covers.txt``.
+
+2. Cover points
+===============
+
+2.1 Corner cases of the requirements
+------------------------------------
+
+The corner cases named by the requirements are listed below with the
+condition that each cover point counts and the tests that hit it.
+
+=========================== ================== ========================================== ==============================================
+Cover point                 Checker            Condition                                  Hit by
+=========================== ================== ========================================== ==============================================
+c_transfer_in_eviction      slec_sched_alloc   A release at a quantum end of a channel    ``test_sched_random`` (``dv/tests/sched``)
+                                               whose transfer request was taken in the
+                                               same BOUNDARY
+c_law_change_holding        slec_sched_alloc   An apply beat that changes the law of a    ``test_changes_while_holding``
+                                               channel holding a slot                     (``dv/tests/top_cover``); ``test_top_reduced``
+                                                                                          (``dv/tests/top``)
+c_tail_change_holding       slec_sched_alloc   An apply beat with ``apply_tail_change``   ``test_changes_while_holding``;
+                                               for a channel holding a slot               ``test_sched_random``
+c_group_change_holding      slec_sched_alloc   An apply beat that changes the group of a  ``test_changes_while_holding``;
+                                               channel holding a slot                     ``test_sched_random``
+c_all_urgent                slec_sched_alloc   Every channel urgent in the release pass   ``test_sched_full_size[all_urgent]`` at 512
+                                               of a quantum end                           channels; ``test_sched_groups[review_groups]``
+c_power_floor               slec_bg            The input power of a sample is below the   ``test_bg_modes`` (``dv/tests/bg``);
+                                               channel's floor, so the floor normalizes   ``test_handover_from_floor``
+                                               the step
+c_clipped_send_in           slec_bg            A send-in sample at full scale (7FFF or    ``test_bg_modes``
+                                               8000 hexadecimal) enters the step
+c_path_change_in_hangover   slec_xfer          A frame with a declared path change while  ``test_xfer_directed`` (``dv/tests/xfer``)
+                                               the channel's hangover runs
+=========================== ================== ========================================== ==============================================
+
+2.2 Scheduler classes
+---------------------
+
+A class transition is counted when a STATE update of slec_sched reports a
+class that differs from the one it last reported for the channel. The six
+transitions are listed below. Every one is hit by ``test_sched_random``
+(``dv/tests/sched``), and the test named beside it hits it as well.
+
+=========================== ======================= ==============================================
+Cover point                 Transition              Also hit by
+=========================== ======================= ==============================================
+c_idle_to_tracking          idle to tracking        ``test_sched_directed[class_updates_at_boundary]``
+c_idle_to_urgent            idle to urgent          ``test_sched_directed[free_slot_latency]``
+c_tracking_to_urgent        tracking to urgent      ``test_sched_groups[caps_case]``
+c_tracking_to_idle          tracking to idle        ``test_sched_directed[changes_while_holding]``
+c_urgent_to_tracking        urgent to tracking      ``test_sched_groups[caps_case]``
+c_urgent_to_idle            urgent to idle          ``test_handover_from_floor`` (``dv/tests/top_cover``)
+=========================== ======================= ==============================================
+
+2.3 Overrun and reset
+---------------------
+
+Overrun is counted at the tick that finds the previous period unfinished (one
+pending tick) and at the tick that finds a tick already pending (a lost
+period). A reset is counted in the first cycle in which the reset copy of the
+sequencer is low, with the phase that it interrupts. The points are listed
+below.
+
+=========================== ================================================ ==============================================
+Cover point                 Condition                                        Hit by
+=========================== ================================================ ==============================================
+c_overrun_one               ``seq_overrun``, one pending tick                ``test_seq`` (``dv/tests/seq``);
+                                                                             ``test_top_reduced`` (``dv/tests/top``)
+c_overrun_two               ``seq_lost``, a second tick while one is pending ``test_seq``; ``test_top_reduced``
+c_reset_in_init             Reset during the initialization stream           ``test_seq``; ``test_top_reduced``
+c_reset_in_idle             Reset in IDLE                                    ``test_top_reduced``;
+                                                                             ``test_reset_timing[reduced-test_entry_random_points]``
+c_reset_in_commit           Reset in COMMIT                                  ``test_seq``; ``test_top_reduced``
+c_reset_in_process          Reset in PROCESS                                 ``test_seq``; ``test_top_reduced``
+c_reset_in_boundary         Reset in BOUNDARY                                ``test_reset_timing[reduced-test_entry_random_points]``
+                                                                             (``dv/tests/top_reset``)
+=========================== ================================================ ==============================================
+
+2.4 Design review findings
+--------------------------
+
+The findings of the Stint-LEC Design Review Findings that have a condition at
+the signals of a unit are covered by the points below.
+
+======= =========================== ================== ========================================== ==============================================
+Finding Cover point                 Checker            Condition                                  Hit by
+======= =========================== ================== ========================================== ==============================================
+R1      c_overrun_one,              slec_sched_seq     As in section 2.3                          ``test_top_reduced`` (``dv/tests/top``)
+        c_overrun_two
+R2      c_handover_from_floor       slec_bg            A slot taken with ``slot_reset`` by a new  ``test_handover_from_floor``
+                                                       owner while the last frames of its         (``dv/tests/top_cover``); ``test_top_reduced``
+                                                       previous owner ran at the power floor
+R3      c_grant_from_released       slec_sched_alloc   A quantum-end grant while the free-slot    ``test_sched_directed[release_before_grant]``
+                                                       FIFO was empty at the start of the         (``dv/tests/sched``)
+                                                       release pass
+R4      c_warm_unused_slot          slec_mem           A warm load of a channel with FG-valid     ``test_regrant_unused_slot``
+                                                       set into a slot whose BG-valid bit has     (``dv/tests/top_cover``); ``test_mem``
+                                                       not been set since reset                   (``dv/tests/mem``)
+R5      c_reset_in_init             slec_sched_seq     As in section 2.3                          ``test_top_reduced``
+R6      c_release_mid_interval      slec_xfer          A frame of a channel whose slot was        ``test_xfer_directed``, ``test_xfer_random``
+                                                       released during the running interval       (``dv/tests/xfer``)
+R7      c_warm_from_park            slec_mem           A warm load of a channel with park-valid   ``test_mem``; ``test_regrant_unused_slot``
+                                                       set
+R8      c_frame_grant               slec_sched_alloc   A grant at a BOUNDARY that is not a        ``test_sched_directed[free_slot_latency]``
+                                                       quantum end
+C1      c_park_valid_foreground     slec_mem           A park of a channel with FG-valid set      ``test_mem``; ``test_handover_from_floor``
+C3      c_caps_on                   slec_sched_alloc   The release pass of a quantum end with     ``test_sched_groups[caps_case]``
+                                                       the group caps on
+C4      c_overrun_two               slec_sched_seq     As in section 2.3                          ``test_top_reduced``
+N1      c_done_held_by_stall        slec_nlp           ``nlp_done`` held back with frames inside  ``test_nlp`` (``dv/tests/nlp``)
+                                                       and send-out stalled
+N1      c_overrun_nlp_stall         slec_top           An overrun tick while ``nlp_done`` is      ``test_overrun_nlp_stall``
+                                                       held back                                  (``dv/tests/top_cover``)
+N2      c_near_end_gated            slec_xfer          A frame with near end declared and         ``test_xfer_directed``; ``test_top_reduced``
+                                                       NEAR_GATE set
+======= =========================== ================== ========================================== ==============================================
+
+2.5 Detector, tone disabler and transfers
+-----------------------------------------
+
+The points below show that the detector, the tone disabler and the transfer
+control reach their main outputs in the runs that check them.
+
+=========================== ================== ========================================== ==============================================
+Cover point                 Checker            Condition                                  Hit by
+=========================== ================== ========================================== ==============================================
+c_near_end_declared         slec_dtd           A frame with near end declared             ``test_dtd_directed`` (``dv/tests/dtd``)
+c_path_change_declared      slec_dtd           A frame with a path change declared        ``test_dtd_directed``, ``test_dtd_random``
+c_tone_disabled             slec_tone          A frame sent as tone-disabled              ``test_tone_detection`` (``dv/tests/tone``)
+c_transfer_request          slec_xfer          A transfer request taken by slec_sched     ``test_xfer_directed``; ``test_handover_from_floor``
+=========================== ================== ========================================== ==============================================
+
+3. Findings without a cover point
+=================================
+
+Some findings concern timing, area or the flow, or have a fix that is not yet
+built. They are covered by the runs listed below.
+
+======= ================================================================ =====================================================
+Finding Covered by                                                       Reason for no cover point
+======= ================================================================ =====================================================
+R9      ``make synth`` cell counts, ``make pnr``                         Layout size
+R10     ``test_long_delay`` (``dv/tests/top_adapt``), slow model runs    A limit of the tail, not an event
+R11     ``test_capacity`` (``dv/tests/top_adapt``)                       A cycle budget, measured by the test
+C2      ``test_bg_burst`` (``dv/tests/bg``)                              An arithmetic rule, checked against the model
+C5      ``test_law_change_at_tick`` (``dv/tests/top``)                   Frame arrival against the tick, placed by the test
+N3      Not yet run                                                      The fix is not built
+N4      Not yet run                                                      The fix is not built
+N5      Not yet run                                                      The fix is not built
+N6      ``dv/tests/mem``, ``test_adapt_state_after_transfer``            A rate of updates, checked against the model
+N7      ``make lint``, ``make elab``                                     A wiring fault
+N8      Every top-level test                                             An order in time inside PROCESS
+L1      ``dv/tests/top_reset``, ``make pnr``                             Reset timing
+L2      ``dv/tests/adapt``, ``dv/tests/bg``                              An arithmetic rule, checked against the model
+L3      ``dv/tests/model/test_detector.py``                              A rule of the detector model
+======= ================================================================ =====================================================
