@@ -1669,11 +1669,27 @@ copy command of one block takes 5 cycles, 8 after a change of direction, so
 30 cycles cover the four-entry queue filling and at least three commands in
 any order of direction.
 
-The urgent bound of section 8.11 is not proved. Its check falls in the
-release pass of the second quantum end, about 230 cycles after reset, and
-abc bmc3 reached 173 cycles in 14 minutes with every consumer ready. It is
-covered by the simulation results above, and the checker asserts it in
-every test.
+The reservation proof covers the first quantum end after reset with a fixed
+group layout only. A run from any state that satisfies the invariants of the
+ownership proof at the start of a BOUNDARY would cover every quantum end and
+every layout. With abc bmc3 it reached the cycle of the check (cycle 76) in
+22 s and did not decide that cycle in a further 4 minutes, and abc pdr did not
+converge in 7 minutes, so it is not part of ``make formal``.
+
+The urgent bound of section 8.11 does not hold when the group layout changes
+before a quantum end. In ``regroup_before_quantum_end`` (``dv/tests/sched``,
+8 channels, 4 slots, reservations 2 and 0) channels 2 to 5 of group 0 hold
+every slot and channels 0, 1, 6 and 7 of group 1 wait as new calls. The first
+quantum end keeps 2 and 3 by reservation and gives its two general picks to 0
+and 1, so 6 and 7 lose it while urgent and waiting. In the next period 0 and 1
+are disabled and the waiting channels 4 and 5 move to group 1. Every write
+keeps the rule of section 8.11, and its condition holds at both quantum ends
+(8 of 8). At the second quantum end the two general picks go to 4 and 5, which
+are urgent at the same level and come first in walk order, and 6 and 7 lose
+again. The checker's assertion fails there, and the test is kept as an
+expected failure. With the layout fixed between the two quantum ends the bound
+is not proved. Its check falls in the release pass of the second quantum end,
+about 230 cycles after reset, beyond what abc bmc3 reaches in 14 minutes.
 
 10. Synthesis and timing
 ========================
