@@ -1672,17 +1672,19 @@ any order of direction.
 The reservation proof covers the first quantum end after reset with a fixed
 group layout only. A run from any state that satisfies the invariants of the
 ownership proof at the start of a BOUNDARY would cover every quantum end and
-every layout. With abc bmc3 it reached the cycle of the check (cycle 76) in
-22 s and did not decide that cycle in a further 4 minutes, and abc pdr did not
-converge in 7 minutes, so it is not part of ``make formal``.
+every layout. With abc bmc3 it reached the check, 76 cycles after the start of
+the BOUNDARY, in 22 s and did not decide that cycle in a further 4 minutes,
+and abc pdr did not converge in 7 minutes, so it is not part of
+``make formal``.
 
 The urgent bound of section 8.11 does not hold when the group layout changes
 before a quantum end. In ``regroup_before_quantum_end`` (``dv/tests/sched``,
 8 channels, 4 slots, reservations 2 and 0) channels 2 to 5 of group 0 hold
 every slot and channels 0, 1, 6 and 7 of group 1 wait as new calls. The first
-quantum end keeps 2 and 3 by reservation and gives its two general picks to 0
-and 1, so 6 and 7 lose it while urgent and waiting. In the next period 0 and 1
-are disabled and the waiting channels 4 and 5 move to group 1. Every write
+quantum end keeps 2 and 3 by reservation, gives its two general picks to 0
+and 1 and releases 4 and 5, so 6 and 7 lose it while urgent and waiting. In
+the next period 0 and 1 are disabled and 4 and 5, now waiting, move to
+group 1. Every write
 keeps the rule of section 8.11, and its condition holds at both quantum ends
 (8 of 8). At the second quantum end the two general picks go to 4 and 5, which
 are urgent at the same level and come first in walk order, and 6 and 7 lose
