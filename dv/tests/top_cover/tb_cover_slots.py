@@ -1,6 +1,6 @@
 # =============================================================================
 # tb_cover_slots.py
-# Slot handover from the power floor and re-grant into unused slots
+# Slot handovers, re-grants and changes while holding
 # =============================================================================
 
 import os

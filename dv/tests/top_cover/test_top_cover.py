@@ -1,6 +1,6 @@
 # =============================================================================
 # test_top_cover.py
-# Top-level runs of the review cases left to the cover points
+# Top-level builds of the cover point tests
 # =============================================================================
 
 from top_builds import SLOTS, TAIL_256, WIDE_REDUCED, run
