@@ -6,6 +6,7 @@
 import fcntl
 import hashlib
 import os
+import resource
 import shutil
 import time
 import xml.etree.ElementTree as ElementTree
@@ -124,11 +125,17 @@ def build_key(toplevel, sources, parameters, defines):
     return digest.hexdigest()[:16]
 
 
-def log_time(kind, name, start):
-    """Append one build or run time to build/timing.tsv."""
+def child_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def log_time(kind, name, start, cpu_start):
+    """Append the wall and CPU seconds of one build or run to build/timing.tsv."""
     BUILD.mkdir(parents=True, exist_ok=True)
     with open(BUILD / "timing.tsv", "a") as log:
-        log.write(f"{kind}\t{name}\t{time.monotonic() - start:.1f}\n")
+        log.write(f"{kind}\t{name}\t{time.monotonic() - start:.1f}\t"
+                  f"{child_seconds() - cpu_start:.1f}\n")
 
 
 def model(name, toplevel, sources, parameters, defines):
@@ -142,12 +149,13 @@ def model(name, toplevel, sources, parameters, defines):
         if not stamp.exists():
             runner = Verilator()
             start = time.monotonic()
+            cpu_start = child_seconds()
             try:
                 _build(runner, sources, parameters, defines, toplevel, model_dir)
             except (SystemExit, Exception) as error:
                 raise RuntimeError(f"BUILD_FAILED {name}: {error}") from None
             stamp.write_text(key + "\n")
-            log_time("build", model_dir.name, start)
+            log_time("build", model_dir.name, start, cpu_start)
     return model_dir
 
 
@@ -162,6 +170,7 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
     work_dir = BUILD / name
     work_dir.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
+    cpu_start = child_seconds()
     results = get_runner("verilator").test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -175,7 +184,7 @@ def run(name, toplevel, sources, test_module, parameters=None, seed=1,
         testcase=testcase,
         results_xml=str(work_dir / "results.xml"),
     )
-    log_time("run", name, start)
+    log_time("run", name, start, cpu_start)
     tree = ElementTree.parse(results)
     cases = tree.findall(".//testcase")
     failed = [c.get("name") for c in cases
