@@ -3,13 +3,14 @@
 # Lint, test, coverage, elaboration, mutation and synthesis entry points
 # =============================================================================
 
-PYTHON   ?= python3
-JOBS     ?= $(shell nproc)
-COVERAGE ?= 1
-TOP      := slec_top
-FILELIST := rtl/slec.f
-INCDIR   := rtl/include
-REDUCED  := -GTONE_EN=0 -GCNG_EN=0 -GIPNLMS_EN=0
+PYTHON      ?= python3
+JOBS        ?= $(shell nproc)
+FORMAL_JOBS ?= 2
+COVERAGE    ?= 1
+TOP         := slec_top
+FILELIST    := rtl/slec.f
+INCDIR      := rtl/include
+REDUCED     := -GTONE_EN=0 -GCNG_EN=0 -GIPNLMS_EN=0
 
 export TMPDIR := /tmp
 
@@ -61,7 +62,7 @@ mutants:
 # Formal proofs (SymbiYosys)
 # -----------------------------------------------------------------------------
 formal:
-	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py
+	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py --jobs $(FORMAL_JOBS)
 
 # -----------------------------------------------------------------------------
 # Full-size synthesis and timing, layout (outside CI)

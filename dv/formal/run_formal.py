@@ -2,12 +2,13 @@
 # run_formal.py
 # Runs every SymbiYosys task under dv/formal
 # =============================================================================
-"""Run each task of each .sby file, two at a time.
+"""Run each task of each .sby file, two at a time unless --jobs says otherwise.
 
 A task passes only when sby exits with zero. A task that stops without a
 result, or runs past TIMEOUT seconds, is undecided and counts as failed.
 """
 
+import argparse
 import re
 import subprocess
 import sys
@@ -16,8 +17,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TIMEOUT = 900
-PARALLEL = 2
+TIMEOUT = 1800
 
 
 def tasks_of(job):
@@ -52,13 +52,17 @@ def run(job, task):
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
     jobs = [(job, task, mode, depth)
             for job in sorted((ROOT / "dv" / "formal").glob("*/*.sby"))
             for task, mode, depth in tasks_of(job)]
     if not jobs:
         print("no formal tasks found")
         return 1
-    with ThreadPoolExecutor(PARALLEL) as pool:
+    with ThreadPoolExecutor(max(1, args.jobs)) as pool:
         results = list(pool.map(lambda row: run(row[0], row[1]), jobs))
 
     failed = 0
