@@ -6,24 +6,29 @@
 import os
 from pathlib import Path
 
-# The first test of every top-level build comes early, one build apart, so
-# that each worker compiles its own model while the other runs and neither
-# waits on a build in progress. Longer runs follow, then the other top-level
-# tests, ahead of the unit tests.
+# Longest runs first, so that two workers do not end on one long run while
+# the other idles. The first test of every top-level build also comes early,
+# one build apart, so that each worker compiles its own model while the other
+# runs and neither waits on a build in progress. The other top-level tests
+# follow, ahead of the unit tests. A name without brackets takes every case.
 FIRST = (
-    "test_top_tone.py::test_tone_default_build",
     "test_top_tone.py::test_tone_reduced_build",
-    "test_top_near.py::test_near_talk_short[0]",
     "test_top_adapt.py::test_adapt_long_delay_short",
+    "test_top_near.py::test_near_talk_short[0]",
+    "test_top_near.py::test_near_talk_short[1]",
+    "test_top_tone.py::test_tone_default_build[test_new_call_and_reset]",
     "test_top.py::test_top_default",
     "test_top_nlp.py::test_nlp_noise[default-parameters0]",
-    "test_top_nlp.py::test_nlp_noise[reduced-parameters1]",
     "test_top.py::test_top_reduced",
-    "test_top_near.py::test_near_talk_short[1]",
-    "test_top_near.py::test_near_reset[test_new_call_while_declared]",
+    "test_top_nlp.py::test_nlp_noise[reduced-parameters1]",
+    "test_top_tone.py::test_tone_default_holding_slot",
+    "test_top_near.py::test_near_reset",
+    "test_invariants.py::test_invariants",
     "test_top_adapt.py::test_adapt_slots",
     "test_top_adapt.py::test_adapt_capacity_short",
-    "test_invariants.py::test_invariants",
+    "test_top_tone.py::test_tone_default_build",
+    "test_top_tone.py::test_tone_default_release",
+    "test_top_nlp.py::test_nlp_controls",
 )
 
 
@@ -33,7 +38,7 @@ def pytest_configure(config):
 
 def rank(item):
     for index, name in enumerate(FIRST):
-        if item.nodeid.endswith(name):
+        if item.nodeid.endswith(name) or ("[" not in name and f"{name}[" in item.nodeid):
             return index
     if Path(str(item.fspath)).parent.name.startswith("top"):
         return len(FIRST)
