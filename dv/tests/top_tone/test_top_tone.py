@@ -6,20 +6,32 @@
 import pytest
 from top_builds import TONE, TONE_REDUCED, run
 
-CASES = ["test_answer_tone", "test_tone_without_reversal", "test_never_disabled",
-         "test_second_frequency", "test_new_call_and_reset"]
+# Each case runs a few frames past the last event it checks: the disable at
+# most 10 frames after the reversal at frame 67, a steady-tone detection near
+# 4 x MIN_TIME frames, and a second detection after the new call at half the
+# run.
+CASES = {
+    "test_answer_tone":           88,
+    "test_tone_without_reversal": 60,
+    "test_never_disabled":        64,
+    "test_second_frequency":      80,
+    "test_new_call_and_reset":    100,
+}
 
 
 # -----------------------------------------------------------------------------
 # Short settings, both builds
 # -----------------------------------------------------------------------------
-def test_tone_default_build():
-    run("top_tone", "tb_top_tone", TONE, seed=6101, testcase=CASES)
+@pytest.mark.parametrize("case", CASES)
+def test_tone_default_build(case):
+    run(f"top_tone_{case[5:]}", "tb_top_tone", TONE, seed=6101, testcase=case,
+        TONE_FRAMES=CASES[case])
 
 
+# The release is due at frame 95
 def test_tone_default_release():
     run("top_tone_release", "tb_top_tone", TONE, seed=6101,
-        testcase="test_release_after_silence")
+        testcase="test_release_after_silence", TONE_FRAMES=104)
 
 
 @pytest.mark.xfail(reason="known issue: the model logs no tone-disabled frame for a tone that "
@@ -29,8 +41,10 @@ def test_tone_default_holding_slot():
         testcase="test_tone_while_holding_slot")
 
 
+# Without the tone disabler the cases check that no channel is disabled, so
+# the run may stop before the first reversal.
 def test_tone_reduced_build():
-    run("top_tone_reduced", "tb_top_tone", TONE_REDUCED, seed=6102, TONE_FRAMES=80)
+    run("top_tone_reduced", "tb_top_tone", TONE_REDUCED, seed=6102, TONE_FRAMES=56)
 
 
 # -----------------------------------------------------------------------------
