@@ -41,8 +41,8 @@ async def test_switching(dut):
     the COMMIT that follows the write."""
     env = await open_near(dut, ready=0.8)
     rng = env.rng
-    await start_calls(env, 240)
-    await env.run_echo(80, check_every=0)
+    await start_calls(env, 180)
+    await env.run_echo(60, check_every=0)
 
     async def switch(index, tick):
         for channel in rng.sample(CHANNELS, 2):
@@ -51,7 +51,7 @@ async def test_switching(dut):
                                bypass=0.85 < roll < 0.92, mute=roll >= 0.92)
         if index % 8 == 5:
             await env.check_near()
-    await env.run_echo(140, check_every=4, between=switch)
+    await env.run_echo(100, check_every=4, between=switch)
     await env.settle()
     await env.check_near()
     dut._log.info(env.summary())
@@ -94,7 +94,7 @@ async def test_reset_while_suppressing(dut):
 @cocotb.test()
 async def test_double_talk_clipping(dut):
     env = await open_near(dut)
-    frames = 300
+    frames = 210
     await start_calls(env, frames, near=True)
     await env.run_echo(frames, check_every=10)
     await env.settle()

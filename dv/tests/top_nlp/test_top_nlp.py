@@ -11,14 +11,14 @@ from top_builds import SMALL, SMALL_REDUCED, run
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("name, parameters", [("default", SMALL), ("reduced", SMALL_REDUCED)])
 def test_nlp_noise(name, parameters):
-    run(f"top_nlp_noise_{name}", "tb_nlp_noise", parameters, seed=7401, SILENT_FRAMES=250,
-        TALK_FRAMES=200, SOUT_READY=0.9)
+    run(f"top_nlp_noise_{name}", "tb_nlp_noise", parameters, seed=7401, SILENT_FRAMES=200,
+        TALK_FRAMES=120, SOUT_READY=0.9)
 
 
 @pytest.mark.slow
 def test_nlp_noise_full():
     """Comfort noise level after 1 s. test_nlp_noise checks the same level
-    after 250 quiet frames in CI."""
+    after 200 quiet frames in CI."""
     run("top_nlp_noise_full", "tb_nlp_noise", SMALL, seed=7402, SILENT_FRAMES=1000,
         TALK_FRAMES=800)
 
