@@ -29,9 +29,10 @@ TONE_REDUCED = dict(SMALL_REDUCED, FRAME_INIT=4096)
 # 2,048 cycles and 8 frames a register read differs from the model.
 SLOTS = dict(SMALL, FRAME_INIT=4096, QUANTUM_INIT=16)
 
-# The default build that carries the forceable signals of the invariant test,
-# which forces faults into it
-FORCED = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_GROUPS=8, FRAME_INIT=4096, QUANTUM_INIT=4)
+# The SMALL build also carries the forceable signals of the invariant test,
+# which forces faults into it, so that the top-level and reset tests share it.
+# Forcing is inert until a test forces a signal.
+FORCED = SMALL
 FORCEABLE = ROOT / "dv" / "tests" / "invariants" / "forceable.vlt"
 
 # The reduced build at 16 channels, so that one period of send-out outgrows
@@ -43,7 +44,7 @@ WIDE_REDUCED = dict(NUM_CHANNELS=16, NUM_TAPS=128, NUM_GROUPS=4, TONE_EN=0, CNG_
 def sources(parameters=None):
     checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
     files = runner.read_filelist(ROOT / "rtl" / "slec.f") + checkers
-    return files + [FORCEABLE] if parameters == FORCED else files
+    return files + [FORCEABLE] if parameters == SMALL else files
 
 
 def run(name, modules, parameters, seed, testcase=None, **settings):

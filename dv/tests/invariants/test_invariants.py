@@ -15,7 +15,8 @@ sys.path[:0] = [str(HERE), str(DV / "common"), str(DV / "model")]
 import runner  # noqa: E402
 from cocotb_tools.runner import get_runner  # noqa: E402
 
-PARAMETERS = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_GROUPS=8, FRAME_INIT=4096, QUANTUM_INIT=4)
+PARAMETERS = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_SLOTS=4, NUM_GROUPS=8, FRAME_INIT=2048,
+                  QUANTUM_INIT=8)
 SEED = 2203
 CHECKER = runner.ROOT / "dv" / "checkers" / "slec_top_invariants.sv"
 FORCEABLE = HERE / "forceable.vlt"
