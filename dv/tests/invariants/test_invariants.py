@@ -13,10 +13,10 @@ DV = HERE.parents[1]
 sys.path[:0] = [str(HERE), str(DV / "common"), str(DV / "model")]
 
 import runner  # noqa: E402
+import top_builds  # noqa: E402
 from cocotb_tools.runner import get_runner  # noqa: E402
 
-PARAMETERS = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_SLOTS=4, NUM_GROUPS=8, FRAME_INIT=2048,
-                  QUANTUM_INIT=8)
+PARAMETERS = top_builds.FORCED
 SEED = 2203
 CHECKER = runner.ROOT / "dv" / "checkers" / "slec_top_invariants.sv"
 FORCEABLE = HERE / "forceable.vlt"
