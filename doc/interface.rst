@@ -559,6 +559,8 @@ reversals of 180 +/- 25 degrees every 450 ms    the first reversal, about
 2,100 Hz +/- 21 Hz without reversals            Never disabled, or with
                                                 REVERSAL = 0 disabled 296 to
                                                 304 ms after the tone starts
+A steady tone 21 to 70 Hz from TONE_FREQ        Never disabled while
+                                                REVERSAL = 1
 A tone 70 Hz or more from TONE_FREQ             Never disabled
 A tone below -40 dBm0                           Never disabled
 Speech, noise                                   Never disabled
@@ -567,9 +569,10 @@ detection                                       from the next frame
 =============================================== ===========================
 
 A new call or a tail change releases the channel and restarts detection.
-Clearing TONE releases it from the first frame processed with TONE clear. A lost period (section 5.4)
-shifts the detector's reference by one frame, so a reversal in the next
-12 ms can be missed or one can be reported that did not happen. With
+Clearing TONE releases it from the first frame processed with TONE clear.
+A lost period (section 5.4) counts as one frame of time in the detector's
+reference, so the detector keeps the phase of the signal across it and a
+reversal near a lost period is neither missed nor added. With
 TONE_EN = 0 no channel is ever tone-disabled, and the TONE fields read back
 as written.
 

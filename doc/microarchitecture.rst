@@ -2669,11 +2669,14 @@ made per stream:
 
 * in-band level against a threshold (LEVEL),
 * in-band level against total level (PURITY),
-* the phase of the block against the block two blocks back (reversal).
+* the phase of the block against the block two blocks back (reversal),
+* the phase of the block against the last block (steady).
 
-A channel is tone-disabled at the end of a block in which either stream has
-held the tone for MIN_TIME blocks and, with REVERSAL set, has shown a
-reversal during the tone.
+A reversal counts only when the tone was steady two block ends earlier, so a
+tone off frequency, whose phase turns on every block, is never taken for a
+reversing one. A channel is tone-disabled at the end of a block in which
+either stream has held the tone for MIN_TIME blocks and, with REVERSAL set,
+has shown a reversal during the tone.
 
 With ``TONE_EN = 0`` the module is wiring only: ``tone_fst`` repeats
 ``ingress_fst`` in the same cycle with ``tone_fst_disabled`` at 0, and the
@@ -2697,6 +2700,7 @@ apply_new_call        1      in   The channel starts a new call
 apply_tail_change     1      in   The channel's tail changes
 tone_frequency        32     in   TONE_FREQ register
 tone_release          32     in   TONE_RELEASE register
+seq_lost              1      in   Pulse, a period was lost (section 4.2)
 ingress_fst_valid     1      in   Frame of one channel
 ingress_fst_channel   CH     in   Channel of the frame
 ingress_fst_x_level   19     in   Sum of the eight values of abs(x)
@@ -2752,6 +2756,17 @@ J. A pass therefore opens once in every COMMIT that follows a FRAME pass with
 at least one enabled channel, whatever the number of apply passes in the
 COMMIT. A block ends with the frame of a pass with J = 3.
 
+A lost period carries no beat but takes one frame of time, so every
+``seq_lost`` pulse advances the phase by one frame::
+
+    P  = (P + 8 F) mod 2^16
+
+F is the step held at the pulse. A pulse in the cycle of a pass opening is
+applied first, with the old F, so P then advances by 16 F in that cycle. A
+pulse in any later cycle acts on the next pass. J, the block sums and every
+per-channel field are left as they are, so a block that spans a lost period
+holds four frames of signal taken over five frames of time.
+
 Sample k (0 to 7) of a frame is correlated with the coefficients::
 
     i(k)  = ((P + k F) mod 2^16) >> 8
@@ -2773,10 +2788,9 @@ i   T(i) to T(i + 12)
 === =======================================================================
 
 The coefficients depend only on P and F, so they are formed once per pass
-and shared by both streams and every channel. A lost period is not seen by
-the unit, so the reference falls one frame behind the signal after it. The
-blocks around it can then miss a reversal or report one that did not happen.
-A write to TONE_FREQ or TONE_RELEASE takes effect at the next pass opening,
+and shared by both streams and every channel. Because the lost periods are
+counted into P, the reference stays in phase with the signal across an
+overrun. A write to TONE_FREQ or TONE_RELEASE takes effect at the next pass opening,
 and after a new frequency the detector settles within three blocks.
 
 13.4 Frame correlation
@@ -2813,6 +2827,7 @@ The tests are::
     inband = (M >= 8 LEVEL) and (4096 M >= PURITY L8)
     rev    = (mag(AI + S2I, AQ + S2Q) < mag(AI - S2I, AQ - S2Q))
              and (mag(AI, AQ) >= 4 LEVEL) and (mag(S2I, S2Q) >= 4 LEVEL)
+    steady = mag(AI + S1I, AQ + S1Q) > 4 mag(AI - S1I, AQ - S1Q)
 
 Then S2 = S1, S1 = A, L1 = LA, and A and LA are cleared.
 
@@ -2830,12 +2845,19 @@ the reference drifts 60 degrees in 8 ms, which the test never takes for a
 reversal, and a reversal of 180 +/- 25 degrees on a tone within 15 Hz of the
 reference is always seen.
 
+The steady test passes when two consecutive blocks differ by less than about
+28 degrees. With the error of ``mag`` (up to 12 %) included, a tone more than
+22 Hz off the reference never passes it, and a tone less than 29 Hz off
+never passes the reversal test. No steady tone therefore passes both, while a
+tone within 15 Hz drifts at most 22 degrees in a block and passes the steady
+test before its reversal.
+
 13.6 Stream state
 -----------------
 
 Each stream keeps PRESENT (1 bit), MISS (2 bits), DUR (8 bits, blocks),
-SEEN (1 bit) and HOLD (2 bits), all reset to 0. At the end of a block, in this
-order::
+SEEN (1 bit), HOLD (2 bits), STEADY1 (1 bit) and STEADY2 (1 bit), all reset
+to 0. At the end of a block, in this order::
 
     was = PRESENT
     if inband:                        PRESENT = 1, MISS = 0
@@ -2844,14 +2866,19 @@ order::
     DUR = 0                    if not PRESENT
           1                    if PRESENT and not was
           min(DUR + 1, 255)    otherwise
-    if PRESENT and rev and HOLD = 0:  SEEN = 1, HOLD = 3
+    if PRESENT and rev and STEADY2 and HOLD = 0:
+                                      SEEN = 1, HOLD = 3
     else if HOLD > 0:                 HOLD = HOLD - 1
     if not PRESENT:                   SEEN = 0, HOLD = 0
+    STEADY2 = STEADY1, STEADY1 = steady
     qualify = PRESENT and DUR >= MIN_TIME and (SEEN or not REVERSAL)
 
 MISS lets the tone survive the one or two failing blocks around a reversal.
 HOLD makes one reversal count once, since it can pass the test in up to three
-consecutive blocks.
+consecutive blocks. STEADY2 is the steady test of the block end two before
+this one, which compared two blocks that both lie before a reversal first
+seen now. STEADY1 and STEADY2 shift at every block end, whether or not the
+tone is present.
 
 13.7 Channel state and release
 ------------------------------
@@ -2917,8 +2944,8 @@ Fields                             Bits  Kept in
 AI, AQ, S1I, S1Q, S2I, S2Q per     102   State RAM
 stream (17 bits each)
 LA, L1 per stream (21 bits each)   42    State RAM
-PRESENT, MISS, DUR, SEEN, HOLD per 14    State RAM
-stream
+PRESENT, MISS, DUR, SEEN, HOLD,    16    State RAM
+STEADY1, STEADY2 per stream
 DIS, QUIET                         11    State RAM
 TONE, LEVEL, PURITY, REVERSAL,     26    Configuration RAM
 MIN_TIME
@@ -2926,7 +2953,7 @@ Reset pending                      1     Flops
 SD, SP, SX                         3     Flops
 ================================== ===== ======================================
 
-The state is 327 bits, held as a control word of 39 bits (DIS, QUIET and the
+The state is 331 bits, held as a control word of 43 bits (DIS, QUIET and the
 stream fields) and a sums word of 288 bits. The control word is read at a
 beat and written back 12 cycles later, and the sums word is written 2 cycles
 after its own read. Because the beat stream can skip channels and pause, a
