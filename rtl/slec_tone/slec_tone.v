@@ -24,6 +24,7 @@ module slec_tone #(
 
     input wire [31:0] tone_frequency,
     input wire [31:0] tone_release,
+    input wire        seq_lost,
 
     input wire                     ingress_fst_valid,
     input wire [         CH_W-1:0] ingress_fst_channel,
@@ -60,7 +61,7 @@ module slec_tone #(
       // verilator lint_off UNUSEDSIGNAL
       wire unused_inputs = &{1'b0, clk, rst_n, init_valid, init_index, apply_valid,
                              apply_channel, apply_cfg, apply_new_call, apply_tail_change,
-                             tone_frequency, tone_release, ingress_fst_x_data,
+                             tone_frequency, tone_release, seq_lost, ingress_fst_x_data,
                              ingress_fst_z_data, cls_ready, stat_ready};
       // verilator lint_on UNUSEDSIGNAL
 
@@ -111,6 +112,7 @@ module slec_tone #(
           .apply_tail_change  (apply_tail_change),
           .tone_frequency     (tone_frequency),
           .tone_release       (tone_release),
+          .seq_lost           (seq_lost),
           .ingress_fst_valid  (ingress_fst_valid),
           .ingress_fst_channel(ingress_fst_channel),
           .ingress_fst_x_level(ingress_fst_x_level),

@@ -23,6 +23,7 @@ module slec_tone_core #(
 
     input wire [31:0] tone_frequency,
     input wire [31:0] tone_release,
+    input wire        seq_lost,
 
     input wire                     ingress_fst_valid,
     input wire [         CH_W-1:0] ingress_fst_channel,
@@ -53,7 +54,7 @@ module slec_tone_core #(
   localparam LEVEL_W = `SLEC_LEVEL_W;
   localparam FRAME_W = `SLEC_FRAME_W;
   localparam CFG_W = 26;
-  localparam STREAM_W = 14;
+  localparam STREAM_W = 16;
   localparam CTL_W = 1 + 10 + 2 * STREAM_W;
   localparam SUMS_W = 144;
   localparam QUIET_W = 10;
@@ -86,6 +87,11 @@ module slec_tone_core #(
   wire        pass_open = apply_valid && armed_reg;
   wire        block_end = (position_reg == 2'd3);
 
+  // A lost period in the opening cycle adds its frame with the old step too
+  wire [15:0] frame_advance = {step_reg[12:0], 3'b000};
+  wire [15:0] phase_advance = (pass_open && seq_lost) ? {frame_advance[14:0], 1'b0} :
+                                                         frame_advance;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       armed_reg         <= 1'b1;
@@ -103,9 +109,11 @@ module slec_tone_core #(
       end else if (pass_open) begin
         armed_reg <= 1'b0;
       end
+      if (pass_open || seq_lost) begin
+        phase_reg <= phase_reg + phase_advance;
+      end
       if (pass_open) begin
         read_copy_reg     <= !read_copy_reg;
-        phase_reg         <= phase_reg + {step_reg[12:0], 3'b000};
         step_reg          <= tone_frequency[15:0];
         position_reg      <= position_reg + 2'd1;
         release_level_reg <= tone_release[15:0];

@@ -20,8 +20,8 @@ module slec_tone_stream (
     input  wire                     cfg_reversal,
     input  wire [              7:0] cfg_min_time,
     output wire [            143:0] sums_out,
-    input  wire [             13:0] state_in,
-    output wire [             13:0] state_out,
+    input  wire [             15:0] state_in,
+    output wire [             15:0] state_out,
     output wire                     present,
     output wire                     qualify
 );
@@ -120,6 +120,8 @@ module slec_tone_stream (
   reg [  PAIR_W-1:0] s8_same_q_reg;
   reg [  PAIR_W-1:0] s8_turn_i_reg;
   reg [  PAIR_W-1:0] s8_turn_q_reg;
+  reg [  PAIR_W-1:0] s8_drift_i_reg;
+  reg [  PAIR_W-1:0] s8_drift_q_reg;
   reg [  PAIR_W-1:0] s8_acc_i_reg;
   reg [  PAIR_W-1:0] s8_acc_q_reg;
   reg [  PAIR_W-1:0] s8_back_i_reg;
@@ -139,6 +141,8 @@ module slec_tone_stream (
     s8_same_q_reg       <= widen(s7_acc_q_reg) + widen(s7_back_q_reg);
     s8_turn_i_reg       <= widen(s7_acc_i_reg) - widen(s7_back_i_reg);
     s8_turn_q_reg       <= widen(s7_acc_q_reg) - widen(s7_back_q_reg);
+    s8_drift_i_reg      <= widen(s7_acc_i_reg) - widen(s7_last_i_reg);
+    s8_drift_q_reg      <= widen(s7_acc_q_reg) - widen(s7_last_q_reg);
     s8_acc_i_reg        <= widen(s7_acc_i_reg);
     s8_acc_q_reg        <= widen(s7_acc_q_reg);
     s8_back_i_reg       <= widen(s7_back_i_reg);
@@ -162,7 +166,7 @@ module slec_tone_stream (
     end
   endfunction
 
-  localparam NUM_PAIRS = 5;
+  localparam NUM_PAIRS = 6;
 
   reg [  PAIR_W-1:0] s9_abs_i_reg     [0:NUM_PAIRS-1];
   reg [  PAIR_W-1:0] s9_abs_q_reg     [0:NUM_PAIRS-1];
@@ -173,7 +177,7 @@ module slec_tone_stream (
   reg                s9_reversal_reg;
   reg [         7:0] s9_min_time_reg;
 
-  // Pairs: window, same, turn, this block, block two back
+  // Pairs: window, same, turn, this block, block two back, drift
   always @(posedge clk) begin
     s9_abs_i_reg[0]  <= absolute(s8_window_i_reg);
     s9_abs_q_reg[0]  <= absolute(s8_window_q_reg);
@@ -185,6 +189,8 @@ module slec_tone_stream (
     s9_abs_q_reg[3]  <= absolute(s8_acc_q_reg);
     s9_abs_i_reg[4]  <= absolute(s8_back_i_reg);
     s9_abs_q_reg[4]  <= absolute(s8_back_q_reg);
+    s9_abs_i_reg[5]  <= absolute(s8_drift_i_reg);
+    s9_abs_q_reg[5]  <= absolute(s8_drift_q_reg);
     s9_purity_reg    <= s8_window_level_reg * s8_purity_reg;
     s9_enable_reg    <= s8_enable_reg;
     s9_block_end_reg <= s8_block_end_reg;
@@ -254,9 +260,11 @@ module slec_tone_stream (
   wire [MAG_W-1:0] window_floor = {8'd0, s11_level_reg, 3'b000};
   wire [MAG_W-1:0] block_floor = {9'd0, s11_level_reg, 2'b00};
   wire [     30:0] window_scaled = {s11_mag_reg[0], 12'd0};
+  wire [MAG_W+1:0] drift_scaled = {s11_mag_reg[5], 2'b00};
 
   reg              s12_inband_reg;
   reg              s12_reversal_reg;
+  reg              s12_steady_reg;
   reg              s12_enable_reg;
   reg              s12_block_end_reg;
   reg              s12_need_reversal_reg;
@@ -267,6 +275,7 @@ module slec_tone_stream (
                              (window_scaled >= {1'b0, s11_purity_reg});
     s12_reversal_reg      <= (s11_mag_reg[1] < s11_mag_reg[2]) &&
                              (s11_mag_reg[3] >= block_floor) && (s11_mag_reg[4] >= block_floor);
+    s12_steady_reg        <= {2'b00, s11_mag_reg[0]} > drift_scaled;
     s12_enable_reg        <= s11_enable_reg;
     s12_block_end_reg     <= s11_block_end_reg;
     s12_need_reversal_reg <= s11_reversal_reg;
@@ -281,19 +290,25 @@ module slec_tone_stream (
   wire [7:0] duration = state_in[10:3];
   wire       seen = state_in[11];
   wire [1:0] hold = state_in[13:12];
+  wire       steady_last = state_in[14];
+  wire       steady_back = state_in[15];
 
   reg        present_next;
   reg  [1:0] miss_next;
   reg  [7:0] duration_next;
   reg        seen_next;
   reg  [1:0] hold_next;
+  reg        steady_last_next;
+  reg        steady_back_next;
 
   always @(*) begin
-    present_next  = was_present;
-    miss_next     = miss;
-    duration_next = duration;
-    seen_next     = seen;
-    hold_next     = hold;
+    present_next     = was_present;
+    miss_next        = miss;
+    duration_next    = duration;
+    seen_next        = seen;
+    hold_next        = hold;
+    steady_last_next = steady_last;
+    steady_back_next = steady_back;
 
     if (s12_block_end_reg) begin
       if (s12_inband_reg) begin
@@ -314,7 +329,7 @@ module slec_tone_stream (
         duration_next = duration + 8'd1;
       end
 
-      if (present_next && s12_reversal_reg && hold == 2'd0) begin
+      if (present_next && s12_reversal_reg && steady_back && hold == 2'd0) begin
         seen_next = 1'b1;
         hold_next = 2'd3;
       end else if (hold != 2'd0) begin
@@ -325,22 +340,29 @@ module slec_tone_stream (
         seen_next = 1'b0;
         hold_next = 2'd0;
       end
+
+      steady_back_next = steady_last;
+      steady_last_next = s12_steady_reg;
     end
 
     if (!s12_enable_reg) begin
-      present_next  = 1'b0;
-      miss_next     = 2'd0;
-      duration_next = 8'd0;
-      seen_next     = 1'b0;
-      hold_next     = 2'd0;
+      present_next     = 1'b0;
+      miss_next        = 2'd0;
+      duration_next    = 8'd0;
+      seen_next        = 1'b0;
+      hold_next        = 2'd0;
+      steady_last_next = 1'b0;
+      steady_back_next = 1'b0;
     end
   end
 
-  reg [13:0] s13_state_reg;
+  reg [15:0] s13_state_reg;
   reg        s13_qualify_reg;
 
   always @(posedge clk) begin
-    s13_state_reg   <= {hold_next, seen_next, duration_next, miss_next, present_next};
+    s13_state_reg   <= {
+      steady_back_next, steady_last_next, hold_next, seen_next, duration_next, miss_next, present_next
+    };
     s13_qualify_reg <= s12_block_end_reg && present_next && (duration_next >= s12_min_time_reg) &&
                        (seen_next || !s12_need_reversal_reg);
   end

@@ -812,6 +812,7 @@ module slec_top #(
       .apply_tail_change  (apply_tail_change),
       .tone_frequency     (tone_frequency),
       .tone_release       (tone_release),
+      .seq_lost           (seq_lost),
       .ingress_fst_valid  (ingress_fst_valid),
       .ingress_fst_channel(ingress_fst_channel),
       .ingress_fst_x_level(ingress_fst_x_level),

@@ -43,12 +43,13 @@ def amplitude(dbm0):
     return FULL_SCALE_DBM0 * 10 ** (dbm0 / 20)
 
 
-def tone(frames, freq, dbm0, start_ms, stop_ms, reversal_ms=None, phase=0.4):
+def tone(frames, freq, dbm0, start_ms, stop_ms, reversal_ms=None, phase=0.4,
+         reversal_deg=180):
     t = np.arange(frames * 8) / FS
     angle = 2 * np.pi * freq * t + phase
     if reversal_ms:
         flips = np.floor(np.maximum(t - start_ms / 1000, 0) / (reversal_ms / 1000))
-        angle = angle + np.pi * flips
+        angle = angle + np.deg2rad(reversal_deg) * flips
     gate = (t >= start_ms / 1000) & (t < stop_ms / 1000)
     return np.round(amplitude(dbm0) * np.cos(angle) * gate).astype(np.int64)
 
@@ -101,11 +102,12 @@ class Harness:
         self.expect = []
         self.ready_low = 0.0
         self.frame = 0
+        self.lost_at_opening = False
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         for name in ("init_valid", "apply_valid", "ingress_fst_valid", "apply_new_call",
-                     "apply_tail_change", "cls_ready", "stat_ready"):
+                     "apply_tail_change", "cls_ready", "stat_ready", "seq_lost"):
             getattr(self.dut, name).value = 0
         self.dut.tone_frequency.value = FREQ_2100
         self.dut.tone_release.value = RELEASE_RESET
@@ -166,9 +168,22 @@ class Harness:
             self.dut.cls_ready.value = int(self.rng.random() >= self.ready_low)
             self.dut.stat_ready.value = int(self.rng.random() >= self.ready_low)
 
+    async def lost_period(self, at_opening=False):
+        """A lost period: one frame of time passes with no beat."""
+        if at_opening:
+            self.lost_at_opening = True
+        else:
+            self.dut.seq_lost.value = 1
+            await RisingEdge(self.dut.clk)
+            self.dut.seq_lost.value = 0
+            for _ in range(self.rng.randint(1, 6)):
+                await RisingEdge(self.dut.clk)
+        self.frame += 1
+
     async def period(self):
         dut = self.dut
         for c in range(CHANNELS):
+            dut.seq_lost.value = int(c == 0 and self.lost_at_opening)
             dut.apply_valid.value = 1
             dut.apply_channel.value = c
             dut.apply_cfg.value = self.cfg[c]
@@ -177,6 +192,8 @@ class Harness:
             await RisingEdge(dut.clk)
         dut.apply_valid.value = 0
         dut.apply_new_call.value = 0
+        dut.seq_lost.value = 0
+        self.lost_at_opening = False
         self.new_call = set()
         for _ in range(self.rng.randint(1, 4)):
             await RisingEdge(dut.clk)
@@ -243,8 +260,9 @@ def pack(samples):
     return word
 
 
-def answer(frames, dbm0=-20, start_ms=100, stop_ms=3400, freq=2100):
-    return tone(frames, freq, dbm0, start_ms, stop_ms, reversal_ms=450)
+def answer(frames, dbm0=-20, start_ms=100, stop_ms=3400, freq=2100, reversal_deg=180):
+    return tone(frames, freq, dbm0, start_ms, stop_ms, reversal_ms=450,
+                reversal_deg=reversal_deg)
 
 
 # ---------------------------------------------------------------------------
@@ -391,4 +409,65 @@ async def queue_retry_many_channels(dut):
             f"channel {channel} class updates {[a for (_, c, a) in h.classes if c == channel]}"
         states = [(p, d) for (_, c, p, d) in h.states if c == channel]
         assert (1, 1) in states and states[-1] == (0, 0), f"channel {channel} states {states}"
+    h.check_reports(range(CHANNELS))
+
+
+@cocotb.test()
+async def steady_tones_off_frequency(dut):
+    """Steady tones 25 to 70 Hz off never disable, answer tones 15 Hz off still do."""
+    frames = 700
+    h = Harness(dut, frames)
+    offsets = (25, 32, 40, 48, 55, 60, 70)
+    for index, offset in enumerate(offsets):
+        h.x[index] = tone(frames, 2100 + offset, -20, 100, 700)
+        h.z[7 + index] = tone(frames, 2100 - offset, -20, 100, 700)
+    h.x[14] = answer(frames, -20, 100, 700, freq=2115, reversal_deg=155)
+    h.z[15] = answer(frames, -31, 100, 700, freq=2085, reversal_deg=205)
+    h.ready_low = 0.3
+    await h.start()
+    await h.run_to(frames)
+    await h.drain()
+
+    for channel in range(14):
+        assert h.first_disabled(channel) is None, \
+            f"steady tone on channel {channel} disabled at {h.first_disabled(channel)}"
+    for channel in (14, 15):
+        first = h.first_disabled(channel)
+        assert first is not None and 551 <= first <= 562, \
+            f"answer tone on channel {channel} disabled at {first}"
+    h.check_reports(range(CHANNELS))
+
+
+@cocotb.test()
+async def reversal_across_lost_period(dut):
+    """Reversals next to a lost period are seen once, steady tones stay enabled."""
+    frames = 1000
+    events = (600, 900)
+    h = Harness(dut, frames)
+    reversals = {}
+    for index, delta in enumerate((-3, 0, 1, 4, -2, 0, 2, 5)):
+        reversal = events[index // 4] + delta
+        source = h.x if index % 2 == 0 else h.z
+        source[index] = answer(frames, -20, reversal - 450, frames, freq=2225,
+                               reversal_deg=155 if index % 3 else 205)
+        reversals[index] = reversal
+    for index, offset in enumerate((0, 10, -10, 15)):
+        h.x[8 + index] = tone(frames, 2225 + offset, -20, 100, frames)
+        h.z[12 + index] = tone(frames, 2225 - offset, -25, 100, frames)
+    await h.start()
+    dut.tone_frequency.value = FREQ_2225
+    await h.run_to(events[0])
+    await h.lost_period(at_opening=True)
+    await h.run_to(events[1])
+    await h.lost_period()
+    await h.run_to(frames)
+    await h.drain()
+
+    for channel, reversal in reversals.items():
+        first = h.first_disabled(channel)
+        assert first is not None and reversal + 1 <= first <= reversal + 12, \
+            f"channel {channel} with a reversal at {reversal} disabled at {first}"
+    for channel in range(8, 16):
+        assert h.first_disabled(channel) is None, \
+            f"steady tone on channel {channel} disabled at {h.first_disabled(channel)}"
     h.check_reports(range(CHANNELS))

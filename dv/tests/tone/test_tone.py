@@ -45,3 +45,11 @@ def test_tone_new_call_reset():
 
 def test_tone_queue_retry():
     run("queue_retry", 16, 14, testcase="queue_retry_many_channels")
+
+
+def test_tone_off_frequency():
+    run("off_frequency", 16, 15, testcase="steady_tones_off_frequency")
+
+
+def test_tone_lost_period():
+    run("lost_period", 16, 16, testcase="reversal_across_lost_period")
