@@ -427,16 +427,27 @@ replaced by comfort noise at the measured send-in background noise level.
 The decision is made per channel and frame, to the bit as in section 12 of
 the Stint-LEC Microarchitecture document.
 
-Suppression starts only after ATTACK frames that meet the condition, and it
-is held for up to RELEASE frames after the far end stops, so that the echo of
-the end of a far-end word is not let through. A frame whose error level fails
-the margin test is never suppressed and ends the hold at once, so the first
-frame of near-end speech passes.
+The far end is active in a frame whose receive-in level (the sum of eight
+absolute samples) is 512 or more, and it stays active for one tail (TAIL x 8
+frames) after such a frame, because the echo of that frame can arrive up to
+one tail later. Suppression starts only after ATTACK frames that meet the
+condition, and it is held for up to RELEASE frames after the far end stops
+being active, so that the echo of the end of a far-end word is not let
+through. Suppression therefore ends at most one tail plus RELEASE frames
+after the last receive-in frame at or above the level (40 ms at 64 taps and
+160 ms at 1,024 taps with the reset RELEASE). Near-end speech that starts as
+the far end stops and is quieter than the far-end reference by the margin
+can be replaced by comfort noise for that long unless the detector declares
+it (section 6.7). A frame whose error level fails the margin test is never
+suppressed and ends the hold at once, so the first frame of louder near-end
+speech passes.
 
-The background noise is measured in frames with neither far-end activity nor
-declared near-end speech. The estimate rises slowly (a time constant of 64
-frames) and falls four times faster, so speech missed by the detector raises
-it little. The comfort noise is white. Its generator restarts from a seed derived from
+The background noise is measured on the cancelled send-in in every frame
+without declared near-end speech, including frames in which the far end is
+active, so that a receive-in carrying line noise does not stop the
+measurement. The estimate rises slowly (a time constant of 64 frames) and
+falls four times faster, so it settles close to the quiet level between
+words, and speech missed by the detector or residual echo raises it little. The comfort noise is white. Its generator restarts from a seed derived from
 the channel number at every new call, so the noise of a call can be
 reproduced.
 
@@ -470,7 +481,9 @@ The NLP does not act on a frame that leaves with BYPASS or MUTE, nor on a
 tone-disabled frame (section 6.9). A tone-disabled frame leaves as a
 bypassed frame. On a converged channel in far-end single talk, the comfort
 noise power after 1 s of background noise is within 2 dB of the send-in
-background noise power.
+background noise power. The same holds when receive-in carries only line
+noise loud enough to keep the far end active (-48 dBm0 against -60 dBm0 of
+send-in noise, for example).
 
 A frame held in the NLP by a stalled send-out port keeps PROCESS running,
 because the period ends only when the NLP is empty. A stall that outlasts the
@@ -485,7 +498,8 @@ statistics block at 0x30000 + 32c.
 Offset Register         Fields
 ====== ================ ====================================================
 0x00   ST_NOISE         [18:0] Background noise estimate as a frame level
-                        (sum of eight absolute send-in samples)
+                        (sum of eight absolute samples of the cancelled
+                        send-in)
 0x08   ST_NEAR_CLIPPED  Frames with near-end speech declared that were
                         suppressed (in the hold), saturating
 ====== ================ ====================================================

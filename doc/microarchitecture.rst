@@ -2347,9 +2347,11 @@ and are listed below.
 ============ ======================== =========================================
 RAM          Written by               Contents
 ============ ======================== =========================================
-Config       Apply broadcast, init    NLP, CNG, NLP_MARGIN, ATTACK, RELEASE
-Snapshot     dtd_fst beat, init       far_level, z_level, near_end,
-                                      tone_disabled of the current period
+Config       Apply broadcast, init    NLP, CNG, NLP_MARGIN, ATTACK, RELEASE,
+                                      TAIL
+Snapshot     dtd_fst beat, init       far_level, receive-in activity,
+                                      near_end, tone_disabled of the current
+                                      period
 State        Frame pipeline, new-call Noise estimate, generator, suppression
              reset, init              counters
 ============ ======================== =========================================
@@ -2380,8 +2382,8 @@ apply_new_call          1      in   The channel starts a new call
 apply_tail_change       1      in   The channel's tail changes
 dtd_fst_valid           1      in   Frame-state beat from slec_dtd
 dtd_fst_channel         CH     in   Channel of the beat
-dtd_fst_x_level         19     in   Receive-in frame level (not used)
-dtd_fst_z_level         19     in   Send-in frame level
+dtd_fst_x_level         19     in   Receive-in frame level
+dtd_fst_z_level         19     in   Send-in frame level (not used)
 dtd_fst_tone_disabled   1      in   The frame is tone-disabled
 dtd_fst_far_level       19     in   Far-end reference level
 dtd_fst_near_end        1      in   Near-end speech declared
@@ -2420,8 +2422,10 @@ NLP, CNG     1, 1  0, 0             CH_CTRL bits of the last apply beat
 MARGIN       8     0                NLP_MARGIN of the last apply beat
 ATTACK       4     0                ATTACK of the last apply beat
 RELEASE      8     0                RELEASE of the last apply beat
+TAIL         5     0                CH_CTRL.TAIL of the last apply beat
 FL           19    0                ``dtd_fst_far_level`` of the last beat
-ZL           19    0                ``dtd_fst_z_level`` of the last beat
+XA           1     0                ``dtd_fst_x_level`` >= 512 at the last
+                                    beat
 NE           1     0                ``dtd_fst_near_end`` of the last beat
 TD           1     0                ``dtd_fst_tone_disabled`` of the last beat
 NOISE        23    0                Noise estimate, frame level with four
@@ -2430,6 +2434,8 @@ SEED         32    0x5EED0000 + c   Generator state (CNG_EN = 1 only)
 SUP          1     0                Suppressing
 CNT          8     0                Attack count, or hangover frames left
                                     while SUP is set
+HOLD         8     0                Frames the far end stays active without
+                                    a new receive-in frame at the level
 REF          19    0                Far level of the last far-active frame
 FIRST        1     1                No frame processed since the reset
 ============ ===== ================ ============================================
@@ -2445,15 +2451,15 @@ A frame of channel c with samples e(0) to e(7) (``cf_data``, sample 0 in bits
 15:0) is processed as below. All values are integers, ``>>`` on a signed
 value is an arithmetic shift, and primed names are the values written back::
 
-    far   = FL >= 512
-    quiet = not far and not NE
+    far   = XA or HOLD > 0
+    HOLD' = TAIL << 3 if XA, else max(HOLD - 1, 0)
 
-    z16 = ZL << 4
-    if quiet and z16 > NOISE:  NOISE' = NOISE + ((z16 - NOISE) >> 6)
-    elif quiet:                NOISE' = NOISE - ((NOISE - z16) >> 4)
-    else:                      NOISE' = NOISE
+    el  = abs(e(0)) + ... + abs(e(7))
+    e16 = el << 4
+    if not NE and e16 > NOISE:  NOISE' = NOISE + ((e16 - NOISE) >> 6)
+    elif not NE:                NOISE' = NOISE - ((NOISE - e16) >> 4)
+    else:                       NOISE' = NOISE
 
-    el   = abs(e(0)) + ... + abs(e(7))
     ref  = FL if far else REF
     REF' = ref
     ok   = el * MARGIN < ref << 4
@@ -2472,11 +2478,24 @@ value is an arithmetic shift, and primed names are the values written back::
 
     FIRST' = 0
 
-The far end is active at a far level of 512, an average absolute sample of
-64, the same threshold that slec_xfer uses for an interval. The margin is
-MARGIN / 16 as a ratio of levels, so the reset value 64 suppresses only a
-residual at least 12 dB below the far-end reference. With MARGIN = 0 the
-level test passes whenever ref is not zero.
+The far end is active at a receive-in frame level of 512, an average
+absolute sample of 64, the same threshold that slec_xfer uses for an
+interval. HOLD keeps it active for TAIL x 8 frames after the last such frame,
+which covers the echo of that frame over the whole tail, and the hangover
+adds RELEASE frames after that. Suppression therefore ends at most
+TAIL x 8 + RELEASE frames after the last active receive-in frame, whatever
+the detector's far-end reference FL does. FL, the largest frame level of the
+last 128 to 160 frames, still sets the level test while the far end is
+active, because it bounds every echo frame within the tail.
+
+The noise estimate follows el, the level of the cancelled frame, in every
+frame without a declared near end. On a converged channel el is the send-in
+noise plus a residual far below it, so a far end that is active all the time,
+for example with line noise on receive-in, does not stop the estimate.
+
+The margin is MARGIN / 16 as a ratio of levels, so the reset value 64
+suppresses only a residual at least 12 dB below the far-end reference. With
+MARGIN = 0 the level test passes whenever ref is not zero.
 
 ATTACK frames must meet the full condition (far, no near end, ok) before
 suppression starts, so the first suppressed frame is frame ATTACK + 1 of a
@@ -2518,8 +2537,13 @@ b(63) in the order they were made. Sample k takes bits b(8k) to b(8k+7), with
 b(8k) as the most significant bit of r(k). The noise sample is::
 
     u(k) = 2 r(k) + 1 - 256                     odd, -255 to 255
-    amp  = min((NOISE' * 163) >> 10, 65535)
+    amp  = min((NOISE * 163) >> 10, 65535)
     n(k) = (u(k) * amp) >> 11                   -8160 to 8159
+
+amp uses NOISE as read, before the update of section 12.4, so that the gain
+can be formed while the frame level is still being summed. The comfort noise
+therefore follows the estimate one frame late, which is immaterial at its
+time constants of 16 and 64 frames.
 
 The noise is white. The send-in noise that reaches the NLP has already passed
 the telephone band filtering of the network and the DC-blocking filter, and a
