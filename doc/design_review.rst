@@ -218,13 +218,16 @@ that held (N1 to N8) are listed below.
        Worked through microarchitecture sections 13.3 to 13.6, the channel
        qualifies at frame 299 and is tone-disabled from the next frame.
      - Medium
-     - Take a reversal at a block end only when the tone was steady two
-       block ends earlier (A and S1 within 45 degrees, kept as two bits of
-       history per stream). A tone more than about 31 Hz off then never
-       counts as steady. The outcome table of interface section 6.9 gains
-       the 32 to 60 Hz case.
-     - A ``dv/tests/tone`` case with steady tones 25 to 70 Hz off
-       TONE_FREQ on either stream (not yet run)
+     - A reversal at a block end counts only when the tone was steady two
+       block ends earlier (A and S1 within about 28 degrees, kept as two
+       bits of history per stream). A tone more than 22 Hz off never counts
+       as steady, and one less than 29 Hz off never passes the reversal
+       test. The outcome table of interface section 6.9 gains the 21 to
+       70 Hz case.
+     - ``test_tone_off_frequency`` in ``dv/tests/tone`` (steady tones 25 to
+       70 Hz off TONE_FREQ on either stream, answer tones 15 Hz off with
+       reversals of 155 and 205 degrees); ``test_tone_lost_period`` for
+       the reference phase across lost periods
    * - N4
      - Receive-in carries white or 300 to 3,400 Hz noise at -48 dBm0. The
        peak-held far level stays at or above 512 in 99% of frames, so NOISE
@@ -234,12 +237,12 @@ that held (N1 to N8) are listed below.
        opens in far-end talk gives the same result until the far end pauses
        for about 1 s.
      - Medium
-     - Base the estimator's quiet test on a level relative to the estimate
-       instead of the fixed 512 on the peak hold, for example by tracking el
-       in every frame without a declared near end with the same slow rise
-       and fast fall.
-     - A ``dv/tests/nlp`` case with receive-in noise at -48 dBm0 and send-in
-       noise at -60 dBm0, comfort noise within 2 dB after 1 s (not yet run)
+     - The estimate tracks el, the level of the cancelled frame, in every
+       frame without a declared near end, with the same slow rise and fast
+       fall, and far-end activity no longer gates it.
+     - ``test_nlp_line_noise`` in ``dv/tests/nlp`` (receive-in noise at
+       -48 dBm0, send-in noise at -60 dBm0, comfort noise within 2 dB after
+       1 s)
    * - N5
      - Far-end talk at -10 dBm0 on a 15 dB ERL path stops and near-end
        speech at -30 dBm0 starts at once. FL falls only 4.4 dB per 128
@@ -250,13 +253,14 @@ that held (N1 to N8) are listed below.
        while interface section 6.8 states a hold of RELEASE frames (32)
        after the far end stops.
      - Medium
-     - slec_dtd sends a far-active bit on ``dtd_fst`` that stays set for one
-       tail length after the last frame with X at or above 512, and slec_nlp
-       uses it for far. The hold then ends within one tail plus RELEASE
-       frames, and section 6.8 states that bound.
-     - A ``dv/tests/nlp`` case of far-end talk followed by near-end speech,
-       suppressed frames counted against the model and the bound (not yet
-       run)
+     - slec_nlp takes the receive-in level X from ``dtd_fst`` and keeps
+       the far end active for one tail (TAIL x 8 frames) after the last
+       frame with X at or above 512. The detector's reference FL still sets
+       the level test. The hold then ends within one tail plus RELEASE
+       frames, and interface section 6.8 states that bound.
+     - ``test_nlp_far_end_hold`` in ``dv/tests/nlp`` (far-end talk followed
+       by undeclared near-end speech at tails of 64 to 1,024 taps,
+       suppressed frames counted against the bound)
    * - N6
      - Every channel has FG-valid set and NEW_CALL is written to all 512
        (a trunk re-seizure). The apply pass clears FG-valid and park-valid

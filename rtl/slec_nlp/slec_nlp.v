@@ -27,10 +27,10 @@ module slec_nlp #(
 
     input wire                     dtd_fst_valid,
     input wire [         CH_W-1:0] dtd_fst_channel,
-    // verilator lint_off UNUSEDSIGNAL
     input wire [`SLEC_LEVEL_W-1:0] dtd_fst_x_level,
-    // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL
     input wire [`SLEC_LEVEL_W-1:0] dtd_fst_z_level,
+    // verilator lint_on UNUSEDSIGNAL
     input wire                     dtd_fst_tone_disabled,
     input wire [`SLEC_LEVEL_W-1:0] dtd_fst_far_level,
     input wire                     dtd_fst_near_end,
@@ -105,6 +105,7 @@ module slec_nlp #(
   localparam RESET_COUNT_W = 4;
 
   localparam [SEED_W-1:0] SEED_BASE = 32'h5EED_0000;
+  localparam [LEVEL_W-1:0] FAR_MIN = 19'd512;
 
   // Config word
   localparam CFG_NLP = 0;
@@ -112,20 +113,22 @@ module slec_nlp #(
   localparam CFG_MARGIN_LSB = 2;
   localparam CFG_ATTACK_LSB = 10;
   localparam CFG_RELEASE_LSB = 14;
-  localparam CFG_WORD_W = 22;
+  localparam CFG_TAIL_LSB = 22;
+  localparam CFG_WORD_W = 27;
 
   // Snapshot word
   localparam SNAP_NEAR = 0;
   localparam SNAP_TONE = 1;
-  localparam SNAP_FAR_LSB = 2;
-  localparam SNAP_Z_LSB = SNAP_FAR_LSB + LEVEL_W;
-  localparam SNAP_WORD_W = SNAP_Z_LSB + LEVEL_W;
+  localparam SNAP_ACTIVE = 2;
+  localparam SNAP_FAR_LSB = 3;
+  localparam SNAP_WORD_W = SNAP_FAR_LSB + LEVEL_W;
 
   // State word, the seed field exists only with the generator
   localparam ST_FIRST = 0;
   localparam ST_SUPPRESS = 1;
   localparam ST_COUNT_LSB = 2;
-  localparam ST_REF_LSB = 10;
+  localparam ST_HOLD_LSB = 10;
+  localparam ST_REF_LSB = 18;
   localparam ST_NOISE_LSB = ST_REF_LSB + LEVEL_W;
   localparam ST_SEED_LSB = ST_NOISE_LSB + NOISE_W;
   localparam STATE_WORD_W = ST_SEED_LSB + ((CNG_EN != 0) ? SEED_W : 0);
@@ -230,6 +233,7 @@ module slec_nlp #(
   // Config RAM
   // -------------------------------------------------------------------------
   wire [CFG_WORD_W-1:0] cfg_apply_word = {
+    apply_cfg[`SLEC_CFG_TAIL_MSB:`SLEC_CFG_TAIL_LSB],
     apply_cfg[`SLEC_CFG_NLP_RELEASE_MSB:`SLEC_CFG_NLP_RELEASE_LSB],
     apply_cfg[`SLEC_CFG_NLP_ATTACK_MSB:`SLEC_CFG_NLP_ATTACK_LSB],
     apply_cfg[`SLEC_CFG_NLP_MARGIN_MSB:`SLEC_CFG_NLP_MARGIN_LSB],
@@ -256,7 +260,7 @@ module slec_nlp #(
   // Snapshot RAM
   // -------------------------------------------------------------------------
   wire [SNAP_WORD_W-1:0] snap_dtd_word = {
-    dtd_fst_z_level, dtd_fst_far_level, dtd_fst_tone_disabled, dtd_fst_near_end
+    dtd_fst_far_level, dtd_fst_x_level >= FAR_MIN, dtd_fst_tone_disabled, dtd_fst_near_end
   };
   wire snap_write = init_valid || dtd_fst_valid;
   wire [SNAP_WORD_W-1:0] snap_rdata;
@@ -280,6 +284,7 @@ module slec_nlp #(
   wire [        CH_W-1:0] rule_channel;
   wire                    rule_suppress;
   wire [             7:0] rule_count;
+  wire [             7:0] rule_hold;
   wire [     NOISE_W-1:0] rule_noise;
   wire [     LEVEL_W-1:0] rule_ref;
   wire [        CH_W-1:0] clear_channel = init_valid ? init_index : reset_channel;
@@ -297,11 +302,11 @@ module slec_nlp #(
 
   generate
     if (CNG_EN != 0) begin : g_seed_field
-      assign clear_word = {clear_seed, {NOISE_W{1'b0}}, {LEVEL_W{1'b0}}, 8'd0, 1'b0, 1'b1};
-      assign rule_word  = {rule_seed, rule_noise, rule_ref, rule_count, rule_suppress, 1'b0};
+      assign clear_word = {clear_seed, {NOISE_W{1'b0}}, {LEVEL_W{1'b0}}, 8'd0, 8'd0, 1'b0, 1'b1};
+      assign rule_word = {rule_seed, rule_noise, rule_ref, rule_hold, rule_count, rule_suppress, 1'b0};
     end else begin : g_no_seed_field
-      assign clear_word = {{NOISE_W{1'b0}}, {LEVEL_W{1'b0}}, 8'd0, 1'b0, 1'b1};
-      assign rule_word  = {rule_noise, rule_ref, rule_count, rule_suppress, 1'b0};
+      assign clear_word = {{NOISE_W{1'b0}}, {LEVEL_W{1'b0}}, 8'd0, 8'd0, 1'b0, 1'b1};
+      assign rule_word = {rule_noise, rule_ref, rule_hold, rule_count, rule_suppress, 1'b0};
     end
   endgenerate
 
@@ -388,14 +393,16 @@ module slec_nlp #(
       .in_margin        (cfg_rdata[CFG_MARGIN_LSB+:8]),
       .in_attack        (cfg_rdata[CFG_ATTACK_LSB+:4]),
       .in_release       (cfg_rdata[CFG_RELEASE_LSB+:8]),
+      .in_tail          (cfg_rdata[CFG_TAIL_LSB+:5]),
       .in_far_level     (snap_rdata[SNAP_FAR_LSB+:LEVEL_W]),
-      .in_z_level       (snap_rdata[SNAP_Z_LSB+:LEVEL_W]),
+      .in_far_active    (snap_rdata[SNAP_ACTIVE]),
       .in_near_end      (snap_rdata[SNAP_NEAR]),
       .in_tone_disabled (snap_rdata[SNAP_TONE]),
       .in_noise         (state_rdata[ST_NOISE_LSB+:NOISE_W]),
       .in_seed          (state_seed),
       .in_suppress      (state_rdata[ST_SUPPRESS]),
       .in_count         (state_rdata[ST_COUNT_LSB+:8]),
+      .in_hold          (state_rdata[ST_HOLD_LSB+:8]),
       .in_ref           (state_rdata[ST_REF_LSB+:LEVEL_W]),
       .in_first         (state_rdata[ST_FIRST]),
       .out_valid        (rule_valid),
@@ -403,6 +410,7 @@ module slec_nlp #(
       .out_index        (rule_index),
       .out_suppress     (rule_suppress),
       .out_count        (rule_count),
+      .out_hold         (rule_hold),
       .out_noise        (rule_noise),
       .out_seed         (rule_seed),
       .out_ref          (rule_ref),

@@ -25,8 +25,9 @@ module slec_nlp_rule #(
     input wire [              7:0] in_margin,
     input wire [              3:0] in_attack,
     input wire [              7:0] in_release,
+    input wire [              4:0] in_tail,
     input wire [`SLEC_LEVEL_W-1:0] in_far_level,
-    input wire [`SLEC_LEVEL_W-1:0] in_z_level,
+    input wire                     in_far_active,
     input wire                     in_near_end,
     input wire                     in_tone_disabled,
     input wire [             22:0] in_noise,
@@ -36,6 +37,7 @@ module slec_nlp_rule #(
     // verilator lint_on UNUSEDSIGNAL
     input wire                     in_suppress,
     input wire [              7:0] in_count,
+    input wire [              7:0] in_hold,
     input wire [`SLEC_LEVEL_W-1:0] in_ref,
     input wire                     in_first,
 
@@ -45,6 +47,7 @@ module slec_nlp_rule #(
     output reg  [        IDX_W-1:0] out_index,
     output reg                      out_suppress,
     output reg  [              7:0] out_count,
+    output reg  [              7:0] out_hold,
     output reg  [             22:0] out_noise,
     output reg  [             31:0] out_seed,
     output reg  [`SLEC_LEVEL_W-1:0] out_ref,
@@ -69,13 +72,12 @@ module slec_nlp_rule #(
   localparam PRODUCT_W = LEVEL_W + 8;
   localparam GAIN_W = NOISE_W + 8;
 
-  localparam [LEVEL_W-1:0] FAR_MIN = 19'd512;
   localparam RISE_SHIFT = 6;
   localparam FALL_SHIFT = 4;
   localparam [15:0] AMPLITUDE_MAX = 16'hFFFF;
 
   // -------------------------------------------------------------------------
-  // Stage 1: magnitudes, activity, noise step, generator
+  // Stage 1: magnitudes, activity, gain terms, generator
   // -------------------------------------------------------------------------
   wire [PAIR_W-1:0] pair_sum[0:SAMPLES/2-1];
 
@@ -90,12 +92,13 @@ module slec_nlp_rule #(
     end
   endgenerate
 
-  wire               far = in_far_level >= FAR_MIN;
-  wire               quiet = !far && !in_near_end;
-  wire [NOISE_W-1:0] z_scaled = {in_z_level, 4'd0};
-  wire               rise = z_scaled > in_noise;
-  wire [NOISE_W-1:0] rise_step = (z_scaled - in_noise) >> RISE_SHIFT;
-  wire [NOISE_W-1:0] fall_step = (in_noise - z_scaled) >> FALL_SHIFT;
+  wire               far = in_far_active || (in_hold != 8'd0);
+  wire [        7:0] hold_next = in_far_active ? {in_tail, 3'b000} :
+                                 (in_hold != 8'd0) ? in_hold - 8'd1 : 8'd0;
+
+  // Gain 163 as shift-and-add on the estimate as read
+  wire [ GAIN_W-1:0] gain_high = ({8'd0, in_noise} << 7) + ({8'd0, in_noise} << 5);
+  wire [ GAIN_W-1:0] gain_low = ({8'd0, in_noise} << 1) + {8'd0, in_noise};
 
   wire [       31:0] seed_next;
   wire [       63:0] frame_bits;
@@ -117,14 +120,14 @@ module slec_nlp_rule #(
   reg [   CH_W-1:0] s2_channel_reg;
   reg [  IDX_W-1:0] s2_index_reg;
   reg [ PAIR_W-1:0] s2_pair_reg    [0:SAMPLES/2-1];
-  reg               s2_quiet_reg;
-  reg               s2_rise_reg;
   reg [NOISE_W-1:0] s2_noise_reg;
-  reg [NOISE_W-1:0] s2_step_reg;
+  reg               s2_update_reg;
+  reg [ GAIN_W-1:0] s2_gain_high_reg;
+  reg [ GAIN_W-1:0] s2_gain_low_reg;
   reg [        7:0] s2_margin_reg;
 
   // Fields carried unchanged to stage 4
-  localparam CARRY_W = 1 + 1 + 1 + 1 + 4 + 8 + 1 + 1 + 1 + 1 + 8 + 1 + LEVEL_W + 32 + 64;
+  localparam CARRY_W = 1 + 1 + 1 + 1 + 4 + 8 + 1 + 1 + 1 + 1 + 8 + 8 + 1 + LEVEL_W + 32 + 64;
   wire [CARRY_W-1:0] carry_in = {
     in_bypass,
     in_mute,
@@ -137,6 +140,7 @@ module slec_nlp_rule #(
     far,
     in_suppress,
     in_count,
+    hold_next,
     in_first,
     far ? in_far_level : in_ref,
     seed_next,
@@ -161,41 +165,35 @@ module slec_nlp_rule #(
       for (p = 0; p < SAMPLES / 2; p = p + 1) begin
         s2_pair_reg[p] <= pair_sum[p];
       end
-      s2_quiet_reg  <= quiet;
-      s2_rise_reg   <= rise;
-      s2_noise_reg  <= in_noise;
-      s2_step_reg   <= rise ? rise_step : fall_step;
-      s2_margin_reg <= in_margin;
-      s2_carry_reg  <= carry_in;
+      s2_noise_reg     <= in_noise;
+      s2_update_reg    <= !in_near_end;
+      s2_gain_high_reg <= gain_high;
+      s2_gain_low_reg  <= gain_low;
+      s2_margin_reg    <= in_margin;
+      s2_carry_reg     <= carry_in;
     end
   end
 
   // -------------------------------------------------------------------------
-  // Stage 2: error level, noise update
+  // Stage 2: error level, comfort noise gain
   // -------------------------------------------------------------------------
   wire [LEVEL_W-1:0] error_half0 = s2_pair_reg[0] + s2_pair_reg[1];
   wire [LEVEL_W-1:0] error_half1 = s2_pair_reg[2] + s2_pair_reg[3];
   wire [LEVEL_W-1:0] error_level = error_half0 + error_half1;
 
-  reg  [NOISE_W-1:0] noise_next;
-
-  always @(*) begin
-    if (!s2_quiet_reg) begin
-      noise_next = s2_noise_reg;
-    end else if (s2_rise_reg) begin
-      noise_next = s2_noise_reg + s2_step_reg;
-    end else begin
-      noise_next = s2_noise_reg - s2_step_reg;
-    end
-  end
+  // verilator lint_off UNUSEDSIGNAL
+  // The low ten bits are the discarded fraction.
+  wire [ GAIN_W-1:0] gain_sum = s2_gain_high_reg + s2_gain_low_reg;
+  // verilator lint_on UNUSEDSIGNAL
 
   reg               s3_valid_reg;
   reg [   CH_W-1:0] s3_channel_reg;
   reg [  IDX_W-1:0] s3_index_reg;
   reg [LEVEL_W-1:0] s3_level_reg;
-  reg               s3_changed_reg;
   reg [        7:0] s3_margin_reg;
   reg [NOISE_W-1:0] s3_noise_reg;
+  reg               s3_update_reg;
+  reg [GAIN_W-11:0] s3_amplitude_wide_reg;
   reg [CARRY_W-1:0] s3_carry_reg;
 
   always @(posedge clk) begin
@@ -210,28 +208,34 @@ module slec_nlp_rule #(
     if (s2_valid_reg) begin
       s3_channel_reg <= s2_channel_reg;
       s3_index_reg   <= s2_index_reg;
-      s3_level_reg   <= error_level;
-      s3_changed_reg <= noise_next[NOISE_W-1:4] != s2_noise_reg[NOISE_W-1:4];
-      s3_margin_reg  <= s2_margin_reg;
-      s3_noise_reg   <= noise_next;
-      s3_carry_reg   <= s2_carry_reg;
+      s3_level_reg          <= error_level;
+      s3_margin_reg         <= s2_margin_reg;
+      s3_noise_reg          <= s2_noise_reg;
+      s3_update_reg         <= s2_update_reg;
+      s3_amplitude_wide_reg <= gain_sum[GAIN_W-1:10];
+      s3_carry_reg          <= s2_carry_reg;
     end
   end
 
   // -------------------------------------------------------------------------
-  // Stage 3: margin product, comfort noise gain terms
+  // Stage 3: margin product, noise step, gain limit
   // -------------------------------------------------------------------------
-  // Gain 163 as shift-and-add, split over two stages
-  wire [   GAIN_W-1:0] gain_high = ({8'd0, s3_noise_reg} << 7) + ({8'd0, s3_noise_reg} << 5);
-  wire [   GAIN_W-1:0] gain_low = ({8'd0, s3_noise_reg} << 1) + {8'd0, s3_noise_reg};
+  wire [  NOISE_W-1:0] error_scaled = {s3_level_reg, 4'd0};
+  wire [    NOISE_W:0] noise_below = {1'b0, s3_noise_reg} - {1'b0, error_scaled};
+  wire                 rise = noise_below[NOISE_W];
+  wire [  NOISE_W-1:0] rise_step = (error_scaled - s3_noise_reg) >> RISE_SHIFT;
+  wire [  NOISE_W-1:0] fall_step = noise_below[NOISE_W-1:0] >> FALL_SHIFT;
+  wire                 amplitude_over = s3_amplitude_wide_reg > {5'd0, AMPLITUDE_MAX};
+  wire [         15:0] amplitude = amplitude_over ? AMPLITUDE_MAX : s3_amplitude_wide_reg[15:0];
 
   reg                  s4_valid_reg;
   reg  [     CH_W-1:0] s4_channel_reg;
   reg  [    IDX_W-1:0] s4_index_reg;
   reg  [PRODUCT_W-1:0] s4_product_reg;
-  reg  [   GAIN_W-1:0] s4_gain_high_reg;
-  reg  [   GAIN_W-1:0] s4_gain_low_reg;
-  reg                  s4_changed_reg;
+  reg                  s4_update_reg;
+  reg                  s4_rise_reg;
+  reg  [  NOISE_W-1:0] s4_step_reg;
+  reg  [         15:0] s4_amplitude_reg;
   reg  [  NOISE_W-1:0] s4_noise_reg;
   reg  [  CARRY_W-1:0] s4_carry_reg;
 
@@ -248,16 +252,17 @@ module slec_nlp_rule #(
       s4_channel_reg   <= s3_channel_reg;
       s4_index_reg     <= s3_index_reg;
       s4_product_reg   <= s3_level_reg * s3_margin_reg;
-      s4_gain_high_reg <= gain_high;
-      s4_gain_low_reg  <= gain_low;
-      s4_changed_reg   <= s3_changed_reg;
+      s4_update_reg    <= s3_update_reg;
+      s4_rise_reg      <= rise;
+      s4_step_reg      <= rise ? rise_step : fall_step;
+      s4_amplitude_reg <= amplitude;
       s4_noise_reg     <= s3_noise_reg;
       s4_carry_reg     <= s3_carry_reg;
     end
   end
 
   // -------------------------------------------------------------------------
-  // Stage 4: level test, attack and hangover, statistics
+  // Stage 4: noise update, level test, attack and hangover, statistics
   // -------------------------------------------------------------------------
   wire               bypass;
   wire               mute;
@@ -270,13 +275,14 @@ module slec_nlp_rule #(
   wire               far_active;
   wire               suppress;
   wire [        7:0] count;
+  wire [        7:0] hold;
   wire               first;
   wire [LEVEL_W-1:0] reference;
   wire [       31:0] seed;
   wire [       63:0] bits;
 
   assign {bypass, mute, nlp, cng, attack_frames, release_frames, near_end, tone_disabled,
-          far_active, suppress, count, first, reference, seed, bits} = s4_carry_reg;
+          far_active, suppress, count, hold, first, reference, seed, bits} = s4_carry_reg;
 
   wire [PRODUCT_W-1:0] reference_scaled = {4'd0, reference, 4'd0};
   wire                 level_ok = s4_product_reg < reference_scaled;
@@ -306,13 +312,19 @@ module slec_nlp_rule #(
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The low ten bits are the discarded fraction.
-  wire [ GAIN_W-1:0] gain_sum = s4_gain_high_reg + s4_gain_low_reg;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [GAIN_W-11:0] amplitude_wide = gain_sum[GAIN_W-1:10];
-  wire               amplitude_over = amplitude_wide > {5'd0, AMPLITUDE_MAX};
-  wire [       15:0] amplitude = amplitude_over ? AMPLITUDE_MAX : amplitude_wide[15:0];
+  reg  [NOISE_W-1:0] noise_next;
+
+  always @(*) begin
+    if (!s4_update_reg) begin
+      noise_next = s4_noise_reg;
+    end else if (s4_rise_reg) begin
+      noise_next = s4_noise_reg + s4_step_reg;
+    end else begin
+      noise_next = s4_noise_reg - s4_step_reg;
+    end
+  end
+
+  wire noise_changed = noise_next[NOISE_W-1:4] != s4_noise_reg[NOISE_W-1:4];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -328,16 +340,17 @@ module slec_nlp_rule #(
       out_index         <= s4_index_reg;
       out_suppress      <= suppress_next;
       out_count         <= count_next;
-      out_noise         <= s4_noise_reg;
+      out_hold          <= hold;
+      out_noise         <= noise_next;
       out_seed          <= seed;
       out_ref           <= reference;
       out_bits          <= bits;
-      out_amplitude     <= amplitude;
+      out_amplitude     <= s4_amplitude_reg;
       out_fill          <= cng && (CNG_EN != 0);
       out_tone_disabled <= tone_disabled && !mute;
       out_send_state    <= first || (suppress_next != suppress);
       out_send_clipped  <= suppress_next && near_end;
-      out_send_noise    <= first || s4_changed_reg;
+      out_send_noise    <= first || noise_changed;
     end
   end
 

@@ -27,6 +27,7 @@ CFG_CNG = 7
 CFG_NLP_MARGIN = 112
 CFG_NLP_ATTACK = 120
 CFG_NLP_RELEASE = 124
+CFG_TAIL = 14
 
 # CH_NLP reset values
 MARGIN_RESET = 64
@@ -34,6 +35,7 @@ ATTACK_RESET = 2
 RELEASE_RESET = 32
 
 FAR_LOUD = 40000
+FULL_SCALE_DBM0 = 22650
 
 
 # -----------------------------------------------------------------------------
@@ -71,9 +73,14 @@ def loud_frame(rng):
 
 
 def cfg_word(nlp=1, cng=1, margin=MARGIN_RESET, attack=ATTACK_RESET,
-             release=RELEASE_RESET):
+             release=RELEASE_RESET, tail=0):
     return (nlp << CFG_NLP | cng << CFG_CNG | margin << CFG_NLP_MARGIN |
-            attack << CFG_NLP_ATTACK | release << CFG_NLP_RELEASE)
+            attack << CFG_NLP_ATTACK | release << CFG_NLP_RELEASE | tail << CFG_TAIL)
+
+
+def rms_dbm0(dbm0):
+    """RMS value of a signal at dbm0 in the 16-bit linear scale."""
+    return FULL_SCALE_DBM0 / math.sqrt(2) * 10 ** (dbm0 / 20)
 
 
 def band_noise(rng_np, count, rms):
@@ -259,7 +266,7 @@ class Harness:
                 dut.dtd_fst_channel.value = b["channel"]
                 dut.dtd_fst_far_level.value = b["far"]
                 dut.dtd_fst_z_level.value = b["z"]
-                dut.dtd_fst_x_level.value = b["far"]
+                dut.dtd_fst_x_level.value = b["far"] if b["x"] is None else b["x"]
                 dut.dtd_fst_near_end.value = int(b["near"])
                 dut.dtd_fst_tone_disabled.value = int(b["tone"])
                 dut.dtd_fst_path_change.value = 0
@@ -355,8 +362,8 @@ def frame(channel, data, bypass=False, mute=False, raw=None, flags=0, law=0):
             "flags": flags, "law": law, "bypass": bypass, "mute": mute}
 
 
-def beat(channel, far=0, z=0, near=False, tone=False):
-    return {"channel": channel, "far": far, "z": z, "near": near, "tone": tone}
+def beat(channel, far=0, z=0, near=False, tone=False, x=None):
+    return {"channel": channel, "far": far, "z": z, "near": near, "tone": tone, "x": x}
 
 
 def suppressed(sent, got):
@@ -750,3 +757,96 @@ async def done_without_frames(dut):
         await RisingEdge(dut.clk)
     assert len(h.done_seen) == len(h.done_driven) == 13
     assert not h.done_errors, h.done_errors[0]
+
+
+@cocotb.test()
+async def line_noise_on_receive_in(dut):
+    """Receive-in line noise at -48 dBm0 keeps the far end active, and the
+    comfort noise still reaches the -60 dBm0 send-in noise after 1 s."""
+    h = Harness(dut, cocotb.RANDOM_SEED + 5)
+    await h.start()
+    rng_np = np.random.default_rng(cocotb.RANDOM_SEED + 5)
+    channels = h.channels
+    configs = [cfg_word(cng=int(c % 4 != 3), tail=1 + c % 4) for c in range(channels)]
+    quiet_frames = 1000
+    measure_frames = 200
+    total = quiet_frames + measure_frames
+    far_window = 128
+    receive = [np.round(rng_np.normal(0, rms_dbm0(-48), 8 * total)).astype(int)
+               for _ in range(channels)]
+    send = [band_noise(rng_np, 8 * total, rms_dbm0(-60)) for _ in range(channels)]
+    x_levels = [[level(receive[c][8 * n:8 * n + 8]) for n in range(total)]
+                for c in range(channels)]
+
+    # The far-end reference of the detector is a peak over about 128 frames
+    out = {c: [] for c in range(channels)}
+    sin = {c: [] for c in range(channels)}
+    far_frames = 0
+    for n in range(total):
+        beats, frames = [], []
+        for c in range(channels):
+            z = send[c][8 * n:8 * n + 8]
+            far = max(x_levels[c][max(0, n - far_window):n + 1])
+            far_frames += far >= 512
+            beats.append(beat(c, far=far, x=x_levels[c][n], z=level(z)))
+            frames.append(frame(c, z))
+        got = await h.period(configs, beats, frames)
+        # Frames louder than the margin allows pass, the others carry comfort noise
+        if n >= quiet_frames:
+            for s, g in zip(frames, got):
+                if suppressed(s, g):
+                    out[s["channel"]].extend(g["data"])
+                sin[s["channel"]].extend(s["data"])
+        if n % 250 == 0:
+            dut._log.info("frame %d", n)
+    assert far_frames > 0.95 * total * channels, "receive-in noise did not keep the far end active"
+
+    for c in range(channels):
+        assert len(out[c]) > 0.5 * len(sin[c]), \
+            f"channel {c}: {len(out[c]) // SAMPLES} of {measure_frames} frames suppressed"
+        p_out = float(np.mean(np.square(np.array(out[c], dtype=float))))
+        p_in = float(np.mean(np.square(np.array(sin[c], dtype=float))))
+        if c % 4 == 3 or not h.cng_built:
+            assert p_out == 0.0, f"channel {c}: comfort noise with CNG off"
+            continue
+        ratio = 10 * math.log10(p_out / p_in)
+        dut._log.info("channel %d: comfort noise %.2f dB against send-in noise", c, ratio)
+        assert abs(ratio) <= 2.0, f"channel {c}: comfort noise {ratio:.2f} dB off"
+
+
+@cocotb.test()
+async def hold_after_far_end(dut):
+    """Near-end speech that starts as the far end stops is suppressed for
+    exactly one tail plus RELEASE frames, while the detector's far-end
+    reference stays high."""
+    h = Harness(dut, cocotb.RANDOM_SEED + 6)
+    await h.start()
+    channels = h.channels
+    tails = [(1, 2, 4, 16)[c % 4] for c in range(channels)]
+    releases = [(32, 8, 0, 32)[(c // 4) % 4] for c in range(channels)]
+    configs = [cfg_word(attack=0, release=releases[c], tail=tails[c]) for c in range(channels)]
+    talk_frames = 40
+    near_frames = 180
+
+    # Far-end talk with a residual far below it
+    for _ in range(talk_frames):
+        beats = [beat(c, far=FAR_LOUD) for c in range(channels)]
+        frames = [frame(c, small_frame(h.rng)) for c in range(channels)]
+        got = await h.period(configs, beats, frames)
+        assert all(suppressed(s, g) for s, g in zip(frames, got))
+
+    # Far end silent, its reference still high, near end not declared
+    history = {c: [] for c in range(channels)}
+    for _ in range(near_frames):
+        beats = [beat(c, far=FAR_LOUD, x=0) for c in range(channels)]
+        frames = [frame(c, [h.rng.choice([-1, 1]) * h.rng.randint(200, 500)
+                            for _ in range(SAMPLES)]) for c in range(channels)]
+        got = await h.period(configs, beats, frames)
+        for s, g in zip(frames, got):
+            history[s["channel"]].append(suppressed(s, g))
+    for c in range(channels):
+        bound = 8 * tails[c] + releases[c]
+        want = [n < bound for n in range(near_frames)]
+        assert history[c] == want, \
+            f"channel {c} tail {tails[c]} release {releases[c]}: " \
+            f"{sum(history[c])} frames suppressed, {bound} expected"

@@ -19,10 +19,17 @@ SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
            + [ROOT / "dv" / "checkers" / "slec_nlp_checker.sv"])
 
 
-@pytest.mark.parametrize("channels,cng", [(16, 1), (8, 0)])
-def test_nlp(channels, cng):
+BASE_CASES = [
+    "pass_when_off", "bypass_mute_tone", "attack_and_release", "near_end_passes",
+    "comfort_noise_level", "throughput", "writes_meet_frames", "reset_in_traffic",
+    "random_traffic", "stall_at_stream_end", "state_order_across_periods",
+    "done_without_frames",
+]
+
+
+def run(name, channels, cng, testcase):
     runner.run(
-        f"nlp_{channels}_{cng}",
+        f"nlp_{name}_{channels}_{cng}",
         "slec_nlp",
         SOURCES,
         "tb_nlp",
@@ -30,4 +37,18 @@ def test_nlp(channels, cng):
         seed=channels * 10 + cng,
         test_dir=HERE,
         extra_env={"NLP_CNG_EN": str(cng)},
+        testcase=testcase,
     )
+
+
+@pytest.mark.parametrize("channels,cng", [(16, 1), (8, 0)])
+def test_nlp(channels, cng):
+    run("base", channels, cng, BASE_CASES)
+
+
+def test_nlp_line_noise():
+    run("line_noise", 16, 1, "line_noise_on_receive_in")
+
+
+def test_nlp_far_end_hold():
+    run("far_end_hold", 16, 1, "hold_after_far_end")
