@@ -300,6 +300,8 @@ async def detection_and_rejection(dut):
     for channel, start in ((0, 100), (1, 60)):
         first = h.first_disabled(channel)
         assert first is not None, f"channel {channel} not disabled"
+        dut._log.info("channel %d disabled %d ms after the first reversal", channel,
+                      first - start - 450)
         assert start + 450 <= first <= start + 462, f"channel {channel} disabled at {first}"
         release = h.first_enabled(channel, first)
         assert 1400 + RELEASE_TIME - 1 <= release <= 1400 + RELEASE_TIME + 1, \
@@ -433,6 +435,9 @@ async def steady_tones_off_frequency(dut):
             f"steady tone on channel {channel} disabled at {h.first_disabled(channel)}"
     for channel in (14, 15):
         first = h.first_disabled(channel)
+        if first is not None:
+            dut._log.info("channel %d disabled %d ms after the first reversal", channel,
+                          first - 550)
         assert first is not None and 551 <= first <= 562, \
             f"answer tone on channel {channel} disabled at {first}"
     h.check_reports(range(CHANNELS))
@@ -465,6 +470,9 @@ async def reversal_across_lost_period(dut):
 
     for channel, reversal in reversals.items():
         first = h.first_disabled(channel)
+        if first is not None:
+            dut._log.info("channel %d disabled %d ms after a reversal next to a lost period",
+                          channel, first - reversal)
         assert first is not None and reversal + 1 <= first <= reversal + 12, \
             f"channel {channel} with a reversal at {reversal} disabled at {first}"
     for channel in range(8, 16):
