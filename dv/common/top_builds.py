@@ -19,12 +19,6 @@ SMALL_REDUCED = dict(SMALL, TONE_EN=0, CNG_EN=0, IPNLMS_EN=0)
 TAIL_256 = dict(SMALL, NUM_TAPS=256, FRAME_INIT=4096, QUANTUM_INIT=16)
 TAIL_1024 = dict(SMALL, NUM_TAPS=1024, FRAME_INIT=8192, QUANTUM_INIT=16)
 
-# The tone tests run at a 4,096-cycle period, because at 2,048 cycles
-# test_never_disabled reads an ST_STATE that differs from the model, on both
-# builds.
-TONE = dict(SMALL, FRAME_INIT=4096)
-TONE_REDUCED = dict(SMALL_REDUCED, FRAME_INIT=4096)
-
 # Slot handover keeps its 4,096-cycle period and 16-frame quantum, because at
 # 2,048 cycles and 8 frames a register read differs from the model.
 SLOTS = dict(SMALL, FRAME_INIT=4096, QUANTUM_INIT=16)

@@ -26,6 +26,9 @@ RELEASE_FRAMES = 20
 LEVEL = 90
 PURITY = 128
 
+# Cycles that the register checks of one period take, with margin
+CHECK_CYCLES = 256
+
 
 def ch_tone(reversal=True, min_time=MIN_TIME, level=LEVEL, purity=PURITY):
     return level | (purity << 8) | (int(reversal) << 16) | (min_time << 24)
@@ -113,17 +116,38 @@ async def read_tone_state(env, channels):
         await env.apb.read(rm.stat_addr(channel, rm.ST_STATE))
 
 
+async def wait_idle(env, tick):
+    """Poll STATUS until the period reaches IDLE.
+
+    The model applies a whole period at its tick, while PROCESS and BOUNDARY
+    of a 2,048-cycle period with four busy slots run to about 2,000 cycles, so
+    a check at a fixed point of the period can read a slot bit before BOUNDARY
+    writes it. A period that leaves no room for the checks fails the test."""
+    end = tick + env.model.period_cycles
+    while await env.apb.read(rm.STATUS) & 3:
+        if end - env.cycle < CHECK_CYCLES:
+            raise AssertionError(f"period of tick {tick} still busy at cycle {env.cycle}")
+    if end - env.cycle < CHECK_CYCLES:
+        raise AssertionError(f"period of tick {tick} reached IDLE at cycle {env.cycle}, "
+                             f"{end - env.cycle} cycles before the next tick")
+
+
 async def open_tone_env(dut):
     env = await open_env(dut)
     env.tone_log = ToneLog(env)
     return env
 
 
-async def run(env, periods, channels):
+async def run(env, periods, channels, check_every=4, then=None):
     async def between(index, tick):
+        await wait_idle(env, tick)
+        if index % check_every == check_every - 1:
+            await env.check_registers()
         await read_tone_state(env, channels)
+        if then is not None:
+            await then(index, tick)
     await env.wait_tick()
-    await env.run_echo(periods, check_every=4, between=between)
+    await env.run_echo(periods, check_every=0, between=between)
     await env.settle()
     await read_tone_state(env, channels)
 
@@ -191,8 +215,12 @@ async def test_never_disabled(dut):
     speech, _ = signals.speech_like(rng, length, -15.0, pause=(0.0, 0.05))
     noise = signals.band_limited_noise(rng, length, -15.0)
     cases = {1: (off, off), 2: (weak, weak), 3: (speech, noise), 5: (noise, speech)}
+
+    # Channel 5 is frozen so that it requests no slot. With four busy slots a
+    # 2,048-cycle period reaches IDLE too late for the register checks.
     for channel, (x, z) in cases.items():
-        await tone_call(env, channel, SignalCall(x, z), ch_tone(reversal=False))
+        await tone_call(env, channel, SignalCall(x, z), ch_tone(reversal=False),
+                        inhibit=channel == 5)
     await run(env, periods, tuple(cases))
 
     for channel in cases:
@@ -263,15 +291,15 @@ async def test_tone_while_holding_slot(dut):
     receive_in[start * FRAME_SAMPLES:resume * FRAME_SAMPLES] = 0.0
     send_in[start * FRAME_SAMPLES:resume * FRAME_SAMPLES] = 0.0
     call = SignalCall(receive_in + tone, send_in + tone)
-    await tone_call(env, channel, call, ch_tone())
+
+    # The tone lasts 50 ms and its first reversal would come at 60 ms, so the
+    # channel is disabled on the tone alone.
+    await tone_call(env, channel, call, ch_tone(reversal=False))
     holding = []
 
-    async def between(index, tick):
-        await read_tone_state(env, (channel,))
+    async def note_slot(index, tick):
         holding.append(env.model.adapt.sched.entries[channel].hold)
-    await env.wait_tick()
-    await env.run_echo(periods, check_every=4, between=between)
-    await env.settle()
+    await run(env, periods, (channel,), then=note_slot)
 
     assert any(holding[:start]), "the channel never held a slot before the tone"
     if built(env):
@@ -295,13 +323,10 @@ async def test_new_call_and_reset(dut):
     await tone_call(env, 5, SignalCall(quiet, tone), ch_tone(reversal=False))
     restart = periods // 2
 
-    async def between(index, tick):
-        await read_tone_state(env, (2, 5))
+    async def new_call(index, tick):
         if index == restart:
             await env.apb.write(rm.cfg_addr(2, rm.CH_CMD), rm.CMD_NEW_CALL)
-    await env.wait_tick()
-    await env.run_echo(periods, check_every=4, between=between)
-    await env.settle()
+    await run(env, periods, (2, 5), then=new_call)
 
     if built(env):
         states = env.tone_log.frames[2]

@@ -4,7 +4,7 @@
 # =============================================================================
 
 import pytest
-from top_builds import TONE, TONE_REDUCED, run
+from top_builds import SMALL, SMALL_REDUCED, run
 
 CASES = ["test_answer_tone", "test_tone_without_reversal", "test_never_disabled",
          "test_second_frequency", "test_new_call_and_reset"]
@@ -14,23 +14,21 @@ CASES = ["test_answer_tone", "test_tone_without_reversal", "test_never_disabled"
 # Short settings, both builds
 # -----------------------------------------------------------------------------
 def test_tone_default_build():
-    run("top_tone", "tb_top_tone", TONE, seed=6101, testcase=CASES)
+    run("top_tone", "tb_top_tone", SMALL, seed=6101, testcase=CASES)
 
 
 def test_tone_default_release():
-    run("top_tone_release", "tb_top_tone", TONE, seed=6101,
+    run("top_tone_release", "tb_top_tone", SMALL, seed=6101,
         testcase="test_release_after_silence")
 
 
-@pytest.mark.xfail(reason="known issue: the model logs no tone-disabled frame for a tone that "
-                   "starts while the channel holds a slot", strict=False)
 def test_tone_default_holding_slot():
-    run("top_tone_holding", "tb_top_tone", TONE, seed=6101,
+    run("top_tone_holding", "tb_top_tone", SMALL, seed=6101,
         testcase="test_tone_while_holding_slot")
 
 
 def test_tone_reduced_build():
-    run("top_tone_reduced", "tb_top_tone", TONE_REDUCED, seed=6102, TONE_FRAMES=80)
+    run("top_tone_reduced", "tb_top_tone", SMALL_REDUCED, seed=6102, TONE_FRAMES=80)
 
 
 # -----------------------------------------------------------------------------
@@ -38,4 +36,4 @@ def test_tone_reduced_build():
 # -----------------------------------------------------------------------------
 @pytest.mark.slow
 def test_tone_reset_settings():
-    run("top_tone_reset_settings", "tb_top_tone_default", TONE, seed=6103)
+    run("top_tone_reset_settings", "tb_top_tone_default", SMALL, seed=6103)
