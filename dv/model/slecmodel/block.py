@@ -260,6 +260,7 @@ class SlecModel:
             self.pending = closing
             self.lost_count = min(self.lost_count + 1, COUNT32)
             self._set_irq(rm.IRQ_FRAME_LOST)
+            self.tone.lost()
 
         self._reception_pass(closing)
         self.period_cycles = self.frame_cycles

@@ -76,6 +76,8 @@ class StreamState:
     duration: int = 0
     seen: bool = False
     hold: int = 0
+    steady1: bool = False
+    steady2: bool = False
 
 
 @dataclass
@@ -164,6 +166,12 @@ class ToneDisabler:
         """Apply beat with a new call or a tail change."""
         self.reset_pending[channel] = True
 
+    def lost(self):
+        """seq_lost pulse. A lost period has no beat but one frame of time,
+        so the reference advances by one frame at the step held now."""
+        if self.built:
+            self.phase = (self.phase + FRAME_SAMPLES * self.step) & PHASE_MASK
+
     def _coefficients(self):
         pairs = []
         for k in range(FRAME_SAMPLES):
@@ -241,6 +249,8 @@ class ToneDisabler:
         reversal = (turned
                     and magnitude(stream.block_i, stream.block_q) >= 4 * config.level
                     and magnitude(stream.older_i, stream.older_q) >= 4 * config.level)
+        steady = size > 4 * magnitude(stream.block_i - stream.last_i,
+                                      stream.block_q - stream.last_q)
 
         stream.older_i, stream.older_q = stream.last_i, stream.last_q
         stream.last_i, stream.last_q = stream.block_i, stream.block_q
@@ -262,13 +272,14 @@ class ToneDisabler:
         else:
             stream.duration = min(stream.duration + 1, DURATION_MAX)
 
-        # Reversals
-        if stream.present and reversal and stream.hold == 0:
+        # Reversals, counted only after a steady pair of blocks
+        if stream.present and reversal and stream.steady2 and stream.hold == 0:
             stream.seen, stream.hold = True, REVERSAL_HOLD
         elif stream.hold > 0:
             stream.hold -= 1
         if not stream.present:
             stream.seen, stream.hold = False, 0
+        stream.steady2, stream.steady1 = stream.steady1, steady
 
         qualifies = (stream.present and stream.duration >= config.min_time
                      and (stream.seen or not config.reversal))

@@ -14,12 +14,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 import signals  # noqa: E402
 from signals.mix import frames_of, to_int16  # noqa: E402
-from slecmodel import SlecModel  # noqa: E402
+from slecmodel import HELD, LOST, TAKEN, SlecModel  # noqa: E402
 from slecmodel import codec  # noqa: E402
 from slecmodel import regmap as rm  # noqa: E402
-from slecmodel.tone import (COSINE, STATE_TONE_DISABLED, STATE_TONE_PRESENT,  # noqa: E402
-                            TONE_FREQ_RESET, TONE_RELEASE_RESET, ToneConfig,
-                            ToneDisabler)
+from slecmodel.tone import (CH_TONE_RESET, COSINE, STATE_TONE_DISABLED,  # noqa: E402
+                            STATE_TONE_PRESENT, TONE_FREQ_RESET, TONE_RELEASE_RESET,
+                            ToneConfig, ToneDisabler)
 
 SAMPLE_RATE = 8000
 FRAMES_PER_MS = 1
@@ -115,6 +115,44 @@ def test_tone_without_reversals(offset):
     first = first_disabled(run_channel(tone, config=ToneConfig(reversal=False)))
     assert first is not None
     assert 296 <= first - frame_of(START) <= 304
+
+
+# -----------------------------------------------------------------------------
+# Steady tones near TONE_FREQ
+# -----------------------------------------------------------------------------
+# A tone this far off drifts by more than 90 degrees between blocks two apart,
+# which the reversal test alone would take for a reversal.
+DRIFT_OFFSETS = [25.0, 30.0, 32.0, 35.0, 40.0, 45.0, 50.0, 55.0, 60.0, 65.0, 70.0]
+
+
+@pytest.mark.parametrize("offset", [sign * hz for hz in DRIFT_OFFSETS for sign in (-1, 1)])
+def test_steady_tone_off_frequency(offset):
+    tone = signals.tone(LENGTH, 2100.0 + offset, -20.0, start=START)
+    unit = ToneDisabler(2)
+    config = ToneConfig()
+    silence = [0] * 8
+    disabled = [[], []]
+    for frame in frames_of(to_int16(tone)):
+        unit.apply_pass(TONE_FREQ_RESET, TONE_RELEASE_RESET)
+        disabled[0].append(unit.frame(0, frame, silence, config).disabled)
+        disabled[1].append(unit.frame(1, silence, frame, config).disabled)
+        unit.class_fifo.drain()
+        unit.state_fifo.drain()
+    for stream in range(2):
+        assert not any(disabled[stream]), \
+            f"{offset:+.0f} Hz on stream {stream} disabled at frame {disabled[stream].index(True)}"
+
+
+@pytest.mark.parametrize("offset", [-15.0, 0.0, 15.0])
+@pytest.mark.parametrize("level", [-31.0, -10.0])
+def test_reversal_after_steady_tone(offset, level):
+    """Answer tones within 15 Hz still disable within 2 to 10 ms of the first
+    reversal on either stream."""
+    tone = signals.answer_tone(LENGTH, level, start=START, frequency=2100.0 + offset)
+    reversal = frame_of(signals.first_reversal(START))
+    for outcomes in (run_channel(tone), run_channel(np.zeros(LENGTH), tone)):
+        first = first_disabled(outcomes)
+        assert first is not None and 2 <= first - reversal <= 10
 
 
 # -----------------------------------------------------------------------------
@@ -297,3 +335,115 @@ def test_block_bypass_and_event():
     value, mask, _ = model.read(rm.stat_addr(2, rm.ST_STATE))
     assert value & mask & (STATE_TONE_PRESENT | STATE_TONE_DISABLED) \
         == STATE_TONE_PRESENT | STATE_TONE_DISABLED
+
+
+# -----------------------------------------------------------------------------
+# Lost periods
+# -----------------------------------------------------------------------------
+# At 1,500 Hz a frame is one and a half turns of the reference, so a reference
+# one frame behind the signal reads as a reversal.
+LOST_FREQ = round(1500.0 * 8.192)
+LOST_LENGTH = 260
+LOST_START = 20
+LOST_REVERSAL_MS = 100.0
+LOST_CH_TONE = (CH_TONE_RESET & 0x00FFFFFF) | (10 << 24)
+
+
+def run_lost(x, z, lost, count=1, config=None, frequency=LOST_FREQ):
+    """Frames of channel 0 through the block model, with send-out held so
+    that frames lost to lost + count - 1 are lost periods. Returns the
+    tone-disabled state of every processed frame, by frame number."""
+    model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=4)
+    model.tick()
+    ctrl = rm.ch_ctrl(enable=True, law=codec.LINEAR, hpf=True, nlp=False, tail=1)
+    assert model.write(rm.cfg_addr(0, rm.CH_CTRL), ctrl) is False
+    model.write(rm.TONE_FREQ, frequency)
+    model.write(rm.cfg_addr(0, rm.CH_TONE), LOST_CH_TONE if config is None else config)
+    model.tick()
+    model.boundary_done()
+
+    disabled = {}
+    frames = zip(frames_of(to_int16(x)), frames_of(to_int16(z)))
+    for index, (x_frame, z_frame) in enumerate(frames):
+        for stream, frame in ((rm.STREAM_RIN, x_frame), (rm.STREAM_SIN, z_frame)):
+            words = codec.pack_words(codec.LINEAR, [int(v) for v in frame])
+            for position, word in enumerate(words):
+                model.beat(stream, word, 0, position == len(words) - 1)
+        outcome = model.tick()
+
+        # Frame lost - 1 keeps send-out busy across the next count + 1 ticks
+        if index == lost:
+            assert outcome == HELD
+            continue
+        if lost < index <= lost + count:
+            assert outcome == LOST
+            if index < lost + count:
+                continue
+            model.boundary_done()
+        else:
+            assert outcome == TAKEN
+        disabled[index] = model.tone_disabled[0]
+        if index != lost - 1:
+            model.boundary_done()
+    assert model.lost_count == count
+    return disabled
+
+
+def test_lost_pulse_advances_phase():
+    """Each lost period moves the reference one frame at the step held, and
+    the next pass advances J by one only."""
+    unit = ToneDisabler(1)
+    silence = [0] * 8
+    unit.apply_pass(1000, TONE_RELEASE_RESET)
+    unit.frame(0, silence, silence, ToneConfig())
+    unit.apply_pass(2000, TONE_RELEASE_RESET)
+    unit.frame(0, silence, silence, ToneConfig())
+    phase, position = unit.phase, unit.position
+    unit.lost()
+    unit.lost()
+    unit.apply_pass(3000, TONE_RELEASE_RESET)
+    assert unit.phase == (phase + 3 * 8 * 2000) & 0xFFFF
+    assert unit.step == 3000 and unit.position == (position + 1) % 4
+
+
+def first_of(disabled):
+    return next((frame for frame in sorted(disabled) if disabled[frame]), None)
+
+
+@pytest.mark.parametrize("count", [1, 3])
+@pytest.mark.parametrize("shift", range(4))
+def test_lost_period_in_steady_tone(count, shift):
+    """A steady tone at 1,500 Hz with REVERSAL set is never disabled when
+    periods are lost after it has lasted MIN_TIME. The shift moves the loss
+    through the four frames of a block, and alternates the stream."""
+    tone = signals.tone(LOST_LENGTH * 8, 1500.0, -20.0, start=LOST_START * 8)
+    silence = np.zeros(LOST_LENGTH * 8)
+    pair = (tone, silence) if shift % 2 == 0 else (silence, tone)
+    disabled = run_lost(*pair, lost=LOST_START + 100 + shift, count=count)
+    assert first_of(disabled) is None, f"disabled at frame {first_of(disabled)}"
+
+
+@pytest.mark.parametrize("offset", range(-3, 3))
+def test_lost_period_at_reversal(offset):
+    """A 1,500 Hz tone whose first reversal falls next to a lost period is
+    disabled 2 to 10 ms after that reversal, on either stream."""
+    tone = signals.tone(LOST_LENGTH * 8, 1500.0, -20.0, start=LOST_START * 8,
+                        reversal_ms=LOST_REVERSAL_MS)
+    silence = np.zeros(LOST_LENGTH * 8)
+    reversal = LOST_START + int(LOST_REVERSAL_MS)
+    pair = (tone, silence) if offset % 2 == 0 else (silence, tone)
+    first = first_of(run_lost(*pair, lost=reversal + offset))
+    assert first is not None and 2 <= first - reversal <= 10, f"first disabled frame {first}"
+
+
+def test_lost_period_harness():
+    """Without a lost period the 1,500 Hz tone is disabled after its first
+    reversal, and the harness loses exactly the frames asked for."""
+    tone = signals.tone(LOST_LENGTH * 8, 1500.0, -20.0, start=LOST_START * 8,
+                        reversal_ms=LOST_REVERSAL_MS)
+    silence = np.zeros(LOST_LENGTH * 8)
+    reversal = LOST_START + int(LOST_REVERSAL_MS)
+    disabled = run_lost(tone, silence, lost=LOST_LENGTH + 8, count=0)
+    assert 2 <= first_of(disabled) - reversal <= 10
+    disabled = run_lost(tone, silence, lost=60, count=3)
+    assert sorted(set(range(LOST_LENGTH)) - set(disabled)) == [60, 61, 62]
