@@ -327,7 +327,7 @@ class SlecModel:
             self.detector.apply(channel, self.shadow[channel][rm.CH_DETECT], new_call,
                                 tail_change)
             self.nlp.apply(channel, bool(ctrl & rm.CTRL_NLP), bool(ctrl & rm.CTRL_CNG),
-                           self.shadow[channel][rm.CH_NLP], new_call, tail_change)
+                           self.shadow[channel][rm.CH_NLP], new_call, tail_change, tail)
 
     def _commit_history(self, period):
         for channel in range(self.num_channels):

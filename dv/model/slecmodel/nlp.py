@@ -28,12 +28,13 @@ class NlpConfig:
     margin: int = 0
     attack: int = 0
     release: int = 0
+    tail: int = 0
 
 
 @dataclass
 class Snapshot:
     far_level: int = 0
-    z_level: int = 0
+    x_active: bool = False
     near_end: bool = False
     tone_disabled: bool = False
 
@@ -44,6 +45,7 @@ class NlpState:
     seed: int = 0
     suppress: bool = False
     count: int = 0
+    hold: int = 0
     reference: int = 0
     first: bool = True
 
@@ -92,15 +94,15 @@ class Suppressor:
     # -------------------------------------------------------------------------
     # COMMIT
     # -------------------------------------------------------------------------
-    def apply(self, channel, nlp, cng, register, new_call, tail_change):
+    def apply(self, channel, nlp, cng, register, new_call, tail_change, tail):
         self.config[channel] = NlpConfig(nlp=nlp, cng=cng, margin=register & 0xFF,
                                          attack=(register >> 8) & 0xF,
-                                         release=(register >> 16) & 0xFF)
+                                         release=(register >> 16) & 0xFF, tail=tail)
         if new_call or tail_change:
             self.state[channel] = self._reset_state(channel)
 
     def beat(self, beat):
-        self.snapshot[beat.channel] = Snapshot(beat.far_level, beat.z_level,
+        self.snapshot[beat.channel] = Snapshot(beat.far_level, beat.x_level >= FAR_ACTIVE,
                                                beat.near_end, beat.tone_disabled)
 
     # -------------------------------------------------------------------------
@@ -110,19 +112,20 @@ class Suppressor:
         config = self.config[channel]
         snap = self.snapshot[channel]
         state = self.state[channel]
-        far = snap.far_level >= FAR_ACTIVE
-        quiet = not far and not snap.near_end
+        # The far end stays active for one tail after a loud receive-in frame
+        far = snap.x_active or state.hold > 0
+        hold = config.tail << 3 if snap.x_active else max(state.hold - 1, 0)
 
-        # Background noise estimate
-        send_level = snap.z_level << NOISE_FRACTION
+        # Background noise estimate on the cancelled frame
+        level = sum(abs(sample) for sample in error)
+        error_level = level << NOISE_FRACTION
         noise = state.noise
-        if quiet and send_level > noise:
-            noise += (send_level - noise) >> NOISE_RISE_SHIFT
-        elif quiet:
-            noise -= (noise - send_level) >> NOISE_FALL_SHIFT
+        if not snap.near_end and error_level > noise:
+            noise += (error_level - noise) >> NOISE_RISE_SHIFT
+        elif not snap.near_end:
+            noise -= (noise - error_level) >> NOISE_FALL_SHIFT
 
         # Suppression decision
-        level = sum(abs(sample) for sample in error)
         reference = snap.far_level if far else state.reference
         ok = level * config.margin < reference << 4
         run = config.nlp and not bypass and not mute and not snap.tone_disabled
@@ -143,7 +146,7 @@ class Suppressor:
         samples = list(error)
         if run and suppress:
             if self.cng_en and config.cng:
-                samples = comfort_noise(bits, noise)
+                samples = comfort_noise(bits, state.noise)
             else:
                 samples = [0] * FRAME_SAMPLES
 
@@ -160,6 +163,7 @@ class Suppressor:
         state.seed = seed
         state.suppress = suppress
         state.count = count
+        state.hold = hold
         state.reference = reference
         state.first = False
         return NlpFrame(samples, snap.tone_disabled and not mute, run and suppress, updates)

@@ -14,20 +14,22 @@ ECHO = [10, -10, 10, -10, 10, -10, 10, -10]
 SPEECH = [4000, -4000] * 4
 
 
-def suppressor(cng_en=True, register=RESET, nlp=True, cng=True):
+def suppressor(cng_en=True, register=RESET, nlp=True, cng=True, tail=1):
     unit = Suppressor(4, cng_en=cng_en)
-    unit.apply(1, nlp, cng, register, True, False)
+    unit.apply(1, nlp, cng, register, True, False, tail)
     return unit
 
 
-def snapshot(unit, far_level, z_level=0, near_end=False, tone_disabled=False):
-    unit.beat(Beat(1, 0, z_level, tone_disabled, far_level, near_end, False))
+def snapshot(unit, far_level, x_level=None, near_end=False, tone_disabled=False):
+    x_level = far_level if x_level is None else x_level
+    unit.beat(Beat(1, x_level, 0, tone_disabled, far_level, near_end, False))
 
 
-def run(unit, count, far_level, error=ECHO, near_end=False, bypass=False, mute=False):
+def run(unit, count, far_level, error=ECHO, near_end=False, bypass=False, mute=False,
+        x_level=None):
     frames = []
     for _ in range(count):
-        snapshot(unit, far_level, near_end=near_end)
+        snapshot(unit, far_level, x_level, near_end=near_end)
         frames.append(unit.frame(1, error, bypass, mute))
     return frames
 
@@ -62,11 +64,39 @@ def test_attack_then_suppress():
     assert frames[0].samples == ECHO
 
 
-def test_release_hold():
+@pytest.mark.parametrize("tail", [1, 4, 16])
+def test_release_hold(tail):
+    """Suppression ends TAIL x 8 + RELEASE frames after the last receive-in
+    frame at the far-end level, while the detector's reference stays high."""
+    unit = suppressor(tail=tail)
+    run(unit, 3, 4096)
+    bound = tail * 8 + 32
+    held = run(unit, bound + 2, 4096, x_level=511)
+    assert [f.suppressed for f in held] == [True] * bound + [False] * 2
+
+
+def test_far_hold_restarts():
+    unit = suppressor(tail=2)
+    run(unit, 3, 4096)
+    run(unit, 10, 4096, x_level=0)
+    run(unit, 1, 4096, x_level=512)
+    held = run(unit, 16 + 33, 4096, x_level=0)
+    assert [f.suppressed for f in held] == [True] * 48 + [False]
+    assert unit.state[1].hold == 0
+
+
+def test_release_without_reference():
+    """After the far-end hold the level test uses the reference of the last
+    far-active frame, so the hangover holds even when FL has fallen."""
     unit = suppressor()
     run(unit, 3, 4096)
-    held = run(unit, 34, 0)
-    assert [f.suppressed for f in held] == [True] * 32 + [False] * 2
+    held = run(unit, 8 + 33, 0, x_level=0)
+    assert [f.suppressed for f in held] == [False] * 41
+    unit = suppressor()
+    run(unit, 3, 4096)
+    run(unit, 8, 4096, x_level=0)
+    held = run(unit, 33, 0, x_level=0)
+    assert [f.suppressed for f in held] == [True] * 32 + [False]
 
 
 def test_first_frame_of_near_end_passes():
@@ -109,22 +139,53 @@ def test_tone_disabled_leaves_as_bypass():
 # -----------------------------------------------------------------------------
 # Noise estimate and statistics
 # -----------------------------------------------------------------------------
+LOUD = [125, -125] * 4
+
+
 def test_noise_estimate_rises_and_falls():
+    """The estimate follows the cancelled frame in every frame without a
+    declared near end, far-end activity or not."""
     unit = suppressor()
-    snapshot(unit, 0, z_level=1000)
-    first = unit.frame(1, ECHO, False, False)
+    snapshot(unit, 0)
+    first = unit.frame(1, LOUD, False, False)
     assert unit.state[1].noise == 16000 >> 6
     assert first.updates == [("nlp_state", 0), ("noise", 250 >> 4)]
-    snapshot(unit, 0, z_level=0)
-    unit.frame(1, ECHO, False, False)
+    snapshot(unit, 4096)
+    unit.frame(1, [0] * 8, False, False)
     assert unit.state[1].noise == 250 - (250 >> 4)
-    snapshot(unit, 4096, z_level=0)
-    unit.frame(1, ECHO, False, False)
+    snapshot(unit, 4096, near_end=True)
+    unit.frame(1, LOUD, False, False)
     assert unit.state[1].noise == 250 - (250 >> 4)
+
+
+@pytest.mark.parametrize("bypass, mute, nlp", [(True, False, True), (False, True, True),
+                                               (False, False, False)])
+def test_noise_estimate_on_every_frame(bypass, mute, nlp):
+    unit = suppressor(nlp=nlp)
+    run(unit, 2, 0, error=LOUD, bypass=bypass, mute=mute)
+    assert unit.state[1].noise == 250 + ((16000 - 250) >> 6)
+
+
+def test_comfort_noise_uses_estimate_as_read():
+    """The gain of a suppressed frame comes from the estimate before that
+    frame's own update."""
+    unit = suppressor()
+    unit.state[1].noise = 4000
+    frames = run(unit, 3, 4096, error=[0] * 8)
+    assert [f.suppressed for f in frames] == [False, False, True]
+    seed = SEED_BASE + 1
+    estimate = 4000
+    for _ in range(2):
+        _, seed = lfsr_bits(seed)
+        estimate -= estimate >> 4
+    bits, _ = lfsr_bits(seed)
+    assert frames[-1].samples == comfort_noise(bits, estimate)
+    assert frames[-1].samples != comfort_noise(bits, estimate - (estimate >> 4))
 
 
 def test_new_call_restarts_generator():
     unit = suppressor()
     run(unit, 5, 4096)
-    unit.apply(1, True, True, RESET, True, False)
+    unit.apply(1, True, True, RESET, True, False, 1)
     assert unit.state[1].seed == SEED_BASE + 1 and unit.state[1].first
+    assert unit.state[1].hold == 0
