@@ -443,11 +443,13 @@ suppressed and ends the hold at once, so the first frame of louder near-end
 speech passes.
 
 The background noise is measured on the cancelled send-in in every frame
-without declared near-end speech, including frames in which the far end is
-active, so that a receive-in carrying line noise does not stop the
+without declared near-end speech. While the far end is active, a frame more
+than twice the estimate is taken for residual echo and left out, so the
+residual of far-end speech does not raise the estimate, while receive-in
+line noise, whose residual lies below the send-in noise, does not stop the
 measurement. The estimate rises slowly (a time constant of 64 frames) and
-falls four times faster, so it settles close to the quiet level between
-words, and speech missed by the detector or residual echo raises it little. The comfort noise is white. Its generator restarts from a seed derived from
+falls four times faster, so speech missed by the detector raises it little.
+The first frame of a call that carries any signal sets the estimate. The comfort noise is white. Its generator restarts from a seed derived from
 the channel number at every new call, so the noise of a call can be
 reproduced.
 

@@ -2456,9 +2456,11 @@ value is an arithmetic shift, and primed names are the values written back::
 
     el  = abs(e(0)) + ... + abs(e(7))
     e16 = el << 4
-    if not NE and e16 > NOISE:  NOISE' = NOISE + ((e16 - NOISE) >> 6)
-    elif not NE:                NOISE' = NOISE - ((NOISE - e16) >> 4)
-    else:                       NOISE' = NOISE
+    if NE:                            NOISE' = NOISE
+    elif NOISE = 0:                   NOISE' = e16
+    elif far and e16 > NOISE << 1:    NOISE' = NOISE
+    elif e16 > NOISE:                 NOISE' = NOISE + ((e16 - NOISE) >> 6)
+    else:                             NOISE' = NOISE - ((NOISE - e16) >> 4)
 
     ref  = FL if far else REF
     REF' = ref
@@ -2489,9 +2491,15 @@ last 128 to 160 frames, still sets the level test while the far end is
 active, because it bounds every echo frame within the tail.
 
 The noise estimate follows el, the level of the cancelled frame, in every
-frame without a declared near end. On a converged channel el is the send-in
-noise plus a residual far below it, so a far end that is active all the time,
-for example with line noise on receive-in, does not stop the estimate.
+frame without a declared near end. While the far end is active, a frame above
+twice the estimate (6 dB) is left out, because it carries residual echo of
+far-end speech. Frames of Gaussian noise exceed twice the estimate in only
+a few percent of cases, so a far end that is active all the time with line
+noise on receive-in, whose residual lies below the send-in noise, leaves the
+estimate and its bias nearly as in quiet frames. A zero estimate means that no frame has been
+measured since the reset, and the next frame without a declared near end
+sets it. Once set, the estimate never returns to zero, because a fall
+leaves at least one unit.
 
 The margin is MARGIN / 16 as a ratio of levels, so the reset value 64
 suppresses only a residual at least 12 dB below the far-end reference. With
