@@ -239,10 +239,13 @@ that held (N1 to N8) are listed below.
      - Medium
      - The estimate tracks el, the level of the cancelled frame, in every
        frame without a declared near end, with the same slow rise and fast
-       fall, and far-end activity no longer gates it.
+       fall. While the far end is active, a frame above twice the estimate
+       is taken for residual echo and left out, so line noise on receive-in
+       no longer stops the estimate and far-end speech does not raise it.
      - ``test_nlp_line_noise`` in ``dv/tests/nlp`` (receive-in noise at
        -48 dBm0, send-in noise at -60 dBm0, comfort noise within 2 dB after
-       1 s)
+       1 s); ``test_nlp_residual_echo`` (residual echo of far-end speech
+       20 dB above the send-in noise)
    * - N5
      - Far-end talk at -10 dBm0 on a 15 dB ERL path stops and near-end
        speech at -30 dBm0 starts at once. FL falls only 4.4 dB per 128

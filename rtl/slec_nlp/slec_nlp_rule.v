@@ -122,6 +122,7 @@ module slec_nlp_rule #(
   reg [ PAIR_W-1:0] s2_pair_reg    [0:SAMPLES/2-1];
   reg [NOISE_W-1:0] s2_noise_reg;
   reg               s2_update_reg;
+  reg               s2_far_reg;
   reg [ GAIN_W-1:0] s2_gain_high_reg;
   reg [ GAIN_W-1:0] s2_gain_low_reg;
   reg [        7:0] s2_margin_reg;
@@ -167,6 +168,7 @@ module slec_nlp_rule #(
       end
       s2_noise_reg     <= in_noise;
       s2_update_reg    <= !in_near_end;
+      s2_far_reg       <= far;
       s2_gain_high_reg <= gain_high;
       s2_gain_low_reg  <= gain_low;
       s2_margin_reg    <= in_margin;
@@ -193,6 +195,7 @@ module slec_nlp_rule #(
   reg [        7:0] s3_margin_reg;
   reg [NOISE_W-1:0] s3_noise_reg;
   reg               s3_update_reg;
+  reg               s3_far_reg;
   reg [GAIN_W-11:0] s3_amplitude_wide_reg;
   reg [CARRY_W-1:0] s3_carry_reg;
 
@@ -212,6 +215,7 @@ module slec_nlp_rule #(
       s3_margin_reg         <= s2_margin_reg;
       s3_noise_reg          <= s2_noise_reg;
       s3_update_reg         <= s2_update_reg;
+      s3_far_reg            <= s2_far_reg;
       s3_amplitude_wide_reg <= gain_sum[GAIN_W-1:10];
       s3_carry_reg          <= s2_carry_reg;
     end
@@ -225,6 +229,11 @@ module slec_nlp_rule #(
   wire                 rise = noise_below[NOISE_W];
   wire [  NOISE_W-1:0] rise_step = (error_scaled - s3_noise_reg) >> RISE_SHIFT;
   wire [  NOISE_W-1:0] fall_step = noise_below[NOISE_W-1:0] >> FALL_SHIFT;
+
+  // An empty estimate loads the frame, a far-end frame above twice it is echo
+  wire                 noise_empty = (s3_noise_reg == {NOISE_W{1'b0}});
+  wire                 echo_frame = s3_far_reg && ({1'b0, error_scaled} > {s3_noise_reg, 1'b0});
+
   wire                 amplitude_over = s3_amplitude_wide_reg > {5'd0, AMPLITUDE_MAX};
   wire [         15:0] amplitude = amplitude_over ? AMPLITUDE_MAX : s3_amplitude_wide_reg[15:0];
 
@@ -233,6 +242,7 @@ module slec_nlp_rule #(
   reg  [    IDX_W-1:0] s4_index_reg;
   reg  [PRODUCT_W-1:0] s4_product_reg;
   reg                  s4_update_reg;
+  reg                  s4_load_reg;
   reg                  s4_rise_reg;
   reg  [  NOISE_W-1:0] s4_step_reg;
   reg  [         15:0] s4_amplitude_reg;
@@ -252,9 +262,10 @@ module slec_nlp_rule #(
       s4_channel_reg   <= s3_channel_reg;
       s4_index_reg     <= s3_index_reg;
       s4_product_reg   <= s3_level_reg * s3_margin_reg;
-      s4_update_reg    <= s3_update_reg;
+      s4_update_reg    <= s3_update_reg && (noise_empty || !echo_frame);
+      s4_load_reg      <= noise_empty;
       s4_rise_reg      <= rise;
-      s4_step_reg      <= rise ? rise_step : fall_step;
+      s4_step_reg      <= noise_empty ? error_scaled : rise ? rise_step : fall_step;
       s4_amplitude_reg <= amplitude;
       s4_noise_reg     <= s3_noise_reg;
       s4_carry_reg     <= s3_carry_reg;
@@ -317,6 +328,8 @@ module slec_nlp_rule #(
   always @(*) begin
     if (!s4_update_reg) begin
       noise_next = s4_noise_reg;
+    end else if (s4_load_reg) begin
+      noise_next = s4_step_reg;
     end else if (s4_rise_reg) begin
       noise_next = s4_noise_reg + s4_step_reg;
     end else begin

@@ -850,3 +850,47 @@ async def hold_after_far_end(dut):
         assert history[c] == want, \
             f"channel {c} tail {tails[c]} release {releases[c]}: " \
             f"{sum(history[c])} frames suppressed, {bound} expected"
+
+
+@cocotb.test()
+async def residual_echo_leaves_noise(dut):
+    """Residual echo of far-end speech, 20 dB above the send-in noise, leaves
+    the estimate and the comfort noise at the noise level."""
+    h = Harness(dut, cocotb.RANDOM_SEED + 7)
+    await h.start()
+    rng_np = np.random.default_rng(cocotb.RANDOM_SEED + 7)
+    channels = h.channels
+    configs = [cfg_word(tail=1 + c % 4) for c in range(channels)]
+    quiet_frames = 300
+    talk_frames = 400
+    total = quiet_frames + talk_frames
+    noise = [band_noise(rng_np, 8 * total, rms_dbm0(-60)) for _ in range(channels)]
+    residual = [band_noise(rng_np, 8 * total, rms_dbm0(-40)) for _ in range(channels)]
+
+    # Syllables of 120 frames with pauses of 40, echo residual only in syllables
+    out = {c: [] for c in range(channels)}
+    for n in range(total):
+        talking = n >= quiet_frames and (n - quiet_frames) % 160 < 120
+        beats, frames = [], []
+        for c in range(channels):
+            e = noise[c][8 * n:8 * n + 8]
+            if talking:
+                e = np.clip(e + residual[c][8 * n:8 * n + 8], -32768, 32767)
+            beats.append(beat(c, far=FAR_LOUD if n >= quiet_frames else 0,
+                              x=FAR_LOUD if talking else 0, z=level(e)))
+            frames.append(frame(c, e))
+        got = await h.period(configs, beats, frames)
+        if n >= quiet_frames:
+            for s, g in zip(frames, got):
+                if suppressed(s, g):
+                    out[s["channel"]].extend(g["data"])
+
+    for c in range(channels):
+        assert len(out[c]) > 0.5 * SAMPLES * talk_frames, f"channel {c}: too few suppressed"
+        if not h.cng_built:
+            continue
+        p_out = float(np.mean(np.square(np.array(out[c], dtype=float))))
+        p_in = float(np.mean(np.square(noise[c][8 * quiet_frames:].astype(float))))
+        ratio = 10 * math.log10(p_out / p_in)
+        dut._log.info("channel %d: comfort noise %.2f dB against send-in noise", c, ratio)
+        assert abs(ratio) <= 2.0, f"channel {c}: comfort noise {ratio:.2f} dB off"

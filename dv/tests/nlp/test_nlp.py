@@ -52,3 +52,7 @@ def test_nlp_line_noise():
 
 def test_nlp_far_end_hold():
     run("far_end_hold", 16, 1, "hold_after_far_end")
+
+
+def test_nlp_residual_echo():
+    run("residual_echo", 16, 1, "residual_echo_leaves_noise")
