@@ -227,7 +227,10 @@ that held (N1 to N8) are listed below.
      - ``test_tone_off_frequency`` in ``dv/tests/tone`` (steady tones 25 to
        70 Hz off TONE_FREQ on either stream, answer tones 15 Hz off with
        reversals of 155 and 205 degrees); ``test_tone_lost_period`` for
-       the reference phase across lost periods
+       the reference phase across lost periods. On the model
+       ``test_steady_tone_off_frequency``, ``test_reversal_after_steady_tone``,
+       ``test_lost_period_in_steady_tone`` and
+       ``test_lost_period_at_reversal`` in ``dv/tests/model``
    * - N4
      - Receive-in carries white or 300 to 3,400 Hz noise at -48 dBm0. The
        peak-held far level stays at or above 512 in 99% of frames, so NOISE
@@ -242,7 +245,9 @@ that held (N1 to N8) are listed below.
        fall, and far-end activity no longer gates it.
      - ``test_nlp_line_noise`` in ``dv/tests/nlp`` (receive-in noise at
        -48 dBm0, send-in noise at -60 dBm0, comfort noise within 2 dB after
-       1 s)
+       1 s); ``test_comfort_noise_line_noise_short`` on the model and
+       ``test_nlp_far_end`` at the top level in ``dv/tests/top_nlp``, with
+       the 1 s model run ``test_comfort_noise_line_noise`` (slow)
    * - N5
      - Far-end talk at -10 dBm0 on a 15 dB ERL path stops and near-end
        speech at -30 dBm0 starts at once. FL falls only 4.4 dB per 128
@@ -260,7 +265,9 @@ that held (N1 to N8) are listed below.
        frames, and interface section 6.8 states that bound.
      - ``test_nlp_far_end_hold`` in ``dv/tests/nlp`` (far-end talk followed
        by undeclared near-end speech at tails of 64 to 1,024 taps,
-       suppressed frames counted against the bound)
+       suppressed frames counted against the bound); ``test_break_in_hold``
+       on the model at 64 and 256 taps and ``test_nlp_far_end`` at the top
+       level in ``dv/tests/top_nlp``
    * - N6
      - Every channel has FG-valid set and NEW_CALL is written to all 512
        (a trunk re-seizure). The apply pass clears FG-valid and park-valid

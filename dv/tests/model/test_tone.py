@@ -91,6 +91,7 @@ def test_answer_tone(level, stream, start):
     reversal = frame_of(signals.first_reversal(start))
     first = first_disabled(outcomes)
     assert first is not None, "answer tone never disabled the channel"
+    print(f"\n{level:+.0f} dBm0 on {stream}: disabled {first - reversal} ms after the reversal")
     assert 2 <= first - reversal <= 10, f"disabled {first - reversal} ms after the reversal"
     assert all(o.disabled for o in outcomes[first:])
 
@@ -102,7 +103,10 @@ def test_answer_tone_tolerance(offset, degrees):
                                reversal_degrees=degrees)
     reversal = frame_of(signals.first_reversal(START))
     first = first_disabled(run_channel(tone))
-    assert first is not None and 2 <= first - reversal <= 10
+    assert first is not None
+    print(f"\n{offset:+.0f} Hz, {degrees:.0f} degrees: disabled {first - reversal} ms after "
+          "the reversal")
+    assert 2 <= first - reversal <= 10
 
 
 # -----------------------------------------------------------------------------

@@ -44,3 +44,17 @@ RESET_MISMATCH = pytest.mark.xfail(
                                                marks=RESET_MISMATCH)])
 def test_nlp_controls_mismatch(name, parameters, case):
     run(f"top_nlp_{case[5:]}_{name}", "tb_nlp_controls", parameters, seed=7501, testcase=case)
+
+
+# -----------------------------------------------------------------------------
+# Line noise on receive-in, near-end speech as the far end stops
+# -----------------------------------------------------------------------------
+def test_nlp_far_end():
+    run("top_nlp_far_end", "tb_nlp_far_end", SMALL, seed=7601)
+
+
+@pytest.mark.slow
+def test_nlp_far_end_full():
+    """Comfort noise under line noise measured over the 100 frames after 1 s."""
+    run("top_nlp_far_end_full", "tb_nlp_far_end", SMALL, seed=7602, NLP_FRAMES=1100,
+        MEASURED_FRAMES=100)
