@@ -116,13 +116,20 @@ class Suppressor:
         far = snap.x_active or state.hold > 0
         hold = config.tail << 3 if snap.x_active else max(state.hold - 1, 0)
 
-        # Background noise estimate on the cancelled frame
+        # Background noise estimate on the cancelled frame. While the far end
+        # is active a frame above twice the estimate is residual echo.
         level = sum(abs(sample) for sample in error)
         error_level = level << NOISE_FRACTION
         noise = state.noise
-        if not snap.near_end and error_level > noise:
+        if snap.near_end:
+            pass
+        elif noise == 0:
+            noise = error_level
+        elif far and error_level > noise << 1:
+            pass
+        elif error_level > noise:
             noise += (error_level - noise) >> NOISE_RISE_SHIFT
-        elif not snap.near_end:
+        else:
             noise -= (noise - error_level) >> NOISE_FALL_SHIFT
 
         # Suppression decision

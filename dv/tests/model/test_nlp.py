@@ -143,19 +143,56 @@ LOUD = [125, -125] * 4
 
 
 def test_noise_estimate_rises_and_falls():
-    """The estimate follows the cancelled frame in every frame without a
-    declared near end, far-end activity or not."""
+    """The first frame sets a zero estimate, later frames move it by 1/64 up
+    and 1/16 down, and a declared near end holds it."""
     unit = suppressor()
     snapshot(unit, 0)
     first = unit.frame(1, LOUD, False, False)
-    assert unit.state[1].noise == 16000 >> 6
-    assert first.updates == [("nlp_state", 0), ("noise", 250 >> 4)]
-    snapshot(unit, 4096)
+    assert unit.state[1].noise == 16000
+    assert first.updates == [("nlp_state", 0), ("noise", 1000)]
+    snapshot(unit, 0)
     unit.frame(1, [0] * 8, False, False)
-    assert unit.state[1].noise == 250 - (250 >> 4)
-    snapshot(unit, 4096, near_end=True)
-    unit.frame(1, LOUD, False, False)
-    assert unit.state[1].noise == 250 - (250 >> 4)
+    assert unit.state[1].noise == 16000 - 1000
+    snapshot(unit, 0)
+    unit.frame(1, LOUD * 2, False, False)
+    assert unit.state[1].noise == 15000 + ((32000 - 15000) >> 6)
+    held = unit.state[1].noise
+    snapshot(unit, 0, near_end=True)
+    unit.frame(1, [0] * 8, False, False)
+    assert unit.state[1].noise == held
+
+
+def test_noise_estimate_never_returns_to_zero():
+    unit = suppressor()
+    unit.state[1].noise = 1
+    run(unit, 3, 0, error=[0] * 8)
+    assert unit.state[1].noise == 1
+
+
+@pytest.mark.parametrize("far", [False, True])
+def test_noise_estimate_far_gate(far):
+    """While the far end is active a frame above twice the estimate is left
+    out, and one at twice the estimate or below still counts."""
+    unit = suppressor()
+    unit.state[1].noise = 7999
+    level = 4096 if far else 0
+    run(unit, 1, level, error=LOUD)
+    assert unit.state[1].noise == (7999 if far else 7999 + ((16000 - 7999) >> 6))
+    unit.state[1].noise = 8000
+    run(unit, 1, level, error=LOUD)
+    assert unit.state[1].noise == 8000 + ((16000 - 8000) >> 6)
+
+
+def test_noise_estimate_in_far_hold():
+    """The gate follows the held far end, not the receive-in of the frame."""
+    unit = suppressor(tail=1)
+    unit.state[1].noise = 1000
+    run(unit, 1, 4096, error=[0] * 8)
+    estimate = 1000 - (1000 >> 4)
+    run(unit, 8, 4096, error=LOUD, x_level=0)
+    assert unit.state[1].noise == estimate
+    run(unit, 1, 4096, error=LOUD, x_level=0)
+    assert unit.state[1].noise == estimate + ((16000 - estimate) >> 6)
 
 
 @pytest.mark.parametrize("bypass, mute, nlp", [(True, False, True), (False, True, True),
@@ -163,7 +200,8 @@ def test_noise_estimate_rises_and_falls():
 def test_noise_estimate_on_every_frame(bypass, mute, nlp):
     unit = suppressor(nlp=nlp)
     run(unit, 2, 0, error=LOUD, bypass=bypass, mute=mute)
-    assert unit.state[1].noise == 250 + ((16000 - 250) >> 6)
+    run(unit, 1, 0, error=[0] * 8, bypass=bypass, mute=mute)
+    assert unit.state[1].noise == 16000 - 1000
 
 
 def test_comfort_noise_uses_estimate_as_read():

@@ -63,16 +63,9 @@ def run_single_talk(seed, level_dbfs, far="noise", order="noise first", taps=64,
             noise, driver.model.noise_level[CHANNEL])
 
 
-SPEECH_RESIDUAL = pytest.mark.xfail(
-    reason="known issue: the noise estimate follows the residual echo of far-end speech",
-    strict=True)
-
-
 @pytest.mark.parametrize("seed, far, order", [
-    (91, "noise", "noise first"),
-    pytest.param(92, "speech", "noise first", marks=SPEECH_RESIDUAL),
-    (93, "noise", "far first"),
-    pytest.param(94, "speech", "far first", marks=SPEECH_RESIDUAL)])
+    (91, "noise", "noise first"), (92, "speech", "noise first"),
+    (93, "noise", "far first"), (94, "speech", "far first")])
 def test_comfort_noise_level(seed, far, order):
     outputs, suppressed, near, noise, estimate = run_single_talk(seed, NOISE_DBFS, far, order)
     frames = outputs[suppressed]
