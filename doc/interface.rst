@@ -449,7 +449,9 @@ residual of far-end speech does not raise the estimate, while receive-in
 line noise, whose residual lies below the send-in noise, does not stop the
 measurement. The estimate rises slowly (a time constant of 64 frames) and
 falls four times faster, so speech missed by the detector raises it little.
-The first frame of a call that carries any signal sets the estimate. The comfort noise is white. Its generator restarts from a seed derived from
+The first frame of a call that carries any signal sets the estimate.
+
+The comfort noise is white. Its generator restarts from a seed derived from
 the channel number at every new call, so the noise of a call can be
 reproduced.
 
