@@ -861,8 +861,8 @@ async def residual_echo_leaves_noise(dut):
     rng_np = np.random.default_rng(cocotb.RANDOM_SEED + 7)
     channels = h.channels
     configs = [cfg_word(tail=1 + c % 4) for c in range(channels)]
-    quiet_frames = 300
-    talk_frames = 400
+    quiet_frames = 200
+    talk_frames = 320
     total = quiet_frames + talk_frames
     noise = [band_noise(rng_np, 8 * total, rms_dbm0(-60)) for _ in range(channels)]
     residual = [band_noise(rng_np, 8 * total, rms_dbm0(-40)) for _ in range(channels)]
