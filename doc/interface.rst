@@ -427,16 +427,31 @@ replaced by comfort noise at the measured send-in background noise level.
 The decision is made per channel and frame, to the bit as in section 12 of
 the Stint-LEC Microarchitecture document.
 
-Suppression starts only after ATTACK frames that meet the condition, and it
-is held for up to RELEASE frames after the far end stops, so that the echo of
-the end of a far-end word is not let through. A frame whose error level fails
-the margin test is never suppressed and ends the hold at once, so the first
-frame of near-end speech passes.
+The far end is active in a frame whose receive-in level (the sum of eight
+absolute samples) is 512 or more, and it stays active for one tail (TAIL x 8
+frames) after such a frame, because the echo of that frame can arrive up to
+one tail later. Suppression starts only after ATTACK frames that meet the
+condition, and it is held for up to RELEASE frames after the far end stops
+being active, so that the echo of the end of a far-end word is not let
+through. Suppression therefore ends at most one tail plus RELEASE frames
+after the last receive-in frame at or above the level (40 ms at 64 taps and
+160 ms at 1,024 taps with the reset RELEASE). Near-end speech that starts as
+the far end stops and is quieter than the far-end reference by the margin
+can be replaced by comfort noise for that long unless the detector declares
+it (section 6.7). A frame whose error level fails the margin test is never
+suppressed and ends the hold at once, so the first frame of louder near-end
+speech passes.
 
-The background noise is measured in frames with neither far-end activity nor
-declared near-end speech. The estimate rises slowly (a time constant of 64
-frames) and falls four times faster, so speech missed by the detector raises
-it little. The comfort noise is white. Its generator restarts from a seed derived from
+The background noise is measured on the cancelled send-in in every frame
+without declared near-end speech. While the far end is active, a frame more
+than twice the estimate is taken for residual echo and left out, so the
+residual of far-end speech does not raise the estimate, while receive-in
+line noise, whose residual lies below the send-in noise, does not stop the
+measurement. The estimate rises slowly (a time constant of 64 frames) and
+falls four times faster, so speech missed by the detector raises it little.
+The first frame of a call that carries any signal sets the estimate.
+
+The comfort noise is white. Its generator restarts from a seed derived from
 the channel number at every new call, so the noise of a call can be
 reproduced.
 
@@ -470,7 +485,9 @@ The NLP does not act on a frame that leaves with BYPASS or MUTE, nor on a
 tone-disabled frame (section 6.9). A tone-disabled frame leaves as a
 bypassed frame. On a converged channel in far-end single talk, the comfort
 noise power after 1 s of background noise is within 2 dB of the send-in
-background noise power.
+background noise power. The same holds when receive-in carries only line
+noise loud enough to keep the far end active (-48 dBm0 against -60 dBm0 of
+send-in noise, for example).
 
 A frame held in the NLP by a stalled send-out port keeps PROCESS running,
 because the period ends only when the NLP is empty. A stall that outlasts the
@@ -485,7 +502,8 @@ statistics block at 0x30000 + 32c.
 Offset Register         Fields
 ====== ================ ====================================================
 0x00   ST_NOISE         [18:0] Background noise estimate as a frame level
-                        (sum of eight absolute send-in samples)
+                        (sum of eight absolute samples of the cancelled
+                        send-in)
 0x08   ST_NEAR_CLIPPED  Frames with near-end speech declared that were
                         suppressed (in the hold), saturating
 ====== ================ ====================================================
@@ -559,6 +577,8 @@ reversals of 180 +/- 25 degrees every 450 ms    the first reversal, about
 2,100 Hz +/- 21 Hz without reversals            Never disabled, or with
                                                 REVERSAL = 0 disabled 296 to
                                                 304 ms after the tone starts
+A steady tone 21 to 70 Hz from TONE_FREQ        Never disabled while
+                                                REVERSAL = 1
 A tone 70 Hz or more from TONE_FREQ             Never disabled
 A tone below -40 dBm0                           Never disabled
 Speech, noise                                   Never disabled
@@ -567,9 +587,10 @@ detection                                       from the next frame
 =============================================== ===========================
 
 A new call or a tail change releases the channel and restarts detection.
-Clearing TONE releases it from the first frame processed with TONE clear. A lost period (section 5.4)
-shifts the detector's reference by one frame, so a reversal in the next
-12 ms can be missed or one can be reported that did not happen. With
+Clearing TONE releases it from the first frame processed with TONE clear.
+A lost period (section 5.4) counts as one frame of time in the detector's
+reference, so the detector keeps the phase of the signal across it and a
+reversal near a lost period is neither missed nor added. With
 TONE_EN = 0 no channel is ever tone-disabled, and the TONE fields read back
 as written.
 

@@ -2365,9 +2365,11 @@ and are listed below.
 ============ ======================== =========================================
 RAM          Written by               Contents
 ============ ======================== =========================================
-Config       Apply broadcast, init    NLP, CNG, NLP_MARGIN, ATTACK, RELEASE
-Snapshot     dtd_fst beat, init       far_level, z_level, near_end,
-                                      tone_disabled of the current period
+Config       Apply broadcast, init    NLP, CNG, NLP_MARGIN, ATTACK, RELEASE,
+                                      TAIL
+Snapshot     dtd_fst beat, init       far_level, receive-in activity,
+                                      near_end, tone_disabled of the current
+                                      period
 State        Frame pipeline, new-call Noise estimate, generator, suppression
              reset, init              counters
 ============ ======================== =========================================
@@ -2398,8 +2400,8 @@ apply_new_call          1      in   The channel starts a new call
 apply_tail_change       1      in   The channel's tail changes
 dtd_fst_valid           1      in   Frame-state beat from slec_dtd
 dtd_fst_channel         CH     in   Channel of the beat
-dtd_fst_x_level         19     in   Receive-in frame level (not used)
-dtd_fst_z_level         19     in   Send-in frame level
+dtd_fst_x_level         19     in   Receive-in frame level
+dtd_fst_z_level         19     in   Send-in frame level (not used)
 dtd_fst_tone_disabled   1      in   The frame is tone-disabled
 dtd_fst_far_level       19     in   Far-end reference level
 dtd_fst_near_end        1      in   Near-end speech declared
@@ -2438,8 +2440,10 @@ NLP, CNG     1, 1  0, 0             CH_CTRL bits of the last apply beat
 MARGIN       8     0                NLP_MARGIN of the last apply beat
 ATTACK       4     0                ATTACK of the last apply beat
 RELEASE      8     0                RELEASE of the last apply beat
+TAIL         5     0                CH_CTRL.TAIL of the last apply beat
 FL           19    0                ``dtd_fst_far_level`` of the last beat
-ZL           19    0                ``dtd_fst_z_level`` of the last beat
+XA           1     0                ``dtd_fst_x_level`` >= 512 at the last
+                                    beat
 NE           1     0                ``dtd_fst_near_end`` of the last beat
 TD           1     0                ``dtd_fst_tone_disabled`` of the last beat
 NOISE        23    0                Noise estimate, frame level with four
@@ -2448,6 +2452,8 @@ SEED         32    0x5EED0000 + c   Generator state (CNG_EN = 1 only)
 SUP          1     0                Suppressing
 CNT          8     0                Attack count, or hangover frames left
                                     while SUP is set
+HOLD         8     0                Frames the far end stays active without
+                                    a new receive-in frame at the level
 REF          19    0                Far level of the last far-active frame
 FIRST        1     1                No frame processed since the reset
 ============ ===== ================ ============================================
@@ -2463,15 +2469,17 @@ A frame of channel c with samples e(0) to e(7) (``cf_data``, sample 0 in bits
 15:0) is processed as below. All values are integers, ``>>`` on a signed
 value is an arithmetic shift, and primed names are the values written back::
 
-    far   = FL >= 512
-    quiet = not far and not NE
+    far   = XA or HOLD > 0
+    HOLD' = TAIL << 3 if XA, else max(HOLD - 1, 0)
 
-    z16 = ZL << 4
-    if quiet and z16 > NOISE:  NOISE' = NOISE + ((z16 - NOISE) >> 6)
-    elif quiet:                NOISE' = NOISE - ((NOISE - z16) >> 4)
-    else:                      NOISE' = NOISE
+    el  = abs(e(0)) + ... + abs(e(7))
+    e16 = el << 4
+    if NE:                            NOISE' = NOISE
+    elif NOISE = 0:                   NOISE' = e16
+    elif far and e16 > NOISE << 1:    NOISE' = NOISE
+    elif e16 > NOISE:                 NOISE' = NOISE + ((e16 - NOISE) >> 6)
+    else:                             NOISE' = NOISE - ((NOISE - e16) >> 4)
 
-    el   = abs(e(0)) + ... + abs(e(7))
     ref  = FL if far else REF
     REF' = ref
     ok   = el * MARGIN < ref << 4
@@ -2490,11 +2498,30 @@ value is an arithmetic shift, and primed names are the values written back::
 
     FIRST' = 0
 
-The far end is active at a far level of 512, an average absolute sample of
-64, the same threshold that slec_xfer uses for an interval. The margin is
-MARGIN / 16 as a ratio of levels, so the reset value 64 suppresses only a
-residual at least 12 dB below the far-end reference. With MARGIN = 0 the
-level test passes whenever ref is not zero.
+The far end is active at a receive-in frame level of 512, an average
+absolute sample of 64, the same threshold that slec_xfer uses for an
+interval. HOLD keeps it active for TAIL x 8 frames after the last such frame,
+which covers the echo of that frame over the whole tail, and the hangover
+adds RELEASE frames after that. Suppression therefore ends at most
+TAIL x 8 + RELEASE frames after the last active receive-in frame, whatever
+the detector's far-end reference FL does. FL, the largest frame level of the
+last 128 to 160 frames, still sets the level test while the far end is
+active, because it bounds every echo frame within the tail.
+
+The noise estimate follows el, the level of the cancelled frame, in every
+frame without a declared near end. While the far end is active, a frame above
+twice the estimate (6 dB) is left out, because it carries residual echo of
+far-end speech. Frames of Gaussian noise exceed twice the estimate in only
+a few percent of cases, so a far end that is active all the time with line
+noise on receive-in, whose residual lies below the send-in noise, leaves the
+estimate and its bias nearly as in quiet frames. A zero estimate means that no frame has been
+measured since the reset, and the next frame without a declared near end
+sets it. Once set, the estimate never returns to zero, because a fall
+leaves at least one unit.
+
+The margin is MARGIN / 16 as a ratio of levels, so the reset value 64
+suppresses only a residual at least 12 dB below the far-end reference. With
+MARGIN = 0 the level test passes whenever ref is not zero.
 
 ATTACK frames must meet the full condition (far, no near end, ok) before
 suppression starts, so the first suppressed frame is frame ATTACK + 1 of a
@@ -2536,8 +2563,13 @@ b(63) in the order they were made. Sample k takes bits b(8k) to b(8k+7), with
 b(8k) as the most significant bit of r(k). The noise sample is::
 
     u(k) = 2 r(k) + 1 - 256                     odd, -255 to 255
-    amp  = min((NOISE' * 163) >> 10, 65535)
+    amp  = min((NOISE * 163) >> 10, 65535)
     n(k) = (u(k) * amp) >> 11                   -8160 to 8159
+
+amp uses NOISE as read, before the update of section 12.4, so that the gain
+can be formed while the frame level is still being summed. The comfort noise
+therefore follows the estimate one frame late, which is immaterial at its
+time constants of 16 and 64 frames.
 
 The noise is white. The send-in noise that reaches the NLP has already passed
 the telephone band filtering of the network and the DC-blocking filter, and a
@@ -2687,11 +2719,14 @@ made per stream:
 
 * in-band level against a threshold (LEVEL),
 * in-band level against total level (PURITY),
-* the phase of the block against the block two blocks back (reversal).
+* the phase of the block against the block two blocks back (reversal),
+* the phase of the block against the last block (steady).
 
-A channel is tone-disabled at the end of a block in which either stream has
-held the tone for MIN_TIME blocks and, with REVERSAL set, has shown a
-reversal during the tone.
+A reversal counts only when the tone was steady two block ends earlier, so a
+tone off frequency, whose phase turns on every block, is never taken for a
+reversing one. A channel is tone-disabled at the end of a block in which
+either stream has held the tone for MIN_TIME blocks and, with REVERSAL set,
+has shown a reversal during the tone.
 
 With ``TONE_EN = 0`` the module is wiring only: ``tone_fst`` repeats
 ``ingress_fst`` in the same cycle with ``tone_fst_disabled`` at 0, and the
@@ -2715,6 +2750,7 @@ apply_new_call        1      in   The channel starts a new call
 apply_tail_change     1      in   The channel's tail changes
 tone_frequency        32     in   TONE_FREQ register
 tone_release          32     in   TONE_RELEASE register
+seq_lost              1      in   Pulse, a period was lost (section 4.2)
 ingress_fst_valid     1      in   Frame of one channel
 ingress_fst_channel   CH     in   Channel of the frame
 ingress_fst_x_level   19     in   Sum of the eight values of abs(x)
@@ -2770,6 +2806,17 @@ J. A pass therefore opens once in every COMMIT that follows a FRAME pass with
 at least one enabled channel, whatever the number of apply passes in the
 COMMIT. A block ends with the frame of a pass with J = 3.
 
+A lost period carries no beat but takes one frame of time, so every
+``seq_lost`` pulse advances the phase by one frame::
+
+    P  = (P + 8 F) mod 2^16
+
+F is the step held at the pulse. A pulse in the cycle of a pass opening is
+applied first, with the old F, so P then advances by 16 F in that cycle. A
+pulse in any later cycle acts on the next pass. J, the block sums and every
+per-channel field are left as they are, so a block that spans a lost period
+holds four frames of signal taken over five frames of time.
+
 Sample k (0 to 7) of a frame is correlated with the coefficients::
 
     i(k)  = ((P + k F) mod 2^16) >> 8
@@ -2791,10 +2838,9 @@ i   T(i) to T(i + 12)
 === =======================================================================
 
 The coefficients depend only on P and F, so they are formed once per pass
-and shared by both streams and every channel. A lost period is not seen by
-the unit, so the reference falls one frame behind the signal after it. The
-blocks around it can then miss a reversal or report one that did not happen.
-A write to TONE_FREQ or TONE_RELEASE takes effect at the next pass opening,
+and shared by both streams and every channel. Because the lost periods are
+counted into P, the reference stays in phase with the signal across an
+overrun. A write to TONE_FREQ or TONE_RELEASE takes effect at the next pass opening,
 and after a new frequency the detector settles within three blocks.
 
 13.4 Frame correlation
@@ -2831,6 +2877,7 @@ The tests are::
     inband = (M >= 8 LEVEL) and (4096 M >= PURITY L8)
     rev    = (mag(AI + S2I, AQ + S2Q) < mag(AI - S2I, AQ - S2Q))
              and (mag(AI, AQ) >= 4 LEVEL) and (mag(S2I, S2Q) >= 4 LEVEL)
+    steady = mag(AI + S1I, AQ + S1Q) > 4 mag(AI - S1I, AQ - S1Q)
 
 Then S2 = S1, S1 = A, L1 = LA, and A and LA are cleared.
 
@@ -2848,12 +2895,19 @@ the reference drifts 60 degrees in 8 ms, which the test never takes for a
 reversal, and a reversal of 180 +/- 25 degrees on a tone within 15 Hz of the
 reference is always seen.
 
+The steady test passes when two consecutive blocks differ by less than about
+28 degrees. With the error of ``mag`` (up to 12 %) included, a tone more than
+22 Hz off the reference never passes it, and a tone less than 29 Hz off
+never passes the reversal test. No steady tone therefore passes both, while a
+tone within 15 Hz drifts at most 22 degrees in a block and passes the steady
+test before its reversal.
+
 13.6 Stream state
 -----------------
 
 Each stream keeps PRESENT (1 bit), MISS (2 bits), DUR (8 bits, blocks),
-SEEN (1 bit) and HOLD (2 bits), all reset to 0. At the end of a block, in this
-order::
+SEEN (1 bit), HOLD (2 bits), STEADY1 (1 bit) and STEADY2 (1 bit), all reset
+to 0. At the end of a block, in this order::
 
     was = PRESENT
     if inband:                        PRESENT = 1, MISS = 0
@@ -2862,14 +2916,19 @@ order::
     DUR = 0                    if not PRESENT
           1                    if PRESENT and not was
           min(DUR + 1, 255)    otherwise
-    if PRESENT and rev and HOLD = 0:  SEEN = 1, HOLD = 3
+    if PRESENT and rev and STEADY2 and HOLD = 0:
+                                      SEEN = 1, HOLD = 3
     else if HOLD > 0:                 HOLD = HOLD - 1
     if not PRESENT:                   SEEN = 0, HOLD = 0
+    STEADY2 = STEADY1, STEADY1 = steady
     qualify = PRESENT and DUR >= MIN_TIME and (SEEN or not REVERSAL)
 
 MISS lets the tone survive the one or two failing blocks around a reversal.
 HOLD makes one reversal count once, since it can pass the test in up to three
-consecutive blocks.
+consecutive blocks. STEADY2 is the steady test of the block end two before
+this one, which compared two blocks that both lie before a reversal first
+seen now. STEADY1 and STEADY2 shift at every block end, whether or not the
+tone is present.
 
 13.7 Channel state and release
 ------------------------------
@@ -2935,8 +2994,8 @@ Fields                             Bits  Kept in
 AI, AQ, S1I, S1Q, S2I, S2Q per     102   State RAM
 stream (17 bits each)
 LA, L1 per stream (21 bits each)   42    State RAM
-PRESENT, MISS, DUR, SEEN, HOLD per 14    State RAM
-stream
+PRESENT, MISS, DUR, SEEN, HOLD,    16    State RAM
+STEADY1, STEADY2 per stream
 DIS, QUIET                         11    State RAM
 TONE, LEVEL, PURITY, REVERSAL,     26    Configuration RAM
 MIN_TIME
@@ -2944,7 +3003,7 @@ Reset pending                      1     Flops
 SD, SP, SX                         3     Flops
 ================================== ===== ======================================
 
-The state is 327 bits, held as a control word of 39 bits (DIS, QUIET and the
+The state is 331 bits, held as a control word of 43 bits (DIS, QUIET and the
 stream fields) and a sums word of 288 bits. The control word is read at a
 beat and written back 12 cycles later, and the sums word is written 2 cycles
 after its own read. Because the beat stream can skip channels and pause, a

@@ -260,6 +260,7 @@ class SlecModel:
             self.pending = closing
             self.lost_count = min(self.lost_count + 1, COUNT32)
             self._set_irq(rm.IRQ_FRAME_LOST)
+            self.tone.lost()
 
         self._reception_pass(closing)
         self.period_cycles = self.frame_cycles
@@ -326,7 +327,7 @@ class SlecModel:
             self.detector.apply(channel, self.shadow[channel][rm.CH_DETECT], new_call,
                                 tail_change)
             self.nlp.apply(channel, bool(ctrl & rm.CTRL_NLP), bool(ctrl & rm.CTRL_CNG),
-                           self.shadow[channel][rm.CH_NLP], new_call, tail_change)
+                           self.shadow[channel][rm.CH_NLP], new_call, tail_change, tail)
 
     def _commit_history(self, period):
         for channel in range(self.num_channels):

@@ -4,7 +4,7 @@
 # =============================================================================
 
 import pytest
-from top_builds import TONE, TONE_REDUCED, run
+from top_builds import SMALL, SMALL_REDUCED, run
 
 # Each case runs a few frames past the last event it checks: the disable at
 # most 10 frames after the reversal at frame 67, a steady-tone detection near
@@ -24,27 +24,25 @@ CASES = {
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("case", CASES)
 def test_tone_default_build(case):
-    run(f"top_tone_{case[5:]}", "tb_top_tone", TONE, seed=6101, testcase=case,
+    run(f"top_tone_{case[5:]}", "tb_top_tone", SMALL, seed=6101, testcase=case,
         TONE_FRAMES=CASES[case])
 
 
 # The release is due at frame 95
 def test_tone_default_release():
-    run("top_tone_release", "tb_top_tone", TONE, seed=6101,
+    run("top_tone_release", "tb_top_tone", SMALL, seed=6101,
         testcase="test_release_after_silence", TONE_FRAMES=104)
 
 
-@pytest.mark.xfail(reason="known issue: the model logs no tone-disabled frame for a tone that "
-                   "starts while the channel holds a slot", strict=False)
 def test_tone_default_holding_slot():
-    run("top_tone_holding", "tb_top_tone", TONE, seed=6101,
+    run("top_tone_holding", "tb_top_tone", SMALL, seed=6101,
         testcase="test_tone_while_holding_slot")
 
 
 # Without the tone disabler the cases check that no channel is disabled, so
 # the run may stop before the first reversal.
 def test_tone_reduced_build():
-    run("top_tone_reduced", "tb_top_tone", TONE_REDUCED, seed=6102, TONE_FRAMES=56)
+    run("top_tone_reduced", "tb_top_tone", SMALL_REDUCED, seed=6102, TONE_FRAMES=80)
 
 
 # -----------------------------------------------------------------------------
@@ -52,4 +50,4 @@ def test_tone_reduced_build():
 # -----------------------------------------------------------------------------
 @pytest.mark.slow
 def test_tone_reset_settings():
-    run("top_tone_reset_settings", "tb_top_tone_default", TONE, seed=6103)
+    run("top_tone_reset_settings", "tb_top_tone_default", SMALL, seed=6103)
