@@ -112,7 +112,8 @@ class Suppressor:
         config = self.config[channel]
         snap = self.snapshot[channel]
         state = self.state[channel]
-        # The far end stays active for one tail after a loud receive-in frame
+
+        # Far end held for one tail
         far = snap.x_active or state.hold > 0
         hold = config.tail << 3 if snap.x_active else max(state.hold - 1, 0)
 

@@ -124,8 +124,8 @@ def test_tone_without_reversals(offset):
 # -----------------------------------------------------------------------------
 # Steady tones near TONE_FREQ
 # -----------------------------------------------------------------------------
-# A tone this far off drifts by more than 90 degrees between blocks two apart,
-# which the reversal test alone would take for a reversal.
+# From about 32 Hz off, a tone drifts by more than 90 degrees between blocks
+# two apart, which the reversal test alone would take for a reversal.
 DRIFT_OFFSETS = [25.0, 30.0, 32.0, 35.0, 40.0, 45.0, 50.0, 55.0, 60.0, 65.0, 70.0]
 
 
