@@ -230,7 +230,9 @@ that held (N1 to N8) are listed below.
        the reference phase across lost periods. On the model
        ``test_steady_tone_off_frequency``, ``test_reversal_after_steady_tone``,
        ``test_lost_period_in_steady_tone`` and
-       ``test_lost_period_at_reversal`` in ``dv/tests/model``
+       ``test_lost_period_at_reversal`` in ``dv/tests/model``. At the top
+       level ``test_tone_steady_off_frequency`` in ``dv/tests/top_tone``
+       (35 to 60 Hz off on either stream, against the model)
    * - N4
      - Receive-in carries white or 300 to 3,400 Hz noise at -48 dBm0. The
        peak-held far level stays at or above 512 in 99% of frames, so NOISE

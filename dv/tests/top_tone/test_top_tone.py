@@ -37,3 +37,10 @@ def test_tone_reduced_build():
 @pytest.mark.slow
 def test_tone_reset_settings():
     run("top_tone_reset_settings", "tb_top_tone_default", SMALL, seed=6103)
+
+
+# -----------------------------------------------------------------------------
+# Steady tones 35 to 60 Hz off TONE_FREQ
+# -----------------------------------------------------------------------------
+def test_tone_steady_off_frequency():
+    run("top_tone_steady", "tb_top_tone_steady", SMALL, seed=6105)
