@@ -1107,7 +1107,7 @@ ACT_PREV      1    Far-end activity seen in the previous quantum
 HOLD          1    The channel holds a slot
 SLOT          SL   Slot held
 GRANT_GROUP   3    Group used to count the slot held
-AGE           2    Quantum ends lost while requesting, saturating at 3
+AGE           2    Quantum ends lost while waiting, saturating at 3
 HELD_FULL     1    Held since the last quantum end
 WIN           1    Chosen at this quantum end but not yet granted
 STAMP         16   Frame count when slot time was last counted
@@ -1169,7 +1169,9 @@ Level Requester
 9     Tracking, holding
 ===== ===========================================
 
-Levels 0 to 2 are overdue. Ties within a level are broken in walk order,
+Levels 0 to 2 are overdue. An overdue channel waited at the previous quantum
+end and lost it, because a holder that loses its slot leaves the quantum end
+with AGE 0 (section 8.6). Ties within a level are broken in walk order,
 which starts at the channel held in the tie pointer and runs up through the
 channel numbers, wrapping at NUM_CHANNELS. The pointer is zero after the
 initialization stream.
@@ -1209,8 +1211,9 @@ channel. A holder that did not win releases its slot, which is pushed into the
 free-slot FIFO, sent as a release event and parked. A holder that won keeps
 its slot with no copy and takes its current group as GRANT_GROUP. A waiting
 winner is marked with WIN. The release pass runs in walk order, so the slots
-enter the FIFO in that order. AGE becomes min(AGE + 1, 3) for a requester that
-did not win and zero for every other channel. HELD_FULL is set for winners and
+enter the FIFO in that order. AGE becomes min(AGE + 1, 3) for a waiting
+requester that did not win and zero for every other channel, including a
+holder that loses its slot. HELD_FULL is set for winners and
 cleared for the rest. ACT_PREV takes ACT_CUR and ACT_CUR is cleared. A grant
 pass then pops a slot for every channel marked WIN. Because every loser was
 released first, the FIFO holds a slot for every such winner.
@@ -1286,15 +1289,28 @@ slec_csr.
 
 Every group holds at least min(R(g), D(g)) slots after each quantum end, and a
 requesting holder loses its slot only at a quantum end. An urgent channel
-that loses a quantum end and is still urgent and waiting at the next one wins
-there, provided the sum over groups of max(2 min(R(g), D(g)), D(g)) is at most
-2 NUM_SLOTS at both quantum ends. The caps keep each group with D(g) above
-2 R(g) at no more than D(g) - R(g) slots, so at least R(g) of its channels
-wait and take its reservation at the next quantum end. The losers of every
-group then fit in the slots left by the reservations of the groups with
-fewer requesters. Without the caps, a group can take the general slots in one
-quantum and spend its reservation on its holders in the next, and the urgent
-channels of another group then wait three quanta.
+that loses a quantum end while waiting and is still urgent and waiting at the
+next one wins there, provided the sum over groups of max(2 min(R(g), D(g)),
+D(g)) is at most 2 NUM_SLOTS at both quantum ends. The bound holds for any
+class updates and for any change of GROUP, ENABLE or GROUP_RESERVE between the
+two quantum ends that keeps the rule below.
+
+The overdue candidates of a quantum end are the channels that waited at the
+previous one and lost it. They come first in the reserved picks of their
+group and in the general walk, and the caps exempt them, so they all win when
+the sum over groups of max(q(g), O(g)) is at most NUM_SLOTS, where O(g) is the
+number of overdue candidates of group g. The caps keep each group with D(g)
+above 2 R(g) at no more than D(g) - R(g) slots, so at least R(g) of its
+channels wait and take its reservation at the next quantum end. Without the
+caps, a group can take the general slots in one quantum and spend its
+reservation on its holders in the next, and the urgent channels of another
+group then wait three quanta.
+
+A holder that loses its slot leaves the quantum end with AGE 0, because it
+held a slot in the quantum that ended. If its AGE were raised, holders evicted
+at one quantum end could move into the group of the channels that waited and
+lost there, rank at the same level, come first in walk order and take the
+general picks at the next quantum end.
 
 D(g) changes with the request pattern, so slec_csr must keep the sum over
 groups of max(2 R(g), E(g)) at or below 2 NUM_SLOTS, where E(g) is the number
@@ -1598,6 +1614,9 @@ Random groups (3 seeds)    16, 8, 4     Random configuration, classes,
                                         and all quiet
 Sharing rule               16, 8, 3     Model only, 400 random scenarios with
                                         and without the caps
+Regrouping                 8, 4, 2      Waiting channels disabled and evicted
+                                        holders moved between quantum ends
+Regrouping rule            8 and 12     Model only, section text below
 ========================== ============ =======================================
 
 The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
@@ -1677,21 +1696,28 @@ the BOUNDARY, in 22 s and did not decide that cycle in a further 4 minutes,
 and abc pdr did not converge in 7 minutes, so it is not part of
 ``make formal``.
 
-The urgent bound of section 8.11 does not hold when the group layout changes
-before a quantum end. In ``regroup_before_quantum_end`` (``dv/tests/sched``,
-8 channels, 4 slots, reservations 2 and 0) channels 2 to 5 of group 0 hold
-every slot and channels 0, 1, 6 and 7 of group 1 wait as new calls. The first
-quantum end keeps 2 and 3 by reservation, gives its two general picks to 0
-and 1 and releases 4 and 5, so 6 and 7 lose it while urgent and waiting. In
-the next period 0 and 1 are disabled and 4 and 5, now waiting, move to
-group 1. Every write
-keeps the rule of section 8.11, and its condition holds at both quantum ends
-(8 of 8). At the second quantum end the two general picks go to 4 and 5, which
-are urgent at the same level and come first in walk order, and 6 and 7 lose
-again. The checker's assertion fails there, and the test is kept as an
-expected failure. With the layout fixed between the two quantum ends the bound
-is not proved. Its check falls in the release pass of the second quantum end,
-about 230 cycles after reset, beyond what abc bmc3 reaches in 14 minutes.
+The regrouping test (``regroup_before_quantum_end``, 8 channels, 4 slots,
+reservations 2 and 0) checks the holder rule of section 8.11. Channels 2 to 5
+of group 0 hold every slot and channels 0, 1, 6 and 7 of group 1 wait as new
+calls. The first quantum end keeps 2 and 3 by reservation, gives its two
+general picks to 0 and 1 and releases 4 and 5, so 6 and 7 lose it while urgent
+and waiting. In the next period 0 and 1 are disabled and 4 and 5 move to
+group 1. Every write keeps the rule of section 8.11, and its condition holds
+at both quantum ends (8 of 8). At the second quantum end 6 and 7 are overdue
+and 4 and 5 are not, so 6 and 7 take the general picks. With AGE raised for
+evicted holders, 4 and 5 win instead because they come first in walk order.
+The urgent bound is not proved. Its check falls in the release pass of the
+second quantum end, about 230 cycles after reset, beyond what abc bmc3 reaches
+in 14 minutes.
+
+The regrouping rule test runs the model alone from 4,000 random table states
+at 8 channels (4 slots, 2 groups) and 4,000 at 12 channels (6 slots,
+3 groups). Each state meets the ownership invariants and the rule of section
+8.11. After a quantum end that leaves an urgent channel waiting, random writes
+that keep the rule change ENABLE, GROUP and GROUP_RESERVE, classes change, and
+a second quantum end follows, with or without a period between. No urgent
+channel may lose both quantum ends while the condition of section 8.11 holds
+at both.
 
 10. Synthesis and timing
 ========================
