@@ -510,7 +510,7 @@ module slec_sched_pass #(
           PASS_RELEASE: begin
             do_write                   = 1'b1;
             new_entry[FIELD_STICKY]    = s3_sticky_reg;
-            new_entry[FIELD_AGE+:2]    = (s3_request_reg && !pick) ? age_up : 2'd0;
+            new_entry[FIELD_AGE+:2]    = (s3_request_reg && !pick && !e3_hold) ? age_up : 2'd0;
             new_entry[FIELD_HELD_FULL] = pick;
             new_entry[FIELD_ACT_PREV]  = s3_entry_reg[FIELD_ACT_CUR];
             new_entry[FIELD_ACT_CUR]   = 1'b0;
