@@ -236,7 +236,8 @@ class SlotScheduler:
             requesting, sticky, kind, _ = views[channel]
             won = channel in winners
             entry.sticky = sticky
-            entry.age = min(entry.age + 1, 3) if requesting and not won else 0
+            waiting_loser = requesting and not won and not entry.hold
+            entry.age = min(entry.age + 1, 3) if waiting_loser else 0
             entry.held_full = won
             entry.act_prev, entry.act_cur = entry.act_cur, False
             if entry.hold and not won:
