@@ -307,8 +307,10 @@ class Env:
             need = min(self.reserve[g], info["demand"][g])
             assert holdings[g] >= need, (
                 f"group {g} holds {holdings[g]} after a quantum end, owed {need}")
+        # A holder evicted here has had its slot, so only waiting losers count
         for c in range(self.channels):
-            if c in info["urgent"] and not self.model.entries[c].hold:
+            waited = c in info["urgent"] and c not in info["holders"]
+            if waited and not self.model.entries[c].hold:
                 self.streak[c] += 1
             else:
                 self.streak[c] = 0
@@ -595,10 +597,10 @@ async def reset_in_boundary(dut):
 
 @cocotb.test()
 async def regroup_before_quantum_end(dut):
-    """Two channels disabled and two waiting channels moved to another group
+    """Two channels disabled and two evicted holders moved to another group
     in the period before a quantum end. Every write keeps the reservation rule
-    of slec_csr and the bound condition holds at both quantum ends, yet
-    channels 6 and 7 lose both."""
+    of slec_csr, and channels 6 and 7, which lost the first quantum end while
+    waiting, must win the second."""
     env = await start(dut, 19, ready_rate=1.0)
     assert env.channels == 8 and env.groups == 2
     env.reserve = [2, 0]
@@ -629,4 +631,6 @@ async def regroup_before_quantum_end(dut):
         env.cfg[c]["group"] = 1
         assert env.rule_holds()
     await env.period(quantum_end=True, cls_updates=active)
+    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+    assert holders == [2, 3, 6, 7], f"holders after the second quantum end {holders}"
     env.report("regroup_before_quantum_end")

@@ -43,10 +43,6 @@ def test_sched_directed(testcase):
     run(f"directed_{testcase}", 8, 2, testcase)
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: the two-quanta bound of the urgent class "
-                   "does not hold when channels are disabled and waiting channels change "
-                   "group in the period before a quantum end, although every write keeps "
-                   "the reservation rule")
 def test_sched_regroup():
     run("regroup", 8, 2, "regroup_before_quantum_end")
 
@@ -132,3 +128,112 @@ def test_sched_sharing_rule():
           f"{broken} of 400 scenarios break the bound without caps")
     assert max(with_caps) <= 1
     assert broken > 0
+
+
+# -----------------------------------------------------------------------------
+# Regrouping between quantum ends on the model alone
+# -----------------------------------------------------------------------------
+def rule_holds(enable, group, reserve, slots):
+    groups = len(reserve)
+    enabled = [sum(1 for c, on in enumerate(enable) if on and group[c] == g)
+               for g in range(groups)]
+    return (sum(reserve) <= slots
+            and sum(max(2 * reserve[g], enabled[g]) for g in range(groups)) <= 2 * slots)
+
+
+def regroup_scenario(lib, seed, channels, groups):
+    """Urgent channels that lose two quantum ends in a row, or None when the
+    first quantum end leaves no urgent channel waiting."""
+    rng = random.Random(seed)
+    slots = channels // 2
+    model = lib.SlotScheduler(channels, slots, groups)
+
+    # Random table state that meets the ownership invariants and the rule
+    for _ in range(100):
+        enable = [int(rng.random() < 0.85) for _ in range(channels)]
+        group = [rng.randrange(groups) for _ in range(channels)]
+        reserve = [rng.randint(0, slots // 2 + 1) for _ in range(groups)]
+        if rule_holds(enable, group, reserve, slots):
+            break
+    else:
+        return None
+    enabled = [c for c in range(channels) if enable[c]]
+    holders = rng.sample(enabled, min(slots, len(enabled)))
+    holders = holders[:rng.randint(max(0, len(holders) - 1), len(holders))]
+    for c, entry in enumerate(model.entries):
+        entry.enable, entry.group, entry.tail = bool(enable[c]), group[c], 1
+        entry.act_cur, entry.sticky = True, rng.random() < 0.5
+        if c in holders:
+            slot = model.free.popleft()
+            entry.hold, entry.slot = True, slot
+            entry.grant_group = rng.choice([group[c], rng.randrange(groups)])
+            entry.held_full = rng.random() < 0.5
+            model.owner[slot] = c
+        elif entry.enable:
+            entry.age = rng.randint(0, 3)
+    model.pointer = rng.randrange(channels)
+    urgent = [rng.random() < 0.8 for _ in range(channels)]
+    new_calls = set()
+
+    def write(count):
+        nonlocal enable, group, reserve
+        for _ in range(count):
+            trial = (enable[:], group[:], reserve[:])
+            choice = rng.random()
+            if choice < 0.3:
+                trial[0][rng.randrange(channels)] = 1
+            elif choice < 0.55:
+                trial[0][rng.randrange(channels)] = 0
+            elif choice < 0.9:
+                trial[1][rng.randrange(channels)] = rng.randrange(groups)
+            else:
+                trial[2][rng.randrange(groups)] = rng.randint(0, slots)
+            if rule_holds(*trial, slots):
+                new_calls.update(c for c in range(channels) if trial[0][c] and not enable[c])
+                enable, group, reserve = trial
+
+    def period(quantum_end):
+        for c in range(channels):
+            model.apply(c, enable[c], 0, 0, group[c], 1, int(c in new_calls), 0)
+        new_calls.clear()
+        for c in range(channels):
+            model.class_update(c, lib.CLS_XFER, int(urgent[c]), 1)
+        model.slot_stream(False)
+        views = [model.view(entry, True) for entry in model.entries]
+        waiting = {c for c in range(channels)
+                   if views[c][2] == lib.URGENT and not model.entries[c].hold}
+        demand = model.requesters(True)
+        quota = [min(reserve[g], demand[g]) for g in range(groups)]
+        bound = sum(max(2 * quota[g], demand[g]) for g in range(groups)) <= 2 * slots
+        result = model.boundary(quantum_end, reserve=reserve)
+        lost = set()
+        if quantum_end:
+            lost = waiting - result.info["quantum"]["winners"]
+        return lost - {c for c, _ in result.grants}, bound
+
+    # Two quantum ends with rule-keeping writes and class changes between
+    first, first_bound = period(True)
+    if not first:
+        return None
+    for _ in range(rng.randint(0, 1)):
+        write(rng.randint(0, 10))
+        period(False)
+        first = {c for c in first if not model.entries[c].hold}
+    write(rng.randint(0, 10))
+    for c in range(channels):
+        if rng.random() < 0.3:
+            urgent[c] = rng.random() < 0.8
+    second, second_bound = period(True)
+    return first & second if first_bound and second_bound else set()
+
+
+@pytest.mark.parametrize("channels, groups", [(8, 2), (12, 3)])
+def test_sched_regroup_rule(channels, groups):
+    lib = load_model()
+    outcomes = [regroup_scenario(lib, seed, channels, groups) for seed in range(4000)]
+    reached = [lost for lost in outcomes if lost is not None]
+    failed = [(seed, sorted(lost)) for seed, lost in enumerate(outcomes) if lost]
+    print(f"regrouping at {channels} channels: {len(reached)} of 4000 scenarios leave an "
+          f"urgent channel waiting at the first quantum end, {len(failed)} lose both")
+    assert len(reached) > 100
+    assert not failed, f"urgent channels lose two quantum ends in a row: {failed[:5]}"
