@@ -658,8 +658,10 @@ max(2 R(g), E(g)) must not exceed 2 x NUM_SLOTS. A GROUP_RESERVE write, and a
 CH_CTRL write that changes ENABLE or GROUP, is refused with PSLVERR and leaves
 the register unchanged when it would break this rule. The rule is what lets
 an urgent channel win a slot within two quanta while every group keeps its
-reservation, also when channels are disabled or change group between quantum
-ends (Stint-LEC Microarchitecture document, section 8.11). It always
+reservation (Stint-LEC Microarchitecture document, section 8.11). A change of
+GROUP_RESERVE, or of the group of an enabled channel, restarts that bound, so
+a channel that is urgent and waiting when the change is made may wait one
+quantum longer. It always
 holds while every reservation is zero, as after reset. For example, with 256
 slots, 300 enabled channels in group 0 and none in other groups, a
 reservation of up to 150 slots for group 0 does not change the sum, and

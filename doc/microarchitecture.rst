@@ -1290,10 +1290,17 @@ slec_csr.
 Every group holds at least min(R(g), D(g)) slots after each quantum end, and a
 requesting holder loses its slot only at a quantum end. An urgent channel
 that loses a quantum end while waiting and is still urgent and waiting at the
-next one wins there, provided the sum over groups of max(2 min(R(g), D(g)),
-D(g)) is at most 2 NUM_SLOTS at both quantum ends. The bound holds for any
-class updates and for any change of GROUP, ENABLE or GROUP_RESERVE between the
-two quantum ends that keeps the rule below.
+next one wins there, provided that:
+
+* the sum over groups of max(2 min(R(g), D(g)), D(g)) is at most 2 NUM_SLOTS
+  at both quantum ends,
+* no GROUP_RESERVE value changed between them, and
+* no enabled channel changed GROUP between them.
+
+Class updates and changes of ENABLE between the two quantum ends are free.
+After a change of GROUP_RESERVE or of an enabled channel's GROUP the bound
+starts again, so an urgent channel that is still waiting wins at the second
+quantum end after the change.
 
 The overdue candidates of a quantum end are the channels that waited at the
 previous one and lost it. They come first in the reserved picks of their
@@ -1306,11 +1313,21 @@ caps, a group can take the general slots in one quantum and spend its
 reservation on its holders in the next, and the urgent channels of another
 group then wait three quanta.
 
+No allocation can keep the bound across a change of the group layout. For
+example, take 8 channels, 4 slots, reservations 3 and 0, channels 0 to 5 in
+group 0 and channels 6 and 7 in group 1, all starting new calls in the period
+of a quantum end while every slot is free. Group 0 must win 3 slots, so 4
+urgent channels lose. If all 4 winners are in group 0, the next quantum end
+must give group 0 its 3 slots, including its 2 losers, and group 1 its
+2 losers, which is 5 slots. If a winner is in group 1, that channel is
+disabled and a loser of group 0 moves to group 1, with the same result. Every
+write keeps the rule below. A change of reservations has the same effect.
+
 A holder that loses its slot leaves the quantum end with AGE 0, because it
-held a slot in the quantum that ended. If its AGE were raised, holders evicted
-at one quantum end could move into the group of the channels that waited and
-lost there, rank at the same level, come first in walk order and take the
-general picks at the next quantum end.
+held a slot in the quantum that ended. If its AGE were raised, evicted holders
+would rank with the channels that waited and lost at the same quantum end and
+could take the general picks from them at the next one (the regrouping test of
+section 8.13 is such a case).
 
 D(g) changes with the request pattern, so slec_csr must keep the sum over
 groups of max(2 R(g), E(g)) at or below 2 NUM_SLOTS, where E(g) is the number
@@ -1616,7 +1633,7 @@ Sharing rule               16, 8, 3     Model only, 400 random scenarios with
                                         and without the caps
 Regrouping                 8, 4, 2      Waiting channels disabled and evicted
                                         holders moved between quantum ends
-Regrouping rule            8 and 12     Model only, section text below
+Enable changes             8 and 12     Model only, section text below
 ========================== ============ =======================================
 
 The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
@@ -1626,7 +1643,7 @@ measured by these tests are listed below.
 Measurement                      Result
 ================================ ==============================================
 Urgent quantum ends lost in a    At most 1 in every test
-row
+row while waiting
 Holdings per group, all urgent   32 in every group and every quantum (reserving
 at 512 channels                  16 each)
 Holdings per group, review       4, 2 and 2 in every quantum
@@ -1702,22 +1719,24 @@ of group 0 hold every slot and channels 0, 1, 6 and 7 of group 1 wait as new
 calls. The first quantum end keeps 2 and 3 by reservation, gives its two
 general picks to 0 and 1 and releases 4 and 5, so 6 and 7 lose it while urgent
 and waiting. In the next period 0 and 1 are disabled and 4 and 5 move to
-group 1. Every write keeps the rule of section 8.11, and its condition holds
-at both quantum ends (8 of 8). At the second quantum end 6 and 7 are overdue
-and 4 and 5 are not, so 6 and 7 take the general picks. With AGE raised for
-evicted holders, 4 and 5 win instead because they come first in walk order.
+group 1. Every write keeps the rule of section 8.11. The group change lies
+outside the bound, but at the second quantum end 6 and 7 are overdue and 4 and
+5 are not, so 6 and 7 take the general picks. With AGE raised for evicted
+holders, 4 and 5 win instead because they come first in walk order.
+
+The enable change test runs the model alone from 4,000 random table states
+at 8 channels (4 slots, 2 groups) and 4,000 at 12 channels (6 slots,
+3 groups). Each state meets the ownership invariants and the rule of section
+8.11, and nearly every slot is held. After a quantum end that leaves an urgent
+channel waiting, random writes that keep the rule change ENABLE, classes
+change, and a second quantum end follows, with or without a period between.
+No urgent channel may lose both quantum ends while the condition of section
+8.11 holds at both. The test does not reach states in which most slots are
+free at the first quantum end.
+
 The urgent bound is not proved. Its check falls in the release pass of the
 second quantum end, about 230 cycles after reset, beyond what abc bmc3 reaches
 in 14 minutes.
-
-The regrouping rule test runs the model alone from 4,000 random table states
-at 8 channels (4 slots, 2 groups) and 4,000 at 12 channels (6 slots,
-3 groups). Each state meets the ownership invariants and the rule of section
-8.11. After a quantum end that leaves an urgent channel waiting, random writes
-that keep the rule change ENABLE, GROUP and GROUP_RESERVE, classes change, and
-a second quantum end follows, with or without a period between. No urgent
-channel may lose both quantum ends while the condition of section 8.11 holds
-at both.
 
 10. Synthesis and timing
 ========================
