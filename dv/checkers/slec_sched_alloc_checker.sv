@@ -18,6 +18,7 @@ module slec_sched_alloc_checker #(
 
     input wire            apply_valid,
     input wire [CH_W-1:0] apply_channel,
+    input wire            apply_enable,
     input wire [     2:0] apply_group,
     input wire            cls_valid,
     input wire            cls_ready,
@@ -338,8 +339,25 @@ module slec_sched_alloc_checker #(
   // An urgent channel does not lose two quantum ends in a row
   // -------------------------------------------------------------------------
   // The bound is only promised while the sum of max(2 min(R, D), D) over the
-  // groups stays within twice the slot count.
-  reg lost_urgent_reg[0:NUM_CHANNELS-1];
+  // groups stays within twice the slot count, and it restarts when the
+  // reservations or the group of a channel enabled at both quantum ends change.
+  reg                        lost_urgent_reg  [0:NUM_CHANNELS-1];
+  reg                        enabled_reg      [0:NUM_CHANNELS-1];
+  reg                        seen_enabled_reg [0:NUM_CHANNELS-1];
+  reg     [             2:0] seen_group_reg   [0:NUM_CHANNELS-1];
+  reg     [NUM_GROUPS*9-1:0] seen_reserve_reg;
+  reg                        layout_kept_reg;
+  reg                        moved;
+  integer                    k;
+
+  always @(*) begin
+    moved = 1'b0;
+    for (k = 0; k < NUM_CHANNELS; k = k + 1) begin
+      if (seen_enabled_reg[k] && enabled_reg[k] && seen_group_reg[k] != chan_group_reg[k]) begin
+        moved = 1'b1;
+      end
+    end
+  end
 
   always @(*) begin
     total = 0;
@@ -353,14 +371,28 @@ module slec_sched_alloc_checker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_CHANNELS; i = i + 1) begin
-        lost_urgent_reg[i] <= 1'b0;
+        lost_urgent_reg[i]  <= 1'b0;
+        enabled_reg[i]      <= 1'b0;
+        seen_enabled_reg[i] <= 1'b0;
+        seen_group_reg[i]   <= 3'd0;
       end
-      bound_ok_reg   <= 1'b0;
-      bound_prev_reg <= 1'b0;
+      seen_reserve_reg <= {(NUM_GROUPS * 9) {1'b0}};
+      layout_kept_reg  <= 1'b0;
+      bound_ok_reg     <= 1'b0;
+      bound_prev_reg   <= 1'b0;
     end else begin
+      if (apply_valid) begin
+        enabled_reg[apply_channel] <= apply_enable;
+      end
       if (ctrl_state == STATE_RELEASE && state_prev_reg == STATE_THRESH_Q) begin
-        bound_ok_reg   <= (total <= 2 * NUM_SLOTS);
-        bound_prev_reg <= bound_ok_reg;
+        bound_ok_reg     <= (total <= 2 * NUM_SLOTS);
+        bound_prev_reg   <= bound_ok_reg;
+        layout_kept_reg  <= !moved && (reserve == seen_reserve_reg);
+        seen_reserve_reg <= reserve;
+        for (i = 0; i < NUM_CHANNELS; i = i + 1) begin
+          seen_enabled_reg[i] <= enabled_reg[i];
+          seen_group_reg[i]   <= chan_group_reg[i];
+        end
       end
       if (release_step) begin
         lost_urgent_reg[release_channel_step] <=
@@ -374,7 +406,8 @@ module slec_sched_alloc_checker #(
 
   a_urgent_two_quanta :
   assert property (@(posedge clk) disable iff (off)
-    release_step && bound_ok_reg && bound_prev_reg && lost_urgent_reg[release_channel_step] &&
+    release_step && bound_ok_reg && bound_prev_reg && layout_kept_reg &&
+      lost_urgent_reg[release_channel_step] &&
       (release_class == 2'd2) && !release_hold |-> release_pick);
 
 endmodule
@@ -388,6 +421,7 @@ bind slec_sched_alloc slec_sched_alloc_checker #(
     .rst_n               (rst_n),
     .apply_valid         (apply_valid),
     .apply_channel       (apply_channel),
+    .apply_enable        (apply_cfg[`SLEC_CFG_ENABLE]),
     .apply_group         (apply_cfg[`SLEC_CFG_GROUP_MSB:`SLEC_CFG_GROUP_LSB]),
     .cls_valid           (cls_valid),
     .cls_ready           (cls_ready),

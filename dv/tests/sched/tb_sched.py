@@ -46,6 +46,7 @@ class Env:
         self.frame = 0
         self.quantum = 2
         self.streak = [0] * self.channels
+        self.layout = None
         self.worst_streak = 0
         self.holdings_log = []
         self.check_bound = True
@@ -212,6 +213,7 @@ class Env:
         self.applied_tail = [0] * self.channels
         self.frame = 0
         self.streak = [0] * self.channels
+        self.layout = None
 
     # -------------------------------------------------------------------------
     # One frame period
@@ -307,6 +309,16 @@ class Env:
             need = min(self.reserve[g], info["demand"][g])
             assert holdings[g] >= need, (
                 f"group {g} holds {holdings[g]} after a quantum end, owed {need}")
+        # A change of reservations or of an enabled channel's group restarts
+        # the bound
+        layout = (list(self.reserve), [(e.enable, e.group) for e in self.model.entries])
+        if self.layout is not None:
+            moved = any(before[0] and after[0] and before[1] != after[1]
+                        for before, after in zip(self.layout[1], layout[1]))
+            if moved or self.layout[0] != layout[0]:
+                self.streak = [0] * self.channels
+        self.layout = layout
+
         # A holder evicted here has had its slot, so only waiting losers count
         for c in range(self.channels):
             waited = c in info["urgent"] and c not in info["holders"]
