@@ -1321,7 +1321,11 @@ urgent channels lose. If all 4 winners are in group 0, the next quantum end
 must give group 0 its 3 slots, including its 2 losers, and group 1 its
 2 losers, which is 5 slots. If a winner is in group 1, that channel is
 disabled and a loser of group 0 moves to group 1, with the same result. Every
-write keeps the rule below. A change of reservations has the same effect.
+write keeps the rule below. A change of reservations breaks the bound of this
+allocation as well. With both reservations 0 at the first quantum end,
+channels 0 to 3 win. If group 0 then reserves 3 slots, the second quantum end
+gives them to 4, 5 and 0 and the only general pick to 6, and channel 7 loses
+again.
 
 A holder that loses its slot leaves the quantum end with AGE 0, because it
 held a slot in the quantum that ended. If its AGE were raised, evicted holders
