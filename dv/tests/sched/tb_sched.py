@@ -646,3 +646,29 @@ async def regroup_before_quantum_end(dut):
     holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
     assert holders == [2, 3, 6, 7], f"holders after the second quantum end {holders}"
     env.report("regroup_before_quantum_end")
+
+
+@cocotb.test()
+async def reserve_change_before_quantum_end(dut):
+    """A reservation written between two quantum ends restarts the urgent
+    bound. Channel 7 loses both, and the checker must stay quiet."""
+    env = await start(dut, 23, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+
+    # Every channel starts a new call while every slot is free
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=0 if c < 6 else 1)
+    assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=active)
+    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+    assert holders == [0, 1, 2, 3], f"holders after the first quantum end {holders}"
+
+    # Group 0 reserves 3 slots before the second quantum end
+    env.reserve = [3, 0]
+    assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=active)
+    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+    assert holders == [0, 4, 5, 6], f"holders after the second quantum end {holders}"
+    assert not env.model.entries[7].hold and env.model.entries[7].age == 2
+    env.report("reserve_change_before_quantum_end")

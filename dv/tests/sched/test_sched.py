@@ -20,7 +20,8 @@ SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
            + [ROOT / "dv" / "checkers" / "slec_sched_alloc_checker.sv"])
 
 SMALL = ["release_before_grant", "changes_while_holding", "free_slot_latency",
-         "reset_in_boundary", "boundary_cycles", "class_updates_at_boundary"]
+         "reset_in_boundary", "boundary_cycles", "class_updates_at_boundary",
+         "reserve_change_before_quantum_end"]
 
 
 def run(name, channels, groups, testcase, seed=1):
