@@ -1637,6 +1637,7 @@ Sharing rule               16, 8, 3     Model only, 400 random scenarios with
                                         and without the caps
 Regrouping                 8, 4, 2      Waiting channels disabled and evicted
                                         holders moved between quantum ends
+Reservation change         8, 4, 2      The reservation case of section 8.11
 Enable changes             8 and 12     Model only, section text below
 ========================== ============ =======================================
 
