@@ -46,6 +46,7 @@ class Env:
         self.frame = 0
         self.quantum = 2
         self.streak = [0] * self.channels
+        self.layout = None
         self.worst_streak = 0
         self.holdings_log = []
         self.check_bound = True
@@ -212,6 +213,7 @@ class Env:
         self.applied_tail = [0] * self.channels
         self.frame = 0
         self.streak = [0] * self.channels
+        self.layout = None
 
     # -------------------------------------------------------------------------
     # One frame period
@@ -307,8 +309,20 @@ class Env:
             need = min(self.reserve[g], info["demand"][g])
             assert holdings[g] >= need, (
                 f"group {g} holds {holdings[g]} after a quantum end, owed {need}")
+        # A change of reservations or of an enabled channel's group restarts
+        # the bound
+        layout = (list(self.reserve), [(e.enable, e.group) for e in self.model.entries])
+        if self.layout is not None:
+            moved = any(before[0] and after[0] and before[1] != after[1]
+                        for before, after in zip(self.layout[1], layout[1]))
+            if moved or self.layout[0] != layout[0]:
+                self.streak = [0] * self.channels
+        self.layout = layout
+
+        # A holder evicted here has had its slot, so only waiting losers count
         for c in range(self.channels):
-            if c in info["urgent"] and not self.model.entries[c].hold:
+            waited = c in info["urgent"] and c not in info["holders"]
+            if waited and not self.model.entries[c].hold:
                 self.streak[c] += 1
             else:
                 self.streak[c] = 0
@@ -595,10 +609,10 @@ async def reset_in_boundary(dut):
 
 @cocotb.test()
 async def regroup_before_quantum_end(dut):
-    """Two channels disabled and two waiting channels moved to another group
+    """Two channels disabled and two evicted holders moved to another group
     in the period before a quantum end. Every write keeps the reservation rule
-    of slec_csr and the bound condition holds at both quantum ends, yet
-    channels 6 and 7 lose both."""
+    of slec_csr, and channels 6 and 7, which lost the first quantum end while
+    waiting, must win the second."""
     env = await start(dut, 19, ready_rate=1.0)
     assert env.channels == 8 and env.groups == 2
     env.reserve = [2, 0]
@@ -629,4 +643,32 @@ async def regroup_before_quantum_end(dut):
         env.cfg[c]["group"] = 1
         assert env.rule_holds()
     await env.period(quantum_end=True, cls_updates=active)
+    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+    assert holders == [2, 3, 6, 7], f"holders after the second quantum end {holders}"
     env.report("regroup_before_quantum_end")
+
+
+@cocotb.test()
+async def reserve_change_before_quantum_end(dut):
+    """A reservation written between two quantum ends restarts the urgent
+    bound. Channel 7 loses both, and the checker must stay quiet."""
+    env = await start(dut, 23, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+
+    # Every channel starts a new call while every slot is free
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=0 if c < 6 else 1)
+    assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=active)
+    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+    assert holders == [0, 1, 2, 3], f"holders after the first quantum end {holders}"
+
+    # Group 0 reserves 3 slots before the second quantum end
+    env.reserve = [3, 0]
+    assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=active)
+    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+    assert holders == [0, 4, 5, 6], f"holders after the second quantum end {holders}"
+    assert not env.model.entries[7].hold and env.model.entries[7].age == 2
+    env.report("reserve_change_before_quantum_end")
