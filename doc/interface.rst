@@ -356,27 +356,43 @@ the far-end level and the channel's measured echo return loss can explain, by
 more than NEAR_MARGIN. The far-end level is the largest receive-in frame
 level of the frame and the 128 to 159 frames before it, so it covers every
 echo delay within the tail. The echo return loss is the detector's own
-estimate, the smallest apparent loss of the last 128 to 159 frames of far-end
-single talk. It is
-6 dB for a new call until 128 such frames have passed, and it is frozen while
-near-end speech is declared. Send-in frames below an average absolute sample
-of 64 are never declared. Speech that rises above the threshold is declared
-in the same frame. While the declaration is held, a frame above half the
-margin renews it, and it is released NEAR_HOLD frames after the last frame
-that renewed it.
+estimate, the smallest apparent loss of the last 128 to 159 training frames.
+A training frame has receive-in and send-in above an average absolute sample
+of 64, and the foreground or the background model cancelled it by at least
+12 dB, so near-end speech that the detector misses does not train the
+estimate. The estimate never falls below 6 dB, the smallest echo return loss
+that the block supports, and it is 6 dB for a new call until 128 training
+frames have passed. Send-in frames below an average absolute sample of 64 are
+never declared. Speech that rises above the threshold is declared in the same
+frame. While the declaration is held, a frame above half the margin renews
+it, and it is released NEAR_HOLD frames after the last frame that renewed it.
+A frame is not taken for near-end speech when, in the frame before it, the
+background model cancelled at least 12 dB and beat the foreground by more than
+twice PATH_MARGIN, because that is the signature of a louder echo on a changed
+path.
 
-An echo path change is declared when the foreground ERLE falls more than
-PATH_MARGIN below its recent best while the background ERLE is more than
-PATH_MARGIN above the foreground ERLE, with far-end signal and no near-end
-speech, in four frames more than it fails (a near-end frame starts the count
-again). The background ERLE is known only while the channel holds an
-adaptation slot. In double talk both errors rise together, so double talk is
-not taken for a path change. A declared path change makes the channel urgent
-for the slot scheduler. With PATH_HANG set it also ends a running transfer
-hangover, so that the new path is transferred without waiting out the
-hangover. PATH_HANG is clear after reset, because a path change declared
-during undetected near-end speech would then let a disturbed background model
-reach the foreground. A new call or a tail change resets the detector.
+An echo path change means that the foreground has stopped cancelling. It is
+declared when, over frames with far-end signal and no near-end speech, the
+smoothed foreground ERLE has fallen more than twice PATH_MARGIN below its own
+recent level and the smoothed background ERLE is more than twice PATH_MARGIN
+above it, in four such frames more than it fails. A near-end frame starts the
+count again. The background ERLE is known only while the channel holds an
+adaptation slot. In double talk both errors carry the near-end speech, so
+double talk is not taken for a path change. During the first convergence of a
+call the foreground ERLE only rises, so no path change is declared. After a
+declaration the recent level restarts from the poor ERLE of the changed path,
+and no further path change is declared for 64 frames, so one change gives one
+declaration.
+
+A declared path change makes the channel urgent for the slot scheduler. When
+the channel holds a slot, the slot is also reset as for a new call: its
+background model restarts from zero with a new input power, in the PROCESS of
+the period in which the change is declared. With PATH_HANG set the declaration
+also ends a running transfer hangover, so that the new path is transferred
+without waiting out the hangover. PATH_HANG is clear after reset, because a
+path change declared during undetected near-end speech would then let a
+disturbed background model reach the foreground. A new call or a tail change
+resets the detector.
 
 The CH_DETECT fields are listed below.
 

@@ -1138,9 +1138,10 @@ Port            Urgent           Active
 =============== ================ =============================================
 xfer_cls        ERLE_URGENT is   1 sets ACT_CUR, 0 leaves it
                 set to the value
-dtd_cls         1 sets STICKY    -
-                and clears
-                HELD_FULL
+dtd_cls         1 sets STICKY,   -
+                clears HELD_FULL
+                and resets a
+                held slot
 tone_cls        -                TONE_OFF is set to the inverse
 =============== ================ =============================================
 
@@ -1967,23 +1968,34 @@ apparent loss falls below the channel's own ERL estimate by more than
 NEAR_MARGIN, and the declaration is held for NEAR_HOLD frames after the last
 frame that met the test. While the hold runs, half the margin is enough to
 meet the test. The ERL estimate is the smallest apparent loss of at least the
-last 128 frames of far-end single talk, kept in the same way as block minima.
-It is frozen while near-end speech is declared.
+last 128 training frames, kept in the same way as block minima and never below
+6.02 dB. A frame trains the estimate one beat later, once the error levels of
+that frame show that the foreground or the background cancelled it by at least
+12 dB. Near-end speech is not cancelled by either model, so it never trains the
+estimate, whether it was declared or not.
 
 The path-change test looks at the error levels of the previous frame. On a
 path change the foreground ERLE drops while the background, which keeps
 adapting, soon cancels better than the foreground. In double talk both errors
-carry the near-end speech, so neither ERLE is better than the other. A path
-change is declared when the foreground ERLE has fallen below its recent best by
-more than PATH_MARGIN, the background ERLE is above the foreground ERLE by more
-than PATH_MARGIN, no near-end speech is declared, and this has held for a net
-count of four evaluated frames. The level-comparison rule that the transfer
-control keeps as its condition (iii) is described in Echo Canceler with Two
-Echo Path Models (IEEE Transactions on Communications, 1977), section A,
-Transfer Control Logic.
+carry the near-end speech, so neither ERLE is far better than the other. Both
+ERLE values are smoothed over about four frames. A path change is declared
+when the smoothed foreground ERLE has fallen below its recent best by more
+than twice PATH_MARGIN, the smoothed background ERLE is above it by more than
+twice PATH_MARGIN, no near-end speech is declared, and this has held for a net
+count of four evaluated frames. The recent best decays by 3 dB in 128 frames
+and restarts from the poor ERLE at a declaration, and a declaration blocks the
+test for 64 frames. While a call converges for the first time its foreground
+ERLE only rises, so the test does not fire. A louder echo on a new path looks
+like near-end speech to the level test, so a frame that the background
+cancelled by 12 dB while beating the foreground by twice PATH_MARGIN does not
+meet the near-end test. The level-comparison rule that the transfer control
+keeps as its condition (iii) is described in Echo Canceler with Two Echo Path
+Models (IEEE Transactions on Communications, 1977), section A, Transfer
+Control Logic.
 
 Decisions reach slec_xfer and slec_nlp on ``dtd_fst``. A path change also sends
-an urgent class update to slec_sched. The STATE bits and the NEAR_FRAMES count
+an urgent class update to slec_sched, which resets the channel's slot (section
+11.5). The STATE bits and the NEAR_FRAMES count
 go to slec_csr when the foreground engine reports the channel's e_f level in
 PROCESS.
 
@@ -2050,41 +2062,45 @@ Each channel keeps the detector fields listed below. They are reset by the
 initialization stream and by a new call or a tail change. Levels in the log2
 domain (written L) are in units of 2^-8 of a factor of two, about 0.0235 dB.
 
-========== ===== ======= ======================================================
-Field      Bits  Reset   Meaning
-========== ===== ======= ======================================================
-FN         5     0       Beats in the current far-end block, 0 to 31
-FC         19    0       Largest X of the current far-end block
-FM0 to FM3 19    0       Largest X of each of the last four far-end blocks,
-                         FM0 the newest
-EN         5     0       Update frames in the current ERL block, 0 to 31
-EC         12    2,560   Smallest clipped apparent loss of the current ERL
-                         block, L
-EM0 to EM3 12    256     Smallest clipped apparent loss of each of the last
-                         four ERL blocks, L, EM0 the newest (256 is 6.02 dB)
-HC         8     0       Near-end hold frames remaining
-NEP        1     0       Near-end speech was declared for the last frame
-PV         1     0       A beat was processed since the reset
-LZP        13    0       L of the send-in level of the last frame
-QF         14    0       Best recent foreground ERLE, L, signed
-PCNT       2     0       Net count of path-change frames, 0 to 3
-PH         7     0       Frames left with the path-change bit set
-CP         1     0       A class update is waiting for room
-========== ===== ======= ======================================================
+============== ===== ===== ==================================================
+Field          Bits  Reset Meaning
+============== ===== ===== ==================================================
+FAR_COUNT      5     0     Beats in the current far-end block, 0 to 31
+FAR_BLOCK      19    0     Largest X of the current far-end block
+FAR_PEAK0 to   19    0     Largest X of each of the last four far-end
+FAR_PEAK3                  blocks, FAR_PEAK0 the newest
+ERL_COUNT      5     0     Training frames in the current ERL block, 0 to 31
+ERL_BLOCK      12    2,560 Smallest LOSS of the current ERL block, L
+ERL_LOW0 to    12    256   Smallest LOSS of each of the last four ERL
+ERL_LOW3                   blocks, L, ERL_LOW0 the newest (256 is 6.02 dB)
+HOLD_LEFT      8     0     Near-end hold frames remaining
+NEAR_PREVIOUS  1     0     Near-end speech was declared for the last frame
+PROCESSED      1     0     A beat was processed since the reset
+SEND_LEVEL     13    0     L of the send-in level of the last frame
+CANDIDATE      1     0     The last frame had X >= 512 and Z >= 512
+LOSS           12    0     Apparent loss of the last frame, clipped to 256 to
+                           2,560, L
+FG_ERLE        14    0     Smoothed foreground ERLE, L, signed
+BG_ERLE        14    0     Smoothed background ERLE, L, signed
+BEST_ERLE      14    0     Recent best of FG_ERLE, L, signed
+PATH_COUNT     2     0     Net count of path-change frames, 0 to 3
+PATH_HOLD      7     0     Frames left with the path-change bit set
+CLASS_PENDING  1     0     A class update is waiting for room
+============== ===== ===== ==================================================
 
 The reporting fields listed below follow what slec_csr holds. They are reset
 only by the initialization stream, because a new call does not change the
 stored ST_STATE bits.
 
-========== ===== ======= ======================================================
-Field      Bits  Reset   Meaning
-========== ===== ======= ======================================================
-CS         2     0       Bits 7 and 6 of ST_STATE as last delivered
-RS         2     0       Bits 7 and 6 in the last record
-RQ         1     0       The last record carries a STATE update
-RN         8     0       NEAR_FRAMES increment carried by the last record
-P          1     0       The last record has not yet met an fg strobe
-========== ===== ======= ======================================================
+============== ===== ===== ==================================================
+Field          Bits  Reset Meaning
+============== ===== ===== ==================================================
+DELIVERED      2     0     Bits 7 and 6 of ST_STATE as last delivered
+RECORD_STATE   2     0     Bits 7 and 6 in the last record
+RECORD_UPDATE  1     0     The last record carries a STATE update
+RECORD_COUNT   8     0     NEAR_FRAMES increment carried by the last record
+RECORD_PENDING 1     0     The last record has not yet met an fg strobe
+============== ===== ===== ==================================================
 
 An apply beat stores NEAR_MARGIN, NEAR_HOLD and PATH_MARGIN of the channel.
 With ``apply_new_call`` or ``apply_tail_change`` it also marks the channel, and
@@ -2098,147 +2114,184 @@ clears the configuration, EF, EB, BV and the mark.
 
 A beat of channel c carries X and Z, the frame levels of frame p. EF, EB and BV
 hold what the strobes stored in the PROCESS that followed the channel's
-previous beat, which is the PROCESS of frame p - 1, so LZP and EF belong to the
-same frame even across lost periods. ``lg`` is the function of section 7.5,
-and all values are integers. Primed names are the values written back. When
-the channel is marked, every detector field is first set to its reset value::
+previous beat, which is the PROCESS of frame p - 1, so SEND_LEVEL, LOSS,
+CANDIDATE, EF and EB all belong to frame p - 1, even across lost periods.
+``lg`` is the function of section 7.5, and all values are integers. Primed
+names are the values written back, and unprimed names are the values read.
+When the channel is marked, every detector field is first set to its reset
+value::
 
-    FAR   = max(X, FC, FM0, FM1, FM2, FM3)
-    ERL   = min(EC, EM0, EM1, EM2, EM3)
+    FAR   = max(X, FAR_BLOCK, FAR_PEAK0, FAR_PEAK1, FAR_PEAK2, FAR_PEAK3)
+    ERL   = min(ERL_BLOCK, ERL_LOW0, ERL_LOW1, ERL_LOW2, ERL_LOW3)
     lf    = lg(max(FAR, 1))
     lz    = lg(max(Z, 1))
     a     = lf - lz
     mn    = (NEAR_MARGIN * 2721 + 128) >> 8
     mp    = (PATH_MARGIN * 2721 + 128) >> 8
-    far   = FAR >= 512
+    qf    = SEND_LEVEL - lg(max(EF, 32))
+    qb    = SEND_LEVEL - lg(max(EB, 32))
 
-FAR covers the current frame, the FN earlier frames of the current block and
-the 128 frames of the four completed blocks. mn and mp are the margins in L,
-because one step of a margin field is 0.25 dB.
+FAR covers the current frame, the FAR_COUNT earlier frames of the current
+block and the 128 frames of the four completed blocks. mn and mp are the
+margins in L, because one step of a margin field is 0.25 dB. qf and qb are the
+foreground and background ERLE of frame p - 1. The error levels are raised to
+32, four LSB a sample, because on a converged channel the ratio of two sums of
+a few LSB swings by more than 20 dB between frames.
 
 Far-end blocks, at every beat::
 
-    if FN = 31:  FM3' = FM2, FM2' = FM1, FM1' = FM0, FM0' = max(FC, X),
-                 FC' = 0, FN' = 0
-    otherwise:   FC' = max(FC, X), FN' = FN + 1, FM0' to FM3' unchanged
+    if FAR_COUNT = 31:
+        FAR_PEAK3' = FAR_PEAK2, FAR_PEAK2' = FAR_PEAK1, FAR_PEAK1' = FAR_PEAK0,
+        FAR_PEAK0' = max(FAR_BLOCK, X), FAR_BLOCK' = 0, FAR_COUNT' = 0
+    otherwise:
+        FAR_BLOCK' = max(FAR_BLOCK, X), FAR_COUNT' = FAR_COUNT + 1,
+        FAR_PEAK0' to FAR_PEAK3' unchanged
 
 Near-end speech::
 
-    mh    = mn >> 1 if HC > 0, else mn
-    raw   = Z >= 512 and a < ERL - mh
-    near  = raw or HC > 0
-    HC'   = NEAR_HOLD if raw, else max(HC - 1, 0)
+    louder = PROCESSED and BV and qb >= 512 and qb > qf + 2 mp
+    mh     = mn >> 1 if HOLD_LEFT > 0, else mn
+    raw    = Z >= 512 and a < ERL - mh and not louder
+    near   = raw or HOLD_LEFT > 0
+    HOLD_LEFT' = NEAR_HOLD if raw, else max(HOLD_LEFT - 1, 0)
 
-The comparison is signed. The send-in floor of 512 (an average absolute sample
-of 64) keeps line noise without far-end signal from being declared. The halved
-margin keeps a weak syllable from ending the declaration early. Echo alone
-still does not meet it, because ERL is the smallest loss of the window.
+The comparisons are signed. The send-in floor of 512 (an average absolute
+sample of 64) keeps line noise without far-end signal from being declared.
+The halved margin keeps a weak syllable from ending the declaration early.
+Echo alone still does not meet it, because ERL is the smallest loss of the
+window. ``louder`` keeps the louder echo of a changed path from being declared
+once the background has learnt it (512 is 12.04 dB). In double talk the
+background does not cancel near-end speech by 12 dB, so ``louder`` is clear
+there.
 
-ERL blocks, only in an update frame, which is a beat with far set, Z >= 512
-and near clear. In any other beat EN, EC and EM0 to EM3 keep their values::
+ERL blocks, only in a training beat, which is a beat with PROCESSED and
+CANDIDATE set and with qf >= 512 or (BV and qb >= 512). The beat enters LOSS,
+the loss of frame p - 1. In any other beat ERL_COUNT, ERL_BLOCK and ERL_LOW0 to
+ERL_LOW3 keep their values::
 
-    ac    = min(max(a, 0), 2560)
-    if EN = 31:  EM3' = EM2, EM2' = EM1, EM1' = EM0, EM0' = min(EC, ac),
-                 EC' = 2560, EN' = 0
-    otherwise:   EC' = min(EC, ac), EN' = EN + 1, EM0' to EM3' unchanged
+    if ERL_COUNT = 31:
+        ERL_LOW3' = ERL_LOW2, ERL_LOW2' = ERL_LOW1, ERL_LOW1' = ERL_LOW0,
+        ERL_LOW0' = min(ERL_BLOCK, LOSS), ERL_BLOCK' = 2560, ERL_COUNT' = 0
+    otherwise:
+        ERL_BLOCK' = min(ERL_BLOCK, LOSS), ERL_COUNT' = ERL_COUNT + 1,
+        ERL_LOW0' to ERL_LOW3' unchanged
 
 FAR bounds every echo frame within the tail from above, so on echo alone a is
-never much below the true loss, and ERL, the smallest a of at least 128 update
-frames, lies close to it. A path change to a lower loss lowers ERL in its
-first update frame. A change to a higher loss is followed once the old block
-minima have left the window. After a reset the estimate stays at 6.02 dB, a
-conservative value, until 128 update frames have passed. Declared near-end
-frames never enter the estimate. Near-end speech that is not declared does,
-and a syllable whose level rises by less than the margin from one frame to
-the next can pull the estimate down to 0 dB during double talk.
+never much below the true loss, and ERL, the smallest a of at least 128
+training frames, lies close to it. A frame is trained only after one of the
+models cancelled it by 12 dB, so near-end speech, declared or not, stays out
+of the estimate, and LOSS is never below 256, so ERL never falls below
+6.02 dB. After a reset the estimate stays at 6.02 dB until 128 training frames
+have passed. A path change to a lower loss lowers ERL in the first training
+frame after the background has learnt the new path. A change to a higher loss
+is followed once the old block minima have left the window.
 
-Path change, only when PV and BV are both set (BV needs a slot in the previous
-PROCESS)::
+Path change, only when PROCESSED is set. With PROCESSED clear (the first beat
+after a reset) hit and pc are 0 and PATH_COUNT, FG_ERLE, BG_ERLE and
+BEST_ERLE keep their values::
 
-    qf    = LZP - lg(max(EF, 32))
-    qb    = LZP - lg(max(EB, 32))
-    quiet = not near and not NEP
-    eval  = far and quiet
-    hit   = eval and qf + mp < QF and qb > qf + mp
-    pc    = hit and PCNT = 3
+    quiet = not near and not NEAR_PREVIOUS
+    eval  = CANDIDATE and quiet
+    sf    = FG_ERLE + ((qf - FG_ERLE) >> 2)     if eval, else FG_ERLE
+    sb    = BG_ERLE + ((qb - BG_ERLE) >> 2)     if eval and BV, else BG_ERLE
+    hit   = eval and BV and PATH_HOLD = 0 and sf + 2 mp < BEST_ERLE
+            and sb > sf + 2 mp
+    pc    = hit and PATH_COUNT = 3
 
-The error levels are raised to 32, four LSB a sample, because on a converged
-channel in far-end speech the ratio of two sums of a few LSB swings by more
-than 20 dB between frames and would be taken for a path change.
+``>>`` is an arithmetic shift. The counter and the recent best are then
+updated as below::
 
-When PV is set and BV is clear, hit and pc are 0 and eval is computed from far
-and quiet alone. When PV is clear (the first beat after a reset), hit, pc and
-eval are 0 and PCNT and QF keep their values. The counter and the foreground
-reference are then updated as below::
-
-    PCNT' = 0            if not quiet or pc
-            PCNT + 1     if hit
-            PCNT - 1     if eval and BV and PCNT > 0
-            PCNT         otherwise
-    QF'   = qf                  if pc
-            max(qf, QF - 1)     if PV and far and quiet
-            QF                  otherwise
-    PH'   = 64 if pc, else max(PH - 1, 0)
+    PATH_COUNT' = 0                  if not quiet or pc
+                  PATH_COUNT + 1     if hit
+                  PATH_COUNT - 1     if eval and BV and PATH_COUNT > 0
+                  PATH_COUNT         otherwise
+    BEST_ERLE'  = sf                       if pc
+                  max(sf, BEST_ERLE - 1)   if eval
+                  BEST_ERLE                otherwise
+    FG_ERLE'    = sf
+    BG_ERLE'    = sb
+    PATH_HOLD'  = 64 if pc, else max(PATH_HOLD - 1, 0)
 
 A frame that is evaluated with both levels and misses lowers the count by one,
-and any near-end frame clears it, so double talk never completes a count. QF
-decays by 1 L per frame (3 dB in 128 frames), so a converged foreground keeps
-its reference well past the 100 ms that a declaration may take. After a
-declaration QF restarts from the poor ERLE of that frame, so the same change is
-declared once.
+and any near-end frame clears it. BEST_ERLE decays by 1 L per evaluated frame
+(3 dB in 128 frames), so a converged foreground keeps its reference well past
+the 100 ms that a declaration may take. After a declaration BEST_ERLE restarts
+from the poor ERLE of the new path, and PATH_HOLD blocks hits for 64 frames, so
+the same change is declared once. A frame in which the far end is silent
+(X below 512) is never evaluated, because the background can track near-end
+speech through a weak receive-in and would then look better than the
+foreground.
 
 The remaining fields::
 
-    NEP'  = near
-    LZP'  = lz
-    PV'   = 1
+    NEAR_PREVIOUS' = near
+    SEND_LEVEL'    = lz
+    CANDIDATE'     = X >= 512 and Z >= 512
+    LOSS'          = min(max(a, 256), 2560)
+    PROCESSED'     = 1
 
-Sums and differences are exact. Frame levels are at most 2^18, so lg is at most
-4,611 and fits 13 bits, and a, qf, qb and QF fit 14 bits signed.
+Sums and differences are exact. Frame levels are at most 2^18, so lg is at
+most 4,611 and fits 13 bits. a, qf, qb, sf, sb, FG_ERLE, BG_ERLE and BEST_ERLE
+lie between -4,611 and 4,611 and fit 14 bits signed. 2 mp is at most 5,420, so
+the path-change comparisons need 15 bits signed.
 
 11.5 Outputs of a beat
 ----------------------
 
 ``dtd_fst`` forwards the beat's x and z levels and tone-disabled flag and adds
 ``far_level`` = FAR, ``near_end`` = near and ``path_change`` = pc. The state
-bits of the frame are S = {PH' > 0, near}, bit 7 first.
+bits of the frame are S = {PATH_HOLD' > 0, near}, bit 7 first.
 
 slec_xfer ends a running hangover on ``path_change`` when the channel's
 PATH_HANG bit is set. The bit is clear after reset, because a path change
 declared during near-end speech that the detector missed would let a disturbed
 background reach the foreground. Software that prefers fast recovery sets it.
 
-A class update for channel c is raised when pc is set or CP is set. It is
-pushed into the class FIFO if the FIFO has room in that cycle, and CP' = 0.
-Otherwise CP' = 1 and the update is tried again at the channel's next beat. A
-new call clears CP. The FIFO holds four updates and sends them in push order on
-``cls_*`` with ``cls_urgent`` = 1 and ``cls_active`` = 1. Updates are therefore
-in channel order within a COMMIT.
+A class update for channel c is raised when pc is set or CLASS_PENDING is set.
+It is pushed into the class FIFO if the FIFO has room in that cycle, and
+CLASS_PENDING' = 0. Otherwise CLASS_PENDING' = 1 and the update is tried again
+at the channel's next beat. A new call clears CLASS_PENDING. The FIFO holds
+four updates and sends them in push order on ``cls_*`` with ``cls_urgent`` = 1
+and ``cls_active`` = 1. Updates are therefore in channel order within a
+COMMIT.
 
-The record for slec_csr is prepared at the beat. When P is clear, the previous
-record was taken by its strobe, so CS takes RS if RQ was set, and the new
-record starts from a count of zero. P is still set only when the channel had a
-beat but no fg strobe in the PROCESS that followed it. CS is then kept and the
-count is carried::
+slec_sched handles a dtd class update as section 8.4 lists. When the channel
+holds a slot, the update also resets the slot as a new call does: the slot is
+sent with ``slot_reset`` in the next slot stream and ``bgv_clr`` is pulsed for
+it. The background model therefore restarts from zero, with a zero pending
+step and L1 norm and a power sweep, instead of from the old path, whose
+coefficients and IPNLMS gains would slow the new convergence. Every class
+update of a COMMIT must be taken by slec_sched before the slot stream of the
+following PROCESS is sent, so the reset takes effect in the PROCESS of the
+frame that declared the change.
 
-    CS'  = RS if (not P and RQ), else CS
-    RS'  = S
-    RQ'  = (S != CS')
-    RN'  = min((RN if P, else 0) + near, 255)
-    P'   = 1
+The record for slec_csr is prepared at the beat. When RECORD_PENDING is clear,
+the previous record was taken by its strobe, so DELIVERED takes RECORD_STATE
+if RECORD_UPDATE was set, and the new record starts from a count of zero.
+RECORD_PENDING is still set only when the channel had a beat but no fg strobe
+in the PROCESS that followed it. DELIVERED is then kept and the count is
+carried::
+
+    DELIVERED'      = RECORD_STATE if (not RECORD_PENDING and RECORD_UPDATE),
+                      else DELIVERED
+    RECORD_STATE'   = S
+    RECORD_UPDATE'  = (S != DELIVERED')
+    RECORD_COUNT'   = min((RECORD_COUNT if RECORD_PENDING, else 0) + near, 255)
+    RECORD_PENDING' = 1
 
 11.6 Reports in PROCESS
 -----------------------
 
 When ``fg_fst`` names channel c, the unit stores EF and reads the state word of
-the channel. In the next cycle the record is taken when P is set, and P is
-cleared. A record that carries a STATE update (RQ set) or a NEAR_FRAMES
-increment (RN not zero) is written into the report queue one cycle later. A
-record that carries neither only clears P. Records are never deferred or
-merged, and their updates reach ``stat_*`` in strobe order.
+the channel. In the next cycle the record is taken when RECORD_PENDING is set,
+and RECORD_PENDING is cleared. A record that carries a STATE update
+(RECORD_UPDATE set) or a NEAR_FRAMES increment (RECORD_COUNT not zero) is
+written into the report queue one cycle later. A record that carries neither
+only clears RECORD_PENDING. Records are never deferred or merged, and their
+updates reach ``stat_*`` in strobe order.
 
-An entry of the queue holds the channel, RS, RQ and RN. A write has priority
-over a read in its cycle. A read moves the oldest entry into an output
+An entry of the queue holds the channel, RECORD_STATE, RECORD_UPDATE and
+RECORD_COUNT. A write has priority over a read in its cycle. A read moves the oldest entry into an output
 register, which offers the STATE update first and then the NEAR_FRAMES update.
 The next read is issued in the cycle in which the last update of the register
 is taken, so the following record is offered two cycles later. The updates are
@@ -2247,8 +2300,8 @@ listed below.
 ===================== ===============================================
 stat_id               stat_value
 ===================== ===============================================
-SLEC_STAT_STATE       RS in bits 7 and 6, every other bit 0
-SLEC_STAT_NEAR_FRAMES RN, added to ST_NEAR_FRAMES by slec_csr
+SLEC_STAT_STATE       RECORD_STATE in bits 7 and 6, every other bit 0
+SLEC_STAT_NEAR_FRAMES RECORD_COUNT, added to ST_NEAR_FRAMES by slec_csr
 ===================== ===============================================
 
 A strobe gives at most one record and a channel has at most one strobe in a
@@ -2282,7 +2335,7 @@ any bank. The word is therefore kept in two full-depth single-port RAMs with a
 one-bit table per channel that records which RAM holds the newest copy. A write
 goes to the RAM that is not being read in that cycle, and the table is updated.
 The configuration, EF, EB and the report queue live in single-port RAMs of
-their own, and the mark, BV, P and the table are flip-flops.
+their own, and the mark, BV, RECORD_PENDING and the table are flip-flops.
 
 The beat pipeline is listed below. The cycle of ``tone_fst_valid`` is 0.
 
@@ -2318,8 +2371,11 @@ Field        Reset   Reason
 NEAR_MARGIN  12      3 dB, so that near-end speech at the receive-in level is
                      declared on paths of 12 dB ERL and more
 NEAR_HOLD    32      32 ms covers the gaps between syllables
-PATH_MARGIN  24      6 dB, well above the frame-to-frame spread of the two
-                     ERLE values in far-end single talk
+PATH_MARGIN  24      6 dB. The test uses twice the margin, 12 dB, for both the
+                     fall of the foreground ERLE and the lead of the
+                     background, because in double talk the background
+                     tracks part of the near-end speech and leads the
+                     foreground by up to about 12 dB
 NEAR_GATE    1       The transfer conditions alone let the first syllable of
                      break-in speech through at 1,024 taps, which costs ERLE.
                      Gating on the detector removes that loss

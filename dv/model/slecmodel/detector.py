@@ -10,8 +10,9 @@ from .adapt.fixed import log2_q8
 # -----------------------------------------------------------------------------
 # Constants
 # -----------------------------------------------------------------------------
-ERL_RESET = 256
+ERL_FLOOR = 256
 ERL_MAX = 2560
+ECHO_ERLE = 512
 BLOCK_FRAMES = 32
 BLOCKS = 4
 FAR_ACTIVE = 512
@@ -50,11 +51,15 @@ class DetectState:
     far_blocks: list = field(default_factory=lambda: [0] * BLOCKS)
     erl_count: int = 0
     erl_block: int = ERL_MAX
-    erl_blocks: list = field(default_factory=lambda: [ERL_RESET] * BLOCKS)
+    erl_blocks: list = field(default_factory=lambda: [ERL_FLOOR] * BLOCKS)
     hold: int = 0
     near_previous: bool = False
     processed: bool = False
     send_level_previous: int = 0
+    candidate_previous: bool = False
+    loss_previous: int = 0
+    foreground_erle: int = 0
+    background_erle: int = 0
     best_erle: int = 0
     path_count: int = 0
     path_hold: int = 0
@@ -132,7 +137,6 @@ class NearEndDetector:
         loss = level_far - level_send
         near_margin = (config.near_margin * MARGIN_STEP + 128) >> 8
         path_margin = (config.path_margin * MARGIN_STEP + 128) >> 8
-        far = far_level >= FAR_ACTIVE
 
         # Far-end blocks
         if state.far_count == BLOCK_FRAMES - 1:
@@ -142,33 +146,46 @@ class NearEndDetector:
             state.far_block = max(state.far_block, x_level)
             state.far_count += 1
 
+        # ERLE of the previous frame against each model
+        erle_fg = state.send_level_previous - lg(max(self.error_fg[channel], ERROR_FLOOR))
+        erle_bg = state.send_level_previous - lg(max(self.error_bg[channel], ERROR_FLOOR))
+
+        # A louder echo that the background has learnt is not near-end speech
+        louder = (state.processed and bg_valid and erle_bg >= ECHO_ERLE
+                  and erle_bg > erle_fg + 2 * path_margin)
+
         # Near-end speech, with half the margin while the hold runs
         margin = near_margin >> 1 if state.hold > 0 else near_margin
-        raw = z_level >= NEAR_FLOOR and loss < erl - margin
+        raw = z_level >= NEAR_FLOOR and loss < erl - margin and not louder
         near = raw or state.hold > 0
         hold = config.near_hold if raw else max(state.hold - 1, 0)
 
-        # ERL blocks, in update frames only
-        if far and z_level >= NEAR_FLOOR and not near:
-            clipped = min(max(loss, 0), ERL_MAX)
-            if state.erl_count == BLOCK_FRAMES - 1:
-                state.erl_blocks = [min(state.erl_block, clipped)] + state.erl_blocks[:-1]
-                state.erl_block, state.erl_count = ERL_MAX, 0
-            else:
-                state.erl_block = min(state.erl_block, clipped)
-                state.erl_count += 1
-
-        # Path change
-        quiet = not near and not state.near_previous
-        hit = change = evaluated = False
         count, best = state.path_count, state.best_erle
+        smooth_fg, smooth_bg = state.foreground_erle, state.background_erle
+        hit = change = False
         if state.processed:
-            erle_fg = state.send_level_previous - lg(max(self.error_fg[channel], ERROR_FLOOR))
-            erle_bg = state.send_level_previous - lg(max(self.error_bg[channel], ERROR_FLOOR))
-            evaluated = far and quiet
-            if bg_valid:
-                hit = (evaluated and erle_fg + path_margin < best
-                       and erle_bg > erle_fg + path_margin)
+
+            # ERL blocks, trained by frames that a model cancelled as echo
+            explained = erle_fg >= ECHO_ERLE or (bg_valid and erle_bg >= ECHO_ERLE)
+            if state.candidate_previous and explained:
+                if state.erl_count == BLOCK_FRAMES - 1:
+                    state.erl_blocks = ([min(state.erl_block, state.loss_previous)]
+                                        + state.erl_blocks[:-1])
+                    state.erl_block, state.erl_count = ERL_MAX, 0
+                else:
+                    state.erl_block = min(state.erl_block, state.loss_previous)
+                    state.erl_count += 1
+
+            # Path change
+            quiet = not near and not state.near_previous
+            evaluated = state.candidate_previous and quiet
+            if evaluated:
+                smooth_fg = state.foreground_erle + ((erle_fg - state.foreground_erle) >> 2)
+                if bg_valid:
+                    smooth_bg = state.background_erle + ((erle_bg - state.background_erle) >> 2)
+                hit = (bg_valid and state.path_hold == 0
+                       and smooth_fg + 2 * path_margin < best
+                       and smooth_bg > smooth_fg + 2 * path_margin)
                 change = hit and count == PATH_COUNT
             if not quiet or change:
                 count = 0
@@ -177,14 +194,18 @@ class NearEndDetector:
             elif evaluated and bg_valid and count > 0:
                 count -= 1
             if change:
-                best = erle_fg
-            elif far and quiet:
-                best = max(erle_fg, best - 1)
+                best = smooth_fg
+            elif evaluated:
+                best = max(smooth_fg, best - 1)
 
         state.hold = hold
         state.near_previous = near
         state.processed = True
         state.send_level_previous = level_send
+        state.candidate_previous = x_level >= FAR_ACTIVE and z_level >= NEAR_FLOOR
+        state.loss_previous = min(max(loss, ERL_FLOOR), ERL_MAX)
+        state.foreground_erle = smooth_fg
+        state.background_erle = smooth_bg
         state.best_erle = best
         state.path_count = count
         state.path_hold = PATH_HOLD if change else max(state.path_hold - 1, 0)

@@ -6,11 +6,19 @@
 import pytest
 
 from slecmodel import regmap as rm
+from slecmodel.adapt import CLS_DTD, AdaptSystem
+from slecmodel.adapt.scheduler import SlotScheduler
 from slecmodel.detector import NearEndDetector
 
 RESET = rm.CFG_RESET_FIXED[rm.CH_DETECT]
 LG_256 = 2051
+LG_512 = 2307
+LG_1024 = 2563
+LG_4096 = 3075
+LG_32768 = 3843
 LG_ERROR_FLOOR = 1283
+CANCELLED = LG_4096 - LG_ERROR_FLOOR
+TWICE_PATH_MARGIN = 510
 
 
 def fresh(register=RESET):
@@ -18,6 +26,23 @@ def fresh(register=RESET):
     detector.apply(0, register, True, False)
     detector.start_pass()
     return detector
+
+
+def settled():
+    """A detector whose new-call mark has been taken."""
+    detector = fresh()
+    detector.marked[0] = False
+    return detector, detector.state[0]
+
+
+def erl(state):
+    return min(state.erl_block, *state.erl_blocks)
+
+
+def strobes(detector, foreground, background=None):
+    detector.foreground_level(0, foreground)
+    if background is not None:
+        detector.background_level(0, background)
 
 
 # -----------------------------------------------------------------------------
@@ -46,134 +71,295 @@ def test_far_reference_covers_the_window():
     assert levels[160:] == [0, 0]
 
 
-def settled():
-    """A detector whose new-call mark has been taken."""
-    detector = fresh()
-    detector.marked[0] = False
-    return detector, detector.state[0]
-
-
-def erl(state):
-    return min(state.erl_block, *state.erl_blocks)
-
-
-def test_erl_starts_at_6_db_and_follows_the_window_minimum():
-    # lg(32768) - lg(512) = 1536
-    detector, state = settled()
-    assert erl(state) == 256
-    for _ in range(127):
-        detector.beat(0, 32768, 512)
-    assert erl(state) == 256
-    detector.beat(0, 32768, 512)
-    assert erl(state) == 1536
-
-
-def test_erl_update_needs_send_in_above_the_floor():
-    detector, state = settled()
-    detector.beat(0, 32768, 511)
-    assert state.erl_count == 0 and state.erl_block == 2560
-
-
-def test_erl_update_skips_near_end():
-    detector, state = settled()
-    beat, _ = detector.beat(0, 4096, 60000)
-    assert beat.near_end and state.hold == 32
-    assert state.erl_count == 0 and state.erl_block == 2560
-
-
 def test_margin_halves_in_the_hold():
     # lg(32768) - lg(2720) = 3843 - 2921; an ERL of 1024 puts it between the margins
     detector, state = settled()
     state.erl_blocks = [1024] * 4
     state.erl_block = 1024
-    loss = 3843 - 2921
+    loss = LG_32768 - 2921
     assert 1024 - 128 <= loss < 1024 - 64
     assert not detector.beat(0, 32768, 2720)[0].near_end
-    state.erl_block = 1024
     state.hold = 1
     assert detector.beat(0, 32768, 2720)[0].near_end
     assert state.hold == 32
 
 
+def test_louder_echo_learnt_by_the_background_is_not_near_end():
+    # Previous frame: foreground ERLE 0, background ERLE 1792 (both thresholds met)
+    detector, state = settled()
+    state.erl_blocks = [2560] * 4
+    state.erl_block = 2560
+    state.processed = True
+    state.send_level_previous = LG_4096
+    strobes(detector, 4096, 32)
+    assert not detector.beat(0, 32768, 4096)[0].near_end
+    assert state.hold == 0
+
+    # Without the background level the same frame is near end
+    strobes(detector, 4096)
+    assert detector.beat(0, 32768, 4096)[0].near_end
+
+
+def test_louder_needs_the_background_far_ahead():
+    # Background ERLE 1792, foreground ERLE 1307 (lg(120) = 1768)
+    detector, state = settled()
+    state.erl_blocks = [2560] * 4
+    state.erl_block = 2560
+    state.processed = True
+    state.send_level_previous = LG_4096
+    strobes(detector, 120, 32)
+    assert detector.beat(0, 32768, 4096)[0].near_end
+
+
+# -----------------------------------------------------------------------------
+# ERL estimate
+# -----------------------------------------------------------------------------
+def test_erl_starts_at_6_db_and_follows_trained_frames():
+    # lg(32768) - lg(512) = 1536; each beat trains the frame before it
+    detector, state = settled()
+    assert erl(state) == 256
+    for _ in range(128):
+        strobes(detector, 32)
+        detector.beat(0, 32768, 512)
+    assert erl(state) == 256
+    strobes(detector, 32)
+    detector.beat(0, 32768, 512)
+    assert erl(state) == LG_32768 - LG_512
+
+
+def test_erl_trains_one_beat_later_and_only_cancelled_frames():
+    detector, state = settled()
+    detector.beat(0, 32768, 512)
+    assert state.erl_count == 0
+
+    # Foreground ERLE lg(512) - lg(64) = 768 trains the previous frame
+    strobes(detector, 64)
+    detector.beat(0, 32768, 512)
+    assert state.erl_count == 1 and state.erl_block == LG_32768 - LG_512
+
+    # An ERLE of 256 L from either model trains nothing
+    strobes(detector, 256, 256)
+    detector.beat(0, 32768, 512)
+    assert state.erl_count == 1
+
+
+def test_erl_background_alone_trains():
+    detector, state = settled()
+    detector.beat(0, 32768, 512)
+    strobes(detector, 512, 64)
+    detector.beat(0, 32768, 512)
+    assert state.erl_count == 1
+
+
+def test_erl_needs_far_end_and_send_in_in_the_frame():
+    detector, state = settled()
+    for x_level, z_level in ((511, 512), (32768, 511)):
+        detector.beat(0, x_level, z_level)
+        strobes(detector, 32)
+        detector.beat(0, 0, 0)
+        assert state.erl_count == 0
+        state.processed = False
+
+
+def test_erl_never_below_6_db():
+    # Apparent loss of -768 L, cancelled by the foreground
+    detector, state = settled()
+    for _ in range(130):
+        strobes(detector, 32)
+        detector.beat(0, 4096, 32768)
+    assert state.erl_count > 0
+    assert erl(state) == 256 and state.erl_block == 256
+
+
+def test_undeclared_near_end_does_not_train():
+    # Loss of 768 L against an ERL of 800 L, not cancelled by either model
+    detector, state = settled()
+    state.erl_blocks = [800] * 4
+    state.erl_block = 800
+    for _ in range(200):
+        strobes(detector, 4096, 4096)
+        beat, _ = detector.beat(0, 32768, 4096)
+        assert not beat.near_end
+    assert state.erl_count == 0 and erl(state) == 800
+
+
 # -----------------------------------------------------------------------------
 # Path change
 # -----------------------------------------------------------------------------
-def converge(detector):
-    """Far end alone with a foreground that cancels to the floor."""
-    detector.beat(0, 4096, 256)
-    detector.foreground_level(0, 1)
-    detector.background_level(0, 1)
-    detector.beat(0, 4096, 256)
-    assert detector.state[0].best_erle == LG_256 - LG_ERROR_FLOOR
+def converged(detector):
+    """Far end alone, both models cancelling to the error floor."""
+    state = detector.state[0]
+    detector.marked[0] = False
+    state.processed = True
+    state.candidate_previous = True
+    state.send_level_previous = LG_4096
+    state.foreground_erle = state.background_erle = state.best_erle = CANCELLED
+    return state
+
+
+def changed_frames(detector, frames, foreground=4096, background=32):
+    """Beats after a path change: the foreground no longer cancels."""
+    state = detector.state[0]
+    out = []
+    for _ in range(frames):
+        strobes(detector, foreground, background)
+        beat, pushed = detector.beat(0, 32768, 4096)
+        out.append((beat.path_change, pushed, state.path_count, state.foreground_erle))
+    return out
 
 
 def test_path_change_after_four_hits():
+    # sf falls from 1792 by a quarter of the gap a beat; hits from the second
     detector = fresh()
-    converge(detector)
-    changes = []
-    for _ in range(6):
-        detector.foreground_level(0, 256)
-        detector.background_level(0, 1)
-        beat, pushed = detector.beat(0, 4096, 256)
-        changes.append((beat.path_change, pushed, detector.state[0].path_count))
-    assert changes == [(False, False, 1), (False, False, 2), (False, False, 3),
-                       (True, True, 0), (False, False, 0), (False, False, 0)]
-    assert detector.state[0].path_hold == 62
-    assert detector.state[0].best_erle == 0
+    state = converged(detector)
+    assert changed_frames(detector, 6) == [
+        (False, False, 0, 1344), (False, False, 1, 1008), (False, False, 2, 756),
+        (False, False, 3, 567), (True, True, 0, 425), (False, False, 0, 318)]
+    assert state.path_hold == 63
+    assert state.best_erle == 424
+
+
+def test_one_declaration_per_change():
+    detector = fresh()
+    converged(detector)
+    declared = [entry[0] for entry in changed_frames(detector, 200)]
+    assert declared.count(True) == 1
+
+
+def test_path_hold_blocks_hits():
+    detector = fresh()
+    state = converged(detector)
+    state.path_hold = 2
+    out = changed_frames(detector, 6)
+    assert [entry[2] for entry in out] == [0, 0, 1, 2, 3, 0]
+    assert out[5][0]
 
 
 def test_no_path_change_without_background_level():
     detector = fresh()
-    converge(detector)
+    state = converged(detector)
     for _ in range(8):
-        detector.foreground_level(0, 256)
-        beat, _ = detector.beat(0, 4096, 256)
+        strobes(detector, 4096)
+        beat, _ = detector.beat(0, 32768, 4096)
         assert not beat.path_change
-    assert detector.state[0].path_count == 0
+    assert state.path_count == 0
+    assert state.background_erle == CANCELLED
+
+
+def test_background_lead_must_exceed_twice_the_margin():
+    # qb = 512 holds sb at 510, exactly 2 mp above sf
+    detector = fresh()
+    state = converged(detector)
+    state.background_erle = TWICE_PATH_MARGIN
+    state.foreground_erle = 0
+    state.best_erle = 4000
+    out = changed_frames(detector, 8, foreground=4096, background=1024)
+    assert LG_4096 - LG_1024 == 512
+    assert state.background_erle == TWICE_PATH_MARGIN
+    assert not any(entry[0] for entry in out)
 
 
 def test_near_end_clears_the_count():
     detector = fresh()
-    converge(detector)
-    for _ in range(3):
-        detector.foreground_level(0, 256)
-        detector.background_level(0, 1)
-        detector.beat(0, 4096, 256)
-    assert detector.state[0].path_count == 3
-    detector.foreground_level(0, 256)
-    detector.background_level(0, 1)
+    state = converged(detector)
+    changed_frames(detector, 4)
+    assert state.path_count == 3
+    strobes(detector, 4096)
     beat, _ = detector.beat(0, 4096, 60000)
     assert beat.near_end and not beat.path_change
-    assert detector.state[0].path_count == 0
+    assert state.path_count == 0
 
 
 def test_miss_lowers_the_count():
     detector = fresh()
-    converge(detector)
-    for level in (256, 256, 1):
-        detector.foreground_level(0, level)
-        detector.background_level(0, 1)
-        detector.beat(0, 4096, 256)
-    assert detector.state[0].path_count == 1
+    state = converged(detector)
+    changed_frames(detector, 3)
+    assert state.path_count == 2
+    changed_frames(detector, 1, foreground=32, background=4096)
+    assert state.path_count == 1
+
+
+def test_silent_far_end_is_not_evaluated():
+    # The frame with X below 512 is not evaluated at the beat after it
+    detector = fresh()
+    state = converged(detector)
+    changed_frames(detector, 3)
+    strobes(detector, 4096, 32)
+    detector.beat(0, 511, 4096)
+    kept = (state.path_count, state.foreground_erle, state.best_erle)
+    assert kept[0] == 3
+    strobes(detector, 4096, 32)
+    beat, _ = detector.beat(0, 32768, 4096)
+    assert not beat.path_change
+    assert (state.path_count, state.foreground_erle, state.best_erle) == kept
+
+
+def test_first_convergence_is_not_a_path_change():
+    # Foreground ERLE rising step by step, background well ahead
+    detector = fresh()
+    detector.beat(0, 32768, 4096)
+    declared = []
+    for frame in range(300):
+        foreground = max(32, 4096 >> (frame // 40))
+        strobes(detector, foreground, 32)
+        beat, _ = detector.beat(0, 32768, 4096)
+        declared.append(beat.path_change)
+    assert not any(declared)
 
 
 def test_class_fifo_holds_four_and_retries():
     detector = NearEndDetector(6)
     for channel in range(6):
         detector.apply(channel, RESET, True, False)
-        detector.state[channel].processed = True
-        detector.state[channel].best_erle = 4000
-        detector.state[channel].path_count = 3
-        detector.state[channel].send_level_previous = LG_256
-        detector.foreground_level(channel, 256)
-        detector.background_level(channel, 1)
+        state = detector.state[channel]
+        state.processed = True
+        state.candidate_previous = True
+        state.send_level_previous = LG_4096
+        state.foreground_erle = 0
+        state.best_erle = 4000
+        state.background_erle = CANCELLED
+        state.path_count = 3
+        detector.foreground_level(channel, 4096)
+        detector.background_level(channel, 32)
     detector.start_pass()
     detector.marked = [False] * 6
-    pushed = [detector.beat(channel, 4096, 256)[1] for channel in range(6)]
+    pushed = [detector.beat(channel, 32768, 4096)[1] for channel in range(6)]
     assert pushed == [True] * 4 + [False] * 2
     detector.start_pass()
-    assert [detector.beat(channel, 4096, 256)[1] for channel in range(6)] == \
+    assert [detector.beat(channel, 32768, 4096)[1] for channel in range(6)] == \
         [False] * 4 + [True] * 2
+
+
+# -----------------------------------------------------------------------------
+# Slot reset on a path change
+# -----------------------------------------------------------------------------
+def test_path_change_resets_the_held_slot():
+    sched = SlotScheduler(4, 2)
+    sched.apply(1, True, False, False, 0, 1, True, False)
+    sched.boundary(False)
+    entry = sched.entries[1]
+    assert entry.hold
+    list(sched.slot_stream())
+    assert sched.class_update(1, CLS_DTD, True, True) == entry.slot
+    resets = {slot: reset for slot, _, _, reset, _ in sched.slot_stream()}
+    assert resets[entry.slot]
+    assert sched.class_update(2, CLS_DTD, True, True) is None
+
+
+def test_path_change_restarts_the_background_from_zero():
+    system = AdaptSystem(num_channels=2, num_taps=64, num_slots=2)
+    system.configure(0, enable=True, tail=1)
+    frame = ([1000, -1000] * 4, [100, -100] * 4)
+    for _ in range(3):
+        system.period({0: frame})
+    slot = system.sched.entries[0].slot
+    assert system.memory.bg_valid[slot] and system.memory.background[slot].any()
+    # A zero model gives e_b = z in the first sample
+    output = system.period({0: frame}, class_updates=[(0, CLS_DTD, True, True)])
+    slot_entry = output.slots[0]
+    assert slot_entry[:3] == (slot, 0, True)
+    assert slot_entry[3][0] == frame[1][0]
+    assert system.memory.bg_valid[slot]
 
 
 # -----------------------------------------------------------------------------

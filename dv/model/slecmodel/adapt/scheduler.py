@@ -83,6 +83,7 @@ class SlotScheduler:
         return None
 
     def class_update(self, channel, source, urgent, active):
+        """Returns the slot whose BG-valid bit is cleared, if any."""
         entry = self.entries[channel]
         if source == CLS_XFER:
             entry.erle_urgent = bool(urgent)
@@ -92,8 +93,12 @@ class SlotScheduler:
             if urgent:
                 entry.sticky = True
                 entry.held_full = False
+                if entry.hold:
+                    self.pending_reset.add(entry.slot)
+                    return entry.slot
         elif source == CLS_TONE:
             entry.tone_off = not active
+        return None
 
     # -------------------------------------------------------------------------
     # Classes and ranks

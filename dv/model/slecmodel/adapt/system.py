@@ -207,7 +207,9 @@ class AdaptSystem:
         for channel in range(self.num_channels):
             self._apply(channel)
         for update in class_updates:
-            self.sched.class_update(*update)
+            cleared = self.sched.class_update(*update)
+            if cleared is not None:
+                self.memory.clear_slot(cleared)
 
         send_in = {}
         for channel in range(self.num_channels):
