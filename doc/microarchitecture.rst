@@ -2050,48 +2050,53 @@ Each channel keeps the detector fields listed below. They are reset by the
 initialization stream and by a new call or a tail change. Levels in the log2
 domain (written L) are in units of 2^-8 of a factor of two, about 0.0235 dB.
 
-========== ===== ======= ======================================================
-Field      Bits  Reset   Meaning
-========== ===== ======= ======================================================
-FN         5     0       Beats in the current far-end block, 0 to 31
-FC         19    0       Largest X of the current far-end block
-FM0 to FM3 19    0       Largest X of each of the last four far-end blocks,
-                         FM0 the newest
-EN         5     0       Update frames in the current ERL block, 0 to 31
-EC         12    2,560   Smallest clipped apparent loss of the current ERL
-                         block, L
-EM0 to EM3 12    256     Smallest clipped apparent loss of each of the last
-                         four ERL blocks, L, EM0 the newest (256 is 6.02 dB)
-HC         8     0       Near-end hold frames remaining
-NEP        1     0       Near-end speech was declared for the last frame
-PV         1     0       A beat was processed since the reset
-LZP        13    0       L of the send-in level of the last frame
-QF         14    0       Best recent foreground ERLE, L, signed
-PCNT       2     0       Net count of path-change frames, 0 to 3
-PH         7     0       Frames left with the path-change bit set
-CP         1     0       A class update is waiting for room
-========== ===== ======= ======================================================
+============== ===== ======= ==================================================
+Field          Bits  Reset   Meaning
+============== ===== ======= ==================================================
+FAR_COUNT      5     0       Beats in the current far-end block, 0 to 31
+FAR_CURRENT    19    0       Largest X of the current far-end block
+FAR_BLOCK0 to  19    0       Largest X of each of the last four far-end
+FAR_BLOCK3                   blocks, FAR_BLOCK0 the newest
+ERL_COUNT      5     0       Update frames in the current ERL block, 0 to 31
+ERL_CURRENT    12    2,560   Smallest clipped apparent loss of the current
+                             ERL block, L
+ERL_BLOCK0 to  12    256     Smallest clipped apparent loss of each of the
+ERL_BLOCK3                   last four ERL blocks, L, ERL_BLOCK0 the newest
+                             (256 is 6.02 dB)
+HOLD_COUNT     8     0       Near-end hold frames remaining
+NEAR_PREVIOUS  1     0       Near-end speech was declared for the last frame
+PROCESSED      1     0       A beat was processed since the reset
+SEND_PREVIOUS  13    0       L of the send-in level of the last frame
+BEST_ERLE      14    0       Best recent foreground ERLE, L, signed
+PATH_COUNT     2     0       Net count of path-change frames, 0 to 3
+PATH_HOLD      7     0       Frames left with the path-change bit set
+CLASS_PENDING  1     0       A class update is waiting for room
+============== ===== ======= ==================================================
 
 The reporting fields listed below follow what slec_csr holds. They are reset
 only by the initialization stream, because a new call does not change the
 stored ST_STATE bits.
 
-========== ===== ======= ======================================================
-Field      Bits  Reset   Meaning
-========== ===== ======= ======================================================
-CS         2     0       Bits 7 and 6 of ST_STATE as last delivered
-RS         2     0       Bits 7 and 6 in the last record
-RQ         1     0       The last record carries a STATE update
-RN         8     0       NEAR_FRAMES increment carried by the last record
-P          1     0       The last record has not yet met an fg strobe
-========== ===== ======= ======================================================
+============== ===== ======= ==================================================
+Field          Bits  Reset   Meaning
+============== ===== ======= ==================================================
+DELIVERED      2     0       Bits 7 and 6 of ST_STATE as last delivered
+REPORT_BITS    2     0       Bits 7 and 6 in the last record
+REPORT_UPDATE  1     0       The last record carries a STATE update
+REPORT_COUNT   8     0       NEAR_FRAMES increment carried by the last record
+============== ===== ======= ==================================================
+
+Three flags per channel are kept in flip-flops beside the word. PENDING is set
+while the last record has not yet met an fg strobe, BG_SEEN while an EB level
+has been stored since the channel's last beat, and MARK while a new call or a
+tail change waits for the channel's next beat.
 
 An apply beat stores NEAR_MARGIN, NEAR_HOLD and PATH_MARGIN of the channel.
-With ``apply_new_call`` or ``apply_tail_change`` it also marks the channel, and
-the channel's next beat starts from the reset values of the detector fields.
-A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets the
-channel's BV flag. A beat clears BV after reading it. The initialization stream
-clears the configuration, EF, EB, BV and the mark.
+With ``apply_new_call`` or ``apply_tail_change`` it also sets MARK, and the
+channel's next beat starts from the reset values of the detector fields.
+A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets
+BG_SEEN. A beat clears BG_SEEN after reading it. The initialization stream
+clears the configuration, EF, EB, BG_SEEN, PENDING and MARK.
 
 11.4 Beat arithmetic
 --------------------
@@ -2282,15 +2287,15 @@ any bank. The word is therefore kept in two full-depth single-port RAMs with a
 one-bit table per channel that records which RAM holds the newest copy. A write
 goes to the RAM that is not being read in that cycle, and the table is updated.
 The configuration, EF, EB and the report queue live in single-port RAMs of
-their own, and the mark, BV, P and the table are flip-flops.
+their own, and MARK, BG_SEEN, PENDING and the table are flip-flops.
 
 The beat pipeline is listed below. The cycle of ``tone_fst_valid`` is 0.
 
 ===== ==========================================================================
 Cycle Work
 ===== ==========================================================================
-0     Reads of state, configuration, EF and EB. Mark and BV are read and
-      cleared
+0     Reads of state, configuration, EF and EB. MARK and BG_SEEN are read
+      and cleared
 1     Reset of a marked channel, first two levels of the FAR maximum and the
       ERL minimum, margins, leading-one positions of Z, EF and EB
 2     FAR, ERL, the far-end test and mh, normalization of Z, EF and EB

@@ -84,16 +84,16 @@ module slec_dtd #(
   localparam LEVEL_W = `SLEC_LEVEL_W;
   localparam STATE_W = 225;
   localparam CFG_W = 24;
-  localparam RN_W = 8;
+  localparam REPORT_COUNT_W = 8;
   localparam FIFO_DEPTH = 4;
   localparam FREE_W = $clog2(FIFO_DEPTH + 1);
   localparam QUEUE_DEPTH = NUM_CHANNELS + 4;
   localparam QUEUE_USED_W = $clog2(QUEUE_DEPTH + 1);
 
   // Reporting fields, the low bits of the state word
-  localparam ST_RN_LSB = 0;
-  localparam ST_RQ = ST_RN_LSB + RN_W;
-  localparam ST_RS_LSB = ST_RQ + 1;
+  localparam ST_REPORT_COUNT_LSB = 0;
+  localparam ST_REPORT_UPDATE = ST_REPORT_COUNT_LSB + REPORT_COUNT_W;
+  localparam ST_REPORT_BITS_LSB = ST_REPORT_UPDATE + 1;
 
   // Reporting fields and far-end blocks clear, ERL blocks at 6 dB, the
   // current ERL block empty
@@ -302,28 +302,28 @@ module slec_dtd #(
     report_pending_reg <= pending_reg[fg_fst_channel];
   end
 
-  wire [RN_W-1:0] report_count = state_rdata[ST_RN_LSB+:RN_W];
-  wire report_state = state_rdata[ST_RQ];
-  wire [1:0] report_bits = state_rdata[ST_RS_LSB+:2];
-  wire report_near = (report_count != {RN_W{1'b0}});
+  wire [REPORT_COUNT_W-1:0] report_count = state_rdata[ST_REPORT_COUNT_LSB+:REPORT_COUNT_W];
+  wire report_update = state_rdata[ST_REPORT_UPDATE];
+  wire [1:0] report_bits = state_rdata[ST_REPORT_BITS_LSB+:2];
+  wire report_near = (report_count != {REPORT_COUNT_W{1'b0}});
 
   // A record is always taken at its strobe
   assign report_clear = report_valid_reg && report_pending_reg;
 
-  reg            push_valid_reg;
-  reg [CH_W-1:0] push_channel_reg;
-  reg            push_state_reg;
-  reg [     1:0] push_bits_reg;
-  reg [RN_W-1:0] push_count_reg;
+  reg                      push_valid_reg;
+  reg [          CH_W-1:0] push_channel_reg;
+  reg                      push_state_reg;
+  reg [               1:0] push_bits_reg;
+  reg [REPORT_COUNT_W-1:0] push_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n_local[RESET_UNIT]) begin
       push_valid_reg <= 1'b0;
     end else begin
-      push_valid_reg <= report_clear && (report_state || report_near);
+      push_valid_reg <= report_clear && (report_update || report_near);
     end
     push_channel_reg <= report_channel_reg;
-    push_state_reg   <= report_state;
+    push_state_reg   <= report_update;
     push_bits_reg    <= report_bits;
     push_count_reg   <= report_count;
   end
@@ -339,7 +339,7 @@ module slec_dtd #(
   slec_dtd_queue #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W),
-      .COUNT_W     (RN_W),
+      .COUNT_W     (REPORT_COUNT_W),
       .DEPTH       (QUEUE_DEPTH)
   ) u_queue (
       .clk         (clk),

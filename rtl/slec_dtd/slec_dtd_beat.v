@@ -53,36 +53,36 @@ module slec_dtd_beat #(
   localparam BLOCK_W = 5;
   localparam BLOCKS = 4;
   localparam HOLD_W = 8;
-  localparam QF_W = 14;
-  localparam PCNT_W = 2;
-  localparam PH_W = 7;
-  localparam RN_W = 8;
+  localparam ERLE_W = 14;
+  localparam PATH_COUNT_W = 2;
+  localparam PATH_HOLD_W = 7;
+  localparam REPORT_COUNT_W = 8;
   localparam MARGIN_W = 12;
-  localparam S_W = 16;
+  localparam SUM_W = 16;
 
   // Reporting fields
-  localparam ST_RN_LSB = 0;
-  localparam ST_RQ = ST_RN_LSB + RN_W;
-  localparam ST_RS_LSB = ST_RQ + 1;
-  localparam ST_CS_LSB = ST_RS_LSB + 2;
-  localparam REPORT_W = ST_CS_LSB + 2;
+  localparam ST_REPORT_COUNT_LSB = 0;
+  localparam ST_REPORT_UPDATE = ST_REPORT_COUNT_LSB + REPORT_COUNT_W;
+  localparam ST_REPORT_BITS_LSB = ST_REPORT_UPDATE + 1;
+  localparam ST_DELIVERED_LSB = ST_REPORT_BITS_LSB + 2;
+  localparam REPORT_W = ST_DELIVERED_LSB + 2;
 
   // Detector fields
-  localparam ST_FN_LSB = REPORT_W;
-  localparam ST_FC_LSB = ST_FN_LSB + BLOCK_W;
-  localparam ST_FM_LSB = ST_FC_LSB + LEVEL_W;
-  localparam ST_EN_LSB = ST_FM_LSB + BLOCKS * LEVEL_W;
-  localparam ST_EC_LSB = ST_EN_LSB + BLOCK_W;
-  localparam ST_EM_LSB = ST_EC_LSB + ERL_W;
-  localparam ST_HC_LSB = ST_EM_LSB + BLOCKS * ERL_W;
-  localparam ST_NEP = ST_HC_LSB + HOLD_W;
-  localparam ST_PV = ST_NEP + 1;
-  localparam ST_LZP_LSB = ST_PV + 1;
-  localparam ST_QF_LSB = ST_LZP_LSB + LOG_W;
-  localparam ST_PCNT_LSB = ST_QF_LSB + QF_W;
-  localparam ST_PH_LSB = ST_PCNT_LSB + PCNT_W;
-  localparam ST_CP = ST_PH_LSB + PH_W;
-  localparam DETECT_W = ST_CP + 1 - REPORT_W;
+  localparam ST_FAR_COUNT_LSB = REPORT_W;
+  localparam ST_FAR_CURRENT_LSB = ST_FAR_COUNT_LSB + BLOCK_W;
+  localparam ST_FAR_BLOCK_LSB = ST_FAR_CURRENT_LSB + LEVEL_W;
+  localparam ST_ERL_COUNT_LSB = ST_FAR_BLOCK_LSB + BLOCKS * LEVEL_W;
+  localparam ST_ERL_CURRENT_LSB = ST_ERL_COUNT_LSB + BLOCK_W;
+  localparam ST_ERL_BLOCK_LSB = ST_ERL_CURRENT_LSB + ERL_W;
+  localparam ST_HOLD_COUNT_LSB = ST_ERL_BLOCK_LSB + BLOCKS * ERL_W;
+  localparam ST_NEAR_PREVIOUS = ST_HOLD_COUNT_LSB + HOLD_W;
+  localparam ST_PROCESSED = ST_NEAR_PREVIOUS + 1;
+  localparam ST_SEND_PREVIOUS_LSB = ST_PROCESSED + 1;
+  localparam ST_BEST_ERLE_LSB = ST_SEND_PREVIOUS_LSB + LOG_W;
+  localparam ST_PATH_COUNT_LSB = ST_BEST_ERLE_LSB + ERLE_W;
+  localparam ST_PATH_HOLD_LSB = ST_PATH_COUNT_LSB + PATH_COUNT_W;
+  localparam ST_CLASS_PENDING = ST_PATH_HOLD_LSB + PATH_HOLD_W;
+  localparam DETECT_W = ST_CLASS_PENDING + 1 - REPORT_W;
 
   // Configuration word
   localparam CF_NEAR_MARGIN_LSB = 0;
@@ -95,8 +95,8 @@ module slec_dtd_beat #(
   localparam [BLOCK_W-1:0] BLOCK_LAST = 5'd31;
   localparam [LEVEL_W-1:0] ACTIVE_LEVEL = 19'd512;
   localparam [11:0] QUARTER_DB = 12'd2721;
-  localparam [PH_W-1:0] PATH_FRAMES = 7'd64;
-  localparam [PCNT_W-1:0] PATH_COUNT_LAST = 2'd3;
+  localparam [PATH_HOLD_W-1:0] PATH_FRAMES = 7'd64;
+  localparam [PATH_COUNT_W-1:0] PATH_COUNT_LAST = 2'd3;
 
   // Error sums are raised to a floor of four LSB a sample, because the ratio
   // of two sums of a few LSB swings by tens of dB between frames on a
@@ -116,48 +116,48 @@ module slec_dtd_beat #(
   // ===========================================================================
   // Cycle 1: reset of a marked channel, first levels of the block trees
   // ===========================================================================
-  reg               s1_valid;
-  reg [   CH_W-1:0] s1_channel;
-  reg [LEVEL_W-1:0] s1_x;
-  reg [LEVEL_W-1:0] s1_z;
-  reg               s1_tone_disabled;
-  reg               s1_mark;
-  reg               s1_bg_seen;
-  reg               s1_pending;
+  reg               s1_valid_reg;
+  reg [   CH_W-1:0] s1_channel_reg;
+  reg [LEVEL_W-1:0] s1_x_reg;
+  reg [LEVEL_W-1:0] s1_z_reg;
+  reg               s1_tone_disabled_reg;
+  reg               s1_mark_reg;
+  reg               s1_bg_seen_reg;
+  reg               s1_pending_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      s1_valid_reg <= 1'b0;
     end else begin
-      s1_valid <= beat_valid;
+      s1_valid_reg <= beat_valid;
     end
-    s1_channel       <= beat_channel;
-    s1_x             <= beat_x_level;
-    s1_z             <= beat_z_level;
-    s1_tone_disabled <= beat_tone_disabled;
-    s1_mark          <= beat_mark;
-    s1_bg_seen       <= beat_bg_seen;
-    s1_pending       <= beat_pending;
+    s1_channel_reg       <= beat_channel;
+    s1_x_reg             <= beat_x_level;
+    s1_z_reg             <= beat_z_level;
+    s1_tone_disabled_reg <= beat_tone_disabled;
+    s1_mark_reg          <= beat_mark;
+    s1_bg_seen_reg       <= beat_bg_seen;
+    s1_pending_reg       <= beat_pending;
   end
 
-  wire [STATE_W-1:0] s1_word = s1_mark ? {DETECT_RESET, state_rdata[REPORT_W-1:0]} : state_rdata;
-  wire [LEVEL_W-1:0] s1_fc = s1_word[ST_FC_LSB+:LEVEL_W];
-  wire [LEVEL_W-1:0] s1_fm0 = s1_word[ST_FM_LSB+:LEVEL_W];
-  wire [LEVEL_W-1:0] s1_fm1 = s1_word[ST_FM_LSB+LEVEL_W+:LEVEL_W];
-  wire [LEVEL_W-1:0] s1_fm2 = s1_word[ST_FM_LSB+2*LEVEL_W+:LEVEL_W];
-  wire [LEVEL_W-1:0] s1_fm3 = s1_word[ST_FM_LSB+3*LEVEL_W+:LEVEL_W];
-  wire [ERL_W-1:0] s1_ec = s1_word[ST_EC_LSB+:ERL_W];
-  wire [ERL_W-1:0] s1_em0 = s1_word[ST_EM_LSB+:ERL_W];
-  wire [ERL_W-1:0] s1_em1 = s1_word[ST_EM_LSB+ERL_W+:ERL_W];
-  wire [ERL_W-1:0] s1_em2 = s1_word[ST_EM_LSB+2*ERL_W+:ERL_W];
-  wire [ERL_W-1:0] s1_em3 = s1_word[ST_EM_LSB+3*ERL_W+:ERL_W];
+  wire [STATE_W-1:0] s1_word = s1_mark_reg ? {DETECT_RESET, state_rdata[REPORT_W-1:0]} : state_rdata;
+  wire [LEVEL_W-1:0] s1_far_current = s1_word[ST_FAR_CURRENT_LSB+:LEVEL_W];
+  wire [LEVEL_W-1:0] s1_far_block0 = s1_word[ST_FAR_BLOCK_LSB+:LEVEL_W];
+  wire [LEVEL_W-1:0] s1_far_block1 = s1_word[ST_FAR_BLOCK_LSB+LEVEL_W+:LEVEL_W];
+  wire [LEVEL_W-1:0] s1_far_block2 = s1_word[ST_FAR_BLOCK_LSB+2*LEVEL_W+:LEVEL_W];
+  wire [LEVEL_W-1:0] s1_far_block3 = s1_word[ST_FAR_BLOCK_LSB+3*LEVEL_W+:LEVEL_W];
+  wire [ERL_W-1:0] s1_erl_current = s1_word[ST_ERL_CURRENT_LSB+:ERL_W];
+  wire [ERL_W-1:0] s1_erl_block0 = s1_word[ST_ERL_BLOCK_LSB+:ERL_W];
+  wire [ERL_W-1:0] s1_erl_block1 = s1_word[ST_ERL_BLOCK_LSB+ERL_W+:ERL_W];
+  wire [ERL_W-1:0] s1_erl_block2 = s1_word[ST_ERL_BLOCK_LSB+2*ERL_W+:ERL_W];
+  wire [ERL_W-1:0] s1_erl_block3 = s1_word[ST_ERL_BLOCK_LSB+3*ERL_W+:ERL_W];
 
   // Far-end maximum and ERL minimum in pairs
-  wire [LEVEL_W-1:0] s1_far_block = (s1_x > s1_fc) ? s1_x : s1_fc;
-  wire [LEVEL_W-1:0] s1_far_new = (s1_fm0 > s1_fm1) ? s1_fm0 : s1_fm1;
-  wire [LEVEL_W-1:0] s1_far_old = (s1_fm2 > s1_fm3) ? s1_fm2 : s1_fm3;
-  wire [ERL_W-1:0] s1_erl_new = (s1_ec < s1_em0) ? s1_ec : s1_em0;
-  wire [ERL_W-1:0] s1_erl_mid = (s1_em1 < s1_em2) ? s1_em1 : s1_em2;
+  wire [LEVEL_W-1:0] s1_far_block = (s1_x_reg > s1_far_current) ? s1_x_reg : s1_far_current;
+  wire [LEVEL_W-1:0] s1_far_new = (s1_far_block0 > s1_far_block1) ? s1_far_block0 : s1_far_block1;
+  wire [LEVEL_W-1:0] s1_far_old = (s1_far_block2 > s1_far_block3) ? s1_far_block2 : s1_far_block3;
+  wire [ERL_W-1:0] s1_erl_new = (s1_erl_current < s1_erl_block0) ? s1_erl_current : s1_erl_block0;
+  wire [ERL_W-1:0] s1_erl_mid = (s1_erl_block1 < s1_erl_block2) ? s1_erl_block1 : s1_erl_block2;
 
   // verilator lint_off UNUSEDSIGNAL
   // Rounding drops the low byte
@@ -172,7 +172,7 @@ module slec_dtd_beat #(
 
   slec_dtd_log u_log_z (
       .clk      (clk),
-      .value    (s1_z),
+      .value    (s1_z_reg),
       .log_value(log_z)
   );
 
@@ -195,105 +195,105 @@ module slec_dtd_beat #(
   // ===========================================================================
   // Cycle 2: far-end reference and fixed thresholds
   // ===========================================================================
-  reg                s2_valid;
-  reg [    CH_W-1:0] s2_channel;
-  reg [ LEVEL_W-1:0] s2_x;
-  reg [ LEVEL_W-1:0] s2_z;
-  reg                s2_tone_disabled;
-  reg                s2_bg_seen;
-  reg                s2_pending;
-  reg [ STATE_W-1:0] s2_word;
-  reg [ LEVEL_W-1:0] s2_far_block;
-  reg [ LEVEL_W-1:0] s2_far_new;
-  reg [ LEVEL_W-1:0] s2_far_old;
-  reg [   ERL_W-1:0] s2_erl_new;
-  reg [   ERL_W-1:0] s2_erl_mid;
-  reg [   ERL_W-1:0] s2_erl_old;
-  reg                s2_holding;
-  reg [  HOLD_W-1:0] s2_near_hold;
-  reg [MARGIN_W-1:0] s2_near_margin;
-  reg [MARGIN_W-1:0] s2_path_margin;
+  reg                s2_valid_reg;
+  reg [    CH_W-1:0] s2_channel_reg;
+  reg [ LEVEL_W-1:0] s2_x_reg;
+  reg [ LEVEL_W-1:0] s2_z_reg;
+  reg                s2_tone_disabled_reg;
+  reg                s2_bg_seen_reg;
+  reg                s2_pending_reg;
+  reg [ STATE_W-1:0] s2_word_reg;
+  reg [ LEVEL_W-1:0] s2_far_block_reg;
+  reg [ LEVEL_W-1:0] s2_far_new_reg;
+  reg [ LEVEL_W-1:0] s2_far_old_reg;
+  reg [   ERL_W-1:0] s2_erl_new_reg;
+  reg [   ERL_W-1:0] s2_erl_mid_reg;
+  reg [   ERL_W-1:0] s2_erl_old_reg;
+  reg                s2_holding_reg;
+  reg [  HOLD_W-1:0] s2_near_hold_reg;
+  reg [MARGIN_W-1:0] s2_near_margin_reg;
+  reg [MARGIN_W-1:0] s2_path_margin_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
+      s2_valid_reg <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
+      s2_valid_reg <= s1_valid_reg;
     end
-    s2_channel       <= s1_channel;
-    s2_x             <= s1_x;
-    s2_z             <= s1_z;
-    s2_tone_disabled <= s1_tone_disabled;
-    s2_bg_seen       <= s1_bg_seen;
-    s2_pending       <= s1_pending;
-    s2_word          <= s1_word;
-    s2_far_block     <= s1_far_block;
-    s2_far_new       <= s1_far_new;
-    s2_far_old       <= s1_far_old;
-    s2_erl_new       <= s1_erl_new;
-    s2_erl_mid       <= s1_erl_mid;
-    s2_erl_old       <= s1_em3;
-    s2_holding       <= (s1_word[ST_HC_LSB+:HOLD_W] != {HOLD_W{1'b0}});
-    s2_near_hold     <= cfg_rdata[CF_NEAR_HOLD_LSB+:HOLD_W];
-    s2_near_margin   <= s1_near_product[19:8];
-    s2_path_margin   <= s1_path_product[19:8];
+    s2_channel_reg       <= s1_channel_reg;
+    s2_x_reg             <= s1_x_reg;
+    s2_z_reg             <= s1_z_reg;
+    s2_tone_disabled_reg <= s1_tone_disabled_reg;
+    s2_bg_seen_reg       <= s1_bg_seen_reg;
+    s2_pending_reg       <= s1_pending_reg;
+    s2_word_reg          <= s1_word;
+    s2_far_block_reg     <= s1_far_block;
+    s2_far_new_reg       <= s1_far_new;
+    s2_far_old_reg       <= s1_far_old;
+    s2_erl_new_reg       <= s1_erl_new;
+    s2_erl_mid_reg       <= s1_erl_mid;
+    s2_erl_old_reg       <= s1_erl_block3;
+    s2_holding_reg       <= (s1_word[ST_HOLD_COUNT_LSB+:HOLD_W] != {HOLD_W{1'b0}});
+    s2_near_hold_reg     <= cfg_rdata[CF_NEAR_HOLD_LSB+:HOLD_W];
+    s2_near_margin_reg   <= s1_near_product[19:8];
+    s2_path_margin_reg   <= s1_path_product[19:8];
   end
 
-  wire [LEVEL_W-1:0] s2_far_recent = (s2_far_block > s2_far_new) ? s2_far_block : s2_far_new;
-  wire [LEVEL_W-1:0] s2_far = (s2_far_recent > s2_far_old) ? s2_far_recent : s2_far_old;
-  wire [ERL_W-1:0] s2_erl_recent = (s2_erl_new < s2_erl_mid) ? s2_erl_new : s2_erl_mid;
-  wire [ERL_W-1:0] s2_erl = (s2_erl_recent < s2_erl_old) ? s2_erl_recent : s2_erl_old;
+  wire [LEVEL_W-1:0] s2_far_recent = (s2_far_block_reg > s2_far_new_reg) ? s2_far_block_reg : s2_far_new_reg;
+  wire [LEVEL_W-1:0] s2_far = (s2_far_recent > s2_far_old_reg) ? s2_far_recent : s2_far_old_reg;
+  wire [ERL_W-1:0] s2_erl_recent = (s2_erl_new_reg < s2_erl_mid_reg) ? s2_erl_new_reg : s2_erl_mid_reg;
+  wire [ERL_W-1:0] s2_erl = (s2_erl_recent < s2_erl_old_reg) ? s2_erl_recent : s2_erl_old_reg;
 
   // A held declaration needs only half the margin
-  wire [MARGIN_W-1:0] s2_near_threshold = s2_holding ? {1'b0, s2_near_margin[MARGIN_W-1:1]} : s2_near_margin;
+  wire [MARGIN_W-1:0] s2_near_threshold = s2_holding_reg ? {1'b0, s2_near_margin_reg[MARGIN_W-1:1]} : s2_near_margin_reg;
 
-  wire [QF_W-1:0] s2_qf_best = s2_word[ST_QF_LSB+:QF_W];
+  wire [ERLE_W-1:0] s2_best_erle = s2_word_reg[ST_BEST_ERLE_LSB+:ERLE_W];
 
   // ===========================================================================
   // Cycle 3: far-end log starts, logs of send-in and errors finish
   // ===========================================================================
-  reg s3_valid;
-  reg [CH_W-1:0] s3_channel;
-  reg [LEVEL_W-1:0] s3_x;
-  reg [LEVEL_W-1:0] s3_z;
-  reg s3_tone_disabled;
-  reg s3_bg_seen;
-  reg s3_pending;
-  reg [STATE_W-1:0] s3_word;
-  reg [HOLD_W-1:0] s3_near_hold;
-  reg [MARGIN_W-1:0] s3_path_margin;
-  reg [MARGIN_W-1:0] s3_near_threshold;
-  reg [LEVEL_W-1:0] s3_far_new;
-  reg [LEVEL_W-1:0] s3_far_block;
-  reg s3_far_active;
-  reg s3_z_loud;
-  reg [ERL_W-1:0] s3_erl;
-  reg [S_W-1:0] s3_qf_floor;
-  reg [S_W-1:0] s3_qf_decay;
+  reg s3_valid_reg;
+  reg [CH_W-1:0] s3_channel_reg;
+  reg [LEVEL_W-1:0] s3_x_reg;
+  reg [LEVEL_W-1:0] s3_z_reg;
+  reg s3_tone_disabled_reg;
+  reg s3_bg_seen_reg;
+  reg s3_pending_reg;
+  reg [STATE_W-1:0] s3_word_reg;
+  reg [HOLD_W-1:0] s3_near_hold_reg;
+  reg [MARGIN_W-1:0] s3_path_margin_reg;
+  reg [MARGIN_W-1:0] s3_near_threshold_reg;
+  reg [LEVEL_W-1:0] s3_far_new_reg;
+  reg [LEVEL_W-1:0] s3_far_block_reg;
+  reg s3_far_active_reg;
+  reg s3_z_loud_reg;
+  reg [ERL_W-1:0] s3_erl_reg;
+  reg [SUM_W-1:0] s3_erle_floor_reg;
+  reg [SUM_W-1:0] s3_erle_decay_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s3_valid <= 1'b0;
+      s3_valid_reg <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
+      s3_valid_reg <= s2_valid_reg;
     end
-    s3_channel <= s2_channel;
-    s3_x <= s2_x;
-    s3_z <= s2_z;
-    s3_tone_disabled <= s2_tone_disabled;
-    s3_bg_seen <= s2_bg_seen;
-    s3_pending <= s2_pending;
-    s3_word <= s2_word;
-    s3_near_hold <= s2_near_hold;
-    s3_path_margin <= s2_path_margin;
-    s3_near_threshold <= s2_near_threshold;
-    s3_far_new <= s2_far;
-    s3_far_block <= s2_far_block;
-    s3_far_active <= (s2_far >= ACTIVE_LEVEL);
-    s3_z_loud <= (s2_z >= ACTIVE_LEVEL);
-    s3_erl <= s2_erl;
-    s3_qf_floor       <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - {{(S_W - MARGIN_W) {1'b0}}, s2_path_margin};
-    s3_qf_decay <= {{(S_W - QF_W) {s2_qf_best[QF_W-1]}}, s2_qf_best} - 16'd1;
+    s3_channel_reg <= s2_channel_reg;
+    s3_x_reg <= s2_x_reg;
+    s3_z_reg <= s2_z_reg;
+    s3_tone_disabled_reg <= s2_tone_disabled_reg;
+    s3_bg_seen_reg <= s2_bg_seen_reg;
+    s3_pending_reg <= s2_pending_reg;
+    s3_word_reg <= s2_word_reg;
+    s3_near_hold_reg <= s2_near_hold_reg;
+    s3_path_margin_reg <= s2_path_margin_reg;
+    s3_near_threshold_reg <= s2_near_threshold;
+    s3_far_new_reg <= s2_far;
+    s3_far_block_reg <= s2_far_block_reg;
+    s3_far_active_reg <= (s2_far >= ACTIVE_LEVEL);
+    s3_z_loud_reg <= (s2_z_reg >= ACTIVE_LEVEL);
+    s3_erl_reg <= s2_erl;
+    s3_erle_floor_reg       <= {{(SUM_W - ERLE_W) {s2_best_erle[ERLE_W-1]}}, s2_best_erle} - {{(SUM_W - MARGIN_W) {1'b0}}, s2_path_margin_reg};
+    s3_erle_decay_reg <= {{(SUM_W - ERLE_W) {s2_best_erle[ERLE_W-1]}}, s2_best_erle} - 16'd1;
   end
 
   // Far-end log is ready in cycle 6
@@ -301,347 +301,351 @@ module slec_dtd_beat #(
 
   slec_dtd_log u_log_far (
       .clk      (clk),
-      .value    (s3_far_new),
+      .value    (s3_far_new_reg),
       .log_value(log_far)
   );
 
   // ===========================================================================
   // Cycle 4: thresholds in terms of the logs
   // ===========================================================================
-  reg                s4_valid;
-  reg [    CH_W-1:0] s4_channel;
-  reg [ LEVEL_W-1:0] s4_x;
-  reg [ LEVEL_W-1:0] s4_z;
-  reg                s4_tone_disabled;
-  reg                s4_bg_seen;
-  reg                s4_pending;
-  reg [ STATE_W-1:0] s4_word;
-  reg [  HOLD_W-1:0] s4_near_hold;
-  reg [MARGIN_W-1:0] s4_path_margin;
-  reg [ LEVEL_W-1:0] s4_far_new;
-  reg [ LEVEL_W-1:0] s4_far_block;
-  reg                s4_far_active;
-  reg                s4_z_loud;
-  reg [     S_W-1:0] s4_erl_near;
-  reg [     S_W-1:0] s4_qf_floor;
-  reg [     S_W-1:0] s4_qf_decay;
+  reg                s4_valid_reg;
+  reg [    CH_W-1:0] s4_channel_reg;
+  reg [ LEVEL_W-1:0] s4_x_reg;
+  reg [ LEVEL_W-1:0] s4_z_reg;
+  reg                s4_tone_disabled_reg;
+  reg                s4_bg_seen_reg;
+  reg                s4_pending_reg;
+  reg [ STATE_W-1:0] s4_word_reg;
+  reg [  HOLD_W-1:0] s4_near_hold_reg;
+  reg [MARGIN_W-1:0] s4_path_margin_reg;
+  reg [ LEVEL_W-1:0] s4_far_new_reg;
+  reg [ LEVEL_W-1:0] s4_far_block_reg;
+  reg                s4_far_active_reg;
+  reg                s4_z_loud_reg;
+  reg [   SUM_W-1:0] s4_erl_near_reg;
+  reg [   SUM_W-1:0] s4_erle_floor_reg;
+  reg [   SUM_W-1:0] s4_erle_decay_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s4_valid <= 1'b0;
+      s4_valid_reg <= 1'b0;
     end else begin
-      s4_valid <= s3_valid;
+      s4_valid_reg <= s3_valid_reg;
     end
-    s4_channel <= s3_channel;
-    s4_x <= s3_x;
-    s4_z <= s3_z;
-    s4_tone_disabled <= s3_tone_disabled;
-    s4_bg_seen <= s3_bg_seen;
-    s4_pending <= s3_pending;
-    s4_word <= s3_word;
-    s4_near_hold <= s3_near_hold;
-    s4_path_margin <= s3_path_margin;
-    s4_far_new <= s3_far_new;
-    s4_far_block <= s3_far_block;
-    s4_far_active <= s3_far_active;
-    s4_z_loud <= s3_z_loud;
-    s4_erl_near      <= {{(S_W - ERL_W) {1'b0}}, s3_erl} - {{(S_W - MARGIN_W) {1'b0}}, s3_near_threshold};
-    s4_qf_floor <= s3_qf_floor;
-    s4_qf_decay <= s3_qf_decay;
+    s4_channel_reg <= s3_channel_reg;
+    s4_x_reg <= s3_x_reg;
+    s4_z_reg <= s3_z_reg;
+    s4_tone_disabled_reg <= s3_tone_disabled_reg;
+    s4_bg_seen_reg <= s3_bg_seen_reg;
+    s4_pending_reg <= s3_pending_reg;
+    s4_word_reg <= s3_word_reg;
+    s4_near_hold_reg <= s3_near_hold_reg;
+    s4_path_margin_reg <= s3_path_margin_reg;
+    s4_far_new_reg <= s3_far_new_reg;
+    s4_far_block_reg <= s3_far_block_reg;
+    s4_far_active_reg <= s3_far_active_reg;
+    s4_z_loud_reg <= s3_z_loud_reg;
+    s4_erl_near_reg      <= {{(SUM_W - ERL_W) {1'b0}}, s3_erl_reg} - {{(SUM_W - MARGIN_W) {1'b0}}, s3_near_threshold_reg};
+    s4_erle_floor_reg <= s3_erle_floor_reg;
+    s4_erle_decay_reg <= s3_erle_decay_reg;
   end
 
-  wire [   LOG_W-1:0] s4_lzp = s4_word[ST_LZP_LSB+:LOG_W];
+  wire [   LOG_W-1:0] s4_send_previous = s4_word_reg[ST_SEND_PREVIOUS_LSB+:LOG_W];
 
   // ===========================================================================
   // Cycle 5: path-change comparisons
   // ===========================================================================
-  reg                 s5_valid;
-  reg  [    CH_W-1:0] s5_channel;
-  reg  [ LEVEL_W-1:0] s5_x;
-  reg  [ LEVEL_W-1:0] s5_z;
-  reg                 s5_tone_disabled;
-  reg                 s5_bg_seen;
-  reg                 s5_pending;
-  reg  [ STATE_W-1:0] s5_word;
-  reg  [  HOLD_W-1:0] s5_near_hold;
-  reg  [MARGIN_W-1:0] s5_path_margin;
-  reg  [ LEVEL_W-1:0] s5_far_new;
-  reg  [ LEVEL_W-1:0] s5_far_block;
-  reg                 s5_far_active;
-  reg                 s5_z_loud;
-  reg  [   LOG_W-1:0] s5_log_z;
-  reg  [     S_W-1:0] s5_near_limit;
-  reg  [     S_W-1:0] s5_qf;
-  reg  [     S_W-1:0] s5_qb;
-  reg  [     S_W-1:0] s5_qf_floor;
-  reg  [     S_W-1:0] s5_qf_decay;
+  reg                 s5_valid_reg;
+  reg  [    CH_W-1:0] s5_channel_reg;
+  reg  [ LEVEL_W-1:0] s5_x_reg;
+  reg  [ LEVEL_W-1:0] s5_z_reg;
+  reg                 s5_tone_disabled_reg;
+  reg                 s5_bg_seen_reg;
+  reg                 s5_pending_reg;
+  reg  [ STATE_W-1:0] s5_word_reg;
+  reg  [  HOLD_W-1:0] s5_near_hold_reg;
+  reg  [MARGIN_W-1:0] s5_path_margin_reg;
+  reg  [ LEVEL_W-1:0] s5_far_new_reg;
+  reg  [ LEVEL_W-1:0] s5_far_block_reg;
+  reg                 s5_far_active_reg;
+  reg                 s5_z_loud_reg;
+  reg  [   LOG_W-1:0] s5_log_z_reg;
+  reg  [   SUM_W-1:0] s5_near_limit_reg;
+  reg  [   SUM_W-1:0] s5_fg_erle_reg;
+  reg  [   SUM_W-1:0] s5_bg_erle_reg;
+  reg  [   SUM_W-1:0] s5_erle_floor_reg;
+  reg  [   SUM_W-1:0] s5_erle_decay_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s5_valid <= 1'b0;
+      s5_valid_reg <= 1'b0;
     end else begin
-      s5_valid <= s4_valid;
+      s5_valid_reg <= s4_valid_reg;
     end
-    s5_channel       <= s4_channel;
-    s5_x             <= s4_x;
-    s5_z             <= s4_z;
-    s5_tone_disabled <= s4_tone_disabled;
-    s5_bg_seen       <= s4_bg_seen;
-    s5_pending       <= s4_pending;
-    s5_word          <= s4_word;
-    s5_near_hold     <= s4_near_hold;
-    s5_path_margin   <= s4_path_margin;
-    s5_far_new       <= s4_far_new;
-    s5_far_block     <= s4_far_block;
-    s5_far_active    <= s4_far_active;
-    s5_z_loud        <= s4_z_loud;
-    s5_log_z         <= log_z;
-    s5_near_limit    <= s4_erl_near + {{(S_W - LOG_W) {1'b0}}, log_z};
-    s5_qf            <= {{(S_W - LOG_W) {1'b0}}, s4_lzp} - {{(S_W - LOG_W) {1'b0}}, log_ef};
-    s5_qb            <= {{(S_W - LOG_W) {1'b0}}, s4_lzp} - {{(S_W - LOG_W) {1'b0}}, log_eb};
-    s5_qf_floor      <= s4_qf_floor;
-    s5_qf_decay      <= s4_qf_decay;
+    s5_channel_reg <= s4_channel_reg;
+    s5_x_reg <= s4_x_reg;
+    s5_z_reg <= s4_z_reg;
+    s5_tone_disabled_reg <= s4_tone_disabled_reg;
+    s5_bg_seen_reg <= s4_bg_seen_reg;
+    s5_pending_reg <= s4_pending_reg;
+    s5_word_reg <= s4_word_reg;
+    s5_near_hold_reg <= s4_near_hold_reg;
+    s5_path_margin_reg <= s4_path_margin_reg;
+    s5_far_new_reg <= s4_far_new_reg;
+    s5_far_block_reg <= s4_far_block_reg;
+    s5_far_active_reg <= s4_far_active_reg;
+    s5_z_loud_reg <= s4_z_loud_reg;
+    s5_log_z_reg <= log_z;
+    s5_near_limit_reg <= s4_erl_near_reg + {{(SUM_W - LOG_W) {1'b0}}, log_z};
+    s5_fg_erle_reg            <= {{(SUM_W - LOG_W) {1'b0}}, s4_send_previous} - {{(SUM_W - LOG_W) {1'b0}}, log_ef};
+    s5_bg_erle_reg            <= {{(SUM_W - LOG_W) {1'b0}}, s4_send_previous} - {{(SUM_W - LOG_W) {1'b0}}, log_eb};
+    s5_erle_floor_reg <= s4_erle_floor_reg;
+    s5_erle_decay_reg <= s4_erle_decay_reg;
   end
 
-  wire [    S_W-1:0] s5_gain = s5_qb - s5_qf;
+  wire [  SUM_W-1:0] s5_gain = s5_bg_erle_reg - s5_fg_erle_reg;
 
   // ===========================================================================
   // Cycle 6: comparisons against the far-end log
   // ===========================================================================
-  reg                s6_valid;
-  reg  [   CH_W-1:0] s6_channel;
-  reg  [LEVEL_W-1:0] s6_x;
-  reg  [LEVEL_W-1:0] s6_z;
-  reg                s6_tone_disabled;
-  reg                s6_bg_seen;
-  reg                s6_pending;
-  reg  [STATE_W-1:0] s6_word;
-  reg  [ HOLD_W-1:0] s6_near_hold;
-  reg  [LEVEL_W-1:0] s6_far_new;
-  reg  [LEVEL_W-1:0] s6_far_block;
-  reg                s6_far_active;
-  reg                s6_z_loud;
-  reg  [  LOG_W-1:0] s6_log_z;
-  reg  [    S_W-1:0] s6_near_limit;
-  reg  [   QF_W-1:0] s6_qf;
-  reg                s6_qf_dropped;
-  reg                s6_bg_better;
-  reg                s6_qf_above;
-  reg  [   QF_W-1:0] s6_qf_decay;
+  reg                s6_valid_reg;
+  reg  [   CH_W-1:0] s6_channel_reg;
+  reg  [LEVEL_W-1:0] s6_x_reg;
+  reg  [LEVEL_W-1:0] s6_z_reg;
+  reg                s6_tone_disabled_reg;
+  reg                s6_bg_seen_reg;
+  reg                s6_pending_reg;
+  reg  [STATE_W-1:0] s6_word_reg;
+  reg  [ HOLD_W-1:0] s6_near_hold_reg;
+  reg  [LEVEL_W-1:0] s6_far_new_reg;
+  reg  [LEVEL_W-1:0] s6_far_block_reg;
+  reg                s6_far_active_reg;
+  reg                s6_z_loud_reg;
+  reg  [  LOG_W-1:0] s6_log_z_reg;
+  reg  [  SUM_W-1:0] s6_near_limit_reg;
+  reg  [ ERLE_W-1:0] s6_fg_erle_reg;
+  reg                s6_erle_dropped_reg;
+  reg                s6_bg_better_reg;
+  reg                s6_erle_above_reg;
+  reg  [ ERLE_W-1:0] s6_erle_decay_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s6_valid <= 1'b0;
+      s6_valid_reg <= 1'b0;
     end else begin
-      s6_valid <= s5_valid;
+      s6_valid_reg <= s5_valid_reg;
     end
-    s6_channel       <= s5_channel;
-    s6_x             <= s5_x;
-    s6_z             <= s5_z;
-    s6_tone_disabled <= s5_tone_disabled;
-    s6_bg_seen       <= s5_bg_seen;
-    s6_pending       <= s5_pending;
-    s6_word          <= s5_word;
-    s6_near_hold     <= s5_near_hold;
-    s6_far_new       <= s5_far_new;
-    s6_far_block     <= s5_far_block;
-    s6_far_active    <= s5_far_active;
-    s6_z_loud        <= s5_z_loud;
-    s6_log_z         <= s5_log_z;
-    s6_near_limit    <= s5_near_limit;
-    s6_qf            <= s5_qf[QF_W-1:0];
-    s6_qf_dropped    <= ($signed(s5_qf) < $signed(s5_qf_floor));
-    s6_bg_better     <= ($signed(s5_gain) > $signed({{(S_W - MARGIN_W) {1'b0}}, s5_path_margin}));
-    s6_qf_above      <= ($signed(s5_qf) > $signed(s5_qf_decay));
-    s6_qf_decay      <= s5_qf_decay[QF_W-1:0];
+    s6_channel_reg <= s5_channel_reg;
+    s6_x_reg <= s5_x_reg;
+    s6_z_reg <= s5_z_reg;
+    s6_tone_disabled_reg <= s5_tone_disabled_reg;
+    s6_bg_seen_reg <= s5_bg_seen_reg;
+    s6_pending_reg <= s5_pending_reg;
+    s6_word_reg <= s5_word_reg;
+    s6_near_hold_reg <= s5_near_hold_reg;
+    s6_far_new_reg <= s5_far_new_reg;
+    s6_far_block_reg <= s5_far_block_reg;
+    s6_far_active_reg <= s5_far_active_reg;
+    s6_z_loud_reg <= s5_z_loud_reg;
+    s6_log_z_reg <= s5_log_z_reg;
+    s6_near_limit_reg <= s5_near_limit_reg;
+    s6_fg_erle_reg <= s5_fg_erle_reg[ERLE_W-1:0];
+    s6_erle_dropped_reg <= ($signed(s5_fg_erle_reg) < $signed(s5_erle_floor_reg));
+    s6_bg_better_reg <= ($signed(
+        s5_gain
+    ) > $signed(
+        {{(SUM_W - MARGIN_W) {1'b0}}, s5_path_margin_reg}
+    ));
+    s6_erle_above_reg <= ($signed(s5_fg_erle_reg) > $signed(s5_erle_decay_reg));
+    s6_erle_decay_reg <= s5_erle_decay_reg[ERLE_W-1:0];
   end
 
-  wire [    S_W-1:0] s6_log_far = {{(S_W - LOG_W) {1'b0}}, log_far};
-  wire [    S_W-1:0] s6_loss = s6_log_far - {{(S_W - LOG_W) {1'b0}}, s6_log_z};
-  wire [    S_W-1:0] s6_loss_max = {{(S_W - ERL_W) {1'b0}}, ERL_MAX};
+  wire [  SUM_W-1:0] s6_log_far = {{(SUM_W - LOG_W) {1'b0}}, log_far};
+  wire [  SUM_W-1:0] s6_loss = s6_log_far - {{(SUM_W - LOG_W) {1'b0}}, s6_log_z_reg};
+  wire [  SUM_W-1:0] s6_loss_max = {{(SUM_W - ERL_W) {1'b0}}, ERL_MAX};
 
   // ===========================================================================
   // Cycle 7: decisions and new state
   // ===========================================================================
-  reg                s7_valid;
-  reg  [   CH_W-1:0] s7_channel;
-  reg  [LEVEL_W-1:0] s7_x;
-  reg  [LEVEL_W-1:0] s7_z;
-  reg                s7_tone_disabled;
-  reg                s7_bg_seen;
-  reg                s7_pending;
-  reg  [STATE_W-1:0] s7_word;
-  reg  [ HOLD_W-1:0] s7_near_hold;
-  reg  [LEVEL_W-1:0] s7_far_new;
-  reg  [LEVEL_W-1:0] s7_far_block;
-  reg                s7_far_active;
-  reg                s7_z_loud;
-  reg  [  LOG_W-1:0] s7_log_z;
-  reg                s7_near_below;
-  reg  [  ERL_W-1:0] s7_loss;
-  reg  [   QF_W-1:0] s7_qf;
-  reg                s7_qf_dropped;
-  reg                s7_bg_better;
-  reg                s7_qf_above;
-  reg  [   QF_W-1:0] s7_qf_decay;
+  reg                s7_valid_reg;
+  reg  [   CH_W-1:0] s7_channel_reg;
+  reg  [LEVEL_W-1:0] s7_x_reg;
+  reg  [LEVEL_W-1:0] s7_z_reg;
+  reg                s7_tone_disabled_reg;
+  reg                s7_bg_seen_reg;
+  reg                s7_pending_reg;
+  reg  [STATE_W-1:0] s7_word_reg;
+  reg  [ HOLD_W-1:0] s7_near_hold_reg;
+  reg  [LEVEL_W-1:0] s7_far_new_reg;
+  reg  [LEVEL_W-1:0] s7_far_block_reg;
+  reg                s7_far_active_reg;
+  reg                s7_z_loud_reg;
+  reg  [  LOG_W-1:0] s7_log_z_reg;
+  reg                s7_near_below_reg;
+  reg  [  ERL_W-1:0] s7_loss_reg;
+  reg  [ ERLE_W-1:0] s7_fg_erle_reg;
+  reg                s7_erle_dropped_reg;
+  reg                s7_bg_better_reg;
+  reg                s7_erle_above_reg;
+  reg  [ ERLE_W-1:0] s7_erle_decay_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s7_valid <= 1'b0;
+      s7_valid_reg <= 1'b0;
     end else begin
-      s7_valid <= s6_valid;
+      s7_valid_reg <= s6_valid_reg;
     end
-    s7_channel       <= s6_channel;
-    s7_x             <= s6_x;
-    s7_z             <= s6_z;
-    s7_tone_disabled <= s6_tone_disabled;
-    s7_bg_seen       <= s6_bg_seen;
-    s7_pending       <= s6_pending;
-    s7_word          <= s6_word;
-    s7_near_hold     <= s6_near_hold;
-    s7_far_new       <= s6_far_new;
-    s7_far_block     <= s6_far_block;
-    s7_far_active    <= s6_far_active;
-    s7_z_loud        <= s6_z_loud;
-    s7_log_z         <= s6_log_z;
-    s7_near_below    <= ($signed(s6_log_far) < $signed(s6_near_limit));
-    s7_qf            <= s6_qf;
-    s7_qf_dropped    <= s6_qf_dropped;
-    s7_bg_better     <= s6_bg_better;
-    s7_qf_above      <= s6_qf_above;
-    s7_qf_decay      <= s6_qf_decay;
-    if (s6_loss[S_W-1]) begin
-      s7_loss <= {ERL_W{1'b0}};
+    s7_channel_reg       <= s6_channel_reg;
+    s7_x_reg             <= s6_x_reg;
+    s7_z_reg             <= s6_z_reg;
+    s7_tone_disabled_reg <= s6_tone_disabled_reg;
+    s7_bg_seen_reg       <= s6_bg_seen_reg;
+    s7_pending_reg       <= s6_pending_reg;
+    s7_word_reg          <= s6_word_reg;
+    s7_near_hold_reg     <= s6_near_hold_reg;
+    s7_far_new_reg       <= s6_far_new_reg;
+    s7_far_block_reg     <= s6_far_block_reg;
+    s7_far_active_reg    <= s6_far_active_reg;
+    s7_z_loud_reg        <= s6_z_loud_reg;
+    s7_log_z_reg         <= s6_log_z_reg;
+    s7_near_below_reg    <= ($signed(s6_log_far) < $signed(s6_near_limit_reg));
+    s7_fg_erle_reg       <= s6_fg_erle_reg;
+    s7_erle_dropped_reg  <= s6_erle_dropped_reg;
+    s7_bg_better_reg     <= s6_bg_better_reg;
+    s7_erle_above_reg    <= s6_erle_above_reg;
+    s7_erle_decay_reg    <= s6_erle_decay_reg;
+    if (s6_loss[SUM_W-1]) begin
+      s7_loss_reg <= {ERL_W{1'b0}};
     end else if (s6_loss > s6_loss_max) begin
-      s7_loss <= ERL_MAX;
+      s7_loss_reg <= ERL_MAX;
     end else begin
-      s7_loss <= s6_loss[ERL_W-1:0];
+      s7_loss_reg <= s6_loss[ERL_W-1:0];
     end
   end
 
   // Old fields
-  wire [BLOCK_W-1:0] far_count = s7_word[ST_FN_LSB+:BLOCK_W];
-  wire [BLOCKS*LEVEL_W-1:0] far_blocks = s7_word[ST_FM_LSB+:BLOCKS*LEVEL_W];
-  wire [BLOCK_W-1:0] erl_count = s7_word[ST_EN_LSB+:BLOCK_W];
-  wire [ERL_W-1:0] erl_block = s7_word[ST_EC_LSB+:ERL_W];
-  wire [BLOCKS*ERL_W-1:0] erl_blocks = s7_word[ST_EM_LSB+:BLOCKS*ERL_W];
-  wire [HOLD_W-1:0] hold_count = s7_word[ST_HC_LSB+:HOLD_W];
-  wire near_last = s7_word[ST_NEP];
-  wire seen = s7_word[ST_PV];
-  wire [QF_W-1:0] qf_best = s7_word[ST_QF_LSB+:QF_W];
-  wire [PCNT_W-1:0] path_count = s7_word[ST_PCNT_LSB+:PCNT_W];
-  wire [PH_W-1:0] path_hold = s7_word[ST_PH_LSB+:PH_W];
-  wire class_waiting = s7_word[ST_CP];
-  wire [RN_W-1:0] report_count = s7_word[ST_RN_LSB+:RN_W];
-  wire report_state = s7_word[ST_RQ];
-  wire [1:0] report_bits = s7_word[ST_RS_LSB+:2];
-  wire [1:0] csr_bits = s7_word[ST_CS_LSB+:2];
+  wire [BLOCK_W-1:0] far_count = s7_word_reg[ST_FAR_COUNT_LSB+:BLOCK_W];
+  wire [BLOCKS*LEVEL_W-1:0] far_blocks = s7_word_reg[ST_FAR_BLOCK_LSB+:BLOCKS*LEVEL_W];
+  wire [BLOCK_W-1:0] erl_count = s7_word_reg[ST_ERL_COUNT_LSB+:BLOCK_W];
+  wire [ERL_W-1:0] erl_current = s7_word_reg[ST_ERL_CURRENT_LSB+:ERL_W];
+  wire [BLOCKS*ERL_W-1:0] erl_blocks = s7_word_reg[ST_ERL_BLOCK_LSB+:BLOCKS*ERL_W];
+  wire [HOLD_W-1:0] hold_count = s7_word_reg[ST_HOLD_COUNT_LSB+:HOLD_W];
+  wire near_previous = s7_word_reg[ST_NEAR_PREVIOUS];
+  wire processed = s7_word_reg[ST_PROCESSED];
+  wire [ERLE_W-1:0] best_erle = s7_word_reg[ST_BEST_ERLE_LSB+:ERLE_W];
+  wire [PATH_COUNT_W-1:0] path_count = s7_word_reg[ST_PATH_COUNT_LSB+:PATH_COUNT_W];
+  wire [PATH_HOLD_W-1:0] path_hold = s7_word_reg[ST_PATH_HOLD_LSB+:PATH_HOLD_W];
+  wire class_pending = s7_word_reg[ST_CLASS_PENDING];
+  wire [REPORT_COUNT_W-1:0] report_count = s7_word_reg[ST_REPORT_COUNT_LSB+:REPORT_COUNT_W];
+  wire report_update = s7_word_reg[ST_REPORT_UPDATE];
+  wire [1:0] report_bits = s7_word_reg[ST_REPORT_BITS_LSB+:2];
+  wire [1:0] delivered_bits = s7_word_reg[ST_DELIVERED_LSB+:2];
 
   // Near-end speech
-  wire near_raw = s7_z_loud && s7_near_below;
+  wire near_raw = s7_z_loud_reg && s7_near_below_reg;
   wire near = near_raw || (hold_count != {HOLD_W{1'b0}});
-  wire [HOLD_W-1:0] hold_count_new = near_raw ? s7_near_hold :
+  wire [HOLD_W-1:0] hold_count_new = near_raw ? s7_near_hold_reg :
       (hold_count != {HOLD_W{1'b0}}) ? hold_count - 1'b1 : {HOLD_W{1'b0}};
 
   // Far-end blocks
   wire far_shift = (far_count == BLOCK_LAST);
   wire [BLOCK_W-1:0] far_count_new = far_shift ? {BLOCK_W{1'b0}} : far_count + 1'b1;
-  wire [LEVEL_W-1:0] far_block_new = far_shift ? {LEVEL_W{1'b0}} : s7_far_block;
+  wire [LEVEL_W-1:0] far_current_new = far_shift ? {LEVEL_W{1'b0}} : s7_far_block_reg;
   wire [BLOCKS*LEVEL_W-1:0] far_blocks_new = far_shift ?
-      {far_blocks[(BLOCKS-1)*LEVEL_W-1:0], s7_far_block} : far_blocks;
+      {far_blocks[(BLOCKS-1)*LEVEL_W-1:0], s7_far_block_reg} : far_blocks;
 
   // ERL blocks, fed only by far-end single talk
-  wire erl_update = s7_far_active && s7_z_loud && !near;
+  wire erl_update = s7_far_active_reg && s7_z_loud_reg && !near;
   wire erl_shift = erl_update && (erl_count == BLOCK_LAST);
-  wire [ERL_W-1:0] erl_least = (s7_loss < erl_block) ? s7_loss : erl_block;
+  wire [ERL_W-1:0] erl_least = (s7_loss_reg < erl_current) ? s7_loss_reg : erl_current;
   wire [BLOCK_W-1:0] erl_count_new = erl_shift ? {BLOCK_W{1'b0}} :
       erl_update ? erl_count + 1'b1 : erl_count;
-  wire [ERL_W-1:0] erl_block_new = erl_shift ? ERL_MAX : erl_update ? erl_least : erl_block;
+  wire [ERL_W-1:0] erl_current_new = erl_shift ? ERL_MAX : erl_update ? erl_least : erl_current;
   wire [BLOCKS*ERL_W-1:0] erl_blocks_new = erl_shift ?
       {erl_blocks[(BLOCKS-1)*ERL_W-1:0], erl_least} : erl_blocks;
 
   // Path change
-  wire quiet = !near && !near_last;
-  wire evaluated = seen && s7_far_active && quiet;
-  wire hit = evaluated && s7_bg_seen && s7_qf_dropped && s7_bg_better;
+  wire quiet = !near && !near_previous;
+  wire evaluated = processed && s7_far_active_reg && quiet;
+  wire hit = evaluated && s7_bg_seen_reg && s7_erle_dropped_reg && s7_bg_better_reg;
   wire path_change = hit && (path_count == PATH_COUNT_LAST);
 
-  reg [PCNT_W-1:0] path_count_new;
+  reg [PATH_COUNT_W-1:0] path_count_new;
 
   always @(*) begin
     if (!quiet || path_change) begin
-      path_count_new = {PCNT_W{1'b0}};
+      path_count_new = {PATH_COUNT_W{1'b0}};
     end else if (hit) begin
       path_count_new = path_count + 1'b1;
-    end else if (evaluated && s7_bg_seen && (path_count != {PCNT_W{1'b0}})) begin
+    end else if (evaluated && s7_bg_seen_reg && (path_count != {PATH_COUNT_W{1'b0}})) begin
       path_count_new = path_count - 1'b1;
     end else begin
       path_count_new = path_count;
     end
   end
 
-  wire [QF_W-1:0] qf_new = path_change ? s7_qf : evaluated ? (s7_qf_above ? s7_qf : s7_qf_decay) : qf_best;
-  wire [PH_W-1:0] path_hold_new = path_change ? PATH_FRAMES :
-      (path_hold != {PH_W{1'b0}}) ? path_hold - 1'b1 : {PH_W{1'b0}};
+  wire [ERLE_W-1:0] best_erle_new = path_change ? s7_fg_erle_reg : evaluated ? (s7_erle_above_reg ? s7_fg_erle_reg : s7_erle_decay_reg) : best_erle;
+  wire [PATH_HOLD_W-1:0] path_hold_new = path_change ? PATH_FRAMES :
+      (path_hold != {PATH_HOLD_W{1'b0}}) ? path_hold - 1'b1 : {PATH_HOLD_W{1'b0}};
 
   // Report record
-  wire [1:0] frame_bits = {path_hold_new != {PH_W{1'b0}}, near};
-  wire [1:0] csr_bits_new = (!s7_pending && report_state) ? report_bits : csr_bits;
-  wire [RN_W:0] count_sum = (s7_pending ? {1'b0, report_count} : {(RN_W + 1) {1'b0}}) + {{RN_W{1'b0}}, near};
-  wire [RN_W-1:0] report_count_new = count_sum[RN_W] ? {RN_W{1'b1}} : count_sum[RN_W-1:0];
+  wire [1:0] frame_bits = {path_hold_new != {PATH_HOLD_W{1'b0}}, near};
+  wire [1:0] delivered_bits_new = (!s7_pending_reg && report_update) ? report_bits : delivered_bits;
+  wire [REPORT_COUNT_W:0] count_sum = (s7_pending_reg ? {1'b0, report_count} : {(REPORT_COUNT_W + 1) {1'b0}}) + {{REPORT_COUNT_W{1'b0}}, near};
+  wire [REPORT_COUNT_W-1:0] report_count_new = count_sum[REPORT_COUNT_W] ? {REPORT_COUNT_W{1'b1}} : count_sum[REPORT_COUNT_W-1:0];
 
   wire [STATE_W-2:0] word_new = {
     path_hold_new,
     path_count_new,
-    qf_new,
-    s7_log_z,
+    best_erle_new,
+    s7_log_z_reg,
     1'b1,
     near,
     hold_count_new,
     erl_blocks_new,
-    erl_block_new,
+    erl_current_new,
     erl_count_new,
     far_blocks_new,
-    far_block_new,
+    far_current_new,
     far_count_new,
-    csr_bits_new,
+    delivered_bits_new,
     frame_bits,
-    frame_bits != csr_bits_new,
+    frame_bits != delivered_bits_new,
     report_count_new
   };
 
   // ===========================================================================
   // Cycle 8: outputs and write-back
   // ===========================================================================
-  reg s8_valid;
-  reg [CH_W-1:0] s8_channel;
-  reg [STATE_W-2:0] s8_word;
-  reg s8_class_want;
+  reg s8_valid_reg;
+  reg [CH_W-1:0] s8_channel_reg;
+  reg [STATE_W-2:0] s8_word_reg;
+  reg s8_class_want_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s8_valid      <= 1'b0;
+      s8_valid_reg  <= 1'b0;
       dtd_fst_valid <= 1'b0;
     end else begin
-      s8_valid      <= s7_valid;
-      dtd_fst_valid <= s7_valid;
+      s8_valid_reg  <= s7_valid_reg;
+      dtd_fst_valid <= s7_valid_reg;
     end
-    s8_channel            <= s7_channel;
-    s8_word               <= word_new;
-    s8_class_want         <= path_change || class_waiting;
-    dtd_fst_channel       <= s7_channel;
-    dtd_fst_x_level       <= s7_x;
-    dtd_fst_z_level       <= s7_z;
-    dtd_fst_tone_disabled <= s7_tone_disabled;
-    dtd_fst_far_level     <= s7_far_new;
+    s8_channel_reg        <= s7_channel_reg;
+    s8_word_reg           <= word_new;
+    s8_class_want_reg     <= path_change || class_pending;
+    dtd_fst_channel       <= s7_channel_reg;
+    dtd_fst_x_level       <= s7_x_reg;
+    dtd_fst_z_level       <= s7_z_reg;
+    dtd_fst_tone_disabled <= s7_tone_disabled_reg;
+    dtd_fst_far_level     <= s7_far_new_reg;
     dtd_fst_near_end      <= near;
     dtd_fst_path_change   <= path_change;
   end
 
-  // A class update that finds the FIFO full waits in CP for the next beat
-  assign cls_push   = s8_valid && s8_class_want && cls_room;
-  assign wr_valid   = s8_valid;
-  assign wr_channel = s8_channel;
-  assign wr_data    = {s8_class_want && !cls_room, s8_word};
+  // A class update that finds the FIFO full waits in CLASS_PENDING for the next beat
+  assign cls_push   = s8_valid_reg && s8_class_want_reg && cls_room;
+  assign wr_valid   = s8_valid_reg;
+  assign wr_channel = s8_channel_reg;
+  assign wr_data    = {s8_class_want_reg && !cls_room, s8_word_reg};
 
 endmodule
