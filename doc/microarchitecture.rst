@@ -1109,6 +1109,8 @@ SLOT          SL   Slot held
 GRANT_GROUP   3    Group used to count the slot held
 AGE           2    Quantum ends lost while requesting, saturating at 3
 HELD_FULL     1    Held since the last quantum end
+PATH_RESET    1    A path change waits for the next apply beat to reset the
+                   slot held (section 11.5)
 WIN           1    Chosen at this quantum end but not yet granted
 STAMP         16   Frame count when slot time was last counted
 REP_CLASS     2    Class last sent in a STATE update
@@ -1994,9 +1996,9 @@ Models (IEEE Transactions on Communications, 1977), section A, Transfer
 Control Logic.
 
 Decisions reach slec_xfer and slec_nlp on ``dtd_fst``. A path change also sends
-an urgent class update to slec_sched, which resets the channel's slot (section
-11.5). The STATE bits and the NEAR_FRAMES count
-go to slec_csr when the foreground engine reports the channel's e_f level in
+an urgent class update to slec_sched, which resets the channel's slot at its
+next apply beat (section 11.5). The STATE bits and the NEAR_FRAMES count go to
+slec_csr when the foreground engine reports the channel's e_f level in
 PROCESS.
 
 11.2 Ports
@@ -2062,74 +2064,86 @@ Each channel keeps the detector fields listed below. They are reset by the
 initialization stream and by a new call or a tail change. Levels in the log2
 domain (written L) are in units of 2^-8 of a factor of two, about 0.0235 dB.
 
-============== ===== ===== ==================================================
-Field          Bits  Reset Meaning
-============== ===== ===== ==================================================
-FAR_COUNT      5     0     Beats in the current far-end block, 0 to 31
-FAR_BLOCK      19    0     Largest X of the current far-end block
-FAR_PEAK0 to   19    0     Largest X of each of the last four far-end
-FAR_PEAK3                  blocks, FAR_PEAK0 the newest
-ERL_COUNT      5     0     Training frames in the current ERL block, 0 to 31
-ERL_BLOCK      12    2,560 Smallest LOSS of the current ERL block, L
-ERL_LOW0 to    12    256   Smallest LOSS of each of the last four ERL
-ERL_LOW3                   blocks, L, ERL_LOW0 the newest (256 is 6.02 dB)
-HOLD_LEFT      8     0     Near-end hold frames remaining
-NEAR_PREVIOUS  1     0     Near-end speech was declared for the last frame
-PROCESSED      1     0     A beat was processed since the reset
-SEND_LEVEL     13    0     L of the send-in level of the last frame
-CANDIDATE      1     0     The last frame had X >= 512 and Z >= 512
-LOSS           12    0     Apparent loss of the last frame, clipped to 256 to
-                           2,560, L
-FG_ERLE        14    0     Smoothed foreground ERLE, L, signed
-BG_ERLE        14    0     Smoothed background ERLE, L, signed
-BEST_ERLE      14    0     Recent best of FG_ERLE, L, signed
-PATH_COUNT     2     0     Net count of path-change frames, 0 to 3
-PATH_HOLD      7     0     Frames left with the path-change bit set
-CLASS_PENDING  1     0     A class update is waiting for room
-============== ===== ===== ==================================================
+============== ===== ======= ==================================================
+Field          Bits  Reset   Meaning
+============== ===== ======= ==================================================
+FAR_COUNT      5     0       Beats in the current far-end block, 0 to 31
+FAR_CURRENT    19    0       Largest X of the current far-end block
+FAR_BLOCK0 to  19    0       Largest X of each of the last four far-end
+FAR_BLOCK3                   blocks, FAR_BLOCK0 the newest
+ERL_COUNT      5     0       Training frames in the current ERL block, 0 to
+                             31
+ERL_CURRENT    12    2,560   Smallest clipped apparent loss of the current
+                             ERL block, L
+ERL_BLOCK0 to  12    256     Smallest clipped apparent loss of each of the
+ERL_BLOCK3                   last four ERL blocks, L, ERL_BLOCK0 the newest
+                             (256 is 6.02 dB)
+HOLD_COUNT     8     0       Near-end hold frames remaining
+NEAR_PREVIOUS  1     0       Near-end speech was declared for the last frame
+PROCESSED      1     0       A beat was processed since the reset
+SEND_PREVIOUS  13    0       L of the send-in level of the last frame
+CANDIDATE_     1     0       The last frame had FAR >= 512 and Z >= 512
+PREVIOUS
+RECEIVE_       1     0       The last frame had X >= 512
+PREVIOUS
+LOSS_PREVIOUS  12    0       Apparent loss of the last frame, clipped to 256
+                             to 2,560, L
+FOREGROUND_    14    0       Smoothed foreground ERLE, L, signed
+ERLE
+BACKGROUND_    14    0       Smoothed background ERLE, L, signed
+ERLE
+BEST_ERLE      14    0       Recent best of FOREGROUND_ERLE, L, signed
+PATH_COUNT     2     0       Net count of path-change frames, 0 to 3
+PATH_HOLD      7     0       Frames left with the path-change bit set
+CLASS_PENDING  1     0       A class update is waiting for room
+============== ===== ======= ==================================================
 
 The reporting fields listed below follow what slec_csr holds. They are reset
 only by the initialization stream, because a new call does not change the
 stored ST_STATE bits.
 
-============== ===== ===== ==================================================
-Field          Bits  Reset Meaning
-============== ===== ===== ==================================================
-DELIVERED      2     0     Bits 7 and 6 of ST_STATE as last delivered
-RECORD_STATE   2     0     Bits 7 and 6 in the last record
-RECORD_UPDATE  1     0     The last record carries a STATE update
-RECORD_COUNT   8     0     NEAR_FRAMES increment carried by the last record
-RECORD_PENDING 1     0     The last record has not yet met an fg strobe
-============== ===== ===== ==================================================
+============== ===== ======= ==================================================
+Field          Bits  Reset   Meaning
+============== ===== ======= ==================================================
+DELIVERED      2     0       Bits 7 and 6 of ST_STATE as last delivered
+REPORT_BITS    2     0       Bits 7 and 6 in the last record
+REPORT_UPDATE  1     0       The last record carries a STATE update
+REPORT_COUNT   8     0       NEAR_FRAMES increment carried by the last record
+============== ===== ======= ==================================================
+
+Three flags per channel are kept in flip-flops beside the word. PENDING is set
+while the last record has not yet met an fg strobe, BG_SEEN while an EB level
+has been stored since the channel's last beat, and MARK while a new call or a
+tail change waits for the channel's next beat.
 
 An apply beat stores NEAR_MARGIN, NEAR_HOLD and PATH_MARGIN of the channel.
-With ``apply_new_call`` or ``apply_tail_change`` it also marks the channel, and
-the channel's next beat starts from the reset values of the detector fields.
-A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets the
-channel's BV flag. A beat clears BV after reading it. The initialization stream
-clears the configuration, EF, EB, BV and the mark.
+With ``apply_new_call`` or ``apply_tail_change`` it also sets MARK, and the
+channel's next beat starts from the reset values of the detector fields.
+A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets
+BG_SEEN. A beat clears BG_SEEN after reading it. The initialization stream
+clears the configuration, EF, EB, BG_SEEN, PENDING and MARK.
 
 11.4 Beat arithmetic
 --------------------
 
-A beat of channel c carries X and Z, the frame levels of frame p. EF, EB and BV
-hold what the strobes stored in the PROCESS that followed the channel's
-previous beat, which is the PROCESS of frame p - 1, so SEND_LEVEL, LOSS,
-CANDIDATE, EF and EB all belong to frame p - 1, even across lost periods.
+A beat of channel c carries X and Z, the frame levels of frame p. EF, EB and
+BG_SEEN hold what the strobes stored in the PROCESS that followed the
+channel's previous beat, which is the PROCESS of frame p - 1. SEND_PREVIOUS,
+CANDIDATE_PREVIOUS, RECEIVE_PREVIOUS and LOSS_PREVIOUS were written by that
+beat, so they belong to frame p - 1 as EF and EB do, even across lost periods.
 ``lg`` is the function of section 7.5, and all values are integers. Primed
 names are the values written back, and unprimed names are the values read.
-When the channel is marked, every detector field is first set to its reset
-value::
+When MARK is set, every detector field is first set to its reset value::
 
-    FAR   = max(X, FAR_BLOCK, FAR_PEAK0, FAR_PEAK1, FAR_PEAK2, FAR_PEAK3)
-    ERL   = min(ERL_BLOCK, ERL_LOW0, ERL_LOW1, ERL_LOW2, ERL_LOW3)
+    FAR   = max(X, FAR_CURRENT, FAR_BLOCK0, FAR_BLOCK1, FAR_BLOCK2, FAR_BLOCK3)
+    ERL   = min(ERL_CURRENT, ERL_BLOCK0, ERL_BLOCK1, ERL_BLOCK2, ERL_BLOCK3)
     lf    = lg(max(FAR, 1))
     lz    = lg(max(Z, 1))
     a     = lf - lz
     mn    = (NEAR_MARGIN * 2721 + 128) >> 8
     mp    = (PATH_MARGIN * 2721 + 128) >> 8
-    qf    = SEND_LEVEL - lg(max(EF, 32))
-    qb    = SEND_LEVEL - lg(max(EB, 32))
+    qf    = SEND_PREVIOUS - lg(max(EF, 32))
+    qb    = SEND_PREVIOUS - lg(max(EB, 32))
 
 FAR covers the current frame, the FAR_COUNT earlier frames of the current
 block and the 128 frames of the four completed blocks. mn and mp are the
@@ -2141,19 +2155,23 @@ a few LSB swings by more than 20 dB between frames.
 Far-end blocks, at every beat::
 
     if FAR_COUNT = 31:
-        FAR_PEAK3' = FAR_PEAK2, FAR_PEAK2' = FAR_PEAK1, FAR_PEAK1' = FAR_PEAK0,
-        FAR_PEAK0' = max(FAR_BLOCK, X), FAR_BLOCK' = 0, FAR_COUNT' = 0
+        FAR_BLOCK3'  = FAR_BLOCK2
+        FAR_BLOCK2'  = FAR_BLOCK1
+        FAR_BLOCK1'  = FAR_BLOCK0
+        FAR_BLOCK0'  = max(FAR_CURRENT, X)
+        FAR_CURRENT' = 0
+        FAR_COUNT'   = 0
     otherwise:
-        FAR_BLOCK' = max(FAR_BLOCK, X), FAR_COUNT' = FAR_COUNT + 1,
-        FAR_PEAK0' to FAR_PEAK3' unchanged
+        FAR_CURRENT' = max(FAR_CURRENT, X)
+        FAR_COUNT'   = FAR_COUNT + 1
 
 Near-end speech::
 
-    louder = PROCESSED and BV and qb >= 512 and qb > qf + 2 mp
-    mh     = mn >> 1 if HOLD_LEFT > 0, else mn
-    raw    = Z >= 512 and a < ERL - mh and not louder
-    near   = raw or HOLD_LEFT > 0
-    HOLD_LEFT' = NEAR_HOLD if raw, else max(HOLD_LEFT - 1, 0)
+    louder      = PROCESSED and BG_SEEN and qb >= 512 and qb > qf + 2 mp
+    mh          = mn >> 1 if HOLD_COUNT > 0, else mn
+    raw         = Z >= 512 and a < ERL - mh and not louder
+    near        = raw or HOLD_COUNT > 0
+    HOLD_COUNT' = NEAR_HOLD if raw, else max(HOLD_COUNT - 1, 0)
 
 The comparisons are signed. The send-in floor of 512 (an average absolute
 sample of 64) keeps line noise without far-end signal from being declared.
@@ -2161,79 +2179,87 @@ The halved margin keeps a weak syllable from ending the declaration early.
 Echo alone still does not meet it, because ERL is the smallest loss of the
 window. ``louder`` keeps the louder echo of a changed path from being declared
 once the background has learnt it (512 is 12.04 dB). In double talk the
-background does not cancel near-end speech by 12 dB, so ``louder`` is clear
-there.
+background does not cancel near-end speech by 12 dB while leading the
+foreground by twice the margin, so ``louder`` stays clear there.
 
-ERL blocks, only in a training beat, which is a beat with PROCESSED and
-CANDIDATE set and with qf >= 512 or (BV and qb >= 512). The beat enters LOSS,
-the loss of frame p - 1. In any other beat ERL_COUNT, ERL_BLOCK and ERL_LOW0 to
-ERL_LOW3 keep their values::
+ERL blocks are updated only in a training beat, which is a beat with
+PROCESSED and CANDIDATE_PREVIOUS set and with qf >= 512 or (BG_SEEN and
+qb >= 512). It enters LOSS_PREVIOUS, the clipped loss of frame p - 1. In any
+other beat ERL_COUNT, ERL_CURRENT and ERL_BLOCK0 to ERL_BLOCK3 keep their
+values::
 
     if ERL_COUNT = 31:
-        ERL_LOW3' = ERL_LOW2, ERL_LOW2' = ERL_LOW1, ERL_LOW1' = ERL_LOW0,
-        ERL_LOW0' = min(ERL_BLOCK, LOSS), ERL_BLOCK' = 2560, ERL_COUNT' = 0
+        ERL_BLOCK3'  = ERL_BLOCK2
+        ERL_BLOCK2'  = ERL_BLOCK1
+        ERL_BLOCK1'  = ERL_BLOCK0
+        ERL_BLOCK0'  = min(ERL_CURRENT, LOSS_PREVIOUS)
+        ERL_CURRENT' = 2560
+        ERL_COUNT'   = 0
     otherwise:
-        ERL_BLOCK' = min(ERL_BLOCK, LOSS), ERL_COUNT' = ERL_COUNT + 1,
-        ERL_LOW0' to ERL_LOW3' unchanged
+        ERL_CURRENT' = min(ERL_CURRENT, LOSS_PREVIOUS)
+        ERL_COUNT'   = ERL_COUNT + 1
 
 FAR bounds every echo frame within the tail from above, so on echo alone a is
 never much below the true loss, and ERL, the smallest a of at least 128
-training frames, lies close to it. A frame is trained only after one of the
-models cancelled it by 12 dB, so near-end speech, declared or not, stays out
-of the estimate, and LOSS is never below 256, so ERL never falls below
-6.02 dB. After a reset the estimate stays at 6.02 dB until 128 training frames
-have passed. A path change to a lower loss lowers ERL in the first training
-frame after the background has learnt the new path. A change to a higher loss
-is followed once the old block minima have left the window.
+training frames, lies close to it. A frame trains only after one of the models
+cancelled it by 12 dB, so near-end speech, declared or not, stays out of the
+estimate. LOSS_PREVIOUS is never below 256, so ERL never falls below 6.02 dB.
+After a reset the estimate stays at 6.02 dB until 128 training frames have
+passed. A path change to a lower loss lowers ERL in the first training frame
+after the background has learnt the new path. A change to a higher loss is
+followed once the old block minima have left the window.
 
-Path change, only when PROCESSED is set. With PROCESSED clear (the first beat
-after a reset) hit and pc are 0 and PATH_COUNT, FG_ERLE, BG_ERLE and
-BEST_ERLE keep their values::
+The path-change test runs only when PROCESSED is set. With PROCESSED clear
+(the first beat after a reset) hit and pc are 0, and PATH_COUNT,
+FOREGROUND_ERLE, BACKGROUND_ERLE and BEST_ERLE keep their values::
 
     quiet = not near and not NEAR_PREVIOUS
-    eval  = CANDIDATE and quiet
-    sf    = FG_ERLE + ((qf - FG_ERLE) >> 2)     if eval, else FG_ERLE
-    sb    = BG_ERLE + ((qb - BG_ERLE) >> 2)     if eval and BV, else BG_ERLE
-    hit   = eval and BV and PATH_HOLD = 0 and sf + 2 mp < BEST_ERLE
-            and sb > sf + 2 mp
+    eval  = CANDIDATE_PREVIOUS and RECEIVE_PREVIOUS and quiet
+    sf    = FOREGROUND_ERLE + ((qf - FOREGROUND_ERLE) >> 2)   if eval
+            FOREGROUND_ERLE                                   otherwise
+    sb    = BACKGROUND_ERLE + ((qb - BACKGROUND_ERLE) >> 2)   if eval and BG_SEEN
+            BACKGROUND_ERLE                                   otherwise
+    hit   = eval and BG_SEEN and PATH_HOLD = 0
+            and sf + 2 mp < BEST_ERLE and sb > sf + 2 mp
     pc    = hit and PATH_COUNT = 3
 
-``>>`` is an arithmetic shift. The counter and the recent best are then
-updated as below::
+``>>`` is an arithmetic shift. The counter, the recent best and the smoothed
+levels are then updated as below::
 
-    PATH_COUNT' = 0                  if not quiet or pc
-                  PATH_COUNT + 1     if hit
-                  PATH_COUNT - 1     if eval and BV and PATH_COUNT > 0
-                  PATH_COUNT         otherwise
-    BEST_ERLE'  = sf                       if pc
-                  max(sf, BEST_ERLE - 1)   if eval
-                  BEST_ERLE                otherwise
-    FG_ERLE'    = sf
-    BG_ERLE'    = sb
-    PATH_HOLD'  = 64 if pc, else max(PATH_HOLD - 1, 0)
+    PATH_COUNT'      = 0                        if not quiet or pc
+                       PATH_COUNT + 1           if hit
+                       PATH_COUNT - 1           if eval and BG_SEEN and PATH_COUNT > 0
+                       PATH_COUNT               otherwise
+    BEST_ERLE'       = sf                       if pc
+                       max(sf, BEST_ERLE - 1)   if eval
+                       BEST_ERLE                otherwise
+    FOREGROUND_ERLE' = sf
+    BACKGROUND_ERLE' = sb
+    PATH_HOLD'       = 64 if pc, else max(PATH_HOLD - 1, 0)
 
 A frame that is evaluated with both levels and misses lowers the count by one,
 and any near-end frame clears it. BEST_ERLE decays by 1 L per evaluated frame
 (3 dB in 128 frames), so a converged foreground keeps its reference well past
 the 100 ms that a declaration may take. After a declaration BEST_ERLE restarts
 from the poor ERLE of the new path, and PATH_HOLD blocks hits for 64 frames, so
-the same change is declared once. A frame in which the far end is silent
-(X below 512) is never evaluated, because the background can track near-end
-speech through a weak receive-in and would then look better than the
-foreground.
+the same change is declared once. A frame whose own receive-in is below 512 is
+never evaluated, because through a weak receive-in the background tracks part
+of the near-end speech and then looks better than the foreground.
 
 The remaining fields::
 
-    NEAR_PREVIOUS' = near
-    SEND_LEVEL'    = lz
-    CANDIDATE'     = X >= 512 and Z >= 512
-    LOSS'          = min(max(a, 256), 2560)
-    PROCESSED'     = 1
+    NEAR_PREVIOUS'      = near
+    SEND_PREVIOUS'      = lz
+    CANDIDATE_PREVIOUS' = FAR >= 512 and Z >= 512
+    RECEIVE_PREVIOUS'   = X >= 512
+    LOSS_PREVIOUS'      = min(max(a, 256), 2560)
+    PROCESSED'          = 1
 
 Sums and differences are exact. Frame levels are at most 2^18, so lg is at
-most 4,611 and fits 13 bits. a, qf, qb, sf, sb, FG_ERLE, BG_ERLE and BEST_ERLE
-lie between -4,611 and 4,611 and fit 14 bits signed. 2 mp is at most 5,420, so
-the path-change comparisons need 15 bits signed.
+most 4,611 and fits 13 bits. a, qf, qb, sf, sb, FOREGROUND_ERLE,
+BACKGROUND_ERLE and BEST_ERLE lie between -4,611 and 4,611 and fit 14 bits
+signed. 2 mp is at most 5,420, so the path-change comparisons need 15 bits
+signed.
 
 11.5 Outputs of a beat
 ----------------------
@@ -2255,44 +2281,46 @@ four updates and sends them in push order on ``cls_*`` with ``cls_urgent`` = 1
 and ``cls_active`` = 1. Updates are therefore in channel order within a
 COMMIT.
 
-slec_sched handles a dtd class update as section 8.4 lists. When the channel
-holds a slot, the update also resets the slot as a new call does: the slot is
+slec_sched takes the dtd class updates in PROCESS. An update sets the
+channel's PATH_RESET flag besides the fields that section 8.4 lists. The next
+apply beat of the channel clears the flag, and when the flag was set and the
+channel holds a slot, the beat resets the slot as a new call does: the slot is
 sent with ``slot_reset`` in the next slot stream and ``bgv_clr`` is pulsed for
 it. The background model therefore restarts from zero, with a zero pending
-step and L1 norm and a power sweep, instead of from the old path, whose
-coefficients and IPNLMS gains would slow the new convergence. Every class
-update of a COMMIT must be taken by slec_sched before the slot stream of the
-following PROCESS is sent, so the reset takes effect in the PROCESS of the
-frame that declared the change.
+step and L1 norm and a power sweep, in the PROCESS of the period after the
+declaration. It does not restart from the old path, whose coefficients and
+IPNLMS gains would slow the new convergence. The reset is made at the apply
+beat because the slot stream and the class updates both start at
+``seq_process_start``, and a reset in PROCESS or BOUNDARY would meet a running
+sweep or a copy of the slot.
 
-The record for slec_csr is prepared at the beat. When RECORD_PENDING is clear,
-the previous record was taken by its strobe, so DELIVERED takes RECORD_STATE
-if RECORD_UPDATE was set, and the new record starts from a count of zero.
-RECORD_PENDING is still set only when the channel had a beat but no fg strobe
-in the PROCESS that followed it. DELIVERED is then kept and the count is
-carried::
+The record for slec_csr is prepared at the beat. When PENDING is clear, the
+previous record was taken by its strobe, so DELIVERED takes REPORT_BITS if
+REPORT_UPDATE was set, and the new record starts from a count of zero. PENDING
+is still set only when the channel had a beat but no fg strobe in the PROCESS
+that followed it. DELIVERED is then kept and the count is carried::
 
-    DELIVERED'      = RECORD_STATE if (not RECORD_PENDING and RECORD_UPDATE),
-                      else DELIVERED
-    RECORD_STATE'   = S
-    RECORD_UPDATE'  = (S != DELIVERED')
-    RECORD_COUNT'   = min((RECORD_COUNT if RECORD_PENDING, else 0) + near, 255)
-    RECORD_PENDING' = 1
+    DELIVERED'     = REPORT_BITS if (not PENDING and REPORT_UPDATE),
+                     else DELIVERED
+    REPORT_BITS'   = S
+    REPORT_UPDATE' = (S != DELIVERED')
+    REPORT_COUNT'  = min((REPORT_COUNT if PENDING, else 0) + near, 255)
+    PENDING'       = 1
 
 11.6 Reports in PROCESS
 -----------------------
 
 When ``fg_fst`` names channel c, the unit stores EF and reads the state word of
-the channel. In the next cycle the record is taken when RECORD_PENDING is set,
-and RECORD_PENDING is cleared. A record that carries a STATE update
-(RECORD_UPDATE set) or a NEAR_FRAMES increment (RECORD_COUNT not zero) is
+the channel. In the next cycle the record is taken when PENDING is set, and
+PENDING is cleared. A record that carries a STATE update
+(REPORT_UPDATE set) or a NEAR_FRAMES increment (REPORT_COUNT not zero) is
 written into the report queue one cycle later. A record that carries neither
-only clears RECORD_PENDING. Records are never deferred or merged, and their
-updates reach ``stat_*`` in strobe order.
+only clears PENDING. Records are never deferred or merged, and their updates
+reach ``stat_*`` in strobe order.
 
-An entry of the queue holds the channel, RECORD_STATE, RECORD_UPDATE and
-RECORD_COUNT. A write has priority over a read in its cycle. A read moves the oldest entry into an output
-register, which offers the STATE update first and then the NEAR_FRAMES update.
+An entry of the queue holds the channel, REPORT_BITS, REPORT_UPDATE and
+REPORT_COUNT. A write has priority over a read in its cycle. A read moves the
+oldest entry into an output register, which offers the STATE update first and then the NEAR_FRAMES update.
 The next read is issued in the cycle in which the last update of the register
 is taken, so the following record is offered two cycles later. The updates are
 listed below.
@@ -2300,8 +2328,8 @@ listed below.
 ===================== ===============================================
 stat_id               stat_value
 ===================== ===============================================
-SLEC_STAT_STATE       RECORD_STATE in bits 7 and 6, every other bit 0
-SLEC_STAT_NEAR_FRAMES RECORD_COUNT, added to ST_NEAR_FRAMES by slec_csr
+SLEC_STAT_STATE       REPORT_BITS in bits 7 and 6, every other bit 0
+SLEC_STAT_NEAR_FRAMES REPORT_COUNT, added to ST_NEAR_FRAMES by slec_csr
 ===================== ===============================================
 
 A strobe gives at most one record and a channel has at most one strobe in a
@@ -2335,15 +2363,15 @@ any bank. The word is therefore kept in two full-depth single-port RAMs with a
 one-bit table per channel that records which RAM holds the newest copy. A write
 goes to the RAM that is not being read in that cycle, and the table is updated.
 The configuration, EF, EB and the report queue live in single-port RAMs of
-their own, and the mark, BV, RECORD_PENDING and the table are flip-flops.
+their own, and MARK, BG_SEEN, PENDING and the table are flip-flops.
 
 The beat pipeline is listed below. The cycle of ``tone_fst_valid`` is 0.
 
 ===== ==========================================================================
 Cycle Work
 ===== ==========================================================================
-0     Reads of state, configuration, EF and EB. Mark and BV are read and
-      cleared
+0     Reads of state, configuration, EF and EB. MARK and BG_SEEN are read
+      and cleared
 1     Reset of a marked channel, first two levels of the FAR maximum and the
       ERL minimum, margins, leading-one positions of Z, EF and EB
 2     FAR, ERL, the far-end test and mh, normalization of Z, EF and EB
