@@ -57,6 +57,7 @@ class DetectState:
     processed: bool = False
     send_level_previous: int = 0
     candidate_previous: bool = False
+    receive_previous: bool = False
     loss_previous: int = 0
     foreground_erle: int = 0
     background_erle: int = 0
@@ -178,7 +179,7 @@ class NearEndDetector:
 
             # Path change
             quiet = not near and not state.near_previous
-            evaluated = state.candidate_previous and quiet
+            evaluated = state.candidate_previous and state.receive_previous and quiet
             if evaluated:
                 smooth_fg = state.foreground_erle + ((erle_fg - state.foreground_erle) >> 2)
                 if bg_valid:
@@ -202,7 +203,8 @@ class NearEndDetector:
         state.near_previous = near
         state.processed = True
         state.send_level_previous = level_send
-        state.candidate_previous = x_level >= FAR_ACTIVE and z_level >= NEAR_FLOOR
+        state.candidate_previous = far_level >= FAR_ACTIVE and z_level >= NEAR_FLOOR
+        state.receive_previous = x_level >= FAR_ACTIVE
         state.loss_previous = min(max(loss, ERL_FLOOR), ERL_MAX)
         state.foreground_erle = smooth_fg
         state.background_erle = smooth_bg

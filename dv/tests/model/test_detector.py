@@ -151,7 +151,17 @@ def test_erl_background_alone_trains():
     assert state.erl_count == 1
 
 
-def test_erl_needs_far_end_and_send_in_in_the_frame():
+def test_erl_trains_on_echo_of_an_earlier_far_end_frame():
+    # Receive-in silent in the frame, far-end level held by the window
+    detector, state = settled()
+    detector.beat(0, 32768, 0)
+    detector.beat(0, 0, 512)
+    strobes(detector, 32)
+    detector.beat(0, 0, 0)
+    assert state.erl_count == 1 and state.erl_block == LG_32768 - LG_512
+
+
+def test_erl_needs_far_end_and_send_in():
     detector, state = settled()
     for x_level, z_level in ((511, 512), (32768, 511)):
         detector.beat(0, x_level, z_level)
@@ -191,7 +201,7 @@ def converged(detector):
     state = detector.state[0]
     detector.marked[0] = False
     state.processed = True
-    state.candidate_previous = True
+    state.candidate_previous = state.receive_previous = True
     state.send_level_previous = LG_4096
     state.foreground_erle = state.background_erle = state.best_erle = CANCELLED
     return state
@@ -313,7 +323,7 @@ def test_class_fifo_holds_four_and_retries():
         detector.apply(channel, RESET, True, False)
         state = detector.state[channel]
         state.processed = True
-        state.candidate_previous = True
+        state.candidate_previous = state.receive_previous = True
         state.send_level_previous = LG_4096
         state.foreground_erle = 0
         state.best_erle = 4000
@@ -333,17 +343,29 @@ def test_class_fifo_holds_four_and_retries():
 # -----------------------------------------------------------------------------
 # Slot reset on a path change
 # -----------------------------------------------------------------------------
-def test_path_change_resets_the_held_slot():
+def test_path_change_resets_the_held_slot_at_the_next_apply():
     sched = SlotScheduler(4, 2)
     sched.apply(1, True, False, False, 0, 1, True, False)
     sched.boundary(False)
     entry = sched.entries[1]
     assert entry.hold
     list(sched.slot_stream())
-    assert sched.class_update(1, CLS_DTD, True, True) == entry.slot
+    sched.class_update(1, CLS_DTD, True, True)
+    assert not any(reset for _, _, _, reset, _ in sched.slot_stream())
+    assert sched.apply(1, True, False, False, 0, 1, False, False) == entry.slot
     resets = {slot: reset for slot, _, _, reset, _ in sched.slot_stream()}
     assert resets[entry.slot]
-    assert sched.class_update(2, CLS_DTD, True, True) is None
+    assert sched.apply(1, True, False, False, 0, 1, False, False) is None
+
+
+def test_path_change_without_slot_resets_nothing_later():
+    sched = SlotScheduler(4, 2)
+    sched.apply(2, True, False, False, 0, 1, True, False)
+    sched.class_update(2, CLS_DTD, True, True)
+    assert sched.apply(2, True, False, False, 0, 1, False, False) is None
+    sched.boundary(False)
+    assert sched.entries[2].hold
+    assert sched.apply(2, True, False, False, 0, 1, False, False) is None
 
 
 def test_path_change_restarts_the_background_from_zero():
@@ -354,8 +376,11 @@ def test_path_change_restarts_the_background_from_zero():
         system.period({0: frame})
     slot = system.sched.entries[0].slot
     assert system.memory.bg_valid[slot] and system.memory.background[slot].any()
-    # A zero model gives e_b = z in the first sample
     output = system.period({0: frame}, class_updates=[(0, CLS_DTD, True, True)])
+    assert output.slots[0][:3] == (slot, 0, False)
+
+    # A zero model gives e_b = z in the first sample of the next frame
+    output = system.period({0: frame})
     slot_entry = output.slots[0]
     assert slot_entry[:3] == (slot, 0, True)
     assert slot_entry[3][0] == frame[1][0]

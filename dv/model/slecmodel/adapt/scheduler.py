@@ -32,6 +32,7 @@ class ChannelEntry:
     grant_group: int = 0
     age: int = 0
     held_full: bool = False
+    path_reset: bool = False
     win: bool = False
     stamp: int = 0
     rep_class: int = IDLE
@@ -77,13 +78,13 @@ class SlotScheduler:
             entry.erle_urgent = False
             entry.tone_off = False
             entry.held_full = False
-        if entry.hold and (new_call or tail_change):
+        path_reset, entry.path_reset = entry.path_reset, False
+        if entry.hold and (new_call or tail_change or path_reset):
             self.pending_reset.add(entry.slot)
             return entry.slot
         return None
 
     def class_update(self, channel, source, urgent, active):
-        """Returns the slot whose BG-valid bit is cleared, if any."""
         entry = self.entries[channel]
         if source == CLS_XFER:
             entry.erle_urgent = bool(urgent)
@@ -93,12 +94,9 @@ class SlotScheduler:
             if urgent:
                 entry.sticky = True
                 entry.held_full = False
-                if entry.hold:
-                    self.pending_reset.add(entry.slot)
-                    return entry.slot
+                entry.path_reset = True
         elif source == CLS_TONE:
             entry.tone_off = not active
-        return None
 
     # -------------------------------------------------------------------------
     # Classes and ranks

@@ -207,9 +207,7 @@ class AdaptSystem:
         for channel in range(self.num_channels):
             self._apply(channel)
         for update in class_updates:
-            cleared = self.sched.class_update(*update)
-            if cleared is not None:
-                self.memory.clear_slot(cleared)
+            self.sched.class_update(*update)
 
         send_in = {}
         for channel in range(self.num_channels):
