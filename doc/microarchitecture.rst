@@ -2357,11 +2357,12 @@ it is enabled again, which is a new call.
 11.7 Structure and timing
 -------------------------
 
-The detector fields and the reporting fields of a channel share one state word.
-Beats skip disabled channels, so a read and a write of one cycle can meet in
-any bank. The word is therefore kept in two full-depth single-port RAMs with a
-one-bit table per channel that records which RAM holds the newest copy. A write
-goes to the RAM that is not being read in that cycle, and the table is updated.
+The detector fields and the reporting fields of a channel share one state word
+of 267 bits, of which the reporting fields take the low 13. Beats skip
+disabled channels, so a read and a write of one cycle can meet in any bank.
+The word is therefore kept in two full-depth single-port RAMs with a one-bit
+table per channel that records which RAM holds the newest copy. A write goes
+to the RAM that is not being read in that cycle, and the table is updated.
 The configuration, EF, EB and the report queue live in single-port RAMs of
 their own, and MARK, BG_SEEN, PENDING and the table are flip-flops.
 
@@ -2374,14 +2375,23 @@ Cycle Work
       and cleared
 1     Reset of a marked channel, first two levels of the FAR maximum and the
       ERL minimum, margins, leading-one positions of Z, EF and EB
-2     FAR, ERL, the far-end test and mh, normalization of Z, EF and EB
-3     Leading-one position of FAR, lg of Z, EF and EB, ERL - mh
-4     Thresholds moved into the terms of lz, qf and qb, normalization of FAR
-5     Path-change comparisons, lg of FAR
-6     Near-end comparison against lf, a and ac
+2     FAR, ERL, the far-end test and mh, BEST_ERLE - 2 mp, BEST_ERLE - 1,
+      BACKGROUND_ERLE - FOREGROUND_ERLE, normalization of Z, EF and EB
+3     Leading-one position of FAR, lg of Z, EF and EB, ERL - mh, gaps of
+      FOREGROUND_ERLE to both BEST_ERLE thresholds, background lead less 2 mp
+4     Near-end limit in terms of lz, qf, qb and qb - qf, normalization of FAR
+5     Steps of FOREGROUND_ERLE and BACKGROUND_ERLE, the 12 dB tests of qf and
+      qb, the test of qb - qf against 2 mp, lg of FAR
+6     Near-end comparison against lf, a clipped for LOSS_PREVIOUS, sf and sb,
+      path-change comparisons
 7     Decisions, block updates and new state
 8     ``dtd_fst`` valid, state written back, class push
 ===== ==========================================================================
+
+The comparisons of cycle 6 do not add the step to the smoothed value first.
+Each is made as a gap formed in cycles 2 to 4 plus the steps of cycle 5, so
+cycle 6 holds at most one three-input 16-bit add and its sign test rather than
+two adds in a row.
 
 A strobe from fg reads the state word in its own cycle, the record is taken in
 the next cycle and written into the queue in the cycle after. Strobes of

@@ -13,7 +13,10 @@ module slec_dtd_checker #(
     input wire rst_n,
 
     input wire            init_valid,
+    input wire [CH_W-1:0] init_index,
     input wire            apply_valid,
+    input wire [CH_W-1:0] apply_channel,
+    input wire            apply_restart,
     input wire            tone_fst_valid,
     input wire [CH_W-1:0] tone_fst_channel,
     input wire [    39:0] tone_fst_bits,
@@ -43,6 +46,7 @@ module slec_dtd_checker #(
 );
 
   localparam LATENCY = 8;
+  localparam PATH_FRAMES = 64;
   localparam DEPTH = 4;
   localparam QUEUE_DEPTH = NUM_CHANNELS + 4;
 
@@ -125,6 +129,36 @@ module slec_dtd_checker #(
     dtd_fst_valid && dtd_fst_path_change |-> !dtd_fst_near_end);
 
   // ---------------------------------------------------------------------------
+  // One declaration per change
+  // ---------------------------------------------------------------------------
+  // Beats of each channel since its last declaration, saturating. A restart
+  // of the channel allows a declaration at its next beat.
+  logic [6:0] since_reg  [NUM_CHANNELS];
+  logic       repeat_reg;
+
+  always @(posedge clk) begin
+    repeat_reg <= 1'b0;
+    if (init_valid) begin
+      since_reg[init_index] <= 7'(PATH_FRAMES);
+    end
+    if (apply_valid && apply_restart) begin
+      since_reg[apply_channel] <= 7'(PATH_FRAMES);
+    end
+    if (dtd_fst_valid && !off) begin
+      if (dtd_fst_path_change) begin
+        repeat_reg <= since_reg[dtd_fst_channel] < 7'(PATH_FRAMES);
+        since_reg[dtd_fst_channel] <= 7'd0;
+      end else if (since_reg[dtd_fst_channel] < 7'(PATH_FRAMES)) begin
+        since_reg[dtd_fst_channel] <= since_reg[dtd_fst_channel] + 7'd1;
+      end
+    end
+  end
+
+  // PATH_HOLD blocks a second declaration for the 64 beats that follow one
+  a_path_once :
+  assert property (@(posedge clk) disable iff (off) !repeat_reg);
+
+  // ---------------------------------------------------------------------------
   // Output handshakes hold until taken
   // ---------------------------------------------------------------------------
   a_cls_hold :
@@ -196,7 +230,10 @@ bind slec_dtd slec_dtd_checker #(
     .clk                (clk),
     .rst_n              (rst_n_local[RESET_UNIT]),
     .init_valid         (init_valid),
+    .init_index         (init_index),
     .apply_valid        (apply_valid),
+    .apply_channel      (apply_channel),
+    .apply_restart      (apply_new_call || apply_tail_change),
     .tone_fst_valid     (tone_fst_valid),
     .tone_fst_channel   (tone_fst_channel),
     .tone_fst_bits      (40'({tone_fst_x_level, tone_fst_z_level, tone_fst_disabled})),

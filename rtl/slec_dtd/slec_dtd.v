@@ -82,7 +82,7 @@ module slec_dtd #(
   // Widths and word layout
   // ===========================================================================
   localparam LEVEL_W = `SLEC_LEVEL_W;
-  localparam STATE_W = 225;
+  localparam STATE_W = 267;
   localparam CFG_W = 24;
   localparam REPORT_COUNT_W = 8;
   localparam FIFO_DEPTH = 4;
@@ -94,10 +94,6 @@ module slec_dtd #(
   localparam ST_REPORT_COUNT_LSB = 0;
   localparam ST_REPORT_UPDATE = ST_REPORT_COUNT_LSB + REPORT_COUNT_W;
   localparam ST_REPORT_BITS_LSB = ST_REPORT_UPDATE + 1;
-
-  // Reporting fields and far-end blocks clear, ERL blocks at 6 dB, the
-  // current ERL block empty
-  localparam [STATE_W-1:0] STATE_RESET = {{(STATE_W - 178) {1'b0}}, {4{12'd256}}, 12'd2560, 118'd0};
 
   // ===========================================================================
   // Per-channel flags
@@ -206,6 +202,7 @@ module slec_dtd #(
   // ===========================================================================
   wire [STATE_W-1:0] state_rdata;
   wire [STATE_W-1:0] beat_write_data;
+  wire [STATE_W-1:0] state_reset;
 
   slec_dtd_state #(
       .WIDTH       (STATE_W),
@@ -220,7 +217,7 @@ module slec_dtd #(
       .wr_en     (init_valid || beat_write),
       .wr_init   (init_valid),
       .wr_channel(init_valid ? init_index : beat_write_channel),
-      .wr_data   (init_valid ? STATE_RESET : beat_write_data)
+      .wr_data   (init_valid ? state_reset : beat_write_data)
   );
 
   // ===========================================================================
@@ -261,7 +258,8 @@ module slec_dtd #(
       .cls_push             (cls_push),
       .wr_valid             (beat_write),
       .wr_channel           (beat_write_channel),
-      .wr_data              (beat_write_data)
+      .wr_data              (beat_write_data),
+      .reset_word           (state_reset)
   );
 
   // ===========================================================================

@@ -8,7 +8,7 @@
 module slec_dtd_beat #(
     parameter NUM_CHANNELS = 512,
     parameter CH_W         = $clog2(NUM_CHANNELS),
-    parameter STATE_W      = 225,
+    parameter STATE_W      = 267,
     parameter CFG_W        = 24
 ) (
     input wire clk,
@@ -41,7 +41,8 @@ module slec_dtd_beat #(
     output wire               cls_push,
     output wire               wr_valid,
     output wire [   CH_W-1:0] wr_channel,
-    output wire [STATE_W-1:0] wr_data
+    output wire [STATE_W-1:0] wr_data,
+    output wire [STATE_W-1:0] reset_word
 );
 
   // ===========================================================================
@@ -81,7 +82,12 @@ module slec_dtd_beat #(
   localparam ST_BEST_ERLE_LSB = ST_SEND_PREVIOUS_LSB + LOG_W;
   localparam ST_PATH_COUNT_LSB = ST_BEST_ERLE_LSB + ERLE_W;
   localparam ST_PATH_HOLD_LSB = ST_PATH_COUNT_LSB + PATH_COUNT_W;
-  localparam ST_CLASS_PENDING = ST_PATH_HOLD_LSB + PATH_HOLD_W;
+  localparam ST_CANDIDATE_PREVIOUS = ST_PATH_HOLD_LSB + PATH_HOLD_W;
+  localparam ST_RECEIVE_PREVIOUS = ST_CANDIDATE_PREVIOUS + 1;
+  localparam ST_LOSS_PREVIOUS_LSB = ST_RECEIVE_PREVIOUS + 1;
+  localparam ST_FOREGROUND_ERLE_LSB = ST_LOSS_PREVIOUS_LSB + ERL_W;
+  localparam ST_BACKGROUND_ERLE_LSB = ST_FOREGROUND_ERLE_LSB + ERLE_W;
+  localparam ST_CLASS_PENDING = ST_BACKGROUND_ERLE_LSB + ERLE_W;
   localparam DETECT_W = ST_CLASS_PENDING + 1 - REPORT_W;
 
   // Configuration word
@@ -90,10 +96,11 @@ module slec_dtd_beat #(
   localparam CF_PATH_MARGIN_LSB = 16;
 
   // Constants
-  localparam [ERL_W-1:0] ERL_RESET = 12'd256;
+  localparam [ERL_W-1:0] ERL_FLOOR = 12'd256;
   localparam [ERL_W-1:0] ERL_MAX = 12'd2560;
   localparam [BLOCK_W-1:0] BLOCK_LAST = 5'd31;
   localparam [LEVEL_W-1:0] ACTIVE_LEVEL = 19'd512;
+  localparam [SUM_W-1:0] ECHO_ERLE = 16'd512;
   localparam [11:0] QUARTER_DB = 12'd2721;
   localparam [PATH_HOLD_W-1:0] PATH_FRAMES = 7'd64;
   localparam [PATH_COUNT_W-1:0] PATH_COUNT_LAST = 2'd3;
@@ -103,15 +110,12 @@ module slec_dtd_beat #(
   // converged channel and reads as a path change.
   localparam ERROR_FLOOR = 32;
 
-  localparam BLOCKS_W = BLOCK_W + LEVEL_W + BLOCKS * LEVEL_W + BLOCK_W + ERL_W + BLOCKS * ERL_W;
+  // Reset image of the detector fields
+  localparam [DETECT_W-1:0] DETECT_RESET =
+      ({{(DETECT_W - ERL_W) {1'b0}}, ERL_MAX} << (ST_ERL_CURRENT_LSB - REPORT_W)) |
+      ({{(DETECT_W - BLOCKS * ERL_W) {1'b0}}, {BLOCKS{ERL_FLOOR}}} << (ST_ERL_BLOCK_LSB - REPORT_W));
 
-  localparam [DETECT_W-1:0] DETECT_RESET = {
-    {(DETECT_W - BLOCKS_W) {1'b0}},
-    {BLOCKS{ERL_RESET}},
-    ERL_MAX,
-    {BLOCK_W{1'b0}},
-    {(BLOCKS * LEVEL_W + LEVEL_W + BLOCK_W) {1'b0}}
-  };
+  assign reset_word = {DETECT_RESET, {REPORT_W{1'b0}}};
 
   // ===========================================================================
   // Cycle 1: reset of a marked channel, first levels of the block trees
@@ -245,9 +249,23 @@ module slec_dtd_beat #(
   wire [ERL_W-1:0] s2_erl = (s2_erl_recent < s2_erl_old_reg) ? s2_erl_recent : s2_erl_old_reg;
 
   // A held declaration needs only half the margin
-  wire [MARGIN_W-1:0] s2_near_threshold = s2_holding_reg ? {1'b0, s2_near_margin_reg[MARGIN_W-1:1]} : s2_near_margin_reg;
+  wire [MARGIN_W-1:0] s2_near_threshold = s2_holding_reg ?
+      {1'b0, s2_near_margin_reg[MARGIN_W-1:1]} : s2_near_margin_reg;
 
-  wire [ERLE_W-1:0] s2_best_erle = s2_word_reg[ST_BEST_ERLE_LSB+:ERLE_W];
+  // Path-change references, sign-extended
+  wire [ERLE_W-1:0] s2_best_erle_field = s2_word_reg[ST_BEST_ERLE_LSB+:ERLE_W];
+  wire [ERLE_W-1:0] s2_fg_smooth_field = s2_word_reg[ST_FOREGROUND_ERLE_LSB+:ERLE_W];
+  wire [ERLE_W-1:0] s2_bg_smooth_field = s2_word_reg[ST_BACKGROUND_ERLE_LSB+:ERLE_W];
+  wire [SUM_W-1:0] s2_best_erle = {
+    {(SUM_W - ERLE_W) {s2_best_erle_field[ERLE_W-1]}}, s2_best_erle_field
+  };
+  wire [SUM_W-1:0] s2_fg_smooth = {
+    {(SUM_W - ERLE_W) {s2_fg_smooth_field[ERLE_W-1]}}, s2_fg_smooth_field
+  };
+  wire [SUM_W-1:0] s2_bg_smooth = {
+    {(SUM_W - ERLE_W) {s2_bg_smooth_field[ERLE_W-1]}}, s2_bg_smooth_field
+  };
+  wire [SUM_W-1:0] s2_double_margin = {{(SUM_W - MARGIN_W - 1) {1'b0}}, s2_path_margin_reg, 1'b0};
 
   // ===========================================================================
   // Cycle 3: far-end log starts, logs of send-in and errors finish
@@ -261,15 +279,18 @@ module slec_dtd_beat #(
   reg s3_pending_reg;
   reg [STATE_W-1:0] s3_word_reg;
   reg [HOLD_W-1:0] s3_near_hold_reg;
-  reg [MARGIN_W-1:0] s3_path_margin_reg;
+  reg [SUM_W-1:0] s3_double_margin_reg;
   reg [MARGIN_W-1:0] s3_near_threshold_reg;
   reg [LEVEL_W-1:0] s3_far_new_reg;
   reg [LEVEL_W-1:0] s3_far_block_reg;
   reg s3_far_active_reg;
   reg s3_z_loud_reg;
   reg [ERL_W-1:0] s3_erl_reg;
+  reg [SUM_W-1:0] s3_fg_smooth_reg;
+  reg [SUM_W-1:0] s3_bg_smooth_reg;
   reg [SUM_W-1:0] s3_erle_floor_reg;
   reg [SUM_W-1:0] s3_erle_decay_reg;
+  reg [SUM_W-1:0] s3_smooth_gap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -277,23 +298,26 @@ module slec_dtd_beat #(
     end else begin
       s3_valid_reg <= s2_valid_reg;
     end
-    s3_channel_reg <= s2_channel_reg;
-    s3_x_reg <= s2_x_reg;
-    s3_z_reg <= s2_z_reg;
-    s3_tone_disabled_reg <= s2_tone_disabled_reg;
-    s3_bg_seen_reg <= s2_bg_seen_reg;
-    s3_pending_reg <= s2_pending_reg;
-    s3_word_reg <= s2_word_reg;
-    s3_near_hold_reg <= s2_near_hold_reg;
-    s3_path_margin_reg <= s2_path_margin_reg;
+    s3_channel_reg        <= s2_channel_reg;
+    s3_x_reg              <= s2_x_reg;
+    s3_z_reg              <= s2_z_reg;
+    s3_tone_disabled_reg  <= s2_tone_disabled_reg;
+    s3_bg_seen_reg        <= s2_bg_seen_reg;
+    s3_pending_reg        <= s2_pending_reg;
+    s3_word_reg           <= s2_word_reg;
+    s3_near_hold_reg      <= s2_near_hold_reg;
+    s3_double_margin_reg  <= s2_double_margin;
     s3_near_threshold_reg <= s2_near_threshold;
-    s3_far_new_reg <= s2_far;
-    s3_far_block_reg <= s2_far_block_reg;
-    s3_far_active_reg <= (s2_far >= ACTIVE_LEVEL);
-    s3_z_loud_reg <= (s2_z_reg >= ACTIVE_LEVEL);
-    s3_erl_reg <= s2_erl;
-    s3_erle_floor_reg       <= {{(SUM_W - ERLE_W) {s2_best_erle[ERLE_W-1]}}, s2_best_erle} - {{(SUM_W - MARGIN_W) {1'b0}}, s2_path_margin_reg};
-    s3_erle_decay_reg <= {{(SUM_W - ERLE_W) {s2_best_erle[ERLE_W-1]}}, s2_best_erle} - 16'd1;
+    s3_far_new_reg        <= s2_far;
+    s3_far_block_reg      <= s2_far_block_reg;
+    s3_far_active_reg     <= (s2_far >= ACTIVE_LEVEL);
+    s3_z_loud_reg         <= (s2_z_reg >= ACTIVE_LEVEL);
+    s3_erl_reg            <= s2_erl;
+    s3_fg_smooth_reg      <= s2_fg_smooth;
+    s3_bg_smooth_reg      <= s2_bg_smooth;
+    s3_erle_floor_reg     <= s2_best_erle - s2_double_margin;
+    s3_erle_decay_reg     <= s2_best_erle - 16'd1;
+    s3_smooth_gap_reg     <= s2_bg_smooth - s2_fg_smooth;
   end
 
   // Far-end log is ready in cycle 6
@@ -306,25 +330,29 @@ module slec_dtd_beat #(
   );
 
   // ===========================================================================
-  // Cycle 4: thresholds in terms of the logs
+  // Cycle 4: thresholds in terms of the smoothed foreground ERLE
   // ===========================================================================
-  reg                s4_valid_reg;
-  reg [    CH_W-1:0] s4_channel_reg;
-  reg [ LEVEL_W-1:0] s4_x_reg;
-  reg [ LEVEL_W-1:0] s4_z_reg;
-  reg                s4_tone_disabled_reg;
-  reg                s4_bg_seen_reg;
-  reg                s4_pending_reg;
-  reg [ STATE_W-1:0] s4_word_reg;
-  reg [  HOLD_W-1:0] s4_near_hold_reg;
-  reg [MARGIN_W-1:0] s4_path_margin_reg;
-  reg [ LEVEL_W-1:0] s4_far_new_reg;
-  reg [ LEVEL_W-1:0] s4_far_block_reg;
-  reg                s4_far_active_reg;
-  reg                s4_z_loud_reg;
-  reg [   SUM_W-1:0] s4_erl_near_reg;
-  reg [   SUM_W-1:0] s4_erle_floor_reg;
-  reg [   SUM_W-1:0] s4_erle_decay_reg;
+  reg               s4_valid_reg;
+  reg [   CH_W-1:0] s4_channel_reg;
+  reg [LEVEL_W-1:0] s4_x_reg;
+  reg [LEVEL_W-1:0] s4_z_reg;
+  reg               s4_tone_disabled_reg;
+  reg               s4_bg_seen_reg;
+  reg               s4_pending_reg;
+  reg [STATE_W-1:0] s4_word_reg;
+  reg [ HOLD_W-1:0] s4_near_hold_reg;
+  reg [LEVEL_W-1:0] s4_far_new_reg;
+  reg [LEVEL_W-1:0] s4_far_block_reg;
+  reg               s4_far_active_reg;
+  reg               s4_z_loud_reg;
+  reg [  SUM_W-1:0] s4_erl_near_reg;
+  reg [  SUM_W-1:0] s4_fg_smooth_reg;
+  reg [  SUM_W-1:0] s4_bg_smooth_reg;
+  reg [ ERLE_W-1:0] s4_erle_decay_reg;
+  reg [  SUM_W-1:0] s4_floor_gap_reg;
+  reg [  SUM_W-1:0] s4_decay_gap_reg;
+  reg [  SUM_W-1:0] s4_better_gap_reg;
+  reg [  SUM_W-1:0] s4_double_margin_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -340,41 +368,51 @@ module slec_dtd_beat #(
     s4_pending_reg <= s3_pending_reg;
     s4_word_reg <= s3_word_reg;
     s4_near_hold_reg <= s3_near_hold_reg;
-    s4_path_margin_reg <= s3_path_margin_reg;
     s4_far_new_reg <= s3_far_new_reg;
     s4_far_block_reg <= s3_far_block_reg;
     s4_far_active_reg <= s3_far_active_reg;
     s4_z_loud_reg <= s3_z_loud_reg;
-    s4_erl_near_reg      <= {{(SUM_W - ERL_W) {1'b0}}, s3_erl_reg} - {{(SUM_W - MARGIN_W) {1'b0}}, s3_near_threshold_reg};
-    s4_erle_floor_reg <= s3_erle_floor_reg;
-    s4_erle_decay_reg <= s3_erle_decay_reg;
+    s4_erl_near_reg      <= {{(SUM_W - ERL_W) {1'b0}}, s3_erl_reg} -
+        {{(SUM_W - MARGIN_W) {1'b0}}, s3_near_threshold_reg};
+    s4_fg_smooth_reg <= s3_fg_smooth_reg;
+    s4_bg_smooth_reg <= s3_bg_smooth_reg;
+    s4_erle_decay_reg <= s3_erle_decay_reg[ERLE_W-1:0];
+    s4_floor_gap_reg <= s3_fg_smooth_reg - s3_erle_floor_reg;
+    s4_decay_gap_reg <= s3_fg_smooth_reg - s3_erle_decay_reg;
+    s4_better_gap_reg <= s3_smooth_gap_reg - s3_double_margin_reg;
+    s4_double_margin_reg <= s3_double_margin_reg;
   end
 
-  wire [   LOG_W-1:0] s4_send_previous = s4_word_reg[ST_SEND_PREVIOUS_LSB+:LOG_W];
+  wire [  LOG_W-1:0] s4_send_previous = s4_word_reg[ST_SEND_PREVIOUS_LSB+:LOG_W];
 
   // ===========================================================================
-  // Cycle 5: path-change comparisons
+  // Cycle 5: ERLE of the previous frame against each model
   // ===========================================================================
-  reg                 s5_valid_reg;
-  reg  [    CH_W-1:0] s5_channel_reg;
-  reg  [ LEVEL_W-1:0] s5_x_reg;
-  reg  [ LEVEL_W-1:0] s5_z_reg;
-  reg                 s5_tone_disabled_reg;
-  reg                 s5_bg_seen_reg;
-  reg                 s5_pending_reg;
-  reg  [ STATE_W-1:0] s5_word_reg;
-  reg  [  HOLD_W-1:0] s5_near_hold_reg;
-  reg  [MARGIN_W-1:0] s5_path_margin_reg;
-  reg  [ LEVEL_W-1:0] s5_far_new_reg;
-  reg  [ LEVEL_W-1:0] s5_far_block_reg;
-  reg                 s5_far_active_reg;
-  reg                 s5_z_loud_reg;
-  reg  [   LOG_W-1:0] s5_log_z_reg;
-  reg  [   SUM_W-1:0] s5_near_limit_reg;
-  reg  [   SUM_W-1:0] s5_fg_erle_reg;
-  reg  [   SUM_W-1:0] s5_bg_erle_reg;
-  reg  [   SUM_W-1:0] s5_erle_floor_reg;
-  reg  [   SUM_W-1:0] s5_erle_decay_reg;
+  reg                s5_valid_reg;
+  reg  [   CH_W-1:0] s5_channel_reg;
+  reg  [LEVEL_W-1:0] s5_x_reg;
+  reg  [LEVEL_W-1:0] s5_z_reg;
+  reg                s5_tone_disabled_reg;
+  reg                s5_bg_seen_reg;
+  reg                s5_pending_reg;
+  reg  [STATE_W-1:0] s5_word_reg;
+  reg  [ HOLD_W-1:0] s5_near_hold_reg;
+  reg  [LEVEL_W-1:0] s5_far_new_reg;
+  reg  [LEVEL_W-1:0] s5_far_block_reg;
+  reg                s5_far_active_reg;
+  reg                s5_z_loud_reg;
+  reg  [  LOG_W-1:0] s5_log_z_reg;
+  reg  [  SUM_W-1:0] s5_near_limit_reg;
+  reg  [  SUM_W-1:0] s5_fg_erle_reg;
+  reg  [  SUM_W-1:0] s5_bg_erle_reg;
+  reg  [  SUM_W-1:0] s5_fg_smooth_reg;
+  reg  [  SUM_W-1:0] s5_bg_smooth_reg;
+  reg  [ ERLE_W-1:0] s5_erle_decay_reg;
+  reg  [  SUM_W-1:0] s5_floor_gap_reg;
+  reg  [  SUM_W-1:0] s5_decay_gap_reg;
+  reg  [  SUM_W-1:0] s5_better_gap_reg;
+  reg  [  SUM_W-1:0] s5_double_margin_reg;
+  reg  [  SUM_W-1:0] s5_error_gap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -390,23 +428,28 @@ module slec_dtd_beat #(
     s5_pending_reg <= s4_pending_reg;
     s5_word_reg <= s4_word_reg;
     s5_near_hold_reg <= s4_near_hold_reg;
-    s5_path_margin_reg <= s4_path_margin_reg;
     s5_far_new_reg <= s4_far_new_reg;
     s5_far_block_reg <= s4_far_block_reg;
     s5_far_active_reg <= s4_far_active_reg;
     s5_z_loud_reg <= s4_z_loud_reg;
     s5_log_z_reg <= log_z;
     s5_near_limit_reg <= s4_erl_near_reg + {{(SUM_W - LOG_W) {1'b0}}, log_z};
-    s5_fg_erle_reg            <= {{(SUM_W - LOG_W) {1'b0}}, s4_send_previous} - {{(SUM_W - LOG_W) {1'b0}}, log_ef};
-    s5_bg_erle_reg            <= {{(SUM_W - LOG_W) {1'b0}}, s4_send_previous} - {{(SUM_W - LOG_W) {1'b0}}, log_eb};
-    s5_erle_floor_reg <= s4_erle_floor_reg;
+    s5_fg_erle_reg       <= {{(SUM_W - LOG_W) {1'b0}}, s4_send_previous} -
+        {{(SUM_W - LOG_W) {1'b0}}, log_ef};
+    s5_bg_erle_reg       <= {{(SUM_W - LOG_W) {1'b0}}, s4_send_previous} -
+        {{(SUM_W - LOG_W) {1'b0}}, log_eb};
+    s5_fg_smooth_reg <= s4_fg_smooth_reg;
+    s5_bg_smooth_reg <= s4_bg_smooth_reg;
     s5_erle_decay_reg <= s4_erle_decay_reg;
+    s5_floor_gap_reg <= s4_floor_gap_reg;
+    s5_decay_gap_reg <= s4_decay_gap_reg;
+    s5_better_gap_reg <= s4_better_gap_reg;
+    s5_double_margin_reg <= s4_double_margin_reg;
+    s5_error_gap_reg <= {{(SUM_W - LOG_W) {1'b0}}, log_ef} - {{(SUM_W - LOG_W) {1'b0}}, log_eb};
   end
 
-  wire [  SUM_W-1:0] s5_gain = s5_bg_erle_reg - s5_fg_erle_reg;
-
   // ===========================================================================
-  // Cycle 6: comparisons against the far-end log
+  // Cycle 6: steps of the smoothed ERLE values
   // ===========================================================================
   reg                s6_valid_reg;
   reg  [   CH_W-1:0] s6_channel_reg;
@@ -423,11 +466,20 @@ module slec_dtd_beat #(
   reg                s6_z_loud_reg;
   reg  [  LOG_W-1:0] s6_log_z_reg;
   reg  [  SUM_W-1:0] s6_near_limit_reg;
-  reg  [ ERLE_W-1:0] s6_fg_erle_reg;
-  reg                s6_erle_dropped_reg;
-  reg                s6_bg_better_reg;
-  reg                s6_erle_above_reg;
+  reg                s6_fg_explained_reg;
+  reg                s6_bg_explained_reg;
+  reg                s6_bg_far_ahead_reg;
+  reg  [  SUM_W-1:0] s6_fg_step_reg;
+  reg  [  SUM_W-1:0] s6_bg_step_reg;
+  reg  [ ERLE_W-1:0] s6_fg_smooth_reg;
+  reg  [ ERLE_W-1:0] s6_bg_smooth_reg;
   reg  [ ERLE_W-1:0] s6_erle_decay_reg;
+  reg  [  SUM_W-1:0] s6_floor_gap_reg;
+  reg  [  SUM_W-1:0] s6_decay_gap_reg;
+  reg  [  SUM_W-1:0] s6_better_gap_reg;
+
+  wire [  SUM_W-1:0] s5_fg_delta = s5_fg_erle_reg - s5_fg_smooth_reg;
+  wire [  SUM_W-1:0] s5_bg_delta = s5_bg_erle_reg - s5_bg_smooth_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -435,34 +487,42 @@ module slec_dtd_beat #(
     end else begin
       s6_valid_reg <= s5_valid_reg;
     end
-    s6_channel_reg <= s5_channel_reg;
-    s6_x_reg <= s5_x_reg;
-    s6_z_reg <= s5_z_reg;
+    s6_channel_reg       <= s5_channel_reg;
+    s6_x_reg             <= s5_x_reg;
+    s6_z_reg             <= s5_z_reg;
     s6_tone_disabled_reg <= s5_tone_disabled_reg;
-    s6_bg_seen_reg <= s5_bg_seen_reg;
-    s6_pending_reg <= s5_pending_reg;
-    s6_word_reg <= s5_word_reg;
-    s6_near_hold_reg <= s5_near_hold_reg;
-    s6_far_new_reg <= s5_far_new_reg;
-    s6_far_block_reg <= s5_far_block_reg;
-    s6_far_active_reg <= s5_far_active_reg;
-    s6_z_loud_reg <= s5_z_loud_reg;
-    s6_log_z_reg <= s5_log_z_reg;
-    s6_near_limit_reg <= s5_near_limit_reg;
-    s6_fg_erle_reg <= s5_fg_erle_reg[ERLE_W-1:0];
-    s6_erle_dropped_reg <= ($signed(s5_fg_erle_reg) < $signed(s5_erle_floor_reg));
-    s6_bg_better_reg <= ($signed(
-        s5_gain
-    ) > $signed(
-        {{(SUM_W - MARGIN_W) {1'b0}}, s5_path_margin_reg}
-    ));
-    s6_erle_above_reg <= ($signed(s5_fg_erle_reg) > $signed(s5_erle_decay_reg));
-    s6_erle_decay_reg <= s5_erle_decay_reg[ERLE_W-1:0];
+    s6_bg_seen_reg       <= s5_bg_seen_reg;
+    s6_pending_reg       <= s5_pending_reg;
+    s6_word_reg          <= s5_word_reg;
+    s6_near_hold_reg     <= s5_near_hold_reg;
+    s6_far_new_reg       <= s5_far_new_reg;
+    s6_far_block_reg     <= s5_far_block_reg;
+    s6_far_active_reg    <= s5_far_active_reg;
+    s6_z_loud_reg        <= s5_z_loud_reg;
+    s6_log_z_reg         <= s5_log_z_reg;
+    s6_near_limit_reg    <= s5_near_limit_reg;
+    s6_fg_explained_reg  <= ($signed(s5_fg_erle_reg) >= $signed(ECHO_ERLE));
+    s6_bg_explained_reg  <= ($signed(s5_bg_erle_reg) >= $signed(ECHO_ERLE));
+    s6_bg_far_ahead_reg  <= ($signed(s5_error_gap_reg) > $signed(s5_double_margin_reg));
+    s6_fg_step_reg       <= {{2{s5_fg_delta[SUM_W-1]}}, s5_fg_delta[SUM_W-1:2]};
+    s6_bg_step_reg       <= {{2{s5_bg_delta[SUM_W-1]}}, s5_bg_delta[SUM_W-1:2]};
+    s6_fg_smooth_reg     <= s5_fg_smooth_reg[ERLE_W-1:0];
+    s6_bg_smooth_reg     <= s5_bg_smooth_reg[ERLE_W-1:0];
+    s6_erle_decay_reg    <= s5_erle_decay_reg;
+    s6_floor_gap_reg     <= s5_floor_gap_reg;
+    s6_decay_gap_reg     <= s5_decay_gap_reg;
+    s6_better_gap_reg    <= s5_better_gap_reg;
   end
 
+  // The smoothed foreground ERLE is compared as gap plus step, so that each
+  // comparison is one add after the step is known.
   wire [  SUM_W-1:0] s6_log_far = {{(SUM_W - LOG_W) {1'b0}}, log_far};
   wire [  SUM_W-1:0] s6_loss = s6_log_far - {{(SUM_W - LOG_W) {1'b0}}, s6_log_z_reg};
+  wire [  SUM_W-1:0] s6_loss_floor = {{(SUM_W - ERL_W) {1'b0}}, ERL_FLOOR};
   wire [  SUM_W-1:0] s6_loss_max = {{(SUM_W - ERL_W) {1'b0}}, ERL_MAX};
+  wire [  SUM_W-1:0] s6_below_floor = s6_floor_gap_reg + s6_fg_step_reg;
+  wire [  SUM_W-1:0] s6_above_decay = s6_decay_gap_reg + s6_fg_step_reg;
+  wire [  SUM_W-1:0] s6_better = s6_better_gap_reg + s6_bg_step_reg - s6_fg_step_reg;
 
   // ===========================================================================
   // Cycle 7: decisions and new state
@@ -483,10 +543,16 @@ module slec_dtd_beat #(
   reg  [  LOG_W-1:0] s7_log_z_reg;
   reg                s7_near_below_reg;
   reg  [  ERL_W-1:0] s7_loss_reg;
-  reg  [ ERLE_W-1:0] s7_fg_erle_reg;
+  reg                s7_fg_explained_reg;
+  reg                s7_bg_explained_reg;
+  reg                s7_bg_far_ahead_reg;
+  reg  [ ERLE_W-1:0] s7_fg_smooth_reg;
+  reg  [ ERLE_W-1:0] s7_bg_smooth_reg;
+  reg  [ ERLE_W-1:0] s7_fg_smooth_new_reg;
+  reg  [ ERLE_W-1:0] s7_bg_smooth_new_reg;
   reg                s7_erle_dropped_reg;
-  reg                s7_bg_better_reg;
   reg                s7_erle_above_reg;
+  reg                s7_bg_better_reg;
   reg  [ ERLE_W-1:0] s7_erle_decay_reg;
 
   always @(posedge clk) begin
@@ -509,21 +575,27 @@ module slec_dtd_beat #(
     s7_z_loud_reg        <= s6_z_loud_reg;
     s7_log_z_reg         <= s6_log_z_reg;
     s7_near_below_reg    <= ($signed(s6_log_far) < $signed(s6_near_limit_reg));
-    s7_fg_erle_reg       <= s6_fg_erle_reg;
-    s7_erle_dropped_reg  <= s6_erle_dropped_reg;
-    s7_bg_better_reg     <= s6_bg_better_reg;
-    s7_erle_above_reg    <= s6_erle_above_reg;
+    s7_fg_explained_reg  <= s6_fg_explained_reg;
+    s7_bg_explained_reg  <= s6_bg_explained_reg;
+    s7_bg_far_ahead_reg  <= s6_bg_far_ahead_reg;
+    s7_fg_smooth_reg     <= s6_fg_smooth_reg;
+    s7_bg_smooth_reg     <= s6_bg_smooth_reg;
+    s7_fg_smooth_new_reg <= s6_fg_smooth_reg + s6_fg_step_reg[ERLE_W-1:0];
+    s7_bg_smooth_new_reg <= s6_bg_smooth_reg + s6_bg_step_reg[ERLE_W-1:0];
+    s7_erle_dropped_reg  <= s6_below_floor[SUM_W-1];
+    s7_erle_above_reg    <= !s6_above_decay[SUM_W-1] && (s6_above_decay != {SUM_W{1'b0}});
+    s7_bg_better_reg     <= !s6_better[SUM_W-1] && (s6_better != {SUM_W{1'b0}});
     s7_erle_decay_reg    <= s6_erle_decay_reg;
-    if (s6_loss[SUM_W-1]) begin
-      s7_loss_reg <= {ERL_W{1'b0}};
-    end else if (s6_loss > s6_loss_max) begin
+    if ($signed(s6_loss) < $signed(s6_loss_floor)) begin
+      s7_loss_reg <= ERL_FLOOR;
+    end else if ($signed(s6_loss) > $signed(s6_loss_max)) begin
       s7_loss_reg <= ERL_MAX;
     end else begin
       s7_loss_reg <= s6_loss[ERL_W-1:0];
     end
   end
 
-  // Old fields
+  // Fields of the word
   wire [BLOCK_W-1:0] far_count = s7_word_reg[ST_FAR_COUNT_LSB+:BLOCK_W];
   wire [BLOCKS*LEVEL_W-1:0] far_blocks = s7_word_reg[ST_FAR_BLOCK_LSB+:BLOCKS*LEVEL_W];
   wire [BLOCK_W-1:0] erl_count = s7_word_reg[ST_ERL_COUNT_LSB+:BLOCK_W];
@@ -535,14 +607,19 @@ module slec_dtd_beat #(
   wire [ERLE_W-1:0] best_erle = s7_word_reg[ST_BEST_ERLE_LSB+:ERLE_W];
   wire [PATH_COUNT_W-1:0] path_count = s7_word_reg[ST_PATH_COUNT_LSB+:PATH_COUNT_W];
   wire [PATH_HOLD_W-1:0] path_hold = s7_word_reg[ST_PATH_HOLD_LSB+:PATH_HOLD_W];
+  wire candidate_previous = s7_word_reg[ST_CANDIDATE_PREVIOUS];
+  wire receive_previous = s7_word_reg[ST_RECEIVE_PREVIOUS];
+  wire [ERL_W-1:0] loss_previous = s7_word_reg[ST_LOSS_PREVIOUS_LSB+:ERL_W];
   wire class_pending = s7_word_reg[ST_CLASS_PENDING];
   wire [REPORT_COUNT_W-1:0] report_count = s7_word_reg[ST_REPORT_COUNT_LSB+:REPORT_COUNT_W];
   wire report_update = s7_word_reg[ST_REPORT_UPDATE];
   wire [1:0] report_bits = s7_word_reg[ST_REPORT_BITS_LSB+:2];
   wire [1:0] delivered_bits = s7_word_reg[ST_DELIVERED_LSB+:2];
 
-  // Near-end speech
-  wire near_raw = s7_z_loud_reg && s7_near_below_reg;
+  // Near-end speech, unless the background cancels well ahead of the
+  // foreground, which is the louder echo of a changed path
+  wire louder = processed && s7_bg_seen_reg && s7_bg_explained_reg && s7_bg_far_ahead_reg;
+  wire near_raw = s7_z_loud_reg && s7_near_below_reg && !louder;
   wire near = near_raw || (hold_count != {HOLD_W{1'b0}});
   wire [HOLD_W-1:0] hold_count_new = near_raw ? s7_near_hold_reg :
       (hold_count != {HOLD_W{1'b0}}) ? hold_count - 1'b1 : {HOLD_W{1'b0}};
@@ -554,10 +631,11 @@ module slec_dtd_beat #(
   wire [BLOCKS*LEVEL_W-1:0] far_blocks_new = far_shift ?
       {far_blocks[(BLOCKS-1)*LEVEL_W-1:0], s7_far_block_reg} : far_blocks;
 
-  // ERL blocks, fed only by far-end single talk
-  wire erl_update = s7_far_active_reg && s7_z_loud_reg && !near;
+  // ERL blocks, trained by the previous frame once a model explains it as echo
+  wire explained = s7_fg_explained_reg || (s7_bg_seen_reg && s7_bg_explained_reg);
+  wire erl_update = processed && candidate_previous && explained;
   wire erl_shift = erl_update && (erl_count == BLOCK_LAST);
-  wire [ERL_W-1:0] erl_least = (s7_loss_reg < erl_current) ? s7_loss_reg : erl_current;
+  wire [ERL_W-1:0] erl_least = (loss_previous < erl_current) ? loss_previous : erl_current;
   wire [BLOCK_W-1:0] erl_count_new = erl_shift ? {BLOCK_W{1'b0}} :
       erl_update ? erl_count + 1'b1 : erl_count;
   wire [ERL_W-1:0] erl_current_new = erl_shift ? ERL_MAX : erl_update ? erl_least : erl_current;
@@ -566,8 +644,9 @@ module slec_dtd_beat #(
 
   // Path change
   wire quiet = !near && !near_previous;
-  wire evaluated = processed && s7_far_active_reg && quiet;
-  wire hit = evaluated && s7_bg_seen_reg && s7_erle_dropped_reg && s7_bg_better_reg;
+  wire evaluated = processed && candidate_previous && receive_previous && quiet;
+  wire hit = evaluated && s7_bg_seen_reg && (path_hold == {PATH_HOLD_W{1'b0}}) &&
+      s7_erle_dropped_reg && s7_bg_better_reg;
   wire path_change = hit && (path_count == PATH_COUNT_LAST);
 
   reg [PATH_COUNT_W-1:0] path_count_new;
@@ -584,17 +663,28 @@ module slec_dtd_beat #(
     end
   end
 
-  wire [ERLE_W-1:0] best_erle_new = path_change ? s7_fg_erle_reg : evaluated ? (s7_erle_above_reg ? s7_fg_erle_reg : s7_erle_decay_reg) : best_erle;
+  wire [ERLE_W-1:0] fg_smooth_new = evaluated ? s7_fg_smooth_new_reg : s7_fg_smooth_reg;
+  wire [ERLE_W-1:0] bg_smooth_new = (evaluated && s7_bg_seen_reg) ?
+      s7_bg_smooth_new_reg : s7_bg_smooth_reg;
+  wire [ERLE_W-1:0] best_erle_new = path_change ? s7_fg_smooth_new_reg :
+      !evaluated ? best_erle : s7_erle_above_reg ? s7_fg_smooth_new_reg : s7_erle_decay_reg;
   wire [PATH_HOLD_W-1:0] path_hold_new = path_change ? PATH_FRAMES :
       (path_hold != {PATH_HOLD_W{1'b0}}) ? path_hold - 1'b1 : {PATH_HOLD_W{1'b0}};
 
   // Report record
   wire [1:0] frame_bits = {path_hold_new != {PATH_HOLD_W{1'b0}}, near};
   wire [1:0] delivered_bits_new = (!s7_pending_reg && report_update) ? report_bits : delivered_bits;
-  wire [REPORT_COUNT_W:0] count_sum = (s7_pending_reg ? {1'b0, report_count} : {(REPORT_COUNT_W + 1) {1'b0}}) + {{REPORT_COUNT_W{1'b0}}, near};
-  wire [REPORT_COUNT_W-1:0] report_count_new = count_sum[REPORT_COUNT_W] ? {REPORT_COUNT_W{1'b1}} : count_sum[REPORT_COUNT_W-1:0];
+  wire [REPORT_COUNT_W:0] count_sum = (s7_pending_reg ? {1'b0, report_count} :
+      {(REPORT_COUNT_W + 1) {1'b0}}) + {{REPORT_COUNT_W{1'b0}}, near};
+  wire [REPORT_COUNT_W-1:0] report_count_new = count_sum[REPORT_COUNT_W] ?
+      {REPORT_COUNT_W{1'b1}} : count_sum[REPORT_COUNT_W-1:0];
 
   wire [STATE_W-2:0] word_new = {
+    bg_smooth_new,
+    fg_smooth_new,
+    s7_loss_reg,
+    s7_x_reg >= ACTIVE_LEVEL,
+    s7_far_active_reg && s7_z_loud_reg,
     path_hold_new,
     path_count_new,
     best_erle_new,
@@ -642,7 +732,8 @@ module slec_dtd_beat #(
     dtd_fst_path_change   <= path_change;
   end
 
-  // A class update that finds the FIFO full waits in CLASS_PENDING for the next beat
+  // A class update that finds the FIFO full waits in CLASS_PENDING for the
+  // next beat
   assign cls_push   = s8_valid_reg && s8_class_want_reg && cls_room;
   assign wr_valid   = s8_valid_reg;
   assign wr_channel = s8_channel_reg;

@@ -141,7 +141,8 @@ module slec_sched_pass #(
   localparam FIELD_REP_CLASS = 24;
   localparam FIELD_STAMP = 26;
   localparam FIELD_SLOT = 42;
-  localparam ENTRY_W = FIELD_SLOT + SL_W;
+  localparam FIELD_PATH_RESET = FIELD_SLOT + SL_W;
+  localparam ENTRY_W = FIELD_PATH_RESET + 1;
   localparam BANK_DEPTH = NUM_CHANNELS / 2;
   localparam BANK_W = CH_W - 1;
 
@@ -471,7 +472,8 @@ module slec_sched_pass #(
           new_entry[FIELD_TONE_OFF]  = 1'b0;
           new_entry[FIELD_HELD_FULL] = 1'b0;
         end
-        do_model_reset = (p_new_call || p_tail_change) && e3_hold;
+        new_entry[FIELD_PATH_RESET] = 1'b0;
+        do_model_reset = (p_new_call || p_tail_change || s3_entry_reg[FIELD_PATH_RESET]) && e3_hold;
       end
 
       // Class update
@@ -486,8 +488,9 @@ module slec_sched_pass #(
           end
           `SLEC_CLS_DTD: begin
             if (c_urgent) begin
-              new_entry[FIELD_STICKY]    = 1'b1;
-              new_entry[FIELD_HELD_FULL] = 1'b0;
+              new_entry[FIELD_STICKY]     = 1'b1;
+              new_entry[FIELD_HELD_FULL]  = 1'b0;
+              new_entry[FIELD_PATH_RESET] = 1'b1;
             end
           end
           `SLEC_CLS_TONE: begin

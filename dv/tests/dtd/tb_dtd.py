@@ -320,6 +320,7 @@ async def onset_and_release(dut):
             for model in models:
                 model.near = None
         await env.period_run(models)
+    env.check_model()
     for channel in range(env.channels):
         near = near_runs(env.frames[channel])
         first = next(i for i in range(onset, len(near)) if near[i])
@@ -340,6 +341,7 @@ async def echo_alone(dut):
               for c in range(env.channels)]
     for _ in range(1500):
         await env.period_run(models)
+    env.check_model()
     for channel in range(env.channels):
         count = sum(near_runs(env.frames[channel]))
         assert count == 0, (f"channel {channel}: {count} near-end frames on echo alone at "
@@ -363,6 +365,7 @@ async def path_change(dut):
                 model.change_frame = model.frame
         await env.period_run(models)
     await env.drain()
+    env.check_model()
     for channel in range(env.channels):
         paths = [i for i, f in enumerate(env.frames[channel]) if f["path"]]
         assert len(paths) == 1, f"channel {channel}: path changes at {paths}"
@@ -370,7 +373,9 @@ async def path_change(dut):
         classes = [entry for entry in env.cls_seen if entry[1] == channel]
         assert len(classes) == 1 and classes[0][2] == 1, f"channel {channel}: class {classes}"
         states = [v for (_, c, i, v) in env.stats if c == channel and i == STAT_STATE]
-        assert states and states[0] == 0x80, f"channel {channel}: STATE updates {states}"
+        near = [i for i, f in enumerate(env.frames[channel]) if f["near"]]
+        assert states and states[0] == 0x80, (f"channel {channel}: STATE updates {states}, "
+                                              f"near end at {near}")
 
 
 # -----------------------------------------------------------------------------
@@ -390,6 +395,7 @@ async def double_talk(dut):
             for model in models:
                 model.near = None
         await env.period_run(models)
+    env.check_model()
     for channel in range(env.channels):
         paths = [i for i, f in enumerate(env.frames[channel]) if f["path"]]
         assert not paths, f"channel {channel}: path change in double talk at {paths}"
@@ -421,6 +427,7 @@ async def new_call_reset(dut):
             assert frame["far"] > frame["x"], f"channel {channel}: far level lost"
             assert frame["near"] == 1, f"channel {channel}: hold lost"
     await env.drain()
+    env.check_model()
     for channel in range(env.channels):
         states = [v for (_, c, i, v) in env.stats if c == channel and i == STAT_STATE]
         expected = [0x40, 0x00] if channel < 3 else [0x40]
@@ -445,6 +452,7 @@ async def class_retry(dut):
         env.cls_hold_low = declared and frame < change + 60
         await env.period_run(models)
     await env.drain()
+    env.check_model()
     frames = [next(i for i, f in enumerate(env.frames[c]) if f["path"]) for c in range(env.channels)]
     assert len(set(frames)) == 1, f"declarations not in one frame: {frames}"
     channels = [entry[1] for entry in env.cls_seen]
