@@ -1147,12 +1147,12 @@ dtd_cls         1 sets STICKY,   -
 tone_cls        -                TONE_OFF is set to the inverse
 =============== ================ =============================================
 
-An apply beat writes ENABLE, BYPASS, INHIBIT, GROUP and TAIL. With
-``apply_new_call`` it also sets STICKY and ACT_CUR and clears ERLE_URGENT,
-TONE_OFF and HELD_FULL. When the channel holds a slot and the beat has
-``apply_new_call`` or ``apply_tail_change``, the slot is sent with
-``slot_reset`` in the next slot stream and ``bgv_clr`` is pulsed for it during
-the apply pass. A new call keeps the slot held.
+An apply beat writes ENABLE, BYPASS, INHIBIT, GROUP and TAIL and clears
+PATH_RESET. With ``apply_new_call`` it also sets STICKY and ACT_CUR and clears
+ERLE_URGENT, TONE_OFF and HELD_FULL. When the channel holds a slot and the beat
+has ``apply_new_call`` or ``apply_tail_change``, or PATH_RESET was set, the
+slot is sent with ``slot_reset`` in the next slot stream and ``bgv_clr`` is
+pulsed for it during the apply pass. A new call keeps the slot held.
 
 Requesting channels are ranked by the levels listed below, 0 first. Waiting
 means not holding a slot.
@@ -1266,8 +1266,8 @@ frame-boundary allocation).
 
 At ``seq_process_start`` the slot table is sent in slot order, one entry per
 handshake, with ``slot_last`` on slot NUM_SLOTS - 1. ``slot_reset`` is set
-when a grant, a new call or a tail change reached the slot since it was last
-sent, or when ``seq_frame_lost`` is high. Sending the entry clears the
+when a grant, a new call, a tail change or a path-change reset reached the
+slot since it was last sent, or when ``seq_frame_lost`` is high. Sending the entry clears the
 pending reset.
 
 8.10 Statistics

@@ -645,7 +645,11 @@ module slec_dtd_beat #(
   // Path change
   wire quiet = !near && !near_previous;
   wire evaluated = processed && candidate_previous && receive_previous && quiet;
-  wire hit = evaluated && s7_bg_seen_reg && (path_hold == {PATH_HOLD_W{1'b0}}) &&
+
+  // The foreground must have stopped cancelling, not merely trail a
+  // background that tracks far-end speech better
+  wire fg_poor = ($signed(s7_fg_smooth_new_reg) < $signed(ECHO_ERLE[ERLE_W-1:0]));
+  wire hit = evaluated && s7_bg_seen_reg && (path_hold == {PATH_HOLD_W{1'b0}}) && fg_poor &&
       s7_erle_dropped_reg && s7_bg_better_reg;
   wire path_change = hit && (path_count == PATH_COUNT_LAST);
 

@@ -137,7 +137,8 @@ module slec_xfer #(
   localparam STATE_SPOILED = STATE_HANG_LSB + HANG_W;
   localparam STATE_FIRST = STATE_SPOILED + 1;
   localparam STATE_MSEL_LSB = STATE_FIRST + 1;
-  localparam STATE_W = STATE_MSEL_LSB + 2;
+  localparam STATE_PATH_LAST = STATE_MSEL_LSB + 2;
+  localparam STATE_W = STATE_PATH_LAST + 1;
 
   // Slot word
   localparam SLOT_HOLD = SL_W;
@@ -425,7 +426,7 @@ module slec_xfer #(
                 !s2_cfg_reg[CFG_ENABLE] || s2_cfg_reg[CFG_INHIBIT] ||
                 (s2_msel != s2_state_reg[STATE_MSEL_LSB+:2]) || !s2_hold ||
                 (s2_slot_reg[SLOT_CHANGED] && !s2_first) ||
-                s2_tone_disabled || s2_near_gated;
+                s2_tone_disabled || s2_near_gated || s2_state_reg[STATE_PATH_LAST];
 
   // ---------------------------------------------------------------------------
   // Stage 3: products and the third condition
@@ -438,6 +439,7 @@ module slec_xfer #(
   reg [SUM_W-1:0] s3_leb_reg;
   reg s3_end_reg;
   reg s3_bad_reg;
+  reg s3_path_reg;
   reg [HANG_W-1:0] s3_hang_left_reg;
   reg s3_hang_was_reg;
   reg [COUNT_W-1:0] s3_count_reg;
@@ -453,6 +455,7 @@ module slec_xfer #(
       s3_leb_reg       <= s2_leb;
       s3_end_reg       <= s2_end;
       s3_bad_reg       <= s2_bad;
+      s3_path_reg      <= s2_frame_xz_reg[FRAME_PATH];
       s3_hang_left_reg <= s2_hang_left;
       s3_hang_was_reg  <= s2_hang_was;
       s3_count_reg     <= s2_state_reg[STATE_COUNT_LSB+:COUNT_W];
@@ -494,6 +497,7 @@ module slec_xfer #(
   reg                 s4_active_reg;
   reg                 s4_end_reg;
   reg                 s4_bad_reg;
+  reg                 s4_path_reg;
   reg [   HANG_W-1:0] s4_hang_left_reg;
   reg                 s4_hang_was_reg;
   reg [  COUNT_W-1:0] s4_count_reg;
@@ -514,6 +518,7 @@ module slec_xfer #(
       s4_active_reg    <= s3_active;
       s4_end_reg       <= s3_end_reg;
       s4_bad_reg       <= s3_bad_reg;
+      s4_path_reg      <= s3_path_reg;
       s4_hang_left_reg <= s3_hang_left_reg;
       s4_hang_was_reg  <= s3_hang_was_reg;
       s4_count_reg     <= s3_count_reg;
@@ -544,6 +549,7 @@ module slec_xfer #(
   reg                  s5_active_reg;
   reg                  s5_end_reg;
   reg                  s5_bad_reg;
+  reg                  s5_path_reg;
   reg  [   HANG_W-1:0] s5_hang_left_reg;
   reg                  s5_hang_was_reg;
   reg  [  COUNT_W-1:0] s5_count_reg;
@@ -564,6 +570,7 @@ module slec_xfer #(
       s5_active_reg    <= s4_active_reg;
       s5_end_reg       <= s4_end_reg;
       s5_bad_reg       <= s4_bad_reg;
+      s5_path_reg      <= s4_path_reg;
       s5_hang_left_reg <= s4_hang_left_reg;
       s5_hang_was_reg  <= s4_hang_was_reg;
       s5_count_reg     <= s4_count_reg;
@@ -592,6 +599,7 @@ module slec_xfer #(
                                     {s5_leb_reg, s5_lef_reg, s5_lz_reg, s5_lx_reg};
 
   assign state_pass_data = {
+    s5_path_reg,
     s5_cfg_reg[CFG_MSEL_LSB+:2],
     s5_end_reg,
     !s5_end_reg && s5_bad_reg,

@@ -698,8 +698,9 @@ async def path_change_ends_hangover(dut):
         if frame == 20:
             env.flags = {0: (0, 0, 1)}
         await env.frame_step()
-    # Channel 0 fails (iii) at 16, and the path change at 20 ends its hangover
-    assert env.requested_frames(0) == [8, 24, 32, 40, 48, 56, 64], env.requested_frames(0)
+    # Channel 0 fails (iii) at 16, and the path change at 20 ends its hangover.
+    # Frame 21 carries the slot reset, so the interval that ends at 24 is spoiled.
+    assert env.requested_frames(0) == [8, 32, 40, 48, 56, 64], env.requested_frames(0)
     # Channel 1 fails (iii) at 15 and waits out HANG, so 55 still reads one frame
     assert env.requested_frames(1) == [63], env.requested_frames(1)
     states = [(f, c, v) for f, c, v in env.states_seen if c in (0, 1)]
