@@ -299,7 +299,7 @@ that held (N1 to N8) are listed below.
 
 A review of the landed block read its RTL, constraints and testbench, and the
 model runs against double precision were worked through to their causes. The
-findings that changed the architecture (L1 to L3) are listed below. They have
+findings that changed the architecture (L1 to L5) are listed below. They have
 not had a second review by reviewers outside the work.
 
 .. list-table:: Findings on the landed block
@@ -349,3 +349,44 @@ not had a second review by reviewers outside the work.
      - ``dv/tests/model/test_detector.py``; ``test_double_talk_256_taps_short``
        in ``dv/tests/top_near`` (6 declarations instead of 24; still an
        expected failure)
+   * - L4
+     - A converged channel in far-end speech has a foreground ERLE of 22 to
+       43 dB and a background 20 dB better, and the path-change rule
+       declares a change (179 declarations on 32 of 40 channels at 256 taps,
+       in double talk and during the first convergence of new calls too). A
+       change to louder echo is taken for near-end speech and declared only
+       after 153 ms. The background keeps the old path after a declaration,
+       so recovery inside a hangover reaches 25.4 dB at 0.5 s.
+     - High
+     - The rule compares ERLE smoothed over about four frames, needs the
+       foreground to fall twice PATH_MARGIN below its own recent best and
+       the background to lead it by twice PATH_MARGIN, evaluates only frames
+       with receive-in, blocks itself for 64 frames after a declaration and
+       does not take a louder echo that the background has learnt for near
+       end. A declaration resets the held slot at the channel's next apply
+       beat (microarchitecture sections 8.3 and 11.4 to 11.5).
+     - ``dv/tests/model/test_detector.py`` (path-change and slot-reset
+       cases); ``test_path_change_detection_and_recovery``,
+       ``test_path_change_between_losses``, ``test_path_change_in_hangover``
+       and ``test_double_talk_256_taps_short`` in
+       ``dv/tests/top_near/test_near_model.py``, with the slow 256 and
+       1,024-tap double-talk runs; ``test_near_path``,
+       ``test_near_path_louder``, ``test_near_path_reduced``,
+       ``test_near_talk_short`` and the slow
+       ``test_near_path_recovery_in_hangover`` in ``dv/tests/top_near``
+   * - L5
+     - Near-end frames that the detector misses train its ERL estimate, so
+       a syllable that rises by less than the margin per frame pulls it to
+       0 dB on 11 and 17 dB paths. Near-end speech is then taken for echo,
+       and after a reset in near-end speech on a 6 dB path near end is never
+       declared again.
+     - High
+     - A frame trains the estimate one beat late, only when the foreground
+       or the background cancelled it by 12 dB, and its loss is clipped at
+       6.02 dB, the smallest ERL the block supports (microarchitecture
+       section 11.4).
+     - ``dv/tests/model/test_detector.py`` (ERL cases);
+       ``test_no_near_end_in_single_talk`` in
+       ``dv/tests/top_near/test_near_model.py``;
+       ``test_near_reset[test_reset_while_declared]`` in
+       ``dv/tests/top_near``

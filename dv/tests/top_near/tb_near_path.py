@@ -26,6 +26,14 @@ def frames_setting(name, default):
     return int(os.environ.get(name, str(default)))
 
 
+def erl_setting():
+    """ERL of the two paths in dB from ERL_DB ("18,8"), random when unset."""
+    value = os.environ.get("ERL_DB")
+    if not value:
+        return (None, None)
+    return tuple(float(v) for v in value.split(","))
+
+
 def change_call(rng, taps, converge, after, near=None, erl_db=(None, None)):
     """Far-end noise through one path, then a second path from frame
     converge on. near is an optional (start frame, samples) of near-end
@@ -59,7 +67,7 @@ async def test_path_change(dut):
     measure = os.environ.get("MEASURE_ERLE") == "1"
     env = await open_near(dut)
     rng = env.numpy_rng
-    call, second = change_call(rng, env.num_taps, converge, after)
+    call, second = change_call(rng, env.num_taps, converge, after, erl_db=erl_setting())
     await env.start_call(CHANNEL, call, msel=0, nlp=False)
     await env.wait_tick()
 
@@ -79,6 +87,7 @@ async def test_path_change(dut):
     dut._log.info(f"path change at frame {converge}, declared at {declared}, "
                   f"detection {detection} ms, class (read, model) {classes}")
     assert all(frame >= converge for frame in declared), "path change before the change"
+    assert len(declared) == 1, "more than one declaration for one change"
     assert detection is not None and detection <= DETECT_MS, "path change not detected"
     first = converge + int(detection)
     assert classes[first][1] == URGENT, "model: channel not urgent after the declaration"
@@ -98,6 +107,8 @@ async def test_path_change(dut):
 async def test_path_change_in_hangover(dut):
     converge = frames_setting("CONVERGE_FRAMES", 150)
     after = frames_setting("AFTER_FRAMES", 60)
+    measure = os.environ.get("MEASURE_ERLE") == "1"
+    path_hang = os.environ.get("PATH_HANG", "1") == "1"
     env = await open_near(dut)
     rng = env.numpy_rng
 
@@ -105,10 +116,9 @@ async def test_path_change_in_hangover(dut):
     # and the path changes once the near-end hold has run out
     burst_start = converge - 40 - BURST_FRAMES
     burst = signals.band_limited_noise(rng, BURST_FRAMES * 8, BURST_DBFS)
-    call, _ = change_call(rng, env.num_taps, converge, after, near=(burst_start, burst),
-                          erl_db=(8.0, 18.0))
-    # PATH_HANG lets the declaration end the running hangover
-    detect = rm.ch_detect(12, 32, 24, near_gate=True, path_hang=True)
+    call, second = change_call(rng, env.num_taps, converge, after, near=(burst_start, burst),
+                               erl_db=(8.0, 18.0))
+    detect = rm.ch_detect(12, 32, 24, near_gate=True, path_hang=path_hang)
     await env.start_call(CHANNEL, call, msel=0, nlp=False, detect=detect)
     await env.wait_tick()
 
@@ -128,9 +138,20 @@ async def test_path_change_in_hangover(dut):
     dut._log.info(f"burst at {burst_start}, change at {converge}, declared at {declared}, "
                   f"hangover left at the declaration {running}, transfers {transfers}, "
                   f"first transfer {recovery[0] if recovery else None} frames after the change")
+    assert len(declared) == 1, "more than one declaration for one change"
     assert detection is not None and detection <= DETECT_MS, "path change not detected"
     assert running > 0, "the change did not fall in a running hangover"
-    assert recovery, "no transfer after the change"
+    if path_hang:
+        ended = hangover.get(converge + int(detection), 0)
+        assert ended == 0, "the declaration left the hangover running"
+
+    # The background restarts from zero at the next apply, so the new path
+    # converges within the measured half second
+    if measure:
+        assert recovery, "no transfer after the change"
+        erle = await env.frozen_erle({CHANNEL: measurement_call(rng, second, 100)})
+        dut._log.info(f"ERLE {erle[CHANNEL]:.1f} dB {after} frames after the change")
+        assert erle[CHANNEL] >= ERLE_TARGET_DB
     dut._log.info(env.summary())
 
 

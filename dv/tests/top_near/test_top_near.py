@@ -36,10 +36,24 @@ def test_near_path_reduced():
         testcase="test_path_change", CONVERGE_FRAMES=130, AFTER_FRAMES=50)
 
 
+def test_near_path_louder():
+    """A change from 18 to 8 dB ERL is first taken for near-end speech."""
+    run("top_near_path_louder", "tb_near_path", SMALL, seed=7104, testcase="test_path_change",
+        CONVERGE_FRAMES=130, AFTER_FRAMES=100, ERL_DB="18,8")
+
+
 @pytest.mark.slow
 def test_near_path_recovery():
     run("top_near_path_recovery", "tb_near_path", SMALL, seed=7103,
         testcase="test_path_change", CONVERGE_FRAMES=300, AFTER_FRAMES=500, MEASURE_ERLE=1)
+
+
+@pytest.mark.slow
+def test_near_path_recovery_in_hangover():
+    """ERLE 0.5 s after a path change inside a hangover, PATH_HANG clear."""
+    run("top_near_path_recovery_hangover", "tb_near_path", SMALL, seed=7105,
+        testcase="test_path_change_in_hangover", CONVERGE_FRAMES=300, AFTER_FRAMES=500,
+        MEASURE_ERLE=1, PATH_HANG=0)
 
 
 # -----------------------------------------------------------------------------
