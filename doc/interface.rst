@@ -372,22 +372,23 @@ PATH_MARGIN, because that is the signature of a louder echo on a changed path.
 
 An echo path change means that the foreground has stopped cancelling. It is
 declared when, over frames with receive-in and send-in above an average
-absolute sample of 64 and no near-end speech, the smoothed foreground ERLE has
-fallen more than twice PATH_MARGIN below its own recent level and the smoothed
-background ERLE is more than twice PATH_MARGIN above it, in four such frames
-more than it fails. A near-end frame starts the count again. The background
-ERLE is known only while the channel holds an adaptation slot. In double talk
-both errors carry the near-end speech, so double talk is not taken for a path
-change. During the first convergence of a call the foreground ERLE only rises,
-so no path change is declared. After a declaration the recent level restarts
-from the poor ERLE of the changed path, and no further path change is declared
-for 64 frames, so one change gives one declaration.
+absolute sample of 64 and no near-end speech, the smoothed foreground ERLE is
+below 12 dB, has fallen more than twice PATH_MARGIN below its own recent level
+and the smoothed background ERLE is more than twice PATH_MARGIN above it, in
+four such frames more than it fails. A near-end frame starts the count again.
+The background ERLE is known only while the channel holds an adaptation slot.
+In double talk both errors carry the near-end speech, so double talk is not
+taken for a path change. During the first convergence of a call the foreground
+ERLE only rises, so no path change is declared. After a declaration the recent
+level restarts from the poor ERLE of the changed path, and no further path
+change is declared for 64 frames, so one change gives one declaration.
 
 A declared path change makes the channel urgent for the slot scheduler. When
 the channel holds a slot, the slot is also reset as for a new call: its
 background model restarts from zero with a new input power, in the PROCESS of
-the period after the one in which the change is declared. With PATH_HANG set
-the declaration also ends a running transfer hangover, so that the new path is
+the period after the one in which the change is declared, and the transfer
+interval that contains that period does not qualify. With PATH_HANG set the
+declaration also ends a running transfer hangover, so that the new path is
 transferred without waiting out the hangover. PATH_HANG is clear after reset,
 because a path change declared during undetected near-end speech would then let
 a disturbed background model reach the foreground. A new call or a tail change

@@ -792,6 +792,7 @@ FX, FZ          19    0       x and z levels of the current period
 TONE            1     0       The current period is tone-disabled
 NEAR            1     0       Near-end speech in the current period
 PATH            1     0       Path change in the current period
+PATH_LAST       1     0       The last pass had PATH set
 FEF             19    0       e_f level of the current period
 FEB             19    0       e_b level of the current period
 NEW_CALL        1     0       A new call was applied since the last pass
@@ -817,8 +818,9 @@ beat enables it, so the zero configuration is never used.
 A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB. An apply beat
 writes CFG, and with ``apply_new_call`` it also sets NEW_CALL. A grant writes
 HOLD = 1, SLOT and CHANGED = 1, and a release writes HOLD = 0 and
-CHANGED = 1. Only the pass writes the other fields, and it clears FX, FZ,
-TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of every channel it visits.
+CHANGED = 1. Only the pass writes the other fields, PATH_LAST among them, and it clears FX,
+FZ, TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of every channel it
+visits.
 
 7.4 Evaluation pass
 -------------------
@@ -835,7 +837,7 @@ and primed names are the values written back::
     h     = 0 if NEW_CALL or (PATH and PATH_HANG), else HANG_LEFT
     bad   = SPOILED or NEW_CALL or TC or lost or not ENABLE or INHIBIT
             or MSEL != MSEL_RUN or not HOLD or (CHANGED and not FIRST)
-            or TONE or (NEAR and NEAR_GATE)
+            or TONE or (NEAR and NEAR_GATE) or PATH_LAST
     c1    = 256 leb < THETA lef
     c2    = 256 leb < GAMMA lz
     c3raw = lz < lx
@@ -851,7 +853,8 @@ and primed names are the values written back::
         COUNT'     = COUNT
         HANG_LEFT' = max(h - 1, 0)
         sums'      = (lx, lz, lef, leb),  SPOILED' = bad,  FIRST' = 0
-    MSEL_RUN' = MSEL
+    MSEL_RUN'  = MSEL
+    PATH_LAST' = PATH
 
 TC is the tail-change flag in CFG. Unlike NEW_CALL it is not sticky, but a COMMIT
 with two apply passes always has ``lost`` set, so a tail change in the first
@@ -880,7 +883,9 @@ returns COUNT to zero, so the next transfer needs D new qualifying intervals.
 
 TONE and NEAR act like INHIBIT. They spoil the interval of the frame that
 carries them, with NEAR_GATE taken from the last apply beat before the pass,
-so a NEAR_GATE change takes effect from the next frame.
+so a NEAR_GATE change takes effect from the next frame. PATH_LAST spoils the
+interval of the frame after a path change, because the slot that the channel
+holds is reset in that frame's PROCESS (section 11.5).
 
 The sums never saturate. An interval spans at most 64 frames, so a sum stays
 below 2^25.
@@ -1981,9 +1986,9 @@ path change the foreground ERLE drops while the background, which keeps
 adapting, soon cancels better than the foreground. In double talk both errors
 carry the near-end speech, so neither ERLE is far better than the other. Both
 ERLE values are smoothed over about four frames. A path change is declared
-when the smoothed foreground ERLE has fallen below its recent best by more
-than twice PATH_MARGIN, the smoothed background ERLE is above it by more than
-twice PATH_MARGIN, no near-end speech is declared, and this has held for a net
+when the smoothed foreground ERLE is below 12 dB and has fallen below its
+recent best by more than twice PATH_MARGIN, the smoothed background ERLE is
+above it by more than twice PATH_MARGIN, no near-end speech is declared, and this has held for a net
 count of four evaluated frames. The recent best decays by 3 dB in 128 frames
 and restarts from the poor ERLE at a declaration, and a declaration blocks the
 test for 64 frames. While a call converges for the first time its foreground
@@ -2219,7 +2224,7 @@ FOREGROUND_ERLE, BACKGROUND_ERLE and BEST_ERLE keep their values::
             FOREGROUND_ERLE                                   otherwise
     sb    = BACKGROUND_ERLE + ((qb - BACKGROUND_ERLE) >> 2)   if eval and BG_SEEN
             BACKGROUND_ERLE                                   otherwise
-    hit   = eval and BG_SEEN and PATH_HOLD = 0
+    hit   = eval and BG_SEEN and PATH_HOLD = 0 and sf < 512
             and sf + 2 mp < BEST_ERLE and sb > sf + 2 mp
     pc    = hit and PATH_COUNT = 3
 
@@ -2237,6 +2242,8 @@ levels are then updated as below::
     BACKGROUND_ERLE' = sb
     PATH_HOLD'       = 64 if pc, else max(PATH_HOLD - 1, 0)
 
+A path change needs the foreground to have stopped cancelling (sf below
+12.04 dB), not merely to trail a background that tracks far-end speech better.
 A frame that is evaluated with both levels and misses lowers the count by one,
 and any near-end frame clears it. BEST_ERLE decays by 1 L per evaluated frame
 (3 dB in 128 frames), so a converged foreground keeps its reference well past

@@ -184,7 +184,7 @@ class NearEndDetector:
                 smooth_fg = state.foreground_erle + ((erle_fg - state.foreground_erle) >> 2)
                 if bg_valid:
                     smooth_bg = state.background_erle + ((erle_bg - state.background_erle) >> 2)
-                hit = (bg_valid and state.path_hold == 0
+                hit = (bg_valid and state.path_hold == 0 and smooth_fg < ECHO_ERLE
                        and smooth_fg + 2 * path_margin < best
                        and smooth_bg > smooth_fg + 2 * path_margin)
                 change = hit and count == PATH_COUNT

@@ -207,8 +207,9 @@ def converged(detector):
     return state
 
 
-def changed_frames(detector, frames, foreground=4096, background=32):
-    """Beats after a path change: the foreground no longer cancels."""
+def changed_frames(detector, frames, foreground=16384, background=32):
+    """Beats after a path change: the foreground error is 12 dB above send-in
+    (qf = -512) and the background cancels 42 dB (qb = 1792)."""
     state = detector.state[0]
     out = []
     for _ in range(frames):
@@ -219,14 +220,15 @@ def changed_frames(detector, frames, foreground=4096, background=32):
 
 
 def test_path_change_after_four_hits():
-    # sf falls from 1792 by a quarter of the gap a beat; hits from the second
+    # sf falls from 1792 by a quarter of the gap a beat; hits once below 512
     detector = fresh()
     state = converged(detector)
-    assert changed_frames(detector, 6) == [
-        (False, False, 0, 1344), (False, False, 1, 1008), (False, False, 2, 756),
-        (False, False, 3, 567), (True, True, 0, 425), (False, False, 0, 318)]
+    assert changed_frames(detector, 7) == [
+        (False, False, 0, 1216), (False, False, 0, 784), (False, False, 1, 460),
+        (False, False, 2, 217), (False, False, 3, 34), (True, True, 0, -103),
+        (False, False, 0, -206)]
     assert state.path_hold == 63
-    assert state.best_erle == 424
+    assert state.best_erle == -104
 
 
 def test_one_declaration_per_change():
@@ -239,10 +241,20 @@ def test_one_declaration_per_change():
 def test_path_hold_blocks_hits():
     detector = fresh()
     state = converged(detector)
-    state.path_hold = 2
-    out = changed_frames(detector, 6)
-    assert [entry[2] for entry in out] == [0, 0, 1, 2, 3, 0]
-    assert out[5][0]
+    state.path_hold = 4
+    out = changed_frames(detector, 8)
+    assert [entry[2] for entry in out] == [0, 0, 0, 0, 1, 2, 3, 0]
+    assert out[7][0]
+
+
+def test_foreground_still_cancelling_is_not_a_path_change():
+    # Foreground at 1024 L (24 dB), 30 dB below its best, background at 1792
+    detector = fresh()
+    state = converged(detector)
+    state.best_erle = 4000
+    out = changed_frames(detector, 100, foreground=256)
+    assert state.foreground_erle == 1024
+    assert not any(entry[0] for entry in out)
 
 
 def test_no_path_change_without_background_level():
@@ -272,7 +284,7 @@ def test_background_lead_must_exceed_twice_the_margin():
 def test_near_end_clears_the_count():
     detector = fresh()
     state = converged(detector)
-    changed_frames(detector, 4)
+    changed_frames(detector, 5)
     assert state.path_count == 3
     strobes(detector, 4096)
     beat, _ = detector.beat(0, 4096, 60000)
@@ -283,7 +295,7 @@ def test_near_end_clears_the_count():
 def test_miss_lowers_the_count():
     detector = fresh()
     state = converged(detector)
-    changed_frames(detector, 3)
+    changed_frames(detector, 4)
     assert state.path_count == 2
     changed_frames(detector, 1, foreground=32, background=4096)
     assert state.path_count == 1
@@ -293,8 +305,8 @@ def test_silent_far_end_is_not_evaluated():
     # The frame with X below 512 is not evaluated at the beat after it
     detector = fresh()
     state = converged(detector)
-    changed_frames(detector, 3)
-    strobes(detector, 4096, 32)
+    changed_frames(detector, 4)
+    strobes(detector, 16384, 32)
     detector.beat(0, 511, 4096)
     kept = (state.path_count, state.foreground_erle, state.best_erle)
     assert kept[0] == 3

@@ -63,6 +63,7 @@ class ChannelTransfer:
     frame_tone: bool = False
     frame_near: bool = False
     frame_path: bool = False
+    path_last: bool = False
     new_call: bool = False
     hold: bool = False
     slot: int = 0
@@ -149,7 +150,8 @@ class TransferControl:
                or not config.enable or config.inhibit
                or config.msel != state.running_msel or not state.hold
                or (state.changed and not state.first)
-               or state.frame_tone or (state.frame_near and config.near_gate))
+               or state.frame_tone or (state.frame_near and config.near_gate)
+               or state.path_last)
         below_f = 256 * leb < config.theta * lef
         below_z = 256 * leb < config.gamma * lz
         loss = lz < lx
@@ -185,6 +187,7 @@ class TransferControl:
             state.spoiled = bad
             state.first = False
         state.running_msel = config.msel
+        state.path_last = state.frame_path
 
         state.frame_x = state.frame_z = state.frame_ef = state.frame_eb = 0
         state.frame_tone = state.frame_near = state.frame_path = False
