@@ -138,9 +138,9 @@ def test_double_talk_256_taps_short(near_gate):
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(reason="known issue: path changes are declared in double talk and in "
-                   "far-end speech, and one channel loses 3.08 dB to two transfers in far-end "
-                   "speech before its first near-end frame", strict=False)
+@pytest.mark.xfail(reason="known issue: one false transfer (seed 63, channel 4, frame 2314) costs "
+                   "10.32 dB, because near-end speech that starts 20 dB below the echo is not "
+                   "declared and the transfer rule alone makes the same transfer", strict=True)
 @pytest.mark.parametrize("near_gate", [False, True])
 def test_double_talk_256_taps(near_gate):
     if near_gate:
@@ -152,8 +152,6 @@ def test_double_talk_256_taps(near_gate):
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(reason="known issue: path changes are declared in double talk, in "
-                   "far-end speech and in frames of silent send-in", strict=False)
 @pytest.mark.parametrize("near_gate", [False, True])
 def test_double_talk_1024_taps(near_gate):
     if near_gate:
