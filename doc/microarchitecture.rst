@@ -2395,9 +2395,9 @@ Cycle Work
 8     ``dtd_fst`` valid, state written back, class push
 ===== ==========================================================================
 
-The comparisons of cycle 6 do not add the step to the smoothed value first.
-Each is made as a gap formed in cycles 2 to 4 plus the steps of cycle 5, so
-cycle 6 holds at most one three-input 16-bit add and its sign test rather than
+The path-change comparisons of cycle 6 do not add the step to the smoothed
+value first. Each is made as a gap formed in cycles 2 to 4 plus the steps of
+cycle 5, so it takes one three-input 16-bit add and its sign test rather than
 two adds in a row.
 
 A strobe from fg reads the state word in its own cycle, the record is taken in
