@@ -792,6 +792,7 @@ FX, FZ          19    0       x and z levels of the current period
 TONE            1     0       The current period is tone-disabled
 NEAR            1     0       Near-end speech in the current period
 PATH            1     0       Path change in the current period
+PATH_LAST       1     0       The last pass had PATH set
 FEF             19    0       e_f level of the current period
 FEB             19    0       e_b level of the current period
 NEW_CALL        1     0       A new call was applied since the last pass
@@ -817,8 +818,9 @@ beat enables it, so the zero configuration is never used.
 A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB. An apply beat
 writes CFG, and with ``apply_new_call`` it also sets NEW_CALL. A grant writes
 HOLD = 1, SLOT and CHANGED = 1, and a release writes HOLD = 0 and
-CHANGED = 1. Only the pass writes the other fields, and it clears FX, FZ,
-TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of every channel it visits.
+CHANGED = 1. Only the pass writes the other fields, PATH_LAST among them, and it clears FX,
+FZ, TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of every channel it
+visits.
 
 7.4 Evaluation pass
 -------------------
@@ -835,7 +837,7 @@ and primed names are the values written back::
     h     = 0 if NEW_CALL or (PATH and PATH_HANG), else HANG_LEFT
     bad   = SPOILED or NEW_CALL or TC or lost or not ENABLE or INHIBIT
             or MSEL != MSEL_RUN or not HOLD or (CHANGED and not FIRST)
-            or TONE or (NEAR and NEAR_GATE)
+            or TONE or (NEAR and NEAR_GATE) or PATH_LAST
     c1    = 256 leb < THETA lef
     c2    = 256 leb < GAMMA lz
     c3raw = lz < lx
@@ -851,7 +853,8 @@ and primed names are the values written back::
         COUNT'     = COUNT
         HANG_LEFT' = max(h - 1, 0)
         sums'      = (lx, lz, lef, leb),  SPOILED' = bad,  FIRST' = 0
-    MSEL_RUN' = MSEL
+    MSEL_RUN'  = MSEL
+    PATH_LAST' = PATH
 
 TC is the tail-change flag in CFG. Unlike NEW_CALL it is not sticky, but a COMMIT
 with two apply passes always has ``lost`` set, so a tail change in the first
@@ -880,7 +883,9 @@ returns COUNT to zero, so the next transfer needs D new qualifying intervals.
 
 TONE and NEAR act like INHIBIT. They spoil the interval of the frame that
 carries them, with NEAR_GATE taken from the last apply beat before the pass,
-so a NEAR_GATE change takes effect from the next frame.
+so a NEAR_GATE change takes effect from the next frame. PATH_LAST spoils the
+interval of the frame after a path change, because the slot that the channel
+holds is reset in that frame's PROCESS (section 11.5).
 
 The sums never saturate. An interval spans at most 64 frames, so a sum stays
 below 2^25.
@@ -1109,6 +1114,8 @@ SLOT          SL   Slot held
 GRANT_GROUP   3    Group used to count the slot held
 AGE           2    Quantum ends lost while waiting, saturating at 3
 HELD_FULL     1    Held since the last quantum end
+PATH_RESET    1    A path change waits for the next apply beat to reset the
+                   slot held (section 11.5)
 WIN           1    Chosen at this quantum end but not yet granted
 STAMP         16   Frame count when slot time was last counted
 REP_CLASS     2    Class last sent in a STATE update
@@ -1138,18 +1145,19 @@ Port            Urgent           Active
 =============== ================ =============================================
 xfer_cls        ERLE_URGENT is   1 sets ACT_CUR, 0 leaves it
                 set to the value
-dtd_cls         1 sets STICKY    -
-                and clears
-                HELD_FULL
+dtd_cls         1 sets STICKY,   -
+                clears HELD_FULL
+                and resets a
+                held slot
 tone_cls        -                TONE_OFF is set to the inverse
 =============== ================ =============================================
 
-An apply beat writes ENABLE, BYPASS, INHIBIT, GROUP and TAIL. With
-``apply_new_call`` it also sets STICKY and ACT_CUR and clears ERLE_URGENT,
-TONE_OFF and HELD_FULL. When the channel holds a slot and the beat has
-``apply_new_call`` or ``apply_tail_change``, the slot is sent with
-``slot_reset`` in the next slot stream and ``bgv_clr`` is pulsed for it during
-the apply pass. A new call keeps the slot held.
+An apply beat writes ENABLE, BYPASS, INHIBIT, GROUP and TAIL and clears
+PATH_RESET. With ``apply_new_call`` it also sets STICKY and ACT_CUR and clears
+ERLE_URGENT, TONE_OFF and HELD_FULL. When the channel holds a slot and the beat
+has ``apply_new_call`` or ``apply_tail_change``, or PATH_RESET was set, the
+slot is sent with ``slot_reset`` in the next slot stream and ``bgv_clr`` is
+pulsed for it during the apply pass. A new call keeps the slot held.
 
 Requesting channels are ranked by the levels listed below, 0 first. Waiting
 means not holding a slot.
@@ -1266,8 +1274,8 @@ frame-boundary allocation).
 
 At ``seq_process_start`` the slot table is sent in slot order, one entry per
 handshake, with ``slot_last`` on slot NUM_SLOTS - 1. ``slot_reset`` is set
-when a grant, a new call or a tail change reached the slot since it was last
-sent, or when ``seq_frame_lost`` is high. Sending the entry clears the
+when a grant, a new call, a tail change or a path-change reset reached the
+slot since it was last sent, or when ``seq_frame_lost`` is high. Sending the entry clears the
 pending reset.
 
 8.10 Statistics
@@ -2035,24 +2043,35 @@ apparent loss falls below the channel's own ERL estimate by more than
 NEAR_MARGIN, and the declaration is held for NEAR_HOLD frames after the last
 frame that met the test. While the hold runs, half the margin is enough to
 meet the test. The ERL estimate is the smallest apparent loss of at least the
-last 128 frames of far-end single talk, kept in the same way as block minima.
-It is frozen while near-end speech is declared.
+last 128 training frames, kept in the same way as block minima and never below
+6.02 dB. A frame trains the estimate one beat later, once the error levels of
+that frame show that the foreground or the background cancelled it by at least
+12 dB. Near-end speech is not cancelled by either model, so it never trains the
+estimate, whether it was declared or not.
 
 The path-change test looks at the error levels of the previous frame. On a
 path change the foreground ERLE drops while the background, which keeps
 adapting, soon cancels better than the foreground. In double talk both errors
-carry the near-end speech, so neither ERLE is better than the other. A path
-change is declared when the foreground ERLE has fallen below its recent best by
-more than PATH_MARGIN, the background ERLE is above the foreground ERLE by more
-than PATH_MARGIN, no near-end speech is declared, and this has held for a net
-count of four evaluated frames. The level-comparison rule that the transfer
-control keeps as its condition (iii) is described in Echo Canceler with Two
-Echo Path Models (IEEE Transactions on Communications, 1977), section A,
-Transfer Control Logic.
+carry the near-end speech, so neither ERLE is far better than the other. Both
+ERLE values are smoothed over about four frames. A path change is declared
+when the smoothed foreground ERLE is below 12 dB and has fallen below its
+recent best by more than twice PATH_MARGIN, the smoothed background ERLE is
+above it by more than twice PATH_MARGIN, no near-end speech is declared, and this has held for a net
+count of four evaluated frames. The recent best decays by 3 dB in 128 frames
+and restarts from the poor ERLE at a declaration, and a declaration blocks the
+test for 64 frames. While a call converges for the first time its foreground
+ERLE only rises, so the test does not fire. A louder echo on a new path looks
+like near-end speech to the level test, so a frame that the background
+cancelled by 12 dB while beating the foreground by twice PATH_MARGIN does not
+meet the near-end test. The level-comparison rule that the transfer control
+keeps as its condition (iii) is described in Echo Canceler with Two Echo Path
+Models (IEEE Transactions on Communications, 1977), section A, Transfer
+Control Logic.
 
 Decisions reach slec_xfer and slec_nlp on ``dtd_fst``. A path change also sends
-an urgent class update to slec_sched. The STATE bits and the NEAR_FRAMES count
-go to slec_csr when the foreground engine reports the channel's e_f level in
+an urgent class update to slec_sched, which resets the channel's slot at its
+next apply beat (section 11.5). The STATE bits and the NEAR_FRAMES count go to
+slec_csr when the foreground engine reports the channel's e_f level in
 PROCESS.
 
 11.2 Ports
@@ -2118,196 +2137,265 @@ Each channel keeps the detector fields listed below. They are reset by the
 initialization stream and by a new call or a tail change. Levels in the log2
 domain (written L) are in units of 2^-8 of a factor of two, about 0.0235 dB.
 
-========== ===== ======= ======================================================
-Field      Bits  Reset   Meaning
-========== ===== ======= ======================================================
-FN         5     0       Beats in the current far-end block, 0 to 31
-FC         19    0       Largest X of the current far-end block
-FM0 to FM3 19    0       Largest X of each of the last four far-end blocks,
-                         FM0 the newest
-EN         5     0       Update frames in the current ERL block, 0 to 31
-EC         12    2,560   Smallest clipped apparent loss of the current ERL
-                         block, L
-EM0 to EM3 12    256     Smallest clipped apparent loss of each of the last
-                         four ERL blocks, L, EM0 the newest (256 is 6.02 dB)
-HC         8     0       Near-end hold frames remaining
-NEP        1     0       Near-end speech was declared for the last frame
-PV         1     0       A beat was processed since the reset
-LZP        13    0       L of the send-in level of the last frame
-QF         14    0       Best recent foreground ERLE, L, signed
-PCNT       2     0       Net count of path-change frames, 0 to 3
-PH         7     0       Frames left with the path-change bit set
-CP         1     0       A class update is waiting for room
-========== ===== ======= ======================================================
+============== ===== ======= ==================================================
+Field          Bits  Reset   Meaning
+============== ===== ======= ==================================================
+FAR_COUNT      5     0       Beats in the current far-end block, 0 to 31
+FAR_CURRENT    19    0       Largest X of the current far-end block
+FAR_BLOCK0 to  19    0       Largest X of each of the last four far-end
+FAR_BLOCK3                   blocks, FAR_BLOCK0 the newest
+ERL_COUNT      5     0       Training frames in the current ERL block, 0 to
+                             31
+ERL_CURRENT    12    2,560   Smallest clipped apparent loss of the current
+                             ERL block, L
+ERL_BLOCK0 to  12    256     Smallest clipped apparent loss of each of the
+ERL_BLOCK3                   last four ERL blocks, L, ERL_BLOCK0 the newest
+                             (256 is 6.02 dB)
+HOLD_COUNT     8     0       Near-end hold frames remaining
+NEAR_PREVIOUS  1     0       Near-end speech was declared for the last frame
+PROCESSED      1     0       A beat was processed since the reset
+SEND_PREVIOUS  13    0       L of the send-in level of the last frame
+CANDIDATE_     1     0       The last frame had FAR >= 512 and Z >= 512
+PREVIOUS
+RECEIVE_       1     0       The last frame had X >= 512
+PREVIOUS
+LOSS_PREVIOUS  12    0       Apparent loss of the last frame, clipped to 256
+                             to 2,560, L
+FOREGROUND_    14    0       Smoothed foreground ERLE, L, signed
+ERLE
+BACKGROUND_    14    0       Smoothed background ERLE, L, signed
+ERLE
+BEST_ERLE      14    0       Recent best of FOREGROUND_ERLE, L, signed
+PATH_COUNT     2     0       Net count of path-change frames, 0 to 3
+PATH_HOLD      7     0       Frames left with the path-change bit set
+CLASS_PENDING  1     0       A class update is waiting for room
+============== ===== ======= ==================================================
 
 The reporting fields listed below follow what slec_csr holds. They are reset
 only by the initialization stream, because a new call does not change the
 stored ST_STATE bits.
 
-========== ===== ======= ======================================================
-Field      Bits  Reset   Meaning
-========== ===== ======= ======================================================
-CS         2     0       Bits 7 and 6 of ST_STATE as last delivered
-RS         2     0       Bits 7 and 6 in the last record
-RQ         1     0       The last record carries a STATE update
-RN         8     0       NEAR_FRAMES increment carried by the last record
-P          1     0       The last record has not yet met an fg strobe
-========== ===== ======= ======================================================
+============== ===== ======= ==================================================
+Field          Bits  Reset   Meaning
+============== ===== ======= ==================================================
+DELIVERED      2     0       Bits 7 and 6 of ST_STATE as last delivered
+REPORT_BITS    2     0       Bits 7 and 6 in the last record
+REPORT_UPDATE  1     0       The last record carries a STATE update
+REPORT_COUNT   8     0       NEAR_FRAMES increment carried by the last record
+============== ===== ======= ==================================================
+
+Three flags per channel are kept in flip-flops beside the word. PENDING is set
+while the last record has not yet met an fg strobe, BG_SEEN while an EB level
+has been stored since the channel's last beat, and MARK while a new call or a
+tail change waits for the channel's next beat.
 
 An apply beat stores NEAR_MARGIN, NEAR_HOLD and PATH_MARGIN of the channel.
-With ``apply_new_call`` or ``apply_tail_change`` it also marks the channel, and
-the channel's next beat starts from the reset values of the detector fields.
-A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets the
-channel's BV flag. A beat clears BV after reading it. The initialization stream
-clears the configuration, EF, EB, BV and the mark.
+With ``apply_new_call`` or ``apply_tail_change`` it also sets MARK, and the
+channel's next beat starts from the reset values of the detector fields.
+A strobe stores EF (fg) or EB (bg) of its channel, and a bg strobe sets
+BG_SEEN. A beat clears BG_SEEN after reading it. The initialization stream
+clears the configuration, EF, EB, BG_SEEN, PENDING and MARK.
 
 11.4 Beat arithmetic
 --------------------
 
-A beat of channel c carries X and Z, the frame levels of frame p. EF, EB and BV
-hold what the strobes stored in the PROCESS that followed the channel's
-previous beat, which is the PROCESS of frame p - 1, so LZP and EF belong to the
-same frame even across lost periods. ``lg`` is the function of section 7.5,
-and all values are integers. Primed names are the values written back. When
-the channel is marked, every detector field is first set to its reset value::
+A beat of channel c carries X and Z, the frame levels of frame p. EF, EB and
+BG_SEEN hold what the strobes stored in the PROCESS that followed the
+channel's previous beat, which is the PROCESS of frame p - 1. SEND_PREVIOUS,
+CANDIDATE_PREVIOUS, RECEIVE_PREVIOUS and LOSS_PREVIOUS were written by that
+beat, so they belong to frame p - 1 as EF and EB do, even across lost periods.
+``lg`` is the function of section 7.5, and all values are integers. Primed
+names are the values written back, and unprimed names are the values read.
+When MARK is set, every detector field is first set to its reset value::
 
-    FAR   = max(X, FC, FM0, FM1, FM2, FM3)
-    ERL   = min(EC, EM0, EM1, EM2, EM3)
+    FAR   = max(X, FAR_CURRENT, FAR_BLOCK0, FAR_BLOCK1, FAR_BLOCK2, FAR_BLOCK3)
+    ERL   = min(ERL_CURRENT, ERL_BLOCK0, ERL_BLOCK1, ERL_BLOCK2, ERL_BLOCK3)
     lf    = lg(max(FAR, 1))
     lz    = lg(max(Z, 1))
     a     = lf - lz
     mn    = (NEAR_MARGIN * 2721 + 128) >> 8
     mp    = (PATH_MARGIN * 2721 + 128) >> 8
-    far   = FAR >= 512
+    qf    = SEND_PREVIOUS - lg(max(EF, 32))
+    qb    = SEND_PREVIOUS - lg(max(EB, 32))
 
-FAR covers the current frame, the FN earlier frames of the current block and
-the 128 frames of the four completed blocks. mn and mp are the margins in L,
-because one step of a margin field is 0.25 dB.
+FAR covers the current frame, the FAR_COUNT earlier frames of the current
+block and the 128 frames of the four completed blocks. mn and mp are the
+margins in L, because one step of a margin field is 0.25 dB. qf and qb are the
+foreground and background ERLE of frame p - 1. The error levels are raised to
+32, four LSB a sample, because on a converged channel the ratio of two sums of
+a few LSB swings by more than 20 dB between frames.
 
 Far-end blocks, at every beat::
 
-    if FN = 31:  FM3' = FM2, FM2' = FM1, FM1' = FM0, FM0' = max(FC, X),
-                 FC' = 0, FN' = 0
-    otherwise:   FC' = max(FC, X), FN' = FN + 1, FM0' to FM3' unchanged
+    if FAR_COUNT = 31:
+        FAR_BLOCK3'  = FAR_BLOCK2
+        FAR_BLOCK2'  = FAR_BLOCK1
+        FAR_BLOCK1'  = FAR_BLOCK0
+        FAR_BLOCK0'  = max(FAR_CURRENT, X)
+        FAR_CURRENT' = 0
+        FAR_COUNT'   = 0
+    otherwise:
+        FAR_CURRENT' = max(FAR_CURRENT, X)
+        FAR_COUNT'   = FAR_COUNT + 1
 
 Near-end speech::
 
-    mh    = mn >> 1 if HC > 0, else mn
-    raw   = Z >= 512 and a < ERL - mh
-    near  = raw or HC > 0
-    HC'   = NEAR_HOLD if raw, else max(HC - 1, 0)
+    louder      = PROCESSED and BG_SEEN and qb >= 512 and qb > qf + 2 mp
+    mh          = mn >> 1 if HOLD_COUNT > 0, else mn
+    raw         = Z >= 512 and a < ERL - mh and not louder
+    near        = raw or HOLD_COUNT > 0
+    HOLD_COUNT' = NEAR_HOLD if raw, else max(HOLD_COUNT - 1, 0)
 
-The comparison is signed. The send-in floor of 512 (an average absolute sample
-of 64) keeps line noise without far-end signal from being declared. The halved
-margin keeps a weak syllable from ending the declaration early. Echo alone
-still does not meet it, because ERL is the smallest loss of the window.
+The comparisons are signed. The send-in floor of 512 (an average absolute
+sample of 64) keeps line noise without far-end signal from being declared.
+The halved margin keeps a weak syllable from ending the declaration early.
+Echo alone still does not meet it, because ERL is the smallest loss of the
+window. ``louder`` keeps the louder echo of a changed path from being declared
+once the background has learnt it (512 is 12.04 dB). In double talk the
+background does not cancel near-end speech by 12 dB while leading the
+foreground by twice the margin, so ``louder`` stays clear there.
 
-ERL blocks, only in an update frame, which is a beat with far set, Z >= 512
-and near clear. In any other beat EN, EC and EM0 to EM3 keep their values::
+ERL blocks are updated only in a training beat, which is a beat with
+PROCESSED and CANDIDATE_PREVIOUS set and with qf >= 512 or (BG_SEEN and
+qb >= 512). It enters LOSS_PREVIOUS, the clipped loss of frame p - 1. In any
+other beat ERL_COUNT, ERL_CURRENT and ERL_BLOCK0 to ERL_BLOCK3 keep their
+values::
 
-    ac    = min(max(a, 0), 2560)
-    if EN = 31:  EM3' = EM2, EM2' = EM1, EM1' = EM0, EM0' = min(EC, ac),
-                 EC' = 2560, EN' = 0
-    otherwise:   EC' = min(EC, ac), EN' = EN + 1, EM0' to EM3' unchanged
+    if ERL_COUNT = 31:
+        ERL_BLOCK3'  = ERL_BLOCK2
+        ERL_BLOCK2'  = ERL_BLOCK1
+        ERL_BLOCK1'  = ERL_BLOCK0
+        ERL_BLOCK0'  = min(ERL_CURRENT, LOSS_PREVIOUS)
+        ERL_CURRENT' = 2560
+        ERL_COUNT'   = 0
+    otherwise:
+        ERL_CURRENT' = min(ERL_CURRENT, LOSS_PREVIOUS)
+        ERL_COUNT'   = ERL_COUNT + 1
 
 FAR bounds every echo frame within the tail from above, so on echo alone a is
-never much below the true loss, and ERL, the smallest a of at least 128 update
-frames, lies close to it. A path change to a lower loss lowers ERL in its
-first update frame. A change to a higher loss is followed once the old block
-minima have left the window. After a reset the estimate stays at 6.02 dB, a
-conservative value, until 128 update frames have passed. Declared near-end
-frames never enter the estimate. Near-end speech that is not declared does,
-and a syllable whose level rises by less than the margin from one frame to
-the next can pull the estimate down to 0 dB during double talk.
+never much below the true loss, and ERL, the smallest a of at least 128
+training frames, lies close to it. A frame trains only after one of the models
+cancelled it by 12 dB, so near-end speech, declared or not, stays out of the
+estimate. LOSS_PREVIOUS is never below 256, so ERL never falls below 6.02 dB.
+After a reset the estimate stays at 6.02 dB until 128 training frames have
+passed. A path change to a lower loss lowers ERL in the first training frame
+after the background has learnt the new path. A change to a higher loss is
+followed once the old block minima have left the window.
 
-Path change, only when PV and BV are both set (BV needs a slot in the previous
-PROCESS)::
+The path-change test runs only when PROCESSED is set. With PROCESSED clear
+(the first beat after a reset) hit and pc are 0, and PATH_COUNT,
+FOREGROUND_ERLE, BACKGROUND_ERLE and BEST_ERLE keep their values::
 
-    qf    = LZP - lg(max(EF, 32))
-    qb    = LZP - lg(max(EB, 32))
-    quiet = not near and not NEP
-    eval  = far and quiet
-    hit   = eval and qf + mp < QF and qb > qf + mp
-    pc    = hit and PCNT = 3
+    quiet = not near and not NEAR_PREVIOUS
+    eval  = CANDIDATE_PREVIOUS and RECEIVE_PREVIOUS and quiet
+    sf    = FOREGROUND_ERLE + ((qf - FOREGROUND_ERLE) >> 2)   if eval
+            FOREGROUND_ERLE                                   otherwise
+    sb    = BACKGROUND_ERLE + ((qb - BACKGROUND_ERLE) >> 2)   if eval and BG_SEEN
+            BACKGROUND_ERLE                                   otherwise
+    hit   = eval and BG_SEEN and PATH_HOLD = 0 and sf < 512
+            and sf + 2 mp < BEST_ERLE and sb > sf + 2 mp
+    pc    = hit and PATH_COUNT = 3
 
-The error levels are raised to 32, four LSB a sample, because on a converged
-channel in far-end speech the ratio of two sums of a few LSB swings by more
-than 20 dB between frames and would be taken for a path change.
+``>>`` is an arithmetic shift. The counter, the recent best and the smoothed
+levels are then updated as below::
 
-When PV is set and BV is clear, hit and pc are 0 and eval is computed from far
-and quiet alone. When PV is clear (the first beat after a reset), hit, pc and
-eval are 0 and PCNT and QF keep their values. The counter and the foreground
-reference are then updated as below::
+    PATH_COUNT'      = 0                        if not quiet or pc
+                       PATH_COUNT + 1           if hit
+                       PATH_COUNT - 1           if eval and BG_SEEN and PATH_COUNT > 0
+                       PATH_COUNT               otherwise
+    BEST_ERLE'       = sf                       if pc
+                       max(sf, BEST_ERLE - 1)   if eval
+                       BEST_ERLE                otherwise
+    FOREGROUND_ERLE' = sf
+    BACKGROUND_ERLE' = sb
+    PATH_HOLD'       = 64 if pc, else max(PATH_HOLD - 1, 0)
 
-    PCNT' = 0            if not quiet or pc
-            PCNT + 1     if hit
-            PCNT - 1     if eval and BV and PCNT > 0
-            PCNT         otherwise
-    QF'   = qf                  if pc
-            max(qf, QF - 1)     if PV and far and quiet
-            QF                  otherwise
-    PH'   = 64 if pc, else max(PH - 1, 0)
-
+A path change needs the foreground to have stopped cancelling (sf below
+12.04 dB), not merely to trail a background that tracks far-end speech better.
 A frame that is evaluated with both levels and misses lowers the count by one,
-and any near-end frame clears it, so double talk never completes a count. QF
-decays by 1 L per frame (3 dB in 128 frames), so a converged foreground keeps
-its reference well past the 100 ms that a declaration may take. After a
-declaration QF restarts from the poor ERLE of that frame, so the same change is
-declared once.
+and any near-end frame clears it. BEST_ERLE decays by 1 L per evaluated frame
+(3 dB in 128 frames), so a converged foreground keeps its reference well past
+the 100 ms that a declaration may take. After a declaration BEST_ERLE restarts
+from the poor ERLE of the new path, and PATH_HOLD blocks hits for 64 frames, so
+the same change is declared once. A frame whose own receive-in is below 512 is
+never evaluated, because through a weak receive-in the background tracks part
+of the near-end speech and then looks better than the foreground.
 
 The remaining fields::
 
-    NEP'  = near
-    LZP'  = lz
-    PV'   = 1
+    NEAR_PREVIOUS'      = near
+    SEND_PREVIOUS'      = lz
+    CANDIDATE_PREVIOUS' = FAR >= 512 and Z >= 512
+    RECEIVE_PREVIOUS'   = X >= 512
+    LOSS_PREVIOUS'      = min(max(a, 256), 2560)
+    PROCESSED'          = 1
 
-Sums and differences are exact. Frame levels are at most 2^18, so lg is at most
-4,611 and fits 13 bits, and a, qf, qb and QF fit 14 bits signed.
+Sums and differences are exact. Frame levels are at most 2^18, so lg is at
+most 4,611 and fits 13 bits. a, qf, qb, sf, sb, FOREGROUND_ERLE,
+BACKGROUND_ERLE and BEST_ERLE lie between -4,611 and 4,611 and fit 14 bits
+signed. 2 mp is at most 5,420, so the path-change comparisons need 15 bits
+signed.
 
 11.5 Outputs of a beat
 ----------------------
 
 ``dtd_fst`` forwards the beat's x and z levels and tone-disabled flag and adds
 ``far_level`` = FAR, ``near_end`` = near and ``path_change`` = pc. The state
-bits of the frame are S = {PH' > 0, near}, bit 7 first.
+bits of the frame are S = {PATH_HOLD' > 0, near}, bit 7 first.
 
 slec_xfer ends a running hangover on ``path_change`` when the channel's
 PATH_HANG bit is set. The bit is clear after reset, because a path change
 declared during near-end speech that the detector missed would let a disturbed
 background reach the foreground. Software that prefers fast recovery sets it.
 
-A class update for channel c is raised when pc is set or CP is set. It is
-pushed into the class FIFO if the FIFO has room in that cycle, and CP' = 0.
-Otherwise CP' = 1 and the update is tried again at the channel's next beat. A
-new call clears CP. The FIFO holds four updates and sends them in push order on
-``cls_*`` with ``cls_urgent`` = 1 and ``cls_active`` = 1. Updates are therefore
-in channel order within a COMMIT.
+A class update for channel c is raised when pc is set or CLASS_PENDING is set.
+It is pushed into the class FIFO if the FIFO has room in that cycle, and
+CLASS_PENDING' = 0. Otherwise CLASS_PENDING' = 1 and the update is tried again
+at the channel's next beat. A new call clears CLASS_PENDING. The FIFO holds
+four updates and sends them in push order on ``cls_*`` with ``cls_urgent`` = 1
+and ``cls_active`` = 1. Updates are therefore in channel order within a
+COMMIT.
 
-The record for slec_csr is prepared at the beat. When P is clear, the previous
-record was taken by its strobe, so CS takes RS if RQ was set, and the new
-record starts from a count of zero. P is still set only when the channel had a
-beat but no fg strobe in the PROCESS that followed it. CS is then kept and the
-count is carried::
+slec_sched takes the dtd class updates in PROCESS. An update sets the
+channel's PATH_RESET flag besides the fields that section 8.4 lists. The next
+apply beat of the channel clears the flag, and when the flag was set and the
+channel holds a slot, the beat resets the slot as a new call does: the slot is
+sent with ``slot_reset`` in the next slot stream and ``bgv_clr`` is pulsed for
+it. The background model therefore restarts from zero, with a zero pending
+step and L1 norm and a power sweep, in the PROCESS of the period after the
+declaration. It does not restart from the old path, whose coefficients and
+IPNLMS gains would slow the new convergence. The reset is made at the apply
+beat because the slot stream and the class updates both start at
+``seq_process_start``, and a reset in PROCESS or BOUNDARY would meet a running
+sweep or a copy of the slot.
 
-    CS'  = RS if (not P and RQ), else CS
-    RS'  = S
-    RQ'  = (S != CS')
-    RN'  = min((RN if P, else 0) + near, 255)
-    P'   = 1
+The record for slec_csr is prepared at the beat. When PENDING is clear, the
+previous record was taken by its strobe, so DELIVERED takes REPORT_BITS if
+REPORT_UPDATE was set, and the new record starts from a count of zero. PENDING
+is still set only when the channel had a beat but no fg strobe in the PROCESS
+that followed it. DELIVERED is then kept and the count is carried::
+
+    DELIVERED'     = REPORT_BITS if (not PENDING and REPORT_UPDATE),
+                     else DELIVERED
+    REPORT_BITS'   = S
+    REPORT_UPDATE' = (S != DELIVERED')
+    REPORT_COUNT'  = min((REPORT_COUNT if PENDING, else 0) + near, 255)
+    PENDING'       = 1
 
 11.6 Reports in PROCESS
 -----------------------
 
 When ``fg_fst`` names channel c, the unit stores EF and reads the state word of
-the channel. In the next cycle the record is taken when P is set, and P is
-cleared. A record that carries a STATE update (RQ set) or a NEAR_FRAMES
-increment (RN not zero) is written into the report queue one cycle later. A
-record that carries neither only clears P. Records are never deferred or
-merged, and their updates reach ``stat_*`` in strobe order.
+the channel. In the next cycle the record is taken when PENDING is set, and
+PENDING is cleared. A record that carries a STATE update
+(REPORT_UPDATE set) or a NEAR_FRAMES increment (REPORT_COUNT not zero) is
+written into the report queue one cycle later. A record that carries neither
+only clears PENDING. Records are never deferred or merged, and their updates
+reach ``stat_*`` in strobe order.
 
-An entry of the queue holds the channel, RS, RQ and RN. A write has priority
-over a read in its cycle. A read moves the oldest entry into an output
-register, which offers the STATE update first and then the NEAR_FRAMES update.
+An entry of the queue holds the channel, REPORT_BITS, REPORT_UPDATE and
+REPORT_COUNT. A write has priority over a read in its cycle. A read moves the
+oldest entry into an output register, which offers the STATE update first and then the NEAR_FRAMES update.
 The next read is issued in the cycle in which the last update of the register
 is taken, so the following record is offered two cycles later. The updates are
 listed below.
@@ -2315,8 +2403,8 @@ listed below.
 ===================== ===============================================
 stat_id               stat_value
 ===================== ===============================================
-SLEC_STAT_STATE       RS in bits 7 and 6, every other bit 0
-SLEC_STAT_NEAR_FRAMES RN, added to ST_NEAR_FRAMES by slec_csr
+SLEC_STAT_STATE       REPORT_BITS in bits 7 and 6, every other bit 0
+SLEC_STAT_NEAR_FRAMES REPORT_COUNT, added to ST_NEAR_FRAMES by slec_csr
 ===================== ===============================================
 
 A strobe gives at most one record and a channel has at most one strobe in a
@@ -2344,31 +2432,41 @@ it is enabled again, which is a new call.
 11.7 Structure and timing
 -------------------------
 
-The detector fields and the reporting fields of a channel share one state word.
-Beats skip disabled channels, so a read and a write of one cycle can meet in
-any bank. The word is therefore kept in two full-depth single-port RAMs with a
-one-bit table per channel that records which RAM holds the newest copy. A write
-goes to the RAM that is not being read in that cycle, and the table is updated.
+The detector fields and the reporting fields of a channel share one state word
+of 267 bits, of which the reporting fields take the low 13. Beats skip
+disabled channels, so a read and a write of one cycle can meet in any bank.
+The word is therefore kept in two full-depth single-port RAMs with a one-bit
+table per channel that records which RAM holds the newest copy. A write goes
+to the RAM that is not being read in that cycle, and the table is updated.
 The configuration, EF, EB and the report queue live in single-port RAMs of
-their own, and the mark, BV, P and the table are flip-flops.
+their own, and MARK, BG_SEEN, PENDING and the table are flip-flops.
 
 The beat pipeline is listed below. The cycle of ``tone_fst_valid`` is 0.
 
 ===== ==========================================================================
 Cycle Work
 ===== ==========================================================================
-0     Reads of state, configuration, EF and EB. Mark and BV are read and
-      cleared
+0     Reads of state, configuration, EF and EB. MARK and BG_SEEN are read
+      and cleared
 1     Reset of a marked channel, first two levels of the FAR maximum and the
       ERL minimum, margins, leading-one positions of Z, EF and EB
-2     FAR, ERL, the far-end test and mh, normalization of Z, EF and EB
-3     Leading-one position of FAR, lg of Z, EF and EB, ERL - mh
-4     Thresholds moved into the terms of lz, qf and qb, normalization of FAR
-5     Path-change comparisons, lg of FAR
-6     Near-end comparison against lf, a and ac
+2     FAR, ERL, the far-end test and mh, BEST_ERLE - 2 mp, BEST_ERLE - 1,
+      BACKGROUND_ERLE - FOREGROUND_ERLE, normalization of Z, EF and EB
+3     Leading-one position of FAR, lg of Z, EF and EB, ERL - mh, gaps of
+      FOREGROUND_ERLE to both BEST_ERLE thresholds, background lead less 2 mp
+4     Near-end limit in terms of lz, qf, qb and qb - qf, normalization of FAR
+5     Steps of FOREGROUND_ERLE and BACKGROUND_ERLE, the 12 dB tests of qf and
+      qb, the test of qb - qf against 2 mp, lg of FAR
+6     Near-end comparison against lf, a clipped for LOSS_PREVIOUS, sf and sb,
+      path-change comparisons
 7     Decisions, block updates and new state
 8     ``dtd_fst`` valid, state written back, class push
 ===== ==========================================================================
+
+The path-change comparisons of cycle 6 do not add the step to the smoothed
+value first. Each is made as a gap formed in cycles 2 to 4 plus the steps of
+cycle 5, so it takes one three-input 16-bit add and its sign test rather than
+two adds in a row.
 
 A strobe from fg reads the state word in its own cycle, the record is taken in
 the next cycle and written into the queue in the cycle after. Strobes of
@@ -2386,8 +2484,11 @@ Field        Reset   Reason
 NEAR_MARGIN  12      3 dB, so that near-end speech at the receive-in level is
                      declared on paths of 12 dB ERL and more
 NEAR_HOLD    32      32 ms covers the gaps between syllables
-PATH_MARGIN  24      6 dB, well above the frame-to-frame spread of the two
-                     ERLE values in far-end single talk
+PATH_MARGIN  24      6 dB. The test uses twice the margin, 12 dB, for both the
+                     fall of the foreground ERLE and the lead of the
+                     background, because in double talk the background
+                     tracks part of the near-end speech and leads the
+                     foreground by up to about 12 dB
 NEAR_GATE    1       The transfer conditions alone let the first syllable of
                      break-in speech through at 1,024 taps, which costs ERLE.
                      Gating on the detector removes that loss

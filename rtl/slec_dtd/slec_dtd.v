@@ -82,22 +82,18 @@ module slec_dtd #(
   // Widths and word layout
   // ===========================================================================
   localparam LEVEL_W = `SLEC_LEVEL_W;
-  localparam STATE_W = 225;
+  localparam STATE_W = 267;
   localparam CFG_W = 24;
-  localparam RN_W = 8;
+  localparam REPORT_COUNT_W = 8;
   localparam FIFO_DEPTH = 4;
   localparam FREE_W = $clog2(FIFO_DEPTH + 1);
   localparam QUEUE_DEPTH = NUM_CHANNELS + 4;
   localparam QUEUE_USED_W = $clog2(QUEUE_DEPTH + 1);
 
   // Reporting fields, the low bits of the state word
-  localparam ST_RN_LSB = 0;
-  localparam ST_RQ = ST_RN_LSB + RN_W;
-  localparam ST_RS_LSB = ST_RQ + 1;
-
-  // Reporting fields and far-end blocks clear, ERL blocks at 6 dB, the
-  // current ERL block empty
-  localparam [STATE_W-1:0] STATE_RESET = {{(STATE_W - 178) {1'b0}}, {4{12'd256}}, 12'd2560, 118'd0};
+  localparam ST_REPORT_COUNT_LSB = 0;
+  localparam ST_REPORT_UPDATE = ST_REPORT_COUNT_LSB + REPORT_COUNT_W;
+  localparam ST_REPORT_BITS_LSB = ST_REPORT_UPDATE + 1;
 
   // ===========================================================================
   // Per-channel flags
@@ -206,6 +202,7 @@ module slec_dtd #(
   // ===========================================================================
   wire [STATE_W-1:0] state_rdata;
   wire [STATE_W-1:0] beat_write_data;
+  wire [STATE_W-1:0] state_reset;
 
   slec_dtd_state #(
       .WIDTH       (STATE_W),
@@ -220,7 +217,7 @@ module slec_dtd #(
       .wr_en     (init_valid || beat_write),
       .wr_init   (init_valid),
       .wr_channel(init_valid ? init_index : beat_write_channel),
-      .wr_data   (init_valid ? STATE_RESET : beat_write_data)
+      .wr_data   (init_valid ? state_reset : beat_write_data)
   );
 
   // ===========================================================================
@@ -261,7 +258,8 @@ module slec_dtd #(
       .cls_push             (cls_push),
       .wr_valid             (beat_write),
       .wr_channel           (beat_write_channel),
-      .wr_data              (beat_write_data)
+      .wr_data              (beat_write_data),
+      .reset_word           (state_reset)
   );
 
   // ===========================================================================
@@ -302,28 +300,28 @@ module slec_dtd #(
     report_pending_reg <= pending_reg[fg_fst_channel];
   end
 
-  wire [RN_W-1:0] report_count = state_rdata[ST_RN_LSB+:RN_W];
-  wire report_state = state_rdata[ST_RQ];
-  wire [1:0] report_bits = state_rdata[ST_RS_LSB+:2];
-  wire report_near = (report_count != {RN_W{1'b0}});
+  wire [REPORT_COUNT_W-1:0] report_count = state_rdata[ST_REPORT_COUNT_LSB+:REPORT_COUNT_W];
+  wire report_update = state_rdata[ST_REPORT_UPDATE];
+  wire [1:0] report_bits = state_rdata[ST_REPORT_BITS_LSB+:2];
+  wire report_near = (report_count != {REPORT_COUNT_W{1'b0}});
 
   // A record is always taken at its strobe
   assign report_clear = report_valid_reg && report_pending_reg;
 
-  reg            push_valid_reg;
-  reg [CH_W-1:0] push_channel_reg;
-  reg            push_state_reg;
-  reg [     1:0] push_bits_reg;
-  reg [RN_W-1:0] push_count_reg;
+  reg                      push_valid_reg;
+  reg [          CH_W-1:0] push_channel_reg;
+  reg                      push_state_reg;
+  reg [               1:0] push_bits_reg;
+  reg [REPORT_COUNT_W-1:0] push_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n_local[RESET_UNIT]) begin
       push_valid_reg <= 1'b0;
     end else begin
-      push_valid_reg <= report_clear && (report_state || report_near);
+      push_valid_reg <= report_clear && (report_update || report_near);
     end
     push_channel_reg <= report_channel_reg;
-    push_state_reg   <= report_state;
+    push_state_reg   <= report_update;
     push_bits_reg    <= report_bits;
     push_count_reg   <= report_count;
   end
@@ -339,7 +337,7 @@ module slec_dtd #(
   slec_dtd_queue #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W),
-      .COUNT_W     (RN_W),
+      .COUNT_W     (REPORT_COUNT_W),
       .DEPTH       (QUEUE_DEPTH)
   ) u_queue (
       .clk         (clk),

@@ -32,6 +32,7 @@ class ChannelEntry:
     grant_group: int = 0
     age: int = 0
     held_full: bool = False
+    path_reset: bool = False
     win: bool = False
     stamp: int = 0
     rep_class: int = IDLE
@@ -77,7 +78,8 @@ class SlotScheduler:
             entry.erle_urgent = False
             entry.tone_off = False
             entry.held_full = False
-        if entry.hold and (new_call or tail_change):
+        path_reset, entry.path_reset = entry.path_reset, False
+        if entry.hold and (new_call or tail_change or path_reset):
             self.pending_reset.add(entry.slot)
             return entry.slot
         return None
@@ -92,6 +94,7 @@ class SlotScheduler:
             if urgent:
                 entry.sticky = True
                 entry.held_full = False
+                entry.path_reset = True
         elif source == CLS_TONE:
             entry.tone_off = not active
 
