@@ -189,6 +189,14 @@ echo history. PROCESS forms the replica and send-out for every enabled channel
 and adapts every occupied slot. BOUNDARY evaluates the transfer conditions,
 copies models and reassigns slots. The phase can be read in STATUS.
 
+Statistics, interrupt status, events and the model memories are changed by
+the work of a period until BOUNDARY ends. In IDLE only the frame events of
+section 9 change them, as frames arrive. Registers read while STATUS shows
+IDLE therefore hold the results of the period, and a read made earlier in the
+period can return the results of the previous one. The exception is the
+foreground-valid and park-valid bits of ST_STATE (section 7.4), which the
+memory reports from a scan of its own and can change later.
+
 5.3 Latency and acceptance
 --------------------------
 

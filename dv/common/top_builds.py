@@ -25,10 +25,6 @@ TAIL_1024 = dict(SMALL, NUM_TAPS=1024, FRAME_INIT=8192, QUANTUM_INIT=16)
 TONE = dict(SMALL, FRAME_INIT=4096)
 TONE_REDUCED = dict(SMALL_REDUCED, FRAME_INIT=4096)
 
-# Slot handover keeps its 4,096-cycle period and 16-frame quantum, because at
-# 2,048 cycles and 8 frames a register read differs from the model.
-SLOTS = dict(SMALL, FRAME_INIT=4096, QUANTUM_INIT=16)
-
 # The default build that carries the forceable signals of the invariant test,
 # which forces faults into it
 FORCED = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_GROUPS=8, FRAME_INIT=4096, QUANTUM_INIT=4)

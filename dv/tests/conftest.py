@@ -21,7 +21,6 @@ FIRST = (
     "test_top.py::test_top_reduced",
     "test_top_near.py::test_near_talk_short[1]",
     "test_top_near.py::test_near_reset[test_new_call_while_declared]",
-    "test_top_adapt.py::test_adapt_slots",
     "test_top_adapt.py::test_adapt_capacity_short",
     "test_invariants.py::test_invariants",
 )

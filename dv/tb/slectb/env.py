@@ -4,6 +4,7 @@
 # =============================================================================
 
 import random
+from contextlib import asynccontextmanager
 
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles
@@ -16,6 +17,17 @@ from .monitor import PortMonitor
 from .registers import RegisterHelper
 
 STREAMS = (rm.STREAM_RIN, rm.STREAM_SIN)
+
+# Quiet part of a period
+PHASE_MASK = 3
+PHASE_IDLE = 0
+PHASE_PROCESS = 2
+POLL_GAP = 4
+QUIET_PERIODS = 4
+
+# An access started this close to the next tick waits for the next quiet
+# part. An RB_DATA read takes more than eight cycles while the memory answers.
+ACCESS_CYCLES = 32
 
 
 def build_parameters(dut):
@@ -33,6 +45,9 @@ class TopEnv:
         self.num_taps = self.params["NUM_TAPS"]
         self.cycle = 0
         self.model = None
+        self.period_hook = None
+        self.quiet_tick = None
+        self.phase_signal = getattr(dut, "seq_phase", None)
 
         dut.rst_n.value = 0
         Clock(dut.clk, 2, unit="ns").start()
@@ -59,6 +74,9 @@ class TopEnv:
         assert self.apb.idle, "reset with an APB access in flight"
         for driver in self.drivers:
             driver.flush()
+        self.apb.guard = None
+        self.period_hook = None
+        self.quiet_tick = None
         self.monitor.hold = False
         self.dut.rst_n.value = 0
         self.model = None
@@ -91,6 +109,111 @@ class TopEnv:
             self.drivers[stream].schedule(tick_cycle, plan[stream])
 
     # -------------------------------------------------------------------------
+    # Quiet part of a period
+    # -------------------------------------------------------------------------
+    # Units update statistics, events and models up to the end of BOUNDARY,
+    # while the model applies a whole period at its tick. A check therefore
+    # waits until STATUS reads IDLE and must end before the next tick, which
+    # the frame timer places exactly.
+    async def quiet(self):
+        """Wait for the IDLE phase of the running period. A tick crossed on
+        the way starts its period through period_hook. While the monitor
+        holds send-out, PROCESS cannot end, so BOUNDARY cannot change
+        anything either and PROCESS counts as quiet."""
+        crossed = 0
+        while True:
+            ticks = len(self.monitor.ticks)
+            await self._phase_change()
+            since = self.cycle - self.monitor.ticks[-1]
+            status = await self.apb.read(rm.STATUS, guarded=False)
+            phase = status & PHASE_MASK
+            stalled = self.monitor.hold and phase == PHASE_PROCESS
+            if len(self.monitor.ticks) == ticks and since > 1 \
+                    and (phase == PHASE_IDLE or stalled):
+                self.quiet_tick = ticks
+                return
+            if len(self.monitor.ticks) != ticks:
+                crossed += 1
+                if crossed > QUIET_PERIODS:
+                    raise AssertionError(f"cycle {self.cycle}: no IDLE phase in "
+                                         f"{QUIET_PERIODS} periods")
+                if self.period_hook is not None:
+                    self.period_hook(self.monitor.ticks[-1])
+
+    async def _phase_change(self):
+        """Skip the polls of STATUS while the sequencer is visibly busy. A
+        netlist without the sequencer's phase is polled every few cycles."""
+        phase = self.phase_signal
+        if phase is None:
+            await ClockCycles(self.dut.clk, POLL_GAP)
+            return
+        quiet = (PHASE_IDLE, PHASE_PROCESS) if self.monitor.hold else (PHASE_IDLE,)
+        while int(phase.value) not in quiet:
+            await phase.value_change
+
+    def cycles_left(self):
+        return self.monitor.ticks[-1] + self.monitor.period_length - self.cycle
+
+    async def _stay_quiet(self):
+        if self.quiet_tick == len(self.monitor.ticks):
+            if self.cycles_left() > ACCESS_CYCLES:
+                return
+            tick = await self.wait_tick()
+            if self.period_hook is not None:
+                self.period_hook(tick)
+        await self.quiet()
+
+    @asynccontextmanager
+    async def quiet_part(self):
+        """Hold every APB access of the block inside the quiet part of a
+        period. An access that would meet the next tick waits for the quiet
+        part of the following period."""
+        outer = self.apb.guard
+        if outer is None:
+            await self._stay_quiet()
+        self.apb.guard = self._stay_quiet
+        try:
+            yield
+        finally:
+            self.apb.guard = outer
+
+    async def run(self, count, start_period, check=None, between=None, check_every=1):
+        """Drive count periods. start_period(index, tick) offers the frames of
+        a period at its tick. In the quiet part of every check_every-th
+        period check() runs, then between(index, tick). Periods that this
+        work outlasts still get their frames, and their between() follows in
+        the next quiet part, so a run can end a few periods late. Returns
+        the number of periods driven."""
+        started = 0
+
+        def begin(tick):
+            nonlocal started
+            start_period(started, tick)
+            started += 1
+
+        outer = self.period_hook
+        self.period_hook = begin
+        try:
+            begin(self.monitor.ticks[-1])
+            done = 0
+            while done < count:
+                async with self.quiet_part():
+                    due = check is not None and any(
+                        index % check_every == check_every - 1 for index in range(done, started))
+                    if due:
+                        await check()
+                    while done < started:
+                        if between is not None:
+                            await between(done, self.monitor.ticks[-1])
+                        done += 1
+                tick = await self.wait_tick()
+                if done < count:
+                    begin(tick)
+        finally:
+            self.period_hook = outer
+        return started
+
+    # -------------------------------------------------------------------------
     # Configuration
     # -------------------------------------------------------------------------
     async def configure(self, channel, **fields):
@@ -103,30 +226,33 @@ class TopEnv:
     async def check_registers(self, events=True):
         """Compare status, counters and the event FIFO with the model."""
         apb = self.apb
-        await apb.read(rm.IRQ_STATUS)
-        if bool(int(self.dut.irq.value)) != self.model.irq:
-            raise AssertionError(f"cycle {self.cycle}: irq pin "
-                                 f"{int(self.dut.irq.value)}, expected {int(self.model.irq)}")
-        for addr in (rm.STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT, rm.RANGE_COUNT):
-            await apb.read(addr)
-        for channel in range(self.num_channels):
-            await apb.read(rm.stat_addr(channel, rm.ST_FRAMES))
-            await apb.read(rm.stat_addr(channel, rm.ST_ERRORS))
-        if events:
-            await self.drain_events()
+        async with self.quiet_part():
+            await apb.read(rm.IRQ_STATUS)
+            if bool(int(self.dut.irq.value)) != self.model.irq:
+                raise AssertionError(f"cycle {self.cycle}: irq pin {int(self.dut.irq.value)}, "
+                                     f"expected {int(self.model.irq)}")
+            for addr in (rm.STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT, rm.RANGE_COUNT):
+                await apb.read(addr)
+            for channel in range(self.num_channels):
+                await apb.read(rm.stat_addr(channel, rm.ST_FRAMES))
+                await apb.read(rm.stat_addr(channel, rm.ST_ERRORS))
+            if events:
+                await self.drain_events()
 
     async def drain_events(self, limit=64):
-        await self.apb.read(rm.EVENT_STATUS)
-        for _ in range(limit):
-            if not await self.apb.read(rm.EVENT) >> 31:
-                return
+        async with self.quiet_part():
+            await self.apb.read(rm.EVENT_STATUS)
+            for _ in range(limit):
+                if not await self.apb.read(rm.EVENT) >> 31:
+                    return
         raise AssertionError("event FIFO did not drain")
 
     async def check_channels(self):
         """Per-channel state that the cancel path fixes."""
-        for channel in range(self.num_channels):
-            await self.apb.read(rm.stat_addr(channel, rm.ST_STATE))
-            await self.apb.read(rm.stat_addr(channel, rm.ST_XFER_COUNT))
+        async with self.quiet_part():
+            for channel in range(self.num_channels):
+                await self.apb.read(rm.stat_addr(channel, rm.ST_STATE))
+                await self.apb.read(rm.stat_addr(channel, rm.ST_XFER_COUNT))
 
     # -------------------------------------------------------------------------
     # Traffic
@@ -134,26 +260,19 @@ class TopEnv:
     async def run_periods(self, count, edit=None, between=None, check=True):
         """Drive count periods of traffic. edit(index, tick, plan) may change
         the frames; between(index, tick) runs in the quiet part of the period."""
-        for index in range(count):
-            tick = self.monitor.ticks[-1]
-            length = self.model.period_cycles
-            plan = self.traffic.plan(self.model.reception_tags(), length)
+        def start_period(index, tick):
+            plan = self.traffic.plan(self.model.reception_tags(), self.model.period_cycles)
             if edit is not None:
                 edit(index, tick, plan)
             self.drive(tick, plan)
-            await self.until(tick + int(0.6 * length))
-            if check:
-                await self.check_registers()
-            if between is not None:
-                await between(index, tick)
-            await self.wait_tick()
+        return await self.run(count, start_period, check=self.check_registers if check else None,
+                              between=between)
 
     async def settle(self, periods=2):
         """Let traffic-free periods pass so every send-out is compared."""
         for _ in range(periods):
             await self.wait_tick()
-        tick = self.monitor.ticks[-1]
-        await self.until(tick + int(0.6 * self.model.period_cycles))
+        await self.quiet()
         if self.model.expected:
             raise AssertionError(f"{len(self.model.expected)} send-out frames never came")
 

@@ -23,6 +23,9 @@ class RegisterHelper:
         self.host.log.setLevel("WARNING")
         self.accesses = 0
 
+        # Awaited before every access while a check holds the quiet part
+        self.guard = None
+
     @property
     def idle(self):
         return self.host.idle
@@ -40,20 +43,36 @@ class RegisterHelper:
                 f"{self._where(addr)}, {kind} data 0x{data:08x}: "
                 f"PSLVERR {int(seen)}, expected {int(expected)}")
 
+    async def _guarded(self):
+        """Tick count before a guarded access, or None without a guard."""
+        if self.guard is None:
+            return None
+        await self.guard()
+        return len(self.env.monitor.ticks)
+
+    def _check_quiet(self, addr, ticks):
+        if ticks is not None and len(self.env.monitor.ticks) != ticks:
+            raise AssertionError(f"{self._where(addr)}: access in the quiet part of a period "
+                                 "ended after the next tick")
+
     async def write(self, addr, data, strb=0xF):
+        ticks = await self._guarded()
         model = self.env.model
         data &= 0xFFFFFFFF
         error = model.write_error(addr, data, strb)
         await self.host.write(addr, data, strb=strb)
+        self._check_quiet(addr, ticks)
         self._check_error(f"write (strobes 0x{strb:x})", addr, data, error)
         model.write(addr, data, strb)
         self.accesses += 1
         return error
 
-    async def read(self, addr):
+    async def read(self, addr, guarded=True):
+        ticks = await self._guarded() if guarded else None
         model = self.env.model
         error = model.read_error(addr)
         raw = await self.host.read(addr)
+        self._check_quiet(addr, ticks)
         observed = int.from_bytes(raw, "little")
         self._check_error("read", addr, observed, error)
         where = self._where(addr)

@@ -16,7 +16,6 @@ from slecmodel.adapt_hook import AdaptiveSlecModel
 from slectb import TopEnv, item
 
 FRAME_SAMPLES = 8
-CHECK_POINT = 0.8
 SEND_WINDOW = (0.0, 0.4)
 READ_CHUNK = 64
 
@@ -137,53 +136,52 @@ class AdaptEnv(TopEnv):
     # -------------------------------------------------------------------------
     async def run_echo(self, count, check_every=1, between=None):
         """Drive count periods of echo traffic, checking registers in the quiet
-        part of every check_every-th period."""
-        for index in range(count):
-            tick = self.monitor.ticks[-1]
-            length = self.model.period_cycles
-            self.drive(tick, self.echo.plan(self.model.reception_tags(), length))
-            await self.until(tick + int(CHECK_POINT * length))
-            if check_every and index % check_every == check_every - 1:
-                await self.check_registers()
-            if between is not None:
-                await between(index, tick)
-            await self.wait_tick()
+        part of every check_every-th period. Returns the periods driven,
+        which can exceed count when the checks outlast a quiet part."""
+        def start_period(index, tick):
+            self.drive(tick, self.echo.plan(self.model.reception_tags(),
+                                            self.model.period_cycles))
+        check = self.check_registers if check_every else None
+        return await self.run(count, start_period, check=check, between=between,
+                              check_every=check_every or 1)
 
-    async def read_region(self, kind, index, count, chunk=READ_CHUNK, wait=True):
-        """Read count elements in the quiet part of successive periods, so
-        that no engine or copy changes the region under the reads. Without
-        wait the caller is already in the quiet part."""
+    async def read_region(self, kind, index, count, chunk=READ_CHUNK):
+        """Read count elements in the quiet part of one or more periods, so
+        that no engine or copy changes the region under the reads."""
         values = []
-        for first in range(0, count, chunk):
-            if wait:
-                tick = await self.wait_tick()
-                await self.until(tick + int(CHECK_POINT * self.model.period_cycles))
-            await self.apb.write(rm.RB_ADDR, rm.rb_addr(kind, index, first))
-            for _ in range(min(chunk, count - first)):
-                values.append(await self.apb.read(rm.RB_DATA))
+        async with self.quiet_part():
+            for first in range(0, count, chunk):
+                await self.apb.write(rm.RB_ADDR, rm.rb_addr(kind, index, first))
+                for _ in range(min(chunk, count - first)):
+                    values.append(await self.apb.read(rm.RB_DATA))
         return values
 
-    async def check_adaptation(self):
-        for channel in range(self.num_channels):
-            for offset in (rm.ST_STATE, rm.ST_ERL, rm.ST_ERLE, rm.ST_XFER_COUNT):
-                await self.apb.read(rm.stat_addr(channel, offset))
+    async def check_adaptation(self, channels=None):
+        async with self.quiet_part():
+            for channel in channels if channels is not None else range(self.num_channels):
+                for offset in (rm.ST_STATE, rm.ST_ERL, rm.ST_ERLE, rm.ST_XFER_COUNT):
+                    await self.apb.read(rm.stat_addr(channel, offset))
 
     # -------------------------------------------------------------------------
     # Busy counters
     # -------------------------------------------------------------------------
     def watch_busy(self):
         """Record (tick count, high cycles) for every busy pulse of u_fg and
-        u_bg. A pulse belongs to the period of the last tick before it."""
+        u_bg, and of the copy engine while copy_idle is low. A pulse belongs
+        to the period of the last tick before it."""
         top = self.dut
-        for name, signal in (("fg", top.u_fg.fg_busy), ("bg", top.u_bg.bg_busy)):
-            cocotb.start_soon(self._busy(name, signal))
+        for name, signal, high in (("fg", top.u_fg.fg_busy, 1), ("bg", top.u_bg.bg_busy, 1),
+                                   ("copy", top.copy_idle, 0)):
+            self.busy.setdefault(name, [])
+            cocotb.start_soon(self._busy(name, signal, high))
 
-    async def _busy(self, name, signal):
+    async def _busy(self, name, signal, high):
+        begin, end = (RisingEdge, FallingEdge) if high else (FallingEdge, RisingEdge)
         while True:
-            await RisingEdge(signal)
+            await begin(signal)
             start = self.cycle
             ticks = len(self.monitor.ticks)
-            await FallingEdge(signal)
+            await end(signal)
             self.busy[name].append((ticks, self.cycle - start))
 
 

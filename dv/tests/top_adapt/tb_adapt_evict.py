@@ -8,7 +8,7 @@ import os
 import cocotb
 
 from slecmodel.adapt import PARK, TRANSFER
-from adapt_env import CHECK_POINT, EchoCall, open_env, short_path
+from adapt_env import EchoCall, open_env, short_path
 from slecmodel import codec
 from slecmodel import regmap as rm
 
@@ -73,8 +73,7 @@ async def test_transfer_in_eviction_frame(dut):
     await env.wait_tick()
     index = 0
     while index < limit and (not armed or len(model.outputs) <= armed[0] + AFTER_FRAMES):
-        await env.run_echo(1, check_every=1 if index % 4 == 3 else 0, between=arm)
-        index += 1
+        index += await env.run_echo(1, check_every=1 if index % 4 == 3 else 0, between=arm)
     assert armed, f"channel {EVICTED} never reached {QUALIFY - 1} qualifying intervals"
     await env.settle()
 
@@ -98,12 +97,7 @@ async def test_transfer_in_eviction_frame(dut):
     await env.read_region(rm.RB_FG, EVICTED, taps, chunk=READ_CHUNK)
     await env.read_region(rm.RB_PARK, EVICTED, taps, chunk=READ_CHUNK)
 
-    # Every channel's statistics, one channel in the quiet part of each
-    # traffic-free period
+    # Every channel's statistics after the traffic-free periods
     if os.environ.get("ALL_STATISTICS") == "1":
-        for channel in range(env.num_channels):
-            tick = await env.wait_tick()
-            await env.until(tick + int(CHECK_POINT * model.period_cycles))
-            for offset in (rm.ST_STATE, rm.ST_ERL, rm.ST_ERLE, rm.ST_XFER_COUNT):
-                await env.apb.read(rm.stat_addr(channel, offset))
+        await env.check_adaptation()
     dut._log.info(env.summary())

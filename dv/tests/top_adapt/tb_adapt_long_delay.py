@@ -8,7 +8,7 @@ import os
 import cocotb
 
 import signals
-from adapt_env import CHECK_POINT, EchoCall, open_env
+from adapt_env import EchoCall, open_env
 from slecmodel import codec
 from slecmodel import regmap as rm
 
@@ -33,14 +33,13 @@ READ_CHUNK = 64
 
 
 async def read_span(env, kind, index, first, last):
-    """Read elements first to last - 1 in the quiet part of successive
+    """Read elements first to last - 1 in the quiet part of one or more
     periods; every value is compared with the model by the register helper."""
-    for start in range(first, last, READ_CHUNK):
-        tick = await env.wait_tick()
-        await env.until(tick + int(CHECK_POINT * env.model.period_cycles))
-        await env.apb.write(rm.RB_ADDR, rm.rb_addr(kind, index, start))
-        for _ in range(min(READ_CHUNK, last - start)):
-            await env.apb.read(rm.RB_DATA)
+    async with env.quiet_part():
+        for start in range(first, last, READ_CHUNK):
+            await env.apb.write(rm.RB_ADDR, rm.rb_addr(kind, index, start))
+            for _ in range(min(READ_CHUNK, last - start)):
+                await env.apb.read(rm.RB_DATA)
 
 
 @cocotb.test()

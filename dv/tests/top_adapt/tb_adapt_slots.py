@@ -39,7 +39,7 @@ async def test_slot_handover(dut):
     async def new_call(index, tick):
         if index % 8 == 5:
             for slot in range(env.params["NUM_SLOTS"]):
-                await env.read_region(rm.RB_BG, slot, 4, wait=False)
+                await env.read_region(rm.RB_BG, slot, 4)
         if index == switch - 1:
             switch_at.append(len(env.model.outputs))
             quiet = EchoCall(rng, frames + 8, short_path(rng, taps), level_dbfs=QUIET_DBFS)

@@ -4,7 +4,7 @@
 # =============================================================================
 
 import pytest
-from top_builds import SLOTS, SMALL, TAIL_1024, run
+from top_builds import SMALL, TAIL_1024, run
 
 
 # -----------------------------------------------------------------------------
@@ -36,7 +36,7 @@ def test_adapt_converge():
 # Slot handover
 # -----------------------------------------------------------------------------
 def test_adapt_slots():
-    run("top_adapt_slots", "tb_adapt_slots", SLOTS, seed=5301, ADAPT_FRAMES=48)
+    run("top_adapt_slots", "tb_adapt_slots", SMALL, seed=5301, ADAPT_FRAMES=48)
 
 
 # -----------------------------------------------------------------------------

@@ -82,10 +82,11 @@ class NearEnv(AdaptEnv):
     async def check_near(self, channels=None):
         """State, near-end and clipping counts and the noise level, each
         compared with the model by the register helper."""
-        for channel in channels if channels is not None else range(self.num_channels):
-            await self.apb.read(rm.stat_addr(channel, rm.ST_STATE))
-            for offset in (rm.ST_NOISE, rm.ST_NEAR_FRAMES, rm.ST_NEAR_CLIPPED):
-                await self.apb.read(rm.stat2_addr(channel, offset))
+        async with self.quiet_part():
+            for channel in channels if channels is not None else range(self.num_channels):
+                await self.apb.read(rm.stat_addr(channel, rm.ST_STATE))
+                for offset in (rm.ST_NOISE, rm.ST_NEAR_FRAMES, rm.ST_NEAR_CLIPPED):
+                    await self.apb.read(rm.stat2_addr(channel, offset))
 
     async def read_class(self, channel):
         value = await self.apb.read(rm.stat_addr(channel, rm.ST_STATE))

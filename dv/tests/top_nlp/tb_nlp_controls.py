@@ -79,7 +79,6 @@ async def test_reset_while_suppressing(dut):
     env.monitor.ready_probability = 1.0
     env.echo.calls.clear()
     await env.start()
-    await env.until(env.monitor.ticks[-1] + 300)
     await env.check_registers()
     await env.check_near()
 

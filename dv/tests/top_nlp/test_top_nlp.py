@@ -32,15 +32,7 @@ def test_nlp_controls(name, parameters):
         testcase="test_double_talk_clipping")
 
 
-RESET_MISMATCH = pytest.mark.xfail(
-    reason="known issue: after a reset while suppressing, the check point at 0.8 of the "
-    "period races BOUNDARY, so ST_STATE bit 16 and a TRANSFER interrupt differ between the "
-    "RTL and the model", strict=False)
-
-
 @pytest.mark.parametrize("name, parameters", [("default", SMALL), ("reduced", SMALL_REDUCED)])
-@pytest.mark.parametrize("case", ["test_switching",
-                                  pytest.param("test_reset_while_suppressing",
-                                               marks=RESET_MISMATCH)])
-def test_nlp_controls_mismatch(name, parameters, case):
+@pytest.mark.parametrize("case", ["test_switching", "test_reset_while_suppressing"])
+def test_nlp_controls_case(name, parameters, case):
     run(f"top_nlp_{case[5:]}_{name}", "tb_nlp_controls", parameters, seed=7501, testcase=case)
