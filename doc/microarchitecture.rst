@@ -645,15 +645,19 @@ its own prefetch.
 ==================================== ===================================
 Item                                 Cycles
 ==================================== ===================================
-Sweep (W reads, sums, step)          W + 49
+Sweep, NLMS (W reads, sums, step)    W + 47
+Sweep, IPNLMS                        W + 49
 Power sweep                          W + 20
 Slot switch                          2
-Slot-frame at 1,024 taps, normal     8 (64 + 49) + 2 = 906
-Slot-frame at 1,024 taps, reset      906 + 64 + 20 = 990
+Slot-frame at 1,024 taps, NLMS       8 (64 + 47) + 2 = 890
+Slot-frame at 1,024 taps, IPNLMS     8 (64 + 49) + 2 = 906
+Slot-frame after a slot reset        one power sweep more (84)
 ==================================== ===================================
 
-The gap of 49 cycles between sweeps is 22 cycles from the last read to the
-accumulated sums and 27 cycles of step formation.
+The gap between sweeps is 27 cycles of step formation after the sums. The
+filter, residual and L1 sums are complete 20 cycles after the last read, and
+Q two cycles later. Only IPNLMS uses Q, so an NLMS sweep starts its step
+without waiting for it.
 
 The measured figures at 8 channels, 4 occupied slots and 1,024 taps are listed
 below. They include the unhidden prefetch of the first slot and the end of the

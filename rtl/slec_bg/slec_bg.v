@@ -580,8 +580,11 @@ module slec_bg #(
   // ---------------------------------------------------------------------------
   // Sweep sequencing
   // ---------------------------------------------------------------------------
+  // An NLMS slot does not use the weighted sum, so its sweep ends as soon as
+  // the filter, residual and L1 sums are complete, two cycles earlier.
+  wire [COUNT_W-1:0] sums_at = run_proportionate_reg ? WEIGHTED_SUM_AT : FILTER_SUM_AT;
   wire sweep_end = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
-                   (count_reg == words_count + WEIGHTED_SUM_AT);
+                   (count_reg == words_count + sums_at);
   wire power_end = (run_state_reg == RUN_SWEEP) && power_sweep_reg &&
                    (count_reg == words_count + FILTER_SUM_AT);
 
