@@ -29,6 +29,11 @@ QUIET_PERIODS = 4
 # part. An RB_DATA read takes more than eight cycles while the memory answers.
 ACCESS_CYCLES = 32
 
+# A frame's events and counts are raised after its last beat, once it has been
+# filtered (up to 16 cycles), so a check leaves this many cycles after the
+# last frame offered.
+FRAME_CYCLES_AFTER = 32
+
 
 def build_parameters(dut):
     names = ("NUM_CHANNELS", "NUM_TAPS", "NUM_SLOTS", "NUM_GROUPS", "TONE_EN",
@@ -120,10 +125,11 @@ class TopEnv:
         the way starts its period through period_hook. While the monitor
         holds send-out, PROCESS cannot end, so BOUNDARY cannot change
         anything either and PROCESS counts as quiet."""
-        crossed = 0
+        first = len(self.monitor.ticks)
         while True:
             ticks = len(self.monitor.ticks)
             await self._phase_change()
+            await self._streams_done()
             since = self.cycle - self.monitor.ticks[-1]
             status = await self.apb.read(rm.STATUS, guarded=False)
             phase = status & PHASE_MASK
@@ -132,13 +138,16 @@ class TopEnv:
                     and (phase == PHASE_IDLE or stalled):
                 self.quiet_tick = ticks
                 return
-            if len(self.monitor.ticks) != ticks:
-                crossed += 1
-                if crossed > QUIET_PERIODS:
-                    raise AssertionError(f"cycle {self.cycle}: no IDLE phase in "
-                                         f"{QUIET_PERIODS} periods")
-                if self.period_hook is not None:
-                    self.period_hook(self.monitor.ticks[-1])
+            self._crossed(ticks)
+            if len(self.monitor.ticks) - first > QUIET_PERIODS:
+                raise AssertionError(f"cycle {self.cycle}: no IDLE phase in "
+                                     f"{QUIET_PERIODS} periods")
+
+    def _crossed(self, ticks):
+        """Start the periods of the ticks seen since the tick count ticks."""
+        if self.period_hook is not None:
+            for tick in self.monitor.ticks[ticks:]:
+                self.period_hook(tick)
 
     async def _phase_change(self):
         """Skip the polls of STATUS while the sequencer is visibly busy. A
@@ -151,16 +160,43 @@ class TopEnv:
         while int(phase.value) not in quiet:
             await phase.value_change
 
+    async def _streams_done(self):
+        """Wait until no frame is in flight and the last one has been
+        reported. Frames arrive in any phase, so IDLE alone does not stop
+        them changing the counts."""
+        while True:
+            if not all(driver.source.idle() for driver in self.drivers):
+                await ClockCycles(self.dut.clk, POLL_GAP)
+                continue
+            wait = self.monitor.last_beat + FRAME_CYCLES_AFTER - self.cycle
+            if wait <= 0:
+                return
+            await ClockCycles(self.dut.clk, wait)
+
     def cycles_left(self):
-        return self.monitor.ticks[-1] + self.monitor.period_length - self.cycle
+        """Cycles to the next tick or to the next frame offered, which
+        both end the quiet part."""
+        end = self.monitor.ticks[-1] + self.monitor.period_length
+        offers = [driver.next_offer for driver in self.drivers]
+        return min([end] + [offer for offer in offers if offer is not None]) - self.cycle
 
     async def _stay_quiet(self):
-        if self.quiet_tick == len(self.monitor.ticks):
-            if self.cycles_left() > ACCESS_CYCLES:
+        while self.quiet_tick == len(self.monitor.ticks):
+            left = self.cycles_left()
+            if left > ACCESS_CYCLES:
                 return
-            tick = await self.wait_tick()
-            if self.period_hook is not None:
-                self.period_hook(tick)
+            end = self.monitor.ticks[-1] + self.monitor.period_length - self.cycle
+            if left == end:
+                tick = await self.wait_tick()
+                if self.period_hook is not None:
+                    self.period_hook(tick)
+                break
+
+            # A frame offered in this period, wait until it has gone through
+            ticks = len(self.monitor.ticks)
+            await ClockCycles(self.dut.clk, max(left, 0) + 1)
+            await self._streams_done()
+            self._crossed(ticks)
         await self.quiet()
 
     @asynccontextmanager

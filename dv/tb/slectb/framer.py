@@ -40,9 +40,11 @@ class StreamDriver:
                                       dut.rst_n, reset_active_level=False)
         self.source.log.setLevel("WARNING")
         self.tasks = []
+        self.planned = []
 
     def schedule(self, tick_cycle, items):
         ordered = sorted(items, key=lambda entry: entry.offset)
+        self.planned += [tick_cycle + entry.offset for entry in ordered]
         self.tasks = [task for task in self.tasks if not task.done()]
         self.tasks.append(cocotb.start_soon(self._drive(tick_cycle, ordered)))
 
@@ -51,6 +53,7 @@ class StreamDriver:
             wait = tick_cycle + entry.offset - self.env.cycle
             if wait > 0:
                 await ClockCycles(self.env.dut.clk, wait)
+            self.planned.remove(tick_cycle + entry.offset)
             data = b"".join(word.to_bytes(4, "little") for word in entry.words)
             users = [user for user in entry.users for _ in range(4)]
             if entry.stall:
@@ -64,6 +67,7 @@ class StreamDriver:
         for task in self.tasks:
             task.cancel()
         self.tasks = []
+        self.planned = []
         self.source.clear()
         self.source.clear_pause_generator()
         self.source.pause = False
@@ -71,6 +75,11 @@ class StreamDriver:
     @property
     def idle(self):
         return self.source.idle() and all(task.done() for task in self.tasks)
+
+    @property
+    def next_offer(self):
+        """Cycle of the next frame still to be offered, or None."""
+        return min(self.planned, default=None)
 
 
 class Traffic:

@@ -44,6 +44,7 @@ class PortMonitor:
         self.reset_cycles = 0
         self.first_pready = None
         self.last_done_cycle = None
+        self.last_beat = 0
         self.period_length = None
         self.sout_beats = []
         self.stuck = [0, 0]
@@ -145,6 +146,7 @@ class PortMonitor:
                         self.fail(f"stream {stream} TREADY low for {self.stuck[stream]} cycles")
                     continue
                 self.stuck[stream] = 0
+                self.last_beat = cycle
                 model.beat(stream, data.value.to_unsigned(), user.value.to_unsigned(),
                            bool(int(last.value)))
 
