@@ -659,17 +659,28 @@ filter, residual and L1 sums are complete 20 cycles after the last read, and
 Q two cycles later. Only IPNLMS uses Q, so an NLMS sweep starts its step
 without waiting for it.
 
-The measured figures at 8 channels, 4 occupied slots and 1,024 taps are listed
-below. They include the unhidden prefetch of the first slot and the end of the
-period, and were taken with no backpressure on the ports.
+The figures measured at the top level with 8 NLMS channels, 4 occupied
+slots and 1,024 taps over 96 periods are listed below. They include the
+unhidden prefetch of the first slot and the end of the period, and were taken
+with no backpressure on the ports by the slow run of ``test_capacity`` in
+``dv/tests/top_adapt`` (``python3 -m pytest -m slow
+dv/tests/top_adapt/test_top_adapt.py::test_adapt_capacity``). Copy cycles are
+the cycles in which the copy engine is not idle.
 
-==================================== ===================================
-Period                               Cycles per slot-frame
-==================================== ===================================
-Normal (average of two periods)      948
-Every slot reset (worst)             1,032
-Target                               1,100
-==================================== ===================================
+====================================================== =====================
+Period                                                 Cycles per slot-frame
+====================================================== =====================
+Average                                                949.7
+Worst                                                  1,029.0
+Worst, with the copies of the run spread over it       1,042.1
+Worst, with the copies of its own BOUNDARY charged     1,093.2
+Target                                                 1,100
+====================================================== =====================
+
+The worst frame with its copies charged is a quantum end, where four parks,
+four warm loads and a transfer take 593 cycles. An IPNLMS slot-frame is 16
+cycles longer, so with every channel on IPNLMS that frame would take about
+1,109 cycles.
 
 7. Transfer control
 ===================
@@ -1327,6 +1338,33 @@ Slot stream                         one entry per cycle while ready
 At 512 channels a frame boundary takes about 1,100 cycles and a quantum end
 about 2,700 cycles, plus the copy commands. Every pass ends within
 NUM_CHANNELS + 5 cycles plus its stalls.
+
+8.13 Measured frame load
+------------------------
+
+The full-size block (512 channels, 1,024 taps, 256 slots, 450,000-cycle
+period, QUANTUM 2) was run with every channel enabled as a new call, twice as
+many urgent channels as slots. The end of each frame's work is taken as the
+first STATUS read that shows IDLE after the tick. The periods are listed
+below.
+
+====== ============ ====== ====================================
+Period Slots held   Copies IDLE after the tick (cycles)
+====== ============ ====== ====================================
+1      0            0      179,858 (last frame offered)
+2      0            256    179,845 (last frame offered)
+3      256          512    288,028
+====== ============ ====== ====================================
+
+Period 3 is the quantum end that hands every slot over, with 256 parks and 256
+warm loads, after a PROCESS in which every slot runs its power sweep. Its
+COMMIT, PROCESS and BOUNDARY end at 64 % of the period, within the 315,000
+cycles (70 %) of the budget. No channel had reached a transfer, so slec_fg
+skipped every convolution and PROCESS was set by slec_bg. A frame with every
+foreground valid needs 512 x 515.5 = 263,936 foreground cycles and was not
+run at full size. The run is ``test_full_load`` in ``dv/tests/top_adapt``
+(``python3 -m pytest -m slow
+dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load``).
 
 9. Memory unit
 ==============

@@ -25,6 +25,11 @@ TAIL_1024 = dict(SMALL, NUM_TAPS=1024, FRAME_INIT=8192, QUANTUM_INIT=16)
 TONE = dict(SMALL, FRAME_INIT=4096)
 TONE_REDUCED = dict(SMALL_REDUCED, FRAME_INIT=4096)
 
+# The full-size block at the 1 ms period, for the full-load run. The short
+# quantum brings the first slot handover into the second period.
+FULL_SIZE = dict(NUM_CHANNELS=512, NUM_TAPS=1024, NUM_SLOTS=256, NUM_GROUPS=8,
+                 FRAME_INIT=450000, QUANTUM_INIT=2)
+
 # The default build that carries the forceable signals of the invariant test,
 # which forces faults into it
 FORCED = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_GROUPS=8, FRAME_INIT=4096, QUANTUM_INIT=4)

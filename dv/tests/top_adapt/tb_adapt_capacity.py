@@ -11,28 +11,29 @@ from adapt_env import EchoCall, open_env, short_path
 
 FG_TARGET = 560
 BG_TARGET = 1100
-# Copy commands move TAIL x 4 words plus one cycle, and three more after a
-# change of direction.
-COPY_SETUP = 1
-TURN_CYCLES = 3
 
 
-def copy_cycles(copies):
-    total = 0
-    previous = None
-    for kind, _, _, tail in copies:
-        total += 4 * tail + COPY_SETUP
-        direction = kind == "warm"
-        if previous is not None and direction != previous:
-            total += TURN_CYCLES
-        previous = direction
-    return total
+def engine_rows(busy, copy, periods, column):
+    """(period, busy cycles, copy engine cycles of that period, units) for
+    every busy pulse of one engine. column selects the channel or slot count
+    of the period."""
+    copies = {}
+    for ticks, cycles in copy:
+        copies[ticks - 1] = copies.get(ticks - 1, 0) + cycles
+    rows = []
+    for ticks, cycles in busy:
+        number = ticks - 1
+        units = periods[number][column]
+        if units:
+            rows.append((number, cycles, copies.get(number, 0), units))
+    return rows
 
 
 @cocotb.test()
 async def test_capacity(dut):
     frames = int(os.environ.get("ADAPT_FRAMES", "40"))
     strict = os.environ.get("CAPACITY_STRICT", "1") == "1"
+    fg_charged = os.environ.get("FG_CHARGED", "0") == "1"
     env = await open_env(dut)
     env.watch_busy()
 
@@ -46,31 +47,37 @@ async def test_capacity(dut):
     await env.settle()
     await env.check_adaptation()
 
-    # Busy pulses by period, matched with the model's channel and slot counts
-    periods = env.model.periods
-    fg_rows = [cycles / periods[ticks - 1][1] for ticks, cycles in env.busy["fg"]
-               if periods[ticks - 1][1]]
-    bg_rows = [cycles / periods[ticks - 1][2] for ticks, cycles in env.busy["bg"]
-               if periods[ticks - 1][2]]
-    transfers = sum(len(output.transfers) for output in env.model.outputs)
+    model = env.model
+    transfers = sum(len(output.transfers) for output in model.outputs)
+    fg_rows = engine_rows(env.busy["fg"], env.busy["copy"], model.periods, 1)
+    bg_rows = engine_rows(env.busy["bg"], env.busy["copy"], model.periods, 2)
     assert fg_rows and bg_rows, "no busy pulse was seen"
     assert transfers, "the run had no transfer"
 
-    # Copy traffic runs in BOUNDARY and is spread over the run's frames
-    copies = sum(copy_cycles(output.copies) for output in env.model.outputs)
-    fg_copy = copies / sum(row[1] for row in periods)
-    bg_copy = copies / sum(row[2] for row in periods)
-    fg_average, fg_worst = sum(fg_rows) / len(fg_rows), max(fg_rows)
-    bg_average, bg_worst = sum(bg_rows) / len(bg_rows), max(bg_rows)
-    dut._log.info(
-        f"\n{env.num_channels} channels, {env.num_taps} taps, {len(fg_rows)} periods, "
-        f"{transfers} transfers, {copies} copy cycles\n"
-        f"{'':24}{'average':>9}{'worst':>9}{'copy':>7}{'total':>9}{'target':>8}\n"
-        f"{'FG per channel-frame':24}{fg_average:9.1f}{fg_worst:9.1f}{fg_copy:7.1f}"
-        f"{fg_worst + fg_copy:9.1f}{FG_TARGET:8d}\n"
-        f"{'BG per slot-frame':24}{bg_average:9.1f}{bg_worst:9.1f}{bg_copy:7.1f}"
-        f"{bg_worst + bg_copy:9.1f}{BG_TARGET:8d}")
+    # Copy traffic runs in BOUNDARY. It is either spread over the run or
+    # charged in full to the frame whose BOUNDARY carries it.
+    copies = sum(cycles for _, cycles in env.busy["copy"])
+    report = [f"{env.num_channels} channels, {env.num_taps} taps, {len(fg_rows)} periods, "
+              f"{transfers} transfers, {copies} copy engine cycles",
+              f"{'':24}{'average':>9}{'worst':>9}{'spread':>9}{'charged':>9}{'target':>8}"]
+    worst = {}
+    for name, rows, target in (("FG per channel-frame", fg_rows, FG_TARGET),
+                               ("BG per slot-frame", bg_rows, BG_TARGET)):
+        plain = [cycles / units for _, cycles, _, units in rows]
+        spread = max(plain) + copies / sum(units for _, _, _, units in rows)
+        charged = max(rows, key=lambda row: (row[1] + row[2]) / row[3])
+        charged_value = (charged[1] + charged[2]) / charged[3]
+        worst[name] = (spread, charged_value, target)
+        report.append(f"{name:24}{sum(plain) / len(plain):9.1f}{max(plain):9.1f}"
+                      f"{spread:9.1f}{charged_value:9.1f}{target:8d}")
+        report.append(f"{'':4}charged worst in period {charged[0]}: {charged[1]} busy and "
+                      f"{charged[2]} copy cycles over {charged[3]}")
+    dut._log.info("\n".join(report))
+
+    # The foreground figure with the copies charged is checked on its own
     if strict:
-        assert fg_worst + fg_copy <= FG_TARGET, f"FG worst frame {fg_worst + fg_copy:.1f} cycles"
-        assert bg_worst + bg_copy <= BG_TARGET, f"BG worst frame {bg_worst + bg_copy:.1f} cycles"
+        for name, (spread, charged, target) in worst.items():
+            assert spread <= target, f"{name}: {spread:.1f} cycles with copies spread"
+            if name.startswith("BG") or fg_charged:
+                assert charged <= target, f"{name}: {charged:.1f} cycles with copies charged"
     dut._log.info(env.summary())

@@ -4,7 +4,7 @@
 # =============================================================================
 
 import pytest
-from top_builds import SMALL, TAIL_1024, run
+from top_builds import FULL_SIZE, SMALL, TAIL_1024, run
 
 
 # -----------------------------------------------------------------------------
@@ -54,6 +54,15 @@ def test_adapt_capacity():
         ADAPT_FRAMES=96)
 
 
+@pytest.mark.slow
+@pytest.mark.xfail(strict=True, reason="known issue: a quantum-end frame whose eight "
+                   "channels all have a valid foreground takes 515.5 foreground cycles per "
+                   "channel-frame, and its 593 copy cycles charged to it bring that to 589.6")
+def test_adapt_capacity_fg_charged():
+    run("top_adapt_capacity_fg", "tb_adapt_capacity", TAIL_1024, seed=5402,
+        ADAPT_FRAMES=96, FG_CHARGED=1)
+
+
 # -----------------------------------------------------------------------------
 # Full tail with a 100 ms bulk delay
 # -----------------------------------------------------------------------------
@@ -68,3 +77,13 @@ def test_adapt_long_delay():
     test_adapt_long_delay_short checks send-out on the same path in CI."""
     run("top_adapt_long_delay_full", "tb_adapt_long_delay", TAIL_1024, seed=5501,
         ADAPT_FRAMES=600, EXPECT_TRANSFER=1)
+
+
+# -----------------------------------------------------------------------------
+# Full load at full size
+# -----------------------------------------------------------------------------
+@pytest.mark.slow
+def test_adapt_full_load():
+    """512 channels, 1,024 taps and every slot held, through the quantum end
+    that hands every slot over."""
+    run("top_adapt_full_load", "tb_adapt_full_load", FULL_SIZE, seed=5701, ADAPT_FRAMES=3)
