@@ -8,7 +8,6 @@ import os
 import cocotb
 
 from adapt_env import EchoCall, open_env, short_path
-from slecmodel import regmap as rm
 
 LOAD_TARGET = 315000
 
@@ -32,6 +31,7 @@ async def test_full_load(dut):
 
     async def measure(index, tick):
         ends.append((len(env.model.outputs) - 1, env.cycle - tick))
+
     await env.run_echo(frames, check_every=0, between=measure)
     await env.check_adaptation(range(0, env.num_channels, 64))
 
