@@ -3,16 +3,16 @@
 # Top-level builds of the cover point tests
 # =============================================================================
 
-from top_builds import SLOTS, TAIL_256, WIDE_REDUCED, run
+from top_builds import SMALL, TAIL_256, WIDE_REDUCED, run
 
 
 def test_handover_from_floor():
-    run("top_cover_floor", "tb_cover_slots", SLOTS, seed=6101, testcase="test_handover_from_floor",
+    run("top_cover_floor", "tb_cover_slots", SMALL, seed=6101, testcase="test_handover_from_floor",
         ADAPT_FRAMES=160)
 
 
 def test_regrant_unused_slot():
-    run("top_cover_regrant", "tb_cover_slots", SLOTS, seed=6201,
+    run("top_cover_regrant", "tb_cover_slots", SMALL, seed=6201,
         testcase="test_regrant_unused_slot", ADAPT_FRAMES=160)
 
 
