@@ -9,19 +9,14 @@ from top_builds import SMALL, SMALL_REDUCED, TAIL_256, TAIL_1024, run
 # -----------------------------------------------------------------------------
 # Path changes
 # -----------------------------------------------------------------------------
-RECOVERY = pytest.mark.xfail(
-    reason="known issue: after a path change inside a hangover the first transfer comes "
-    "later than the run allows, because the background restarts from the old path", strict=False)
 TALK_TRANSFER = pytest.mark.xfail(
-    reason="known issue: near-end speech that the detector does not declare lets an interval "
-    "qualify", strict=False)
-EARLY_PATH = pytest.mark.xfail(
-    reason="known issue: the detector declares a path change while a new call converges",
-    strict=False)
+    reason="known issue: near-end speech added two frames into the interval that completes D, "
+    "60 frames into the call, is not declared, so the interval qualifies (RTL and model agree)",
+    strict=True)
 
 
 @pytest.mark.parametrize("case", ["test_path_change",
-                                  pytest.param("test_path_change_in_hangover", marks=RECOVERY),
+                                  "test_path_change_in_hangover",
                                   "test_path_change_in_double_talk",
                                   pytest.param("test_talk_in_qualifying_interval",
                                                marks=TALK_TRANSFER)])
@@ -30,7 +25,6 @@ def test_near_path(case):
         CONVERGE_FRAMES=130, AFTER_FRAMES=50)
 
 
-@EARLY_PATH
 def test_near_path_reduced():
     run("top_near_path_reduced", "tb_near_path", SMALL_REDUCED, seed=7102,
         testcase="test_path_change", CONVERGE_FRAMES=130, AFTER_FRAMES=50)
@@ -59,12 +53,7 @@ def test_near_path_recovery_in_hangover():
 # -----------------------------------------------------------------------------
 # Reset, new call and tail change
 # -----------------------------------------------------------------------------
-RESET_MISMATCH = pytest.mark.xfail(
-    reason="known issue: after the reset the detector's ERL estimate learns near-end speech as "
-    "echo on a 6 dB path and never declares near end again", strict=False)
-
-
-@pytest.mark.parametrize("case", [pytest.param("test_reset_while_declared", marks=RESET_MISMATCH),
+@pytest.mark.parametrize("case", ["test_reset_while_declared",
                                   "test_new_call_while_declared",
                                   "test_tail_change_while_declared"])
 def test_near_reset(case):
