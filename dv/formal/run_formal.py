@@ -17,6 +17,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+# The bound task alone can take 15 minutes on two cores shared with the tests
 TIMEOUT = 1800
 
 

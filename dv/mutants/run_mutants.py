@@ -18,6 +18,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+# A top-level mutant builds and runs slec_top on cores shared with the tests
 TIMEOUT = 1800
 
 
