@@ -24,7 +24,7 @@ FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # the parts of the units that layout splits at the layout size only. The block
 # is synthesized at full size only.
 UNITS  := slec_ingress slec_mem slec_fg slec_bg slec_xfer slec_sched slec_csr \
-          slec_egress
+          slec_egress slec_dtd slec_nlp slec_tone
 SPLITS := slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step slec_bg_sum
 
 RUNS := slec_top/full \
@@ -103,8 +103,9 @@ timing:
 # engine, and one lane, the step pipeline and the lane sum for the background
 # engine, because the rest of those three units still needs the flow's block
 # abstracts.
-PNR_TOPS := slec_mem slec_xfer slec_sched slec_csr slec_egress \
-            slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step slec_bg_sum
+PNR_TOPS := slec_mem slec_xfer slec_sched slec_csr slec_egress slec_dtd \
+            slec_nlp slec_tone slec_ingress_rx slec_fg_mac slec_bg_lane \
+            slec_bg_step slec_bg_sum
 
 PNR_CORES ?= 1
 
