@@ -27,9 +27,17 @@ UNITS  := slec_ingress slec_mem slec_fg slec_bg slec_xfer slec_sched slec_csr \
           slec_egress slec_dtd slec_nlp slec_tone
 SPLITS := slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step slec_bg_sum
 
-RUNS := slec_top/full \
+# Parts come before the runs assembled from them.
+RUNS := $(foreach split,$(SPLITS),$(split)/reduced) slec_bg_lane/full \
         $(foreach unit,$(UNITS),$(unit)/full $(unit)/reduced) \
-        $(foreach split,$(SPLITS),$(split)/reduced)
+        slec_top/full
+
+# Runs assembled from the netlists of their parts. The flow synthesizes the
+# shell with the parts as black boxes, up to its netlist only, and stitch.tcl
+# links and flattens the result. A part instanced many times is synthesized once, so the 16 lanes of
+# slec_bg cost one lane and the block costs its units.
+PARTS_slec_top := $(UNITS)
+PARTS_slec_bg  := slec_bg_lane
 
 CORNERS := WC BC
 
@@ -46,6 +54,10 @@ LIBS_BC := $(foreach group,AO_RVT_FF_nldm_211120 INVBUF_RVT_FF_nldm_220122 \
              $(LIBDIR)/asap7sc7p5t_$(group).lib.gz) \
            $(LIBDIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
            $(foreach macro,$(MACROS),$(LIBDIR)/$(macro).lib)
+
+CELLS := TIEHI_CELL_AND_PORT="TIEHIx1_ASAP7_75t_R H" \
+         TIELO_CELL_AND_PORT="TIELOx1_ASAP7_75t_R L" \
+         MIN_BUF_CELL_AND_PORTS="BUFx2_ASAP7_75t_R A Y"
 
 run_top  = $(word 1,$(subst /, ,$(1)))
 run_size = $(word 2,$(subst /, ,$(1)))
@@ -71,11 +83,27 @@ netlists:
 	@mkdir -p $(BUILD)
 	@$(foreach run,$(RUNS), \
 	  echo "synth $(run)"; \
-	  $(FLOW) SLEC_TOP=$(call run_top,$(run)) SLEC_SIZE=$(call run_size,$(run)) \
-	    synth > $(BUILD)/$(subst /,_,$(run)).log 2>&1 \
+	  { $(call synth_$(if $(PARTS_$(call run_top,$(run))),stitched,flat),$(run)); } \
+	    > $(BUILD)/$(subst /,_,$(run)).log 2>&1 \
 	    || { echo "synth $(run) failed, see $(BUILD)/$(subst /,_,$(run)).log"; \
 	         rm -f $(BUILD)/results/asap7/$(run)/1_2_yosys.v \
 	               $(BUILD)/reports/asap7/$(run)/synth_stat.txt; };)
+
+synth_flat = $(FLOW) SLEC_TOP=$(call run_top,$(1)) SLEC_SIZE=$(call run_size,$(1)) synth
+
+synth_stitched = \
+	$(FLOW) SLEC_TOP=$(call run_top,$(1)) SLEC_SIZE=$(call run_size,$(1)) \
+	  SLEC_PARTS="$(PARTS_$(call run_top,$(1)))" \
+	  $(BUILD)/results/asap7/$(1)_shell/1_2_yosys.v \
+	&& mkdir -p $(BUILD)/results/asap7/$(1) $(BUILD)/reports/asap7/$(1) \
+	&& SLEC_TOP=$(call run_top,$(1)) \
+	   SLEC_SHELL=$(BUILD)/results/asap7/$(1)_shell/1_2_yosys.v \
+	   SLEC_PART_NETLISTS="$(foreach part,$(PARTS_$(call run_top,$(1))), \
+	     $(BUILD)/results/asap7/$(part)/$(call run_size,$(1))/1_2_yosys.v)" \
+	   SLEC_NETLIST=$(BUILD)/results/asap7/$(1)/1_2_yosys.v \
+	   SLEC_STAT=$(BUILD)/reports/asap7/$(1)/synth_stat.txt \
+	   SLEC_LIBS="$(LIBS_WC)" $(CELLS) \
+	   yosys -c stitch.tcl
 
 # -----------------------------------------------------------------------------
 # Timing at the slow and fast corners

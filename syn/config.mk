@@ -23,10 +23,15 @@ endif
 
 SLEC_SLOTS := $(shell echo $$(($(SLEC_CHANNELS) / 2)))
 
+# A run assembled from part netlists first synthesizes its shell, with the
+# parts left as black boxes.
+SLEC_PARTS ?=
+
 export PLATFORM           = asap7
 export DESIGN_NAME        = $(SLEC_TOP)
 export DESIGN_NICKNAME    = $(SLEC_TOP)
-export FLOW_VARIANT       = $(SLEC_SIZE)
+export FLOW_VARIANT       = $(SLEC_SIZE)$(if $(SLEC_PARTS),_shell)
+export SYNTH_BLACKBOXES   = $(SLEC_PARTS)
 export VERILOG_TOP_PARAMS = NUM_CHANNELS $(SLEC_CHANNELS) NUM_TAPS $(SLEC_TAPS) NUM_SLOTS $(SLEC_SLOTS)
 
 # -----------------------------------------------------------------------------

@@ -23,24 +23,33 @@ class ReportError(Exception):
 # -----------------------------------------------------------------------------
 # Inputs
 # -----------------------------------------------------------------------------
-def read_corner(path):
+def read_corner(path, corner):
     if not path.is_file():
         raise ReportError(f"missing {path}")
+    head = path.read_text().split("Startpoint: ")[0]
     result = {}
-    for line in path.read_text().splitlines():
+    for line in head.splitlines():
+        if not line.strip():
+            continue
         match = VALUE_RE.match(line)
         if match:
             result[match.group(1)] = match.group(2)
+            continue
         match = SLACK_RE.match(line)
         if match:
             result[f"{match.group(1)}_{match.group(2)}"] = float(match.group(3))
+            continue
         match = RESET_RE.match(line)
         if match:
             result[f"{match.group(1)}_reset"] = float(match.group(2))
-    for key in ("cells", "area", "unrouted", "setup_worst", "setup_tns", "hold_worst",
-                "hold_tns", "setup_reset", "hold_reset"):
+            continue
+        raise ReportError(f"unparsed line '{line.strip()}' in {path}")
+    for key in ("corner", "cells", "area", "unrouted", "setup_worst", "setup_tns",
+                "hold_worst", "hold_tns", "setup_reset", "hold_reset"):
         if key not in result:
             raise ReportError(f"no {key} in {path}")
+    if result["corner"] != corner:
+        raise ReportError(f"{path} is for corner {result['corner']}")
     return result
 
 
@@ -75,7 +84,7 @@ def main():
             errors.append(str(error))
         for corner in args.corners:
             try:
-                row[corner] = read_corner(args.build / "pnr" / f"{top}_{corner}.rpt")
+                row[corner] = read_corner(args.build / "pnr" / f"{top}_{corner}.rpt", corner)
             except ReportError as error:
                 errors.append(str(error))
         rows.append(row)
@@ -114,9 +123,11 @@ def main():
             if int(result["unrouted"]):
                 errors.append(f"{row['top']}: {result['unrouted']} unrouted nets")
             for kind in ("setup", "hold"):
-                if result[f"{kind}_worst"] < 0:
-                    errors.append(f"{row['top']}: {kind} slack {result[f'{kind}_worst']}"
-                                  f" at {corner}")
+                for scope in ("worst", "reset"):
+                    slack = result[f"{kind}_{scope}"]
+                    if slack < 0:
+                        errors.append(f"{row['top']}: {kind} slack {slack} ({scope})"
+                                      f" at {corner}")
     for error in errors:
         print(f"ERROR {error}", file=sys.stderr)
     if not errors:

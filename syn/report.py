@@ -13,6 +13,7 @@ CELLS_RE = re.compile(r"^\s*(\d+)\s+\S+\s+cells\s*$")
 MACRO_RE = re.compile(r"^\s*(\d+)\s+\S+\s+(fakeram\S*)\s*$")
 SLACK_RE = re.compile(r"^(setup|hold) worst slack (?:max|min) (-?[\d.]+)\s*$")
 TNS_RE = re.compile(r"^(setup|hold) tns (?:max|min) (-?[\d.]+)\s*$")
+HEAD_RE = re.compile(r"^(top|corner) (\S+)\s*$")
 POINT_RE = re.compile(r"^\s*(-?[\d.]+)\s+-?[\d.]+\s+[\^v]\s+(\S+)\s+\((\S+)\)\s*$")
 DEFAULT_GROUP = "clk"
 
@@ -83,19 +84,31 @@ def parse_path(text):
     }
 
 
-def read_timing(path):
+def read_timing(path, top, corner):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     text = path.read_text()
+    head = text.split("Startpoint: ")[0]
     result = {}
-    for line in text.splitlines():
+    for line in head.splitlines():
+        if not line.strip():
+            continue
+        match = HEAD_RE.match(line)
+        if match:
+            result[match.group(1)] = match.group(2)
+            continue
         for regex, suffix in ((SLACK_RE, "worst"), (TNS_RE, "tns")):
             match = regex.match(line)
             if match:
                 result[f"{match.group(1)}_{suffix}"] = float(match.group(2))
-    for key in ("setup_worst", "setup_tns", "hold_worst", "hold_tns"):
+                break
+        else:
+            raise ReportError(f"unparsed line '{line.strip()}' in {path}")
+    for key in ("top", "corner", "setup_worst", "setup_tns", "hold_worst", "hold_tns"):
         if key not in result:
             raise ReportError(f"no {key} in {path}")
+    if result["top"] != top or result["corner"] != corner:
+        raise ReportError(f"{path} is for {result['top']} at {result['corner']}")
     chunks = text.split("Startpoint: ")[1:]
     if not chunks:
         raise ReportError(f"no paths in {path}")
@@ -149,7 +162,7 @@ def main():
         for corner in args.corners:
             report = args.build / "sta" / f"{top}_{size}_{corner}.rpt"
             try:
-                timing[run, corner] = read_timing(report)
+                timing[run, corner] = read_timing(report, top, corner)
             except ReportError as error:
                 errors.append(f"{error} ({report.name})")
 

@@ -60,21 +60,17 @@ foreach unit [lsort [dict keys $units]] {
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
+# The summary is written with puts, so that no tool message can land in it.
 set out [open $report w]
 puts $out "top $top"
 puts $out "corner $::env(SLEC_CORNER)"
-close $out
-
 foreach {kind check} {setup max hold min} {
-  set out [open $report a]
-  puts -nonewline $out "$kind "
-  close $out
-  report_worst_slack -$check -digits 1 >> $report
-  set out [open $report a]
-  puts -nonewline $out "$kind "
-  close $out
-  report_tns -$check -digits 1 >> $report
+  puts $out [format "%s worst slack %s %.1f" $kind $check \
+               [sta::time_sta_ui [sta::worst_slack_cmd $check]]]
+  puts $out [format "%s tns %s %.1f" $kind $check \
+               [sta::time_sta_ui [sta::total_negative_slack_cmd $check]]]
 }
+close $out
 
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -digits 1 >> $report

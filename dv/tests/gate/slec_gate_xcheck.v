@@ -83,9 +83,13 @@ module slec_gate_xcheck #(
   // ---------------------------------------------------------------------------
   // Clock
   // ---------------------------------------------------------------------------
+  // The image also holds the cocotb testbench, so this bench stays idle
+  // unless +xcheck is given.
   initial begin
     clk = 1'b0;
-    forever #1 clk = ~clk;
+    if ($test$plusargs("xcheck")) begin
+      forever #1 clk = ~clk;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -120,26 +124,28 @@ module slec_gate_xcheck #(
   initial begin
     errors = 0;
     rst_n  = 1'b0;
-    for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin
-      @(posedge clk);
-    end
-    rst_n = 1'b1;
+    if ($test$plusargs("xcheck")) begin
+      for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin
+        @(posedge clk);
+      end
+      rst_n = 1'b1;
 
-    for (cycle = 0; cycle < INIT_CYCLES; cycle = cycle + 1) begin
-      @(posedge clk);
-    end
+      for (cycle = 0; cycle < INIT_CYCLES; cycle = cycle + 1) begin
+        @(posedge clk);
+      end
 
-    for (cycle = INIT_CYCLES; cycle < INIT_CYCLES + CHECK_CYCLES; cycle = cycle + 1) begin
-      @(negedge clk);
-      check_outputs;
-    end
+      for (cycle = INIT_CYCLES; cycle < INIT_CYCLES + CHECK_CYCLES; cycle = cycle + 1) begin
+        @(negedge clk);
+        check_outputs;
+      end
 
-    if (errors == 0) begin
-      $display("PASS every control output known after reset");
-    end else begin
-      $display("FAIL %0d unknown outputs", errors);
+      if (errors == 0) begin
+        $display("PASS every control output known after reset");
+      end else begin
+        $display("FAIL %0d unknown outputs", errors);
+      end
+      $finish;
     end
-    $finish;
   end
 
 endmodule

@@ -39,7 +39,9 @@ INCLUDE = ROOT / "rtl" / "include"
 # Yosys maps the block to generic gates with SYNTHESIS defined, as the layout
 # flow reads it, so RAM wrappers take the fakeram macros or flops. The macros
 # stay black boxes and are simulated by their models. Initial values are
-# dropped, so every flop starts unknown.
+# dropped, so every flop starts unknown. Internal nets are split into bits,
+# because Icarus compiles per-bit drivers of a vector net almost twice as
+# slowly.
 def synthesize():
     sources = runner.read_filelist(ROOT / "rtl" / "slec.f")
     digest = hashlib.sha256(repr(sorted(GATE.items())).encode())
@@ -66,6 +68,7 @@ def synthesize():
             "attrmap -remove init\n"
             "rename slec_top slec_top_netlist\n"
             "opt_clean\n"
+            "splitnets\n"
             f"write_verilog -noattr {netlist}.tmp\n")
         with open(WORK / "netlist.log", "w") as log:
             subprocess.run(["yosys", "-q", "-l", str(WORK / "yosys.log"), "-s", str(script)],
@@ -75,21 +78,41 @@ def synthesize():
 
 
 # -----------------------------------------------------------------------------
+# Simulation image
+# -----------------------------------------------------------------------------
+# One Icarus image holds both testbenches, because compiling the netlist takes
+# most of the run. The reset check runs only with +xcheck, and its copy of the
+# netlist stays idle in the cocotb run.
+def compile_image():
+    netlist = synthesize()
+    simulator = get_runner("icarus")
+    build_dir = WORK / f"icarus_{netlist.stem.rsplit('_', 1)[1]}"
+    xcheck = [f"-Pslec_gate_xcheck.{name}={value}" for name, value in GATE.items()]
+    with open(WORK / "image.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        simulator.build(
+            sources=[str(netlist), str(SHELL), str(HERE / "slec_gate_xcheck.v"),
+                     *map(str, MACRO_MODELS)],
+            includes=[str(INCLUDE)],
+            parameters=GATE,
+            build_args=["-s", "slec_gate_xcheck", *xcheck],
+            hdl_toplevel="slec_gate_top",
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+        )
+    return simulator, build_dir
+
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 @pytest.mark.slow
 def test_gate_reset_from_x():
     """Every control output is known after reset and the initialization
     stream, with every flop and macro word starting unknown."""
-    netlist = synthesize()
-    image = WORK / "xcheck.vvp"
-    params = [f"-Pslec_gate_xcheck.{name}={value}" for name, value in GATE.items()]
-    subprocess.run(["iverilog", "-g2005", "-o", str(image), "-I", str(INCLUDE),
-                    "-s", "slec_gate_xcheck", *params, str(netlist), str(SHELL),
-                    str(HERE / "slec_gate_xcheck.v"), *map(str, MACRO_MODELS)],
-                   check=True)
-    result = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True,
-                            check=True)
+    _, build_dir = compile_image()
+    result = subprocess.run(["vvp", "-n", str(build_dir / "sim.vvp"), "-none", "+xcheck"],
+                            capture_output=True, text=True, check=True)
     (WORK / "xcheck.log").write_text(result.stdout)
     assert "PASS" in result.stdout and "FAIL" not in result.stdout, result.stdout[-4000:]
 
@@ -97,18 +120,7 @@ def test_gate_reset_from_x():
 @pytest.mark.slow
 def test_gate_top():
     """Send-out and register reads of a few periods match the model."""
-    netlist = synthesize()
-    simulator = get_runner("icarus")
-    build_dir = WORK / "icarus"
-    simulator.build(
-        sources=[str(netlist), str(SHELL), *map(str, MACRO_MODELS)],
-        includes=[str(INCLUDE)],
-        parameters=GATE,
-        hdl_toplevel="slec_gate_top",
-        build_dir=build_dir,
-        always=True,
-        timescale=("1ns", "1ps"),
-    )
+    simulator, build_dir = compile_image()
     results = simulator.test(
         test_module="tb_gate",
         hdl_toplevel="slec_gate_top",
