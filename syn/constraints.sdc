@@ -24,10 +24,24 @@ set output_delay_min  -20
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock clk -max $input_delay_max  $data_inputs
-set_input_delay  -clock clk -min $input_delay_min  $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+# Port delays are taken from the clock pin of one flop of the block, because
+# the neighbouring flops hang on the same balanced tree. Measured from the clk
+# port instead, every input would fail hold by the insertion delay once the
+# tree is built (about 450 ps in slec_mem). Before clock tree synthesis the
+# clock is ideal and the reference adds nothing.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference_pin $pin
+    break
+  }
+}
+set reference [expr {$reference_pin eq {} ? {} : [list -reference_pin $reference_pin]}]
+
+set_input_delay  -clock clk -max $input_delay_max  {*}$reference $data_inputs
+set_input_delay  -clock clk -min $input_delay_min  {*}$reference $data_inputs
+set_output_delay -clock clk -max $output_delay_max {*}$reference [all_outputs]
+set_output_delay -clock clk -min $output_delay_min {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
