@@ -91,9 +91,10 @@ marked "not yet run" is required by the test plan and does not exist yet.
      - High
      - Background window in RAM wrappers; layout unit by unit from one
        config and SDC.
-     - make synth cell counts per unit at 16 channels and 256 taps (slec_bg
-       249,908 and slec_ingress 78,055 cells, both to be split); make pnr is
-       not yet run
+     - make synth per unit (slec_bg 224,590 cells at full size, assembled
+       from one synthesized lane); make pnr of slec_egress routed without
+       violations; slec_mem failed clock tree hold repair twice and the
+       other tops have no routed layout yet (known issues)
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.
      - Medium

@@ -1690,7 +1690,28 @@ top is synthesized alone at full size and at the layout size of 16 channels
 and 256 taps, and the submodules that layout takes alone (section 10.5) at
 the layout size. ``RUNS`` selects a subset, for example
 ``make -C syn synth RUNS=slec_mem/full``, and ``make -C syn report`` summarizes
-runs already made. OpenSTA then times every netlist at the slow corner (WC, SS
+runs already made.
+
+Two runs are assembled from the netlists of their parts rather than
+synthesized whole. The flow first synthesizes the shell of the run with the
+parts as black boxes, and ``syn/stitch.tcl`` then links the part netlists
+into it and flattens the result, which is timed like any other netlist. The
+parts are listed below.
+
+============ =============================== ==================================
+Run          Parts                           Reason
+============ =============================== ==================================
+slec_bg      slec_bg_lane                    The 16 lanes are one module, so
+                                             one lane is mapped instead of 16
+slec_top     The eleven unit netlists of the A flat run of about 800,000 cells
+             same size                       had not left ABC after 40 minutes
+============ =============================== ==================================
+
+No logic is optimized across a part boundary, so an assembled netlist keeps
+the boundary buffers of its parts and no constant crosses a boundary. The
+block is therefore timed exactly as its units are built, and its cell count is
+the sum of the unit counts plus the tie cells of the shell. The runs must come
+after their parts in ``RUNS``, which is the default order. OpenSTA then times every netlist at the slow corner (WC, SS
 libraries) and the fast corner (BC, FF libraries). ``syn/report.py`` collects
 the cell counts, the slack and the worst path into and within every unit and
 memory, and the target fails when a netlist or a report section is missing or
@@ -1714,9 +1735,19 @@ Input delay, max    667      30% of the period, every input
 Input delay, min    40       Fastest flop output beyond the port
 Output delay, max   667      30% of the period, every output
 Output delay, min   -20      Hold time of the capturing flop beyond the port
+Port delay origin            Clock pin of the first flop of the design
 Input drive         BUFx2
 Output load         3.9 fF
 =================== ======== ================================================
+
+The port delays are given from the clock pin of one flop of the design
+(``-reference_pin``), because the neighbouring blocks hang on the same
+balanced clock tree. Given from the ``clk`` port, they would leave every
+input short of its hold time by the insertion delay once the tree is built.
+The first slec_mem layout failed clock tree synthesis that way, with input
+hold slack of -458 ps at BC on 2,536 endpoints, more than the hold repair may
+buffer. Before the tree exists the clock is ideal and the reference adds
+nothing, so the synthesis figures do not change.
 
 Every unit registers ``rst_n`` in its own reset stage (``slec_reset_stage``)
 and resets its flops from the stage outputs only. The block port therefore
@@ -1770,57 +1801,37 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-The runs made on the present RTL are listed below in picoseconds. Cell counts
-include the fakeram macros, whose number follows in parentheses. The memory
-unit was measured by ``make synth RUNS=slec_mem/full`` in ``syn/``, and the
-block by ``make netlists timing RUNS=slec_top/full`` followed by
-``make report RUNS=slec_top/full``, and slec_mem at 16 channels and 256 taps
-(red.) likewise. The block run predates slec_tone, slec_dtd and slec_nlp,
-and its synthesis took 67 minutes and 2.4 GB. A run with those units was
-started on a loaded machine and had not finished when these figures were
-written.
+Every unit was synthesized alone at full size on the present RTL with
+``make netlists timing RUNS=<unit>/full`` in ``syn/`` and summarized with
+``make report``. The figures are listed below in picoseconds. Cell counts
+include the fakeram macros, whose number follows in parentheses.
 
-============= ============= ====== ========== ========= ========== ===========
-Run           Cells         Corner Setup      Hold      Setup TNS  Hold TNS
-============= ============= ====== ========== ========= ========== ===========
-slec_mem full 126,378 (436) WC     684.9      25.9      0          0
-\                           BC     789.7      -2.3      0          -35,262.0
-slec_mem red. 19,112 (9)    WC     707.3      25.9      0          0
-\                           BC     803.1      -2.3      0          -3,899.0
-slec_top full 591,211 (490) WC     334.0      47.3      0          0
-\                           BC     1,312.4    -2.3      0          -35,262.0
-============= ============= ====== ========== ========= ========== ===========
+============ ============= ======== ======= ======== =======
+Run          Cells         Setup WC Hold WC Setup BC Hold BC
+============ ============= ======== ======= ======== =======
+slec_ingress 47,576 (22)   677.9    33.8    788.4    20.4
+slec_mem     MEMROW
+slec_fg      57,843 (2)    623.2    31.2    1,324.4  15.4
+slec_bg      224,590 (6)   652.8    25.9    1,272.8  9.2
+slec_xfer    43,187 (10)   629.4    41.3    1,115.0  15.4
+slec_sched   54,834 (2)    703.2    31.2    818.1    14.3
+slec_csr     69,867 (18)   408.9    33.8    657.4    20.1
+slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
+slec_dtd     26,734 (11)   658.3    25.9    1,102.4  -2.3
+slec_nlp     20,590 (6)    807.4    33.8    1,296.4  15.4
+slec_tone    64,865 (12)   890.4    25.9    1,345.0  -2.0
+slec_top     TOPROW
+============ ============= ======== ======= ======== =======
 
-The worst setup path of the block at WC is a lane multiply of slec_bg at a
-logic depth of 42, followed by slec_csr (368.7), slec_xfer (375.6) and
-slec_fg (382.6), and slec_mem keeps 712.9 ps. The only hold violations at
-either corner are the staged flop-to-macro pins of slec_mem (section 10.2).
-slec_bg alone at full size and the new layout splits have not been run on the
-present RTL, so no figure is given for them.
-
-The figures of the previous RTL are kept below for the other unit tops,
-which the staged RAM form does not change. Slack is the worst setup slack at
-WC and the worst hold slack at BC, at full size except for slec_bg, whose
-full-size run did not fit in the time available and is shown at 16 channels
-and 256 taps.
-
-============ ================ ================ ========== =========
-Unit         Cells, full size Cells, 16 ch,    Setup (WC) Hold (BC)
-                              256 taps
-============ ================ ================ ========== =========
-slec_ingress 44,395 (22)      78,055 (6)       635.4      20.9
-slec_fg      57,608 (2)       57,873 (0)       574.1      15.4
-slec_bg      not run          249,908 (0)      428.9      26.9
-slec_xfer    40,255 (10)      35,091 (0)       644.8      15.4
-slec_sched   54,742 (2)       30,931 (0)       784.6      14.8
-slec_csr     67,157 (12)      35,749 (0)       602.0      20.1
-slec_egress  5,915 (0)        5,827 (0)        1,205.3    27.2
-============ ================ ================ ========== =========
-
-At 16 channels every array under 4,096 bits is built from flops, which is why
-ingress grows at the smaller size. The worst unit paths are a 16x16 multiply
-(slec_fg lanes at a logic depth of 35, slec_bg lanes at 37) or an input port
-into a RAM wrapper.
+No run has negative setup slack at either corner, so no unit was pipelined
+further. The worst setup path of slec_bg at WC is the lane multiply into
+``filter_product`` at a logic depth of 31, and a lane alone (slec_bg_lane,
+11,410 cells) keeps 212.0 ps with its inputs taken from ports. The residual
+product of the background lanes is part of these figures. The only negative
+slack is the hold of staged flop-to-macro pins at BC (section 10.2), on
+slec_dtd (-2.3 ps, 42.7 ps total, report queue RAM) and slec_tone (-2.0 ps,
+56.1 ps total, control RAM of the disabler core), the same paths as in
+slec_mem.
 
 10.4 Memory unit timing
 -----------------------
@@ -1857,26 +1868,45 @@ one top after another on one core each (``PNR_CORES``), since about 60,000
 cells take 18 GB and the layout of 30,000 cells routes in about an hour. A
 unit over about 40,000 cells is split along its submodules. A layout that
 fails does not stop the others. The runs are listed below with their
-synthesized cell counts, from the previous RTL where no layout has been made.
+synthesized cell counts at the layout size (macros in parentheses), from the
+previous RTL where the present one has not been synthesized at that size.
 
-=============== ========== ===================================================
-Run             Cells      Plan
-=============== ========== ===================================================
-slec_mem        19,112     One run
-slec_xfer       35,091     One run
-slec_sched      30,931     One run
-slec_csr        35,749     One run
-slec_egress     5,827      One run
-slec_ingress_rx 20,212     Once, placed for receive-in and for send-in
-slec_fg_mac     not run    One run, the MAC array of slec_fg (57,873 cells)
-slec_bg_lane    10,730     Once, placed for each of the 16 lanes
-slec_bg_step    21,444     One run
-slec_bg_sum     not run    Once, placed for each of the four lane sums
-=============== ========== ===================================================
+=============== =========== ==================================================
+Run             Cells       Plan
+=============== =========== ==================================================
+slec_mem        19,505 (9)  One run
+slec_xfer       35,513      One run
+slec_sched      30,635      One run
+slec_csr        35,749      One run
+slec_egress     5,837       One run
+slec_dtd        not run     One run
+slec_nlp        not run     One run
+slec_tone       not run     One run
+slec_ingress_rx 20,996 (6)  Once, placed for receive-in and for send-in
+slec_fg_mac     not run     One run, the MAC array of slec_fg
+slec_bg_lane    10,730      Once, placed for each of the 16 lanes
+slec_bg_step    21,444      One run
+slec_bg_sum     not run     Once, placed for each of the four lane sums
+=============== =========== ==================================================
 
-The rest of slec_ingress (about 37,600 cells), of slec_fg and of slec_bg
-(about 56,800 cells less the lane sums) must be laid out around the split
-parts as block abstracts of the flow, which are not set up yet.
+Three units are split, and only part of each is laid out. The rest is timed
+by synthesis alone (section 10.3), until it can be placed around the split
+parts as block abstracts of the flow. The division is listed below.
+
+============ ============================= ===================================
+Unit         Laid out                      Timed by synthesis alone
+============ ============================= ===================================
+slec_ingress Stream assembler with G.711   History commit, history RAM
+             expansion and high-pass       wrapper, unit control and reset
+             filter (slec_ingress_rx)      stage
+slec_fg      MAC array (slec_fg_mac)       Channel table, job, coefficient
+                                           and history FIFOs, output stage
+                                           (slec_fg_post), unit control
+slec_bg      Lane (slec_bg_lane), step     Window, state and configuration
+             and reciprocal pipeline       RAM wrappers, the narrower lane
+             (slec_bg_step), lane sum      sums, weighted accumulation, unit
+             (slec_bg_sum, 32 bits)        control and reset stage
+============ ============================= ===================================
 
 Every routed layout is then timed by OpenROAD (``syn/pnr_sta.tcl``) at WC
 and at BC, from the final database, the constraints written by the flow and
@@ -1894,35 +1924,38 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-slec_egress has been laid out with its reset stage and routed to the end. Its
-figures from make pnr's own timing of the routed layout, with extracted
-parasitics, are listed below in picoseconds and square microns. The reset
-column gives the worst slack of any path from ``rst_n`` or from the stage
-flop, which is the port-to-stage hold path at both corners.
+EGRESSPARA
 
-=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
-Top         Cells  Area   DRC  Setup WC Hold WC  Reset WC Setup BC Hold BC  Reset BC
-=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
-slec_egress 6,488  914.8  0    1,095.0  18.0     20.8     1,349.5  15.1     15.1
-=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
+slec_mem did not get through clock tree synthesis in two attempts, so the BC
+hold of its staged flop-to-macro pins (section 10.2) has not been shown
+repaired in a routed layout. The first attempt, with port delays given from
+the ``clk`` port, failed hold on 2,536 input endpoints by up to 458 ps. The
+second, with the port delays of section 10.2, failed on 1,572 endpoints,
+nearly all data and address pins of the fakeram macros, by up to 231.6 ps at
+BC. The clock reaches the register sinks through ten buffers in about 300 ps
+but reaches each macro through three buffers and a last wire that takes 386 ps
+at placement parasitics (``u_park_ram`` macro ``clk`` pin), so every macro pin
+sees about 250 ps of skew. The hold repair stopped at its limit of 4,876
+buffers with -177.5 ps left, and the flow ends there. A repeat of the clock
+tree step alone, with one macro per cluster and buffers every 20 um, still
+gave -170.3 ps before hold repair. The macro clock branch must be balanced with the register tree
+before the hold repair can close.
 
-slec_bg_lane was taken to global routing only, on the RTL before the reset
-stage, and its detailed routing did not finish. The flow's figures after
-global routing, with the slack taken over both corners, were 11,599 cells,
-1,477.8 square microns, 166.1 ps setup and 12.2 ps hold. slec_xfer was still in
-detailed routing when its run was stopped, and the other tops of the plan have
-not been laid out.
+slec_xfer and slec_sched were stopped in global placement, and the other tops
+have not been laid out on the present RTL.
 
 10.7 Gate-level check
 ---------------------
 
 ``make -C syn gate``, which make pnr also runs, synthesizes the block with
 Yosys to generic gates at 8 channels and 64 taps, the size of the default
-top-level test build, so that Icarus runs a few frame periods in minutes.
-``SYNTHESIS`` is defined as in the flow, so the RAM wrappers take fakeram
-macros, which are simulated by the models of ``rtl/common/sim``, or flops.
-Initial values are removed, so every flop and macro word starts unknown. The
-two tests of ``dv/tests/gate`` are listed below.
+top-level test build. ``SYNTHESIS`` is defined as in the flow, so the RAM
+wrappers take fakeram macros, which are simulated by the models of
+``rtl/common/sim``, or flops. Initial values are removed, so every flop and
+macro word starts unknown. Internal nets are split into single bits before
+the netlist is written. Both testbenches are compiled into one Icarus image,
+and the reset check runs only when ``+xcheck`` is given. The two tests of
+``dv/tests/gate`` are listed below.
 
 ============== ==============================================================
 Test           Check
