@@ -91,10 +91,12 @@ marked "not yet run" is required by the test plan and does not exist yet.
      - High
      - Background window in RAM wrappers; layout unit by unit from one
        config and SDC.
-     - make synth per unit (slec_bg 224,590 cells at full size, assembled
-       from one synthesized lane); make pnr of slec_egress routed without
-       violations; slec_mem failed clock tree hold repair twice and the
-       other tops have no routed layout yet (known issues)
+     - ``make netlists timing RUNS=<unit>/full`` for every unit (slec_bg
+       224,590 cells, assembled from one synthesized lane) and
+       ``RUNS=slec_top/full`` for the block (740,359 cells); ``make layouts
+       pnr_report PNR_TOPS=slec_egress`` routed without violations; slec_mem
+       failed clock tree hold repair twice and the other tops have no routed
+       layout yet (known issues)
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.
      - Medium

@@ -1703,15 +1703,17 @@ Run          Parts                           Reason
 ============ =============================== ==================================
 slec_bg      slec_bg_lane                    The 16 lanes are one module, so
                                              one lane is mapped instead of 16
-slec_top     The eleven unit netlists of the A flat run of about 800,000 cells
-             same size                       had not left ABC after 40 minutes
+slec_top     The eleven unit netlists of the A flat run reached ABC only after
+             same size                       38 minutes, and ABC then maps the
+                                             whole block in one call
 ============ =============================== ==================================
 
 No logic is optimized across a part boundary, so an assembled netlist keeps
-the boundary buffers of its parts and no constant crosses a boundary. The
-block is therefore timed exactly as its units are built, and its cell count is
-the sum of the unit counts plus the tie cells of the shell. The runs must come
-after their parts in ``RUNS``, which is the default order. OpenSTA then times every netlist at the slow corner (WC, SS
+the boundary buffers of its parts and no constant crosses a boundary. Only
+cells that drive nothing once the parts are linked are removed, such as the
+drivers of unit outputs that the block leaves open, so the block has 5,943
+cells fewer than the sum of its units. The runs must come after their parts in ``RUNS``, which is the
+default order. OpenSTA then times every netlist at the slow corner (WC, SS
 libraries) and the fast corner (BC, FF libraries). ``syn/report.py`` collects
 the cell counts, the slack and the worst path into and within every unit and
 memory, and the target fails when a netlist or a report section is missing or
@@ -1810,7 +1812,7 @@ include the fakeram macros, whose number follows in parentheses.
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
 ============ ============= ======== ======= ======== =======
 slec_ingress 47,576 (22)   677.9    33.8    788.4    20.4
-slec_mem     MEMROW
+slec_mem     130,260 (436) 690.1    25.9    802.0    -2.3
 slec_fg      57,843 (2)    623.2    31.2    1,324.4  15.4
 slec_bg      224,590 (6)   652.8    25.9    1,272.8  9.2
 slec_xfer    43,187 (10)   629.4    41.3    1,115.0  15.4
@@ -1820,18 +1822,24 @@ slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     26,734 (11)   658.3    25.9    1,102.4  -2.3
 slec_nlp     20,590 (6)    807.4    33.8    1,296.4  15.4
 slec_tone    64,865 (12)   890.4    25.9    1,345.0  -2.0
-slec_top     TOPROW
+slec_top     740,359 (525) 562.4    47.3    1,319.7  -2.3
 ============ ============= ======== ======= ======== =======
 
+The block row was measured with ``make netlists timing RUNS=slec_top/full``
+after the unit runs, on the netlist assembled from them (section 10.1).
+
 No run has negative setup slack at either corner, so no unit was pipelined
-further. The worst setup path of slec_bg at WC is the lane multiply into
+further. The worst setup path of the block at WC runs from the
+initialization flag of slec_csr (``u_csr.u_cfg.init_busy``) into a slot RAM
+read register of slec_xfer at a logic depth of 31. Its largest stage takes
+104.7 ps, the unbuffered fanout of that flag across the units. The worst setup path of slec_bg at WC is the lane multiply into
 ``filter_product`` at a logic depth of 31, and a lane alone (slec_bg_lane,
 11,410 cells) keeps 212.0 ps with its inputs taken from ports. The residual
 product of the background lanes is part of these figures. The only negative
-slack is the hold of staged flop-to-macro pins at BC (section 10.2), on
-slec_dtd (-2.3 ps, 42.7 ps total, report queue RAM) and slec_tone (-2.0 ps,
-56.1 ps total, control RAM of the disabler core), the same paths as in
-slec_mem.
+slack is the hold of staged flop-to-macro pins at BC (section 10.2). It is
+-2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd (42.7 ps total, report
+queue RAM) and in the block (35,360.8 ps total), and -2.0 ps in slec_tone
+(56.1 ps total, control RAM of the disabler core).
 
 10.4 Memory unit timing
 -----------------------
@@ -1841,10 +1849,12 @@ Before the staged RAM form, slec_mem alone at full size failed setup by
 select net of 132 (history) or 112 (foreground, park) macros, and that single
 stage took 2 to 13 ns before any buffer was inserted.
 
-With the staged form, a row register drives at most 10 macro pins and the
-worst setup path of slec_mem at WC is an input-to-output path of the
-handshake logic (``hist_wr_valid`` to ``bg_hist_req_ready``). The worst paths
-of the unit at WC are listed below.
+With the staged form, a row register drives at most 10 macro pins. In an
+earlier run of the unit with that form, the worst setup path of slec_mem at
+WC was an input-to-output path of the handshake logic
+(``hist_wr_valid`` to ``bg_hist_req_ready``), and the worst paths of the unit
+at WC were those listed below. On the present RTL the worst path ends in the
+fill counters of ``u_flags`` at 690.1 ps (section 10.3).
 
 ===================== ================================== ======= ===== =====
 Start                 End                                Slack   Depth Stage
@@ -1924,7 +1934,19 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-EGRESSPARA
+slec_egress is the only top routed to the end. Its figures from make pnr's
+own timing of the routed layout, with extracted parasitics, are listed below
+in picoseconds and square microns. They come from a run with the port delays
+given from the ``clk`` port. The repeat with the constraints of section 10.2
+was in detailed routing when these figures were written. The reset column
+gives the worst slack of any path from ``rst_n`` or from the stage flop,
+which is the port-to-stage hold path at both corners.
+
+=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
+Top         Cells  Area   DRC  Setup WC Hold WC  Reset WC Setup BC Hold BC  Reset BC
+=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
+slec_egress 6,488  914.8  0    1,095.0  18.0     20.8     1,349.5  15.1     15.1
+=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
 
 slec_mem did not get through clock tree synthesis in two attempts, so the BC
 hold of its staged flop-to-macro pins (section 10.2) has not been shown
@@ -1974,9 +1996,27 @@ Frames         The top-level testbench resets the block, sets every channel
 The ASAP7 netlists of the flow are not simulated, and the check does not
 run at the layout size.
 
-The netlist synthesis ran and gives 497,000 generic cells in 14 minutes.
-Icarus had not finished compiling the netlist after 38 minutes, so neither
-test has a result yet.
+The netlist has 520,144 generic cells, listed below by kind. Technology
+mapping would not shrink it much, because ABC reduced the foreground engine
+alone at the same size from 48,880 to 45,406 cells.
+
+=================================== ======= ==================================
+Cells                               Count   Source
+=================================== ======= ==================================
+AND, XOR, OR and NOT gates          334,427 Adders and multipliers, largely
+                                            in the 16-lane engines (31,581
+                                            AND and XOR in slec_fg alone)
+Multiplexers                        91,663  Read and write paths of the arrays
+                                            under 4,096 bits, built from flops
+Flops                               94,051  The same arrays and the pipelines
+fakeram macros                      3       Simulated by their models
+=================================== ======= ==================================
+
+On the foreground engine alone and on two copies of it, Icarus took about
+1 ms of processor time per cell with split nets and 1.8 ms without, which
+would put the block near 9 minutes. The block image took far longer. Its
+compile had not finished after 72 minutes on the loaded machine (32 minutes
+of processor time), so neither test has a result, and both count as failed.
 
 11. Near-end and path-change detector
 =====================================
