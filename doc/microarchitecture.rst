@@ -1938,7 +1938,8 @@ slec_egress is the only top routed to the end. Its figures from make pnr's
 own timing of the routed layout, with extracted parasitics, are listed below
 in picoseconds and square microns. They come from a run with the port delays
 given from the ``clk`` port. The repeat with the constraints of section 10.2
-was in detailed routing when these figures were written. The reset column
+was in its second detailed routing iteration, with 876 violations at 30%,
+when it was stopped. The reset column
 gives the worst slack of any path from ``rst_n`` or from the stage flop,
 which is the port-to-stage hold path at both corners.
 
@@ -2015,7 +2016,7 @@ fakeram macros                      3       Simulated by their models
 On the foreground engine alone and on two copies of it, Icarus took about
 1 ms of processor time per cell with split nets and 1.8 ms without, which
 would put the block near 9 minutes. The block image took far longer. Its
-compile had not finished after 72 minutes on the loaded machine (32 minutes
+compile had not finished after 87 minutes on the loaded machine (45 minutes
 of processor time), so neither test has a result, and both count as failed.
 
 11. Near-end and path-change detector
