@@ -94,9 +94,12 @@ marked "not yet run" is required by the test plan and does not exist yet.
      - High
      - Background window in RAM wrappers; layout unit by unit from one
        config and SDC.
-     - make synth cell counts per unit at 16 channels and 256 taps (slec_bg
-       249,908 and slec_ingress 78,055 cells, both to be split); make pnr is
-       not yet run
+     - ``make netlists timing RUNS=<unit>/full`` for every unit (slec_bg
+       224,590 cells, assembled from one synthesized lane) and
+       ``RUNS=slec_top/full`` for the block (740,359 cells); ``make layouts
+       pnr_report PNR_TOPS=slec_egress`` routed without violations; slec_mem
+       failed clock tree hold repair twice and the other tops have no routed
+       layout yet (known issues)
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.
      - Medium
