@@ -1921,9 +1921,12 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-Every unit was synthesized alone at full size on the present RTL with
+Every unit was synthesized alone at full size with
 ``make netlists timing RUNS=<unit>/full`` in ``syn/`` and summarized with
-``make report``. The figures are listed below in picoseconds. Cell counts
+``make report``. The runs predate the reworked detector rules, the tone
+disabler's steady-tone history and lost-period input, the NLP noise and
+far-end rules, the scheduler's AGE rule and the earlier NLMS step start in
+slec_bg, and those changes have not been synthesized. The figures are listed below in picoseconds. Cell counts
 include the fakeram macros, whose number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
