@@ -33,8 +33,8 @@ def test_nlp_controls(name, parameters):
 
 
 SUPPRESS_START = pytest.mark.xfail(
-    reason="known issue: with the present noise-estimate rule no channel of this scenario "
-    "suppresses within 160 frames, so the reset-while-suppressing case cannot start; "
+    reason="known issue: no channel of this scenario suppresses within 160 frames since the "
+    "reworked detector and NLP rules, so the reset-while-suppressing case cannot start; "
     "not yet analysed", strict=False)
 
 
