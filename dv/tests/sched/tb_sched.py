@@ -672,3 +672,90 @@ async def reserve_change_before_quantum_end(dut):
     assert holders == [0, 4, 5, 6], f"holders after the second quantum end {holders}"
     assert not env.model.entries[7].hold and env.model.entries[7].age == 2
     env.report("reserve_change_before_quantum_end")
+
+
+def paused_classes(env, paused):
+    """Every channel active and not urgent by ERLE, the paused ones with the
+    tone disabler's detection set so that they do not request."""
+    updates = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+    updates += [(c, model_lib.CLS_TONE, 0, int(c not in paused)) for c in range(env.channels)]
+    return updates
+
+
+def holding(env):
+    return sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+
+
+@cocotb.test()
+async def overdue_push(dut):
+    """Overdue channels of group 1 take the general picks ahead of the
+    waiting urgent channels of group 0 at one quantum end, and the two that
+    lose there must win the next one."""
+    env = await start(dut, 29, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    env.reserve = [0, 2]
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=0 if c < 3 else 1)
+    assert env.rule_holds()
+
+    def classes(paused):
+        return paused_classes(env, paused)
+
+    def holders():
+        return holding(env)
+
+    # Every slot free, channel 2 held back, so 3 and 4 win by reservation,
+    # 0 and 1 take the general picks and 5 to 7 lose
+    await env.period(quantum_end=True, cls_updates=classes({2}))
+    assert holders() == [0, 1, 3, 4], f"holders after the first quantum end {holders()}"
+
+    # 0 and 1 pause and are released, and the losers pause so that nobody
+    # takes the free slots
+    await env.period(quantum_end=False, cls_updates=classes({0, 1, 2, 5, 6, 7}))
+    assert holders() == [3, 4]
+    assert [env.model.entries[c].age for c in (5, 6, 7)] == [1, 1, 1]
+
+    # Overdue 5 and 6 take the reservation, overdue 7 the first general pick
+    # and 2 the second, so urgent 0 and 1 lose
+    await env.period(quantum_end=True, cls_updates=classes(set()))
+    assert holders() == [2, 5, 6, 7], f"holders after the second quantum end {holders()}"
+    assert [env.model.entries[c].age for c in (0, 1)] == [1, 1]
+
+    # 3 and 4 win the reservation back and 0 and 1 the general picks
+    await env.period(quantum_end=True, cls_updates=classes(set()))
+    assert holders() == [0, 1, 3, 4], f"holders after the third quantum end {holders()}"
+    assert env.worst_streak == 1
+    env.report("overdue_push")
+
+
+@cocotb.test()
+async def reserve_change_push(dut):
+    """A reservation written before a quantum end lets four overdue channels
+    of group 1 push out the three urgent channels of group 0. Nothing changes
+    before the next quantum end, where group 1 keeps its reservation and only
+    two general picks are left for the three overdue channels of group 0."""
+    env = await start(dut, 31, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=0 if c < 3 else 1)
+    assert env.rule_holds()
+
+    # No reservations, so 0 to 3 win in walk order and 4 to 7 lose
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 1, 2, 3], f"holders after the first quantum end {holding(env)}"
+
+    # 0 to 2 are released while the losers pause, then group 1 reserves two
+    await env.period(quantum_end=False, cls_updates=paused_classes(env, {0, 1, 2, 4, 5, 6, 7}))
+    assert holding(env) == [3]
+    env.reserve = [0, 2]
+    assert env.rule_holds()
+
+    # Overdue 4 to 7 win every slot
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [4, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
+
+    # The bound requires 0, 1 and 2 to win here
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 1, 2, 3] or holding(env) == [0, 1, 2, 4], (
+        f"holders after the third quantum end {holding(env)}")
+    env.report("reserve_change_push")

@@ -21,7 +21,7 @@ SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
 
 SMALL = ["release_before_grant", "changes_while_holding", "free_slot_latency",
          "reset_in_boundary", "boundary_cycles", "class_updates_at_boundary",
-         "reserve_change_before_quantum_end"]
+         "reserve_change_before_quantum_end", "overdue_push"]
 
 
 def run(name, channels, groups, testcase, seed=1):
@@ -46,6 +46,13 @@ def test_sched_directed(testcase):
 
 def test_sched_regroup():
     run("regroup", 8, 2, "regroup_before_quantum_end")
+
+
+@pytest.mark.xfail(strict=True, reason=(
+    "known issue: channel 2 loses the second and third quantum ends while urgent and "
+    "waiting, with no change between them (a_urgent_two_quanta)"))
+def test_sched_reserve_change_push():
+    run("reserve_change_push", 8, 2, "reserve_change_push")
 
 
 @pytest.mark.parametrize("testcase", ["review_groups", "caps_case"])
@@ -231,3 +238,51 @@ def test_sched_enable_changes(channels, groups):
           f"urgent channel waiting at the first quantum end, {len(failed)} lose both")
     assert len(reached) > 100
     assert not failed, f"urgent channels lose two quantum ends in a row: {failed[:5]}"
+
+
+# -----------------------------------------------------------------------------
+# Overdue exemption with a spare channel on the model alone
+# -----------------------------------------------------------------------------
+def spare_channel_losses(lib, channels):
+    """Quantum ends lost in a row by channel 2 when group 1 (channels 3 and
+    up, reserving 2 of 4 slots) first loses three or more channels and then
+    pushes group 0 (channels 0 to 2) out through its overdue exemption."""
+    model = lib.SlotScheduler(channels, 4, 2)
+    reserve = [0, 2]
+    group = [0 if c < 3 else 1 for c in range(channels)]
+    streak = 0
+
+    def period(quantum_end, enabled, requesting, urgent):
+        nonlocal streak
+        assert rule_holds([int(c in enabled) for c in range(channels)], group, reserve, 4)
+        for c in range(channels):
+            model.apply(c, int(c in enabled), 0, 0, group[c], 1, 0, 0)
+            model.class_update(c, lib.CLS_TONE, 0, int(c in requesting))
+            model.class_update(c, lib.CLS_XFER, int(c in urgent), 1)
+        model.slot_stream(False)
+        waiting = model.channel_class(2, True) == lib.URGENT and not model.entries[2].hold
+        model.boundary(quantum_end, reserve=reserve)
+        if quantum_end:
+            streak = streak + 1 if waiting and not model.entries[2].hold else 0
+
+    # Group 1 loses all but its two reserved channels to 0 and 1
+    first = {0, 1} | set(range(3, channels))
+    period(True, first, first, {0, 1})
+    evicted = min(c for c in range(3, channels) if model.entries[c].hold)
+
+    # 0 and 1 are released, the losers pause, and a holder of group 1 is
+    # disabled so that channel 2 can be enabled
+    kept = {c for c in range(3, channels) if model.entries[c].hold} - {evicted}
+    second = (first - {evicted}) | {2}
+    period(False, second, kept, set())
+    period(True, second, second, second - {evicted})
+    period(True, second, second, second - {evicted})
+    return streak
+
+
+def test_sched_spare_channel():
+    lib = load_model()
+    # The same writes at the specified 8 channels leave a run of at most one
+    assert spare_channel_losses(lib, 8) <= 1
+    assert spare_channel_losses(lib, 9) == 2
+    print("spare channel: with 9 channels and 4 slots channel 2 loses two quantum ends in a row")
