@@ -323,8 +323,9 @@ that held (N1 to N8) are listed below.
 
 A review of the landed block read its RTL, constraints and testbench, and the
 model runs against double precision were worked through to their causes. The
-findings that changed the architecture (L1 to L5) are listed below. They have
-not had a second review by reviewers outside the work.
+findings that changed the architecture (L1 to L5), and one still open (L6),
+are listed below. They have not had a second review by reviewers
+outside the work.
 
 .. list-table:: Findings on the landed block
    :header-rows: 1
@@ -414,3 +415,18 @@ not had a second review by reviewers outside the work.
        ``dv/tests/top_near/test_near_model.py``;
        ``test_near_reset[test_reset_while_declared]`` in
        ``dv/tests/top_near``
+   * - L6
+     - Eight channels, four slots, channels 0 to 2 in group 0 and 3 to 7 in
+       group 1, all new calls, no reservations. Channels 4 to 7 lose the
+       first quantum end, 0 to 2 are released in the next period, and group
+       1 then reserves 2 slots. At the second quantum end the overdue
+       channels 4 to 7 are exempt from the caps and win every slot. At the
+       third, with nothing changed, group 1 keeps its reservation and channel
+       2 loses again (found from a scheduler probe of table states with
+       arbitrary AGE).
+     - High
+     - None yet. The rule needs a change that keeps overdue channels from
+       winning past their group's cap after a reservation change, and the
+       bound is listed as broken in the known issues.
+     - ``reserve_change_push`` (expected failure), ``overdue_push`` and
+       ``test_sched_spare_channel`` in ``dv/tests/sched``

@@ -81,12 +81,24 @@ requirements and the specification are listed below.
      - No allocation can keep the bound across such a change under the sharing
        rule, even when every write keeps it. The Stint-LEC Microarchitecture,
        section 8.11, gives a case at 8 channels and 4 slots.
-   * - A random scheduler probe from table states with free slots and arbitrary
-       AGE, with the layout fixed, lost an urgent channel at two quantum ends
-       in 1 of 10,000 scenarios at 8 channels
-     - Three overdue channels of one group, exempt from the caps, pushed out
-       channels of another group, which then lost again. Whether that table
-       state can be reached from reset was not established.
+   * - An urgent channel loses two quantum ends in a row with no change
+       between them when GROUP_RESERVE was written before the first
+       (``test_sched_reserve_change_push``, 8 channels, 4 slots, strict
+       expected failure, ``a_urgent_two_quanta`` fires for channel 2)
+     - Four channels of group 1 lose a quantum end under the old
+       reservations. At the next one they are overdue and exempt from the
+       caps, so they win every slot and three urgent channels of group 0
+       lose. With group 1 holding its new reservation of 2, only two general
+       picks are left for those three at the quantum end after. This is the
+       state that a random probe from table states with arbitrary AGE found.
+       No change of the allocation rule that restores the bound is specified,
+       so the model and the RTL are unchanged.
+   * - With more than 2 NUM_SLOTS channels the same push breaks the bound with
+       no change of the layout (9 channels and 4 slots,
+       ``test_sched_spare_channel``, model only)
+     - A disabled holder of the pushing group and a newly enabled channel of
+       the other group stand in for the reservation change. The specified
+       sizes keep NUM_SLOTS at NUM_CHANNELS / 2.
    * - Whether APB writes that land during an apply pass can produce an applied
        configuration that mixes old and new group values, and so breaks the
        reservation rule, has not been examined
@@ -160,10 +172,14 @@ The gaps of the testbench and the proofs are listed below.
    * - The reservation proof covers only the first quantum end after reset
        with a fixed group layout, and the two-quanta urgent bound is not proved
      - A run from any invariant state at a BOUNDARY start was undecided at its
-       check cycle (abc bmc3, 4 minutes), and abc pdr did not converge in 7
-       minutes. The urgent bound's check lies about 230 cycles after reset,
-       beyond what bmc3 reaches, and slec_sched_free needs at least four slots,
-       so the proof cannot shrink to two. Both properties run as concurrent
+       check cycle (abc bmc3, 4 minutes and 6 minutes in two runs), and abc
+       pdr did not converge in 7 minutes. With a free group per channel the
+       reservation check did not pass cycle 96 in 3.5 minutes. The urgent
+       bound's check lies about 230 cycles after reset, beyond what bmc3
+       reaches, and slec_sched_free needs at least four slots, so the proof
+       cannot shrink to two. A model of the rule alone, one BOUNDARY per
+       cycle at 8 channels, was not decided by abc pdr in 7 minutes. The bound
+       is also broken (section 1.2). Both properties run as concurrent
        assertions in simulation.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
        right after a change of groups or reservations

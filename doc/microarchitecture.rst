@@ -1364,6 +1364,29 @@ rule must be refused with PSLVERR, in addition to the existing rule that the
 reservations sum to at most NUM_SLOTS. With every reservation zero (the reset
 state) the rule always holds.
 
+The guarantee does not hold when GROUP_RESERVE changed shortly before the
+first of the two quantum ends. Overdue candidates are exempt from the caps,
+so a group whose channels lost under the old reservations can win more than
+its cap at the first quantum end. It pushes out the waiting channels of
+another group, which then outnumber the general picks at the second. Take 8
+channels, 4 slots, channels 0 to 2 in group 0 and channels 3 to 7 in group 1,
+every channel enabled as a new call and both reservations 0. At the first
+quantum end channels 0 to 3 win in walk order and 4 to 7 lose. In the next
+period 0 to 2 and 4 to 7 do not request, so 0 to 2 are released and no slot
+is granted. Group 1 then reserves 2 slots, which the rule of slec_csr allows
+(3 + 5 = 8). At the second quantum end every channel requests, the overdue
+channels 4 to 7 win every slot and the urgent channels 0 to 2 lose. At the
+third quantum end nothing has changed, group 1 keeps 2 slots by reservation
+and the two general picks go to 0 and 1, so channel 2 loses again. This
+breaks both the bound and its restart rule. No change of the rule that
+restores them is specified yet (Stint-LEC Known Issues, section 1.2).
+
+With more than 2 NUM_SLOTS channels, outside the specified sizes, the push
+needs no change of the layout. With 9 channels, reservations 0 and 2 and
+channels 3 to 8 in group 1, four channels of group 1 lose the first quantum
+end to the general picks of 0 and 1. A holder of group 1 is then disabled
+and channel 2 enabled, and the same two quantum ends follow.
+
 8.12 Timing
 -----------
 
@@ -1689,6 +1712,13 @@ Regrouping                 8, 4, 2      Waiting channels disabled and evicted
                                         holders moved between quantum ends
 Reservation change         8, 4, 2      The reservation case of section 8.11
 Enable changes             8 and 12     Model only, section text below
+Overdue push               8, 4, 2      Overdue channels of group 1 take the
+                                        general picks from urgent channels of
+                                        group 0, which must win next
+Reservation change push    8, 4, 2      The case of section 8.11 that breaks
+                                        the bound (expected failure)
+Spare channel              8 and 9, 4,  Model only, the sequence of section
+                           2            8.11 with and without a spare channel
 ========================== ============ =======================================
 
 The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
@@ -1697,8 +1727,8 @@ measured by these tests are listed below.
 ================================ ==============================================
 Measurement                      Result
 ================================ ==============================================
-Urgent quantum ends lost in a    At most 1 in every test
-row while waiting
+Urgent quantum ends lost in a    At most 1 in every test but the reservation
+row while waiting                change push, where channel 2 loses 2
 Holdings per group, all urgent   32 in every group and every quantum (reserving
 at 512 channels                  16 each)
 Holdings per group, review       4, 2 and 2 in every quantum
@@ -1713,23 +1743,24 @@ environment drives the initialization stream, whole apply passes and periods
 with free configuration, class updates, reservations within NUM_SLOTS,
 transfer requests and quantum ends, and ends every wait of the copy engine,
 the statistics port and the slot stream within three cycles. The proofs of
-the allocation and of the copy engine, with their run times under
-``make formal`` on two cores (256 s in all), are listed below.
+the allocation and of the copy engine are listed below. The run times of the
+allocation proofs were taken with ``make formal FORMAL_JOBS=1`` on one core
+(the five tasks took 482 s in all).
 
 =============== ============================================ ========= ===========
 Proof           Properties                                   Depth     Result
 =============== ============================================ ========= ===========
 ownership       No slot holds two channels and no channel    Unbounded Proved,
-                holds two slots. The stream matches the      (k = 4)   43 s
+                holds two slots. The stream matches the      (k = 4)   51 s
                 grants, no bank conflict occurs and the
                 free-slot FIFO stays in range.
 reserve         Every group holds min(R(g), D(g)) slots      98        Passed,
-                once the quantum-end grant pass has ended.             146 s
+                once the quantum-end grant pass has ended.             213 s
 reserve_witness The check of reserve is reached with a       98        Reached at
-                reservation in use and more requesters                 96, 25 s
+                reservation in use and more requesters                 96, 24 s
                 than slots. The task must fail.
 bound           Every allocation state ends within 100       180       Passed,
-                cycles.                                                184 s
+                cycles.                                                152 s
 copy            The copy properties of the bound checker at  30        Passed,
                 2 channels, 2 slots and 4 words.                       47 s
 =============== ============================================ ========= ===========
@@ -1764,9 +1795,9 @@ The reservation proof covers the first quantum end after reset with a fixed
 group layout only. A run from any state that satisfies the invariants of the
 ownership proof at the start of a BOUNDARY would cover every quantum end and
 every layout. With abc bmc3 it reached the check, 76 cycles after the start of
-the BOUNDARY, in 22 s and did not decide that cycle in a further 4 minutes,
-and abc pdr did not converge in 7 minutes, so it is not part of
-``make formal``.
+the BOUNDARY, in 22 s and did not decide that cycle in a further 4 minutes
+(6 minutes in a second run), and abc pdr did not converge in 7 minutes, so
+it is not part of ``make formal``.
 
 The regrouping test (``regroup_before_quantum_end``, 8 channels, 4 slots,
 reservations 2 and 0) checks the holder rule of section 8.11. Channels 2 to 5
@@ -1789,9 +1820,27 @@ No urgent channel may lose both quantum ends while the condition of section
 8.11 holds at both. The test does not reach states in which most slots are
 free at the first quantum end.
 
+The overdue push test (``overdue_push``, 8 channels, 4 slots, reservations 0
+and 2, channels 0 to 2 in group 0 and 3 to 7 in group 1) starts every channel
+as a new call with channel 2 held back. At the first quantum end 3 and 4 win
+by reservation, 0 and 1 take the general picks and 5 to 7 lose. In the next
+period 0, 1, 2 and 5 to 7 do not request, so 0 and 1 are released and both
+slots stay free. At the second quantum end every channel requests. Overdue 5
+and 6 take the reservation of group 1, overdue 7 the first general pick and
+2 the second, so the urgent channels 0 and 1 lose. At the third quantum end
+3 and 4 take the reservation back and 0 and 1 win the general picks. The
+reservation change case (``reserve_change_push``) runs the sequence of
+section 8.11 in which four overdue channels push out three. It is kept as an
+expected failure, because ``a_urgent_two_quanta`` fires for channel 2 at the
+third quantum end after the RTL has matched the model up to that point. The
+spare channel test runs the 9-channel sequence of section 8.11 on the model
+and the same writes at 8 channels, where no urgent channel loses twice.
+
 The urgent bound is not proved. Its check falls in the release pass of the
 second quantum end, about 230 cycles after reset, beyond what abc bmc3 reaches
-in 14 minutes.
+in 14 minutes. A model of the rule alone, with one BOUNDARY per clock cycle,
+8 channels, 4 slots, 2 groups, a fixed layout and free classes in every
+period, did not converge under abc pdr in 7 minutes either.
 
 10. Synthesis and timing
 ========================
