@@ -416,17 +416,18 @@ outside the work.
        ``test_near_reset[test_reset_while_declared]`` in
        ``dv/tests/top_near``
    * - L6
-     - Eight channels, four slots, channels 0 to 2 in group 0 and 3 to 7 in
-       group 1, all new calls, no reservations. Channels 4 to 7 lose the
-       first quantum end, 0 to 2 are released in the next period, and group
-       1 then reserves 2 slots. At the second quantum end the overdue
-       channels 4 to 7 are exempt from the caps and win every slot. At the
-       third, with nothing changed, group 1 keeps its reservation and channel
-       2 loses again (found from a scheduler probe of table states with
-       arbitrary AGE).
+     - Eight channels, four slots, channels 0 and 1 in group 0, 2 to 6 in
+       group 1 and 7 in group 2, reservations 0, 2 and 1, all but channel 1
+       enabled as new calls. Channels 4 to 6 lose the first quantum end. In
+       the next period 0 is released, 2 is disabled and 1 enabled. At the
+       second quantum end the overdue channels 4 to 6 are exempt from the
+       caps and push out 0 and 1. At the third, with nothing changed, groups
+       1 and 2 keep their reservations and channel 1 loses again (found from
+       a scheduler probe of table states with arbitrary AGE).
      - High
-     - None yet. The rule needs a change that keeps overdue channels from
-       winning past their group's cap after a reservation change, and the
-       bound is listed as broken in the known issues.
-     - ``reserve_change_push`` (expected failure), ``overdue_push`` and
-       ``test_sched_spare_channel`` in ``dv/tests/sched``
+     - None yet. No allocation keeps both the bound and the reservations
+       in this case (microarchitecture section 8.11), so the sharing rule of
+       slec_csr or the freedom of ENABLE changes has to change.
+     - ``enable_change_push`` and ``reserve_change_push`` (expected
+       failures), ``overdue_push`` and ``test_sched_spare_channel`` in
+       ``dv/tests/sched``

@@ -81,24 +81,25 @@ requirements and the specification are listed below.
      - No allocation can keep the bound across such a change under the sharing
        rule, even when every write keeps it. The Stint-LEC Microarchitecture,
        section 8.11, gives a case at 8 channels and 4 slots.
-   * - An urgent channel loses two quantum ends in a row with no change
-       between them when GROUP_RESERVE was written before the first
-       (``test_sched_reserve_change_push``, 8 channels, 4 slots, strict
-       expected failure, ``a_urgent_two_quanta`` fires for channel 2)
-     - Four channels of group 1 lose a quantum end under the old
-       reservations. At the next one they are overdue and exempt from the
-       caps, so they win every slot and three urgent channels of group 0
-       lose. With group 1 holding its new reservation of 2, only two general
-       picks are left for those three at the quantum end after. This is the
-       state that a random probe from table states with arbitrary AGE found.
-       No change of the allocation rule that restores the bound is specified,
-       so the model and the RTL are unchanged.
-   * - With more than 2 NUM_SLOTS channels the same push breaks the bound with
-       no change of the layout (9 channels and 4 slots,
+   * - An urgent channel loses two quantum ends in a row at the specified
+       sizes (``test_sched_enable_change_push``, 8 channels, 4 slots, 3 groups,
+       only ENABLE writes, and ``test_sched_reserve_change_push``, 2 groups,
+       a GROUP_RESERVE write before the first, both strict expected failures,
+       ``a_urgent_two_quanta`` fires)
+     - A group that lost three or four channels at one quantum end has them
+       overdue and exempt from the caps at the next, so they win past the
+       group's cap and push out the urgent channels of another group. At the
+       quantum end after, the reservations of the other groups leave fewer
+       general picks than the pushed-out channels. This is the state that a
+       random probe from table states with arbitrary AGE found. In the
+       three-group case no allocation keeps both the bound and the
+       reservations, so the sharing rule of slec_csr or the freedom of ENABLE
+       changes has to change. The model and the RTL are unchanged.
+   * - With more than 2 NUM_SLOTS channels the push breaks the bound with two
+       groups and no reservation change (9 channels and 4 slots,
        ``test_sched_spare_channel``, model only)
-     - A disabled holder of the pushing group and a newly enabled channel of
-       the other group stand in for the reservation change. The specified
-       sizes keep NUM_SLOTS at NUM_CHANNELS / 2.
+     - Outside the specified sizes, which keep NUM_SLOTS at
+       NUM_CHANNELS / 2.
    * - Whether APB writes that land during an apply pass can produce an applied
        configuration that mixes old and new group values, and so breaks the
        reservation rule, has not been examined

@@ -1364,28 +1364,39 @@ rule must be refused with PSLVERR, in addition to the existing rule that the
 reservations sum to at most NUM_SLOTS. With every reservation zero (the reset
 state) the rule always holds.
 
-The guarantee does not hold when GROUP_RESERVE changed shortly before the
-first of the two quantum ends. Overdue candidates are exempt from the caps,
-so a group whose channels lost under the old reservations can win more than
-its cap at the first quantum end. It pushes out the waiting channels of
-another group, which then outnumber the general picks at the second. Take 8
-channels, 4 slots, channels 0 to 2 in group 0 and channels 3 to 7 in group 1,
-every channel enabled as a new call and both reservations 0. At the first
-quantum end channels 0 to 3 win in walk order and 4 to 7 lose. In the next
-period 0 to 2 and 4 to 7 do not request, so 0 to 2 are released and no slot
-is granted. Group 1 then reserves 2 slots, which the rule of slec_csr allows
-(3 + 5 = 8). At the second quantum end every channel requests, the overdue
-channels 4 to 7 win every slot and the urgent channels 0 to 2 lose. At the
-third quantum end nothing has changed, group 1 keeps 2 slots by reservation
-and the two general picks go to 0 and 1, so channel 2 loses again. This
-breaks both the bound and its restart rule. No change of the rule that
-restores them is specified yet (Stint-LEC Known Issues, section 1.2).
+The guarantee does not hold as stated. Overdue candidates are exempt from
+the caps, so a group that lost several channels at one quantum end can win
+more than its cap at the next. It pushes out the waiting urgent channels of
+another group, which then outnumber the general picks at the quantum end
+after. Take 8 channels, 4 slots, channels 0 and 1 in group 0, 2 to 6 in
+group 1 and 7 in group 2, reservations 0, 2 and 1, and every channel but 1
+enabled as a new call. At a quantum end with every slot free, 2 and 3 win
+by reservation for group 1, 7 for group 2 and 0 the general pick, so 4 to 6
+lose. In the next period
+0 and 4 to 6 do not request, so 0 is released and no slot is granted,
+channel 2 is disabled and channel 1 enabled. At the next quantum end every
+enabled channel requests. The overdue channels 4 and 5 take the reservation
+of group 1 and overdue 6 the general pick, so the urgent channels 0 and 1
+lose. At the quantum end after that, groups 1 and 2 keep their reservations
+and only one general pick is left, so channel 1 loses again. Every write
+keeps the rule of slec_csr, and only ENABLE changed. No other allocation
+does better here. At the second quantum end the bound requires 4, 5 and 6
+to win, because they lost the first while urgent and waiting, and the
+reservation of group 2 requires 7, so 0 and 1 must lose. At the third the
+bound requires 0 and 1 and the reservations require three slots for groups
+1 and 2. The sharing rule of slec_csr and the free ENABLE changes together
+therefore cannot keep both promises at 3 groups, and one of them has to
+change.
 
-With more than 2 NUM_SLOTS channels, outside the specified sizes, the push
-needs no change of the layout. With 9 channels, reservations 0 and 2 and
-channels 3 to 8 in group 1, four channels of group 1 lose the first quantum
-end to the general picks of 0 and 1. A holder of group 1 is then disabled
-and channel 2 enabled, and the same two quantum ends follow.
+A reservation change has the same effect with two groups. With channels 0
+to 2 in group 0, 3 to 7 in group 1 and no reservations, 4 to 7 lose a
+quantum end, 0 to 2 are released in the next period and group 1 then
+reserves 2 slots. The overdue channels 4 to 7 win every slot at the next
+quantum end, and at the one after, with nothing changed, channel 2 loses
+again, which also breaks the restart rule. With more than 2 NUM_SLOTS
+channels, outside the specified sizes, the push needs neither a third group
+nor a reservation change. No change that restores the bound is specified
+yet (Stint-LEC Known Issues, section 1.2).
 
 8.12 Timing
 -----------
@@ -1715,8 +1726,8 @@ Enable changes             8 and 12     Model only, section text below
 Overdue push               8, 4, 2      Overdue channels of group 1 take the
                                         general picks from urgent channels of
                                         group 0, which must win next
-Reservation change push    8, 4, 2      The case of section 8.11 that breaks
-                                        the bound (expected failure)
+Enable change push         8, 4, 3      The cases of section 8.11 that break
+Reservation change push    8, 4, 2      the bound (expected failures)
 Spare channel              8 and 9, 4,  Model only, the sequence of section
                            2            8.11 with and without a spare channel
 ========================== ============ =======================================
@@ -1727,8 +1738,8 @@ measured by these tests are listed below.
 ================================ ==============================================
 Measurement                      Result
 ================================ ==============================================
-Urgent quantum ends lost in a    At most 1 in every test but the reservation
-row while waiting                change push, where channel 2 loses 2
+Urgent quantum ends lost in a    At most 1 in every test but the two push
+row while waiting                cases that break the bound (2)
 Holdings per group, all urgent   32 in every group and every quantum (reserving
 at 512 channels                  16 each)
 Holdings per group, review       4, 2 and 2 in every quantum
@@ -1829,12 +1840,13 @@ slots stay free. At the second quantum end every channel requests. Overdue 5
 and 6 take the reservation of group 1, overdue 7 the first general pick and
 2 the second, so the urgent channels 0 and 1 lose. At the third quantum end
 3 and 4 take the reservation back and 0 and 1 win the general picks. The
-reservation change case (``reserve_change_push``) runs the sequence of
-section 8.11 in which four overdue channels push out three. It is kept as an
-expected failure, because ``a_urgent_two_quanta`` fires for channel 2 at the
-third quantum end after the RTL has matched the model up to that point. The
-spare channel test runs the 9-channel sequence of section 8.11 on the model
-and the same writes at 8 channels, where no urgent channel loses twice.
+enable change and reservation change cases (``enable_change_push`` and
+``reserve_change_push``) run the two sequences of section 8.11 that break
+the bound. They are kept as expected failures, because
+``a_urgent_two_quanta`` fires at the third quantum end after the RTL has
+matched the model up to that point. The spare channel test runs a 9-channel
+version with two groups and no reservation change on the model, and the
+same writes at 8 channels, where no urgent channel loses twice.
 
 The urgent bound is not proved. Its check falls in the release pass of the
 second quantum end, about 230 cycles after reset, beyond what abc bmc3 reaches

@@ -759,3 +759,40 @@ async def reserve_change_push(dut):
     assert holding(env) == [0, 1, 2, 3] or holding(env) == [0, 1, 2, 4], (
         f"holders after the third quantum end {holding(env)}")
     env.report("reserve_change_push")
+
+
+@cocotb.test()
+async def enable_change_push(dut):
+    """Three groups and only ENABLE writes. Group 1 loses three channels, one
+    of its holders is disabled and channel 1 enabled, and its overdue channels
+    then push group 0 out. With the reservations of groups 1 and 2 held at the
+    next quantum end, one general pick is left for the two overdue channels of
+    group 0."""
+    env = await start(dut, 37, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 3
+    env.reserve = [0, 2, 1]
+    layout = [0, 0, 1, 1, 1, 1, 1, 2]
+    for c in range(env.channels):
+        env.cfg[c].update(enable=int(c != 1), group=layout[c])
+    assert env.rule_holds()
+
+    # 2 and 3 win by reservation for group 1, 7 for group 2, 0 the general pick
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 2, 3, 7], f"holders after the first quantum end {holding(env)}"
+
+    # 0 is released and the losers 4 to 6 pause, 2 is disabled and 1 enabled
+    env.cfg[2]["enable"] = 0
+    assert env.rule_holds()
+    env.cfg[1]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=False, cls_updates=paused_classes(env, {0, 1, 4, 5, 6}))
+    assert holding(env) == [3, 7]
+
+    # Overdue 4 to 6 take the reservation and the general pick of the group
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [4, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
+
+    # The bound requires 0 and 1 to win here
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert {0, 1} <= set(holding(env)), f"holders after the third quantum end {holding(env)}"
+    env.report("enable_change_push")

@@ -55,6 +55,13 @@ def test_sched_reserve_change_push():
     run("reserve_change_push", 8, 2, "reserve_change_push")
 
 
+@pytest.mark.xfail(strict=True, reason=(
+    "known issue: with three groups and only ENABLE writes, channel 1 loses the second and "
+    "third quantum ends while urgent and waiting (a_urgent_two_quanta)"))
+def test_sched_enable_change_push():
+    run("enable_change_push", 8, 3, "enable_change_push")
+
+
 @pytest.mark.parametrize("testcase", ["review_groups", "caps_case"])
 def test_sched_groups(testcase):
     run(testcase, 16, 3, testcase)
