@@ -1364,29 +1364,27 @@ rule must be refused with PSLVERR, in addition to the existing rule that the
 reservations sum to at most NUM_SLOTS. With every reservation zero (the reset
 state) the rule always holds.
 
-The guarantee does not hold as stated. Overdue candidates are exempt from
-the caps, so a group that lost several channels at one quantum end can win
-more than its cap at the next. It pushes out the waiting urgent channels of
-another group, which then outnumber the general picks at the quantum end
-after. Take 8 channels, 4 slots, channels 0 and 1 in group 0, 2 to 6 in
-group 1 and 7 in group 2, reservations 0, 2 and 1, and every channel but 1
-enabled as a new call. At a quantum end with every slot free, 2 and 3 win
-by reservation for group 1, 7 for group 2 and 0 the general pick, so 4 to 6
-lose. In the next period
-0 and 4 to 6 do not request, so 0 is released and no slot is granted,
+The guarantee does not hold as stated. Overdue candidates are exempt from the
+caps, so a group that lost several channels at one quantum end can win more
+than its cap at the next. It pushes out the waiting urgent channels of another
+group, which then outnumber the general picks at the quantum end after. Take 8
+channels, 4 slots, channels 0 and 1 in group 0, 2 to 6 in group 1 and 7 in
+group 2, reservations 0, 2 and 1, and every channel but 1 enabled as a new
+call. At a quantum end with every slot free, 2 and 3 win by reservation for
+group 1, 7 for group 2 and 0 the general pick, so 4 to 6 lose. In the next
+period 0 and 4 to 6 do not request, so 0 is released and no slot is granted,
 channel 2 is disabled and channel 1 enabled. At the next quantum end every
-enabled channel requests. The overdue channels 4 and 5 take the reservation
-of group 1 and overdue 6 the general pick, so the urgent channels 0 and 1
-lose. At the quantum end after that, groups 1 and 2 keep their reservations
-and only one general pick is left, so channel 1 loses again. Every write
-keeps the rule of slec_csr, and only ENABLE changed. No other allocation
-does better here. At the second quantum end the bound requires 4, 5 and 6
-to win, because they lost the first while urgent and waiting, and the
-reservation of group 2 requires 7, so 0 and 1 must lose. At the third the
-bound requires 0 and 1 and the reservations require three slots for groups
-1 and 2. The sharing rule of slec_csr and the free ENABLE changes together
-therefore cannot keep both promises at 3 groups, and one of them has to
-change.
+enabled channel requests. The overdue channels 4 and 5 take the reservation of
+group 1 and overdue 6 the general pick, so the urgent channels 0 and 1 lose.
+At the quantum end after that, groups 1 and 2 keep their reservations and only
+one general pick is left, so channel 1 loses again. Every write keeps the rule
+of slec_csr, and only ENABLE changed. No other allocation does better here. At
+the second quantum end the bound requires 4, 5 and 6 to win, because they lost
+the first while urgent and waiting, and the reservation of group 2 requires 7,
+so 0 and 1 must lose. At the third the bound requires 0 and 1 and the
+reservations require three slots for groups 1 and 2. The sharing rule of
+slec_csr and the free ENABLE changes together therefore cannot keep both
+promises at 3 groups, and one of them has to change.
 
 A reservation change has the same effect with two groups. With channels 0
 to 2 in group 0, 3 to 7 in group 1 and no reservations, 4 to 7 lose a
