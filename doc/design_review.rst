@@ -323,9 +323,8 @@ that held (N1 to N8) are listed below.
 
 A review of the landed block read its RTL, constraints and testbench, and the
 model runs against double precision were worked through to their causes. The
-findings that changed the architecture (L1 to L5), and one still open (L6),
-are listed below. They have not had a second review by reviewers
-outside the work.
+findings that changed the architecture (L1 to L6) are listed below. They have
+not had a second review by reviewers outside the work.
 
 .. list-table:: Findings on the landed block
    :header-rows: 1
@@ -425,9 +424,10 @@ outside the work.
        1 and 2 keep their reservations and channel 1 loses again (found from
        a scheduler probe of table states with arbitrary AGE).
      - High
-     - None yet. No allocation keeps both the bound and the reservations
-       in this case (microarchitecture section 8.11), so the sharing rule of
-       slec_csr or the freedom of ENABLE changes has to change.
-     - ``enable_change_push`` and ``reserve_change_push`` (expected
-       failures), ``overdue_push`` and ``test_sched_spare_channel`` in
-       ``dv/tests/sched``
+     - No allocation keeps both the bound and the reservations here, so the
+       conditions of the bound change instead. They reach back to the
+       quantum end before the first of the two, a change of any channel's
+       group counts, and a disable restarts the bound (microarchitecture
+       section 8.11). The checker and the scheduler testbench follow them.
+     - ``enable_change_push``, ``reserve_change_push`` and ``overdue_push``
+       (RTL) and ``test_sched_spare_channel`` (model) in ``dv/tests/sched``

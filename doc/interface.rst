@@ -704,9 +704,9 @@ CH_CTRL write that changes ENABLE or GROUP, is refused with PSLVERR and leaves
 the register unchanged when it would break this rule. The rule is what lets
 an urgent channel win a slot within two quanta while every group keeps its
 reservation (Stint-LEC Microarchitecture document, section 8.11). A change of
-GROUP_RESERVE, or of the group of an enabled channel, restarts that bound, so
-a channel that is urgent and waiting when the change is made may wait one
-quantum longer. It always
+GROUP_RESERVE or of a channel's group, and the disabling of a channel, restart
+that bound, so a channel that is urgent and waiting when the change is made
+may wait until the third quantum end after it. The rule always
 holds while every reservation is zero, as after reset. For example, with 256
 slots, 300 enabled channels in group 0 and none in other groups, a
 reservation of up to 150 slots for group 0 does not change the sum, and

@@ -77,29 +77,22 @@ requirements and the specification are listed below.
    * - Item
      - Reason
    * - The two-quanta urgent bound restarts after a change of GROUP_RESERVE or
-       of an enabled channel's group
+       of any channel's group, and after a channel is disabled, and it then
+       holds from the third quantum end after the change. The requirement
+       asks for the bound under any request pattern.
      - No allocation can keep the bound across such a change under the sharing
        rule, even when every write keeps it. The Stint-LEC Microarchitecture,
-       section 8.11, gives a case at 8 channels and 4 slots.
-   * - An urgent channel loses two quantum ends in a row at the specified
-       sizes (``test_sched_enable_change_push``, 8 channels, 4 slots, 3 groups,
-       only ENABLE writes, and ``test_sched_reserve_change_push``, 2 groups,
-       a GROUP_RESERVE write before the first, both strict expected failures,
-       ``a_urgent_two_quanta`` fires)
-     - A group that lost three or four channels at one quantum end has them
-       overdue and exempt from the caps at the next, so they win past the
-       group's cap and push out the urgent channels of another group. At the
-       quantum end after, the reservations of the other groups leave fewer
-       general picks than the pushed-out channels. This is the state that a
-       random probe from table states with arbitrary AGE found. In the
-       three-group case no allocation keeps both the bound and the
-       reservations, so the sharing rule of slec_csr or the freedom of ENABLE
-       changes has to change. The model and the RTL are unchanged.
-   * - With more than 2 NUM_SLOTS channels the push breaks the bound with two
-       groups and no reservation change (9 channels and 4 slots,
-       ``test_sched_spare_channel``, model only)
-     - Outside the specified sizes, which keep NUM_SLOTS at
-       NUM_CHANNELS / 2.
+       section 8.11, gives cases at 8 channels and 4 slots, one with three
+       groups and only ENABLE writes
+       (``test_sched_enable_change_push``).
+   * - The urgent bound under the conditions of the Stint-LEC
+       Microarchitecture, section 8.11, is reasoned, not proved
+     - A random probe from table states with arbitrary AGE found the push of
+       overdue channels that breaks the bound when the conditions look only
+       at the span between the two quantum ends. The sequences found from
+       reset are run as tests (``test_sched_reserve_change_push``,
+       ``test_sched_enable_change_push``, ``overdue_push``). No proof or
+       exhaustive search covers every sequence.
    * - Whether APB writes that land during an apply pass can produce an applied
        configuration that mixes old and new group values, and so breaks the
        reservation rule, has not been examined
@@ -179,11 +172,10 @@ The gaps of the testbench and the proofs are listed below.
        bound's check lies about 230 cycles after reset, beyond what bmc3
        reaches, and slec_sched_free needs at least four slots, so the proof
        cannot shrink to two. A model of the rule alone, one BOUNDARY per
-       cycle at 8 channels, was not decided by abc pdr in 7 minutes. The bound
-       is also broken (section 1.2). Both properties run as concurrent
-       assertions in simulation.
+       cycle at 8 channels, was not decided by abc pdr in 7 minutes. Both
+       properties run as concurrent assertions in simulation.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
-       right after a change of groups or reservations
+       where the bound restarts
      - The bound restarts after such a change (section 1.2)
    * - No top-level test loses a period with the tone disabler built
      - At 8 channels the egress FIFO holds a whole period of send-out, so

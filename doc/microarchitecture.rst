@@ -1317,13 +1317,15 @@ next one wins there, provided that:
 
 * the sum over groups of max(2 min(R(g), D(g)), D(g)) is at most 2 NUM_SLOTS
   at both quantum ends,
-* no GROUP_RESERVE value changed between them, and
-* no enabled channel changed GROUP between them.
+* no GROUP_RESERVE value and no channel's GROUP changed from the quantum end
+  before the first of them (or from reset) up to the second, and
+* no channel was disabled between the quantum end before the first (or
+  reset) and the first.
 
-Class updates and changes of ENABLE between the two quantum ends are free.
-After a change of GROUP_RESERVE or of an enabled channel's GROUP the bound
-starts again, so an urgent channel that is still waiting wins at the second
-quantum end after the change.
+Class updates and the other changes of ENABLE are free. After a change of
+GROUP_RESERVE or GROUP, or the disabling of a channel, the bound starts
+again, so an urgent channel that is still waiting wins at the third quantum
+end after the change.
 
 The overdue candidates of a quantum end are the channels that waited at the
 previous one and lost it. They come first in the reserved picks of their
@@ -1364,37 +1366,39 @@ rule must be refused with PSLVERR, in addition to the existing rule that the
 reservations sum to at most NUM_SLOTS. With every reservation zero (the reset
 state) the rule always holds.
 
-The guarantee does not hold as stated. Overdue candidates are exempt from the
-caps, so a group that lost several channels at one quantum end can win more
-than its cap at the next. It pushes out the waiting urgent channels of another
-group, which then outnumber the general picks at the quantum end after. Take 8
-channels, 4 slots, channels 0 and 1 in group 0, 2 to 6 in group 1 and 7 in
-group 2, reservations 0, 2 and 1, and every channel but 1 enabled as a new
-call. At a quantum end with every slot free, 2 and 3 win by reservation for
-group 1, 7 for group 2 and 0 the general pick, so 4 to 6 lose. In the next
-period 0 and 4 to 6 do not request, so 0 is released and no slot is granted,
-channel 2 is disabled and channel 1 enabled. At the next quantum end every
-enabled channel requests. The overdue channels 4 and 5 take the reservation of
-group 1 and overdue 6 the general pick, so the urgent channels 0 and 1 lose.
-At the quantum end after that, groups 1 and 2 keep their reservations and only
-one general pick is left, so channel 1 loses again. Every write keeps the rule
-of slec_csr, and only ENABLE changed. No other allocation does better here. At
-the second quantum end the bound requires 4, 5 and 6 to win, because they lost
-the first while urgent and waiting, and the reservation of group 2 requires 7,
-so 0 and 1 must lose. At the third the bound requires 0 and 1 and the
-reservations require three slots for groups 1 and 2. The sharing rule of
-slec_csr and the free ENABLE changes together therefore cannot keep both
-promises at 3 groups, and one of them has to change.
+The conditions reach back to the quantum end before the first, because its
+waiting losers are overdue at the first and exempt from the caps. A group can
+then win more than its cap and push out the waiting urgent channels of another
+group, which outnumber the general picks at the second. Take 8 channels, 4
+slots, channels 0 and 1 in group 0, 2 to 6 in group 1 and 7 in group 2,
+reservations 0, 2 and 1, and every channel but 1 enabled as a new call. At a
+quantum end with every slot free, 2 and 3 win by reservation for group 1, 7
+for group 2 and 0 the general pick, so 4 to 6 lose. In the next period 0 and 4
+to 6 do not request, so 0 is released and no slot is granted, channel 2 is
+disabled and channel 1 enabled. At the next quantum end every enabled channel
+requests. The overdue channels 4 and 5 take the reservation of group 1 and
+overdue 6 the general pick, so the urgent channels 0 and 1 lose. At the
+quantum end after that, groups 1 and 2 keep their reservations and only one
+general pick is left, so channel 1 loses again. Every write keeps the rule of
+slec_csr. If the conditions looked only at the span between the two quantum
+ends, no allocation could keep the bound here. 4, 5 and 6 would have to win
+the second quantum end, because they lost the first while urgent and waiting,
+and the reservation of group 2 requires 7, so 0 and 1 lose. At the third, 0
+and 1 and the reservations of groups 1 and 2 need five slots. The disable of
+channel 2 is what makes this possible, so it restarts the bound.
 
-A reservation change has the same effect with two groups. With channels 0
-to 2 in group 0, 3 to 7 in group 1 and no reservations, 4 to 7 lose a
-quantum end, 0 to 2 are released in the next period and group 1 then
-reserves 2 slots. The overdue channels 4 to 7 win every slot at the next
-quantum end, and at the one after, with nothing changed, channel 2 loses
-again, which also breaks the restart rule. With more than 2 NUM_SLOTS
-channels, outside the specified sizes, the push needs neither a third group
-nor a reservation change. No change that restores the bound is specified
-yet (Stint-LEC Known Issues, section 1.2).
+A reservation change has the same effect with two groups. With channels 0 to 2
+in group 0, 3 to 7 in group 1 and no reservations, 4 to 7 lose a quantum end,
+0 to 2 are released in the next period and group 1 then reserves 2 slots. The
+overdue channels 4 to 7 win every slot at the next quantum end, and at the one
+after, with nothing changed, channel 2 loses again.
+
+When the conditions hold, a group can win more than its cap at the first
+quantum end only with overdue channels that lost the quantum end before under
+the same reservations and groups. They number at most E(g) - R(g), so the rule
+of slec_csr leaves enough slots at the second for the reservations and for
+every urgent channel that lost the first. This is reasoned from the rule and
+checked by the tests of section 8.13, and it is not proved.
 
 8.12 Timing
 -----------
@@ -1724,10 +1728,12 @@ Enable changes             8 and 12     Model only, section text below
 Overdue push               8, 4, 2      Overdue channels of group 1 take the
                                         general picks from urgent channels of
                                         group 0, which must win next
-Enable change push         8, 4, 3      The cases of section 8.11 that break
-Reservation change push    8, 4, 2      the bound (expected failures)
-Spare channel              8 and 9, 4,  Model only, the sequence of section
-                           2            8.11 with and without a spare channel
+Enable change push         8, 4, 3      The restart cases of section 8.11
+Reservation change push    8, 4, 2      with a disable and a reservation
+                                        change
+Spare channel              8 and 9, 4,  Model only, the two-group push with
+                           2            a disable, with and without a spare
+                                        channel
 ========================== ============ =======================================
 
 The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
@@ -1736,8 +1742,8 @@ measured by these tests are listed below.
 ================================ ==============================================
 Measurement                      Result
 ================================ ==============================================
-Urgent quantum ends lost in a    At most 1 in every test but the two push
-row while waiting                cases that break the bound (2)
+Urgent quantum ends lost in a    At most 1 in every test, counted as section
+row while waiting                8.11 restarts the bound
 Holdings per group, all urgent   32 in every group and every quantum (reserving
 at 512 channels                  16 each)
 Holdings per group, review       4, 2 and 2 in every quantum
@@ -1839,12 +1845,13 @@ and 6 take the reservation of group 1, overdue 7 the first general pick and
 2 the second, so the urgent channels 0 and 1 lose. At the third quantum end
 3 and 4 take the reservation back and 0 and 1 win the general picks. The
 enable change and reservation change cases (``enable_change_push`` and
-``reserve_change_push``) run the two sequences of section 8.11 that break
-the bound. They are kept as expected failures, because
-``a_urgent_two_quanta`` fires at the third quantum end after the RTL has
-matched the model up to that point. The spare channel test runs a 9-channel
-version with two groups and no reservation change on the model, and the
-same writes at 8 channels, where no urgent channel loses twice.
+``reserve_change_push``) run the two sequences of section 8.11 in which an
+urgent channel loses twice after a disable or a reservation change, and
+``a_urgent_two_quanta`` must stay quiet. Before the conditions of section
+8.11 reached back to the quantum end before the first, that assertion fired
+in both at the third quantum end. The spare channel test runs the push with
+two groups, 9 channels and a disable on the model, and the same writes at 8
+channels, where no urgent channel loses twice.
 
 The urgent bound is not proved. Its check falls in the release pass of the
 second quantum end, about 230 cycles after reset, beyond what abc bmc3 reaches

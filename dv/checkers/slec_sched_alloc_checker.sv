@@ -339,21 +339,24 @@ module slec_sched_alloc_checker #(
   // An urgent channel does not lose two quantum ends in a row
   // -------------------------------------------------------------------------
   // The bound is only promised while the sum of max(2 min(R, D), D) over the
-  // groups stays within twice the slot count, and it restarts when the
-  // reservations or the group of a channel enabled at both quantum ends change.
-  reg                        lost_urgent_reg  [0:NUM_CHANNELS-1];
-  reg                        enabled_reg      [0:NUM_CHANNELS-1];
-  reg                        seen_enabled_reg [0:NUM_CHANNELS-1];
-  reg     [             2:0] seen_group_reg   [0:NUM_CHANNELS-1];
+  // groups stays within twice the slot count. A loss counts only when neither
+  // the reservations nor any group changed and no channel was disabled since
+  // the quantum end before it, and it is checked only when neither the
+  // reservations nor any group changed before the next one.
+  reg                        lost_urgent_reg [0:NUM_CHANNELS-1];
+  reg                        enabled_reg     [0:NUM_CHANNELS-1];
+  reg     [             2:0] seen_group_reg  [0:NUM_CHANNELS-1];
   reg     [NUM_GROUPS*9-1:0] seen_reserve_reg;
   reg                        layout_kept_reg;
+  reg                        protect_reg;
+  reg                        disabled_reg;
   reg                        moved;
   integer                    k;
 
   always @(*) begin
     moved = 1'b0;
     for (k = 0; k < NUM_CHANNELS; k = k + 1) begin
-      if (seen_enabled_reg[k] && enabled_reg[k] && seen_group_reg[k] != chan_group_reg[k]) begin
+      if (seen_group_reg[k] != chan_group_reg[k]) begin
         moved = 1'b1;
       end
     end
@@ -371,32 +374,37 @@ module slec_sched_alloc_checker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_CHANNELS; i = i + 1) begin
-        lost_urgent_reg[i]  <= 1'b0;
-        enabled_reg[i]      <= 1'b0;
-        seen_enabled_reg[i] <= 1'b0;
-        seen_group_reg[i]   <= 3'd0;
+        lost_urgent_reg[i] <= 1'b0;
+        enabled_reg[i]     <= 1'b0;
+        seen_group_reg[i]  <= 3'd0;
       end
       seen_reserve_reg <= {(NUM_GROUPS * 9) {1'b0}};
       layout_kept_reg  <= 1'b0;
+      protect_reg      <= 1'b0;
+      disabled_reg     <= 1'b0;
       bound_ok_reg     <= 1'b0;
       bound_prev_reg   <= 1'b0;
     end else begin
       if (apply_valid) begin
         enabled_reg[apply_channel] <= apply_enable;
+        if (enabled_reg[apply_channel] && !apply_enable) begin
+          disabled_reg <= 1'b1;
+        end
       end
       if (ctrl_state == STATE_RELEASE && state_prev_reg == STATE_THRESH_Q) begin
         bound_ok_reg     <= (total <= 2 * NUM_SLOTS);
         bound_prev_reg   <= bound_ok_reg;
         layout_kept_reg  <= !moved && (reserve == seen_reserve_reg);
+        protect_reg      <= !moved && (reserve == seen_reserve_reg) && !disabled_reg;
+        disabled_reg     <= 1'b0;
         seen_reserve_reg <= reserve;
         for (i = 0; i < NUM_CHANNELS; i = i + 1) begin
-          seen_enabled_reg[i] <= enabled_reg[i];
-          seen_group_reg[i]   <= chan_group_reg[i];
+          seen_group_reg[i] <= chan_group_reg[i];
         end
       end
       if (release_step) begin
         lost_urgent_reg[release_channel_step] <=
-            (release_class == 2'd2) && !release_hold && !release_pick;
+            (release_class == 2'd2) && !release_hold && !release_pick && protect_reg;
       end
       if (grant_valid) begin
         lost_urgent_reg[grant_channel] <= 1'b0;

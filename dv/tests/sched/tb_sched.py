@@ -41,12 +41,16 @@ class Env:
                     for _ in range(self.channels)]
         self.applied_enable = [0] * self.channels
         self.applied_tail = [0] * self.channels
+        self.applied_group = [0] * self.channels
+        self.layout_changed = False
+        self.disabled = False
+        self.protect = False
+        self.seen_reserve = [0] * self.groups
         self.new_call = set()
         self.reserve = [0] * self.groups
         self.frame = 0
         self.quantum = 2
         self.streak = [0] * self.channels
-        self.layout = None
         self.worst_streak = 0
         self.holdings_log = []
         self.check_bound = True
@@ -211,9 +215,13 @@ class Env:
         self.reset_state()
         self.applied_enable = [0] * self.channels
         self.applied_tail = [0] * self.channels
+        self.applied_group = [0] * self.channels
+        self.layout_changed = False
+        self.disabled = False
+        self.protect = False
+        self.seen_reserve = [0] * self.groups
         self.frame = 0
         self.streak = [0] * self.channels
-        self.layout = None
 
     # -------------------------------------------------------------------------
     # One frame period
@@ -231,8 +239,13 @@ class Env:
             new_call = int(cfg["enable"] and (not self.applied_enable[c] or c in self.new_call))
             tail_change = int(cfg["enable"] and not new_call
                               and cfg["tail"] != self.applied_tail[c])
+            if self.applied_enable[c] and not cfg["enable"]:
+                self.disabled = True
+            if self.applied_group[c] != cfg["group"]:
+                self.layout_changed = True
             self.applied_enable[c] = cfg["enable"]
             self.applied_tail[c] = cfg["tail"]
+            self.applied_group[c] = cfg["group"]
             beats.append((c, self.cfg_word(cfg), new_call, tail_change))
             slot = self.model.apply(c, cfg["enable"], cfg["bypass"], cfg["inhibit"],
                                     cfg["group"], cfg["tail"], new_call, tail_change)
@@ -309,21 +322,22 @@ class Env:
             need = min(self.reserve[g], info["demand"][g])
             assert holdings[g] >= need, (
                 f"group {g} holds {holdings[g]} after a quantum end, owed {need}")
-        # A change of reservations or of an enabled channel's group restarts
-        # the bound
-        layout = (list(self.reserve), [(e.enable, e.group) for e in self.model.entries])
-        if self.layout is not None:
-            moved = any(before[0] and after[0] and before[1] != after[1]
-                        for before, after in zip(self.layout[1], layout[1]))
-            if moved or self.layout[0] != layout[0]:
-                self.streak = [0] * self.channels
-        self.layout = layout
+        # A loss counts only when the reservations and every group stayed and
+        # no channel was disabled since the quantum end before it, and it is
+        # checked only when the reservations and every group stay until the
+        # next one
+        kept = not self.layout_changed and self.reserve == self.seen_reserve
+        checked = kept and self.protect
+        self.protect = kept and not self.disabled
+        self.layout_changed = False
+        self.disabled = False
+        self.seen_reserve = list(self.reserve)
 
         # A holder evicted here has had its slot, so only waiting losers count
         for c in range(self.channels):
             waited = c in info["urgent"] and c not in info["holders"]
             if waited and not self.model.entries[c].hold:
-                self.streak[c] += 1
+                self.streak[c] = self.streak[c] + 1 if checked else 1
             else:
                 self.streak[c] = 0
         self.worst_streak = max(self.worst_streak, max(self.streak))
@@ -733,7 +747,9 @@ async def reserve_change_push(dut):
     """A reservation written before a quantum end lets four overdue channels
     of group 1 push out the three urgent channels of group 0. Nothing changes
     before the next quantum end, where group 1 keeps its reservation and only
-    two general picks are left for the three overdue channels of group 0."""
+    two general picks are left for the three. The write restarts the bound
+    for the losers of the first quantum end after it, so channel 2 loses both
+    and the checker must stay quiet."""
     env = await start(dut, 31, ready_rate=1.0)
     assert env.channels == 8 and env.groups == 2
     for c in range(env.channels):
@@ -754,10 +770,10 @@ async def reserve_change_push(dut):
     await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
     assert holding(env) == [4, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
 
-    # The bound requires 0, 1 and 2 to win here
+    # Only two general picks are left for 0, 1 and 2
     await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
-    assert holding(env) == [0, 1, 2, 3] or holding(env) == [0, 1, 2, 4], (
-        f"holders after the third quantum end {holding(env)}")
+    assert holding(env) == [0, 1, 3, 4], f"holders after the third quantum end {holding(env)}"
+    assert env.model.entries[2].age == 2
     env.report("reserve_change_push")
 
 
@@ -767,7 +783,9 @@ async def enable_change_push(dut):
     of its holders is disabled and channel 1 enabled, and its overdue channels
     then push group 0 out. With the reservations of groups 1 and 2 held at the
     next quantum end, one general pick is left for the two overdue channels of
-    group 0."""
+    group 0. The disable restarts the bound for the losers of the first
+    quantum end after it, so channel 1 loses both and the checker must stay
+    quiet."""
     env = await start(dut, 37, ready_rate=1.0)
     assert env.channels == 8 and env.groups == 3
     env.reserve = [0, 2, 1]
@@ -792,7 +810,8 @@ async def enable_change_push(dut):
     await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
     assert holding(env) == [4, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
 
-    # The bound requires 0 and 1 to win here
+    # One general pick is left for 0 and 1
     await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
-    assert {0, 1} <= set(holding(env)), f"holders after the third quantum end {holding(env)}"
+    assert holding(env) == [0, 3, 4, 7], f"holders after the third quantum end {holding(env)}"
+    assert env.model.entries[1].age == 2
     env.report("enable_change_push")

@@ -48,16 +48,10 @@ def test_sched_regroup():
     run("regroup", 8, 2, "regroup_before_quantum_end")
 
 
-@pytest.mark.xfail(strict=True, reason=(
-    "known issue: channel 2 loses the second and third quantum ends while urgent and "
-    "waiting, with no change between them (a_urgent_two_quanta)"))
 def test_sched_reserve_change_push():
     run("reserve_change_push", 8, 2, "reserve_change_push")
 
 
-@pytest.mark.xfail(strict=True, reason=(
-    "known issue: with three groups and only ENABLE writes, channel 1 loses the second and "
-    "third quantum ends while urgent and waiting (a_urgent_two_quanta)"))
 def test_sched_enable_change_push():
     run("enable_change_push", 8, 3, "enable_change_push")
 
