@@ -712,32 +712,26 @@ async def overdue_push(dut):
         env.cfg[c].update(enable=1, group=0 if c < 3 else 1)
     assert env.rule_holds()
 
-    def classes(paused):
-        return paused_classes(env, paused)
-
-    def holders():
-        return holding(env)
-
     # Every slot free, channel 2 held back, so 3 and 4 win by reservation,
     # 0 and 1 take the general picks and 5 to 7 lose
-    await env.period(quantum_end=True, cls_updates=classes({2}))
-    assert holders() == [0, 1, 3, 4], f"holders after the first quantum end {holders()}"
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, {2}))
+    assert holding(env) == [0, 1, 3, 4], f"holders after the first quantum end {holding(env)}"
 
     # 0 and 1 pause and are released, and the losers pause so that nobody
     # takes the free slots
-    await env.period(quantum_end=False, cls_updates=classes({0, 1, 2, 5, 6, 7}))
-    assert holders() == [3, 4]
+    await env.period(quantum_end=False, cls_updates=paused_classes(env, {0, 1, 2, 5, 6, 7}))
+    assert holding(env) == [3, 4]
     assert [env.model.entries[c].age for c in (5, 6, 7)] == [1, 1, 1]
 
     # Overdue 5 and 6 take the reservation, overdue 7 the first general pick
     # and 2 the second, so urgent 0 and 1 lose
-    await env.period(quantum_end=True, cls_updates=classes(set()))
-    assert holders() == [2, 5, 6, 7], f"holders after the second quantum end {holders()}"
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [2, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
     assert [env.model.entries[c].age for c in (0, 1)] == [1, 1]
 
     # 3 and 4 win the reservation back and 0 and 1 the general picks
-    await env.period(quantum_end=True, cls_updates=classes(set()))
-    assert holders() == [0, 1, 3, 4], f"holders after the third quantum end {holders()}"
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 1, 3, 4], f"holders after the third quantum end {holding(env)}"
     assert env.worst_streak == 1
     env.report("overdue_push")
 
