@@ -323,7 +323,7 @@ that held (N1 to N8) are listed below.
 
 A review of the landed block read its RTL, constraints and testbench, and the
 model runs against double precision were worked through to their causes. The
-findings that changed the architecture (L1 to L5) are listed below. They have
+findings that changed the architecture (L1 to L6) are listed below. They have
 not had a second review by reviewers outside the work.
 
 .. list-table:: Findings on the landed block
@@ -414,3 +414,20 @@ not had a second review by reviewers outside the work.
        ``dv/tests/top_near/test_near_model.py``;
        ``test_near_reset[test_reset_while_declared]`` in
        ``dv/tests/top_near``
+   * - L6
+     - Eight channels, four slots, channels 0 and 1 in group 0, 2 to 6 in
+       group 1 and 7 in group 2, reservations 0, 2 and 1, all but channel 1
+       enabled as new calls. Channels 4 to 6 lose the first quantum end. In
+       the next period 0 is released, 2 is disabled and 1 enabled. At the
+       second quantum end the overdue channels 4 to 6 are exempt from the
+       caps and push out 0 and 1. At the third, with nothing changed, groups
+       1 and 2 keep their reservations and channel 1 loses again (found from
+       a scheduler probe of table states with arbitrary AGE).
+     - High
+     - No allocation keeps both the bound and the reservations here, so the
+       conditions of the bound change instead. They reach back to the
+       quantum end before the first of the two, a change of any channel's
+       group counts, and a disable restarts the bound (microarchitecture
+       section 8.11). The checker and the scheduler testbench follow them.
+     - ``enable_change_push``, ``reserve_change_push`` and ``overdue_push``
+       (RTL) and ``test_sched_spare_channel`` (model) in ``dv/tests/sched``

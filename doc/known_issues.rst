@@ -77,16 +77,22 @@ requirements and the specification are listed below.
    * - Item
      - Reason
    * - The two-quanta urgent bound restarts after a change of GROUP_RESERVE or
-       of an enabled channel's group
+       of any channel's group, and after a channel is disabled, and it then
+       holds from the third quantum end after the change. The requirement
+       asks for the bound under any request pattern.
      - No allocation can keep the bound across such a change under the sharing
        rule, even when every write keeps it. The Stint-LEC Microarchitecture,
-       section 8.11, gives a case at 8 channels and 4 slots.
-   * - A random scheduler probe from table states with free slots and arbitrary
-       AGE, with the layout fixed, lost an urgent channel at two quantum ends
-       in 1 of 10,000 scenarios at 8 channels
-     - Three overdue channels of one group, exempt from the caps, pushed out
-       channels of another group, which then lost again. Whether that table
-       state can be reached from reset was not established.
+       section 8.11, gives cases at 8 channels and 4 slots, one with three
+       groups and only ENABLE writes
+       (``test_sched_enable_change_push``).
+   * - The urgent bound under the conditions of the Stint-LEC
+       Microarchitecture, section 8.11, is reasoned, not proved
+     - A random probe from table states with arbitrary AGE found the push of
+       overdue channels that breaks the bound when the conditions look only
+       at the span between the two quantum ends. The sequences found from
+       reset are run as tests (``test_sched_reserve_change_push``,
+       ``test_sched_enable_change_push``, ``overdue_push``). No proof or
+       exhaustive search covers every sequence.
    * - Whether APB writes that land during an apply pass can produce an applied
        configuration that mixes old and new group values, and so breaks the
        reservation rule, has not been examined
@@ -160,13 +166,16 @@ The gaps of the testbench and the proofs are listed below.
    * - The reservation proof covers only the first quantum end after reset
        with a fixed group layout, and the two-quanta urgent bound is not proved
      - A run from any invariant state at a BOUNDARY start was undecided at its
-       check cycle (abc bmc3, 4 minutes), and abc pdr did not converge in 7
-       minutes. The urgent bound's check lies about 230 cycles after reset,
-       beyond what bmc3 reaches, and slec_sched_free needs at least four slots,
-       so the proof cannot shrink to two. Both properties run as concurrent
-       assertions in simulation.
+       check cycle (abc bmc3, 4 minutes and 6 minutes in two runs), and abc
+       pdr did not converge in 7 minutes. With a free group per channel the
+       reservation check did not pass cycle 96 in 3.5 minutes. The urgent
+       bound's check lies about 230 cycles after reset, beyond what bmc3
+       reaches, and slec_sched_free needs at least four slots, so the proof
+       cannot shrink to two. A model of the rule alone, one BOUNDARY per
+       cycle at 8 channels, was not decided by abc pdr in 7 minutes. Both
+       properties run as concurrent assertions in simulation.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
-       right after a change of groups or reservations
+       where the bound restarts
      - The bound restarts after such a change (section 1.2)
    * - No top-level test loses a period with the tone disabler built
      - At 8 channels the egress FIFO holds a whole period of send-out, so

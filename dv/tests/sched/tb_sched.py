@@ -41,12 +41,16 @@ class Env:
                     for _ in range(self.channels)]
         self.applied_enable = [0] * self.channels
         self.applied_tail = [0] * self.channels
+        self.applied_group = [0] * self.channels
+        self.layout_changed = False
+        self.disabled = False
+        self.protect = False
+        self.seen_reserve = [0] * self.groups
         self.new_call = set()
         self.reserve = [0] * self.groups
         self.frame = 0
         self.quantum = 2
         self.streak = [0] * self.channels
-        self.layout = None
         self.worst_streak = 0
         self.holdings_log = []
         self.check_bound = True
@@ -211,9 +215,13 @@ class Env:
         self.reset_state()
         self.applied_enable = [0] * self.channels
         self.applied_tail = [0] * self.channels
+        self.applied_group = [0] * self.channels
+        self.layout_changed = False
+        self.disabled = False
+        self.protect = False
+        self.seen_reserve = [0] * self.groups
         self.frame = 0
         self.streak = [0] * self.channels
-        self.layout = None
 
     # -------------------------------------------------------------------------
     # One frame period
@@ -231,8 +239,13 @@ class Env:
             new_call = int(cfg["enable"] and (not self.applied_enable[c] or c in self.new_call))
             tail_change = int(cfg["enable"] and not new_call
                               and cfg["tail"] != self.applied_tail[c])
+            if self.applied_enable[c] and not cfg["enable"]:
+                self.disabled = True
+            if self.applied_group[c] != cfg["group"]:
+                self.layout_changed = True
             self.applied_enable[c] = cfg["enable"]
             self.applied_tail[c] = cfg["tail"]
+            self.applied_group[c] = cfg["group"]
             beats.append((c, self.cfg_word(cfg), new_call, tail_change))
             slot = self.model.apply(c, cfg["enable"], cfg["bypass"], cfg["inhibit"],
                                     cfg["group"], cfg["tail"], new_call, tail_change)
@@ -309,21 +322,22 @@ class Env:
             need = min(self.reserve[g], info["demand"][g])
             assert holdings[g] >= need, (
                 f"group {g} holds {holdings[g]} after a quantum end, owed {need}")
-        # A change of reservations or of an enabled channel's group restarts
-        # the bound
-        layout = (list(self.reserve), [(e.enable, e.group) for e in self.model.entries])
-        if self.layout is not None:
-            moved = any(before[0] and after[0] and before[1] != after[1]
-                        for before, after in zip(self.layout[1], layout[1]))
-            if moved or self.layout[0] != layout[0]:
-                self.streak = [0] * self.channels
-        self.layout = layout
+        # A loss counts only when the reservations and every group stayed and
+        # no channel was disabled since the quantum end before it, and it is
+        # checked only when the reservations and every group stay until the
+        # next one
+        kept = not self.layout_changed and self.reserve == self.seen_reserve
+        checked = kept and self.protect
+        self.protect = kept and not self.disabled
+        self.layout_changed = False
+        self.disabled = False
+        self.seen_reserve = list(self.reserve)
 
         # A holder evicted here has had its slot, so only waiting losers count
         for c in range(self.channels):
             waited = c in info["urgent"] and c not in info["holders"]
             if waited and not self.model.entries[c].hold:
-                self.streak[c] += 1
+                self.streak[c] = self.streak[c] + 1 if checked else 1
             else:
                 self.streak[c] = 0
         self.worst_streak = max(self.worst_streak, max(self.streak))
@@ -672,3 +686,126 @@ async def reserve_change_before_quantum_end(dut):
     assert holders == [0, 4, 5, 6], f"holders after the second quantum end {holders}"
     assert not env.model.entries[7].hold and env.model.entries[7].age == 2
     env.report("reserve_change_before_quantum_end")
+
+
+def paused_classes(env, paused):
+    """Every channel active and not urgent by ERLE, the paused ones with the
+    tone disabler's detection set so that they do not request."""
+    updates = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+    updates += [(c, model_lib.CLS_TONE, 0, int(c not in paused)) for c in range(env.channels)]
+    return updates
+
+
+def holding(env):
+    return sorted(c for c in range(env.channels) if env.model.entries[c].hold)
+
+
+@cocotb.test()
+async def overdue_push(dut):
+    """Overdue channels of group 1 take the general picks ahead of the
+    waiting urgent channels of group 0 at one quantum end, and the two that
+    lose there must win the next one."""
+    env = await start(dut, 29, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    env.reserve = [0, 2]
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=0 if c < 3 else 1)
+    assert env.rule_holds()
+
+    # Every slot free, channel 2 held back, so 3 and 4 win by reservation,
+    # 0 and 1 take the general picks and 5 to 7 lose
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, {2}))
+    assert holding(env) == [0, 1, 3, 4], f"holders after the first quantum end {holding(env)}"
+
+    # 0 and 1 pause and are released, and the losers pause so that nobody
+    # takes the free slots
+    await env.period(quantum_end=False, cls_updates=paused_classes(env, {0, 1, 2, 5, 6, 7}))
+    assert holding(env) == [3, 4]
+    assert [env.model.entries[c].age for c in (5, 6, 7)] == [1, 1, 1]
+
+    # Overdue 5 and 6 take the reservation, overdue 7 the first general pick
+    # and 2 the second, so urgent 0 and 1 lose
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [2, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
+    assert [env.model.entries[c].age for c in (0, 1)] == [1, 1]
+
+    # 3 and 4 win the reservation back and 0 and 1 the general picks
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 1, 3, 4], f"holders after the third quantum end {holding(env)}"
+    assert env.worst_streak == 1
+    env.report("overdue_push")
+
+
+@cocotb.test()
+async def reserve_change_push(dut):
+    """A reservation written before a quantum end lets four overdue channels
+    of group 1 push out the three urgent channels of group 0. Nothing changes
+    before the next quantum end, where group 1 keeps its reservation and only
+    two general picks are left for the three. The write restarts the bound
+    for the losers of the first quantum end after it, so channel 2 loses both
+    and the checker must stay quiet."""
+    env = await start(dut, 31, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1, group=0 if c < 3 else 1)
+    assert env.rule_holds()
+
+    # No reservations, so 0 to 3 win in walk order and 4 to 7 lose
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 1, 2, 3], f"holders after the first quantum end {holding(env)}"
+
+    # 0 to 2 are released while the losers pause, then group 1 reserves two
+    await env.period(quantum_end=False, cls_updates=paused_classes(env, {0, 1, 2, 4, 5, 6, 7}))
+    assert holding(env) == [3]
+    env.reserve = [0, 2]
+    assert env.rule_holds()
+
+    # Overdue 4 to 7 win every slot
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [4, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
+
+    # Only two general picks are left for 0, 1 and 2
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 1, 3, 4], f"holders after the third quantum end {holding(env)}"
+    assert env.model.entries[2].age == 2
+    env.report("reserve_change_push")
+
+
+@cocotb.test()
+async def enable_change_push(dut):
+    """Three groups and only ENABLE writes. Group 1 loses three channels, one
+    of its holders is disabled and channel 1 enabled, and its overdue channels
+    then push group 0 out. With the reservations of groups 1 and 2 held at the
+    next quantum end, one general pick is left for the two overdue channels of
+    group 0. The disable restarts the bound for the losers of the first
+    quantum end after it, so channel 1 loses both and the checker must stay
+    quiet."""
+    env = await start(dut, 37, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 3
+    env.reserve = [0, 2, 1]
+    layout = [0, 0, 1, 1, 1, 1, 1, 2]
+    for c in range(env.channels):
+        env.cfg[c].update(enable=int(c != 1), group=layout[c])
+    assert env.rule_holds()
+
+    # 2 and 3 win by reservation for group 1, 7 for group 2, 0 the general pick
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 2, 3, 7], f"holders after the first quantum end {holding(env)}"
+
+    # 0 is released and the losers 4 to 6 pause, 2 is disabled and 1 enabled
+    env.cfg[2]["enable"] = 0
+    assert env.rule_holds()
+    env.cfg[1]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=False, cls_updates=paused_classes(env, {0, 1, 4, 5, 6}))
+    assert holding(env) == [3, 7]
+
+    # Overdue 4 to 6 take the reservation and the general pick of the group
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [4, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
+
+    # One general pick is left for 0 and 1
+    await env.period(quantum_end=True, cls_updates=paused_classes(env, set()))
+    assert holding(env) == [0, 3, 4, 7], f"holders after the third quantum end {holding(env)}"
+    assert env.model.entries[1].age == 2
+    env.report("enable_change_push")
