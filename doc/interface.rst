@@ -1002,6 +1002,11 @@ Readback and a copy on one memory               The copy first; the read
                                                 was before or after the copy
 A frame's last beat and the tick in one cycle   The frame belongs to the
                                                 period that the tick ends
+A frame's last beat and a read of its event,    The read can return the
+count or IRQ_STATUS bit                         state from before the frame
+                                                until the frame has been
+                                                checked, which takes a few
+                                                cycles after the last beat
 Receive-in and send-in of one channel           Independent; the order is
                                                 free
 =============================================== ============================

@@ -144,13 +144,6 @@ The gaps of the testbench and the proofs are listed below.
 
    * - Item
      - Reason
-   * - After a reset at a random point on the reduced build, the model sets
-       IRQ_STATUS bit 4 (malformed frame) for the spoiled send-in frame and the
-       block does not (``test_reset_timing[reduced-test_entry_random_points]``,
-       seed 5102, cycle 175,394, expected failure)
-     - Found in the last CI run after the detector, scheduler, NLP and
-       testbench changes were merged, and not yet analysed. Until it is, a
-       lost malformed-frame report cannot be ruled out.
    * - In ``test_nlp_controls_case[test_reset_while_suppressing]`` no channel
        of the scenario suppresses within 160 frames, so the reset case cannot
        start (expected failure, both builds)

@@ -180,9 +180,21 @@ class TopEnv:
         offers = [driver.next_offer for driver in self.drivers]
         return min([end] + [offer for offer in offers if offer is not None]) - self.cycle
 
+    def _frames_reported(self):
+        return (all(driver.source.idle() for driver in self.drivers)
+                and self.monitor.last_beat + FRAME_CYCLES_AFTER <= self.cycle)
+
     async def _stay_quiet(self):
         while self.quiet_tick == len(self.monitor.ticks):
             left = self.cycles_left()
+
+            # A frame offered while quiet() read STATUS is no longer planned,
+            # so its report is awaited here before the access.
+            if left > ACCESS_CYCLES and not self._frames_reported():
+                ticks = len(self.monitor.ticks)
+                await self._streams_done()
+                self._crossed(ticks)
+                continue
             if left > ACCESS_CYCLES:
                 return
             end = self.monitor.ticks[-1] + self.monitor.period_length - self.cycle

@@ -33,11 +33,6 @@ CASES = [
 @pytest.mark.reset_timing
 @pytest.mark.parametrize("module, case", CASES, ids=[case for _, case in CASES])
 @pytest.mark.parametrize("name, parameters, seed", BUILDS)
-def test_reset_timing(name, parameters, seed, module, case, request):
-    if name == "reduced" and case == "test_entry_random_points":
-        request.applymarker(pytest.mark.xfail(
-            reason="known issue: after a reset at a random point the model sets IRQ_STATUS "
-            "bit 4 (malformed frame) for the spoiled send-in frame and the block does not "
-            "(seed 5102, cycle 175,394); not yet analysed", strict=False))
+def test_reset_timing(name, parameters, seed, module, case):
     top_builds.run(f"top_reset_{case[5:]}_{name}", module, parameters, seed, testcase=case,
                    RESET_TIMING=1)
