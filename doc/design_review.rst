@@ -414,3 +414,20 @@ not had a second review by reviewers outside the work.
        ``dv/tests/top_near/test_near_model.py``;
        ``test_near_reset[test_reset_while_declared]`` in
        ``dv/tests/top_near``
+   * - L6
+     - Four slots, group 0 reserves 2 with channels 0 to 2 enabled, and
+       channels 3 to 6 are enabled in group 1 (sum 4 + 4 = 8). After the
+       reception pass channel 0 is disabled and moved to group 1, and both
+       writes pass the check. COMMIT applies ENABLE from the reception tag and
+       GROUP from the shadow, so the scheduler sees five channels in group 1
+       and a sum of 9. A GROUP_RESERVE write also reached the scheduler at
+       once while ENABLE waited for the next tick.
+     - Medium
+     - ENABLE, GROUP and the eight reservations are taken by the reception
+       pass as one sample and reach slec_sched with the apply pass of the same
+       bank. GROUP_RESERVE writes wait for a pass like CH_CTRL writes
+       (interface section 6.1, microarchitecture sections 4.3 and 4.4).
+     - ``test_top_apply`` in ``dv/tests/top`` (writes at offsets -6 to 99
+       cycles from the tick, scheduler state against the model);
+       ``a_layout_shared`` in the slot-allocation checker; ``dv/tests/csr``
+       (apply group and ``group_reserve`` against the unit model)

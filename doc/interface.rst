@@ -252,13 +252,22 @@ in the same way.
 Configuration written over APB goes to a shadow copy. Its fields are applied in
 two groups, so that every frame is handled with one consistent setting.
 
-The reception fields (ENABLE, LAW, HPF and a pending NEW_CALL command) are
-sampled at every tick, whether the tick is taken or held, by the reception
-pass. They govern the frames received during the period that the tick opens:
-whether they are accepted, how they are decoded and filtered, and the law of
-their send-out. The processing fields (every other field of CH_CTRL, CH_ADAPT,
-CH_XFER and CH_TIMING) are applied in the COMMIT of the period in which the
-frame is processed.
+The reception fields (ENABLE, LAW, HPF, GROUP and a pending NEW_CALL
+command) are sampled at every tick, whether the tick is taken or held, by the
+reception pass, together with the eight GROUP_RESERVE values. They govern the
+frames received during the period that the tick opens: whether they are
+accepted, how they are decoded and filtered, and the law of their send-out.
+GROUP and GROUP_RESERVE sampled with them form the group layout that the slot
+scheduler uses when those frames are processed. The processing fields (every
+other field of CH_CTRL, CH_ADAPT, CH_XFER and CH_TIMING) are applied in the
+COMMIT of the period in which the frame is processed.
+
+No APB write lands while the reception pass runs, so its sample is the
+configuration of one instant and obeys the sharing rule of section 7.2.
+With no pass running at the tick, the pass takes its sample at edge 3 after
+the tick edge. A write whose PREADY is high at that edge or earlier is in the
+sample, and a write that arrives later waits with PREADY low until the pass
+ends and is sampled at the next tick.
 
 A channel is enabled for a period when ENABLE was set at the tick that opened
 the period. Frames of a channel that is not enabled are dropped without a
@@ -639,8 +648,9 @@ Write of an illegal field value                  PSLVERR, register unchanged
 Read of a write-only register                    Zero, no error
 ================================================ ===========================
 
-An access can take several cycles (PREADY low). A per-channel access waits at
-most 2 x NUM_CHANNELS + 32 cycles while a configuration pass runs. A read of
+An access can take several cycles (PREADY low). A per-channel access and a
+GROUP_RESERVE write wait at most 2 x NUM_CHANNELS + 32 cycles while a
+configuration pass runs. A read of
 RB_DATA waits for the memory, at most 64 cycles after PROCESS ends.
 
 7.2 Global registers
@@ -681,6 +691,8 @@ Offset  Name           Type Reset        Fields
                                          (section 6.9)
 0x00040 GROUP_RESERVE  RW   0            8 registers at 0x40 + 4g:
                                          [8:0] slots reserved for group g
+                                         (sampled with the reception
+                                         fields)
 0x00080 RB_ADDR        RW   0            [31:30] kind (0 foreground,
                                          1 background, 2 history, 3 park),
                                          [24:16] channel or slot,
@@ -703,7 +715,9 @@ max(2 R(g), E(g)) must not exceed 2 x NUM_SLOTS. A GROUP_RESERVE write, and a
 CH_CTRL write that changes ENABLE or GROUP, is refused with PSLVERR and leaves
 the register unchanged when it would break this rule. The rule is what lets
 an urgent channel win a slot within two quanta while every group keeps its
-reservation (Stint-LEC Microarchitecture document, section 8.11). A change of
+reservation (Stint-LEC Microarchitecture document, section 8.11). It is
+checked against the shadow, and the scheduler works from the sample of
+section 6.1, which the shadow held at one instant. A change of
 GROUP_RESERVE, or of the group of an enabled channel, restarts that bound, so
 a channel that is urgent and waiting when the change is made may wait one
 quantum longer. It always
@@ -734,6 +748,7 @@ Offset Register  Field          Reset   Meaning
 \                [9] IPNLMS     0       Proportionate update
 \                [10] INHIBIT   0       Foreground frozen, no transfers
 \                [14:12] GROUP  0       Channel group, below NUM_GROUPS
+                                        (reception field)
 \                [20:16] TAIL   NT      Tail in blocks of 64 taps, 1 to NT
                                         (NT = NUM_TAPS / 64)
 0x04   CH_ADAPT  [7:0] MU       128     Step size mu = MU / 256
@@ -993,6 +1008,11 @@ reception or COMMIT pass reading that channel   pass reads the channel takes
                                                 waits.
 NEW_CALL and ENABLE cleared in one period       The channel is disabled and
                                                 no call starts.
+CH_CTRL write of ENABLE or GROUP, or            Every channel and group
+GROUP_RESERVE write, and the reception pass     takes the write at the same
+                                                tick (section 6.1). The
+                                                pass has priority and
+                                                PREADY waits.
 Statistics update and APB read of it            Old or new value
 Event and IRQ_STATUS clearing write             Bit stays set
 Readback and an engine on one memory            The engine first; the read

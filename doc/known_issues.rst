@@ -87,10 +87,6 @@ requirements and the specification are listed below.
      - Three overdue channels of one group, exempt from the caps, pushed out
        channels of another group, which then lost again. Whether that table
        state can be reached from reset was not established.
-   * - Whether APB writes that land during an apply pass can produce an applied
-       configuration that mixes old and new group values, and so breaks the
-       reservation rule, has not been examined
-     - Found while the urgent bound was reworked
    * - QUANTUM must be at least M/8 frames
      - Activity reaches the scheduler only at interval ends, so a shorter
        quantum can let a channel fall idle

@@ -156,7 +156,11 @@ reset state that reads as a period in which no channel was enabled.
 At every tick csr reads the shadow of each channel in order and sends
 ``rxcfg_valid``, ``rxcfg_channel``, ``rxcfg_enable``, ``rxcfg_law``,
 ``rxcfg_hpf`` and ``rxcfg_new_call``, with ``rxcfg_last`` on the last channel.
-It records the same fields as the tags of ``seq_rx_rin_bank``. Ingress clears
+It records the same fields and GROUP as the tags of ``seq_rx_rin_bank``, and
+in the first cycle of the pass it copies the eight reservations into a
+register of that bank. No APB write is granted from the cycle the pass starts
+until its last write-back, and GROUP_RESERVE writes wait for the same grant as
+CH_CTRL writes. Ingress clears
 the channel's present bits in its new fill banks, stores the tags, zeroes the
 filter state on a new call, and keeps TREADY low until it has handled
 ``rxcfg_last`` and has stored every frame that ended before the tick. It then
@@ -168,9 +172,12 @@ pulses ``rx_done``. ``seq_rx_start`` may come later than ``seq_tick``.
 In each apply pass csr sends one channel per cycle with no backpressure:
 ``apply_valid``, ``apply_channel``, ``apply_cfg`` (``SLEC_CFG_W`` bits laid
 out as the ``SLEC_CFG_*`` positions), ``apply_new_call``,
-``apply_tail_change`` and ``apply_last``. ENABLE, LAW and the new-call flag
-come from the reception tags of ``seq_apply_rin_bank``; every other field comes
-from the shadow. Each unit keeps its own copy of the fields it uses.
+``apply_tail_change`` and ``apply_last``. ENABLE, LAW, GROUP and the new-call
+flag come from the reception tags of ``seq_apply_rin_bank``, and every other
+field comes from the shadow. With the first beat ``group_reserve`` takes the
+reservations recorded for that bank, so slec_sched always sees a group layout
+that the shadow held at one instant. Each unit keeps its own copy of the
+fields it uses.
 
 4.5 History commit (ingress to mem)
 -----------------------------------
@@ -1362,7 +1369,12 @@ of enabled channels of group g in the shadow configuration. A GROUP_RESERVE
 write, and a CH_CTRL write that changes ENABLE or GROUP, that would break this
 rule must be refused with PSLVERR, in addition to the existing rule that the
 reservations sum to at most NUM_SLOTS. With every reservation zero (the reset
-state) the rule always holds.
+state) the rule always holds. The check reads the shadow, so the layout of
+ENABLE, GROUP and GROUP_RESERVE reaches slec_sched as one sample taken by the
+reception pass (section 4.3). Taking ENABLE at the reception pass and GROUP
+or the reservations at another time would let a disable and a group move
+written between the two passes appear as an enabled channel in its new group,
+which the check never saw.
 
 8.12 Timing
 -----------

@@ -410,6 +410,39 @@ module slec_sched_alloc_checker #(
       lost_urgent_reg[release_channel_step] &&
       (release_class == 2'd2) && !release_hold |-> release_pick);
 
+  // -------------------------------------------------------------------------
+  // Applied layout keeps the sharing rule
+  // -------------------------------------------------------------------------
+  // slec_csr must hand over only layouts that its sharing check admitted. The
+  // unit testbench drives free layouts and defines SLEC_SCHED_FREE_LAYOUT.
+`ifndef SLEC_SCHED_FREE_LAYOUT
+  reg     [VAL_W-1:0] layout_enabled[0:GROUP_SPAN-1];
+  integer             layout_total;
+  integer             layout_reserve;
+
+  always @(*) begin
+    for (g = 0; g < GROUP_SPAN; g = g + 1) begin
+      layout_enabled[g] = {VAL_W{1'b0}};
+    end
+    for (k = 0; k < NUM_CHANNELS; k = k + 1) begin
+      if (enabled_reg[k]) begin
+        layout_enabled[chan_group_reg[k]] = layout_enabled[chan_group_reg[k]] + 1'b1;
+      end
+    end
+    layout_total = 0;
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      layout_reserve = 2 * 32'(reserve[g*9+:9]);
+      layout_total = layout_total + ((layout_reserve > 32'(layout_enabled[g])) ?
+          layout_reserve : 32'(layout_enabled[g]));
+    end
+  end
+
+  a_layout_shared :
+  assert property (@(posedge clk) disable iff (off)
+    ctrl_state == STATE_RELEASE && state_prev_reg == STATE_THRESH_Q |->
+      layout_total <= 2 * NUM_SLOTS);
+`endif
+
 endmodule
 
 bind slec_sched_alloc slec_sched_alloc_checker #(

@@ -195,6 +195,8 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   wire cfg_acc_valid;
   wire cfg_acc_grant;
+  wire cfg_idle;
+  wire [NUM_GROUPS*RESERVE_W-1:0] reserve_applied;
   wire cfg_rdata_valid;
   wire [31:0] cfg_rdata;
   wire stats_acc_valid;
@@ -418,6 +420,7 @@ module slec_csr #(
   reg old_enable_reg;
   reg [GROUP_SEL_W-1:0] old_group_reg;
   reg [3:0] check_stage_reg;
+  reg check_held_reg;
   reg [NUM_GROUPS*COUNT_W-1:0] enabled_count_reg;
   wire [NUM_GROUPS*COUNT_W-1:0] count_next;
   wire [2*PAIRS*TERM_W-1:0] share_term;
@@ -430,8 +433,12 @@ module slec_csr #(
   wire ctrl_read_done = (state_reg == STATE_CONFIG) && ctrl_write && !ctrl_checked_reg &&
         cfg_rdata_valid;
   wire ctrl_commit = (state_reg == STATE_CONFIG) && ctrl_write && ctrl_checked_reg && cfg_acc_grant;
-  wire check_done = check_stage_reg[3];
-  wire reserve_commit = (state_reg == STATE_CHECK) && check_done && !share_bad_reg && reserve_write;
+  wire check_done = check_stage_reg[3] || check_held_reg;
+
+  // A reservation lands only between configuration passes, as CH_CTRL writes
+  // do, so that the reception pass takes it with the same shadow state.
+  wire reserve_commit = (state_reg == STATE_CHECK) && check_done && !share_bad_reg &&
+        reserve_write && cfg_idle;
 
   // Candidate counts and terms
   genvar group_index;
@@ -572,7 +579,7 @@ module slec_csr #(
             respond_error = 1'b1;
           end else if (ctrl_write) begin
             state_next = STATE_CONFIG;
-          end else begin
+          end else if (cfg_idle) begin
             state_next = STATE_IDLE;
             respond    = 1'b1;
           end
@@ -604,15 +611,17 @@ module slec_csr #(
   always @(posedge clk) begin
     if (!rst_n_local[RESET_UNIT]) begin
       state_reg       <= STATE_IDLE;
+      check_held_reg  <= 1'b0;
       cfg_granted_reg <= 1'b0;
       pready_reg      <= 1'b0;
       pslverr_reg     <= 1'b0;
       prdata_reg      <= 32'd0;
     end else begin
-      state_reg   <= state_next;
-      pready_reg  <= respond;
-      pslverr_reg <= respond && respond_error;
-      prdata_reg  <= respond_data;
+      state_reg      <= state_next;
+      check_held_reg <= (state_next == STATE_CHECK) && check_done;
+      pready_reg     <= respond;
+      pslverr_reg    <= respond && respond_error;
+      prdata_reg     <= respond_data;
       if (state_reg != STATE_CONFIG) begin
         cfg_granted_reg <= 1'b0;
       end else if (cfg_acc_grant) begin
@@ -670,7 +679,7 @@ module slec_csr #(
 
   assign frame_cycles   = frame_cycles_reg;
   assign quantum_frames = quantum_reg;
-  assign group_reserve  = reserve_reg;
+  assign group_reserve  = reserve_applied;
   assign tone_frequency = tone_frequency_reg;
   assign tone_release   = tone_release_reg;
 
@@ -690,6 +699,7 @@ module slec_csr #(
   slec_csr_cfg #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_TAPS    (NUM_TAPS),
+      .RESERVE_W   (NUM_GROUPS * RESERVE_W),
       .CH_W        (CH_W)
   ) u_cfg (
       .clk               (clk),
@@ -705,6 +715,9 @@ module slec_csr #(
       .acc_grant         (cfg_acc_grant),
       .acc_rdata_valid   (cfg_rdata_valid),
       .acc_rdata         (cfg_rdata),
+      .acc_idle          (cfg_idle),
+      .reserve_shadow    (reserve_reg),
+      .reserve_applied   (reserve_applied),
       .seq_rx_start      (seq_rx_start),
       .seq_rx_rin_bank   (seq_rx_rin_bank),
       .seq_apply_start   (seq_apply_start),

@@ -8,6 +8,7 @@
 module slec_csr_cfg #(
     parameter NUM_CHANNELS = 512,
     parameter NUM_TAPS     = 1024,
+    parameter RESERVE_W    = 72,
     parameter CH_W         = $clog2(NUM_CHANNELS)
 ) (
     input  wire                    clk,
@@ -23,6 +24,9 @@ module slec_csr_cfg #(
     output wire                    acc_grant,
     output wire                    acc_rdata_valid,
     output wire [            31:0] acc_rdata,
+    output wire                    acc_idle,
+    input  wire [   RESERVE_W-1:0] reserve_shadow,
+    output wire [   RESERVE_W-1:0] reserve_applied,
     input  wire                    seq_rx_start,
     input  wire [`SLEC_BANK_W-1:0] seq_rx_rin_bank,
     input  wire                    seq_apply_start,
@@ -62,7 +66,7 @@ module slec_csr_cfg #(
   localparam DETECT_W = `SLEC_CFG_NEAR_GATE - `SLEC_CFG_NEAR_MARGIN_LSB + 2;
   localparam NLP_W = `SLEC_CFG_NLP_RELEASE_MSB - `SLEC_CFG_NLP_MARGIN_LSB + 1;
   localparam TONE_W = `SLEC_CFG_TONE_MIN_MSB - `SLEC_CFG_TONE_LEVEL_LSB + 1;
-  localparam TAG_W = 4;
+  localparam TAG_W = 7;
   localparam STATE_W = `SLEC_TAIL_W + 1;
 
   localparam REG_CTRL = 3'd0;
@@ -150,7 +154,8 @@ module slec_csr_cfg #(
   wire pass_end = pass_active_reg && (pass_channel_reg == LAST_CHANNEL);
 
   // Only whole idle cycles go to APB, so a granted access never splits a pass
-  assign acc_grant = acc_valid && pass_drained && !rx_wait_reg && !apply_wait_reg && !init_busy_reg;
+  assign acc_idle  = pass_drained && !rx_wait_reg && !apply_wait_reg && !init_busy_reg;
+  assign acc_grant = acc_valid && acc_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -485,6 +490,7 @@ module slec_csr_cfg #(
   wire tag_enable = tag_q_reg[0];
   wire [`SLEC_LAW_W-1:0] tag_law = tag_q_reg[2:1];
   wire tag_new_call = tag_q_reg[3];
+  wire [2:0] tag_group = tag_q_reg[6:4];
 
   // PATH_HANG sits above the tone fields, so the older fields keep their places
   wire [`SLEC_CFG_W-1:0] merged_cfg = {
@@ -495,7 +501,9 @@ module slec_csr_cfg #(
     time_q_reg,
     xfer_q_reg,
     adapt_q_reg,
-    ctrl_q_reg[CTRL_W-1:`SLEC_CFG_LAW_MSB+1],
+    ctrl_q_reg[CTRL_W-1:`SLEC_CFG_GROUP_MSB+1],
+    tag_group,
+    ctrl_q_reg[`SLEC_CFG_GROUP_LSB-1:`SLEC_CFG_LAW_MSB+1],
     tag_law,
     tag_enable
   };
@@ -540,7 +548,12 @@ module slec_csr_cfg #(
     apply_cfg_reg <= merged_cfg;
     apply_new_call_reg <= tag_enable && tag_new_call;
     apply_tail_change_reg <= tag_enable && !tag_new_call && (shadow_tail != applied_tail);
-    wb_tag_reg <= {rx_new_call, ctrl_q_reg[`SLEC_CFG_LAW_MSB:`SLEC_CFG_LAW_LSB], shadow_enable};
+    wb_tag_reg <= {
+      ctrl_q_reg[`SLEC_CFG_GROUP_MSB:`SLEC_CFG_GROUP_LSB],
+      rx_new_call,
+      ctrl_q_reg[`SLEC_CFG_LAW_MSB:`SLEC_CFG_LAW_LSB],
+      shadow_enable
+    };
     wb_state_reg          <= (s2_kind_reg == PASS_RX) ? {shadow_enable, applied_tail} :
             {last_enable, shadow_tail};
   end
@@ -559,6 +572,45 @@ module slec_csr_cfg #(
   assign apply_tail_change = apply_tail_change_reg;
   assign apply_last        = apply_last_reg;
   assign apply_done        = apply_done_reg;
+
+  // -------------------------------------------------------------------------
+  // Reservation snapshots, one per receive-in bank
+  // -------------------------------------------------------------------------
+  // The reservations are taken in the first cycle of the reception pass, with
+  // ENABLE and GROUP, and reach the scheduler with the apply pass of the same
+  // bank. No APB write lands while the pass runs, so the layout that the
+  // scheduler uses is one that the sharing check admitted.
+  wire [RESERVE_W-1:0] reserve_bank[0:`SLEC_NUM_BANKS-1];
+  reg [RESERVE_W-1:0] reserve_applied_reg;
+
+  wire rx_first = pass_issue && (pass_kind_reg == PASS_RX) && (pass_channel_reg == {CH_W{1'b0}});
+  wire apply_first = s2_apply && (s2_channel_reg == {CH_W{1'b0}});
+
+  generate
+    for (bank = 0; bank < `SLEC_NUM_BANKS; bank = bank + 1) begin : g_reserve
+      reg [RESERVE_W-1:0] snapshot_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          snapshot_reg <= {RESERVE_W{1'b0}};
+        end else if (rx_first && (pass_bank_reg == bank)) begin
+          snapshot_reg <= reserve_shadow;
+        end
+      end
+
+      assign reserve_bank[bank] = snapshot_reg;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_applied_reg <= {RESERVE_W{1'b0}};
+    end else if (apply_first && (pass_bank_reg < `SLEC_NUM_BANKS)) begin
+      reserve_applied_reg <= reserve_bank[pass_bank_reg];
+    end
+  end
+
+  assign reserve_applied = reserve_applied_reg;
 
   // -------------------------------------------------------------------------
   // APB read data

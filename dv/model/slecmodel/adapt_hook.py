@@ -62,7 +62,7 @@ class AdaptiveSlecModel(SlecModel):
     def _adapt_period(self, period):
         adapt = self.adapt
         adapt.quantum = self.quantum
-        adapt.sched.reserve = list(self.group_reserve[:self.num_groups])
+        adapt.sched.reserve = list(period.reserve[:self.num_groups])
 
         frames = {}
         silence = [0] * FRAME_SAMPLES
@@ -71,7 +71,8 @@ class AdaptiveSlecModel(SlecModel):
             tags = period.tags[channel]
             adapt.shadow[channel] = ChannelConfig.from_registers(
                 registers[rm.CH_CTRL], registers[rm.CH_ADAPT], registers[rm.CH_XFER],
-                registers[rm.CH_TIME], enable=tags.enable, detect=registers[rm.CH_DETECT])
+                registers[rm.CH_TIME], enable=tags.enable, group=tags.group,
+                detect=registers[rm.CH_DETECT])
             adapt.new_call_pending[channel] = tags.new_call
             if tags.enable:
                 x = period.frames[rm.STREAM_RIN].get(channel)

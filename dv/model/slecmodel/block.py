@@ -16,7 +16,7 @@ from .tone import (STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_MASK, TONE_FR
                    TONE_RELEASE_MASK, TONE_RELEASE_RESET, ToneConfig, ToneDisabler,
                    sample_levels)
 
-RxTags = namedtuple("RxTags", "enable law hpf new_call")
+RxTags = namedtuple("RxTags", "enable law hpf new_call group")
 Expected = namedtuple("Expected", "period channel law words last send_in")
 Event = namedtuple("Event", "stream code channel")
 
@@ -40,9 +40,10 @@ TAKEN, HELD, LOST = "taken", "held", "lost"
 
 
 class Period:
-    def __init__(self, index, tags):
+    def __init__(self, index, tags, reserve=None):
         self.index = index
         self.tags = tags
+        self.reserve = list(reserve) if reserve is not None else [0] * 8
         self.frames = [{}, {}]
 
 
@@ -128,7 +129,7 @@ class SlecModel:
         self.detector_classes = []
 
         # Periods
-        idle_tags = [RxTags(False, LINEAR, True, False)] * num_channels
+        idle_tags = [RxTags(False, LINEAR, True, False, 0)] * num_channels
         self.fill = Period(-1, idle_tags)
         self.assembly = [None, None]
         self.busy = False
@@ -274,6 +275,7 @@ class SlecModel:
             enable = bool(ctrl & rm.CTRL_ENABLE)
             law = (ctrl >> rm.CTRL_LAW_LSB) & 3
             hpf = bool(ctrl & rm.CTRL_HPF)
+            group = (ctrl >> rm.CTRL_GROUP_LSB) & 7
             new_call = enable and (self.new_call_pending[channel]
                                    or not closing.tags[channel].enable)
             self.new_call_pending[channel] = False
@@ -281,8 +283,10 @@ class SlecModel:
                 self.ever_enabled[channel] = True
                 for stream in (rm.STREAM_RIN, rm.STREAM_SIN):
                     self.filters[stream][channel].reset()
-            tags.append(RxTags(enable, law, hpf, new_call))
-        self.fill = Period(closing.index + 1, tags)
+            tags.append(RxTags(enable, law, hpf, new_call, group))
+
+        # The group layout of the period is taken with the reception fields
+        self.fill = Period(closing.index + 1, tags, self.group_reserve)
 
     def boundary_done(self):
         """The processed period's send-out is complete, so BOUNDARY ends.

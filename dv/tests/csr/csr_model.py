@@ -121,11 +121,11 @@ class Channel:
         self.malformed = 0
         self.overflow = 0
 
-    def cfg_word(self, enable, law):
+    def cfg_word(self, enable, law, group):
         """Configuration in the apply broadcast layout."""
         ctrl = (self.ctrl & 0x7F8) | enable | (law << 1)
         cfg = ctrl
-        cfg |= field(self.ctrl, 12, 3) << 11
+        cfg |= group << 11
         cfg |= field(self.ctrl, 16, 5) << 14
         cfg |= field(self.adapt, 0, 8) << 19
         cfg |= field(self.adapt, 8, 4) << 27
@@ -185,7 +185,9 @@ class CsrModel:
         self.phase = 0
         self.pending = False
         self.ch = [Channel(self.nt) for _ in range(self.channels)]
-        self.tags = [[(0, 0, 0)] * self.channels for _ in range(3)]
+        self.tags = [[(0, 0, 0, 0)] * self.channels for _ in range(3)]
+        self.reserve_banks = [[0] * 8 for _ in range(3)]
+        self.reserve_applied = [0] * 8
 
     # -------------------------------------------------------------------------
     # Address decode
@@ -505,14 +507,18 @@ class CsrModel:
         new_call = int(bool(enable) and (not ch.last_enable or ch.new_call))
         ch.new_call = False
         ch.last_enable = bool(enable)
-        self.tags[bank][channel] = (enable, law, new_call)
+        self.tags[bank][channel] = (enable, law, new_call, field(ch.ctrl, 12, 3))
+        if channel == 0:
+            self.reserve_banks[bank] = list(self.reserve)
         return enable, law, field(ch.ctrl, 5, 1), new_call
 
     def apply(self, channel, bank):
         """Expected (cfg, new_call, tail_change) of one apply pass entry."""
         ch = self.ch[channel]
-        enable, law, new_call = self.tags[bank][channel]
+        enable, law, new_call, group = self.tags[bank][channel]
+        if channel == 0:
+            self.reserve_applied = list(self.reserve_banks[bank])
         tail = field(ch.ctrl, 16, 5)
         tail_change = int(bool(enable) and not new_call and tail != ch.applied_tail)
         ch.applied_tail = tail
-        return ch.cfg_word(enable, law), int(bool(enable and new_call)), tail_change
+        return ch.cfg_word(enable, law, group), int(bool(enable and new_call)), tail_change

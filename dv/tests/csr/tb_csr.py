@@ -180,6 +180,11 @@ class Testbench:
                        f"tone_frequency 0x{int(dut.tone_frequency.value):08x}")
             self.check(int(dut.tone_release.value) == self.model.tone_release,
                        f"tone_release 0x{int(dut.tone_release.value):08x}")
+            reserve = sum(value << (9 * g) for g, value in
+                          enumerate(self.model.reserve_applied[:self.groups]))
+            self.check(int(dut.group_reserve.value) == reserve,
+                       f"group_reserve 0x{int(dut.group_reserve.value):x}, "
+                       f"expected 0x{reserve:x}")
 
     def sample_apb(self):
         dut = self.dut
@@ -191,7 +196,7 @@ class Testbench:
             return
         addr = int(dut.s_apb_paddr.value)
         error = int(dut.s_apb_pslverr.value)
-        if addr >> 16 == 1:
+        if addr >> 16 == 1 or m.GROUP_RESERVE <= addr < m.GROUP_RESERVE + 32:
             self.worst_config_wait = max(self.worst_config_wait, self.access_cycles)
             self.check(self.access_cycles <= 2 * self.channels + 32,
                        f"channel access took {self.access_cycles} cycles")

@@ -31,6 +31,7 @@ def run(name, channels, groups, testcase, seed=1):
         SOURCES,
         "tb_sched",
         parameters={"NUM_CHANNELS": channels, "NUM_GROUPS": groups},
+        defines={"SLEC_SCHED_FREE_LAYOUT": 1},
         seed=seed,
         test_dir=HERE,
         extra_env={"SCHED_CHANNELS": str(channels), "SCHED_GROUPS": str(groups),

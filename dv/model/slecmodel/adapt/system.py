@@ -37,14 +37,14 @@ class ChannelConfig:
     path_hang: bool = False
 
     @classmethod
-    def from_registers(cls, ctrl, adapt, xfer, timing, enable=None, detect=0):
+    def from_registers(cls, ctrl, adapt, xfer, timing, enable=None, group=None, detect=0):
         proportion = (adapt >> 8) & 0xF
         return cls(
             enable=bool(ctrl & 1) if enable is None else enable,
             bypass=bool(ctrl >> 3 & 1),
             inhibit=bool(ctrl >> 10 & 1),
             ipnlms=bool(ctrl >> 9 & 1),
-            group=(ctrl >> 12) & 7,
+            group=(ctrl >> 12) & 7 if group is None else group,
             tail=(ctrl >> 16) & 0x1F,
             mu=adapt & 0xFF,
             proportion=proportion - 16 if proportion & 8 else proportion,

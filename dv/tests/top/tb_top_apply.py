@@ -1,0 +1,146 @@
+# =============================================================================
+# tb_top_apply.py
+# Group layout writes at every cycle of the passes
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from slecmodel import TAKEN, codec
+from slecmodel import regmap as rm
+from slecmodel.adapt_hook import AdaptiveSlecModel
+from slectb import TopEnv
+
+QUIET = 300
+
+# Edge after the tick edge at which the reception pass takes its snapshot, and
+# the last one at which a completed write is still in it
+SNAPSHOT_EDGE = 3
+
+# Write offsets from the tick, in cycles, across the reception pass and COMMIT
+OFFSETS = range(-6, 100)
+CHECK_EVERY = 4
+
+# Starting layout: six channels over three groups, two of them reserved
+START_GROUPS = (0, 0, 1, 1, 2, 2)
+START_RESERVE = (1, 1)
+
+
+class ApplyEnv(TopEnv):
+    """Top-level environment with the scheduler in the model and the model's
+    reception pass placed at the block's snapshot edge."""
+
+    def new_model(self):
+        p = self.params
+        model = AdaptiveSlecModel(num_channels=p["NUM_CHANNELS"], num_taps=p["NUM_TAPS"],
+                                  num_slots=p["NUM_SLOTS"], num_groups=p["NUM_GROUPS"],
+                                  tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
+                                  ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
+                                  quantum_init=p["QUANTUM_INIT"])
+        model.state_mask &= ~rm.STATE_FG_VALID
+        tick = model.tick
+
+        # No beat is accepted between the tick and the end of the reception
+        # pass, so moving the model's tick to the snapshot edge changes only
+        # which writes it sees first. The falling edge orders it after every
+        # write that completed at the snapshot edge.
+        async def late_tick():
+            await ClockCycles(self.dut.clk, SNAPSHOT_EDGE)
+            await FallingEdge(self.dut.clk)
+            outcome = tick()
+            assert outcome == TAKEN, f"cycle {self.cycle}: tick {outcome}"
+
+        def deferred():
+            cocotb.start_soon(late_tick())
+            return TAKEN
+
+        model.tick = deferred
+        return model
+
+
+async def feed(env):
+    """Frames for every channel that the model enables, planned once the
+    model has taken the tick."""
+    while True:
+        tick = await env.wait_tick()
+        await ClockCycles(env.dut.clk, SNAPSHOT_EDGE + 1)
+        plan = env.traffic.plan(env.model.reception_tags(), env.model.period_cycles)
+        env.drive(tick, plan)
+
+
+def candidates(env):
+    """Writes of ENABLE, GROUP and GROUP_RESERVE that the model would accept."""
+    model = env.model
+    groups = env.params["NUM_GROUPS"]
+    found = []
+    for channel in range(env.num_channels):
+        ctrl = model.shadow[channel][rm.CH_CTRL]
+        found.append((rm.cfg_addr(channel, rm.CH_CTRL), ctrl ^ rm.CTRL_ENABLE))
+        group = (ctrl >> rm.CTRL_GROUP_LSB) & 7
+        for other in (0, 1, 2, 3):
+            if other != group and other < groups:
+                moved = (ctrl & ~(7 << rm.CTRL_GROUP_LSB)) | (other << rm.CTRL_GROUP_LSB)
+                found.append((rm.cfg_addr(channel, rm.CH_CTRL), moved))
+    for group in range(min(groups, 4)):
+        for value in range(3):
+            if value != model.group_reserve[group]:
+                found.append((rm.GROUP_BASE + 4 * group, value))
+    return [(addr, data) for addr, data in found if not model.write_error(addr, data)]
+
+
+async def layout_write(env, addr, data):
+    """One write at the present cycle. Returns the cycles it took."""
+    expected = env.model.write_error(addr, data)
+    start = env.cycle
+    await env.apb.host.write(addr, data)
+    seen = bool(int(env.dut.s_apb_pslverr.value))
+    if seen != expected:
+        raise AssertionError(f"cycle {env.cycle}: write 0x{addr:05x} = 0x{data:08x} "
+                             f"PSLVERR {int(seen)}, expected {int(expected)}")
+    env.model.write(addr, data)
+    env.apb.accesses += 1
+    return env.cycle - start
+
+
+@cocotb.test()
+async def test_layout_writes_at_each_cycle(dut):
+    """ENABLE, GROUP and GROUP_RESERVE writes at every cycle offset of the
+    reception pass and COMMIT, with the scheduler compared with the model."""
+    env = ApplyEnv(dut, cocotb.RANDOM_SEED)
+    rng = env.rng
+    await env.start()
+    await env.until(env.monitor.ticks[-1] + QUIET)
+
+    for group, value in enumerate(START_RESERVE):
+        await env.apb.write(rm.GROUP_BASE + 4 * group, value)
+    for channel, group in enumerate(START_GROUPS):
+        await env.configure(channel, law=codec.LINEAR, group=group)
+    feeder = cocotb.start_soon(feed(env))
+    await env.wait_tick()
+
+    waited = 0
+    refused = 0
+    for step, offset in enumerate(OFFSETS):
+        await env.quiet()
+        next_tick = env.monitor.ticks[-1] + env.monitor.period_length
+        await env.until(next_tick + offset)
+        choices = candidates(env)
+        if rng.random() < 0.1:
+            addr, data = rm.GROUP_BASE + 4 * rng.randrange(4), env.params["NUM_SLOTS"]
+        else:
+            addr, data = rng.choice(choices)
+        refused += env.model.write_error(addr, data)
+        cycles = await layout_write(env, addr, data)
+        if cycles > 8:
+            waited += 1
+        if step % CHECK_EVERY == CHECK_EVERY - 1:
+            await env.check_registers()
+            await env.check_channels()
+
+    await env.check_registers()
+    await env.check_channels()
+    feeder.cancel()
+    await env.settle()
+    dut._log.info(f"{len(OFFSETS)} layout writes, {waited} held by a pass, {refused} refused; "
+                  f"{env.summary()}")
+    assert waited >= 10, f"only {waited} writes met a pass"
