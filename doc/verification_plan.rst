@@ -180,4 +180,5 @@ N8      Every top-level test                                             An orde
 L1      ``dv/tests/top_reset``, ``make pnr``                             Reset timing
 L2      ``dv/tests/adapt``, ``dv/tests/bg``                              An arithmetic rule, checked against the model
 L3      ``dv/tests/model/test_detector.py``                              A rule of the detector model
+L6      ``test_top_apply`` (``dv/tests/top``), ``a_layout_shared``       Write timing against the tick, placed by the test
 ======= ================================================================ =====================================================
