@@ -140,6 +140,16 @@ The gaps of the testbench and the proofs are listed below.
 
    * - Item
      - Reason
+   * - ``test_top_apply`` places its layout writes around ticks taken in IDLE
+       only
+     - After a held tick the reception pass can start later than edge 3, and
+       the test cannot place its writes against that start. The unit test of
+       slec_csr runs deferred reception passes against its own model.
+   * - The block model applies the processing fields at the tick, while the
+       block applies them in the COMMIT apply pass (found by reasoning)
+     - A processing-field write that completes between the two is seen a
+       period apart. The top-level tests therefore write those fields in the
+       quiet part of a period.
    * - In ``test_nlp_controls_case[test_reset_while_suppressing]`` no channel
        of the scenario suppresses within 160 frames, so the reset case cannot
        start (expected failure, both builds)
