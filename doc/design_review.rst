@@ -428,6 +428,7 @@ not had a second review by reviewers outside the work.
        bank. GROUP_RESERVE writes wait for a pass like CH_CTRL writes
        (interface section 6.1, microarchitecture sections 4.3 and 4.4).
      - ``test_top_apply`` in ``dv/tests/top`` (writes at offsets -6 to 99
-       cycles from the tick, scheduler state against the model);
-       ``a_layout_shared`` in the slot-allocation checker; ``dv/tests/csr``
-       (apply group and ``group_reserve`` against the unit model)
+       cycles from the tick and both layouts above, scheduler state against
+       the model); ``a_layout_shared`` in the slot-allocation checker;
+       ``dv/tests/csr`` (apply group and ``group_reserve`` against the unit
+       model)

@@ -87,6 +87,13 @@ requirements and the specification are listed below.
      - Three overdue channels of one group, exempt from the caps, pushed out
        channels of another group, which then lost again. Whether that table
        state can be reached from reset was not established.
+   * - The specification does not say when a QUANTUM write takes effect
+     - The block keeps the length of the running quantum, while the block
+       model ends a quantum at every BOUNDARY count that is a multiple of the
+       new value, so the two disagree on the quantum ends after a write in
+       mid-quantum. Found when a layout test wrote QUANTUM a few periods after
+       reset (slot holding of channel 0 differed). No test that compares
+       the scheduler with the model writes QUANTUM in mid-quantum.
    * - QUANTUM must be at least M/8 frames
      - Activity reaches the scheduler only at interval ends, so a shorter
        quantum can let a channel fall idle

@@ -118,7 +118,7 @@ async def test_layout_writes_at_each_cycle(dut):
     feeder = cocotb.start_soon(feed(env))
     await env.wait_tick()
 
-    waited = 0
+    durations = []
     refused = 0
     for step, offset in enumerate(OFFSETS):
         await env.quiet()
@@ -129,10 +129,10 @@ async def test_layout_writes_at_each_cycle(dut):
             addr, data = rm.GROUP_BASE + 4 * rng.randrange(4), env.params["NUM_SLOTS"]
         else:
             addr, data = rng.choice(choices)
-        refused += env.model.write_error(addr, data)
+        error = env.model.write_error(addr, data)
+        refused += error
         cycles = await layout_write(env, addr, data)
-        if cycles > 8:
-            waited += 1
+        durations.append(((addr >= rm.CH_CFG_BASE, error), cycles))
         if step % CHECK_EVERY == CHECK_EVERY - 1:
             await env.check_registers()
             await env.check_channels()
@@ -141,6 +141,59 @@ async def test_layout_writes_at_each_cycle(dut):
     await env.check_channels()
     feeder.cancel()
     await env.settle()
+
+    # A write held by a pass takes longer than the quickest write of its kind
+    # and outcome
+    quickest = {kind: min(c for k, c in durations if k == kind) for kind, _ in durations}
+    waited = sum(1 for kind, cycles in durations if cycles > quickest[kind] + 4)
     dut._log.info(f"{len(OFFSETS)} layout writes, {waited} held by a pass, {refused} refused; "
                   f"{env.summary()}")
     assert waited >= 10, f"only {waited} writes met a pass"
+
+
+@cocotb.test()
+async def test_review_layouts(dut):
+    """The layouts of the review finding, written after the reception pass of
+    a period that ends a quantum: channels disabled while another group
+    reserves, and a disabled channel moved to another group."""
+    env = ApplyEnv(dut, cocotb.RANDOM_SEED)
+    await env.start()
+    await env.until(env.monitor.ticks[-1] + QUIET)
+    for channel in range(env.num_channels):
+        await env.configure(channel, law=codec.LINEAR, group=0 if channel < 4 else 1)
+    feeder = cocotb.start_soon(feed(env))
+    await env.wait_tick()
+
+    # The model has run the BOUNDARY of a period once it has taken the tick
+    # that opens the next one, so it tells which BOUNDARY ends a quantum.
+    async def after_reception(writes):
+        while True:
+            tick = await env.wait_tick()
+            await ClockCycles(env.dut.clk, SNAPSHOT_EDGE + 1)
+            if env.model.adapt.boundaries % env.model.quantum == 0:
+                break
+        await env.until(tick + 2 * env.num_channels + 8)
+        for addr, data in writes:
+            await layout_write(env, addr, data)
+        for _ in range(3):
+            await env.check_channels()
+            await env.wait_tick()
+
+    def ctrl(channel, enable, group):
+        return (rm.cfg_addr(channel, rm.CH_CTRL),
+                rm.ch_ctrl(enable=enable, law=codec.LINEAR, group=group,
+                           tail=env.num_taps // 64))
+
+    # Two channels of group 0 leave while group 2 reserves a slot
+    await after_reception([ctrl(2, False, 0), ctrl(3, False, 0), (rm.GROUP_BASE + 8, 1)])
+
+    # Group 0 reserves two slots for three channels, then one of them is
+    # disabled and moved to group 1
+    await after_reception([(rm.GROUP_BASE + 8, 0), (rm.GROUP_BASE, 2), ctrl(2, True, 0)])
+    await after_reception([ctrl(0, False, 0), ctrl(0, False, 1)])
+    await after_reception([ctrl(0, True, 1)])
+
+    feeder.cancel()
+    await env.check_registers()
+    await env.settle()
+    dut._log.info(env.summary())
