@@ -323,7 +323,7 @@ that held (N1 to N8) are listed below.
 
 A review of the landed block read its RTL, constraints and testbench, and the
 model runs against double precision were worked through to their causes. The
-findings that changed the architecture (L1 to L6) are listed below. They have
+findings that changed the architecture (L1 to L7) are listed below. They have
 not had a second review by reviewers outside the work.
 
 .. list-table:: Findings on the landed block
@@ -431,3 +431,21 @@ not had a second review by reviewers outside the work.
        section 8.11). The checker and the scheduler testbench follow them.
      - ``enable_change_push``, ``reserve_change_push`` and ``overdue_push``
        (RTL) and ``test_sched_spare_channel`` (model) in ``dv/tests/sched``
+   * - L7
+     - Four slots, group 0 reserves 2 with channels 0 to 2 enabled, and
+       channels 3 to 6 are enabled in group 1 (sum 4 + 4 = 8). After the
+       reception pass channel 0 is disabled and moved to group 1, and both
+       writes pass the check. COMMIT applies ENABLE from the reception tag and
+       GROUP from the shadow, so the scheduler sees five channels in group 1
+       and a sum of 9. A GROUP_RESERVE write also reached the scheduler at
+       once while ENABLE waited for the next tick.
+     - Medium
+     - ENABLE, GROUP and the eight reservations are taken by the reception
+       pass as one sample and reach slec_sched with the apply pass of the same
+       bank. GROUP_RESERVE writes wait for a pass like CH_CTRL writes
+       (interface section 6.1, microarchitecture sections 4.3 and 4.4).
+     - ``test_top_apply`` in ``dv/tests/top`` (writes at offsets -6 to 99
+       cycles from the tick and both layouts above, scheduler state against
+       the model); ``a_layout_shared`` in the slot-allocation checker;
+       ``dv/tests/csr`` (apply group and ``group_reserve`` against the unit
+       model)

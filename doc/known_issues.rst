@@ -93,10 +93,13 @@ requirements and the specification are listed below.
        reset are run as tests (``test_sched_reserve_change_push``,
        ``test_sched_enable_change_push``, ``overdue_push``). No proof or
        exhaustive search covers every sequence.
-   * - Whether APB writes that land during an apply pass can produce an applied
-       configuration that mixes old and new group values, and so breaks the
-       reservation rule, has not been examined
-     - Found while the urgent bound was reworked
+   * - The specification does not say when a QUANTUM write takes effect
+     - The block keeps the length of the running quantum, while the block
+       model ends a quantum at every BOUNDARY count that is a multiple of the
+       new value, so the two disagree on the quantum ends after a write in
+       mid-quantum. Found when a layout test wrote QUANTUM a few periods after
+       reset (slot holding of channel 0 differed). No test that compares
+       the scheduler with the model writes QUANTUM in mid-quantum.
    * - QUANTUM must be at least M/8 frames
      - Activity reaches the scheduler only at interval ends, so a shorter
        quantum can let a channel fall idle
@@ -150,13 +153,16 @@ The gaps of the testbench and the proofs are listed below.
 
    * - Item
      - Reason
-   * - After a reset at a random point on the reduced build, the model sets
-       IRQ_STATUS bit 4 (malformed frame) for the spoiled send-in frame and the
-       block does not (``test_reset_timing[reduced-test_entry_random_points]``,
-       seed 5102, cycle 175,394, expected failure)
-     - Found in the last CI run after the detector, scheduler, NLP and
-       testbench changes were merged, and not yet analysed. Until it is, a
-       lost malformed-frame report cannot be ruled out.
+   * - ``test_top_apply`` places its layout writes around ticks taken in IDLE
+       only
+     - After a held tick the reception pass can start later than edge 3, and
+       the test cannot place its writes against that start. The unit test of
+       slec_csr runs deferred reception passes against its own model.
+   * - The block model applies the processing fields at the tick, while the
+       block applies them in the COMMIT apply pass (found by reasoning)
+     - A processing-field write that completes between the two is seen a
+       period apart. The top-level tests therefore write those fields in the
+       quiet part of a period.
    * - In ``test_nlp_controls_case[test_reset_while_suppressing]`` no channel
        of the scenario suppresses within 160 frames, so the reset case cannot
        start (expected failure, both builds)
