@@ -8,6 +8,7 @@ from contextlib import asynccontextmanager
 
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles
+from cocotb.utils import get_sim_steps
 
 from slecmodel import SlecModel
 from slecmodel import regmap as rm
@@ -17,6 +18,7 @@ from .monitor import PortMonitor
 from .registers import RegisterHelper
 
 STREAMS = (rm.STREAM_RIN, rm.STREAM_SIN)
+CLOCK_NS = 2
 
 # Quiet part of a period
 PHASE_MASK = 3
@@ -48,15 +50,14 @@ class TopEnv:
         self.params = build_parameters(dut)
         self.num_channels = self.params["NUM_CHANNELS"]
         self.num_taps = self.params["NUM_TAPS"]
-        self.cycle = 0
         self.model = None
         self.period_hook = None
         self.quiet_tick = None
         self.phase_signal = getattr(dut, "seq_phase", None)
 
         dut.rst_n.value = 0
-        Clock(dut.clk, 2, unit="ns").start()
-        self.monitor = PortMonitor(self)
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        self.monitor = PortMonitor(self, get_sim_steps(CLOCK_NS, "ns"))
         self.drivers = [StreamDriver(self, "s_axis_rin"), StreamDriver(self, "s_axis_sin")]
         timeout = 4 * self.params["FRAME_INIT"] + 1000
         self.apb = RegisterHelper(self, timeout)
@@ -101,10 +102,12 @@ class TopEnv:
     # -------------------------------------------------------------------------
     # Timing
     # -------------------------------------------------------------------------
+    @property
+    def cycle(self):
+        return self.monitor.cycle
+
     async def until(self, cycle):
-        wait = cycle - self.cycle
-        if wait > 0:
-            await ClockCycles(self.dut.clk, wait)
+        await self.monitor.until(cycle)
 
     async def wait_tick(self):
         return await self.monitor.wait_tick()
@@ -154,7 +157,7 @@ class TopEnv:
         netlist without the sequencer's phase is polled every few cycles."""
         phase = self.phase_signal
         if phase is None:
-            await ClockCycles(self.dut.clk, POLL_GAP)
+            await self.until(self.cycle + POLL_GAP)
             return
         quiet = (PHASE_IDLE, PHASE_PROCESS) if self.monitor.hold else (PHASE_IDLE,)
         while int(phase.value) not in quiet:
@@ -166,12 +169,12 @@ class TopEnv:
         them changing the counts."""
         while True:
             if not all(driver.source.idle() for driver in self.drivers):
-                await ClockCycles(self.dut.clk, POLL_GAP)
+                await self.until(self.cycle + POLL_GAP)
                 continue
-            wait = self.monitor.last_beat + FRAME_CYCLES_AFTER - self.cycle
-            if wait <= 0:
+            end = self.monitor.last_beat + FRAME_CYCLES_AFTER
+            if end <= self.cycle:
                 return
-            await ClockCycles(self.dut.clk, wait)
+            await self.until(end)
 
     def cycles_left(self):
         """Cycles to the next tick or to the next frame offered, which
@@ -194,7 +197,7 @@ class TopEnv:
 
             # A frame offered in this period, wait until it has gone through
             ticks = len(self.monitor.ticks)
-            await ClockCycles(self.dut.clk, max(left, 0) + 1)
+            await self.until(self.cycle + max(left, 0) + 1)
             await self._streams_done()
             self._crossed(ticks)
         await self.quiet()

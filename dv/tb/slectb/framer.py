@@ -7,7 +7,6 @@ import itertools
 from collections import namedtuple
 
 import cocotb
-from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from slecmodel import codec
@@ -50,9 +49,7 @@ class StreamDriver:
 
     async def _drive(self, tick_cycle, items):
         for entry in items:
-            wait = tick_cycle + entry.offset - self.env.cycle
-            if wait > 0:
-                await ClockCycles(self.env.dut.clk, wait)
+            await self.env.until(tick_cycle + entry.offset)
             self.planned.remove(tick_cycle + entry.offset)
             data = b"".join(word.to_bytes(4, "little") for word in entry.words)
             users = [user for user in entry.users for _ in range(4)]

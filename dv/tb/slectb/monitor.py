@@ -4,7 +4,8 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
 
 from slecmodel import TAKEN
 
@@ -27,15 +28,20 @@ class CheckError(AssertionError):
 
 
 class PortMonitor:
-    """Samples every port at each rising edge and feeds the model in order:
-    accepted input beats, then the tick, then send-out."""
+    """Samples the ports at every rising edge on which a transfer, a tick or
+    a reset check can happen, and feeds the model in order: accepted input
+    beats, then the tick, then send-out. Other edges are slept through."""
 
-    def __init__(self, env):
+    def __init__(self, env, period_steps):
         self.env = env
         self.dut = env.dut
         self.rng = env.rng
-        self.ready_probability = 1.0
-        self.hold = False
+        self.period_steps = period_steps
+        self.origin = None
+        self.sampled = 0
+        self.wake = Event()
+        self._ready_probability = 1.0
+        self._hold = False
         self.frames_checked = 0
         self.ticks = []
         self.outcomes = []
@@ -52,6 +58,53 @@ class PortMonitor:
         self.tick_event = Event()
         self.first_tick = env.num_channels + FIRST_TICK_EXTRA
         self.task = cocotb.start_soon(self._run())
+
+    # -------------------------------------------------------------------------
+    # Send-out backpressure
+    # -------------------------------------------------------------------------
+    # A change takes effect on TREADY at the next sampled edge, as before, so
+    # a sleeping monitor is woken for it.
+    @property
+    def ready_probability(self):
+        return self._ready_probability
+
+    @ready_probability.setter
+    def ready_probability(self, value):
+        self._ready_probability = value
+        self.wake.set()
+
+    @property
+    def hold(self):
+        return self._hold
+
+    @hold.setter
+    def hold(self, value):
+        self._hold = value
+        self.wake.set()
+
+    # -------------------------------------------------------------------------
+    # Cycle count
+    # -------------------------------------------------------------------------
+    # The clock period is fixed, so the cycle count follows from the time of
+    # the first rising edge. Between edges it is the count of the last edge.
+    @property
+    def cycle(self):
+        if self.origin is None:
+            return 0
+        return 1 + (get_sim_time() - self.origin) // self.period_steps
+
+    async def until(self, cycle):
+        """Return at the rising edge that the count reaches cycle on."""
+        clk = self.dut.clk
+        if cycle <= self.cycle:
+            return
+        half = self.period_steps // 2
+        if self.origin is not None:
+            sleep = self.origin + (cycle - 1) * self.period_steps - half - get_sim_time()
+            if sleep > 0:
+                await Timer(sleep, unit="step")
+        while self.cycle < cycle:
+            await RisingEdge(clk)
 
     # -------------------------------------------------------------------------
     # Failure and waiting
@@ -105,66 +158,112 @@ class PortMonitor:
     # -------------------------------------------------------------------------
     async def _run(self):
         dut = self.dut
-        clk = dut.clk
-        ports = [
+        clk_rise = RisingEdge(dut.clk)
+        self.streams = [
             (dut.s_axis_rin_tvalid, dut.s_axis_rin_tready, dut.s_axis_rin_tdata,
              dut.s_axis_rin_tuser, dut.s_axis_rin_tlast),
             (dut.s_axis_sin_tvalid, dut.s_axis_sin_tready, dut.s_axis_sin_tdata,
              dut.s_axis_sin_tuser, dut.s_axis_sin_tlast),
         ]
-        sout_ready = dut.m_axis_sout_tready
-        sout_ready.value = 1
+        self.sout_ready = dut.m_axis_sout_tready
+        self.sout_ready.value = 1
+        self.rst_n = dut.rst_n
+        self.frame_tick = dut.frame_tick
+        self.pready = dut.s_apb_pready
+        self.sout = (dut.m_axis_sout_tvalid, dut.m_axis_sout_tdata, dut.m_axis_sout_tuser,
+                     dut.m_axis_sout_tlast)
+
+        # A rising edge samples the values from before it, so whatever rises
+        # in or after the evaluation of an edge is first seen at the next one.
+        changes = (RisingEdge(dut.s_axis_rin_tvalid), RisingEdge(dut.s_axis_sin_tvalid),
+                   FallingEdge(dut.rst_n), RisingEdge(dut.frame_tick),
+                   RisingEdge(dut.m_axis_sout_tvalid))
+        pready_rise = RisingEdge(dut.s_apb_pready)
+
+        await clk_rise
+        self.origin = get_sim_time()
         while True:
-            await RisingEdge(clk)
-            self.env.cycle += 1
-            cycle = self.env.cycle
-            if not int(dut.rst_n.value):
-                self._check_reset()
-                continue
-            model = self.env.model
-            if self.release_cycle is None:
-                self.release_cycle = cycle
+            cycle = self.cycle
+            if cycle > self.sampled:
+                self.sampled = cycle
+                self._sample(cycle)
 
-                # After a pulse of one cycle the release edge samples the
-                # ordinary cycle after the entry edge, which the reset abandons.
-                if self.reset_cycles < 2:
-                    continue
-            if self.first_pready is None and int(dut.s_apb_pready.value):
-                self.first_pready = cycle - self.release_cycle
-            if model is None:
+            if self._busy():
+                await clk_rise
                 continue
-            if cycle - self.release_cycle <= self.first_tick:
-                self._check_init(cycle)
 
-            for stream, (valid, ready, data, user, last) in enumerate(ports):
-                if not int(valid.value):
-                    self.stuck[stream] = 0
-                    continue
-                if not int(ready.value):
-                    self.stuck[stream] += 1
-                    if self.stuck[stream] > self.stuck_limit and not self.hold:
-                        self.fail(f"stream {stream} TREADY low for {self.stuck[stream]} cycles")
-                    continue
+            # Sleep until a transfer, a tick, a reset or a change of
+            # backpressure can happen
+            self.wake.clear()
+            wakes = changes + (self.wake.wait(),)
+            if self.first_pready is None:
+                wakes += (pready_rise,)
+            await First(*wakes)
+            await clk_rise
+
+    def _busy(self):
+        """Whether the next edge must be sampled, from the present values."""
+        if self._ready_probability < 1.0:
+            return True
+        if not int(self.rst_n.value) or self.release_cycle is None:
+            return True
+        if self.cycle - self.release_cycle <= self.first_tick:
+            return True
+        if int(self.frame_tick.value):
+            return True
+        if any(int(valid.value) for valid, *_ in self.streams):
+            return True
+        return bool(int(self.sout[0].value)) and not self._hold
+
+    def _sample(self, cycle):
+        if not int(self.rst_n.value):
+            self._check_reset()
+            return
+        model = self.env.model
+        if self.release_cycle is None:
+            self.release_cycle = cycle
+
+            # After a pulse of one cycle the release edge samples the
+            # ordinary cycle after the entry edge, which the reset abandons.
+            if self.reset_cycles < 2:
+                return
+        if self.first_pready is None and int(self.pready.value):
+            self.first_pready = cycle - self.release_cycle
+        if model is None:
+            return
+        if cycle - self.release_cycle <= self.first_tick:
+            self._check_init(cycle)
+
+        for stream, (valid, ready, data, user, last) in enumerate(self.streams):
+            if not int(valid.value):
                 self.stuck[stream] = 0
-                self.last_beat = cycle
-                model.beat(stream, data.value.to_unsigned(), user.value.to_unsigned(),
-                           bool(int(last.value)))
+                continue
+            if not int(ready.value):
+                self.stuck[stream] += 1
+                if self.stuck[stream] > self.stuck_limit and not self._hold:
+                    self.fail(f"stream {stream} TREADY low for {self.stuck[stream]} cycles")
+                continue
+            self.stuck[stream] = 0
+            self.last_beat = cycle
+            model.beat(stream, data.value.to_unsigned(), user.value.to_unsigned(),
+                       bool(int(last.value)))
 
-            if int(dut.frame_tick.value):
-                self._tick(cycle, model)
+        if int(self.frame_tick.value):
+            self._tick(cycle, model)
 
-            if int(dut.m_axis_sout_tvalid.value) and int(sout_ready.value):
-                self.sout_beats.append((dut.m_axis_sout_tdata.value.to_unsigned(),
-                                        dut.m_axis_sout_tuser.value.to_unsigned()))
-                if int(dut.m_axis_sout_tlast.value):
-                    self._sout_frame(cycle, model)
+        sout_ready = self.sout_ready
+        valid, data, user, last = self.sout
+        if int(valid.value) and int(sout_ready.value):
+            self.sout_beats.append((data.value.to_unsigned(), user.value.to_unsigned()))
+            if int(last.value):
+                self._sout_frame(cycle, model)
 
-            if self.hold:
-                sout_ready.value = 0
-            elif self.ready_probability >= 1.0:
-                sout_ready.value = 1
-            else:
-                sout_ready.value = int(self.rng.random() < self.ready_probability)
+        if self._hold:
+            sout_ready.value = 0
+        elif self._ready_probability >= 1.0:
+            sout_ready.value = 1
+        else:
+            sout_ready.value = int(self.rng.random() < self._ready_probability)
 
     # -------------------------------------------------------------------------
     # Ticks

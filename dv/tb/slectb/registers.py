@@ -3,9 +3,64 @@
 # APB register access checked against the model
 # =============================================================================
 
+import cocotb
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbHost
 
 from slecmodel import regmap as rm
+
+
+class ParkedHost(ApbHost):
+    """ApbHost whose transfer loop is stopped while its queue is empty.
+
+    The stock loop waits on every rising edge for work. It is killed at the
+    first falling edge on which it is idle and started again at the rising
+    edge after the next access is queued, which is the edge the stock loop
+    would have taken it on.
+    """
+
+    def __init__(self, bus, clock, **kwargs):
+        super().__init__(bus, clock, **kwargs)
+        self._run_coroutine_obj.kill()
+        self._run_coroutine_obj = None
+        self._parker = None
+
+    def write_nowait(self, *args, **kwargs):
+        super().write_nowait(*args, **kwargs)
+        self._unpark()
+
+    def read_nowait(self, *args, **kwargs):
+        tx_id = super().read_nowait(*args, **kwargs)
+        self._unpark()
+        return tx_id
+
+    def _unpark(self):
+        if self._run_coroutine_obj is None:
+            self._run_coroutine_obj = cocotb.start_soon(self._resume())
+        if self._parker is None:
+            self._parker = cocotb.start_soon(self._park())
+
+    async def _resume(self):
+        queued = get_sim_time()
+        while True:
+            await RisingEdge(self.clock)
+            if get_sim_time() > queued:
+                break
+        await ApbHost._run(self)
+
+    # The loop drops PSEL at the rising edge after the last access and is
+    # then idle, so the falling edge after that is a safe point to stop it.
+    async def _park(self):
+        while True:
+            await self._idle.wait()
+            await RisingEdge(self.clock)
+            await FallingEdge(self.clock)
+            if not self.queue_tx and self._idle.is_set():
+                self._run_coroutine_obj.kill()
+                self._run_coroutine_obj = None
+                self._parker = None
+                return
 
 
 class RegisterHelper:
@@ -19,7 +74,7 @@ class RegisterHelper:
         # mismatch can name the access.
         bus = ApbBus.from_prefix(env.dut, "s_apb",
                                  optional_signals=["penable", "pstrb", "pprot"])
-        self.host = ApbHost(bus, env.dut.clk, timeout_max=timeout_cycles)
+        self.host = ParkedHost(bus, env.dut.clk, timeout_max=timeout_cycles)
         self.host.log.setLevel("WARNING")
         self.accesses = 0
 
