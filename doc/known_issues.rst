@@ -243,9 +243,15 @@ below.
        full-size run, the block included, has its report.
    * - CI CPU time exceeds the aim of about 30 minutes on 8 cores and 60
        minutes on 2 cores
-     - On 8 cores ``.ci/run`` took 36 min 30 s and 171.6 CPU-minutes, so 2 cores need at least 86 minutes. A top-level cycle with traffic costs about 370 us of CPU, of
-       which about 100 us is the Verilator model and most of the rest the
-       testbench's port monitor, which wakes at every clock edge. The cuts
-       made (shorter tone and NLP runs, shared builds, the longest runs first,
-       formal and mutants beside the tests) do not reach the aim. A monitor
-       that sleeps through idle cycles is the next step.
+     - On 8 cores ``.ci/run`` took 36 min 30 s and 171.6 CPU-minutes before
+       the top-level testbench slept through idle cycles. That change cut the
+       run of ``test_top_default`` from 110.7 to between 64 and 72
+       CPU-seconds. Its ``test_random_mix`` case simulates the same time and
+       checks the same send-out frames, APB accesses and ticks as before. In
+       its ``test_each_law`` case the Verilator model with coverage counters
+       now takes about 140 us of the 175 us a cycle costs. The Python model of
+       the adaptation, NLP, near-end and tone runs is the other large part.
+       The top-level and invariant folders (``dv/tests/top*``,
+       ``dv/tests/invariants``) then took 78.6 CPU-minutes at two jobs, four
+       model builds of 9.6 CPU-minutes included. ``.ci/run`` and the whole of
+       ``make test`` have not been timed again on 8 or 2 cores.

@@ -62,8 +62,8 @@ class PortMonitor:
     # -------------------------------------------------------------------------
     # Send-out backpressure
     # -------------------------------------------------------------------------
-    # A change takes effect on TREADY at the next sampled edge, as before, so
-    # a sleeping monitor is woken for it.
+    # A change reaches TREADY at the next sampled edge, so a sleeping monitor
+    # is woken for it.
     @property
     def ready_probability(self):
         return self._ready_probability
@@ -98,6 +98,9 @@ class PortMonitor:
         clk = self.dut.clk
         if cycle <= self.cycle:
             return
+        # Sleep to half a period before the edge and take the edge itself from
+        # the clock, so that the wake keeps its order against the other
+        # coroutines of that edge.
         half = self.period_steps // 2
         if self.origin is not None:
             sleep = self.origin + (cycle - 1) * self.period_steps - half - get_sim_time()
