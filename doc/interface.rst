@@ -357,7 +357,11 @@ send-in carries near-end speech and whether the echo path has changed. The
 transfer control and the NLP use both decisions. Adaptation of the background
 model never stops for near-end speech. With NEAR_GATE set, an interval in
 which near-end speech was declared in any frame does not qualify for a
-transfer.
+transfer, and neither does an interval in which the background ERLE of a
+frame fell more than 12 dB below that of the last interval with far-end
+activity. The second rule stops near-end speech that starts well below the
+echo, which the level test cannot declare. Its arithmetic is given in the
+Stint-LEC Microarchitecture, section 7.4.
 
 Near-end speech is declared for a frame when the send-in level is higher than
 the far-end level and the channel's measured echo return loss can explain, by
@@ -412,7 +416,8 @@ Offset Register  Field             Reset Meaning
 \                [15:8] NEAR_HOLD  32    Near-end release hold in frames
 \                [23:16]           24    Path-change margin in steps of
                  PATH_MARGIN             0.25 dB (6 dB)
-\                [24] NEAR_GATE    1     Near-end frames spoil the transfer
+\                [24] NEAR_GATE    1     Near-end frames and a fall of the
+                                         background ERLE spoil the transfer
                                          interval
 \                [25] PATH_HANG    0     A path change ends the transfer
                                          hangover

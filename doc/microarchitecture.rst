@@ -698,7 +698,8 @@ ERLE and the channel's class to slec_csr and slec_sched.
 The x and z levels arrive from slec_dtd with three flags of the frame:
 near-end speech, tone-disabled and echo path change. A tone-disabled frame
 spoils its interval, and so does a near-end frame of a channel whose
-NEAR_GATE is set. A path change ends a running hangover only when the
+NEAR_GATE is set. NEAR_GATE also spoils the interval of a frame whose
+background ERLE has fallen abruptly (section 7.4). A path change ends a running hangover only when the
 channel's PATH_HANG bit is set (``SLEC_CFG_PATH_HANG``, reset value 0). The
 bit is clear after reset because the detector can declare a path change in
 double talk when it misses the near-end speech, and ending the hangover then
@@ -825,6 +826,10 @@ FIRST           1     0       The last pass ended the channel's interval
 MSEL_RUN        2     0       MSEL of the last pass
 COUNT           4     0       Consecutive qualifying intervals
 HANG_LEFT       10    0       Hangover frames remaining
+ERLE_LAST       8     -128    Background ERLE of the last unspoiled interval
+                              with far-end activity, quarter octaves, signed
+DROPPED         1     0       A frame of the running interval fell below
+                              ERLE_LAST by more than 12 dB
 =============== ===== ======= =================================================
 
 A channel is disabled after the stream and produces no output until an apply
@@ -856,20 +861,35 @@ and primed names are the values written back::
     c1    = 256 leb < THETA lef
     c2    = 256 leb < GAMMA lz
     c3raw = lz < lx
-    qual  = not bad and c1 and c2 and c3raw and h = 0
+    ref   = -128 if NEW_CALL, else ERLE_LAST
+    fstep = ql(max(FZ, 1)) - ql(max(FEB, 1))
+    drop  = (DROPPED and not NEW_CALL)
+            or (NEAR_GATE and FZ >= 2048 and fstep + 8 < ref)
+    step  = ql(max(lz, 1)) - ql(max(leb, 1))
+    act   = lx >= 2^(12 + MSEL)
+    qual  = not bad and not drop and c1 and c2 and c3raw and h = 0
 
     if end:
         xfer       = qual and COUNT + 1 >= D
         COUNT'     = COUNT + 1 if qual and not xfer, else 0
         HANG_LEFT' = HANG if ENABLE and not c3raw, else max(h - 1, 0)
+        ERLE_LAST' = step if ENABLE and act and not bad, else ref
+        DROPPED'   = 0
         sums'      = 0,  SPOILED' = 0,  FIRST' = 1
     else:
         xfer       = 0
         COUNT'     = COUNT
         HANG_LEFT' = max(h - 1, 0)
+        ERLE_LAST' = ref
+        DROPPED'   = drop
         sums'      = (lx, lz, lef, leb),  SPOILED' = bad,  FIRST' = 0
     MSEL_RUN'  = MSEL
     PATH_LAST' = PATH
+
+ql(v) = 4 e + (((v << 2) >> e) & 3) with e = floor(log2(v)) is log2(v) in
+quarter octaves, formed from the leading-one position and the two bits below
+it. step and fstep are therefore the background ERLE of the interval and of
+the frame in steps of about 1.5 dB, and 8 steps are 12.04 dB.
 
 TC is the tail-change flag in CFG. Unlike NEW_CALL it is not sticky, but a COMMIT
 with two apply passes always has ``lost`` set, so a tail change in the first
@@ -901,6 +921,24 @@ carries them, with NEAR_GATE taken from the last apply beat before the pass,
 so a NEAR_GATE change takes effect from the next frame. PATH_LAST spoils the
 interval of the frame after a path change, because the slot that the channel
 holds is reset in that frame's PROCESS (section 11.5).
+
+The drop rule stops near-end speech that starts well below the echo. The
+detector cannot declare such speech, because the echo still explains the
+send-in level. The background tracks part of the speech, so it still beats
+the foreground by the margin of (i), and while the speech is weak e_b stays
+18 dB below z, so (ii) also holds. The background error of each frame rises
+at once with the speech, however, so the frame's background ERLE falls far
+below that of the last interval, whereas a background that converges further
+keeps its ERLE or raises it. The background rather than the foreground is
+watched because before the first transfer of a call the foreground cancels
+nothing and its ERLE cannot fall. Frames with FZ below 2,048 (an average
+absolute sample of 256) are not tested, because the ratio of two small frame
+sums is too noisy. ERLE_LAST follows only unspoiled intervals with far-end
+activity, so near-end speech that the detector declares does not lower it. A
+drop does not spoil the interval for ERLE_LAST, so after a path change that
+the detector misses the reference follows the new path at the next interval
+end. The floor of -128 lies below every step, which lies between -111 and
+111, so no frame drops before the first unspoiled interval of a call.
 
 The sums never saturate. An interval spans at most 64 frames, so a sum stays
 below 2^25.
@@ -2610,7 +2648,9 @@ PATH_MARGIN  24      6 dB. The test uses twice the margin, 12 dB, for both the
                      foreground by up to about 12 dB
 NEAR_GATE    1       The transfer conditions alone let the first syllable of
                      break-in speech through at 1,024 taps, which costs ERLE.
-                     Gating on the detector removes that loss
+                     Gating on the detector removes that loss, and the
+                     drop rule of section 7.4 removes the loss from speech
+                     that starts below the echo at 256 taps
 ============ ======= ===========================================================
 
 NEAR_GATE is used by slec_xfer only. Its value is to be confirmed by the

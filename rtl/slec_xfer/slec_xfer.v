@@ -103,6 +103,8 @@ module slec_xfer #(
   localparam HANG_W = 10;
   localparam FRAME_COUNT_W = 6;
   localparam PRODUCT_W = SUM_W + 8;
+  localparam QUARTER_W = 7;
+  localparam STEP_W = QUARTER_W + 1;
 
   // Configuration word
   localparam CFG_ENABLE = 0;
@@ -138,15 +140,39 @@ module slec_xfer #(
   localparam STATE_FIRST = STATE_SPOILED + 1;
   localparam STATE_MSEL_LSB = STATE_FIRST + 1;
   localparam STATE_PATH_LAST = STATE_MSEL_LSB + 2;
-  localparam STATE_W = STATE_PATH_LAST + 1;
+  localparam STATE_ERLE_LAST_LSB = STATE_PATH_LAST + 1;
+  localparam STATE_DROPPED = STATE_ERLE_LAST_LSB + STEP_W;
+  localparam STATE_W = STATE_DROPPED + 1;
 
   // Slot word
   localparam SLOT_HOLD = SL_W;
   localparam SLOT_CHANGED = SL_W + 1;
   localparam SLOT_WORD_W = SL_W + 2;
 
-  localparam [STATE_W-1:0] STATE_INIT = {{(STATE_W - 1) {1'b0}}, 1'b1} << STATE_SPOILED;
+  // ERLE_LAST starts at its floor, so that the first interval always passes
+  localparam [STEP_W-1:0] ERLE_LAST_FLOOR = {1'b1, {(STEP_W - 1) {1'b0}}};
+  localparam signed [STEP_W:0] ERLE_DROP = 9'sd8;
+  localparam DROP_FLOOR_LOG = 11;
+  localparam [STATE_W-1:0] STATE_INIT = ({{(STATE_W - 1) {1'b0}}, 1'b1} << STATE_SPOILED) |
+                                        ({{(STATE_W - STEP_W) {1'b0}}, ERLE_LAST_FLOOR}
+                                         << STATE_ERLE_LAST_LSB);
   localparam [CH_W-1:0] LAST_CHANNEL = {CH_W{1'b1}};
+
+  // Leading-one position and the two bits below it
+  function automatic [QUARTER_W-1:0] quarter_log;
+    input [SUM_W-1:0] value;
+    reg [SUM_W+1:0] widened;
+    integer i;
+    begin
+      widened = {value, 2'b00};
+      quarter_log = {QUARTER_W{1'b0}};
+      for (i = 1; i < SUM_W; i = i + 1) begin
+        if (value[i]) begin
+          quarter_log = {i[QUARTER_W-3:0], widened[i+:2]};
+        end
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Pass control
@@ -404,6 +430,11 @@ module slec_xfer #(
                                    s2_hang_stored;
   wire s2_hang_was = (s2_hang_stored != {HANG_W{1'b0}});
 
+  wire [STEP_W-1:0] s2_erle_last = s2_new_call_reg ? ERLE_LAST_FLOOR :
+                                   s2_state_reg[STATE_ERLE_LAST_LSB+:STEP_W];
+  wire s2_dropped = !s2_new_call_reg && s2_state_reg[STATE_DROPPED];
+  wire s2_frame_loud = |s2_frame_xz_reg[FRAME_Z_LSB+DROP_FLOOR_LOG+:LEVEL_W-DROP_FLOOR_LOG];
+
   // Staggered interval end
   // verilator lint_off UNUSEDSIGNAL
   // Only the low bits of the channel set its phase
@@ -445,22 +476,32 @@ module slec_xfer #(
   reg [COUNT_W-1:0] s3_count_reg;
   reg [SL_W:0] s3_slot_reg;
   reg [CFG_W-1:0] s3_cfg_reg;
+  reg [STEP_W-1:0] s3_erle_last_reg;
+  reg s3_dropped_reg;
+  reg s3_frame_loud_reg;
+  reg [LEVEL_W-1:0] s3_frame_z_reg;
+  reg [LEVEL_W-1:0] s3_frame_eb_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      s3_channel_reg   <= s2_channel_reg;
-      s3_lx_reg        <= s2_lx;
-      s3_lz_reg        <= s2_lz;
-      s3_lef_reg       <= s2_lef;
-      s3_leb_reg       <= s2_leb;
-      s3_end_reg       <= s2_end;
-      s3_bad_reg       <= s2_bad;
-      s3_path_reg      <= s2_frame_xz_reg[FRAME_PATH];
-      s3_hang_left_reg <= s2_hang_left;
-      s3_hang_was_reg  <= s2_hang_was;
-      s3_count_reg     <= s2_state_reg[STATE_COUNT_LSB+:COUNT_W];
-      s3_slot_reg      <= s2_slot_reg[SL_W:0];
-      s3_cfg_reg       <= s2_cfg_reg;
+      s3_channel_reg    <= s2_channel_reg;
+      s3_lx_reg         <= s2_lx;
+      s3_lz_reg         <= s2_lz;
+      s3_lef_reg        <= s2_lef;
+      s3_leb_reg        <= s2_leb;
+      s3_end_reg        <= s2_end;
+      s3_bad_reg        <= s2_bad;
+      s3_path_reg       <= s2_frame_xz_reg[FRAME_PATH];
+      s3_hang_left_reg  <= s2_hang_left;
+      s3_hang_was_reg   <= s2_hang_was;
+      s3_count_reg      <= s2_state_reg[STATE_COUNT_LSB+:COUNT_W];
+      s3_slot_reg       <= s2_slot_reg[SL_W:0];
+      s3_cfg_reg        <= s2_cfg_reg;
+      s3_erle_last_reg  <= s2_erle_last;
+      s3_dropped_reg    <= s2_dropped;
+      s3_frame_loud_reg <= s2_frame_loud;
+      s3_frame_z_reg    <= s2_frame_xz_reg[FRAME_Z_LSB+:LEVEL_W];
+      s3_frame_eb_reg   <= s2_frame_eb_reg;
     end
   end
 
@@ -481,80 +522,121 @@ module slec_xfer #(
     endcase
   end
 
+  // Quarter-octave logs of z and e_b, of the interval and of the frame
+  wire [QUARTER_W-1:0] s3_quarter_z = quarter_log(s3_lz_reg);
+  wire [QUARTER_W-1:0] s3_quarter_eb = quarter_log(s3_leb_reg);
+  wire [QUARTER_W-1:0] s3_frame_quarter_z = quarter_log(
+      {{(SUM_W - LEVEL_W) {1'b0}}, s3_frame_z_reg}
+  );
+  wire [QUARTER_W-1:0] s3_frame_quarter_eb = quarter_log(
+      {{(SUM_W - LEVEL_W) {1'b0}}, s3_frame_eb_reg}
+  );
+
   // ---------------------------------------------------------------------------
   // Stage 4: first, second and urgency compares
   // ---------------------------------------------------------------------------
-  reg                 s4_valid_reg;
-  reg [     CH_W-1:0] s4_channel_reg;
-  reg [    SUM_W-1:0] s4_lx_reg;
-  reg [    SUM_W-1:0] s4_lz_reg;
-  reg [    SUM_W-1:0] s4_lef_reg;
-  reg [    SUM_W-1:0] s4_leb_reg;
+  reg s4_valid_reg;
+  reg [CH_W-1:0] s4_channel_reg;
+  reg [SUM_W-1:0] s4_lx_reg;
+  reg [SUM_W-1:0] s4_lz_reg;
+  reg [SUM_W-1:0] s4_lef_reg;
+  reg [SUM_W-1:0] s4_leb_reg;
   reg [PRODUCT_W-1:0] s4_theta_lef_reg;
   reg [PRODUCT_W-1:0] s4_gamma_lz_reg;
   reg [PRODUCT_W-1:0] s4_erle_lef_reg;
-  reg                 s4_c3_raw_reg;
-  reg                 s4_active_reg;
-  reg                 s4_end_reg;
-  reg                 s4_bad_reg;
-  reg                 s4_path_reg;
-  reg [   HANG_W-1:0] s4_hang_left_reg;
-  reg                 s4_hang_was_reg;
-  reg [  COUNT_W-1:0] s4_count_reg;
-  reg [       SL_W:0] s4_slot_reg;
-  reg [    CFG_W-1:0] s4_cfg_reg;
+  reg s4_c3_raw_reg;
+  reg s4_active_reg;
+  reg s4_end_reg;
+  reg s4_bad_reg;
+  reg s4_path_reg;
+  reg [HANG_W-1:0] s4_hang_left_reg;
+  reg s4_hang_was_reg;
+  reg [COUNT_W-1:0] s4_count_reg;
+  reg [SL_W:0] s4_slot_reg;
+  reg [CFG_W-1:0] s4_cfg_reg;
+  reg [QUARTER_W-1:0] s4_quarter_z_reg;
+  reg [QUARTER_W-1:0] s4_quarter_eb_reg;
+  reg [QUARTER_W-1:0] s4_frame_quarter_z_reg;
+  reg [QUARTER_W-1:0] s4_frame_quarter_eb_reg;
+  reg s4_frame_loud_reg;
+  reg s4_dropped_reg;
+  reg [STEP_W-1:0] s4_erle_last_reg;
 
   always @(posedge clk) begin
     if (advance) begin
-      s4_channel_reg   <= s3_channel_reg;
-      s4_lx_reg        <= s3_lx_reg;
-      s4_lz_reg        <= s3_lz_reg;
-      s4_lef_reg       <= s3_lef_reg;
-      s4_leb_reg       <= s3_leb_reg;
-      s4_theta_lef_reg <= s3_theta_lef;
-      s4_gamma_lz_reg  <= s3_gamma_lz;
-      s4_erle_lef_reg  <= s3_erle_lef;
-      s4_c3_raw_reg    <= s3_c3_raw;
-      s4_active_reg    <= s3_active;
-      s4_end_reg       <= s3_end_reg;
-      s4_bad_reg       <= s3_bad_reg;
-      s4_path_reg      <= s3_path_reg;
-      s4_hang_left_reg <= s3_hang_left_reg;
-      s4_hang_was_reg  <= s3_hang_was_reg;
-      s4_count_reg     <= s3_count_reg;
-      s4_slot_reg      <= s3_slot_reg;
-      s4_cfg_reg       <= s3_cfg_reg;
+      s4_channel_reg          <= s3_channel_reg;
+      s4_lx_reg               <= s3_lx_reg;
+      s4_lz_reg               <= s3_lz_reg;
+      s4_lef_reg              <= s3_lef_reg;
+      s4_leb_reg              <= s3_leb_reg;
+      s4_theta_lef_reg        <= s3_theta_lef;
+      s4_gamma_lz_reg         <= s3_gamma_lz;
+      s4_erle_lef_reg         <= s3_erle_lef;
+      s4_c3_raw_reg           <= s3_c3_raw;
+      s4_active_reg           <= s3_active;
+      s4_end_reg              <= s3_end_reg;
+      s4_bad_reg              <= s3_bad_reg;
+      s4_path_reg             <= s3_path_reg;
+      s4_hang_left_reg        <= s3_hang_left_reg;
+      s4_hang_was_reg         <= s3_hang_was_reg;
+      s4_count_reg            <= s3_count_reg;
+      s4_slot_reg             <= s3_slot_reg;
+      s4_cfg_reg              <= s3_cfg_reg;
+      s4_quarter_z_reg        <= s3_quarter_z;
+      s4_quarter_eb_reg       <= s3_quarter_eb;
+      s4_frame_quarter_z_reg  <= s3_frame_quarter_z;
+      s4_frame_quarter_eb_reg <= s3_frame_quarter_eb;
+      s4_frame_loud_reg       <= s3_frame_loud_reg;
+      s4_dropped_reg          <= s3_dropped_reg;
+      s4_erle_last_reg        <= s3_erle_last_reg;
     end
   end
 
   wire [PRODUCT_W-1:0] s4_leb_scaled = {s4_leb_reg, 8'd0};
   wire [PRODUCT_W-1:0] s4_lz_wide = {8'd0, s4_lz_reg};
-  wire                 s4_c1 = (s4_leb_scaled < s4_theta_lef_reg);
-  wire                 s4_c2 = (s4_leb_scaled < s4_gamma_lz_reg);
-  wire                 s4_urgent = s4_active_reg && (s4_lz_wide < s4_erle_lef_reg);
+  wire s4_c1 = (s4_leb_scaled < s4_theta_lef_reg);
+  wire s4_c2 = (s4_leb_scaled < s4_gamma_lz_reg);
+  wire s4_urgent = s4_active_reg && (s4_lz_wide < s4_erle_lef_reg);
+
+  // Background ERLE of the interval and of the frame
+  wire [STEP_W-1:0] s4_quarter_z_wide = {1'b0, s4_quarter_z_reg};
+  wire [STEP_W-1:0] s4_quarter_eb_wide = {1'b0, s4_quarter_eb_reg};
+  wire [STEP_W-1:0] s4_frame_quarter_z_wide = {1'b0, s4_frame_quarter_z_reg};
+  wire [STEP_W-1:0] s4_frame_quarter_eb_wide = {1'b0, s4_frame_quarter_eb_reg};
+  wire signed [STEP_W-1:0] s4_erle_step = s4_quarter_z_wide - s4_quarter_eb_wide;
+  wire signed [STEP_W-1:0] s4_frame_step = s4_frame_quarter_z_wide - s4_frame_quarter_eb_wide;
+  wire signed [STEP_W:0] s4_frame_raised = {s4_frame_step[STEP_W-1], s4_frame_step} + ERLE_DROP;
+  wire signed [STEP_W:0] s4_erle_reference = {s4_erle_last_reg[STEP_W-1], s4_erle_last_reg};
+
+  // A frame whose background ERLE falls by more than 12 dB spoils the interval
+  wire s4_frame_drop = s4_cfg_reg[CFG_NEAR_GATE] && s4_frame_loud_reg &&
+                       (s4_frame_raised < s4_erle_reference);
 
   // ---------------------------------------------------------------------------
   // Stage 5: qualification, count, hangover and write-back
   // ---------------------------------------------------------------------------
-  reg                  s5_valid_reg;
-  reg  [     CH_W-1:0] s5_channel_reg;
-  reg  [    SUM_W-1:0] s5_lx_reg;
-  reg  [    SUM_W-1:0] s5_lz_reg;
-  reg  [    SUM_W-1:0] s5_lef_reg;
-  reg  [    SUM_W-1:0] s5_leb_reg;
-  reg                  s5_c1_reg;
-  reg                  s5_c2_reg;
-  reg                  s5_c3_raw_reg;
-  reg                  s5_urgent_reg;
-  reg                  s5_active_reg;
-  reg                  s5_end_reg;
-  reg                  s5_bad_reg;
-  reg                  s5_path_reg;
-  reg  [   HANG_W-1:0] s5_hang_left_reg;
-  reg                  s5_hang_was_reg;
-  reg  [  COUNT_W-1:0] s5_count_reg;
-  reg  [       SL_W:0] s5_slot_reg;
-  reg  [    CFG_W-1:0] s5_cfg_reg;
+  reg s5_valid_reg;
+  reg [CH_W-1:0] s5_channel_reg;
+  reg [SUM_W-1:0] s5_lx_reg;
+  reg [SUM_W-1:0] s5_lz_reg;
+  reg [SUM_W-1:0] s5_lef_reg;
+  reg [SUM_W-1:0] s5_leb_reg;
+  reg s5_c1_reg;
+  reg s5_c2_reg;
+  reg s5_c3_raw_reg;
+  reg s5_urgent_reg;
+  reg s5_active_reg;
+  reg s5_end_reg;
+  reg s5_bad_reg;
+  reg s5_path_reg;
+  reg [HANG_W-1:0] s5_hang_left_reg;
+  reg s5_hang_was_reg;
+  reg [COUNT_W-1:0] s5_count_reg;
+  reg [SL_W:0] s5_slot_reg;
+  reg [CFG_W-1:0] s5_cfg_reg;
+  reg s5_dropped_reg;
+  reg [STEP_W-1:0] s5_erle_step_reg;
+  reg [STEP_W-1:0] s5_erle_last_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -576,13 +658,16 @@ module slec_xfer #(
       s5_count_reg     <= s4_count_reg;
       s5_slot_reg      <= s4_slot_reg;
       s5_cfg_reg       <= s4_cfg_reg;
+      s5_dropped_reg   <= s4_dropped_reg || s4_frame_drop;
+      s5_erle_step_reg <= s4_erle_step;
+      s5_erle_last_reg <= s4_erle_last_reg;
     end
   end
 
   wire s5_enable = s5_cfg_reg[CFG_ENABLE];
   wire [COUNT_W-1:0] s5_d = s5_cfg_reg[CFG_D_LSB+:COUNT_W];
   wire              s5_qualify = !s5_bad_reg && s5_c1_reg && s5_c2_reg && s5_c3_raw_reg &&
-                                 (s5_hang_left_reg == {HANG_W{1'b0}});
+                                 (s5_hang_left_reg == {HANG_W{1'b0}}) && !s5_dropped_reg;
   wire [COUNT_W:0] s5_count_inc = {1'b0, s5_count_reg} + 1'b1;
   wire s5_xfer = s5_end_reg && s5_qualify && (s5_count_inc >= {1'b0, s5_d});
   wire [HANG_W-1:0] s5_hang_down = (s5_hang_left_reg == {HANG_W{1'b0}}) ? {HANG_W{1'b0}} :
@@ -597,8 +682,12 @@ module slec_xfer #(
   wire s5_interval = s5_end_reg && s5_enable;
   wire [4*SUM_W-1:0] s5_sums_next = s5_end_reg ? {(4 * SUM_W) {1'b0}} :
                                     {s5_leb_reg, s5_lef_reg, s5_lz_reg, s5_lx_reg};
+  wire s5_erle_update = s5_interval && s5_active_reg && !s5_bad_reg;
+  wire [STEP_W-1:0] s5_erle_last_next = s5_erle_update ? s5_erle_step_reg : s5_erle_last_reg;
 
   assign state_pass_data = {
+    !s5_end_reg && s5_dropped_reg,
+    s5_erle_last_next,
     s5_path_reg,
     s5_cfg_reg[CFG_MSEL_LSB+:2],
     s5_end_reg,

@@ -77,6 +77,10 @@ def levels(regime, rng):
         return r(8000, 12000), r(12000, 16000), r(3000, 6000), r(100, 400)
     if regime == "path":
         return r(20000, 40000), r(8000, 15000), r(6000, 9000), r(100, 400)
+    if regime == "deep":
+        return r(20000, 40000), r(8000, 15000), r(100, 200), r(10, 50)
+    if regime == "onset":
+        return r(20000, 40000), r(8000, 15000), r(2000, 3000), r(300, 600)
     if regime == "silence":
         return r(0, 50), r(0, 20), r(0, 20), r(0, 20)
     if regime == "quiet":
@@ -663,6 +667,26 @@ async def near_end_gate(dut):
 
 
 @cocotb.test()
+async def erle_drop_gate(dut):
+    """With NEAR_GATE set, a frame whose background ERLE falls more than 12 dB
+    below that of the last active interval spoils its interval, and the next
+    interval, measured against the fallen level, can qualify."""
+    env = await start(dut, seed=27, ready_rate=0.8)
+    setup_channels(env, (0, 1), msel=0, d=1, hang=0)
+    env.cfg[0]["near_gate"] = 1
+    env.regime[0] = env.regime[1] = "deep"
+    await first_frame(env, (0, 1), grants=(0, 1))
+    for frame in range(1, 34):
+        if frame == 17:
+            env.regime[0] = env.regime[1] = "onset"
+        await env.frame_step()
+    # Channel 0 loses the interval 17 to 24 only
+    assert env.requested_frames(0) == [8, 16, 32], env.requested_frames(0)
+    # Channel 1, without the gate, keeps every interval
+    assert env.requested_frames(1) == [15, 23, 31], env.requested_frames(1)
+
+
+@cocotb.test()
 async def tone_disabled_blocks(dut):
     """A tone-disabled frame spoils its interval whatever NEAR_GATE holds."""
     env = await start(dut, seed=25, ready_rate=0.8)
@@ -772,6 +796,8 @@ async def random_run(dut, seed, frames, start_clock):
                 cfg["msel"] = rng.randint(0, 3)
             if rng.random() < 0.02:
                 cfg["inhibit"] = int(rng.random() < 0.3)
+            if rng.random() < 0.01:
+                cfg["near_gate"] ^= 1
             roll = rng.random()
             if roll < 0.004:
                 cfg.update(theta=rng.randint(0, 255), gamma=rng.randint(0, 255),

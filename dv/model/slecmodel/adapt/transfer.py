@@ -9,6 +9,11 @@ from .fixed import level_ratio_db_q88
 
 HISTORY_BOUNDARIES = 64
 
+# Background ERLE in quarter octaves (1.5 dB)
+ERLE_DROP = 8
+ERLE_LAST_FLOOR = -128
+DROP_FLOOR = 2048
+
 # Output codes
 STAT_ERL = 1
 STAT_ERLE = 2
@@ -77,6 +82,15 @@ class ChannelTransfer:
     running_msel: int = 0
     count: int = 0
     hang: int = 0
+    erle_last: int = ERLE_LAST_FLOOR
+    dropped: bool = False
+
+
+def quarter_log2(value):
+    """4 floor(log2(value)) plus the two bits below the leading one."""
+    value = max(value, 1)
+    exponent = value.bit_length() - 1
+    return 4 * exponent + (((value << 2) >> exponent) & 3)
 
 
 class TransferControl:
@@ -155,7 +169,16 @@ class TransferControl:
         below_f = 256 * leb < config.theta * lef
         below_z = 256 * leb < config.gamma * lz
         loss = lz < lx
-        qualified = not bad and below_f and below_z and loss and hang == 0
+
+        # A frame whose background ERLE falls abruptly marks near-end speech onset
+        erle_last = ERLE_LAST_FLOOR if state.new_call else state.erle_last
+        frame_step = quarter_log2(state.frame_z) - quarter_log2(state.frame_eb)
+        dropped = (not state.new_call and state.dropped) or (
+            config.near_gate and state.frame_z >= DROP_FLOOR
+            and frame_step + ERLE_DROP < erle_last)
+        active = lx >= 1 << (12 + config.msel)
+
+        qualified = not bad and not dropped and below_f and below_z and loss and hang == 0
 
         record = None
         if end:
@@ -168,8 +191,10 @@ class TransferControl:
             state.sum_x = state.sum_z = state.sum_ef = state.sum_eb = 0
             state.spoiled = False
             state.first = True
+            erle_step = quarter_log2(lz) - quarter_log2(leb)
+            state.erle_last = erle_step if config.enable and active and not bad else erle_last
+            state.dropped = False
             if config.enable:
-                active = lx >= 1 << (12 + config.msel)
                 record = IntervalRecord(
                     channel=channel,
                     erl=level_ratio_db_q88(lx, lz),
@@ -183,6 +208,8 @@ class TransferControl:
                     sums=(lx, lz, lef, leb))
         else:
             state.hang = max(hang - 1, 0)
+            state.erle_last = erle_last
+            state.dropped = dropped
             state.sum_x, state.sum_z, state.sum_ef, state.sum_eb = lx, lz, lef, leb
             state.spoiled = bad
             state.first = False
