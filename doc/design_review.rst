@@ -323,7 +323,7 @@ that held (N1 to N8) are listed below.
 
 A review of the landed block read its RTL, constraints and testbench, and the
 model runs against double precision were worked through to their causes. The
-findings that changed the architecture (L1 to L5) are listed below. They have
+findings that changed the architecture (L1 to L6) are listed below. They have
 not had a second review by reviewers outside the work.
 
 .. list-table:: Findings on the landed block
@@ -413,4 +413,22 @@ not had a second review by reviewers outside the work.
        ``test_no_near_end_in_single_talk`` in
        ``dv/tests/top_near/test_near_model.py``;
        ``test_near_reset[test_reset_while_declared]`` in
+       ``dv/tests/top_near``
+   * - L6
+     - Near-end speech that starts about 20 dB below the echo is not declared,
+       because the echo still explains the send-in level, and the background
+       tracks part of it, so (i) and (ii) hold. At 256 taps one such
+       transfer cost 10.32 dB of ERLE (seed 63, channel 4, frame 2314), and
+       speech added 60 frames into a call, two frames into the interval that
+       completes D, was transferred while the foreground was still empty.
+     - High
+     - With NEAR_GATE set, a frame whose background ERLE falls more than
+       12 dB below that of the last unspoiled interval with far-end activity
+       spoils its interval (microarchitecture section 7.4). With NEAR_GATE
+       clear the transfer control keeps the three conditions alone.
+     - ``erle_drop_gate`` and ``random_traffic`` in ``dv/tests/xfer``;
+       the slow ``test_double_talk_256_taps[True]`` and
+       ``test_double_talk_1024_taps[True]`` in
+       ``dv/tests/top_near/test_near_model.py``;
+       ``test_near_path[test_talk_in_qualifying_interval]`` in
        ``dv/tests/top_near``

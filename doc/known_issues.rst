@@ -44,19 +44,21 @@ The missed targets and the limits of the measured figures are listed below.
        model, so slec_fg skipped its convolutions and slec_bg set the length
        of PROCESS. A quantum end with every foreground valid was not run at
        full size.
-   * - ERLE loss in double talk with the detector is 10.32 dB at 256 taps on
-       the model, against 3 dB (``test_double_talk_256_taps``, slow, strict
-       expected failure)
+   * - With NEAR_GATE clear, the ERLE loss in double talk is 10.32 dB at 256
+       taps on the model, against 3 dB
+       (``test_double_talk_256_taps[False]``, slow, strict expected failure)
      - One false transfer (seed 63, channel 4, frame 2314) in 2,369
-       double-talk intervals. Near-end speech that starts 20 dB below the echo
-       is not declared, and the transfer rule alone makes the same transfer.
-       At 1,024 taps the loss is 0.94 dB.
-   * - Near-end speech added 60 frames into a call, two frames into the
-       interval that completes D, is not declared, so the interval qualifies
-       (``test_near_path[test_talk_in_qualifying_interval]``, strict expected
-       failure)
-     - The ERL estimate still holds its 6 dB start value so early in the call.
-       The RTL and the model agree.
+       double-talk intervals. The three conditions alone pass near-end speech
+       that starts 20 dB below the echo. With NEAR_GATE set, its reset value,
+       the drop rule of the transfer control stops it, and the same run gives
+       2.58 dB and no false transfer.
+   * - The drop rule of the transfer control also spoils intervals without
+       near-end speech
+     - A frame of far-end speech whose background ERLE lies 12 dB below the
+       last interval can spoil its interval. A probe on the seed-63 run of
+       ``test_double_talk_256_taps`` found such a frame in about 2 % of the
+       speech intervals without near-end speech. Transfers are delayed, not
+       lost.
    * - The 16-bit foreground limits ERLE to about 71 dB less the ERL at 1,024
        taps
      - Rounding a 48.2 dB background to 16 bits cost 1.03 dB on one path, so a
@@ -111,6 +113,15 @@ requirements and the specification are listed below.
        detector declares it
      - Echo of the last far-end frame can arrive one tail later. This bound is
        stated in section 6.8 of the interface specification.
+   * - Near-end speech at the receive-in level early in a call is declared
+       only once it comes within 3 dB of the far-end reference
+     - The ERL estimate holds its 6 dB start value until 128 training frames
+       have passed. In ``test_near_path[test_talk_in_qualifying_interval]``
+       speech added at frame 56 is declared from frame 64, and the transfer is
+       stopped by the drop rule of the transfer control, not by the detector.
+       Taking the smallest loss once 32 frames had trained was tried on the
+       model, and it declared echo alone in 7 of 400 probe calls built like
+       the ``echo_alone`` case of ``dv/tests/dtd``, so it was not adopted.
    * - If send-in noise rises by more than 6 dB while the far end stays active
        with no pause of one tail, the noise estimate follows it only in such
        pauses (found by reasoning, not tested)

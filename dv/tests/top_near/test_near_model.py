@@ -137,11 +137,14 @@ def test_double_talk_256_taps_short(near_gate):
     assert false == 0
 
 
+GATE_CLEAR = pytest.mark.xfail(
+    reason="known issue: with NEAR_GATE clear, one false transfer (seed 63, channel 4, frame "
+    "2314) costs 10.32 dB, because the three conditions alone pass near-end speech that starts "
+    "20 dB below the echo", strict=True)
+
+
 @pytest.mark.slow
-@pytest.mark.xfail(reason="known issue: one false transfer (seed 63, channel 4, frame 2314) costs "
-                   "10.32 dB, because near-end speech that starts 20 dB below the echo is not "
-                   "declared and the transfer rule alone makes the same transfer", strict=True)
-@pytest.mark.parametrize("near_gate", [False, True])
+@pytest.mark.parametrize("near_gate", [pytest.param(False, marks=GATE_CLEAR), True])
 def test_double_talk_256_taps(near_gate):
     if near_gate:
         require_near_gate()

@@ -9,17 +9,10 @@ from top_builds import SMALL, SMALL_REDUCED, TAIL_256, TAIL_1024, run
 # -----------------------------------------------------------------------------
 # Path changes
 # -----------------------------------------------------------------------------
-TALK_TRANSFER = pytest.mark.xfail(
-    reason="known issue: near-end speech added two frames into the interval that completes D, "
-    "60 frames into the call, is not declared, so the interval qualifies (RTL and model agree)",
-    strict=True)
-
-
 @pytest.mark.parametrize("case", ["test_path_change",
                                   "test_path_change_in_hangover",
                                   "test_path_change_in_double_talk",
-                                  pytest.param("test_talk_in_qualifying_interval",
-                                               marks=TALK_TRANSFER)])
+                                  "test_talk_in_qualifying_interval"])
 def test_near_path(case):
     run(f"top_near_path_{case[5:]}", "tb_near_path", SMALL, seed=7101, testcase=case,
         CONVERGE_FRAMES=130, AFTER_FRAMES=50)
