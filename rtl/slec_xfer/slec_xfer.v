@@ -149,7 +149,7 @@ module slec_xfer #(
   localparam SLOT_CHANGED = SL_W + 1;
   localparam SLOT_WORD_W = SL_W + 2;
 
-  // ERLE_LAST starts at its floor, so that the first interval always passes
+  // ERLE_LAST starts at its floor, so that no frame drops before a reference exists
   localparam [STEP_W-1:0] ERLE_LAST_FLOOR = {1'b1, {(STEP_W - 1) {1'b0}}};
   localparam signed [STEP_W:0] ERLE_DROP = 9'sd8;
   localparam DROP_FLOOR_LOG = 11;
