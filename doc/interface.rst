@@ -358,10 +358,10 @@ transfer control and the NLP use both decisions. Adaptation of the background
 model never stops for near-end speech. With NEAR_GATE set, an interval in
 which near-end speech was declared in any frame does not qualify for a
 transfer, and neither does an interval in which the background ERLE of a
-frame fell more than 12 dB below that of the last interval with far-end
-activity. The second rule stops near-end speech that starts well below the
-echo, which the level test cannot declare. Its arithmetic is given in the
-Stint-LEC Microarchitecture, section 7.4.
+frame fell more than 12 dB below that of the last unspoiled interval with
+far-end activity. The second rule stops near-end speech that starts well
+below the echo, which the level test cannot declare. Its arithmetic is given
+in the Stint-LEC Microarchitecture, section 7.4.
 
 Near-end speech is declared for a frame when the send-in level is higher than
 the far-end level and the channel's measured echo return loss can explain, by
