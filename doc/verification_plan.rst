@@ -180,5 +180,7 @@ N8      Every top-level test                                             An orde
 L1      ``dv/tests/top_reset``, ``make pnr``                             Reset timing
 L2      ``dv/tests/adapt``, ``dv/tests/bg``                              An arithmetic rule, checked against the model
 L3      ``dv/tests/model/test_detector.py``                              A rule of the detector model
+L6      ``dv/tests/sched`` (push and restart cases)                      A rule of the scheduler, checked against the model
 L7      ``test_top_apply`` (``dv/tests/top``), ``a_layout_shared``       Write timing against the tick, placed by the test
+L8      ``dv/tests/xfer``, ``dv/tests/top_near``                         A rule of the transfer control, checked against the model
 ======= ================================================================ =====================================================
