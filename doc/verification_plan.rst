@@ -160,8 +160,8 @@ c_transfer_request          slec_xfer          A transfer request taken by slec_
 3. Findings without a cover point
 =================================
 
-Some findings concern timing, area or the flow, or have a fix that is not yet
-built. They are covered by the runs listed below.
+Some findings concern timing, area or the flow, or a rule measured over a
+whole run. They are covered by the runs listed below.
 
 ======= ================================================================ =====================================================
 Finding Covered by                                                       Reason for no cover point
@@ -171,9 +171,9 @@ R10     ``test_long_delay`` (``dv/tests/top_adapt``), slow model runs    A limit
 R11     ``test_capacity`` (``dv/tests/top_adapt``)                       A cycle budget, measured by the test
 C2      ``test_bg_burst`` (``dv/tests/bg``)                              An arithmetic rule, checked against the model
 C5      ``test_law_change_at_tick`` (``dv/tests/top``)                   Frame arrival against the tick, placed by the test
-N3      Not yet run                                                      The fix is not built
-N4      Not yet run                                                      The fix is not built
-N5      Not yet run                                                      The fix is not built
+N3      ``test_tone_steady_off_frequency`` (``dv/tests/top_tone``)       A band of tone frequencies, swept by the test
+N4      ``test_nlp_line_noise`` (``dv/tests/nlp``)                       A level after 1 s, measured by the test
+N5      ``test_nlp_far_end_hold`` (``dv/tests/nlp``)                     A hold time, measured by the test
 N6      ``dv/tests/mem``, ``test_adapt_state_after_transfer``            A rate of updates, checked against the model
 N7      ``make lint``, ``make elab``                                     A wiring fault
 N8      Every top-level test                                             An order in time inside PROCESS
