@@ -5,6 +5,7 @@
 
 from . import regmap as rm
 from .adapt import CLS_DTD, CLS_TONE, AdaptSystem, ChannelConfig
+from .adapt.scheduler import STAT_SLOT_TIME
 from .block import UNIT_STATE_MASK, SlecModel
 from .codec import FRAME_SAMPLES
 
@@ -31,6 +32,7 @@ class AdaptiveSlecModel(SlecModel):
         self.outputs = []
         self.periods = []
         self.xfer_counts = [0] * self.num_channels
+        self.slot_time = [0] * self.num_channels
         self.last_record = [None] * self.num_channels
         self.errors = {}
         self.state_mask = rm.STATE_FG_VALID | STATE_HOLD | UNIT_STATE_MASK
@@ -86,6 +88,9 @@ class AdaptiveSlecModel(SlecModel):
         flags = {channel: (beat.tone_disabled, beat.near_end, beat.path_change)
                  for channel, beat in self.beats.items()}
         output = adapt.period(frames, class_updates=updates, flags=flags)
+        for channel, kind, value in output.stats:
+            if kind == STAT_SLOT_TIME:
+                self.slot_time[channel] = min(self.slot_time[channel] + value, COUNT32)
         for record in output.records:
             self.last_record[record.channel] = record
 
@@ -102,7 +107,9 @@ class AdaptiveSlecModel(SlecModel):
         is_command = (addr >= rm.CH_CFG_BASE and addr < rm.CH_STAT_BASE
                       and addr % rm.CH_STRIDE == rm.CH_CMD)
         if not error and is_command and data & rm.CMD_CLR_STATS:
-            self.xfer_counts[(addr - rm.CH_CFG_BASE) // rm.CH_STRIDE] = 0
+            channel = (addr - rm.CH_CFG_BASE) // rm.CH_STRIDE
+            self.xfer_counts[channel] = 0
+            self.slot_time[channel] = 0
         return error
 
     def _read_stats(self, addr):
@@ -115,6 +122,8 @@ class AdaptiveSlecModel(SlecModel):
 
         if offset == rm.ST_XFER_COUNT:
             return self.xfer_counts[channel], COUNT32, False
+        if offset == rm.ST_SLOT_TIME:
+            return self.slot_time[channel], COUNT32, False
         if offset == rm.ST_STATE:
             entry = self.adapt.sched.entries[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0

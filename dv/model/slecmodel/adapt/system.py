@@ -66,7 +66,9 @@ class FrameOutput:
     grants: list = field(default_factory=list)
     releases: list = field(default_factory=list)
     copies: list = field(default_factory=list)
+    stats: list = field(default_factory=list)
     slots: list = field(default_factory=list)
+    quantum_end: bool = False
 
 
 class AdaptSystem:
@@ -82,6 +84,8 @@ class AdaptSystem:
         self.num_taps = num_taps
         self.num_slots = num_slots if num_slots is not None else num_channels // 2
         self.quantum = quantum
+        self.quantum_length = quantum
+        self.quantum_frames = 0
         self.ipnlms_en = ipnlms_en
         self.memory = ModelMemory(num_channels, num_taps, self.num_slots)
         self.xfer = TransferControl(num_channels)
@@ -170,7 +174,14 @@ class AdaptSystem:
             output.slots.append((slot, channel, reset, result.errors))
 
     def boundary(self, frame_lost, output):
-        quantum_end = (self.boundaries + 1) % self.quantum == 0
+        # QUANTUM is sampled at the first BOUNDARY of a quantum only, so a
+        # write in mid-quantum leaves the running quantum at its length.
+        if self.quantum_frames == 0:
+            self.quantum_length = self.quantum
+        self.quantum_frames += 1
+        quantum_end = self.quantum_frames == self.quantum_length
+        if quantum_end:
+            self.quantum_frames = 0
         records = self.xfer.evaluate(frame_lost)
         requests = []
         for record in records:
@@ -191,6 +202,8 @@ class AdaptSystem:
         output.transfers = [r.channel for r in records if r.transfer]
         output.grants, output.releases = result.grants, result.releases
         output.copies = result.copies
+        output.stats = result.stats
+        output.quantum_end = quantum_end
         self.boundaries += 1
 
     def period(self, frames, frame_lost=False, class_updates=(), flags=None):
