@@ -170,7 +170,7 @@ async def test_review_layouts(dut):
         while True:
             tick = await env.wait_tick()
             await ClockCycles(env.dut.clk, SNAPSHOT_EDGE + 1)
-            if env.model.adapt.boundaries % env.model.quantum == 0:
+            if env.model.adapt.quantum_frames == 0:
                 break
         await env.until(tick + 2 * env.num_channels + 8)
         for addr, data in writes:

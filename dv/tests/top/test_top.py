@@ -26,6 +26,10 @@ def test_top_apply():
     top_builds.run("top_apply", "tb_top_apply", top_builds.FORCED, seed=1103)
 
 
+def test_top_quantum():
+    top_builds.run("top_quantum", "tb_top_quantum", top_builds.FORCED, seed=1109)
+
+
 def test_top_reduced():
     top_builds.run("top_reduced", ["tb_top_overrun", "tb_top_reset"],
                    top_builds.WIDE_REDUCED, seed=3307)
