@@ -1,9 +1,10 @@
 # =============================================================================
 # tb_top_quantum.py
-# QUANTUM writes in mid-quantum against the block model
+# QUANTUM writes against the block model
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from slecmodel import codec
 from slecmodel import regmap as rm
@@ -114,3 +115,131 @@ async def test_quantum_write_mid_quantum(dut):
     assert handovers >= len(EXPECTED_LENGTHS) - 2, f"slots changed hands at {handovers} ends"
     dut._log.info(f"writes {written}, quanta {lengths}, {handovers} handovers; "
                   f"{env.summary()}")
+
+
+# -----------------------------------------------------------------------------
+# Writes at the first cycle of a quantum
+# -----------------------------------------------------------------------------
+PHASE_BOUNDARY = 3
+
+# Edge of the QUANTUM write less the edge that enters the first BOUNDARY of a
+# quantum. A write at that edge or before sets the length of the quantum.
+EDGE_OFFSETS = (0, 1, -1)
+EDGE_VALUES = (3, 4, 5)
+EDGE_ATTEMPTS = 6
+
+
+class EdgeWatch:
+    """Ticks, edges that enter BOUNDARY and edges that complete a QUANTUM
+    write, on one count of falling edges. The sequencer's phase is read from the
+    hierarchy, because STATUS cannot be polled every cycle."""
+
+    def __init__(self, env):
+        self.dut = env.dut
+        self.falling = 0
+        self.ticks = []
+        self.boundaries = []
+        self.writes = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        last = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.falling += 1
+            if int(dut.frame_tick.value):
+                self.ticks.append(self.falling)
+            phase = int(dut.seq_phase.value)
+            if phase == PHASE_BOUNDARY and last != PHASE_BOUNDARY:
+                self.boundaries.append(self.falling)
+            last = phase
+            if (int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value)
+                    and int(dut.s_apb_pready.value) and int(dut.s_apb_pwrite.value)
+                    and int(dut.s_apb_paddr.value) == rm.QUANTUM):
+                self.writes.append(self.falling + 1)
+
+
+@cocotb.test()
+async def test_quantum_write_at_boundary_start(dut):
+    """QUANTUM writes one edge before, at and after the edge that enters the
+    first BOUNDARY of a quantum, with slot holding and SLOT_TIME compared
+    with the model."""
+    env = QuantumEnv(dut, cocotb.RANDOM_SEED)
+    watch = EdgeWatch(env)
+    await env.start()
+    await env.until(env.monitor.ticks[-1] + QUIET)
+    for channel in range(env.num_channels):
+        await env.configure(channel, law=codec.LINEAR)
+    await env.wait_tick()
+
+    # Host latency from the call to the edge that completes the write
+    await env.quiet()
+    start = watch.falling
+    await env.apb.write(rm.QUANTUM, env.model.quantum)
+    latency = watch.writes[-1] - start
+
+    async def first_period():
+        """Tick of a period whose BOUNDARY begins a quantum, with every
+        channel made a new call at least one period before."""
+        await env.quiet()
+        for channel in range(env.num_channels):
+            await env.apb.write(rm.cfg_addr(channel, rm.CH_CMD), rm.CMD_NEW_CALL)
+
+        # The COMMIT that starts the calls delays its BOUNDARY, so the search
+        # begins after it.
+        await env.wait_tick()
+        while True:
+            await env.wait_tick()
+            await env.quiet()
+            if env.model.adapt.quantum_frames == 0:
+                break
+        ticks = len(watch.ticks)
+        while len(watch.ticks) == ticks:
+            await ClockCycles(dut.clk, 1)
+        return watch.ticks[-1]
+
+    # The first BOUNDARY of a quantum follows the grants of the quantum end,
+    # so its start is measured on such a period rather than on any period.
+    tick = await first_period()
+    await env.quiet()
+    entry = watch.boundaries[-1] - tick
+
+    # A write placed off its planned edge still counts by the edge it met,
+    # and the host latency is corrected for the next attempt.
+    seen = []
+    entries = []
+    plan = list(EDGE_OFFSETS)
+    for attempt in range(EDGE_ATTEMPTS):
+        if not plan:
+            break
+        offset = plan[0]
+        tick = await first_period()
+        old = env.model.adapt.quantum_length
+        value = [v for v in EDGE_VALUES if v != old][attempt % 2]
+        target = tick + entry + offset
+        await ClockCycles(dut.clk, target - latency - watch.falling)
+        await env.apb.write(rm.QUANTUM, value)
+        while watch.boundaries[-1] <= tick:
+            await ClockCycles(dut.clk, 1)
+        placed = watch.writes[-1] - watch.boundaries[-1]
+        entries.append(watch.boundaries[-1] - tick)
+        latency += placed - offset
+        plan = [o for o in plan if o != placed]
+
+        # The model has read QUANTUM at the tick, before the write
+        if placed <= 0:
+            env.model.adapt.quantum_length = value
+        length = env.model.adapt.quantum_length
+        seen.append((placed, old, value, length))
+
+        for _ in range(length + value + 1):
+            await check_slots(env)
+            await env.wait_tick()
+        await check_slots(env)
+
+    await env.check_registers()
+    await env.settle()
+    assert not plan, f"no write placed at edges {plan}: {seen}, " \
+                     f"BOUNDARY at {entries} after the tick, measured {entry}"
+    dut._log.info(f"writes (edge, old, new, length) {seen}; {env.summary()}")
