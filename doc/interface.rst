@@ -703,6 +703,17 @@ Offset  Name           Type Reset        Fields
 TONE_FREQ and TONE_RELEASE take any 32-bit value and are shared by every
 channel.
 
+A channel that still requests its slot can lose it only at a quantum end. A
+quantum is QUANTUM BOUNDARY phases long, and the first quantum begins with the
+first BOUNDARY after reset. Only the first BOUNDARY of a quantum reads
+QUANTUM, in its first cycle, and the value read is the length of that
+quantum. A write therefore takes effect at the next quantum end. The running
+quantum keeps the length it started with, also when the value written is
+below the number of BOUNDARY phases it has already counted, and a write made
+during the BOUNDARY that ends a quantum sets the length of the next one. With
+a QUANTUM of 1 every BOUNDARY ends a quantum, so a write applies from the next
+BOUNDARY.
+
 A FRAME_CYCLES value below 2,048, a QUANTUM of zero, or a GROUP_RESERVE write
 that would make the sum of all eight reservations exceed NUM_SLOTS is refused
 with PSLVERR. A GROUP_RESERVE write for a group at or above NUM_GROUPS is
@@ -1013,6 +1024,12 @@ GROUP_RESERVE write, and the reception pass     takes the write at the same
                                                 tick (section 6.1). The
                                                 pass has priority and
                                                 PREADY waits.
+QUANTUM write and a BOUNDARY                    A write completed before the
+                                                first cycle of the first
+                                                BOUNDARY of a quantum sets
+                                                the length of that quantum,
+                                                and a later one the length
+                                                of the next (section 7.2).
 Statistics update and APB read of it            Old or new value
 Event and IRQ_STATUS clearing write             Bit stays set
 Readback and an engine on one memory            The engine first; the read

@@ -93,13 +93,6 @@ requirements and the specification are listed below.
        reset are run as tests (``test_sched_reserve_change_push``,
        ``test_sched_enable_change_push``, ``overdue_push``). No proof or
        exhaustive search covers every sequence.
-   * - The specification does not say when a QUANTUM write takes effect
-     - The block keeps the length of the running quantum, while the block
-       model ends a quantum at every BOUNDARY count that is a multiple of the
-       new value, so the two disagree on the quantum ends after a write in
-       mid-quantum. Found when a layout test wrote QUANTUM a few periods after
-       reset (slot holding of channel 0 differed). No test that compares
-       the scheduler with the model writes QUANTUM in mid-quantum.
    * - QUANTUM must be at least M/8 frames
      - Activity reaches the scheduler only at interval ends, so a shorter
        quantum can let a channel fall idle
@@ -163,6 +156,14 @@ The gaps of the testbench and the proofs are listed below.
      - A processing-field write that completes between the two is seen a
        period apart. The top-level tests therefore write those fields in the
        quiet part of a period.
+   * - The block model reads QUANTUM at the tick, while the block reads it in
+       the first cycle of the first BOUNDARY of a quantum
+     - A QUANTUM write that completes between the tick and that BOUNDARY is
+       seen a quantum apart. ``test_quantum_write_mid_quantum`` therefore
+       writes in the quiet part of a period, and
+       ``test_quantum_write_at_boundary_start`` sets the model's quantum
+       length by the specified rule after each write it places one edge
+       before, at or after the BOUNDARY.
    * - In ``test_nlp_controls_case[test_reset_while_suppressing]`` no channel
        of the scenario suppresses within 160 frames, so the reset case cannot
        start (expected failure, both builds)
