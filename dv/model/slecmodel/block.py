@@ -388,13 +388,12 @@ class SlecModel:
             outcome = self.tone.frame(channel, x, z, self._tone_config(channel))
             self.tone_disabled[channel] = outcome.disabled
 
-            # Updates drain during the pass at a rate the model does not know,
-            # so an offer that finds four entries queued has no fixed outcome.
-            for offer, accepted in ((outcome.class_offer, outcome.class_accepted),
-                                    (outcome.state_offer, outcome.state_accepted)):
-                if offer is not None and not accepted:
-                    raise AssertionError("more than four tone updates in one pass "
-                                         "are not modelled")
+            # A TONE event that csr may raise in this pass or a later one has
+            # no place in the event order.
+            if outcome.event_open:
+                raise AssertionError(f"channel {channel}: a TONE event of open timing, "
+                                     "after four tone state updates in one pass, "
+                                     "is not modelled")
 
             # Detector, then the snapshot of the NLP
             beat, pushed = self.detector.beat(channel, sample_levels(x), sample_levels(z),
@@ -664,7 +663,8 @@ class SlecModel:
         if offset == rm.ST_STATE:
             value = rm.STATE_FG_VALID if self.cancellers[channel].fg_valid else 0
             value |= self.unit_state[channel]
-            return value, COUNT32 if fresh else rm.STATE_FG_VALID | UNIT_STATE_MASK, False
+            mask = COUNT32 if fresh else rm.STATE_FG_VALID | UNIT_STATE_MASK
+            return value, mask & ~self.tone.open_bits(channel), False
         if offset == rm.ST_XFER_COUNT:
             return 0, COUNT32, False
         return 0, COUNT32 if fresh else 0, False

@@ -89,9 +89,10 @@ class ChannelState:
 
 @dataclass
 class Reported:
+    """What slec_sched and slec_csr hold of a channel. csr can hold any of
+    several state images while an offer of open outcome is unresolved."""
     disabled_class: bool = False
-    present: bool = False
-    disabled_state: bool = False
+    images: frozenset = frozenset({0})
 
 
 @dataclass
@@ -103,6 +104,8 @@ class ToneFrame:
     class_accepted: bool = False
     state_offer: tuple = None
     state_accepted: bool = False
+    state_open: bool = False
+    event_open: bool = False
     inband: tuple = (False, False)
     reversal: tuple = (False, False)
 
@@ -125,6 +128,33 @@ class UpdateFifo:
         return entries
 
 
+class StateFifo:
+    """State updates to slec_csr. csr drains them during the pass at a rate
+    that the specification leaves open, so only an offer with fewer than
+    four possible offers ahead of it in the pass is certain to be taken.
+    Later offers may be taken or dropped."""
+
+    def __init__(self, depth=FIFO_DEPTH):
+        self.depth = depth
+        self.entries = []
+        self.offers = 0
+
+    def offer(self, entry):
+        """Returns True when the offer is certainly taken and None when its
+        outcome is open. Only certain offers are queued."""
+        certain = self.offers < self.depth
+        self.offers += 1
+        if certain:
+            self.entries.append(entry)
+            return True
+        return None
+
+    def drain(self):
+        entries, self.entries = self.entries, []
+        self.offers = 0
+        return entries
+
+
 class ToneDisabler:
     def __init__(self, num_channels, built=True):
         self.num_channels = num_channels
@@ -143,7 +173,7 @@ class ToneDisabler:
         self.reported = [Reported() for _ in range(self.num_channels)]
         self.reset_pending = [False] * self.num_channels
         self.class_fifo = UpdateFifo()
-        self.state_fifo = UpdateFifo()
+        self.state_fifo = StateFifo()
 
     # -------------------------------------------------------------------------
     # Apply broadcast
@@ -289,17 +319,34 @@ class ToneDisabler:
     # Class and state updates
     # -------------------------------------------------------------------------
     def _offer(self, channel, state, present, outcome):
+        # slec_sched takes class updates only from PROCESS on, so the class
+        # FIFO does not drain during the pass and holds exactly four offers.
         reported = self.reported[channel]
         if state.disabled != reported.disabled_class:
             outcome.class_offer = (channel, 0, int(not state.disabled))
             outcome.class_accepted = self.class_fifo.offer(outcome.class_offer)
             if outcome.class_accepted:
                 reported.disabled_class = state.disabled
-        if present != reported.present or state.disabled != reported.disabled_state:
-            value = ((STATE_TONE_PRESENT if present else 0)
-                     | (STATE_TONE_DISABLED if state.disabled else 0))
-            outcome.state_offer = (channel, STAT_STATE, value)
-            outcome.state_accepted = self.state_fifo.offer(outcome.state_offer)
-            if outcome.state_accepted:
-                reported.present = present
-                reported.disabled_state = state.disabled
+
+        # An image that csr may already hold is still offered where csr may
+        # hold another, so the offer counts against the certain four.
+        value = ((STATE_TONE_PRESENT if present else 0)
+                 | (STATE_TONE_DISABLED if state.disabled else 0))
+        images = reported.images
+        if images == {value}:
+            return
+        outcome.state_offer = (channel, STAT_STATE, value)
+        accepted = self.state_fifo.offer(outcome.state_offer)
+        rises = {bool(value & ~image & STATE_TONE_DISABLED) for image in images}
+        outcome.event_open = len(rises) > 1 or (not accepted and True in rises)
+        if accepted:
+            outcome.state_accepted = True
+            reported.images = frozenset({value})
+        else:
+            outcome.state_open = True
+            reported.images = images | {value}
+
+    def open_bits(self, channel):
+        """ST_STATE bits of the channel that csr may hold either way."""
+        images = self.reported[channel].images
+        return STATE_TONE_MASK if len(images) > 1 else 0

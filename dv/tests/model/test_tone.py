@@ -306,6 +306,37 @@ def test_full_queue_retries():
 # -----------------------------------------------------------------------------
 # Block model hook
 # -----------------------------------------------------------------------------
+def test_state_offers_past_four_are_open():
+    """Six channels find the tone in one pass. The first four state updates
+    are taken, the last two may be taken or dropped, and the next pass
+    settles them."""
+    tone = signals.tone(LENGTH, 2100.0, -20.0, start=START)
+    channels = 6
+    unit = ToneDisabler(channels)
+    config = ToneConfig(reversal=False)
+    for frame in frames_of(to_int16(tone)):
+        unit.apply_pass(TONE_FREQ_RESET, TONE_RELEASE_RESET)
+        outcomes = [unit.frame(channel, frame, [0] * 8, config) for channel in range(channels)]
+        offers = [o for o in outcomes if o.state_offer]
+        taken = unit.state_fifo.drain()
+        unit.class_fifo.drain()
+        if len(offers) == channels:
+            break
+    else:
+        raise AssertionError("the tone was never reported")
+    assert [entry[0] for entry in taken] == [0, 1, 2, 3]
+    assert [o.state_open for o in outcomes] == [False] * 4 + [True] * 2
+    assert [unit.open_bits(c) for c in range(channels)] == [0] * 4 + [STATE_TONE_PRESENT
+                                                                      | STATE_TONE_DISABLED] * 2
+
+    # The two open channels offer again, ahead of the four settled ones
+    unit.apply_pass(TONE_FREQ_RESET, TONE_RELEASE_RESET)
+    for channel in range(channels):
+        unit.frame(channel, frame, [0] * 8, config)
+    assert [entry[0] for entry in unit.state_fifo.drain()] == [4, 5]
+    assert not any(unit.open_bits(c) for c in range(channels))
+
+
 def test_block_bypass_and_event():
     model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=4)
     model.tick()
