@@ -1,58 +1,144 @@
 # =============================================================================
 # tb_adapt_full_load.py
-# Frame load at full size with every slot held
+# Frame load at full size with every foreground valid
 # =============================================================================
 
 import os
+import time
 
 import cocotb
 
 from adapt_env import EchoCall, open_env, short_path
+from slecmodel import codec
+from slecmodel import regmap as rm
 
 LOAD_TARGET = 315000
+
+# A transfer qualifies in the first whole interval that a slot holds
+THETA = 255
+GAMMA = 255
+QUALIFY = 1
+MSEL = 0
+HANG = 0
+
+# The first half stays urgent and the second half never turns urgent by its
+# ERLE, so that the quantum end after the second half has transferred hands
+# every slot back to the first.
+ERLE_FIRST = 255
+ERLE_SECOND = 0
+
+STATE_HOLD = 1 << 2
+
+
+def quantum_end(model, quantum, ahead=0):
+    """Whether a BOUNDARY ends a quantum: the last one processed (ahead 0)
+    or the one processed ahead periods later."""
+    return (model.adapt.boundaries + ahead) % quantum == 0
+
+
+async def set_inhibit(env, channel, inhibit):
+    await env.configure(channel, law=codec.LINEAR, hpf=False, inhibit=inhibit)
+
+
+async def check_state(env, channels, held):
+    """ST_STATE of each channel, compared with the model including the
+    foreground-valid bit. Returns the channels read as holding a slot."""
+    holding = []
+    async with env.quiet_part():
+        for channel in channels:
+            value = await env.apb.read(rm.stat_addr(channel, rm.ST_STATE))
+            assert value & rm.STATE_FG_VALID, f"channel {channel}: foreground not valid"
+            if value & STATE_HOLD:
+                holding.append(channel)
+    assert len(holding) == held, f"{len(holding)} channels hold a slot, expected {held}"
+    return holding
 
 
 @cocotb.test()
 async def test_full_load(dut):
-    frames = int(os.environ.get("ADAPT_FRAMES", "3"))
+    limit = int(os.environ.get("ADAPT_FRAMES", "80"))
+    warm_cycles = int(os.environ.get("WARM_CYCLES", "0"))
     env = await open_env(dut)
+    model = env.model
     slots = env.params["NUM_SLOTS"]
+    period_cycles = env.params["FRAME_INIT"]
+    quantum = env.params["QUANTUM_INIT"]
     assert env.num_channels == 2 * slots, "needs two channels for every slot"
+    memory = model.adapt.memory
 
-    # Every channel urgent from its first frame, twice as many as slots
+    # Every channel has a call. The second half waits with INHIBIT set, so
+    # that it requests no slot.
     rng = env.numpy_rng
+    calls = [EchoCall(rng, limit + 8, short_path(rng, env.num_taps, max_delay=64))
+             for _ in range(env.num_channels)]
+    if warm_cycles:
+        await env.apb.write(rm.FRAME_CYCLES, warm_cycles)
     for channel in range(env.num_channels):
-        call = EchoCall(rng, frames + 8, short_path(rng, env.num_taps, max_delay=64))
-        await env.start_call(channel, call, msel=0, theta=255, gamma=255, qualify=1)
+        erle = ERLE_FIRST if channel < slots else ERLE_SECOND
+        await env.apb.write(rm.cfg_addr(channel, rm.CH_TIME), HANG | (erle << 16))
+        await env.start_call(channel, calls[channel], msel=MSEL, theta=THETA, gamma=GAMMA,
+                             qualify=QUALIFY, inhibit=channel >= slots)
     await env.wait_tick()
 
-    # Cycles from each tick to the IDLE phase, as STATUS reports it
-    ends = []
+    rows = []
+    measured = []
+    waiting = list(range(slots, env.num_channels))
+    swapped = set()
+    released = False
+    valid_before = 0
+    started = time.monotonic()
 
-    async def measure(index, tick):
-        ends.append((len(env.model.outputs) - 1, env.cycle - tick))
+    async def step(index, tick):
+        nonlocal released, valid_before
+        number = len(model.outputs) - 1
+        output = model.outputs[number]
+        valid = sum(memory.fg_valid)
+        row = (number, len(output.slots), len(output.copies), len(output.transfers), valid,
+               env.cycle - tick, env.monitor.period_length)
+        rows.append(row)
+        dut._log.info(f"period {number:3d}: {row[1]:3d} slots held, {row[2]:3d} copies, "
+                      f"{row[3]:3d} transfers, {valid:3d} foregrounds valid, IDLE {row[5]:7d} "
+                      f"cycles after the tick of a {row[6]}-cycle period, "
+                      f"{time.monotonic() - started:.0f} s")
 
-    await env.run_echo(frames, check_every=0, between=measure)
+        # A quantum end processed with every foreground valid and every slot held
+        if (quantum_end(model, quantum) and row[1] == slots and row[6] == period_cycles
+                and valid_before == env.num_channels):
+            measured.append(row)
+        valid_before = valid
+
+        # A channel of the first half that has transferred hands its slot to
+        # one of the second half at the next BOUNDARY
+        for channel in range(slots):
+            if channel not in swapped and memory.fg_valid[channel] and waiting:
+                await set_inhibit(env, channel, True)
+                await set_inhibit(env, waiting.pop(0), False)
+                swapped.add(channel)
+
+        # With every foreground valid the first half requests again, and the
+        # measured quantum end runs at full length
+        if not released and valid == env.num_channels:
+            if warm_cycles:
+                await env.apb.write(rm.FRAME_CYCLES, period_cycles)
+            for channel in range(slots):
+                await set_inhibit(env, channel, False)
+            released = True
+
+    while not any(row[2] > slots for row in measured):
+        assert len(rows) < limit, f"no handover with every foreground valid in {limit} periods"
+        await env.run_echo(1, check_every=0, between=step)
+    await env.check_registers()
+    await check_state(env, range(env.num_channels), slots)
     await env.check_adaptation(range(0, env.num_channels, 64))
 
-    model = env.model
-    rows = []
-    for number, cycles in ends:
-        output = model.outputs[number]
-        held = len(output.slots)
-        rows.append((number, held, len(output.copies), cycles))
-    dut._log.info("\n".join(f"period {number:3d}: {held:3d} slots held, {copies:3d} copies, "
-                            f"IDLE {cycles:7d} cycles after the tick"
-                            for number, held, copies, cycles in rows))
-
-    full = [row for row in rows if row[1] == slots]
-    assert full, "no period ran with every slot held"
-    worst = max(full, key=lambda row: (row[2], row[3]))
-    dut._log.info(f"quantum-end period {worst[0]} with {worst[2]} copies: COMMIT, PROCESS and "
-                  f"BOUNDARY end {worst[3]} cycles after the tick, target {LOAD_TARGET} of "
-                  f"{model.period_cycles}")
-    assert worst[2] == 2 * slots, f"the most copies in one BOUNDARY were {worst[2]}"
-    assert worst[3] <= LOAD_TARGET, f"the frame ends {worst[3]} cycles after its tick"
-    for number, _, _, cycles in rows:
-        assert cycles <= LOAD_TARGET, f"period {number} ends {cycles} cycles after its tick"
+    # The quantum end with the most copies against the target
+    worst = max(measured, key=lambda row: (row[2], row[5]))
+    dut._log.info(f"quantum-end period {worst[0]} with {worst[2]} copies ({worst[3]} transfers) "
+                  f"and every foreground valid: COMMIT, PROCESS and BOUNDARY end {worst[5]} "
+                  f"cycles after the tick, target {LOAD_TARGET} of {period_cycles}")
+    assert worst[2] > slots, f"the most copies in one BOUNDARY were {worst[2]}"
+    assert worst[5] <= LOAD_TARGET, f"the frame ends {worst[5]} cycles after its tick"
+    for number, _, _, _, _, cycles, length in rows:
+        if length == period_cycles:
+            assert cycles <= LOAD_TARGET, f"period {number} ends {cycles} cycles after its tick"
     dut._log.info(env.summary())

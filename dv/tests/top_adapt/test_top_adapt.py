@@ -85,5 +85,7 @@ def test_adapt_long_delay():
 @pytest.mark.slow
 def test_adapt_full_load():
     """512 channels, 1,024 taps and every slot held, through the quantum end
-    that hands every slot over."""
-    run("top_adapt_full_load", "tb_adapt_full_load", FULL_SIZE, seed=5701, ADAPT_FRAMES=3)
+    that hands every slot over with every foreground valid. The periods
+    before it run at 320,000 cycles to shorten the run."""
+    run("top_adapt_full_load", "tb_adapt_full_load", FULL_SIZE, seed=5701, ADAPT_FRAMES=80,
+        WARM_CYCLES=320000, STATE_FG_VALID=1)
