@@ -11,9 +11,12 @@ from adapt_env import short_path
 from near_env import FrameCall, open_near
 from signals.mix import to_int16
 from slecmodel import regmap as rm
+from slectb import item
 
 CHANNELS = (0, 2, 5, 7)
 NOISE_DBFS = -58.0
+SUPPRESS_CALL_FRAMES = 200
+SUPPRESS_LIMIT = 160
 
 
 def echo_call(rng, taps, frames, near=False):
@@ -57,34 +60,68 @@ async def test_switching(dut):
     dut._log.info(env.summary())
 
 
+async def reach_suppression(env, limit):
+    """Echo periods until a channel whose call has converged and moved on to
+    far-end speech is suppressing in the model, then ST_STATE of that
+    channel must show the valid foreground and the suppression once the
+    block has processed the period. Returns those channels."""
+    talk = SUPPRESS_CALL_FRAMES // 3
+    memory = env.model.adapt.memory
+    for _ in range(limit):
+        await env.run_echo(1, check_every=0)
+        channels = [c for c in CHANNELS if env.model.nlp.state[c].suppress
+                    and memory.fg_valid[c] and env.echo.calls[c].position > talk]
+        if channels:
+            async with env.quiet_part():
+                for channel in channels:
+                    value = await env.apb.read(rm.stat_addr(channel, rm.ST_STATE))
+                    expected = rm.STATE_SUPPRESS | rm.STATE_FG_VALID
+                    assert value & expected == expected, \
+                        f"channel {channel}: ST_STATE 0x{value:08x}, not suppressing"
+            return channels
+    return []
+
+
 @cocotb.test()
 async def test_reset_while_suppressing(dut):
     env = await open_near(dut)
-    await start_calls(env, 200)
-    await env.run_echo(100, check_every=8)
-    for _ in range(60):
-        suppressing = [c for c in CHANNELS if env.model.nlp.state[c].suppress]
-        if suppressing:
-            break
-        await env.run_echo(1, check_every=0)
+    rng = env.rng
+    await start_calls(env, SUPPRESS_CALL_FRAMES)
+    suppressing = await reach_suppression(env, SUPPRESS_LIMIT)
     dut._log.info(f"suppressing before reset: {suppressing}")
-    assert suppressing, "no channel suppressing before the reset"
+    assert suppressing, f"no channel suppressing within {SUPPRESS_LIMIT} frames"
 
-    # Reset during send-out with backpressure
-    tick = env.monitor.ticks[-1]
+    # Reset while suppressed frames leave with backpressure and the next
+    # frames arrive
+    tick = await env.wait_tick()
     env.drive(tick, env.echo.plan(env.model.reception_tags(), env.model.period_cycles))
     env.monitor.ready_probability = 0.5
-    await env.until(tick + env.rng.randint(150, 400))
+    await env.until(tick + rng.randint(100, 400))
     dut._log.info(f"reset at cycle {env.cycle}")
     env.monitor.ready_probability = 1.0
     env.echo.calls.clear()
-    await env.start()
+
+    # A write and a frame offered in the first cycle after reset
+    value = rm.ch_nlp(32, 1, 8)
+    words = [rng.getrandbits(32) for _ in range(4)]
+
+    def offer():
+        env.apb.write_nowait(rm.cfg_addr(CHANNELS[0], rm.CH_NLP), value)
+        env.drive(env.cycle, [[item(0, CHANNELS[0], words)], [item(0, CHANNELS[0], words)]])
+
+    await env.reset(on_release=offer)
+    await env.wait_tick()
+    await env.apb.wait()
+    env.model.write(rm.cfg_addr(CHANNELS[0], rm.CH_NLP), value)
+    await env.apb.read(rm.cfg_addr(CHANNELS[0], rm.CH_NLP))
     await env.check_registers()
     await env.check_near()
 
     # The generator restarts from its seed in the new calls
-    await start_calls(env, 200)
-    await env.run_echo(120, check_every=8)
+    await start_calls(env, SUPPRESS_CALL_FRAMES)
+    suppressing = await reach_suppression(env, SUPPRESS_LIMIT)
+    assert suppressing, "no channel suppressing after the reset"
+    await env.run_echo(20, check_every=8)
     await env.settle()
     await env.check_near()
     dut._log.info(env.summary())

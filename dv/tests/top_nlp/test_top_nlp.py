@@ -32,16 +32,8 @@ def test_nlp_controls(name, parameters):
         testcase="test_double_talk_clipping")
 
 
-SUPPRESS_START = pytest.mark.xfail(
-    reason="known issue: no channel of this scenario suppresses within 160 frames since the "
-    "reworked detector and NLP rules, so the reset-while-suppressing case cannot start; "
-    "not yet analysed", strict=False)
-
-
 @pytest.mark.parametrize("name, parameters", [("default", SMALL), ("reduced", SMALL_REDUCED)])
-@pytest.mark.parametrize("case", ["test_switching",
-                                  pytest.param("test_reset_while_suppressing",
-                                               marks=SUPPRESS_START)])
+@pytest.mark.parametrize("case", ["test_switching", "test_reset_while_suppressing"])
 def test_nlp_controls_case(name, parameters, case):
     run(f"top_nlp_{case[5:]}_{name}", "tb_nlp_controls", parameters, seed=7501, testcase=case)
 
