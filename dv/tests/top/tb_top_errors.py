@@ -4,6 +4,7 @@
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import ClockCycles, First
 
 from slecmodel import codec
 from slecmodel import regmap as rm
@@ -174,6 +175,19 @@ async def test_out_of_range_and_disabled(dut):
 # -----------------------------------------------------------------------------
 # Event FIFO and interrupt
 # -----------------------------------------------------------------------------
+async def irq_settles(env, level):
+    """Wait for the irq pin to take level before the quiet part ends. The
+    specification gives no latency from a register write to the pin."""
+    left = env.cycles_left()
+    while int(env.dut.irq.value) != level:
+        if left <= 0:
+            raise AssertionError(f"cycle {env.cycle}: irq not {level} in the quiet part")
+        await First(env.dut.irq.value_change, ClockCycles(env.dut.clk, left))
+        left = env.cycles_left()
+    if level != int(env.model.irq):
+        raise AssertionError(f"cycle {env.cycle}: irq pin {level}, model {int(env.model.irq)}")
+
+
 @cocotb.test()
 async def test_event_fifo_and_irq(dut):
     env = await open_env(dut, irq_enable=1 << rm.IRQ_EVENT_OVERFLOW)
@@ -183,27 +197,25 @@ async def test_event_fifo_and_irq(dut):
         plan[rm.STREAM_RIN] = []
 
     # Only receive-in events, so the FIFO order and its overflow are exact.
+    # The events of the last tick are all in by the IDLE phase of its period.
     await env.run_periods(5, edit=no_receive_in, check=False)
-    await env.until(env.monitor.ticks[-1] + 400)
-    assert model.event_overflow and len(model.events) == rm.EVENT_FIFO_DEPTH
-    assert model.irq and int(dut.irq.value) == 1
-    await env.apb.read(rm.EVENT_STATUS)
-    await env.apb.read(rm.EVENT_STATUS)
-    await env.apb.read(rm.IRQ_STATUS)
-    for _ in range(rm.EVENT_FIFO_DEPTH + 1):
-        await env.apb.read(rm.EVENT)
+    async with env.quiet_part():
+        assert model.event_overflow and len(model.events) == rm.EVENT_FIFO_DEPTH
+        assert model.irq and int(dut.irq.value) == 1
+        await env.apb.read(rm.EVENT_STATUS)
+        await env.apb.read(rm.EVENT_STATUS)
+        await env.apb.read(rm.IRQ_STATUS)
+        for _ in range(rm.EVENT_FIFO_DEPTH + 1):
+            await env.apb.read(rm.EVENT)
 
-    # W1C of one bit leaves the others; the pin follows the enabled bits
-    await env.apb.write(rm.IRQ_STATUS, 1 << rm.IRQ_EVENT_OVERFLOW)
-    await env.apb.read(rm.IRQ_STATUS)
-    await env.until(env.cycle + 4)
-    assert int(dut.irq.value) == 0
-    await env.apb.write(rm.IRQ_ENABLE, 1 << rm.IRQ_MISSING)
-    await env.until(env.cycle + 4)
-    assert int(dut.irq.value) == 1
-    await env.apb.write(rm.IRQ_STATUS, 0x7FF)
-    await env.until(env.cycle + 4)
-    assert int(dut.irq.value) == 0
+        # W1C of one bit leaves the others; the pin follows the enabled bits
+        await env.apb.write(rm.IRQ_STATUS, 1 << rm.IRQ_EVENT_OVERFLOW)
+        await env.apb.read(rm.IRQ_STATUS)
+        await irq_settles(env, 0)
+        await env.apb.write(rm.IRQ_ENABLE, 1 << rm.IRQ_MISSING)
+        await irq_settles(env, 1)
+        await env.apb.write(rm.IRQ_STATUS, 0x7FF)
+        await irq_settles(env, 0)
 
     # CLR_STATS clears one channel at once
     await env.apb.write(rm.cfg_addr(3, rm.CH_CMD), rm.CMD_CLR_STATS)
