@@ -14,6 +14,7 @@ for folder in (DV, DV / "model"):
         sys.path.insert(0, str(folder))
 
 import signals  # noqa: E402
+from signals.measure import erle_db  # noqa: E402
 from slecmodel.adapt import URGENT  # noqa: E402
 from slecmodel import codec  # noqa: E402
 from slecmodel import regmap as rm  # noqa: E402
@@ -112,3 +113,16 @@ def measurement_signal(rng, path, level_dbfs=-20.0):
     noise = signals.band_limited_noise(rng, frames * FRAME_SAMPLES, level_dbfs)
     mix = signals.double_talk(noise, path)
     return signals.frames_of(mix.receive_in), signals.frames_of(mix.send_in)
+
+
+def foreground_erle(coefficients, measure, settle=MEASURE_SETTLE):
+    """Frozen ERLE of Q1.15 foreground coefficients on a measurement signal,
+    with the replica rounding of the foreground engine. The first settle
+    frames are left out, as frozen_erle leaves them out."""
+    x = np.asarray(measure[0]).reshape(-1).astype(np.int64)
+    z = np.asarray(measure[1]).reshape(-1).astype(np.int64)
+    acc = np.convolve(x, np.asarray(coefficients).astype(np.int64))[:len(x)]
+    replica = np.clip((acc + (1 << 14)) >> 15, -32768, 32767)
+    error = np.clip(z - replica, -32768, 32767)
+    start = settle * FRAME_SAMPLES
+    return erle_db(z[start:], error[start:])

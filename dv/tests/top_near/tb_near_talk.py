@@ -1,6 +1,6 @@
 # =============================================================================
 # tb_near_talk.py
-# Double talk at the receive-in level against the model without near end
+# Double talk at the receive-in level, ERLE loss and false transfers
 # =============================================================================
 
 import os
@@ -10,7 +10,7 @@ import numpy as np
 
 import signals
 from near_env import FrameCall, measurement_call, open_near
-from near_model import ModelDriver
+from near_model import foreground_erle
 from signals.measure import TalkCount, total_false_rate
 from slecmodel import regmap as rm
 
@@ -19,33 +19,7 @@ MSEL = 1
 QUALIFY = 3
 ERLE_LOSS_DB = 3.0
 MEASURE_FRAMES = 60
-SETTLE_FRAMES = 24
-
-
-def quiet_erle(env, scenes, measures, near_gate):
-    """Frozen ERLE of the same calls without near end, on the model alone."""
-    driver = ModelDriver(num_channels=env.num_channels, num_taps=env.num_taps,
-                         num_slots=env.params["NUM_SLOTS"],
-                         quantum=env.params["QUANTUM_INIT"])
-    for channel in CHANNELS:
-        driver.start_call(channel, msel=MSEL, qualify=QUALIFY, nlp=False,
-                          detect=rm.ch_detect(12, 32, 24, near_gate=near_gate))
-    driver.idle()
-    for frame in range(len(scenes[0].receive_in)):
-        driver.period({c: (scenes[c].receive_in[frame], scenes[c].send_in[frame])
-                       for c in CHANNELS})
-    for channel in CHANNELS:
-        driver.set_ctrl(channel, inhibit=True, nlp=False)
-    power = {c: [0.0, 0.0] for c in CHANNELS}
-    for frame in range(SETTLE_FRAMES + MEASURE_FRAMES):
-        out = driver.period({c: (measures[c].receive_in[frame], measures[c].send_in[frame])
-                             for c in CHANNELS})
-        if frame >= SETTLE_FRAMES:
-            for channel in CHANNELS:
-                power[channel][0] += float(np.sum(measures[channel].send_in[frame]
-                                                  .astype(float) ** 2))
-                power[channel][1] += float(np.sum(np.asarray(out[channel], float) ** 2))
-    return {c: 10.0 * np.log10(i / max(o, 1e-9)) for c, (i, o) in power.items()}
+SETTLE_FRAMES = 8
 
 
 @cocotb.test()
@@ -57,40 +31,70 @@ async def test_double_talk(dut):
     rng = env.numpy_rng
     taps = env.num_taps
 
-    # Calls with near end on the RTL, the same calls without on the model
-    talking, quiet, measures = {}, {}, {}
+    # The measurement settles for one tail, so that no sample of the talk
+    # remains in the history it is measured with
+    settle = taps // 8 + SETTLE_FRAMES
+    calls, measures = {}, {}
     for channel in CHANNELS:
         path = signals.sparse_echo_path(rng, max_delay=taps - 128, max_length=taps)
-        state = rng.bit_generator.state
-        talking[channel] = signals.converge_then_talk(rng, path, converge, talk, near=True)
-        rng.bit_generator.state = state
-        quiet[channel] = signals.converge_then_talk(rng, path, converge, talk, near=False)
-        measures[channel] = measurement_call(rng, path, SETTLE_FRAMES + MEASURE_FRAMES)
-        await env.start_call(channel, FrameCall.of(talking[channel]), msel=MSEL,
+        calls[channel] = signals.converge_then_talk(rng, path, converge, talk, near=True)
+        measures[channel] = measurement_call(rng, path, settle + MEASURE_FRAMES)
+        await env.start_call(channel, FrameCall.of(calls[channel]), msel=MSEL,
                              qualify=QUALIFY, nlp=False,
                              detect=rm.ch_detect(12, 32, 24, near_gate=near_gate))
     await env.wait_tick()
-    await env.run_echo(converge + talk, check_every=16)
+
+    # Foreground ERLE at the speech onset and after every transfer from then on
+    foreground = env.model.adapt.memory.foreground
+    levels = {channel: [] for channel in CHANNELS}
+    taken = {}
+
+    def snapshot():
+        for channel in CHANNELS:
+            if len(env.decisions(channel)) < converge:
+                continue
+            coefficients = foreground[channel, :taps]
+            if channel not in taken or not np.array_equal(coefficients, taken[channel]):
+                taken[channel] = coefficients.copy()
+                signal = (measures[channel].receive_in, measures[channel].send_in)
+                levels[channel].append(foreground_erle(coefficients, signal, settle))
+
+    async def follow(index, tick):
+        snapshot()
+
+    await env.run_echo(converge + talk, check_every=16, between=follow)
+
+    # The model has taken the last talk period at the final tick. The block
+    # reports it by the end of BOUNDARY, so the checks wait for the IDLE
+    # phase of this period.
+    await env.quiet()
+    snapshot()
     await env.check_near(CHANNELS)
     await env.check_adaptation()
 
     # Intervals, false transfers and path changes of the talk
     counts = []
     for channel in CHANNELS:
-        count = TalkCount(talking[channel].near_active, 8 << MSEL, QUALIFY,
-                          talking[channel].far_active)
+        count = TalkCount(calls[channel].near_active, 8 << MSEL, QUALIFY,
+                          calls[channel].far_active)
         for frame, record in env.records(channel):
             if frame >= converge:
                 count.interval_end(frame, record.transfer)
         counts.append(count)
     changes = {c: [f for f in env.path_changes(c) if f >= converge] for c in CHANNELS}
-    talk_erle = await env.frozen_erle({c: measures[c] for c in CHANNELS},
-                                      settle=SETTLE_FRAMES, frames=MEASURE_FRAMES)
-    reference = quiet_erle(env, quiet, measures, near_gate)
-    loss = {c: reference[c] - talk_erle[c] for c in CHANNELS}
+
+    # The frozen ERLE of the block against the highest of its foreground
+    talk_erle = await env.frozen_erle({c: measures[c] for c in CHANNELS}, settle=settle,
+                                      frames=MEASURE_FRAMES)
+    for channel in CHANNELS:
+        assert abs(levels[channel][-1] - talk_erle[channel]) < 0.05, \
+            f"channel {channel}: frozen ERLE {talk_erle[channel]:.2f} dB against " \
+            f"{levels[channel][-1]:.2f} dB of the last foreground"
+    loss = {c: max(levels[c]) - talk_erle[c] for c in CHANNELS}
     false, intervals = total_false_rate(counts)
-    dut._log.info(f"NEAR_GATE {int(near_gate)}: ERLE without near end "
-                  + " ".join(f"{reference[c]:.1f}" for c in CHANNELS) + ", with near end "
+    dut._log.info(f"NEAR_GATE {int(near_gate)}: ERLE at the onset "
+                  + " ".join(f"{levels[c][0]:.1f}" for c in CHANNELS) + ", highest "
+                  + " ".join(f"{max(levels[c]):.1f}" for c in CHANNELS) + ", at the end "
                   + " ".join(f"{talk_erle[c]:.1f}" for c in CHANNELS)
                   + f"; {false} false transfers in {intervals} double-talk intervals; "
                   f"path changes in the talk {changes}")

@@ -9,8 +9,8 @@ import pytest
 import signals
 from slecmodel.adapt import TransferConfig
 from adapt_env import short_path
-from near_model import FRAME_SAMPLES, MEASURE_SETTLE, ModelDriver, measurement_signal
-from signals.measure import TalkCount, detection_time_ms, erle_db, total_false_rate
+from near_model import ModelDriver, foreground_erle, measurement_signal
+from signals.measure import TalkCount, detection_time_ms, total_false_rate
 from slecmodel import regmap as rm
 
 ERLE_LOSS_DB = 3.0
@@ -36,18 +36,6 @@ def require_near_gate():
 # -----------------------------------------------------------------------------
 # Double talk
 # -----------------------------------------------------------------------------
-def foreground_erle(coefficients, measure):
-    """Frozen ERLE of Q1.15 foreground coefficients, with the replica rounding
-    of the foreground engine."""
-    x = measure[0].reshape(-1).astype(np.int64)
-    z = measure[1].reshape(-1).astype(np.int64)
-    acc = np.convolve(x, coefficients.astype(np.int64))[:len(x)]
-    replica = np.clip((acc + (1 << 14)) >> 15, -32768, 32767)
-    error = np.clip(z - replica, -32768, 32767)
-    start = MEASURE_SETTLE * FRAME_SAMPLES
-    return erle_db(z[start:], error[start:])
-
-
 def talk_run(seed, taps, channels, near_gate):
     """Converge on noise, then far-end speech with near-end speech at the
     receive-in level. The foreground ERLE is taken at the speech onset and
