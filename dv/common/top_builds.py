@@ -19,10 +19,10 @@ SMALL_REDUCED = dict(SMALL, TONE_EN=0, CNG_EN=0, IPNLMS_EN=0)
 TAIL_256 = dict(SMALL, NUM_TAPS=256, FRAME_INIT=4096, QUANTUM_INIT=16)
 TAIL_1024 = dict(SMALL, NUM_TAPS=1024, FRAME_INIT=8192, QUANTUM_INIT=16)
 
-# The full-size block at the 1 ms period, for the full-load run. The short
-# quantum brings the first slot handover into the second period.
+# The full-load run at full size and the 1 ms period. The quantum is the
+# shortest that keeps a channel active with 64-sample intervals (M / 8 frames).
 FULL_SIZE = dict(NUM_CHANNELS=512, NUM_TAPS=1024, NUM_SLOTS=256, NUM_GROUPS=8,
-                 FRAME_INIT=450000, QUANTUM_INIT=2)
+                 FRAME_INIT=450000, QUANTUM_INIT=8)
 
 # The SMALL build also carries the forceable signals of the invariant test,
 # which forces faults into it, so that the top-level and reset tests share it.
