@@ -400,10 +400,10 @@ class SlecModel:
                                               outcome.disabled)
             self.nlp.beat(beat)
             self.decisions[channel].append((beat.near_end, beat.path_change, pushed))
+            # slec_sched takes these only from PROCESS on, so a fifth update
+            # of one pass waits for the channel's next beat
             if pushed:
                 self.detector_classes.append(channel)
-            elif self.detector.state[channel].class_pending:
-                raise AssertionError("more than four path changes in one pass are not modelled")
             beats[channel] = beat
 
         self.tone_classes = self.tone.class_fifo.drain()
