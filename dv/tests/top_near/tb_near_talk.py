@@ -45,15 +45,17 @@ async def test_double_talk(dut):
     await env.wait_tick()
 
     # Foreground ERLE at the speech onset and after every transfer from then on
-    foreground = env.model.adapt.memory.foreground
+    memory = env.model.adapt.memory
     levels = {channel: [] for channel in CHANNELS}
     taken = {}
+    valid_at_onset = {}
 
     def snapshot():
         for channel in CHANNELS:
             if len(env.decisions(channel)) < converge:
                 continue
-            coefficients = foreground[channel, :taps]
+            valid_at_onset.setdefault(channel, memory.fg_valid[channel])
+            coefficients = memory.foreground[channel, :taps]
             if channel not in taken or not np.array_equal(coefficients, taken[channel]):
                 taken[channel] = coefficients.copy()
                 signal = (measures[channel].receive_in, measures[channel].send_in)
@@ -84,6 +86,8 @@ async def test_double_talk(dut):
     changes = {c: [f for f in env.path_changes(c) if f >= converge] for c in CHANNELS}
 
     # The frozen ERLE of the block against the highest of its foreground
+    for channel in CHANNELS:
+        assert valid_at_onset.get(channel), f"channel {channel}: no transfer before the talk"
     talk_erle = await env.frozen_erle({c: measures[c] for c in CHANNELS}, settle=settle,
                                       frames=MEASURE_FRAMES)
     for channel in CHANNELS:

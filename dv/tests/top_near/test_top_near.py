@@ -66,7 +66,7 @@ def test_near_reset(case):
 @pytest.mark.parametrize("near_gate", [0, 1])
 def test_near_talk_short(near_gate):
     run(f"top_near_talk_{near_gate}", "tb_near_talk", TAIL_256, seed=7301 + near_gate,
-        CONVERGE_FRAMES=150, TALK_FRAMES=100, NEAR_GATE=near_gate, SOUT_READY=0.8)
+        CONVERGE_FRAMES=260, TALK_FRAMES=100, NEAR_GATE=near_gate, SOUT_READY=0.8)
 
 
 @pytest.mark.slow
