@@ -38,12 +38,14 @@ The missed targets and the limits of the measured figures are listed below.
        1,109 background cycles per slot-frame with its copies charged
      - An IPNLMS slot-frame is 16 cycles longer than an NLMS one. The capacity
        run uses NLMS only, so this figure is reasoned, not measured.
-   * - The full load at full size was measured with every foreground still
-       invalid
-     - No channel reached a transfer in the three periods that the run can
-       model, so slec_fg skipped its convolutions and slec_bg set the length
-       of PROCESS. A quantum end with every foreground valid was not run at
-       full size.
+   * - The full load at full size has not been measured with every
+       foreground valid (``test_adapt_full_load``, slow, not finished)
+     - The run reaches that quantum end after about 40 periods, because each
+       half of the channels needs 8 to 16 frames in a slot before its first
+       transfer. On a shared machine a full-size period took 2 to 7 minutes
+       of wall time, and the run did not reach the quantum end in the time
+       available. The periods it did run are given in section 8.13 of the
+       Stint-LEC Microarchitecture.
    * - ERLE loss in double talk with the detector is 10.32 dB at 256 taps on
        the model, against 3 dB (``test_double_talk_256_taps``, slow, strict
        expected failure)
@@ -151,12 +153,6 @@ The gaps of the testbench and the proofs are listed below.
      - Found in the last CI run after the detector, scheduler, NLP and
        testbench changes were merged, and not yet analysed. Until it is, a
        lost malformed-frame report cannot be ruled out.
-   * - In ``test_nlp_controls_case[test_reset_while_suppressing]`` no channel
-       of the scenario suppresses within 160 frames, so the reset case cannot
-       start (expected failure, both builds)
-     - Found in the same run, not yet analysed. The suppression condition
-       needs converged calls without declared near end, so the reworked
-       detector or the reworked noise rule may have moved the scenario.
    * - The reservation proof covers only the first quantum end after reset
        with a fixed group layout, and the two-quanta urgent bound is not proved
      - A run from any invariant state at a BOUNDARY start was undecided at its
@@ -180,23 +176,29 @@ The gaps of the testbench and the proofs are listed below.
        hand from the specification
      - That unit case does not compare against the model. The top-level
        path-change tests do.
-   * - ``dv/tests/top/tb_top_errors.py`` reads EVENT and IRQ_STATUS at a fixed
-       400 cycles after the tick
-     - No BOUNDARY state is read there, so the check cannot race it. Every
-       other check waits for the quiet part of the period.
-   * - The model stops in the fifth period of a full-size run with "more than
-       four tone updates in one pass are not modelled"
-     - A model limit, so the full-load run covers three periods
-   * - ``tb_near_talk.py`` reads the near-end statistics right after the
-       final tick, before the block has processed the last period
-     - The test passes only while the last talk frame is not declared near
-       end. The check should wait for the quiet part of one more period, as
-       the reset cases of the same folder do.
-   * - ``tb_near_talk.py`` takes its double-talk loss against a run without
-       near-end speech
-     - That reference also counts ERLE gained through ordinary transfers. The
-       model figure runs use the foreground's own highest ERLE after the
-       onset instead.
+   * - The model stops with "a TONE event of open timing" when a channel's
+       tone-disabled state changes behind four other tone state updates of
+       one pass
+     - csr takes tone state updates during the pass at a rate that the
+       specification leaves open, so such an update can land in this pass or
+       the next, and the model has no place for its event in the event
+       order. The ST_STATE tone bits of such channels are left unchecked
+       until a later update settles them. No test disables more than four
+       channels in one pass.
+   * - The specification does not say from which BOUNDARY the quantum ends
+       count after a QUANTUM write, and the model and the block disagree
+     - On the 8-channel build (QUANTUM_INIT 8), QUANTUM was written to 20
+       after the first tick, four channels held the slots and four new calls
+       waited. The model ends quanta where the BOUNDARY count plus one is a
+       multiple of QUANTUM, so it handed every slot over at the 20th
+       BOUNDARY. The block kept every slot there (ST_STATE of channel 2 read
+       0x0001020e against 0x00010008). The full-load run therefore leaves
+       QUANTUM at its reset value.
+   * - ``test_near_talk_short`` has no frame of double talk with its seeds,
+       so its ERLE-loss and false-transfer checks cover single talk only
+     - Near-end speech that starts at a random pause of up to 1.5 s seldom
+       begins within its 100 talk frames (3 of 40 seeds tried). The slow
+       runs of 1,500 and 3,000 talk frames carry the double talk.
    * - The invariant fault test reads the simulator's assertion lines from a
        log that Python also writes
      - It runs Python unbuffered. With buffered output a chunk could split an

@@ -1387,29 +1387,57 @@ NUM_CHANNELS + 5 cycles plus its stalls.
 8.13 Measured frame load
 ------------------------
 
-The full-size block (512 channels, 1,024 taps, 256 slots, 450,000-cycle
-period, QUANTUM 2) was run with every channel enabled as a new call, twice as
-many urgent channels as slots. The end of each frame's work is taken as the
-first STATUS read that shows IDLE after the tick. The periods are listed
-below.
-
-====== ============ ====== ====================================
-Period Slots held   Copies IDLE after the tick (cycles)
-====== ============ ====== ====================================
-1      0            0      179,858 (last frame offered)
-2      0            256    179,845 (last frame offered)
-3      256          512    288,028
-====== ============ ====== ====================================
-
-Period 3 is the quantum end that hands every slot over, with 256 parks and 256
-warm loads, after a PROCESS in which every slot runs its power sweep. Its
-COMMIT, PROCESS and BOUNDARY end at 64 % of the period, within the 315,000
-cycles (70 %) of the budget. No channel had reached a transfer, so slec_fg
-skipped every convolution and PROCESS was set by slec_bg. A frame with every
-foreground valid needs 512 x 515.5 = 263,936 foreground cycles and was not
-run at full size. The run is ``test_full_load`` in ``dv/tests/top_adapt``
+The frame load at full size (512 channels, 1,024 taps, 256 slots, QUANTUM 8)
+is measured by ``test_adapt_full_load`` in ``dv/tests/top_adapt``
 (``python3 -m pytest -m slow
-dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load``).
+dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load``). Every channel
+carries a call with transfer settings under which a transfer qualifies in the
+first whole interval that a slot holds (THETA 255, GAMMA 255, MSEL 0, D 1,
+HANG 0). Channels 0 to 255 take the slots and transfer. Each of them is then
+held back with INHIBIT, and its slot passes at the next BOUNDARY to a channel
+of the second half, which waited with INHIBIT set. Once every foreground is
+valid the first half requests again. Its ERLE threshold of 255 keeps it urgent
+and the second half's threshold of 0 keeps it tracking, so the next quantum
+end hands every slot back with a park and a warm load each, besides the
+transfers of that BOUNDARY. That quantum end, with every foreground valid and
+every slot held, is measured against 315,000 cycles. The periods before it run
+at a FRAME_CYCLES of 320,000 to shorten the run, and the quantum end runs at
+450,000. The end of a frame's work is taken as the first STATUS read that
+shows IDLE after the tick.
+
+The periods that the run completed are listed below.
+
+====== ===== ====== ========= ================= ============================
+Period Slots Copies Transfers Foregrounds valid IDLE after the tick (cycles)
+====== ===== ====== ========= ================= ============================
+2      0     256    0         0                 21,621
+3      256   0      0         0                 254,706
+4      256   0      0         0                 233,202
+10     256   29     29        29                234,240
+12     256   91     31        90                240,023
+15     256   96     32        185               241,975
+17     256   96     32        249               240,609
+18     256   67     3         252               239,104
+====== ===== ====== ========= ================= ============================
+
+Period 2 grants every slot, and in period 3 every slot runs its power sweep,
+which sets the longest PROCESS so far. From period 11 on, each BOUNDARY
+carries the transfers of the first half and a park and a warm load for every
+slot that passes to the second half. The work ends at most 254,706 cycles
+after the tick, within the 315,000 cycles of the budget, but every period so
+far ran with some foregrounds invalid. The run reached period 18 in 56
+minutes of wall time on a shared machine and did not reach the quantum end
+with every foreground valid in the time available.
+
+An earlier form of the same test, at QUANTUM 2 with every channel a new call
+from the first period, measured the quantum end that hands every slot over
+(256 parks and 256 warm loads, after a PROCESS in which every slot runs its
+power sweep) at 288,028 cycles after the tick. No channel had reached a
+transfer there, so slec_fg skipped every convolution. A frame with every
+foreground valid needs 512 x 515.5 = 263,936 foreground cycles. Activity
+reaches the scheduler only at interval ends, so with a quantum shorter than
+M / 8 frames the holders of the present run fell idle and released their
+slots. The run therefore uses QUANTUM 8.
 
 9. Memory unit
 ==============
