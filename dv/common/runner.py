@@ -87,6 +87,8 @@ def redirect(source):
     return path
 
 
+# A control file named *_public.vlt lists the signals a testbench reaches, and
+# replaces the --public-flat-rw that cocotb passes for every signal.
 class Verilator(cocotb_tools.runner.Verilator):
     """The cocotb Verilator runner, compiling the model at -O1, because gcc
     at Verilator's default -Os takes more than twice as long on a top-level
@@ -94,6 +96,8 @@ class Verilator(cocotb_tools.runner.Verilator):
 
     def _build_command(self):
         verilate, compile_model = super()._build_command()
+        if any(Path(source).name.endswith("_public.vlt") for source in verilate):
+            verilate = [argument for argument in verilate if argument != "--public-flat-rw"]
         return [verilate, compile_model + [f"OPT_FAST={OPT_FAST}"]]
 
 

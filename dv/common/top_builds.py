@@ -30,6 +30,9 @@ FULL_SIZE = dict(NUM_CHANNELS=512, NUM_TAPS=1024, NUM_SLOTS=256, NUM_GROUPS=8,
 FORCED = SMALL
 FORCEABLE = ROOT / "dv" / "tests" / "invariants" / "forceable.vlt"
 
+# Signals the testbenches reach below the top level
+PUBLIC = ROOT / "dv" / "common" / "top_public.vlt"
+
 # The reduced build at 16 channels, so that one period of send-out outgrows
 # the egress FIFO when the overrun tests stall it
 WIDE_REDUCED = dict(NUM_CHANNELS=16, NUM_TAPS=128, NUM_GROUPS=4, TONE_EN=0, CNG_EN=0,
@@ -38,7 +41,7 @@ WIDE_REDUCED = dict(NUM_CHANNELS=16, NUM_TAPS=128, NUM_GROUPS=4, TONE_EN=0, CNG_
 
 def sources(parameters=None):
     checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
-    files = runner.read_filelist(ROOT / "rtl" / "slec.f") + checkers
+    files = runner.read_filelist(ROOT / "rtl" / "slec.f") + checkers + [PUBLIC]
     return files + [FORCEABLE] if parameters == SMALL else files
 
 

@@ -36,7 +36,7 @@ FAILURE = re.compile(r"^\[(\d+)\] %Error: \S+ Assertion failed in (\S+?):", re.M
 def simulate(work_dir):
     sources = runner.read_filelist(runner.ROOT / "rtl" / "slec.f")
     sources += sorted((runner.ROOT / "dv" / "checkers").glob("*.sv"))
-    sources = [runner.redirect(source) for source in sources] + [FORCEABLE]
+    sources = [runner.redirect(source) for source in sources] + [top_builds.PUBLIC, FORCEABLE]
     build_dir = runner.model("invariants", "slec_top", sources, PARAMETERS, None)
     work_dir.mkdir(parents=True, exist_ok=True)
     simulator = get_runner("verilator")

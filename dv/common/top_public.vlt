@@ -1,0 +1,18 @@
+`verilator_config
+// =============================================================================
+// top_public.vlt
+// Signals the top-level testbenches reach through VPI
+// =============================================================================
+
+// Only these modules are made visible to the testbench. Every other module
+// stays private, so that Verilator can keep its signals in locals and the
+// model runs about a third faster than with every signal public. A testbench
+// that reaches into another module must add it here.
+public_flat_rw -module "slec_top"       -var "*"
+public_flat_rw -module "slec_bg"        -var "*"
+public_flat_rw -module "slec_fg"        -var "*"
+public_flat_rw -module "slec_mem"       -var "*"
+public_flat_rw -module "slec_mem_copy"  -var "*"
+public_flat_rw -module "slec_mem_flags" -var "*"
+public_flat_rw -module "slec_nlp"       -var "*"
+public_flat_rw -module "slec_xfer"      -var "*"
