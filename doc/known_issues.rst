@@ -268,5 +268,14 @@ below.
        the adaptation, NLP, near-end and tone runs is the other large part.
        The top-level and invariant folders (``dv/tests/top*``,
        ``dv/tests/invariants``) then took 78.6 CPU-minutes at two jobs, four
-       model builds of 9.6 CPU-minutes included. ``.ci/run`` and the whole of
-       ``make test`` have not been timed again on 8 or 2 cores.
+       model builds of 9.6 CPU-minutes included. The top-level models now
+       make public only the modules that the testbenches reach, where cocotb
+       makes every signal public. Run one after the other on one core with
+       coverage counters, ``test_top_default`` then took 50.4 to 53.4
+       CPU-seconds against 79.2 to 86.9 before. The counters stay on every
+       build because the coverage report needs the top-level runs. gcc at -O2
+       took 360 CPU-seconds to build the default model against 164 at -O1,
+       with no faster run, so -O1 stays. Of the slec_bg mutants, M13 built in
+       48.6 CPU-seconds, and M14 and M12 reused its ccache objects and built
+       in 14.3 and 12.2. ``.ci/run`` and the whole of ``make
+       test`` have not been timed again on 8 or 2 cores.

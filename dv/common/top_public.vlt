@@ -5,9 +5,9 @@
 // =============================================================================
 
 // Only these modules are made visible to the testbench. Every other module
-// stays private, so that Verilator can keep its signals in locals and the
-// model runs about a third faster than with every signal public. A testbench
-// that reaches into another module must add it here.
+// stays private, so that Verilator can keep its signals in locals, and a
+// top-level run takes about a third less CPU time than with every signal
+// public. A testbench that reaches into another module must add it here.
 public_flat_rw -module "slec_top"       -var "*"
 public_flat_rw -module "slec_bg"        -var "*"
 public_flat_rw -module "slec_fg"        -var "*"
