@@ -278,4 +278,6 @@ below.
        with no faster run, so -O1 stays. Of the slec_bg mutants, M13 built in
        48.6 CPU-seconds, and M14 and M12 reused its ccache objects and built
        in 14.3 and 12.2. ``.ci/run`` and the whole of ``make
-       test`` have not been timed again on 8 or 2 cores.
+       test`` have not been timed again on 8 or 2 cores, and ``make
+       coverage`` has not been run since the change. Because fewer variables
+       are public, one seed now draws a different random initial state.
