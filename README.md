@@ -44,7 +44,7 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Background NLMS and IPNLMS with weighted normalization, 16 lanes | Built |
 | Two-model transfer control with hangover, ERL and ERLE | Built |
 | Slot scheduler with classes, group reservations and caps, park and warm load | Built |
-| Near-end speech and echo path change detection (slec_dtd), slot reset on a path change | Built, 256-tap double-talk target not met (known issues) |
+| Near-end speech and echo path change detection (slec_dtd), slot reset on a path change, background ERLE drop gate on transfers | Built |
 | Residual echo suppression with comfort noise (slec_nlp) | Built |
 | Single-tone disabler with phase-reversal detection (slec_tone) | Built |
 | Reset registered in every unit, one cycle after `rst_n` (interface specification, section 8) | Built |
@@ -89,14 +89,14 @@ reasons are listed in the Stint-LEC Known Issues.
 | Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | 515.5 worst frame, 398.5 average, 522.0 worst with copy traffic spread, 589.6 with a quantum end's copies charged to its frame (known issue) | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_capacity` |
 | Foreground cycles per channel-frame, engine alone | 560 | 515.6 | `make test` (`dv/tests/fg`) |
 | Background cycles per slot-frame, 1,024 taps, 8 NLMS channels | 1,100 | 1,029.0 worst frame, 949.7 average, 1,042.1 worst with copy traffic spread, 1,093.2 with a quantum end's copies charged | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_capacity` |
-| Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with 512 copies | 315,000 of 450,000 cycles | BOUNDARY ends 288,028 cycles after the tick (64 %), with every foreground still invalid (known issue); 1,536 send-out frames matched the model | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
+| Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | not measured (known issue): the run was stopped after period 18, before its quantum end (about period 40). Periods 3 to 18, with up to 252 valid foregrounds and 96 copies, ended their work 233,202 to 254,706 cycles after the tick, on the RTL before the copy-path change | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
 | Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 31.3 to 49.9 dB over 42 paths | slow `dv/tests/adapt` |
 | Model ERLE against the double-precision model, 1,024 taps | within 1 dB | foreground 0.00 to 0.79 dB below at the same transfer frames and background within 0.07 dB over 42 paths; up to 2.0 dB apart when each model makes its own transfer decisions (known issue) | slow `dv/tests/adapt` |
 | RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.65 dB | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_converge` |
 | RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | every frame matched | slow `dv/tests/top_adapt` (long delay) |
 | ERLE loss in double talk, 256 taps, transfer rule alone | 3 dB | 0.26 dB, no false transfer in 132 double-talk intervals | `make test` (`dv/tests/adapt`) |
 | ERLE loss in double talk, 1,024 taps, transfer rule alone | 3 dB, 0.1 % false transfers | 0.11 dB, 1 false transfer in 1,790 double-talk intervals (0.056 %) | slow `dv/tests/adapt` |
-| ERLE loss in double talk with the detector, model | 3 dB, 0.1 % | 256 taps 10.32 dB worst, 1 false transfer in 2,369 double-talk intervals (0.042 %, known issue); 1,024 taps 0.94 dB, none in 1,420. Path changes in 0.027 % and 0.045 % of speech intervals. NEAR_GATE 0 and 1 give the same figures | slow `dv/tests/top_near/test_near_model.py` |
+| ERLE loss in double talk with the detector and NEAR_GATE set (reset value), model | 3 dB, 0.1 % | 256 taps 2.58 dB worst, no false transfer in 2,369 double-talk intervals; 1,024 taps 0.94 dB, none in 1,420. With NEAR_GATE clear, 10.32 dB and 1 false transfer at 256 taps (known issue). Path changes in 2 of 7,480 and 2 of 4,488 speech intervals | slow `dv/tests/top_near/test_near_model.py` (`test_double_talk_256_taps`, `test_double_talk_1024_taps[True]`) |
 | Path change detection on a converged channel, model, 64 taps | 100 ms | 27 to 60 ms, the change to louder echo included, one declaration per change, none during the first convergence | `dv/tests/top_near/test_near_model.py` |
 | RTL ERLE 0.5 s after a path change inside a hangover, 64 taps | 30 dB | 42.5 dB, declared 37 ms after the change | slow `dv/tests/top_near/test_top_near.py::test_near_path_recovery_in_hangover` |
 | Comfort noise against send-in noise after 1 s | within 2 dB | model +0.09 to +0.79 dB, and -0.99 to -0.47 dB with -48 dBm0 noise on receive-in; RTL unit -0.45 to +0.38 dB over 12 channels, -0.32 to +0.18 dB with receive-in noise; RTL top level with receive-in noise +0.03 dB | `dv/tests/top_nlp/test_nlp_model.py` (slow with `SLEC_SLOW=1`), `dv/tests/nlp`, slow `dv/tests/top_nlp` (`test_nlp_far_end_full`) |
@@ -112,6 +112,6 @@ reasons are listed in the Stint-LEC Known Issues.
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.7 % and 99.3 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound, copy engine | bounded proofs | passed at depths 98, 180 and 30 (Stint-LEC Microarchitecture, section 9) | `make formal` |
-| Urgent channel served within two quanta | any request pattern | holds in simulation while groups and reservations are fixed; restarts after a change of either (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
+| Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
 CI time: `.ci/run` on a clean clone with an empty HOME took 36 min 30 s on 8 cores (171.6 CPU-minutes; lint, elab, formal and mutants ran beside make test, which took 36 min 16 s) on the merged tree just before its last three failing cases were marked as expected failures. On 2 cores no run has finished: one under taskset on a shared machine had used 73 CPU-minutes after 64 minutes with 6 of 295 tests done (known issue).
