@@ -894,8 +894,11 @@ Bit Name             Set by                          Event code
 
 Events with a code push (channel, stream, code) into the 32-entry event FIFO.
 When the FIFO is full the new event is dropped and EVENT_OVERFLOW is set.
-Events of one stream enter the FIFO in the order they occurred. A read of
-EVENT with the FIFO empty returns zero.
+Events of one stream enter the FIFO in the order they occurred. The LATE and
+MISSING events of a tick are pushed in channel order during the COMMIT pass
+that follows it, so their order against the MALFORMED and OVERFLOW events of
+frames that end during that pass is free. A read of EVENT with the FIFO empty
+returns zero.
 
 TRANSFER, PATH_CHANGE, TONE and NEAR_END are raised from the channel
 statistics, with stream 0. A transfer raises TRANSFER, and a report that
@@ -1029,6 +1032,9 @@ GROUP_RESERVE write, and the reception pass     takes the write at the same
                                                 tick (section 6.1). The
                                                 pass has priority and
                                                 PREADY waits.
+LATE or MISSING event of a tick and the         Either order in the event
+MALFORMED or OVERFLOW event of a frame that     FIFO (section 7.5).
+ends during the COMMIT pass
 QUANTUM write and a BOUNDARY                    A write completed before the
                                                 first cycle of the first
                                                 BOUNDARY of a quantum sets

@@ -639,16 +639,23 @@ class SlecModel:
                             rm.EVENT_STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT,
                             rm.RANGE_COUNT, rm.RB_ADDR, rm.TONE_FREQ, rm.TONE_RELEASE)
 
+    @staticmethod
+    def _event_queue(code):
+        if code in rm.STAT_EVENTS:
+            return 0
+        return 1 if code in (rm.EV_LATE, rm.EV_MISSING) else 2
+
     def _pop_event(self, observed):
-        # Events raised from statistics keep their own order, and their order
-        # against frame events is free, so the observed event picks the queue.
-        stream = kind = None
+        # Events raised from statistics, the tick's LATE and MISSING events and
+        # the other frame events each keep their own order, and the order
+        # between those queues is free, so the observed event picks the queue.
+        stream = queue = None
         if observed is not None and observed >> 31:
             stream = (observed >> 28) & 1
-            kind = ((observed >> 24) & 0xF) in rm.STAT_EVENTS
+            queue = self._event_queue((observed >> 24) & 0xF)
         for position, event in enumerate(self.events):
             if stream is None or (event.stream == stream
-                                  and (event.code in rm.STAT_EVENTS) == kind):
+                                  and self._event_queue(event.code) == queue):
                 del self.events[position]
                 return (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
         return 0
