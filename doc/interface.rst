@@ -826,8 +826,8 @@ Bits    Meaning                                      Reported by
 ======= ============================================ ========================
 [1:0]   Class (0 idle, 1 tracking, 2 urgent)         Slot scheduler
 [2]     Holding a slot                               Slot scheduler
-[3]     Foreground valid                             Memory copy engine
-[4]     Park valid                                   Memory copy engine
+[3]     Foreground valid                             Memory unit
+[4]     Park valid                                   Memory unit
 [5]     Hangover running                             Transfer control
 [6]     Near-end speech                              Detector
 [7]     Echo path change declared                    Detector
@@ -895,6 +895,16 @@ or index outside the build reads as zero with PSLVERR, makes no memory access
 and leaves the element field unchanged. History element e is
 x(8p + 7 - e) of the most recently committed frame p. Foreground and park taps at
 or above the channel's tail read as zero.
+
+While a channel holds a slot, its park region is rewritten in every PROCESS
+with the slot's background model rounded to Q1.15, as the model stands after
+the last update of the frame, and park-valid is set after the first such
+PROCESS of the call. A transfer leaves park-valid as it is. A background
+slot granted in a BOUNDARY reads as zero until the PROCESS that follows, in
+which the slot is loaded from the park region of its new channel. Park is
+changed by an engine, so a park read made during PROCESS waits as any read
+of an engine memory does, and the elements of one region read across a
+PROCESS can come from two frames.
 
 A history read made during COMMIT waits until COMMIT ends and returns the
 newly committed frame. A read that reached the memory before COMMIT began can

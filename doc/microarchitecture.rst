@@ -53,9 +53,13 @@ Background    256 x 1,024 x 24 b     384 b 64 per slot, two banks by word
                                            24j+23:24j
 ============= ====================== ===== ===================================
 
-The park memory gives every channel a region of its own that holds its
-evicted background model (rounded to Q1.15), so adaptation progress survives
-an eviction whether or not the channel's foreground is valid.
+The park memory gives every channel a region of its own. While a channel
+holds a slot, slec_bg writes the slot's background model into that region,
+rounded to Q1.15, in the last sweep of every frame. The region therefore
+holds the model as it stood at the end of the last PROCESS, and adaptation
+progress survives an eviction without a copy, whether or not the channel's
+foreground is valid. The first sweep of a newly granted slot reads the park
+region of its channel in place of the background memory (section 6.11).
 
 History is circular with one global head. The history word address is
 ``channel * 129 + word``. A COMMIT writes the frame of every channel into word
@@ -263,17 +267,19 @@ These interfaces connect the adaptation units and are listed below.
 =============== ============= ==============================================
 Interface       From, to      Fields
 =============== ============= ==============================================
-slot stream     sched, bg     slot, channel, reset flag, last; valid/ready,
-                              sent at PROCESS start in slot order
+slot stream     sched, bg     slot, channel, reset flag, warm flag, last;
+                              valid/ready, sent at PROCESS start in slot
+                              order
 grant, release  sched, xfer   channel, slot
-copy command    xfer, sched,  kind (TRANSFER, PARK, WARM), channel, slot,
-                mem           tail; valid/ready, queued, done per command
+copy command    xfer, sched,  kind (TRANSFER, CLEAR), channel, slot, tail;
+                mem           valid/ready, queued, done per command
 class update    csr, xfer,    channel, urgent reason, activity
                 dtd, tone,
                 sched
-bg memory       bg, mem       coefficient read (slot, word), coefficient
-                              write (slot, word, 384 bits), set BG-valid,
-                              history read (channel, lag)
+bg memory       bg, mem       coefficient read (slot, word, warm flag,
+                              channel), coefficient write (slot, word, 384
+                              bits, park flag, channel), set BG-valid, set
+                              park-valid, history read (channel, lag)
 =============== ============= ==============================================
 
 5. Foreground engine
@@ -437,6 +443,8 @@ slot_channel            CH        in   Channel that holds the slot
 slot_occupied           1         in   The slot holds a channel
 slot_reset              1         in   The slot was reset since its last
                                        period
+slot_warm               1         in   Sweep 0 reads the park region of the
+                                       channel
 slot_last               1         in   Last slot of the stream
 bg_sin_req_*            1, CH          Send-in request (valid, ready,
                                        channel)
@@ -445,12 +453,15 @@ bg_sin_rsp_*            1, 128,   in   Send-in response (valid, z, flags),
 bg_hist_req_*           1, CH, 8       History request (valid, ready,
                                        channel, lag)
 bg_hist_rsp_*           1, 128    in   History response, in request order
-bg_coef_rd_req_*        1, SL, 6       Coefficient read (valid, slot, word)
+bg_coef_rd_req_*        1, SL, 6, out  Coefficient read (valid, slot, word,
+                        1, CH          warm, channel)
 bg_coef_rd_rsp_*        1, 384    in   Read data, ``SLEC_BG_RD_LAT`` cycles
                                        after the request
 bg_coef_wr_*            1, SL,    out  Coefficient write (valid, slot, word,
-                        6, 384         data)
+                        6, 384,        data, park, channel)
+                        1, CH
 bg_bgv_set_*            1, SL     out  Set the BG-valid bit of a slot
+bg_parkv_set_*          1, CH     out  Set the park-valid bit of a channel
 fst_valid, fst_channel  1, CH     out  e_b frame level of a channel
 fst_level               19        out  Sum of the eight values of abs(e_b)
 ======================= ========= ==== ========================================
@@ -634,6 +645,25 @@ The history window holds x(8p - L) to x(8p + 7). The prefetch stage requests
 lags 0 to L / 8 in increasing order, one request a cycle, and accepts every
 response as it arrives. It requests z of the next slot in the same period.
 
+Every write of sweep 7 has ``bg_coef_wr_park`` set and carries the slot's
+channel, so the word is also written to the park region of that channel at
+the same word address. slec_mem rounds the word to 16 Q1.15 taps in one
+register stage, as a transfer does, and writes the park memory one cycle
+after the background memory. ``bg_parkv_set`` is pulsed for the channel in
+the cycle after the last write of sweep 7.
+
+A slot whose stream entry has ``slot_warm`` set reads sweep 0 from the park
+region of its channel. Each read of that sweep has ``bg_coef_rd_req_warm``
+set, and slec_mem returns the park word shifted left by 8, or zero without
+park-valid, with the latency of a background read. The writes of sweep 0 go
+to the background memory as usual, and ``bg_bgv_set`` follows the last of
+them. A warm slot is always a reset slot, so its power sweep comes first.
+
+The park memory is used only by slec_bg in PROCESS, and never in one cycle
+for a read and a write. The last park write of sweep 7 comes 14 cycles after
+the last read of that sweep, and the next read of the park memory is at least
+one slot switch and one power sweep later.
+
 6.12 Timing
 -----------
 
@@ -677,10 +707,14 @@ Worst, with the copies of its own BOUNDARY charged     1,093.2
 Target                                                 1,100
 ====================================================== =====================
 
-The worst frame with its copies charged is a quantum end, where four parks,
-four warm loads and a transfer take 593 cycles. An IPNLMS slot-frame is 16
-cycles longer, so with every channel on IPNLMS that frame would take about
-1,109 cycles.
+These figures were taken while the copy engine parked every released slot
+and warm-loaded every grant in BOUNDARY. The worst frame with its copies
+charged is then a quantum end, where four parks, four warm loads and a
+transfer take 593 cycles. An IPNLMS slot-frame is 16 cycles longer, so with
+every channel on IPNLMS that frame would take about 1,109 cycles. With the
+engine write path of section 9.6 the copies of that frame fall to 74 cycles,
+and the reckoned figures are given there. They must be measured again by the
+same test.
 
 7. Transfer control
 ===================
@@ -1067,6 +1101,7 @@ slot_index            SL     out  Slot number
 slot_channel          CH     out  Channel that holds the slot
 slot_occupied         1      out  The slot holds a channel
 slot_reset            1      out  Reset the slot's state before its update
+slot_warm             1      out  Read sweep 0 from the channel's park region
 slot_last             1      out  Last slot of the stream
 grant_valid           1      out  Grant event
 grant_channel         CH     out  Channel granted
@@ -1084,8 +1119,7 @@ xfer_done_in          1      in   Every transfer request of this BOUNDARY
                                   from ``seq_boundary_start`` on)
 copy_cmd_valid        1      out  Copy command valid
 copy_cmd_ready        1      in   Copy command accepted
-copy_cmd_kind         2      out  ``SLEC_COPY_TRANSFER``, ``_PARK`` or
-                                  ``_WARM``
+copy_cmd_kind         2      out  ``SLEC_COPY_TRANSFER`` or ``_CLEAR``
 copy_cmd_channel      CH     out  Channel of the command
 copy_cmd_slot         SL     out  Slot of the command
 copy_cmd_tail         5      out  Tail in blocks of 64 taps
@@ -1231,7 +1265,7 @@ GROUP), R(g) its reservation and S = NUM_SLOTS. The inputs of the walk are:
 
 Winners are the reserved and general picks. A release pass then visits every
 channel. A holder that did not win releases its slot, which is pushed into the
-free-slot FIFO, sent as a release event and parked. A holder that won keeps
+free-slot FIFO and sent as a release event. A holder that won keeps
 its slot with no copy and takes its current group as GRANT_GROUP. A waiting
 winner is marked with WIN. The release pass runs in walk order, so the slots
 enter the FIFO in that order. AGE becomes min(AGE + 1, 3) for a waiting
@@ -1251,7 +1285,7 @@ the new value, and every grant pass pops slots in its walk order.
 
 In every BOUNDARY, after the quantum-end allocation when there is one, a scan
 pass releases the slot of every holder that does not request (with a release
-event and a park) and counts the waiting requesters. The waiting requesters
+event) and counts the waiting requesters. The waiting requesters
 are the candidates. Let H(g) be the slots held by channels with GRANT_GROUP g,
 W(g) the waiting requesters of group g, and F the free slots after the scan.
 The amount still owed to group g is o(g) = max(0, min(R(g), D(g)) - H(g)),
@@ -1272,17 +1306,27 @@ the next BOUNDARY unless another group with requests is owed it.
 The commands of one BOUNDARY reach the copy engine in this order:
 
 1. transfers (forwarded from ``xfer_req_*``),
-2. parks of the quantum-end release pass,
-3. warm loads of the quantum-end grant pass,
-4. parks of the scan pass,
-5. warm loads of the frame-boundary grant pass.
+2. a CLEAR for every grant of the quantum-end grant pass,
+3. a CLEAR for every grant of the frame-boundary grant pass.
 
-A transfer therefore copies a slot before the slot is parked or handed to
-another channel. Every released channel is parked, whether or not its
-foreground is valid, and every grant gets a warm load. A slot is granted with
-``slot_reset`` pending. A release and a grant of one channel in the same
-BOUNDARY are possible (a quantum-end loser that is granted again by the
-frame-boundary allocation).
+A release issues no command, because slec_bg wrote the channel's park region
+in the last sweep of the PROCESS that just ended. A grant needs no copy,
+because sweep 0 of the slot reads the park region of its new channel
+(section 6.11). The CLEAR of a grant clears BG-valid of the slot after every
+transfer queued ahead of it, so a transfer from an evicted slot still reads
+the evicted model, and readback of the granted slot reads zero until the
+first PROCESS of its new channel.
+
+A slot is granted with ``slot_reset`` and ``slot_warm`` pending. Sending the
+entry clears both. An apply pass that pulses ``bgv_clr`` for a slot (section
+8.4) also clears its pending ``slot_warm``, so that a path-change reset of a
+newly granted slot starts from zero. A new call or a tail change clears
+park-valid in the same apply, so its warm read returns zero in any case.
+
+A release and a grant of one channel in the same BOUNDARY are possible (a
+quantum-end loser that is granted again by the frame-boundary allocation).
+The new slot then reads the park region written in the PROCESS that just
+ended, which holds the model that the old slot reached.
 
 8.9 Slot stream
 ---------------
@@ -1411,6 +1455,10 @@ run at full size. The run is ``test_full_load`` in ``dv/tests/top_adapt``
 (``python3 -m pytest -m slow
 dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load``).
 
+The table was measured with parks and warm loads in BOUNDARY. With the engine
+write path of section 9.6 the 512 copies of period 3 become 256 CLEAR
+commands of one cycle each, and the period must be measured again.
+
 9. Memory unit
 ==============
 
@@ -1434,16 +1482,17 @@ are refused in the cycle in which a higher one asks for the same memory.
 Memory         Requesters, highest first
 ============== ==============================================================
 Foreground     fg coefficient read, copy engine, readback
-Park           copy engine, readback
+Park           bg park write, bg warm read, readback
 History        fg history read, history write, bg history read, readback
 Background     bg coefficient write, bg coefficient read, copy engine,
 (each bank)    readback
 ============== ==============================================================
 
 The engines and the copy engine never meet on a memory in a legal frame,
-because the engines run in PROCESS and the copy engine in BOUNDARY. The bound
-checker asserts this, and it asserts that a bg read and a bg write of one
-cycle fall in opposite banks.
+because the engines run in PROCESS and the copy engine in BOUNDARY. The copy
+engine never touches the park memory. The bound checker asserts this, and it
+asserts that a bg read and a bg write of one cycle fall in opposite banks
+and that a park read and a park write never meet.
 
 A read sees every write accepted in an earlier cycle and every flag change up
 to and including the cycle of its request. History is not read during COMMIT,
@@ -1475,12 +1524,13 @@ fg_hist_req/rsp        1, CH, 8 /   in   none, response after 4 cycles
                        128
 bg_hist_req/rsp        1, CH, 8 /   in   valid/ready, response 4 cycles
                        128               after acceptance
-bg_coef_rd_req/rsp     1, SL, 6 /   in   none, response after 4 cycles
-                       384
+bg_coef_rd_req/rsp     1, SL, 6,    in   none, response after 4 cycles
+                       1, CH / 384
 bg_coef_wr_*           1, SL, 6,    in   none
-                       384
+                       384, 1, CH
 bg_bgv_set_*,          1, SL        in   none
 bgv_clr_*
+bg_parkv_set_*         1, CH        in   none
 copy_cmd_*             1, 2, CH,    in   valid/ready
                        SL, 5
 copy_done, copy_idle   1, 1         out  pulse, level
@@ -1510,17 +1560,19 @@ Apply                 ENABLE and TAIL stored. With ``apply_new_call`` or
                       park-valid cleared
 History write         Fill count incremented if ENABLE is set, saturating
                       at NUM_TAPS / 8 + 1
-Transfer done         FG-valid set, park-valid cleared
-Park done             park-valid set
-Warm load done,       BG-valid set
-``bg_bgv_set``
-``bgv_clr``           BG-valid cleared
+Transfer done         FG-valid set
+``bg_parkv_set``      park-valid set
+``bg_bgv_set``        BG-valid set
+``bgv_clr``, CLEAR    BG-valid cleared
 ===================== ======================================================
 
 An apply and a history write of one channel in the same cycle act in that
 order, so the write uses the new ENABLE and counts from zero after a reset.
 A clear of BG-valid wins over a set in the same cycle, and the init stream
-wins over every other event.
+wins over every other event. FG-valid is never set without park-valid,
+because a transfer comes only from a slot that ran sweep 7 in the PROCESS
+before it, and only an apply or the init stream clears park-valid. The bound
+checker asserts this for every channel.
 
 FG-valid and park-valid are reported to slec_csr as ST_STATE bits 3 and 4 on
 ``mem_stat_*``, with ``mem_stat_id`` = ``SLEC_STAT_STATE`` and every other
@@ -1554,41 +1606,109 @@ the issue, and the next request can be accepted in the cycle of the response.
 Invalid data read as zero as in section 7.6 of the Stint-LEC Interface
 Specification, and foreground and park taps at or above the channel's applied
 TAIL also read as zero. A read that meets a copy returns the word as it was
-before or after the copy.
+before or after the copy. A park read in PROCESS waits for slec_bg like any
+engine read, and returns each word as it was before or after the write of
+sweep 7, so the words of one region can come from two frames.
 
 9.6 Copy engine
 ---------------
 
 Commands are queued in a four-entry FIFO and executed in the order they are
-accepted, only in BOUNDARY. A command moves TAIL x 4 words, one word a cycle,
-from word 0 upwards. A read is issued in the cycle after the command starts,
-and the word is converted and written three cycles after its read, in the
-cycle in which the memory returns it. The kinds are listed below.
+accepted, only in BOUNDARY. There are two kinds, listed below.
 
 ========= ====================== =================== ========================
-Kind      Source                 Destination         Conversion
+Kind      Source                 Destination         Effect
 ========= ====================== =================== ========================
 TRANSFER  Background of the slot Foreground of the   (b + 128) >> 8,
-          (zero without          channel             saturated to 16 bits
-          BG-valid)
-PARK      as TRANSFER            Park region of the  as TRANSFER
-                                 channel
-WARM      Park region with       Background of the   h << 8
-          park-valid, else       slot
-          foreground with
-          FG-valid, else zero
+          (zero without          channel             saturated to 16 bits,
+          BG-valid)                                  FG-valid set
+CLEAR     none                   none                BG-valid of the slot
+                                                     cleared
 ========= ====================== =================== ========================
 
-The source of a command is chosen from the flags when it starts. The flag of
-a command changes with its last write, and ``copy_done`` pulses in the next
-cycle. ``copy_idle`` is high when no command is offered, queued or in flight.
+A TRANSFER moves TAIL x 4 words, one word a cycle, from word 0 upwards. Its
+cycles are listed below, with W = TAIL x 4 and k from 0 to W - 1.
 
-A command starts one cycle after the previous one has issued its last read.
-A command that reverses the direction of the previous one (WARM after TRANSFER
-or PARK, or the reverse) waits until the previous writes have finished, so
-that it reads what they wrote and sees the flags they set. A command
-therefore takes TAIL x 4 + 1 cycles, and 3 more after a change of direction.
-TAIL must be 1 to NUM_TAPS / 64, and a larger value is clipped to the build.
+====== ======================================================================
+Cycle  Action
+====== ======================================================================
+0      Start. BG-valid of the slot is latched as the source flag.
+k + 1  Read of background word k, in bank k mod 2
+k + 4  Word k returned, converted and written to foreground word k
+W + 3  Last write, with FG-valid set in the same cycle
+W + 4  ``copy_done``
+====== ======================================================================
+
+A CLEAR clears BG-valid of its slot in its start cycle and makes no memory
+access, and ``copy_done`` follows in the next cycle. A command starts one
+cycle after the previous one has issued its last read, so a TRANSFER takes
+TAIL x 4 + 1 cycles and a CLEAR one cycle. Every TRANSFER reads the
+background and writes the foreground, so no command waits for the writes of
+the one before it. A CLEAR of the slot of a running TRANSFER does not change
+the words of that transfer, because the source flag was latched at its start.
+``copy_idle`` is high when no command is offered, queued or in flight. TAIL
+must be 1 to NUM_TAPS / 64, and a larger value is clipped to the build.
+
+Parks and warm loads are not copies. slec_bg writes the park region in the
+last sweep of every frame and reads it in sweep 0 of a granted slot (section
+6.11). This engine write path was chosen over a copy engine that moves two
+words a cycle for the reasons below.
+
+* It removes every park and warm load from BOUNDARY. A BOUNDARY then carries
+  at most one transfer per slot and one CLEAR per grant, and the worst
+  quantum end stays within both targets with IPNLMS. A two-word engine
+  halves every command but keeps all three kinds, and the quantum end in
+  which every slot transfers, is parked and is warm-loaded exceeds the
+  foreground target (table below).
+* No memory changes its size, word or banking. A two-word engine needs the
+  foreground and park memories in two banks by word parity, or 512-bit
+  words, and a write converter twice as wide.
+* The park words are the words a park copy writes, rounded in the same way
+  from the same background words. A warm read returns what a warm load
+  writes. The background models, and therefore send-out, are unchanged.
+* A warm read never uses the foreground memory, which slec_fg reads in
+  PROCESS at the highest priority. The foreground fallback of a warm load is
+  not needed, because FG-valid is never set without park-valid (section 9.3).
+
+The cost is one park write per word in sweep 7 of every occupied slot, and
+a warm read port on the park memory.
+
+The copy cycles of a BOUNDARY are the cycles in which ``copy_idle`` is low.
+They are the sum of the command cycles plus 5 cycles of entry and drain,
+which is the difference between the 593 cycles measured at the quantum end
+of section 6.12 and its nine commands with one change of direction (588).
+At 1,024 taps a TRANSFER takes 65 cycles. A slot that runs its power sweep in
+a frame never transfers in that frame's BOUNDARY, because a grant starts a
+new interval of at least 8 frames (M is at least 64 samples), and a new call,
+a tail change, a lost period and a path change spoil the interval of that
+frame (section 7). The reset slots and the transferring slots of one frame
+are therefore at most NUM_SLOTS together.
+
+The reckoned frames at 1,024 taps, 8 channels and 4 slots are listed below.
+The busy cycles are taken from the measured quantum-end frame of
+``test_adapt_capacity`` (4,124 foreground cycles, and 3,780 background cycles
+with NLMS), with 64 cycles added for IPNLMS. The foreground figure is per
+channel-frame and the background figures are per slot-frame, with the
+frame's own copies charged.
+
+=================================================== ====== ====== ======== ========
+Frame                                               Copy   FG     BG       BG
+                                                                  NLMS     IPNLMS
+=================================================== ====== ====== ======== ========
+Quantum end as measured, 1 transfer and 4 grants    74     524.8  963.5    979.5
+Quantum end, 4 transfers and 4 grants               269    549.1  1,012.3  1,028.3
+Frame after a quantum end, 4 reset slots, 4 grants  9      516.6  1,031.3  1,047.3
+Two-word engine, 1 transfer, 4 parks, 4 warm loads  305    553.6  1,021.3  1,037.3
+Two-word engine, 4 transfers, 4 parks, 4 warm loads 404    566.0  1,046.0  1,062.0
+Target                                                     560    1,100    1,100
+=================================================== ====== ====== ======== ========
+
+The third row adds its copies to the measured worst slot-frame of 1,029.0
+(section 6.12), taken as a frame in which every slot runs its power sweep
+(4 x 974 cycles and the 220 fixed cycles of the quantum-end frame). The
+two-word rows take a command as TAIL x 2 + 1 cycles and keep the 3-cycle
+wait at a change of direction. At full size the hand-over quantum end of section 8.13 carries
+256 CLEAR commands in place of 256 parks and 256 warm loads.
 
 9.7 RAM tiling
 --------------
@@ -1636,6 +1756,13 @@ Background    2 x 8,192 x 384   2 x 64 x 384       2048x39 4 x 10,
                                                    64x256 1 x 2 per bank
 ============= ================= ================== ==========================
 
+No memory changes its size or word with the copy path of section 9.6, so
+these tilings stand at full and reduced size. The park memory takes its
+write data from the rounding register of section 6.11, which drives the
+staged row copies as the copy engine did, and its registered read data join
+the background read response in the output multiplexer. Every RAM output
+therefore stays registered, and no net drives more than one row of macros.
+
 A generic Yosys synthesis of the full-size unit (without technology mapping)
 gives 436 macros and about 77,000 cells, most of them multiplexers of the
 flag lookups and of the macro rows. At 16 channels and 256 taps it gives 9
@@ -1653,6 +1780,45 @@ requests in the first cycle after it. It runs at 8 channels and 64 taps, at
 of the synthesis path with macro models. The wrapper is also tested alone on
 five tilings. A SymbiYosys run on the copy engine checks the copy
 properties of the bound checker as immediate assertions (section 8.13).
+
+The engine write path of section 9.6 changes the verification as listed
+below.
+
+=================== ==========================================================
+Item                Change
+=================== ==========================================================
+Bound checker       The park and warm kinds and their region, flag and
+                    direction properties go. New properties: the copy engine
+                    never accesses the park memory, a CLEAR makes no access
+                    and clears only its own slot, a park write or warm read
+                    happens only in PROCESS, a park read and write never
+                    meet, ``bg_parkv_set`` follows a park write of word
+                    TAIL x 4 - 1 of its channel, and FG-valid implies
+                    park-valid for every channel.
+Top invariants      A park write and a warm read name the channel that holds
+                    the slot of the same access.
+Copy formal run     Kinds restricted to TRANSFER and CLEAR. The fg-only write
+                    rule, the latched source of a TRANSFER followed by a
+                    CLEAR of its slot, and one ``copy_done`` per command are
+                    proved to the present depth of 30. The park path is
+                    outside the engine and is checked in simulation only.
+Unit model          PARK and WARM are replaced by CLEAR. The model gains the
+                    park write and warm read ports, sets park-valid on
+                    ``bg_parkv_set`` and no longer clears it on a transfer.
+Unit testbench      Transfers and clears in every order after a PROCESS with
+                    park writes and warm reads, readback of park during
+                    sweep 7, and a reset in the quantum-end frame.
+Block model         Parks every holder at the end of PROCESS, reads warm
+                    slots from park, clears BG-valid on a grant. Send-out
+                    and the background models must not change.
+Background tests    ``slot_warm`` entries, park words against the rounding
+                    of the written words, ``bg_parkv_set`` timing.
+Capacity tests      The charged foreground run loses its expected-failure
+                    mark, and an IPNLMS run of the same frames is added.
+Scheduler proofs    The copy engine stand-in takes 5 cycles for a TRANSFER
+                    of one block and 1 for a CLEAR, with no change of
+                    direction, so the depth argument of section 8.13 holds.
+=================== ==========================================================
 
 8.13 Verification
 -----------------
