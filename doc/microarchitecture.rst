@@ -707,14 +707,14 @@ Worst, with the copies of its own BOUNDARY charged     1,093.2
 Target                                                 1,100
 ====================================================== =====================
 
-These figures were taken while the copy engine parked every released slot
-and warm-loaded every grant in BOUNDARY. The worst frame with its copies
-charged is then a quantum end, where four parks, four warm loads and a
-transfer take 593 cycles. An IPNLMS slot-frame is 16 cycles longer, so with
-every channel on IPNLMS that frame would take about 1,109 cycles. With the
-engine write path of section 9.6 the copies of that frame fall to 74 cycles,
-and the reckoned figures are given there. They must be measured again by the
-same test.
+These figures were taken while the copy engine parked every released slot and
+warm-loaded every grant in BOUNDARY. The worst frame with its copies charged
+is then a quantum end, where four parks, four warm loads and a transfer take
+593 cycles. An IPNLMS slot-frame is 16 cycles longer, so with every channel on
+IPNLMS that frame would take about 1,109 cycles. With the engine write path of
+section 9.6 the copies of that frame fall to at most 94 cycles, and the
+reckoned figures are given there. They must be measured again by the same
+test.
 
 7. Transfer control
 ===================
@@ -1639,15 +1639,16 @@ W + 3  Last write, with FG-valid set in the same cycle
 W + 4  ``copy_done``
 ====== ======================================================================
 
-A CLEAR clears BG-valid of its slot in its start cycle and makes no memory
-access, and ``copy_done`` follows in the next cycle. A command starts one
-cycle after the previous one has issued its last read, so a TRANSFER takes
-TAIL x 4 + 1 cycles and a CLEAR one cycle. Every TRANSFER reads the
-background and writes the foreground, so no command waits for the writes of
-the one before it. A CLEAR of the slot of a running TRANSFER does not change
-the words of that transfer, because the source flag was latched at its start.
-``copy_idle`` is high when no command is offered, queued or in flight. TAIL
-must be 1 to NUM_TAPS / 64, and a larger value is clipped to the build.
+A CLEAR makes no memory access. It passes the three pipeline stages as a
+tag with no read, clears BG-valid of its slot in stage 3, after the last
+write of any TRANSFER ahead of it, and ``copy_done`` follows in the next
+cycle. The done pulses therefore stay in command order. A command starts one
+cycle after the previous one has issued its last read, so in a run of queued
+commands a TRANSFER takes TAIL x 4 + 1 cycles and a CLEAR one cycle. Every
+TRANSFER reads the background and writes the foreground, so no command waits
+for the writes of the one before it. ``copy_idle`` is high when no command is
+offered, queued or in flight. TAIL must be 1 to NUM_TAPS / 64, and a larger
+value is clipped to the build.
 
 Parks and warm loads are not copies. slec_bg writes the park region in the
 last sweep of every frame and reads it in sweep 0 of a granted slot (section
@@ -1673,16 +1674,20 @@ words a cycle for the reasons below.
 The cost is one park write per word in sweep 7 of every occupied slot, and
 a warm read port on the park memory.
 
-The copy cycles of a BOUNDARY are the cycles in which ``copy_idle`` is low.
-They are the sum of the command cycles plus 5 cycles of entry and drain,
-which is the difference between the 593 cycles measured at the quantum end
-of section 6.12 and its nine commands with one change of direction (588).
-At 1,024 taps a TRANSFER takes 65 cycles. A slot that runs its power sweep in
-a frame never transfers in that frame's BOUNDARY, because a grant starts a
-new interval of at least 8 frames (M is at least 64 samples), and a new call,
-a tail change, a lost period and a path change spoil the interval of that
-frame (section 7). The reset slots and the transferring slots of one frame
-are therefore at most NUM_SLOTS together.
+The copy cycles of a BOUNDARY are the cycles in which ``copy_idle`` is low. A
+run of commands costs its command cycles plus 5 (the cycle of the offer, three
+pipeline stages and ``copy_done``). The 593 cycles measured at the quantum end
+of section 6.12 are nine commands of 65 cycles, one 3-cycle wait at the change
+of direction and these 5. The transfers of a BOUNDARY are forwarded in the
+transfer pass at its start, faster than the engine takes them, and form one
+run. The CLEAR commands follow the grant passes and can arrive one at a time,
+so the reckoning charges each CLEAR as a run of its own (6 cycles).
+
+A slot that runs its power sweep in a frame never transfers in that frame's
+BOUNDARY, because a grant starts a new interval of at least 8 frames (M is at
+least 64 samples), and a new call, a tail change, a lost period and a path
+change spoil the interval of that frame (section 7). The reset slots and the
+transferring slots of one frame are therefore at most NUM_SLOTS together.
 
 The reckoned frames at 1,024 taps, 8 channels and 4 slots are listed below.
 The busy cycles are taken from the measured quantum-end frame of
@@ -1695,20 +1700,20 @@ frame's own copies charged.
 Frame                                               Copy   FG     BG       BG
                                                                   NLMS     IPNLMS
 =================================================== ====== ====== ======== ========
-Quantum end as measured, 1 transfer and 4 grants    74     524.8  963.5    979.5
-Quantum end, 4 transfers and 4 grants               269    549.1  1,012.3  1,028.3
-Frame after a quantum end, 4 reset slots, 4 grants  9      516.6  1,031.3  1,047.3
+Quantum end as measured, 1 transfer and 4 grants    94     527.3  968.5    984.5
+Quantum end, 4 transfers and 4 grants               289    551.6  1,017.3  1,033.3
+Frame after a quantum end, 4 reset slots, 4 grants  24     518.5  1,035.0  1,051.0
 Two-word engine, 1 transfer, 4 parks, 4 warm loads  305    553.6  1,021.3  1,037.3
 Two-word engine, 4 transfers, 4 parks, 4 warm loads 404    566.0  1,046.0  1,062.0
 Target                                                     560    1,100    1,100
 =================================================== ====== ====== ======== ========
 
 The third row adds its copies to the measured worst slot-frame of 1,029.0
-(section 6.12), taken as a frame in which every slot runs its power sweep
-(4 x 974 cycles and the 220 fixed cycles of the quantum-end frame). The
-two-word rows take a command as TAIL x 2 + 1 cycles and keep the 3-cycle
-wait at a change of direction. At full size the hand-over quantum end of section 8.13 carries
-256 CLEAR commands in place of 256 parks and 256 warm loads.
+(section 6.12), taken as a frame in which every slot runs its power sweep (4 x
+974 cycles and the 220 fixed cycles of the quantum-end frame). The two-word
+rows take a command as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a
+change of direction. At full size the hand-over quantum end of section 8.13
+carries 256 CLEAR commands in place of 256 parks and 256 warm loads.
 
 9.7 RAM tiling
 --------------
