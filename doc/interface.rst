@@ -900,8 +900,8 @@ While a channel holds a slot, its park region is rewritten in every PROCESS
 with the slot's background model rounded to Q1.15, as the model stands after
 the last update of the frame, and park-valid is set after the first such
 PROCESS of the call. A transfer leaves park-valid as it is. A background
-slot granted in a BOUNDARY reads as zero until the PROCESS that follows, in
-which the slot is loaded from the park region of its new channel. Park is
+slot granted in a BOUNDARY reads as zero until the first sweep of the next
+PROCESS has loaded it from the park region of its new channel. Park is
 changed by an engine, so a park read made during PROCESS waits as any read
 of an engine memory does, and the elements of one region read across a
 PROCESS can come from two frames.
