@@ -124,9 +124,11 @@ marked "not yet run" is required by the test plan and does not exist yet.
        background is dropped and the next grant reloads the old foreground.
        No channel can reconverge.
      - High
-     - A park region per channel, separate from the foreground. Every
-       evicted model is parked. A warm load reads park, else the foreground,
-       else zeros. A new call or a tail change clears park-valid.
+     - A park region per channel, separate from the foreground. The
+       background engine writes the model of every held slot to it in the
+       last sweep of each frame, and the first sweep of a granted slot reads
+       it, or zeros without park-valid. A new call or a tail change clears
+       park-valid.
      - ``test_park_warm_after_path_change_256_taps`` in ``dv/tests/adapt``
        (and its 1,024-tap slow run); copy sequences in ``dv/tests/mem``
    * - C2
@@ -414,3 +416,43 @@ not had a second review by reviewers outside the work.
        ``dv/tests/top_near/test_near_model.py``;
        ``test_near_reset[test_reset_while_declared]`` in
        ``dv/tests/top_near``
+
+The copy path was later changed so that parks and warm loads are made by the
+background engine in PROCESS and leave BOUNDARY (microarchitecture sections
+6.11, 8.8 and 9.6). The change was reviewed the same way, from the
+requirements and the changed plan. The findings that held (P1 and P2) are
+listed below.
+
+.. list-table:: Review findings for the engine park path
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A tail change clears park-valid in COMMIT, but the specification does
+       not say so. A park readback made in the next PROCESS before sweep 7
+       returns zero, while a model written from the specification expects
+       the old tap, and so does its ST_STATE bit 4.
+     - Low
+     - Section 7.6 of the Stint-LEC Interface Specification states that a
+       new call and a tail change clear park-valid in the COMMIT that applies
+       them, and that it is set again at the end of the next PROCESS in which
+       the channel holds a slot.
+     - The apply resets and park readback of ``test_mem`` in
+       ``dv/tests/mem``
+   * - P2
+     - A path change is pending on a channel that loses its slot at a
+       quantum end and is granted another in the same BOUNDARY. If the
+       apply beat that pulses ``bgv_clr`` for the new slot left its
+       ``slot_warm`` set, sweep 0 would load the pre-change model from park.
+       No scheduler test compares ``slot_warm``.
+     - Low
+     - The scheduler transaction model carries ``slot_warm``, set by a grant
+       and cleared by the stream entry and by ``bgv_clr``, and every
+       scheduler test compares it on each stream entry.
+     - Every test of ``dv/tests/sched`` (stream entries), with the path
+       changes of ``changes_while_holding``

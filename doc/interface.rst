@@ -898,8 +898,11 @@ or above the channel's tail read as zero.
 
 While a channel holds a slot, its park region is rewritten in every PROCESS
 with the slot's background model rounded to Q1.15, as the model stands after
-the last update of the frame, and park-valid is set after the first such
-PROCESS of the call. A transfer leaves park-valid as it is. A background
+the last update of the frame, and park-valid is set at the end of every such
+PROCESS. A new call and a tail change clear park-valid in the COMMIT that
+applies them, so a park read of that channel returns zero until the end of
+the next PROCESS in which it holds a slot. A transfer leaves park-valid as it
+is. A background
 slot granted in a BOUNDARY reads as zero until the first sweep of the next
 PROCESS has loaded it from the park region of its new channel. Park is
 changed by an engine, so a park read made during PROCESS waits as any read

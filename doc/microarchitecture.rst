@@ -1639,10 +1639,11 @@ W + 3  Last write, with FG-valid set in the same cycle
 W + 4  ``copy_done``
 ====== ======================================================================
 
-A CLEAR makes no memory access. It passes the three pipeline stages as a
-tag with no read, clears BG-valid of its slot in stage 3, after the last
-write of any TRANSFER ahead of it, and ``copy_done`` follows in the next
-cycle. The done pulses therefore stay in command order. A command starts one
+A CLEAR makes no memory access. It clears BG-valid of its slot in the cycle
+in which it starts, so a TRANSFER of that slot queued behind it reads zero,
+while a TRANSFER ahead of it has already latched its source flag. The CLEAR
+then passes the three pipeline stages as a tag with no read, and
+``copy_done`` follows stage 3, so the done pulses stay in command order. A command starts one
 cycle after the previous one has issued its last read, so in a run of queued
 commands a TRANSFER takes TAIL x 4 + 1 cycles and a CLEAR one cycle. Every
 TRANSFER reads the background and writes the foreground, so no command waits
@@ -1820,6 +1821,9 @@ Background tests    ``slot_warm`` entries, park words against the rounding
                     of the written words, ``bg_parkv_set`` timing.
 Capacity tests      The charged foreground run loses its expected-failure
                     mark, and an IPNLMS run of the same frames is added.
+Scheduler tests     The transaction model carries ``slot_warm``, set by a
+                    grant and cleared by the stream entry and by
+                    ``bgv_clr``, and every stream entry is compared with it.
 Scheduler proofs    The copy engine stand-in takes 5 cycles for a TRANSFER
                     of one block and 1 for a CLEAR, with no change of
                     direction, so the depth argument of section 8.13 holds.

@@ -4,7 +4,7 @@
 # =============================================================================
 
 import numpy as np
-from slecmodel.adapt import PARK, TRANSFER, WARM, AdaptSystem
+from slecmodel.adapt import CLEAR, TRANSFER, AdaptSystem
 from slecmodel.adapt.fixed import INT16_MAX, INT24_MAX
 from scenarios import FRAME_SAMPLES, channel_signal, measurement_signal, run_fixed, signals
 
@@ -55,7 +55,7 @@ def test_transfer_in_eviction_frame():
     feed(model, [run, other], eviction + 1, observer=check)
 
     print(f"\neviction at frame {eviction}, copies {seen['copies']}")
-    assert seen["copies"] == [(TRANSFER, 0, 0), (PARK, 0, 0), (WARM, 1, 0)]
+    assert seen["copies"] == [(TRANSFER, 0, 0), (CLEAR, 1, 0)]
     assert seen["releases"] == [(0, 0)]
     assert model.memory.fg_valid[0] and model.memory.park_valid[0]
     assert np.array_equal(model.memory.foreground[0], foregrounds[eviction])

@@ -5,7 +5,7 @@
 
 import numpy as np
 import pytest
-from slecmodel.adapt import PARK, WARM
+from slecmodel.adapt import CLEAR
 from scenarios import (FRAME_SAMPLES, channel_signal, frozen_erle, measurement_signal,
                        run_fixed, signals)
 
@@ -24,6 +24,7 @@ class StretchRecorder:
         self.current = {}
         self.stretches = {channel: [] for channel in range(len(runs))}
         self.copies = []
+        self.releases = 0
         self.warm_sources = []
 
     def __call__(self, model, frame, output):
@@ -36,9 +37,10 @@ class StretchRecorder:
         for channel in list(self.current):
             if channel not in held:
                 self.stretches[channel].append(self.current.pop(channel))
+        self.releases += len(output.releases)
         for kind, channel, slot, tail in output.copies:
             self.copies.append((frame, kind, channel, slot))
-            if kind == WARM:
+            if kind == CLEAR:
                 self.warm_sources.append(model.memory.park_valid[channel])
 
     @staticmethod
@@ -90,9 +92,9 @@ def report(recorder, erle):
     for channel, before, after in rows:
         print(f"{channel:7d} {before:7.1f} {after:14.1f}")
     print("foreground ERLE dB:", " ".join(f"{v:.1f}" for v in erle))
-    parks = sum(1 for c in recorder.copies if c[1] == PARK)
-    warms = sum(1 for c in recorder.copies if c[1] == WARM)
-    print(f"parks {parks}, warm loads {warms}, from park {sum(recorder.warm_sources)}")
+    grants = sum(1 for c in recorder.copies if c[1] == CLEAR)
+    print(f"releases {recorder.releases}, grants {grants}, "
+          f"warm from park {sum(recorder.warm_sources)}")
     return rows
 
 

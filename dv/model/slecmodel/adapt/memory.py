@@ -8,7 +8,7 @@ import numpy as np
 from .fixed import rnd16_array
 
 # Copy command kinds
-TRANSFER, PARK, WARM = 0, 1, 2
+TRANSFER, CLEAR = 0, 1
 
 
 class ModelMemory:
@@ -41,23 +41,32 @@ class ModelMemory:
     def set_slot(self, slot):
         self.bg_valid[slot] = True
 
+    # -------------------------------------------------------------------------
+    # Engine park path
+    # -------------------------------------------------------------------------
+    def warm_load(self, channel, slot, tail_blocks):
+        """Sweep 0 of a warm slot reads the park region in place of the slot."""
+        taps = tail_blocks * 64
+        self.background[slot] = 0
+        if self.park_valid[channel]:
+            self.background[slot, :taps] = self.park[channel, :taps] << 8
+
+    def park_write(self, channel, slot, tail_blocks):
+        """Sweep 7 writes the slot's model, rounded, to the channel's park region."""
+        taps = tail_blocks * 64
+        self.park[channel, :taps] = rnd16_array(self.background[slot, :taps])
+        self.park_valid[channel] = True
+
+    # -------------------------------------------------------------------------
+    # Copy engine
+    # -------------------------------------------------------------------------
     def copy(self, kind, channel, slot, tail_blocks):
         taps = tail_blocks * 64
         self.copies.append((kind, channel, slot, tail_blocks))
         if kind == TRANSFER:
             self.foreground[channel, :taps] = rnd16_array(self.background[slot, :taps])
             self.fg_valid[channel] = True
-        elif kind == PARK:
-            self.park[channel, :taps] = rnd16_array(self.background[slot, :taps])
-            self.park_valid[channel] = True
-        elif kind == WARM:
-            if self.park_valid[channel]:
-                source = self.park[channel, :taps]
-            elif self.fg_valid[channel]:
-                source = self.foreground[channel, :taps]
-            else:
-                source = np.zeros(taps, dtype=np.int64)
-            self.background[slot, :taps] = source << 8
-            self.bg_valid[slot] = True
+        elif kind == CLEAR:
+            self.clear_slot(slot)
         else:
             raise ValueError(f"unknown copy kind {kind}")

@@ -6,7 +6,7 @@
 from collections import deque
 from dataclasses import dataclass, field
 
-from .memory import PARK, TRANSFER, WARM
+from .memory import CLEAR, TRANSFER
 
 IDLE, TRACKING, URGENT = 0, 1, 2
 CLS_XFER, CLS_DTD, CLS_TONE = 0, 1, 2
@@ -59,6 +59,7 @@ class SlotScheduler:
         self.owner = [None] * self.num_slots
         self.free = deque(range(self.num_slots))
         self.pending_reset = set()
+        self.pending_warm = set()
         self.reserve = [0] * self.num_groups
         self.pointer = 0
         self.frame = 0
@@ -81,6 +82,7 @@ class SlotScheduler:
         path_reset, entry.path_reset = entry.path_reset, False
         if entry.hold and (new_call or tail_change or path_reset):
             self.pending_reset.add(entry.slot)
+            self.pending_warm.discard(entry.slot)
             return entry.slot
         return None
 
@@ -158,16 +160,23 @@ class SlotScheduler:
     # -------------------------------------------------------------------------
     # Slot stream
     # -------------------------------------------------------------------------
-    def slot_stream(self, frame_lost=False):
-        """(slot, occupied, channel, reset, last) for every slot in slot order."""
+    def stream_entries(self, frame_lost=False):
+        """(slot, occupied, channel, reset, warm, last) for every slot in slot order."""
         beats = []
         for slot, channel in enumerate(self.owner):
             occupied = channel is not None
             reset = slot in self.pending_reset or bool(frame_lost)
-            beats.append((slot, occupied, channel if occupied else 0, reset,
+            warm = slot in self.pending_warm
+            beats.append((slot, occupied, channel if occupied else 0, reset, warm,
                           slot == self.num_slots - 1))
         self.pending_reset.clear()
+        self.pending_warm.clear()
         return beats
+
+    def slot_stream(self, frame_lost=False):
+        """(slot, occupied, channel, reset, last) for every slot in slot order."""
+        return [(slot, occupied, channel, reset, last)
+                for slot, occupied, channel, reset, _, last in self.stream_entries(frame_lost)]
 
     # -------------------------------------------------------------------------
     # Releases and grants
@@ -178,7 +187,6 @@ class SlotScheduler:
     def _release(self, channel, kind, result):
         entry = self.entries[channel]
         result.releases.append((channel, entry.slot))
-        result.copies.append((PARK, channel, entry.slot, entry.tail))
         result.stats.append((channel, STAT_SLOT_TIME, (self.frame - entry.stamp) & STAMP_MASK))
         self.free.append(entry.slot)
         self.owner[entry.slot] = None
@@ -194,8 +202,9 @@ class SlotScheduler:
         entry.stamp, entry.age, entry.held_full = self.frame, 0, bool(held_full)
         self.owner[slot] = channel
         self.pending_reset.add(slot)
+        self.pending_warm.add(slot)
         result.grants.append((channel, slot))
-        result.copies.append((WARM, channel, slot, entry.tail))
+        result.copies.append((CLEAR, channel, slot, entry.tail))
         result.stats.append((channel, STAT_STATE, self.state_value(entry, kind)))
         entry.rep_class = kind
 

@@ -152,11 +152,13 @@ class AdaptSystem:
         return replica(self.memory.foreground[channel], window, taps)
 
     def process_background(self, send_in, frame_lost, output):
-        for slot, occupied, channel, reset, _ in self.sched.slot_stream(frame_lost):
+        for slot, occupied, channel, reset, warm, _ in self.sched.stream_entries(frame_lost):
             if not occupied:
                 continue
             config = self.active[channel]
             taps = config.tail * 64
+            if warm:
+                self.memory.warm_load(channel, slot, config.tail)
             window = self.history[channel, -(taps + FRAME_SAMPLES):]
             result = run_slot(self.slots[slot], self.memory.background[slot], window,
                               send_in.get(channel, [0] * FRAME_SAMPLES),
@@ -166,6 +168,7 @@ class AdaptSystem:
                               reset)
             if reset:
                 self.memory.set_slot(slot)
+            self.memory.park_write(channel, slot, config.tail)
             self.xfer.levels(channel, eb=result.level)
             output.slots.append((slot, channel, reset, result.errors))
 
