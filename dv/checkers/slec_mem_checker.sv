@@ -36,9 +36,16 @@ module slec_mem_checker #(
     input logic                         bg_hist_rsp_valid,
     input logic                         bg_coef_rd_req_valid,
     input logic                         bg_coef_rd_req_parity,
+    input logic                         bg_coef_rd_req_warm,
     input logic                         bg_coef_rd_rsp_valid,
     input logic                         bg_coef_wr_valid,
     input logic                         bg_coef_wr_parity,
+    input logic                         bg_coef_wr_park,
+    input logic [             CH_W-1:0] bg_coef_wr_channel,
+    input logic [                  5:0] bg_coef_wr_word,
+    input logic                         bg_parkv_set_valid,
+    input logic [             CH_W-1:0] bg_parkv_set_channel,
+    input logic [     `SLEC_TAIL_W-1:0] bg_parkv_set_tail,
     input logic                         copy_cmd_valid,
     input logic                         copy_cmd_ready,
     input logic [     `SLEC_COPY_W-1:0] copy_cmd_kind,
@@ -61,6 +68,9 @@ module slec_mem_checker #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                                           fg_ce,
     input logic [   $clog2(NUM_CHANNELS*NUM_TAPS/16)-1:0] fg_addr,
+    input logic                                           park_ce,
+    input logic                                           park_we,
+    input logic [   $clog2(NUM_CHANNELS*NUM_TAPS/16)-1:0] park_addr,
     input logic                                           hist_ce,
     input logic                                           hist_we,
     input logic [$clog2(NUM_CHANNELS*(NUM_TAPS/8+1))-1:0] hist_addr,
@@ -70,39 +80,42 @@ module slec_mem_checker #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Request stage
-    input logic            coef_valid1_reg,
-    input logic [CH_W-1:0] coef_channel1_reg,
-    input logic            fg_hist_valid1_reg,
-    input logic [CH_W-1:0] fg_hist_channel1_reg,
-    input logic            hist_write_valid1_reg,
-    input logic [CH_W-1:0] hist_write_channel1_reg,
-    input logic            bg_hist_valid1_reg,
-    input logic [CH_W-1:0] bg_hist_channel1_reg,
-    input logic            bg_read_valid1_reg,
-    input logic [SL_W-1:0] bg_read_slot1_reg,
-    input logic            bg_read_bank1,
-    input logic            bg_write_valid1_reg,
-    input logic [SL_W-1:0] bg_write_slot1_reg,
-    input logic            bg_write_bank1,
+    input logic                           coef_valid1_reg,
+    input logic [               CH_W-1:0] coef_channel1_reg,
+    input logic                           fg_hist_valid1_reg,
+    input logic [               CH_W-1:0] fg_hist_channel1_reg,
+    input logic                           hist_write_valid1_reg,
+    input logic [               CH_W-1:0] hist_write_channel1_reg,
+    input logic                           bg_hist_valid1_reg,
+    input logic [               CH_W-1:0] bg_hist_channel1_reg,
+    input logic                           bg_read_valid1_reg,
+    input logic                           bg_read_warm1_reg,
+    input logic [               SL_W-1:0] bg_read_slot1_reg,
+    input logic [               CH_W-1:0] bg_read_channel1_reg,
+    input logic                           bg_read_bank1,
+    input logic                           bg_write_valid1_reg,
+    input logic [               SL_W-1:0] bg_write_slot1_reg,
+    input logic                           bg_write_bank1,
+    input logic                           bg_write_park1_reg,
+    input logic [               CH_W-1:0] bg_write_channel1_reg,
+    input logic [$clog2(NUM_TAPS/16)-1:0] bg_write_word1_reg,
 
     // Copy engine
     input logic                                copy_fg_ce,
     input logic                                copy_fg_we,
     input logic [CH_W+$clog2(NUM_TAPS/16)-1:0] copy_fg_addr,
-    input logic                                copy_park_ce,
-    input logic                                copy_park_we,
-    input logic [CH_W+$clog2(NUM_TAPS/16)-1:0] copy_park_addr,
     input logic [                         1:0] copy_bg_ce,
-    input logic                                copy_bg_we,
     input logic [SL_W+$clog2(NUM_TAPS/16)-2:0] copy_bg_addr,
     input logic                                copy_fgv_set_valid,
     input logic [                    CH_W-1:0] copy_fgv_set_channel,
-    input logic                                copy_parkv_set_valid,
-    input logic [                    CH_W-1:0] copy_parkv_set_channel,
-    input logic                                copy_bgv_set_valid,
-    input logic [                    SL_W-1:0] copy_bgv_set_slot,
+    input logic                                copy_bgv_clr_valid,
+    input logic [                    SL_W-1:0] copy_bgv_clr_slot,
     input logic                                copy_done,
-    input logic                                copy_idle
+    input logic                                copy_idle,
+
+    // Flags
+    input logic [NUM_CHANNELS-1:0] fgv_bits,
+    input logic [NUM_CHANNELS-1:0] parkv_bits
 );
 
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
@@ -289,10 +302,62 @@ module slec_mem_checker #(
 
   a_bg_read_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    bg_read_valid1_reg |-> bg_ce[bg_read_bank1] && bg_addr[bg_read_bank1*BG_ADDR_W+WORD_W-1+:SL_W] == bg_read_slot1_reg);
+    bg_read_valid1_reg && !bg_read_warm1_reg |-> bg_ce[bg_read_bank1] && bg_addr[bg_read_bank1*BG_ADDR_W+WORD_W-1+:SL_W] == bg_read_slot1_reg);
   a_bg_write_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     bg_write_valid1_reg |-> bg_ce[bg_write_bank1] && bg_addr[bg_write_bank1*BG_ADDR_W+WORD_W-1+:SL_W] == bg_write_slot1_reg);
+
+  // ---------------------------------------------------------------------------
+  // Park path
+  // ---------------------------------------------------------------------------
+  // The park word is rounded in stage 2 and written one cycle after its
+  // background write.
+  logic              park_write2_reg;
+  logic [  CH_W-1:0] park_channel2_reg;
+  logic [WORD_W-1:0] park_word2_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_write2_reg <= 1'b0;
+    end else begin
+      park_write2_reg <= bg_write_park1_reg;
+    end
+    park_channel2_reg <= bg_write_channel1_reg;
+    park_word2_reg    <= bg_write_word1_reg;
+  end
+
+  a_park_write_in_process :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bg_coef_wr_valid && bg_coef_wr_park |-> seq_phase == `SLEC_PHASE_PROCESS);
+  a_warm_read_in_process :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bg_coef_rd_req_valid && bg_coef_rd_req_warm |-> seq_phase == `SLEC_PHASE_PROCESS);
+  a_park_write_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
+    park_write2_reg |-> park_ce && park_we && park_addr == {park_channel2_reg, park_word2_reg});
+  a_park_write_only :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
+    park_ce && park_we |-> park_write2_reg);
+  a_warm_read_region :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bg_read_warm1_reg |-> park_ce && !park_we && park_addr[CH_W+WORD_W-1:WORD_W] == bg_read_channel1_reg);
+  a_park_read_write_apart :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) !(park_write2_reg && bg_read_warm1_reg));
+  a_parkv_after_last_word :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
+    bg_parkv_set_valid |-> $past(
+      bg_coef_wr_valid && bg_coef_wr_park
+  ) && $past(
+      bg_coef_wr_channel
+  ) == bg_parkv_set_channel && 32'($past(
+      bg_coef_wr_word
+  )) == 32'(bg_parkv_set_tail) * 4 - 1);
+
+  // A transfer comes only from a slot that wrote its park region since the
+  // last clear, and both flags are cleared together.
+  a_fgv_needs_parkv :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    (fgv_bits & ~parkv_bits) == '0);
 
   // ---------------------------------------------------------------------------
   // Copy engine
@@ -300,11 +365,11 @@ module slec_mem_checker #(
   localparam MAX_TAIL = NUM_TAPS / 64;
   localparam QUEUE = 8;
 
-  wire copy_any = copy_fg_ce || copy_park_ce || (|copy_bg_ce);
+  wire copy_any = copy_fg_ce || (|copy_bg_ce);
 
   a_copy_in_boundary :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_any |-> seq_phase == `SLEC_PHASE_BOUNDARY);
+    copy_any || copy_bgv_clr_valid |-> seq_phase == `SLEC_PHASE_BOUNDARY);
   a_copy_cmd_in_boundary :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     copy_cmd_valid |-> seq_phase == `SLEC_PHASE_BOUNDARY);
@@ -312,121 +377,126 @@ module slec_mem_checker #(
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     copy_cmd_valid |-> copy_cmd_tail >= 1 && int'(copy_cmd_tail) <= MAX_TAIL);
   a_copy_idle_in_boundary_end :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    $past(seq_phase) == `SLEC_PHASE_BOUNDARY && seq_phase != `SLEC_PHASE_BOUNDARY
-    |-> $past(copy_idle));
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) $past(
+      seq_phase
+  ) == `SLEC_PHASE_BOUNDARY && seq_phase !=
+  `SLEC_PHASE_BOUNDARY
+  |-> $past(
+      copy_idle
+  ));
   a_copy_no_engine_fg :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     !(copy_fg_ce && coef_valid1_reg));
   a_copy_no_engine_bg :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     !((|copy_bg_ce) && (bg_read_valid1_reg || bg_write_valid1_reg)));
+  a_copy_fg_write_only :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_fg_ce |-> copy_fg_we);
 
-  // Accepted commands, oldest first, and the writes of the oldest
-  logic [`SLEC_COPY_W-1:0] q_kind   [QUEUE];
-  logic [        CH_W-1:0] q_channel[QUEUE];
-  logic [        SL_W-1:0] q_slot   [QUEUE];
-  logic [             6:0] q_words  [QUEUE];
-  int unsigned             q_head;
-  int unsigned             q_tail;
-  int unsigned             written;
-  int unsigned             open_done;
+  // Accepted commands, oldest first. Writes belong to the oldest TRANSFER
+  // not yet written, and clears to the oldest CLEAR not yet made.
+  logic [`SLEC_COPY_W-1:0] q_kind[QUEUE];
+  logic [CH_W-1:0] q_channel[QUEUE];
+  logic [SL_W-1:0] q_slot[QUEUE];
+  logic [6:0] q_words[QUEUE];
+  logic q_made[QUEUE];
+  int unsigned q_head;
+  int unsigned q_tail;
+  int unsigned w_ptr;
+  int unsigned c_ptr;
+  int unsigned written;
 
-  wire                     copy_write = (copy_fg_ce && copy_fg_we) || (copy_park_ce && copy_park_we)
-                                      || ((|copy_bg_ce) && copy_bg_we);
-  wire [`SLEC_COPY_W-1:0]  w_kind = q_kind[q_head%QUEUE];
-  wire [        CH_W-1:0]  w_channel = q_channel[q_head%QUEUE];
-  wire [        SL_W-1:0]  w_slot = q_slot[q_head%QUEUE];
-  wire [             6:0]  w_words = q_words[q_head%QUEUE];
-  wire                     w_last = written + 1 == int'(w_words);
+  wire copy_write = copy_fg_ce && copy_fg_we;
+  wire [CH_W-1:0] w_channel = q_channel[w_ptr%QUEUE];
+  wire [6:0] w_words = q_words[w_ptr%QUEUE];
+  wire w_owed = w_ptr < q_tail && q_kind[w_ptr%QUEUE] != `SLEC_COPY_CLEAR;
+  wire w_last = written + 1 == int'(w_words);
+  wire c_owed = c_ptr < q_tail && q_kind[c_ptr%QUEUE] == `SLEC_COPY_CLEAR;
+
+  // Next TRANSFER and next CLEAR at or after a queue position
+  function automatic int unsigned next_of(int unsigned from, logic clear, int unsigned limit);
+    int unsigned index = from;
+    for (int i = 0; i < QUEUE; i++) begin
+      if (index < limit && (q_kind[index%QUEUE] == `SLEC_COPY_CLEAR) != clear) index++;
+    end
+    return index;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      q_head    <= 0;
-      q_tail    <= 0;
-      written   <= 0;
-      open_done <= 0;
+      q_head  <= 0;
+      q_tail  <= 0;
+      w_ptr   <= 0;
+      c_ptr   <= 0;
+      written <= 0;
     end else begin
+      automatic int unsigned tail_next;
+      automatic int unsigned w_next;
+      automatic int unsigned c_next;
+      tail_next = q_tail;
+      w_next = next_of(w_ptr, 1'b0, q_tail);
+      c_next = next_of(c_ptr, 1'b1, q_tail);
       if (copy_cmd_valid && copy_cmd_ready) begin
         q_kind[q_tail%QUEUE]    <= copy_cmd_kind;
         q_channel[q_tail%QUEUE] <= copy_cmd_channel;
         q_slot[q_tail%QUEUE]    <= copy_cmd_slot;
         q_words[q_tail%QUEUE]   <= 7'(copy_cmd_tail) * 4;
-        q_tail                  <= q_tail + 1;
+        q_made[q_tail%QUEUE]    <= 1'b0;
+        tail_next = q_tail + 1;
       end
       if (copy_write) begin
         if (w_last) begin
-          q_head  <= q_head + 1;
+          q_made[w_ptr%QUEUE] <= 1'b1;
+          w_next = next_of(w_ptr + 1, 1'b0, q_tail);
           written <= 0;
         end else begin
           written <= written + 1;
         end
       end
-      open_done <= open_done + (copy_write && w_last) - copy_done;
+      if (copy_bgv_clr_valid) begin
+        q_made[c_ptr%QUEUE] <= 1'b1;
+        c_next = next_of(c_ptr + 1, 1'b1, q_tail);
+      end
+      if (copy_done) q_head <= q_head + 1;
+      q_tail <= tail_next;
+      w_ptr  <= w_next;
+      c_ptr  <= c_next;
     end
   end
 
   a_copy_write_owed :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_write |-> q_head != q_tail);
-  a_copy_one_write :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    $onehot0({copy_fg_ce && copy_fg_we, copy_park_ce && copy_park_we, (|copy_bg_ce) && copy_bg_we}));
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_write |-> w_owed);
   a_copy_fg_write_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_fg_ce && copy_fg_we |-> w_kind == `SLEC_COPY_TRANSFER
-                                 && copy_fg_addr == {w_channel, WORD_W'(written)});
-  a_copy_park_write_region :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_park_ce && copy_park_we |-> w_kind == `SLEC_COPY_PARK
-                                     && copy_park_addr == {w_channel, WORD_W'(written)});
-  a_copy_bg_write_region :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    (|copy_bg_ce) && copy_bg_we |-> w_kind == `SLEC_COPY_WARM
-                                    && copy_bg_ce == (written[0] ? 2'b10 : 2'b01)
-                                    && copy_bg_addr == {w_slot, (WORD_W - 1)'(written >> 1)});
+    copy_write |-> copy_fg_addr == {w_channel, WORD_W'(written)});
   a_copy_fgv_after_whole_transfer :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_fgv_set_valid |-> copy_fg_ce && copy_fg_we && w_last
-                           && copy_fgv_set_channel == w_channel);
-  a_copy_parkv_after_whole_park :
+    copy_fgv_set_valid |-> copy_write && w_last && copy_fgv_set_channel == w_channel);
+  a_copy_clear_owed :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_parkv_set_valid |-> copy_park_ce && copy_park_we && w_last
-                             && copy_parkv_set_channel == w_channel);
-  a_copy_bgv_after_whole_warm :
+    copy_bgv_clr_valid |-> c_owed && copy_bgv_clr_slot == q_slot[c_ptr%QUEUE]);
+  a_copy_done_in_order :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_bgv_set_valid |-> (|copy_bg_ce) && copy_bg_we && w_last && copy_bgv_set_slot == w_slot);
-  a_copy_done_owed :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_done |-> open_done != 0);
+    copy_done |-> q_head < q_tail && q_made[q_head%QUEUE]);
   a_copy_idle_means_done :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_idle |-> q_head == q_tail && open_done == 0);
+    copy_idle |-> q_head == q_tail);
 
-  // Reads of a running copy stay in the region of the commands in the queue
-  function automatic logic queued_channel(logic [CH_W-1:0] channel);
-    for (int i = 0; i < QUEUE; i++) begin
-      if (q_head + i < q_tail && q_channel[(q_head+i)%QUEUE] == channel) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
+  // Reads of a running copy stay in the slots of the TRANSFERs in the queue
   function automatic logic queued_slot(logic [SL_W-1:0] slot);
     for (int i = 0; i < QUEUE; i++) begin
-      if (q_head + i < q_tail && q_slot[(q_head+i)%QUEUE] == slot) return 1'b1;
+      if (q_head + i < q_tail && q_kind[(q_head+i)%QUEUE] !=
+          `SLEC_COPY_CLEAR
+          && q_slot[(q_head+i)%QUEUE] == slot)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  a_copy_fg_read_region :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_fg_ce && !copy_fg_we |-> queued_channel(copy_fg_addr[CH_W+WORD_W-1:WORD_W]));
-  a_copy_park_read_region :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_park_ce && !copy_park_we |-> queued_channel(copy_park_addr[CH_W+WORD_W-1:WORD_W]));
   a_copy_bg_read_region :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    (|copy_bg_ce) && !copy_bg_we |-> queued_slot(copy_bg_addr[SL_W+WORD_W-2:WORD_W-1]));
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) (|copy_bg_ce) |-> queued_slot(
+      copy_bg_addr[SL_W+WORD_W-2:WORD_W-1]
+  ));
 
 endmodule
 
@@ -459,9 +529,16 @@ bind slec_mem slec_mem_checker #(
     .bg_hist_rsp_valid      (bg_hist_rsp_valid),
     .bg_coef_rd_req_valid   (bg_coef_rd_req_valid),
     .bg_coef_rd_req_parity  (bg_coef_rd_req_word[0]),
+    .bg_coef_rd_req_warm    (bg_coef_rd_req_warm),
     .bg_coef_rd_rsp_valid   (bg_coef_rd_rsp_valid),
     .bg_coef_wr_valid       (bg_coef_wr_valid),
     .bg_coef_wr_parity      (bg_coef_wr_word[0]),
+    .bg_coef_wr_park        (bg_coef_wr_park),
+    .bg_coef_wr_channel     (bg_coef_wr_channel),
+    .bg_coef_wr_word        (bg_coef_wr_word),
+    .bg_parkv_set_valid     (bg_parkv_set_valid),
+    .bg_parkv_set_channel   (bg_parkv_set_channel),
+    .bg_parkv_set_tail      (tail_bits[bg_parkv_set_channel*`SLEC_TAIL_W+:`SLEC_TAIL_W]),
     .copy_cmd_valid         (copy_cmd_valid),
     .copy_cmd_ready         (copy_cmd_ready),
     .copy_cmd_kind          (copy_cmd_kind),
@@ -480,6 +557,9 @@ bind slec_mem slec_mem_checker #(
     .mem_stat_value         (mem_stat_value),
     .fg_ce                  (fg_ce),
     .fg_addr                (fg_addr),
+    .park_ce                (park_ce),
+    .park_we                (park_we),
+    .park_addr              (park_addr),
     .hist_ce                (hist_ce),
     .hist_we                (hist_we),
     .hist_addr              (hist_addr),
@@ -494,28 +574,29 @@ bind slec_mem slec_mem_checker #(
     .bg_hist_valid1_reg     (bg_hist_valid1_reg),
     .bg_hist_channel1_reg   (bg_hist_channel1_reg),
     .bg_read_valid1_reg     (bg_read_valid1_reg),
+    .bg_read_warm1_reg      (bg_read_warm1_reg),
     .bg_read_slot1_reg      (bg_read_slot1_reg),
+    .bg_read_channel1_reg   (bg_read_channel1_reg),
     .bg_read_bank1          (bg_read_word1_reg[0]),
     .bg_write_valid1_reg    (bg_write_valid1_reg),
     .bg_write_slot1_reg     (bg_write_slot1_reg),
     .bg_write_bank1         (bg_write_word1_reg[0]),
+    .bg_write_park1_reg     (bg_write_park1_reg),
+    .bg_write_channel1_reg  (bg_write_channel1_reg),
+    .bg_write_word1_reg     (bg_write_word1_reg),
     .copy_fg_ce             (copy_fg_ce),
     .copy_fg_we             (copy_fg_we),
     .copy_fg_addr           (copy_fg_addr),
-    .copy_park_ce           (copy_park_ce),
-    .copy_park_we           (copy_park_we),
-    .copy_park_addr         (copy_park_addr),
     .copy_bg_ce             (copy_bg_ce),
-    .copy_bg_we             (copy_bg_we),
     .copy_bg_addr           (copy_bg_addr),
     .copy_fgv_set_valid     (copy_fgv_set_valid),
     .copy_fgv_set_channel   (copy_fgv_set_channel),
-    .copy_parkv_set_valid   (copy_parkv_set_valid),
-    .copy_parkv_set_channel (copy_parkv_set_channel),
-    .copy_bgv_set_valid     (copy_bgv_set_valid),
-    .copy_bgv_set_slot      (copy_bgv_set_slot),
+    .copy_bgv_clr_valid     (copy_bgv_clr_valid),
+    .copy_bgv_clr_slot      (copy_bgv_clr_slot),
     .copy_done              (copy_done),
-    .copy_idle              (copy_idle)
+    .copy_idle              (copy_idle),
+    .fgv_bits               (fgv_bits),
+    .parkv_bits             (parkv_bits)
 );
 
 // -----------------------------------------------------------------------------
@@ -530,10 +611,11 @@ module slec_mem_cover #(
     input wire clk,
     input wire rst_n,
 
-    input wire                    copy_taken,
-    input wire [             1:0] copy_kind,
-    input wire [        CH_W-1:0] copy_channel,
-    input wire [        SL_W-1:0] copy_slot,
+    input wire                    warm_read,
+    input wire                    park_write,
+    input wire [        CH_W-1:0] warm_channel,
+    input wire [        SL_W-1:0] warm_slot,
+    input wire [        CH_W-1:0] park_channel,
     input wire [NUM_CHANNELS-1:0] fgv_bits,
     input wire [NUM_CHANNELS-1:0] parkv_bits,
     input wire [   NUM_SLOTS-1:0] bgv_bits
@@ -560,18 +642,15 @@ module slec_mem_cover #(
     end
   end
 
-  wire warm = copy_taken && copy_kind == `SLEC_COPY_WARM;
-  wire park = copy_taken && copy_kind == `SLEC_COPY_PARK;
-
   c_warm_unused_slot :
   cover property (@(posedge clk) disable iff (off)
-    warm && fgv_bits[copy_channel] && !used_reg[copy_slot] && !bgv_bits[copy_slot]);
+    warm_read && fgv_bits[warm_channel] && !used_reg[warm_slot] && !bgv_bits[warm_slot]);
 
   c_warm_from_park :
-  cover property (@(posedge clk) disable iff (off) warm && parkv_bits[copy_channel]);
+  cover property (@(posedge clk) disable iff (off) warm_read && parkv_bits[warm_channel]);
 
   c_park_valid_foreground :
-  cover property (@(posedge clk) disable iff (off) park && fgv_bits[copy_channel]);
+  cover property (@(posedge clk) disable iff (off) park_write && fgv_bits[park_channel]);
 
 endmodule
 
@@ -583,10 +662,11 @@ bind slec_mem slec_mem_cover #(
 ) u_slec_mem_cover (
     .clk         (clk),
     .rst_n       (rst_n_local[RESET_UNIT]),
-    .copy_taken  (copy_cmd_valid && copy_cmd_ready),
-    .copy_kind   (copy_cmd_kind),
-    .copy_channel(copy_cmd_channel),
-    .copy_slot   (copy_cmd_slot),
+    .warm_read   (bg_coef_rd_req_valid && bg_coef_rd_req_warm),
+    .park_write  (bg_coef_wr_valid && bg_coef_wr_park),
+    .warm_channel(bg_coef_rd_req_channel),
+    .warm_slot   (bg_coef_rd_req_slot),
+    .park_channel(bg_coef_wr_channel),
     .fgv_bits    (fgv_bits),
     .parkv_bits  (parkv_bits),
     .bgv_bits    (bgv_bits)

@@ -83,8 +83,16 @@ module slec_top_invariants #(
     // Background engine
     input logic            bg_coef_rd_req_valid,
     input logic [SL_W-1:0] bg_coef_rd_req_slot,
+    input logic            bg_coef_rd_req_warm,
+    input logic [CH_W-1:0] bg_coef_rd_req_channel,
     input logic            bg_coef_wr_valid,
     input logic [SL_W-1:0] bg_coef_wr_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Word bits above the build's tail are unused at reduced sizes.
+    input logic [     5:0] bg_coef_wr_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            bg_coef_wr_park,
+    input logic [CH_W-1:0] bg_coef_wr_channel,
     input logic            bg_bgv_set_valid,
     input logic [SL_W-1:0] bg_bgv_set_slot,
     input logic            bg_hist_req_valid,
@@ -103,10 +111,7 @@ module slec_top_invariants #(
     input logic                         copy_start,
     input logic                         copy_fg_ce,
     input logic                         copy_fg_we,
-    input logic                         copy_park_ce,
-    input logic                         copy_park_we,
     input logic [                  1:0] copy_bg_ce,
-    input logic                         copy_bg_we,
     input logic                         fg_ram_ce,
     input logic                         fg_ram_we,
     input logic [      CH_W+WORD_W-1:0] fg_ram_addr,
@@ -128,8 +133,7 @@ module slec_top_invariants #(
   localparam QUEUE = 8;
   localparam QUEUE_W = 3;
   localparam [`SLEC_COPY_W-1:0] TRANSFER = `SLEC_COPY_TRANSFER;
-  localparam [`SLEC_COPY_W-1:0] PARK = `SLEC_COPY_PARK;
-  localparam [`SLEC_COPY_W-1:0] WARM = `SLEC_COPY_WARM;
+  localparam [`SLEC_COPY_W-1:0] CLEAR = `SLEC_COPY_CLEAR;
 
   // ===========================================================================
   // Arming
@@ -394,36 +398,23 @@ module slec_top_invariants #(
   // ===========================================================================
   // Copy commands against their causes
   // ===========================================================================
-  logic [NUM_CHANNELS-1:0] park_owed_reg;
-  logic [NUM_CHANNELS-1:0] warm_owed_reg;
-  logic [SL_W-1:0] park_slot_reg[NUM_CHANNELS];
-  logic [SL_W-1:0] warm_slot_reg[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] clear_owed_reg;
+  logic [SL_W-1:0] clear_slot_reg[NUM_CHANNELS];
 
-  // The allocation queues a park or warm load in the cycle that registers
-  // its release or grant event, so the command can be accepted in the same
-  // cycle as the event.
-  wire command_park = command_take && copy_cmd_kind == PARK;
-  wire command_warm = command_take && copy_cmd_kind == WARM;
-  wire park_now = release_valid && release_channel == copy_cmd_channel
-                  && release_slot == copy_cmd_slot;
-  wire warm_now = grant_valid && grant_channel == copy_cmd_channel && grant_slot == copy_cmd_slot;
-  wire park_early = command_park && release_valid && release_channel == copy_cmd_channel;
-  wire warm_early = command_warm && grant_valid && grant_channel == copy_cmd_channel;
+  // The allocation queues a CLEAR in the cycle that registers its grant
+  // event, so the command can be accepted in the same cycle as the event.
+  wire command_clear = command_take && copy_cmd_kind == CLEAR;
+  wire clear_now = grant_valid && grant_channel == copy_cmd_channel && grant_slot == copy_cmd_slot;
+  wire clear_early = command_clear && grant_valid && grant_channel == copy_cmd_channel;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      park_owed_reg <= '0;
-      warm_owed_reg <= '0;
+      clear_owed_reg <= '0;
     end else begin
-      if (command_park) park_owed_reg[copy_cmd_channel] <= 1'b0;
-      if (command_warm) warm_owed_reg[copy_cmd_channel] <= 1'b0;
-      if (release_valid && !park_early) begin
-        park_owed_reg[release_channel] <= 1'b1;
-        park_slot_reg[release_channel] <= release_slot;
-      end
-      if (grant_valid && !warm_early) begin
-        warm_owed_reg[grant_channel] <= 1'b1;
-        warm_slot_reg[grant_channel] <= grant_slot;
+      if (command_clear) clear_owed_reg[copy_cmd_channel] <= 1'b0;
+      if (grant_valid && !clear_early) begin
+        clear_owed_reg[grant_channel] <= 1'b1;
+        clear_slot_reg[grant_channel] <= grant_slot;
       end
     end
   end
@@ -437,26 +428,22 @@ module slec_top_invariants #(
     command_transfer |-> copy_owed_reg[copy_cmd_channel]
                          && copy_slot_reg[copy_cmd_channel] == copy_cmd_slot);
 
-  a_park_released :
+  a_clear_granted :
   assert property (@(posedge clk) disable iff (off)
-    command_park |-> park_now || (park_owed_reg[copy_cmd_channel]
-                                  && park_slot_reg[copy_cmd_channel] == copy_cmd_slot));
-
-  a_warm_granted :
-  assert property (@(posedge clk) disable iff (off)
-    command_warm |-> warm_now || (warm_owed_reg[copy_cmd_channel]
-                                  && warm_slot_reg[copy_cmd_channel] == copy_cmd_slot));
+    command_clear |-> clear_now || (clear_owed_reg[copy_cmd_channel]
+                                    && clear_slot_reg[copy_cmd_channel] == copy_cmd_slot));
 
   a_boundary_complete :
   assert property (@(posedge clk) disable iff (off)
-    leave_boundary |-> copy_owed_reg == '0 && park_owed_reg == '0 && warm_owed_reg == '0);
+    leave_boundary |-> copy_owed_reg == '0 && clear_owed_reg == '0);
 
   // ===========================================================================
   // Copy engine accesses
   // ===========================================================================
   // The engine takes commands in order. Reads belong to the command started
   // last. Writes belong to the oldest command not yet done, which holds
-  // because every write of a command lands before its done pulse.
+  // because every write of a command lands before its done pulse. A CLEAR
+  // owes no write.
   logic [`SLEC_COPY_W-1:0] queue_kind[QUEUE];
   logic [CH_W-1:0] queue_channel[QUEUE];
   logic [SL_W-1:0] queue_slot[QUEUE];
@@ -470,24 +457,17 @@ module slec_top_invariants #(
   wire [QUEUE_W-1:0] wr_index = done_ptr_reg[QUEUE_W-1:0];
   wire open_command = start_ptr_reg != done_ptr_reg;
   wire [`SLEC_COPY_W-1:0] rd_kind = queue_kind[rd_index];
-  wire [CH_W-1:0] rd_channel = queue_channel[rd_index];
   wire [SL_W-1:0] rd_slot = queue_slot[rd_index];
   wire [6:0] rd_words = queue_words[rd_index];
   wire [`SLEC_COPY_W-1:0] wr_kind = queue_kind[wr_index];
   wire [CH_W-1:0] wr_channel = queue_channel[wr_index];
-  wire [SL_W-1:0] wr_slot = queue_slot[wr_index];
   wire [6:0] wr_words = queue_words[wr_index];
 
-  wire rd_warm = open_command && rd_kind == WARM;
-  wire rd_from_bg = open_command && rd_kind != WARM;
+  wire rd_from_bg = open_command && rd_kind == TRANSFER;
   wire wr_transfer = open_command && wr_kind == TRANSFER;
-  wire wr_park = open_command && wr_kind == PARK;
-  wire wr_warm = open_command && wr_kind == WARM;
 
   wire copy_fg_write = copy_fg_ce && copy_fg_we;
-  wire copy_park_write = copy_park_ce && copy_park_we;
-  wire copy_bg_write = (|copy_bg_ce) && copy_bg_we;
-  wire copy_write = copy_fg_write || copy_park_write || copy_bg_write;
+  wire copy_write = copy_fg_write;
   wire transfer_last = copy_fg_write && wr_transfer && written_reg + 7'd1 == wr_words;
 
   always_ff @(posedge clk) begin
@@ -498,11 +478,11 @@ module slec_top_invariants #(
       written_reg   <= '0;
     end else begin
       if (command_take) begin
-        queue_kind[push_ptr_reg[QUEUE_W-1:0]]    <= copy_cmd_kind;
+        queue_kind[push_ptr_reg[QUEUE_W-1:0]] <= copy_cmd_kind;
         queue_channel[push_ptr_reg[QUEUE_W-1:0]] <= copy_cmd_channel;
-        queue_slot[push_ptr_reg[QUEUE_W-1:0]]    <= copy_cmd_slot;
-        queue_words[push_ptr_reg[QUEUE_W-1:0]]   <= tail_words(copy_cmd_tail);
-        push_ptr_reg                             <= push_ptr_reg + 1'b1;
+        queue_slot[push_ptr_reg[QUEUE_W-1:0]] <= copy_cmd_slot;
+        queue_words[push_ptr_reg[QUEUE_W-1:0]] <= command_clear ? 7'd0 : tail_words(copy_cmd_tail);
+        push_ptr_reg <= push_ptr_reg + 1'b1;
       end
       if (copy_start) start_ptr_reg <= start_ptr_reg + 1'b1;
       if (copy_done) begin
@@ -539,11 +519,8 @@ module slec_top_invariants #(
   assert property (@(posedge clk) disable iff (off)
     copy_fg_write |-> fg_ram_ce && fg_ram_we && fg_ram_addr == {wr_channel, written_reg[WORD_W-1:0]});
 
-  a_fg_read_region :
-  assert property (@(posedge clk) disable iff (off)
-    copy_fg_ce && !copy_fg_we |-> fg_ram_ce && !fg_ram_we && rd_warm
-                                  && fg_ram_addr[CH_W+WORD_W-1:WORD_W] == rd_channel
-                                  && 7'(fg_ram_addr[WORD_W-1:0]) < rd_words);
+  a_fg_no_copy_read :
+  assert property (@(posedge clk) disable iff (off) copy_fg_ce |-> copy_fg_we);
 
   // FG-valid rises only in the cycle after the last word of a transfer into
   // that channel, and falls only after a new call or tail change of it.
@@ -575,19 +552,47 @@ module slec_top_invariants #(
   // ---------------------------------------------------------------------------
   // Park and background memories
   // ---------------------------------------------------------------------------
+  // Park is written by sweep 7 and read by sweep 0 of a warm slot, both for
+  // the channel that holds the slot. A park write reaches the RAM two cycles
+  // after its request, once it has been rounded.
+  a_park_write_holder :
+  assert property (@(posedge clk) disable iff (off)
+    bg_coef_wr_valid && bg_coef_wr_park |-> in_process && stream_named_reg[bg_coef_wr_channel]
+                                            && stream_slot_reg[bg_coef_wr_channel] == bg_coef_wr_slot);
+
+  a_warm_read_holder :
+  assert property (@(posedge clk) disable iff (off)
+    bg_coef_rd_req_valid && bg_coef_rd_req_warm |-> in_process
+                                                    && stream_named_reg[bg_coef_rd_req_channel]
+                                                    && stream_slot_reg[bg_coef_rd_req_channel] == bg_coef_rd_req_slot);
+
+  logic              park_write1_reg;
+  logic              park_write2_reg;
+  logic [  CH_W-1:0] park_channel1_reg;
+  logic [  CH_W-1:0] park_channel2_reg;
+  logic [WORD_W-1:0] park_word1_reg;
+  logic [WORD_W-1:0] park_word2_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_write1_reg <= 1'b0;
+      park_write2_reg <= 1'b0;
+    end else begin
+      park_write1_reg <= bg_coef_wr_valid && bg_coef_wr_park;
+      park_write2_reg <= park_write1_reg;
+    end
+    park_channel1_reg <= bg_coef_wr_channel;
+    park_channel2_reg <= park_channel1_reg;
+    park_word1_reg    <= bg_coef_wr_word[WORD_W-1:0];
+    park_word2_reg    <= park_word1_reg;
+  end
+
   a_park_write_region :
   assert property (@(posedge clk) disable iff (off)
-    copy_park_write |-> park_ram_ce && park_ram_we && wr_park
-                        && park_ram_addr == {wr_channel, written_reg[WORD_W-1:0]});
+    park_ram_ce && park_ram_we |-> park_write2_reg && park_ram_addr == {park_channel2_reg, park_word2_reg});
 
-  a_park_read_region :
-  assert property (@(posedge clk) disable iff (off)
-    copy_park_ce && !copy_park_we |-> park_ram_ce && !park_ram_we && rd_warm
-                                      && park_ram_addr[CH_W+WORD_W-1:WORD_W] == rd_channel
-                                      && 7'(park_ram_addr[WORD_W-1:0]) < rd_words);
-
-  a_park_write_by_copy :
-  assert property (@(posedge clk) disable iff (off) park_ram_ce && park_ram_we |-> copy_park_write);
+  a_park_write_taken :
+  assert property (@(posedge clk) disable iff (off) park_write2_reg |-> park_ram_ce && park_ram_we);
 
   genvar b;
   generate
@@ -596,19 +601,14 @@ module slec_top_invariants #(
       wire [WORD_W-1:0] bank_word = {bg_ram_addr[b*BG_AW+:WORD_W-1], 1'(b)};
       wire              bank_copy = copy_bg_ce[b];
 
-      a_bg_copy_write_region :
-      assert property (@(posedge clk) disable iff (off)
-        bank_copy && copy_bg_we |-> bg_ram_ce[b] && bg_ram_we[b] && wr_warm && bank_slot == wr_slot
-                                    && bank_word == written_reg[WORD_W-1:0]);
-
       a_bg_copy_read_region :
       assert property (@(posedge clk) disable iff (off)
-        bank_copy && !copy_bg_we |-> bg_ram_ce[b] && !bg_ram_we[b] && rd_from_bg
-                                     && bank_slot == rd_slot && 7'(bank_word) < rd_words);
+        bank_copy |-> bg_ram_ce[b] && !bg_ram_we[b] && rd_from_bg
+                      && bank_slot == rd_slot && 7'(bank_word) < rd_words);
 
       a_bg_write_owner :
       assert property (@(posedge clk) disable iff (off)
-        bg_ram_ce[b] && bg_ram_we[b] |-> (in_boundary && bank_copy) || (in_process && !bank_copy));
+        bg_ram_ce[b] && bg_ram_we[b] |-> in_process && !bank_copy);
     end
   endgenerate
 
@@ -707,91 +707,93 @@ bind slec_top slec_top_invariants #(
     .NUM_TAPS    (NUM_TAPS),
     .NUM_SLOTS   (NUM_SLOTS)
 ) u_invariants (
-    .clk                 (clk),
-    .rst_n               (u_sched.rst_n_local[0]),
-    .seq_phase           (seq_phase),
-    .seq_process_start   (seq_process_start),
-    .seq_boundary_start  (seq_boundary_start),
-    .seq_frame_lost      (seq_frame_lost),
-    .seq_hist_start      (seq_hist_start),
-    .init_valid          (init_valid),
-    .init_index          (init_index),
-    .apply_valid         (apply_valid),
-    .apply_channel       (apply_channel),
-    .apply_cfg           (apply_cfg),
-    .apply_new_call      (apply_new_call),
-    .apply_tail_change   (apply_tail_change),
-    .grant_valid         (grant_valid),
-    .grant_channel       (grant_channel),
-    .grant_slot          (grant_slot),
-    .release_valid       (release_valid),
-    .release_channel     (release_channel),
-    .release_slot        (release_slot),
-    .slot_valid          (slot_valid),
-    .slot_ready          (slot_ready),
-    .slot_index          (slot_index),
-    .slot_channel        (slot_channel),
-    .slot_occupied       (slot_occupied),
-    .slot_last           (slot_last),
-    .xfer_done           (xfer_done),
-    .xfer_req_valid      (xfer_req_valid),
-    .xfer_req_ready      (xfer_req_ready),
-    .xfer_req_channel    (xfer_req_channel),
-    .xfer_req_slot       (xfer_req_slot),
-    .xfer_req_tail       (xfer_req_tail),
-    .copy_cmd_valid      (copy_cmd_valid),
-    .copy_cmd_ready      (copy_cmd_ready),
-    .copy_cmd_kind       (copy_cmd_kind),
-    .copy_cmd_channel    (copy_cmd_channel),
-    .copy_cmd_slot       (copy_cmd_slot),
-    .copy_cmd_tail       (copy_cmd_tail),
-    .copy_done           (copy_done),
-    .eval_write          (u_xfer.pass_write),
-    .eval_channel        (u_xfer.s5_channel_reg),
-    .eval_end            (u_xfer.s5_end_reg),
-    .eval_qualify        (u_xfer.s5_qualify),
-    .eval_request        (u_xfer.s5_xfer),
-    .hist_wr_valid       (hist_wr_valid),
-    .hist_wr_ready       (hist_wr_ready),
-    .hist_wr_channel     (hist_wr_channel),
-    .hist_advance        (hist_advance),
-    .bg_coef_rd_req_valid(bg_coef_rd_req_valid),
-    .bg_coef_rd_req_slot (bg_coef_rd_req_slot),
-    .bg_coef_wr_valid    (bg_coef_wr_valid),
-    .bg_coef_wr_slot     (bg_coef_wr_slot),
-    .bg_bgv_set_valid    (bg_bgv_set_valid),
-    .bg_bgv_set_slot     (bg_bgv_set_slot),
-    .bg_hist_req_valid   (bg_hist_req_valid),
-    .bg_hist_req_ready   (bg_hist_req_ready),
-    .bg_hist_req_channel (bg_hist_req_channel),
-    .bg_sin_req_valid    (bg_sin_req_valid),
-    .bg_sin_req_ready    (bg_sin_req_ready),
-    .bg_sin_req_channel  (bg_sin_req_channel),
-    .bg_fst_valid        (bg_fst_valid),
-    .bg_fst_channel      (bg_fst_channel),
-    .bg_run_slot         (u_bg.run_slot_reg),
-    .bg_run_channel      (u_bg.run_channel_reg),
-    .bg_prefetch_slot    (u_bg.pf_slot_reg),
-    .copy_start          (u_mem.u_copy.start),
-    .copy_fg_ce          (u_mem.copy_fg_ce),
-    .copy_fg_we          (u_mem.copy_fg_we),
-    .copy_park_ce        (u_mem.copy_park_ce),
-    .copy_park_we        (u_mem.copy_park_we),
-    .copy_bg_ce          (u_mem.copy_bg_ce),
-    .copy_bg_we          (u_mem.copy_bg_we),
-    .fg_ram_ce           (u_mem.fg_ce),
-    .fg_ram_we           (u_mem.fg_we),
-    .fg_ram_addr         (u_mem.fg_addr),
-    .park_ram_ce         (u_mem.park_ce),
-    .park_ram_we         (u_mem.park_we),
-    .park_ram_addr       (u_mem.park_addr),
-    .bg_ram_ce           (u_mem.bg_ce),
-    .bg_ram_we           (u_mem.bg_we),
-    .bg_ram_addr         (u_mem.bg_addr),
-    .hist_ram_ce         (u_mem.hist_ce),
-    .hist_ram_we         (u_mem.hist_we),
-    .hist_ram_addr       (u_mem.hist_addr),
-    .fgv_bits            (u_mem.fgv_bits)
+    .clk                   (clk),
+    .rst_n                 (u_sched.rst_n_local[0]),
+    .seq_phase             (seq_phase),
+    .seq_process_start     (seq_process_start),
+    .seq_boundary_start    (seq_boundary_start),
+    .seq_frame_lost        (seq_frame_lost),
+    .seq_hist_start        (seq_hist_start),
+    .init_valid            (init_valid),
+    .init_index            (init_index),
+    .apply_valid           (apply_valid),
+    .apply_channel         (apply_channel),
+    .apply_cfg             (apply_cfg),
+    .apply_new_call        (apply_new_call),
+    .apply_tail_change     (apply_tail_change),
+    .grant_valid           (grant_valid),
+    .grant_channel         (grant_channel),
+    .grant_slot            (grant_slot),
+    .release_valid         (release_valid),
+    .release_channel       (release_channel),
+    .release_slot          (release_slot),
+    .slot_valid            (slot_valid),
+    .slot_ready            (slot_ready),
+    .slot_index            (slot_index),
+    .slot_channel          (slot_channel),
+    .slot_occupied         (slot_occupied),
+    .slot_last             (slot_last),
+    .xfer_done             (xfer_done),
+    .xfer_req_valid        (xfer_req_valid),
+    .xfer_req_ready        (xfer_req_ready),
+    .xfer_req_channel      (xfer_req_channel),
+    .xfer_req_slot         (xfer_req_slot),
+    .xfer_req_tail         (xfer_req_tail),
+    .copy_cmd_valid        (copy_cmd_valid),
+    .copy_cmd_ready        (copy_cmd_ready),
+    .copy_cmd_kind         (copy_cmd_kind),
+    .copy_cmd_channel      (copy_cmd_channel),
+    .copy_cmd_slot         (copy_cmd_slot),
+    .copy_cmd_tail         (copy_cmd_tail),
+    .copy_done             (copy_done),
+    .eval_write            (u_xfer.pass_write),
+    .eval_channel          (u_xfer.s5_channel_reg),
+    .eval_end              (u_xfer.s5_end_reg),
+    .eval_qualify          (u_xfer.s5_qualify),
+    .eval_request          (u_xfer.s5_xfer),
+    .hist_wr_valid         (hist_wr_valid),
+    .hist_wr_ready         (hist_wr_ready),
+    .hist_wr_channel       (hist_wr_channel),
+    .hist_advance          (hist_advance),
+    .bg_coef_rd_req_valid  (bg_coef_rd_req_valid),
+    .bg_coef_rd_req_slot   (bg_coef_rd_req_slot),
+    .bg_coef_rd_req_warm   (bg_coef_rd_req_warm),
+    .bg_coef_rd_req_channel(bg_coef_rd_req_channel),
+    .bg_coef_wr_valid      (bg_coef_wr_valid),
+    .bg_coef_wr_slot       (bg_coef_wr_slot),
+    .bg_coef_wr_word       (bg_coef_wr_word),
+    .bg_coef_wr_park       (bg_coef_wr_park),
+    .bg_coef_wr_channel    (bg_coef_wr_channel),
+    .bg_bgv_set_valid      (bg_bgv_set_valid),
+    .bg_bgv_set_slot       (bg_bgv_set_slot),
+    .bg_hist_req_valid     (bg_hist_req_valid),
+    .bg_hist_req_ready     (bg_hist_req_ready),
+    .bg_hist_req_channel   (bg_hist_req_channel),
+    .bg_sin_req_valid      (bg_sin_req_valid),
+    .bg_sin_req_ready      (bg_sin_req_ready),
+    .bg_sin_req_channel    (bg_sin_req_channel),
+    .bg_fst_valid          (bg_fst_valid),
+    .bg_fst_channel        (bg_fst_channel),
+    .bg_run_slot           (u_bg.run_slot_reg),
+    .bg_run_channel        (u_bg.run_channel_reg),
+    .bg_prefetch_slot      (u_bg.pf_slot_reg),
+    .copy_start            (u_mem.u_copy.start),
+    .copy_fg_ce            (u_mem.copy_fg_ce),
+    .copy_fg_we            (u_mem.copy_fg_we),
+    .copy_bg_ce            (u_mem.copy_bg_ce),
+    .fg_ram_ce             (u_mem.fg_ce),
+    .fg_ram_we             (u_mem.fg_we),
+    .fg_ram_addr           (u_mem.fg_addr),
+    .park_ram_ce           (u_mem.park_ce),
+    .park_ram_we           (u_mem.park_we),
+    .park_ram_addr         (u_mem.park_addr),
+    .bg_ram_ce             (u_mem.bg_ce),
+    .bg_ram_we             (u_mem.bg_we),
+    .bg_ram_addr           (u_mem.bg_addr),
+    .hist_ram_ce           (u_mem.hist_ce),
+    .hist_ram_we           (u_mem.hist_we),
+    .hist_ram_addr         (u_mem.hist_addr),
+    .fgv_bits              (u_mem.fgv_bits)
 );
 
 // -----------------------------------------------------------------------------

@@ -119,8 +119,7 @@
 // -----------------------------------------------------------------------------
 `define SLEC_COPY_W          2
 `define SLEC_COPY_TRANSFER   2'd0
-`define SLEC_COPY_PARK       2'd1
-`define SLEC_COPY_WARM       2'd2
+`define SLEC_COPY_CLEAR      2'd1
 
 // -----------------------------------------------------------------------------
 // Request classes

@@ -40,6 +40,7 @@ module slec_bg #(
     input  wire [CH_W-1:0] slot_channel,
     input  wire            slot_occupied,
     input  wire            slot_reset,
+    input  wire            slot_warm,
     input  wire            slot_last,
 
     // Send-in read port
@@ -62,16 +63,22 @@ module slec_bg #(
     output wire                       bg_coef_rd_req_valid,
     output wire [           SL_W-1:0] bg_coef_rd_req_slot,
     output wire [                5:0] bg_coef_rd_req_word,
+    output wire                       bg_coef_rd_req_warm,
+    output wire [           CH_W-1:0] bg_coef_rd_req_channel,
     input  wire                       bg_coef_rd_rsp_valid,
     input  wire [`SLEC_BG_WORD_W-1:0] bg_coef_rd_rsp_data,
 
-    // Coefficient write and BG-valid
+    // Coefficient write, BG-valid and park-valid
     output wire                       bg_coef_wr_valid,
     output wire [           SL_W-1:0] bg_coef_wr_slot,
     output wire [                5:0] bg_coef_wr_word,
     output wire [`SLEC_BG_WORD_W-1:0] bg_coef_wr_data,
+    output wire                       bg_coef_wr_park,
+    output wire [           CH_W-1:0] bg_coef_wr_channel,
     output wire                       bg_bgv_set_valid,
     output wire [           SL_W-1:0] bg_bgv_set_slot,
+    output wire                       bg_parkv_set_valid,
+    output wire [           CH_W-1:0] bg_parkv_set_channel,
 
     // Frame level of e_b
     output wire                     fst_valid,
@@ -153,6 +160,7 @@ module slec_bg #(
   reg power_sweep_reg;
   reg step_start_reg;
   reg bgv_reg;
+  reg parkv_reg;
   reg fst_reg;
 
   // ---------------------------------------------------------------------------
@@ -161,6 +169,7 @@ module slec_bg #(
   reg [SL_W-1:0] pf_slot_reg;
   reg [CH_W-1:0] pf_channel_reg;
   reg pf_reset_reg;
+  reg pf_warm_reg;
   reg [CFG_BITS-1:0] pf_cfg_reg;
   reg [STATE_BITS-1:0] pf_state_word_reg;
   reg [127:0] pf_z_reg;
@@ -171,6 +180,7 @@ module slec_bg #(
   reg [SL_W-1:0] run_slot_reg;
   reg [CH_W-1:0] run_channel_reg;
   reg run_reset_reg;
+  reg run_warm_reg;
   reg [7:0] run_mu_reg;
   reg [3:0] run_proportion_reg;
   reg [15:0] run_floor_reg;
@@ -318,6 +328,7 @@ module slec_bg #(
       pf_slot_reg    <= slot_index;
       pf_channel_reg <= slot_channel;
       pf_reset_reg   <= slot_reset || seq_frame_lost;
+      pf_warm_reg    <= slot_warm;
     end
     if (pf_state_reg == PF_TAKE) begin
       pf_cfg_reg        <= cfg_rdata_reg;
@@ -583,6 +594,7 @@ module slec_bg #(
   // An NLMS slot does not use the weighted sum, so its sweep ends as soon as
   // the filter, residual and L1 sums are complete, two cycles earlier.
   wire [COUNT_W-1:0] sums_at = run_proportionate_reg ? WEIGHTED_SUM_AT : FILTER_SUM_AT;
+  wire [COUNT_W-1:0] write_word = count_reg - WRITE_AT;
   wire sweep_end = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
                    (count_reg == words_count + sums_at);
   wire power_end = (run_state_reg == RUN_SWEEP) && power_sweep_reg &&
@@ -597,9 +609,11 @@ module slec_bg #(
       power_sweep_reg <= 1'b0;
       step_start_reg  <= 1'b0;
       bgv_reg         <= 1'b0;
+      parkv_reg       <= 1'b0;
     end else begin
       step_start_reg <= sweep_end;
-      bgv_reg        <= sweep_end && run_reset_reg && (sample_reg == 3'd0);
+      bgv_reg <= sweep_end && run_reset_reg && (sample_reg == 3'd0);
+      parkv_reg <= bg_coef_wr_valid && (sample_reg == 3'd7) && (write_word == words_count - 8'd1);
       case (run_state_reg)
         RUN_IDLE: begin
           if (switch_slot) begin
@@ -645,6 +659,7 @@ module slec_bg #(
       run_slot_reg          <= pf_slot_reg;
       run_channel_reg       <= pf_channel_reg;
       run_reset_reg         <= pf_reset_reg;
+      run_warm_reg          <= pf_warm_reg;
       run_mu_reg            <= pf_cfg_reg[7:0];
       run_proportion_reg    <= pf_cfg_reg[11:8];
       run_floor_reg         <= pf_cfg_reg[27:12];
@@ -680,19 +695,25 @@ module slec_bg #(
   // ---------------------------------------------------------------------------
   // Memory ports
   // ---------------------------------------------------------------------------
-  wire [COUNT_W-1:0] write_word = count_reg - WRITE_AT;
-
+  // Sweep 0 of a warm slot reads the park region of its channel, and sweep 7
+  // of every slot also writes it.
   assign bg_coef_rd_req_valid = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
                                 (count_reg < words_count);
   assign bg_coef_rd_req_slot = run_slot_reg;
   assign bg_coef_rd_req_word = count_reg[5:0];
+  assign bg_coef_rd_req_warm = run_warm_reg && (sample_reg == 3'd0);
+  assign bg_coef_rd_req_channel = run_channel_reg;
   assign bg_coef_wr_valid     = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
                                 (count_reg >= WRITE_AT) && (write_word < words_count);
   assign bg_coef_wr_slot = run_slot_reg;
   assign bg_coef_wr_word = write_word[5:0];
   assign bg_coef_wr_data = coef_updated;
+  assign bg_coef_wr_park = (sample_reg == 3'd7);
+  assign bg_coef_wr_channel = run_channel_reg;
   assign bg_bgv_set_valid = bgv_reg;
   assign bg_bgv_set_slot = run_slot_reg;
+  assign bg_parkv_set_valid = parkv_reg;
+  assign bg_parkv_set_channel = run_channel_reg;
 
   // ---------------------------------------------------------------------------
   // Period control

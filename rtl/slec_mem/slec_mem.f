@@ -1,4 +1,5 @@
 rtl/slec_mem/slec_mem_flags.v
 rtl/slec_mem/slec_mem_rb.v
+rtl/slec_mem/slec_mem_round.v
 rtl/slec_mem/slec_mem_copy.v
 rtl/slec_mem/slec_mem.v

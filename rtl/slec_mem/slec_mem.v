@@ -67,6 +67,8 @@ module slec_mem #(
     // Word bits above the build's tail are unused at reduced sizes.
     input  wire [                5:0] bg_coef_rd_req_word,
     // verilator lint_on UNUSEDSIGNAL
+    input  wire                       bg_coef_rd_req_warm,
+    input  wire [           CH_W-1:0] bg_coef_rd_req_channel,
     output wire                       bg_coef_rd_rsp_valid,
     output wire [`SLEC_BG_WORD_W-1:0] bg_coef_rd_rsp_data,
 
@@ -77,8 +79,12 @@ module slec_mem #(
     input wire [                5:0] bg_coef_wr_word,
     // verilator lint_on UNUSEDSIGNAL
     input wire [`SLEC_BG_WORD_W-1:0] bg_coef_wr_data,
+    input wire                       bg_coef_wr_park,
+    input wire [           CH_W-1:0] bg_coef_wr_channel,
     input wire                       bg_bgv_set_valid,
     input wire [           SL_W-1:0] bg_bgv_set_slot,
+    input wire                       bg_parkv_set_valid,
+    input wire [           CH_W-1:0] bg_parkv_set_channel,
     input wire                       bgv_clr_valid,
     input wire [           SL_W-1:0] bgv_clr_slot,
 
@@ -177,10 +183,8 @@ module slec_mem #(
   wire                                 hist_write_fire;
   wire                                 copy_fgv_set_valid;
   wire [                     CH_W-1:0] copy_fgv_set_channel;
-  wire                                 copy_parkv_set_valid;
-  wire [                     CH_W-1:0] copy_parkv_set_channel;
-  wire                                 copy_bgv_set_valid;
-  wire [                     SL_W-1:0] copy_bgv_set_slot;
+  wire                                 copy_bgv_clr_valid;
+  wire [                     SL_W-1:0] copy_bgv_clr_slot;
   wire                                 report_valid;
   wire                                 report_fgv;
   wire                                 report_parkv;
@@ -208,14 +212,14 @@ module slec_mem #(
       .hist_advance      (hist_advance),
       .fgv_set_valid     (copy_fgv_set_valid),
       .fgv_set_channel   (copy_fgv_set_channel),
-      .parkv_set_valid   (copy_parkv_set_valid),
-      .parkv_set_channel (copy_parkv_set_channel),
+      .parkv_set_valid   (bg_parkv_set_valid),
+      .parkv_set_channel (bg_parkv_set_channel),
       .bgv_set_valid     (bg_bgv_set_valid),
       .bgv_set_slot      (bg_bgv_set_slot),
-      .warm_bgv_set_valid(copy_bgv_set_valid),
-      .warm_bgv_set_slot (copy_bgv_set_slot),
       .bgv_clr_valid     (bgv_clr_valid),
       .bgv_clr_slot      (bgv_clr_slot),
+      .copy_bgv_clr_valid(copy_bgv_clr_valid),
+      .copy_bgv_clr_slot (copy_bgv_clr_slot),
       .fgv_bits          (fgv_bits),
       .parkv_bits        (parkv_bits),
       .fill_bits         (fill_bits),
@@ -292,10 +296,14 @@ module slec_mem #(
   reg  [     HEAD_W-1:0] hist_write_word1_reg;
   reg  [     HIST_W-1:0] hist_write_data1_reg;
   reg                    bg_read_valid1_reg;
+  reg                    bg_read_warm1_reg;
   reg  [       SL_W-1:0] bg_read_slot1_reg;
+  reg  [       CH_W-1:0] bg_read_channel1_reg;
   reg  [     WORD_W-1:0] bg_read_word1_reg;
   reg                    bg_write_valid1_reg;
+  reg                    bg_write_park1_reg;
   reg  [       SL_W-1:0] bg_write_slot1_reg;
+  reg  [       CH_W-1:0] bg_write_channel1_reg;
   reg  [     WORD_W-1:0] bg_write_word1_reg;
   reg  [       BG_W-1:0] bg_write_data1_reg;
 
@@ -313,7 +321,9 @@ module slec_mem #(
       bg_hist_valid1_reg <= 1'b0;
       hist_write_valid1_reg <= 1'b0;
       bg_read_valid1_reg <= 1'b0;
+      bg_read_warm1_reg <= 1'b0;
       bg_write_valid1_reg <= 1'b0;
+      bg_write_park1_reg <= 1'b0;
     end else begin
       fgv_valid1_reg <= fg_fgv_req_valid;
       coef_valid1_reg <= fg_coef_req_valid;
@@ -321,7 +331,9 @@ module slec_mem #(
       bg_hist_valid1_reg <= bg_hist_fire;
       hist_write_valid1_reg <= hist_write_fire;
       bg_read_valid1_reg <= bg_coef_rd_req_valid;
+      bg_read_warm1_reg <= bg_coef_rd_req_valid && bg_coef_rd_req_warm;
       bg_write_valid1_reg <= bg_coef_wr_valid;
+      bg_write_park1_reg <= bg_coef_wr_valid && bg_coef_wr_park;
     end
   end
 
@@ -333,6 +345,7 @@ module slec_mem #(
     fg_hist_word1_reg <= lag_word(head, fg_hist_req_lag);
     fg_hist_lag1_reg <= fg_hist_req_lag;
     bg_read_slot1_reg <= bg_coef_rd_req_slot;
+    bg_read_channel1_reg <= bg_coef_rd_req_channel;
     bg_read_word1_reg <= bg_coef_rd_req_word[WORD_W-1:0];
     if (bg_hist_fire) begin
       bg_hist_channel1_reg <= bg_hist_req_channel;
@@ -346,6 +359,7 @@ module slec_mem #(
     end
     if (bg_coef_wr_valid) begin
       bg_write_slot1_reg <= bg_coef_wr_slot;
+      bg_write_channel1_reg <= bg_coef_wr_channel;
       bg_write_word1_reg <= bg_coef_wr_word[WORD_W-1:0];
       bg_write_data1_reg <= bg_coef_wr_data;
     end
@@ -358,14 +372,8 @@ module slec_mem #(
   wire                 copy_fg_we;
   wire [FG_ADDR_W-1:0] copy_fg_addr;
   wire [     FG_W-1:0] copy_fg_wdata;
-  wire                 copy_park_ce;
-  wire                 copy_park_we;
-  wire [FG_ADDR_W-1:0] copy_park_addr;
-  wire [     FG_W-1:0] copy_park_wdata;
   wire [          1:0] copy_bg_ce;
-  wire                 copy_bg_we;
   wire [BG_ADDR_W-1:0] copy_bg_addr;
-  wire [     BG_W-1:0] copy_bg_wdata;
   wire [     FG_W-1:0] fg_rdata;
   wire [     FG_W-1:0] park_rdata;
   wire [   HIST_W-1:0] hist_rdata;
@@ -379,43 +387,31 @@ module slec_mem #(
       .SL_W        (SL_W),
       .WORD_W      (WORD_W)
   ) u_copy (
-      .clk              (clk),
-      .rst_n            (rst_n_local[RESET_COPY]),
-      .accept_enable    (active),
-      .seq_phase        (seq_phase),
-      .copy_cmd_valid   (copy_cmd_valid),
-      .copy_cmd_ready   (copy_cmd_ready),
-      .copy_cmd_kind    (copy_cmd_kind),
-      .copy_cmd_channel (copy_cmd_channel),
-      .copy_cmd_slot    (copy_cmd_slot),
-      .copy_cmd_tail    (copy_cmd_tail),
-      .copy_done        (copy_done),
-      .copy_idle        (copy_idle),
-      .fgv_bits         (fgv_bits),
-      .parkv_bits       (parkv_bits),
-      .bgv_bits         (bgv_bits),
-      .fgv_set_valid    (copy_fgv_set_valid),
-      .fgv_set_channel  (copy_fgv_set_channel),
-      .parkv_set_valid  (copy_parkv_set_valid),
-      .parkv_set_channel(copy_parkv_set_channel),
-      .bgv_set_valid    (copy_bgv_set_valid),
-      .bgv_set_slot     (copy_bgv_set_slot),
-      .fg_ce            (copy_fg_ce),
-      .fg_we            (copy_fg_we),
-      .fg_addr          (copy_fg_addr),
-      .fg_wdata         (copy_fg_wdata),
-      .park_ce          (copy_park_ce),
-      .park_we          (copy_park_we),
-      .park_addr        (copy_park_addr),
-      .park_wdata       (copy_park_wdata),
-      .bg_ce            (copy_bg_ce),
-      .bg_we            (copy_bg_we),
-      .bg_addr          (copy_bg_addr),
-      .bg_wdata         (copy_bg_wdata),
-      .fg_rdata         (fg_rdata),
-      .park_rdata       (park_rdata),
-      .bg0_rdata        (bg_rdata[0+:BG_W]),
-      .bg1_rdata        (bg_rdata[BG_W+:BG_W])
+      .clk             (clk),
+      .rst_n           (rst_n_local[RESET_COPY]),
+      .accept_enable   (active),
+      .seq_phase       (seq_phase),
+      .copy_cmd_valid  (copy_cmd_valid),
+      .copy_cmd_ready  (copy_cmd_ready),
+      .copy_cmd_kind   (copy_cmd_kind),
+      .copy_cmd_channel(copy_cmd_channel),
+      .copy_cmd_slot   (copy_cmd_slot),
+      .copy_cmd_tail   (copy_cmd_tail),
+      .copy_done       (copy_done),
+      .copy_idle       (copy_idle),
+      .bgv_bits        (bgv_bits),
+      .fgv_set_valid   (copy_fgv_set_valid),
+      .fgv_set_channel (copy_fgv_set_channel),
+      .bgv_clr_valid   (copy_bgv_clr_valid),
+      .bgv_clr_slot    (copy_bgv_clr_slot),
+      .fg_ce           (copy_fg_ce),
+      .fg_we           (copy_fg_we),
+      .fg_addr         (copy_fg_addr),
+      .fg_wdata        (copy_fg_wdata),
+      .bg_ce           (copy_bg_ce),
+      .bg_addr         (copy_bg_addr),
+      .bg0_rdata       (bg_rdata[0+:BG_W]),
+      .bg1_rdata       (bg_rdata[BG_W+:BG_W])
   );
 
   // ---------------------------------------------------------------------------
@@ -524,19 +520,47 @@ module slec_mem #(
   // ---------------------------------------------------------------------------
   // Park memory
   // ---------------------------------------------------------------------------
-  reg                 park_ce;
-  reg                 park_we;
-  reg [FG_ADDR_W-1:0] park_addr;
+  // A park write is rounded in stage 2 and reaches the memory one cycle after
+  // its background write. slec_bg never reads park in that cycle.
+  reg                  park_write_valid2_reg;
+  reg  [FG_ADDR_W-1:0] park_write_addr2_reg;
+  reg  [     FG_W-1:0] park_write_data2_reg;
+  wire [     FG_W-1:0] park_rounded;
+  reg                  park_ce;
+  reg                  park_we;
+  reg  [FG_ADDR_W-1:0] park_addr;
 
-  assign park_free = !copy_park_ce;
+  slec_mem_round u_park_round (
+      .wide_word  (bg_write_data1_reg),
+      .narrow_word(park_rounded)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n_local[RESET_UNIT]) begin
+      park_write_valid2_reg <= 1'b0;
+    end else begin
+      park_write_valid2_reg <= bg_write_park1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bg_write_park1_reg) begin
+      park_write_addr2_reg <= {bg_write_channel1_reg, bg_write_word1_reg};
+      park_write_data2_reg <= park_rounded;
+    end
+  end
+
+  assign park_free = !park_write_valid2_reg && !bg_read_warm1_reg;
 
   always @(*) begin
     park_ce   = 1'b1;
     park_we   = 1'b0;
     park_addr = readback_coef_addr;
-    if (copy_park_ce) begin
-      park_we   = copy_park_we;
-      park_addr = copy_park_addr;
+    if (park_write_valid2_reg) begin
+      park_we   = 1'b1;
+      park_addr = park_write_addr2_reg;
+    end else if (bg_read_warm1_reg) begin
+      park_addr = {bg_read_channel1_reg, bg_read_word1_reg};
     end else if (!readback_park_ce) begin
       park_ce = 1'b0;
     end
@@ -551,7 +575,7 @@ module slec_mem #(
       .ce   (park_ce),
       .we   (park_we),
       .addr (park_addr),
-      .wdata(copy_park_wdata),
+      .wdata(park_write_data2_reg),
       .rdata(park_rdata)
   );
 
@@ -609,29 +633,25 @@ module slec_mem #(
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bg_bank
-      wire                 read_hit = bg_read_valid1_reg && (bg_read_word1_reg[0] == b);
-      wire                 write_hit = bg_write_valid1_reg && (bg_write_word1_reg[0] == b);
-      reg                  bank_ce;
-      reg                  bank_we;
-      reg  [BG_ADDR_W-1:0] bank_addr;
-      reg  [     BG_W-1:0] bank_wdata;
+      wire read_hit = bg_read_valid1_reg && !bg_read_warm1_reg && (bg_read_word1_reg[0] == b);
+      wire write_hit = bg_write_valid1_reg && (bg_write_word1_reg[0] == b);
+      reg bank_ce;
+      reg bank_we;
+      reg [BG_ADDR_W-1:0] bank_addr;
 
       assign bg_free[b] = !read_hit && !write_hit && !copy_bg_ce[b];
 
       always @(*) begin
-        bank_ce    = 1'b1;
-        bank_we    = 1'b0;
-        bank_addr  = readback_bg_addr;
-        bank_wdata = bg_write_data1_reg;
+        bank_ce   = 1'b1;
+        bank_we   = 1'b0;
+        bank_addr = readback_bg_addr;
         if (write_hit) begin
           bank_we   = 1'b1;
           bank_addr = {bg_write_slot1_reg, bg_write_word1_reg[WORD_W-1:1]};
         end else if (read_hit) begin
           bank_addr = {bg_read_slot1_reg, bg_read_word1_reg[WORD_W-1:1]};
         end else if (copy_bg_ce[b]) begin
-          bank_we    = copy_bg_we;
-          bank_addr  = copy_bg_addr;
-          bank_wdata = copy_bg_wdata;
+          bank_addr = copy_bg_addr;
         end else if (!readback_bg_ce[b]) begin
           bank_ce = 1'b0;
         end
@@ -650,7 +670,7 @@ module slec_mem #(
           .ce   (bank_ce),
           .we   (bank_we),
           .addr (bank_addr),
-          .wdata(bank_wdata),
+          .wdata(bg_write_data1_reg),
           .rdata(bg_rdata[b*BG_W+:BG_W])
       );
     end
@@ -695,6 +715,9 @@ module slec_mem #(
   reg bg_read_bank2_reg;
   reg bg_read_bank3_reg;
   reg bg_read_bank4_reg;
+  reg bg_read_warm2_reg;
+  reg bg_read_warm3_reg;
+  reg bg_read_warm4_reg;
 
   wire [FILL_W-1:0] fg_hist_fill = fill_bits[fg_hist_channel1_reg*FILL_W+:FILL_W];
   wire [FILL_W-1:0] bg_hist_fill = fill_bits[bg_hist_channel1_reg*FILL_W+:FILL_W];
@@ -748,15 +771,32 @@ module slec_mem #(
     bg_hist_ok2_reg   <= {1'b0, bg_hist_lag1_reg} < {{(`SLEC_LAG_W + 1 - FILL_W) {1'b0}}, bg_hist_fill};
     bg_hist_ok3_reg <= bg_hist_ok2_reg;
     bg_hist_ok4_reg <= bg_hist_ok3_reg;
-    bg_read_ok2_reg <= bgv_bits[bg_read_slot1_reg];
+    bg_read_ok2_reg <= bg_read_warm1_reg ? parkv_bits[bg_read_channel1_reg]
+                                         : bgv_bits[bg_read_slot1_reg];
     bg_read_ok3_reg <= bg_read_ok2_reg;
     bg_read_ok4_reg <= bg_read_ok3_reg;
     bg_read_bank2_reg <= bg_read_word1_reg[0];
     bg_read_bank3_reg <= bg_read_bank2_reg;
     bg_read_bank4_reg <= bg_read_bank3_reg;
+    bg_read_warm2_reg <= bg_read_warm1_reg;
+    bg_read_warm3_reg <= bg_read_warm2_reg;
+    bg_read_warm4_reg <= bg_read_warm3_reg;
   end
 
-  wire [BG_W-1:0] bg_read_data = bg_read_bank4_reg ? bg_rdata[BG_W+:BG_W] : bg_rdata[0+:BG_W];
+  // A warm read returns the park word as Q1.23, each tap shifted left by 8
+  wire [BG_W-1:0] park_wide;
+
+  genvar j;
+  generate
+    for (j = 0; j < `SLEC_WORD_TAPS; j = j + 1) begin : g_park_wide
+      assign park_wide[j*`SLEC_BG_COEF_W+:`SLEC_BG_COEF_W] = {
+        park_rdata[j*`SLEC_FG_COEF_W+:`SLEC_FG_COEF_W], 8'h00
+      };
+    end
+  endgenerate
+
+  wire [BG_W-1:0] bank_read_data = bg_read_bank4_reg ? bg_rdata[BG_W+:BG_W] : bg_rdata[0+:BG_W];
+  wire [BG_W-1:0] bg_read_data = bg_read_warm4_reg ? park_wide : bank_read_data;
 
   assign fg_fgv_rsp_valid     = fgv_valid4_reg;
   assign fg_fgv_rsp_set       = fgv_set4_reg;

@@ -36,10 +36,10 @@ module slec_mem_flags #(
     input wire [CH_W-1:0] parkv_set_channel,
     input wire            bgv_set_valid,
     input wire [SL_W-1:0] bgv_set_slot,
-    input wire            warm_bgv_set_valid,
-    input wire [SL_W-1:0] warm_bgv_set_slot,
     input wire            bgv_clr_valid,
     input wire [SL_W-1:0] bgv_clr_slot,
+    input wire            copy_bgv_clr_valid,
+    input wire [SL_W-1:0] copy_bgv_clr_slot,
 
     output wire [             NUM_CHANNELS-1:0] fgv_bits,
     output wire [             NUM_CHANNELS-1:0] parkv_bits,
@@ -192,8 +192,7 @@ module slec_mem_flags #(
             fgv_reg <= 1'b1;
           end
 
-          // A transfer leaves the parked copy older than the foreground
-          if (reset_hit || transfer_hit) begin
+          if (reset_hit) begin
             parkv_reg <= 1'b0;
           end else if (park_hit) begin
             parkv_reg <= 1'b1;
@@ -225,9 +224,9 @@ module slec_mem_flags #(
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
       reg bgv_reg;
       wire init_hit = init_valid && (init_index == s);
-      wire clear_hit = bgv_clr_valid && (bgv_clr_slot == s);
-      wire set_hit = (bgv_set_valid && (bgv_set_slot == s))
-                   || (warm_bgv_set_valid && (warm_bgv_set_slot == s));
+      wire clear_hit = (bgv_clr_valid && (bgv_clr_slot == s))
+                     || (copy_bgv_clr_valid && (copy_bgv_clr_slot == s));
+      wire set_hit = bgv_set_valid && (bgv_set_slot == s);
 
       always @(posedge clk) begin
         if (!rst_n || init_hit || clear_hit) begin

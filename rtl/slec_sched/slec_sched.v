@@ -79,6 +79,7 @@ module slec_sched #(
     output wire [CH_W-1:0] slot_channel,
     output wire            slot_occupied,
     output wire            slot_reset,
+    output wire            slot_warm,
     output wire            slot_last,
 
     output wire            grant_valid,
@@ -258,6 +259,7 @@ module slec_sched #(
       .slot_channel      (slot_channel),
       .slot_occupied     (slot_occupied),
       .slot_reset        (slot_reset),
+      .slot_warm         (slot_warm),
       .slot_last         (slot_last),
       .grant_valid       (grant_valid),
       .grant_channel     (grant_channel),

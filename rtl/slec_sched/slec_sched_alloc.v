@@ -56,6 +56,7 @@ module slec_sched_alloc #(
     output wire [CH_W-1:0] slot_channel,
     output wire            slot_occupied,
     output wire            slot_reset,
+    output wire            slot_warm,
     output wire            slot_last,
 
     output wire            grant_valid,
@@ -409,6 +410,10 @@ module slec_sched_alloc #(
       .table_wr_channel (init_slot ? {CH_W{1'b0}} : pass_table_wr_channel),
       .reset_set_valid  (reset_set_valid),
       .reset_set_slot   (reset_set_slot),
+      .warm_set_valid   (grant_valid),
+      .warm_set_slot    (grant_slot),
+      .warm_clr_valid   (bgv_clr_valid),
+      .warm_clr_slot    (bgv_clr_slot),
       .seq_process_start(seq_process_start),
       .seq_frame_lost   (seq_frame_lost),
       .slot_valid       (slot_valid),
@@ -417,6 +422,7 @@ module slec_sched_alloc #(
       .slot_channel     (slot_channel),
       .slot_occupied    (slot_occupied),
       .slot_reset       (slot_reset),
+      .slot_warm        (slot_warm),
       .slot_last        (slot_last)
   );
 

@@ -693,10 +693,12 @@ module slec_sched_pass #(
   // ---------------------------------------------------------------------------
   // Queue pushes and histogram strobes
   // ---------------------------------------------------------------------------
-  assign copy_push_valid = s3_pass_fire && (do_grant || do_release);
-  assign copy_push_kind = do_grant ? `SLEC_COPY_WARM : `SLEC_COPY_PARK;
+  // A release needs no command, because slec_bg wrote the park region in
+  // the last sweep of the PROCESS that just ended.
+  assign copy_push_valid = s3_pass_fire && do_grant;
+  assign copy_push_kind = `SLEC_COPY_CLEAR;
   assign copy_push_channel = s3_channel_reg;
-  assign copy_push_slot = do_grant ? free_head_slot : e3_slot;
+  assign copy_push_slot = free_head_slot;
   assign copy_push_tail = e3_tail;
 
   assign stat_push_valid = s3_pass_fire && (send_time || send_state);

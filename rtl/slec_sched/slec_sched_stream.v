@@ -19,6 +19,10 @@ module slec_sched_stream #(
 
     input wire            reset_set_valid,
     input wire [SL_W-1:0] reset_set_slot,
+    input wire            warm_set_valid,
+    input wire [SL_W-1:0] warm_set_slot,
+    input wire            warm_clr_valid,
+    input wire [SL_W-1:0] warm_clr_slot,
 
     input wire seq_process_start,
     input wire seq_frame_lost,
@@ -29,6 +33,7 @@ module slec_sched_stream #(
     output wire [CH_W-1:0] slot_channel,
     output wire            slot_occupied,
     output wire            slot_reset,
+    output wire            slot_warm,
     output wire            slot_last
 );
 
@@ -135,6 +140,7 @@ module slec_sched_stream #(
   // Pending slot resets
   // ---------------------------------------------------------------------------
   reg [NUM_SLOTS-1:0] reset_pending_reg;
+  reg [NUM_SLOTS-1:0] warm_pending_reg;
 
   wire [SL_W-1:0] head_slot = queue_slot_reg[queue_rd_reg];
   wire [ENTRY_W-1:0] head_entry = queue_entry_reg[queue_rd_reg];
@@ -142,12 +148,21 @@ module slec_sched_stream #(
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_pending_reg <= {NUM_SLOTS{1'b0}};
+      warm_pending_reg  <= {NUM_SLOTS{1'b0}};
     end else begin
       if (handshake) begin
         reset_pending_reg[head_slot] <= 1'b0;
+        warm_pending_reg[head_slot]  <= 1'b0;
       end
       if (reset_set_valid) begin
         reset_pending_reg[reset_set_slot] <= 1'b1;
+      end
+
+      // A path-change reset of a new slot must start from zero, not from park
+      if (warm_set_valid) begin
+        warm_pending_reg[warm_set_slot] <= 1'b1;
+      end else if (warm_clr_valid) begin
+        warm_pending_reg[warm_clr_slot] <= 1'b0;
       end
     end
   end
@@ -157,6 +172,7 @@ module slec_sched_stream #(
   assign slot_channel  = head_entry[CH_W-1:0];
   assign slot_occupied = head_entry[CH_W];
   assign slot_reset    = reset_pending_reg[head_slot] || frame_lost_reg;
+  assign slot_warm     = warm_pending_reg[head_slot];
   assign slot_last     = (head_slot == LAST_SLOT);
 
 endmodule

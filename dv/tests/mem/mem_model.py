@@ -10,7 +10,7 @@ WORD_TAPS = 16
 FRAME_SAMPLES = 8
 
 RB_FG, RB_BG, RB_HIST, RB_PARK = 0, 1, 2, 3
-COPY_TRANSFER, COPY_PARK, COPY_WARM = 0, 1, 2
+COPY_TRANSFER, COPY_CLEAR = 0, 1
 
 
 def lane(word, index, bits):
@@ -88,6 +88,14 @@ class MemModel:
     def bg_write(self, slot, word, data):
         self.bg[slot][word] = data
 
+    def park_write(self, channel, word, data):
+        """Sweep 7 writes the background word, rounded, to the park region too."""
+        lanes = [round_to_fg(lane(data, j, BG_COEF_BITS)) for j in range(WORD_TAPS)]
+        self.park[channel][word] = pack(lanes, FG_COEF_BITS)
+
+    def parkv_set(self, channel):
+        self.parkv[channel] = True
+
     def bgv_set(self, slot):
         self.bgv[slot] = True
 
@@ -110,6 +118,14 @@ class MemModel:
 
     def bg_coef(self, slot, word):
         return self._known(self.bg[slot][word]) if self.bgv[slot] else 0
+
+    def warm_coef(self, channel, word):
+        """A warm read returns the park word shifted left by 8, or zero without park-valid."""
+        if not self.parkv[channel]:
+            return 0
+        word_value = self._known(self.park[channel][word])
+        return pack([lane(word_value, j, FG_COEF_BITS) << 8 for j in range(WORD_TAPS)],
+                    BG_COEF_BITS)
 
     def readback(self, kind, index, element):
         if kind in (RB_FG, RB_PARK):
@@ -140,36 +156,18 @@ class MemModel:
     # Copies
     # -------------------------------------------------------------------------
     def copy(self, kind, channel, slot, tail):
-        words = min(tail * 64 // WORD_TAPS, self.fg_words)
-        if kind in (COPY_TRANSFER, COPY_PARK):
-            target = self.fg if kind == COPY_TRANSFER else self.park
-            for w in range(words):
-                if self.bgv[slot]:
-                    source = self._known(self.bg[slot][w])
-                    lanes = [round_to_fg(lane(source, j, BG_COEF_BITS)) for j in range(WORD_TAPS)]
-                else:
-                    lanes = [0] * WORD_TAPS
-                target[channel][w] = pack(lanes, FG_COEF_BITS)
-            if kind == COPY_TRANSFER:
-                self.fgv[channel] = True
-                self.parkv[channel] = False
-            else:
-                self.parkv[channel] = True
+        if kind == COPY_CLEAR:
+            self.bgv[slot] = False
             return
-        if self.parkv[channel]:
-            source = self.park[channel]
-        elif self.fgv[channel]:
-            source = self.fg[channel]
-        else:
-            source = None
+        words = min(tail * 64 // WORD_TAPS, self.fg_words)
         for w in range(words):
-            if source is None:
-                self.bg[slot][w] = 0
+            if self.bgv[slot]:
+                source = self._known(self.bg[slot][w])
+                lanes = [round_to_fg(lane(source, j, BG_COEF_BITS)) for j in range(WORD_TAPS)]
             else:
-                word = self._known(source[w])
-                self.bg[slot][w] = pack([lane(word, j, FG_COEF_BITS) << 8
-                                         for j in range(WORD_TAPS)], BG_COEF_BITS)
-        self.bgv[slot] = True
+                lanes = [0] * WORD_TAPS
+            self.fg[channel][w] = pack(lanes, FG_COEF_BITS)
+        self.fgv[channel] = True
 
     def clone(self):
         other = MemModel.__new__(MemModel)

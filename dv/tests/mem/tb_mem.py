@@ -10,8 +10,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from mem_model import (COPY_PARK, COPY_TRANSFER, COPY_WARM, RB_BG, RB_FG,
-                       RB_HIST, RB_PARK, MemModel)
+from mem_model import (COPY_CLEAR, COPY_TRANSFER, RB_BG, RB_FG, RB_HIST,
+                       RB_PARK, MemModel)
 
 IDLE, COMMIT, PROCESS, BOUNDARY = 0, 1, 2, 3
 LAT = 4
@@ -59,6 +59,9 @@ class Bench:
         self.trace = []
         self.state_view = [0] * self.channels
         self.stat_ready_rate = 0.7
+        self.last_park_cycle = -10
+        self.park_last_word = None
+        self.park_last_cycle = -10
         self.stat_rng = random.Random(int(os.environ.get("MEM_SEED", "1")) + 1)
 
     def count(self, name, amount=1):
@@ -73,8 +76,9 @@ class Bench:
                      "apply_tail_change", "hist_wr_valid", "hist_advance",
                      "fg_fgv_req_valid", "fg_coef_req_valid",
                      "fg_hist_req_valid", "bg_hist_req_valid",
-                     "bg_coef_rd_req_valid", "bg_coef_wr_valid",
-                     "bg_bgv_set_valid", "bgv_clr_valid", "copy_cmd_valid",
+                     "bg_coef_rd_req_valid", "bg_coef_rd_req_warm",
+                     "bg_coef_wr_valid", "bg_coef_wr_park", "bg_bgv_set_valid",
+                     "bg_parkv_set_valid", "bgv_clr_valid", "copy_cmd_valid",
                      "rb_req_valid"):
             getattr(d, name).value = 0
         d.seq_phase.value = self.phase
@@ -88,8 +92,10 @@ class Bench:
                      "fg_hist_req_channel", "fg_hist_req_lag",
                      "bg_hist_req_channel", "bg_hist_req_lag",
                      "bg_coef_rd_req_slot", "bg_coef_rd_req_word",
-                     "bg_coef_wr_slot", "bg_coef_wr_word", "bg_coef_wr_data",
-                     "bg_bgv_set_slot", "bgv_clr_slot", "copy_cmd_kind",
+                     "bg_coef_rd_req_channel", "bg_coef_wr_slot",
+                     "bg_coef_wr_word", "bg_coef_wr_data", "bg_coef_wr_channel",
+                     "bg_bgv_set_slot", "bg_parkv_set_channel", "bgv_clr_slot",
+                     "copy_cmd_kind",
                      "copy_cmd_channel", "copy_cmd_slot", "copy_cmd_tail",
                      "rb_req_kind", "rb_req_index", "rb_req_element"):
             getattr(self.dut, name).value = 0
@@ -227,6 +233,12 @@ class Bench:
             actions["hist_wr_fire"] = True
         if "bg_wr" in actions:
             m.bg_write(*actions["bg_wr"])
+        if "park_wr" in actions:
+            m.park_write(*actions["park_wr"])
+            self.count("park_write")
+        if "parkv_set" in actions:
+            m.parkv_set(actions["parkv_set"])
+            self.count("parkv_set")
         if "bgv_set" in actions:
             m.bgv_set(actions["bgv_set"])
         if "bgv_clr" in actions:
@@ -251,6 +263,12 @@ class Bench:
             self.expect_at(LAT, "fg_hist", m.history(*actions["fg_hist"]))
         if "bg_coef" in actions:
             self.expect_at(BG_LAT, "bg_coef", m.bg_coef(*actions["bg_coef"]))
+        if "warm" in actions:
+            value = m.warm_coef(*actions["warm"])
+            self.expect_at(BG_LAT, "bg_coef", value)
+            self.count("warm")
+            if value:
+                self.count("warm_nonzero")
         if self.bg_hist_pending is not None and to_int(d.bg_hist_req_ready):
             self.expect_at(LAT, "bg_hist", m.history(*self.bg_hist_pending))
             self.bg_hist_pending = None
@@ -326,15 +344,39 @@ class Bench:
             actions["fg_hist"] = (ch, lag)
         if self.bg_hist_pending is None and rng.random() < 0.5:
             self.bg_hist_pending = (rng.randrange(self.channels), self.random_lag())
+        # The park path is used only in PROCESS. A warm read never follows a
+        # park write by less than two cycles, as in slec_bg.
+        in_process = self.phase == PROCESS
         read_word = None
+        warm_read = False
         if rng.random() < 0.4:
             slot, read_word = rng.randrange(self.slots), rng.randrange(self.fg_words)
             d.bg_coef_rd_req_valid.value = 1
             d.bg_coef_rd_req_slot.value = slot
             d.bg_coef_rd_req_word.value = read_word
-            actions["bg_coef"] = (slot, read_word)
+            channel = rng.randrange(self.channels)
+            d.bg_coef_rd_req_channel.value = channel
+            known = self.model.park[channel][read_word] is not None or not self.model.parkv[channel]
+            if (in_process and known and self.cycle - self.last_park_cycle >= 2
+                    and rng.random() < 0.4):
+                d.bg_coef_rd_req_warm.value = 1
+                actions["warm"] = (channel, read_word)
+                warm_read = True
+            else:
+                actions["bg_coef"] = (slot, read_word)
+        if (self.park_last_word is not None and self.park_last_cycle == self.cycle - 1
+                and in_process and rng.random() < 0.7):
+            d.bg_parkv_set_valid.value = 1
+            d.bg_parkv_set_channel.value = self.park_last_word
+            actions["parkv_set"] = self.park_last_word
+        self.park_last_word = None
         if allow_bg_writes and rng.random() < 0.3:
             slot, word = rng.randrange(self.slots), rng.randrange(self.fg_words)
+            channel = rng.randrange(self.channels)
+            tail = min(self.model.tail[channel] * 4, self.fg_words)
+            park = in_process and not warm_read and rng.random() < 0.5
+            if park and tail and rng.random() < 0.3:
+                word = tail - 1
             if read_word is not None and (word ^ read_word) & 1 == 0:
                 word ^= 1
             data = self.background_word()
@@ -342,7 +384,15 @@ class Bench:
             d.bg_coef_wr_slot.value = slot
             d.bg_coef_wr_word.value = word
             d.bg_coef_wr_data.value = data
+            d.bg_coef_wr_channel.value = channel
             actions["bg_wr"] = (slot, word, data)
+            if park:
+                d.bg_coef_wr_park.value = 1
+                actions["park_wr"] = (channel, word, data)
+                self.last_park_cycle = self.cycle
+                if word == self.model.tail[channel] * 4 - 1:
+                    self.park_last_word = channel
+                    self.park_last_cycle = self.cycle
         if rng.random() < 0.03:
             slot = rng.randrange(self.slots)
             d.bg_bgv_set_valid.value = 1
@@ -360,7 +410,7 @@ class Bench:
     def drive_apply(self, actions, channel):
         d, rng = self.dut, self.rng
         enable = rng.random() < 0.85
-        new_call = rng.random() < 0.06
+        new_call = rng.random() < 0.08
         tail_change = rng.random() < 0.04
         tail = rng.randint(1, self.max_tail) if tail_change or self.model.tail[channel] == 0 \
             else self.model.tail[channel]
@@ -441,18 +491,21 @@ class Bench:
         return word
 
     async def fill_background(self):
-        """Write every background word once so that later reads have known data."""
+        """Write every background and park word once so that later reads have known data."""
         self.phase = PROCESS
-        for slot in range(self.slots):
+        for channel in range(self.channels):
             for word in range(self.fg_words):
-                def drive(slot=slot, word=word):
+                def drive(channel=channel, word=word):
                     data = self.background_word()
+                    slot = channel % self.slots
                     d = self.dut
                     d.bg_coef_wr_valid.value = 1
                     d.bg_coef_wr_slot.value = slot
                     d.bg_coef_wr_word.value = word
                     d.bg_coef_wr_data.value = data
-                    return {"bg_wr": (slot, word, data)}
+                    d.bg_coef_wr_park.value = 1
+                    d.bg_coef_wr_channel.value = channel
+                    return {"bg_wr": (slot, word, data), "park_wr": (channel, word, data)}
                 await self.step(drive)
 
     async def commit(self, passes=1, overlap=False):
@@ -533,11 +586,43 @@ class Bench:
         return self.model.tail[channel] or self.max_tail
 
     def random_copy(self):
+        """A transfer only for a channel with park-valid, because its slot wrote park first."""
         rng = self.rng
-        kind = rng.choice([COPY_TRANSFER, COPY_TRANSFER, COPY_PARK, COPY_WARM, COPY_WARM])
-        channel = rng.randrange(self.channels)
+        parked = [c for c in range(self.channels) if self.model.parkv[c]]
+        kind = COPY_TRANSFER if parked and rng.random() < 0.5 else COPY_CLEAR
+        channel = rng.choice(parked) if kind == COPY_TRANSFER else rng.randrange(self.channels)
         slot = rng.randrange(self.slots)
         return (kind, channel, slot, self.copy_tail(channel))
+
+    async def park_channel(self, channel, slot):
+        """Sweep 7 of one slot: every word of the tail written to park, then park-valid."""
+        self.phase = PROCESS
+        words = min(self.copy_tail(channel) * 4, self.fg_words)
+        for word in range(words):
+            def drive(word=word):
+                data = self.background_word()
+                d = self.dut
+                d.bg_coef_wr_valid.value = 1
+                d.bg_coef_wr_slot.value = slot
+                d.bg_coef_wr_word.value = word
+                d.bg_coef_wr_data.value = data
+                d.bg_coef_wr_park.value = 1
+                d.bg_coef_wr_channel.value = channel
+                self.new_readback(0.5)
+                self.drive_pending()
+                return {"bg_wr": (slot, word, data), "park_wr": (channel, word, data)}
+            await self.step(drive)
+
+        def mark():
+            actions = {}
+            if self.model.tail[channel]:
+                self.dut.bg_parkv_set_valid.value = 1
+                self.dut.bg_parkv_set_channel.value = channel
+                actions["parkv_set"] = channel
+            self.drive_pending()
+            return actions
+        await self.step(mark)
+        self.last_park_cycle = self.cycle
 
     async def boundary_copies(self, commands, readback_rate=0.3):
         """Queue copy commands in BOUNDARY and stay there until the engine is idle."""
@@ -620,7 +705,8 @@ async def test_random_traffic(dut):
                     "bg_coef_nonzero": 50, "rb": 100, "rb_nonzero": 20,
                     "rb_kind0": 5, "rb_kind1": 5, "rb_kind2": 5, "rb_kind3": 5,
                     "overlap_write": 8, "apply_reset": 10, "copy_done": 40,
-                    "coef_nonzero": 20, "mem_stat": 20})
+                    "coef_nonzero": 20, "mem_stat": 20, "warm": 50, "warm_nonzero": 20,
+                    "park_write": 100, "parkv_set": 5})
 
 
 @cocotb.test()
@@ -671,9 +757,10 @@ async def test_fill_saturation(dut):
 
 @cocotb.test()
 async def test_copy_sequences(dut):
-    """Back-to-back copies that reverse direction on the same channel and slot."""
+    """Park writes in PROCESS, then transfers and clears of one slot in every order."""
     bench = await start(dut)
     await bench.init_stream(with_traffic=False)
+    await bench.commit()
     await bench.fill_background()
     rng = bench.rng
     for round_index in range(12):
@@ -684,17 +771,19 @@ async def test_copy_sequences(dut):
         channel = rng.randrange(bench.channels)
         slot = rng.randrange(bench.slots)
         other = rng.randrange(bench.channels)
+        await bench.park_channel(channel, slot)
         tail = bench.copy_tail(channel)
+        transfer = (COPY_TRANSFER, channel, slot, tail)
         script = rng.choice([
-            [(COPY_TRANSFER, channel, slot, tail), (COPY_WARM, channel, slot, tail)],
-            [(COPY_PARK, channel, slot, tail), (COPY_WARM, channel, slot, tail),
-             (COPY_TRANSFER, channel, slot, tail)],
-            [(COPY_WARM, channel, slot, tail), (COPY_PARK, other, slot, bench.copy_tail(other)),
-             (COPY_WARM, other, slot, bench.copy_tail(other))],
-            [(COPY_TRANSFER, channel, slot, tail), (COPY_PARK, channel, slot, tail),
-             (COPY_WARM, channel, (slot + 1) % bench.slots, tail),
+            [transfer, (COPY_CLEAR, other, slot, bench.copy_tail(other))],
+            [(COPY_CLEAR, other, slot, bench.copy_tail(other)), transfer],
+            [transfer, (COPY_CLEAR, other, slot, bench.copy_tail(other)), transfer],
+            [(COPY_CLEAR, other, (slot + 1) % bench.slots, bench.copy_tail(other)), transfer,
+             (COPY_CLEAR, channel, slot, tail),
              (COPY_TRANSFER, channel, (slot + 1) % bench.slots, tail)],
         ])
+        if not bench.model.parkv[channel]:
+            script = [command for command in script if command[0] == COPY_CLEAR]
         await bench.boundary_copies(script, readback_rate=0.5)
         # Read back every coefficient that the script touched
         for kind, index, limit in ((RB_FG, channel, bench.taps), (RB_PARK, channel, bench.taps),
@@ -706,4 +795,5 @@ async def test_copy_sequences(dut):
         await bench.process(20)
     await bench.drain()
     await bench.check_state_view()
-    require(bench, {"copy_done": 30, "rb": 200, "rb_nonzero": 100, "mem_stat": 10})
+    require(bench, {"copy_done": 25, "rb": 200, "rb_nonzero": 100, "mem_stat": 10,
+                    "parkv_set": 6})
