@@ -52,6 +52,10 @@ def unpack(word, width, count):
     return values
 
 
+def rnd16(value):
+    return max(-32768, min(32767, (value + 128) >> 8))
+
+
 def cfg_word(cfg):
     return ((int(cfg.ipnlms) << CFG_IPNLMS) | (cfg.tail << CFG_TAIL) | (cfg.mu << CFG_MU)
             | ((cfg.proportion & 15) << CFG_A) | (cfg.floor << CFG_FLOOR))
@@ -82,12 +86,17 @@ class Env:
         self.words = self.p["taps"] // 16
         self.mem = [[[0] * 16 for _ in range(self.words)] for _ in range(self.p["slots"])]
         self.bgv = [False] * self.p["slots"]
+        self.park = [[[0] * 16 for _ in range(self.words)] for _ in range(self.p["channels"])]
+        self.parkv = [False] * self.p["channels"]
         self.x = [[] for _ in range(self.p["channels"])]
         self.z = [[0] * 8 for _ in range(self.p["channels"])]
         self.frame = -1
         self.cfg = [bg.AdaptConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
         self.owner = [None] * self.p["slots"]
         self.pending_reset = [False] * self.p["slots"]
+        self.pending_warm = [False] * self.p["slots"]
+        self.warm_reads = [0] * self.p["slots"]
+        self.parkv_due = None
         self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
         self.model_coef = [[0] * self.p["taps"] for _ in range(self.p["slots"])]
         self.expected_writes = deque()
@@ -110,6 +119,10 @@ class Env:
         self.read_log = deque(maxlen=64)
         self.levels = []
         self.writes_seen = 0
+        self.expected_park = deque()
+        self.parkv_channel = None
+        self.count_parkv = 0
+        self.count_warm = 0
 
     def fail(self, message):
         if len(self.errors) < 10:
@@ -155,7 +168,7 @@ class Env:
         # the units that drive them run it too
         await FallingEdge(dut.clk)
         self.drive_idle()
-        for queue in (self.expected_writes, self.expected_levels, self.expected_bgv,
+        for queue in (self.expected_writes, self.expected_park, self.expected_levels, self.expected_bgv,
                       self.hist_queue, self.sin_queue, self.slot_queue, self.apply_queue):
             queue.clear()
         self.read_pipe = deque([None] * RD_LAT)
@@ -163,6 +176,9 @@ class Env:
         self.process_start = False
         self.frame_lost = False
         self.bgv = [False] * self.p["slots"]
+        self.parkv = [False] * self.p["channels"]
+        self.warm_reads = [0] * self.p["slots"]
+        self.parkv_due = None
         self.owner = [None] * self.p["slots"]
         self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
         self.cfg = [bg.AdaptConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
@@ -185,7 +201,7 @@ class Env:
         for name in ("init_valid", "init_index", "apply_valid", "apply_channel", "apply_cfg",
                      "apply_new_call", "apply_tail_change", "seq_process_start",
                      "seq_frame_lost", "slot_valid", "slot_index", "slot_channel",
-                     "slot_occupied", "slot_reset", "slot_last", "bg_sin_req_ready",
+                     "slot_occupied", "slot_reset", "slot_warm", "slot_last", "bg_sin_req_ready",
                      "bg_sin_rsp_valid", "bg_sin_rsp_z", "bg_sin_rsp_flags",
                      "bg_hist_req_ready", "bg_hist_rsp_valid", "bg_hist_rsp_data",
                      "bg_coef_rd_rsp_valid", "bg_coef_rd_rsp_data"):
@@ -240,12 +256,13 @@ class Env:
         dut = self.dut
         ready = int(dut.slot_ready.value)
         if self.slot_queue and (self.slot_offered or self.rng.random() < self.slot_prob):
-            slot, channel, occupied, reset, last = self.slot_queue[0]
+            slot, channel, occupied, reset, warm, last = self.slot_queue[0]
             dut.slot_valid.value = 1
             dut.slot_index.value = slot
             dut.slot_channel.value = channel
             dut.slot_occupied.value = int(occupied)
             dut.slot_reset.value = int(reset)
+            dut.slot_warm.value = int(warm)
             dut.slot_last.value = int(last)
             self.slot_offered = not ready
             if ready:
@@ -286,10 +303,33 @@ class Env:
     def step_coef(self):
         dut = self.dut
         rd = None
+        parkv_now = self.parkv_due == self.cycle
+        if int(dut.bg_parkv_set_valid.value) != int(parkv_now):
+            self.fail(f"park-valid set {int(dut.bg_parkv_set_valid.value)} at cycle {self.cycle}, "
+                      f"expected {int(parkv_now)}")
+        elif parkv_now:
+            channel = int(dut.bg_parkv_set_channel.value)
+            if channel != self.parkv_channel:
+                self.fail(f"park-valid set for channel {channel}, expected {self.parkv_channel}")
+            self.parkv[channel] = True
+            self.count_parkv += 1
         if int(dut.bg_coef_rd_req_valid.value):
             slot = int(dut.bg_coef_rd_req_slot.value)
             word = int(dut.bg_coef_rd_req_word.value)
-            data = self.mem[slot][word] if self.bgv[slot] else [0] * 16
+            if int(dut.bg_coef_rd_req_warm.value):
+                # Sweep 0 of a warm slot reads the park region of its owner
+                channel = int(dut.bg_coef_rd_req_channel.value)
+                if self.warm_reads[slot] == 0 or channel != self.owner[slot]:
+                    self.fail(f"warm read of slot {slot} channel {channel} at cycle {self.cycle}")
+                else:
+                    self.warm_reads[slot] -= 1
+                park = self.park[channel][word] if self.parkv[channel] else [0] * 16
+                data = [value << 8 for value in park]
+                self.count_warm += 1
+            else:
+                if self.warm_reads[slot]:
+                    self.fail(f"sweep 0 of warm slot {slot} read the background at word {word}")
+                data = self.mem[slot][word] if self.bgv[slot] else [0] * 16
             rd = (slot, word, pack(data, 24))
         if int(dut.bg_coef_wr_valid.value):
             slot = int(dut.bg_coef_wr_slot.value)
@@ -307,6 +347,18 @@ class Env:
                     self.fail(f"frame {self.frame} write slot {slot} word {word}, expected slot "
                               f"{exp_slot} word {exp_word}, lanes differing {diff[:4]}")
             self.mem[slot][word] = data
+            channel = self.owner[slot]
+            park = int(dut.bg_coef_wr_park.value)
+            if park != int(self.expected_park.popleft() if self.expected_park else 0):
+                self.fail(f"park flag {park} on the write of slot {slot} word {word}")
+            if park:
+                if int(dut.bg_coef_wr_channel.value) != channel:
+                    self.fail(f"park write of slot {slot} names channel "
+                              f"{int(dut.bg_coef_wr_channel.value)}, owner {channel}")
+                self.park[channel][word] = [rnd16(value) for value in data]
+                if word == 4 * self.cfg[channel].tail - 1:
+                    self.parkv_due = self.cycle + 1
+                    self.parkv_channel = channel
         self.read_pipe.append(rd)
         out = self.read_pipe.popleft()
         dut.bg_coef_rd_rsp_valid.value = int(out is not None)
@@ -341,12 +393,18 @@ class Env:
             await FallingEdge(self.dut.clk)
         self.cfg[channel] = bg.AdaptConfig(**vars(cfg))
 
-    def grant(self, slot, channel, warm=None):
-        """Give a slot to a channel; warm holds coefficients of a warm load."""
+    def grant(self, slot, channel, warm=None, from_park=False):
+        """Give a slot to a channel. warm preloads the slot's background, and
+        from_park makes sweep 0 read the channel's park region instead."""
         self.owner[slot] = channel
         self.pending_reset[slot] = True
+        self.pending_warm[slot] = from_park
         taps = self.p["taps"]
-        if warm is None:
+        if from_park:
+            self.bgv[slot] = False
+            park = self.park[channel] if self.parkv[channel] else [[0] * 16] * self.words
+            self.model_coef[slot] = [value << 8 for word in park for value in word]
+        elif warm is None:
             self.bgv[slot] = False
             self.model_coef[slot] = [0] * taps
         else:
@@ -385,9 +443,12 @@ class Env:
             e_list, level, writes = model_frame(self.model_state[slot], cfg, coef, x_at,
                                                 self.z[channel], reset, self.p["ipnlms_en"])
             self.model_coef[slot][:length] = coef
-            for sweep in writes:
+            for index, sweep in enumerate(writes):
                 for word in range(length // 16):
                     self.expected_writes.append((slot, word, sweep[16 * word:16 * word + 16]))
+                    self.expected_park.append(index == 7)
+            if self.pending_warm[slot]:
+                self.warm_reads[slot] = length // 16
             self.expected_levels.append((channel, level))
             if reset:
                 self.expected_bgv.append(slot)
@@ -398,8 +459,10 @@ class Env:
             occupied = channel is not None
             self.slot_queue.append((slot, channel if occupied else self.rng.randrange(self.p["channels"]),
                                     occupied, self.pending_reset[slot] and occupied,
+                                    self.pending_warm[slot] and occupied,
                                     slot == self.p["slots"] - 1))
             self.pending_reset[slot] = False
+            self.pending_warm[slot] = False
         self.frame_lost = frame_lost
         self.process_start = True
         await FallingEdge(dut.clk)
@@ -423,6 +486,7 @@ class Env:
         assert not self.expected_writes, f"frame {self.frame}: {len(self.expected_writes)} writes missing"
         assert not self.expected_levels, f"frame {self.frame}: levels missing"
         assert not self.expected_bgv, f"frame {self.frame}: BG-valid set missing"
+        assert not any(self.warm_reads), f"frame {self.frame}: warm reads missing {self.warm_reads}"
         return cycles
 
 
@@ -497,6 +561,18 @@ async def random_modes(dut):
             z_frames[channel] = clipped(rng) if kind == 1 else noise(rng, 2000)
         if frame == 4:
             env.release(1)
+        if frame == 6:
+            # Released and granted again in one BOUNDARY, so it resumes from park
+            channel = env.owner[2]
+            env.release(2)
+            env.grant(2, channel, from_park=True)
+        if frame == 8:
+            # A channel that never held a slot has no park, so it starts from zero
+            env.release(1)
+            env.grant(1, 0, from_park=True)
+        if frame == 11:
+            env.release(2)
+            env.grant(2, 6, from_park=True)
         if frame == 5:
             env.grant(1, 6, random_coefficients(rng, env.p["taps"], 1 << 18))
             await env.apply(6, bg.AdaptConfig(mu=200, proportion=2, floor=16, tail=max_tail,
@@ -509,7 +585,9 @@ async def random_modes(dut):
             cfg.proportion = -cfg.proportion if cfg.proportion > -8 else 3
             await env.apply(env.owner[3], cfg)
         await env.run_frame(x_frames, z_frames, frame_lost=(frame == 10))
-    dut._log.info("checked %d coefficient writes", env.writes_seen)
+    dut._log.info("checked %d coefficient writes, %d warm reads, %d park-valid sets",
+                  env.writes_seen, env.count_warm, env.count_parkv)
+    assert env.count_warm > 0 and env.count_parkv > 0, "park path not exercised"
 
 
 @cocotb.test()
