@@ -22,9 +22,7 @@ module slec_mem_copy_formal #(
     input wire [           CH_W-1:0] any_cmd_channel,
     input wire [           SL_W-1:0] any_cmd_slot,
     input wire [   `SLEC_TAIL_W-1:0] any_cmd_tail,
-    input wire [   NUM_CHANNELS-1:0] any_fgv_bits,
-    input wire [   NUM_CHANNELS-1:0] any_parkv_bits,
-    input wire [      NUM_SLOTS-1:0] any_bgv_bits
+    input wire [      NUM_SLOTS-1:0] any_bgv_set
 );
 
   localparam NT = NUM_TAPS / 64;
@@ -80,33 +78,45 @@ module slec_mem_copy_formal #(
   always @(*) begin
     if (initialized) begin
       assume (cmd_tail >= 1 && cmd_tail <= NT);
-      assume (cmd_kind != 2'd3);
+      assume (cmd_kind == `SLEC_COPY_TRANSFER || cmd_kind == `SLEC_COPY_CLEAR);
+    end
+  end
+
+  // BG-valid is set freely outside BOUNDARY, as slec_bg does in PROCESS, and
+  // cleared only by the engine.
+  wire                 bgv_clr_valid;
+  wire [     SL_W-1:0] bgv_clr_slot;
+  reg  [NUM_SLOTS-1:0] bgv_reg = {NUM_SLOTS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bgv_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      if (!in_boundary) begin
+        bgv_reg <= bgv_reg | any_bgv_set;
+      end
+      if (bgv_clr_valid) begin
+        bgv_reg[bgv_clr_slot] <= 1'b0;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Engine
   // ---------------------------------------------------------------------------
-  // The read data are tied to zero: the properties are about addresses,
-  // order and flags, and the converter lanes would only slow the solver.
-  wire                         fgv_set_valid;
-  wire [             CH_W-1:0] fgv_set_channel;
-  wire                         parkv_set_valid;
-  wire [             CH_W-1:0] parkv_set_channel;
-  wire                         bgv_set_valid;
-  wire [             SL_W-1:0] bgv_set_slot;
-  wire                         fg_ce;
-  wire                         fg_we;
-  wire [      CH_W+WORD_W-1:0] fg_addr;
-  wire [  `SLEC_FG_WORD_W-1:0] fg_wdata;
-  wire                         park_ce;
-  wire                         park_we;
-  wire [      CH_W+WORD_W-1:0] park_addr;
-  wire [  `SLEC_FG_WORD_W-1:0] park_wdata;
-  wire [                  1:0] bg_ce;
-  wire                         bg_we;
-  wire [      SL_W+WORD_W-2:0] bg_addr;
-  wire [  `SLEC_BG_WORD_W-1:0] bg_wdata;
+  // Only lane 0 of a background word is non-zero, and it rounds to 1, so a
+  // written foreground word is non-zero exactly when it was read from the
+  // background.
+  localparam [`SLEC_BG_WORD_W-1:0] BG_PATTERN = {{(`SLEC_BG_WORD_W - 24) {1'b0}}, 24'h000100};
+
+  wire                        fgv_set_valid;
+  wire [            CH_W-1:0] fgv_set_channel;
+  wire                        fg_ce;
+  wire                        fg_we;
+  wire [     CH_W+WORD_W-1:0] fg_addr;
+  wire [ `SLEC_FG_WORD_W-1:0] fg_wdata;
+  wire [                 1:0] bg_ce;
+  wire [     SL_W+WORD_W-2:0] bg_addr;
 
   slec_mem_copy #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -116,93 +126,121 @@ module slec_mem_copy_formal #(
       .SL_W        (SL_W),
       .WORD_W      (WORD_W)
   ) u_copy (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .accept_enable    (rst_n),
-      .seq_phase        (phase_reg),
-      .copy_cmd_valid   (cmd_valid),
-      .copy_cmd_ready   (copy_cmd_ready),
-      .copy_cmd_kind    (cmd_kind),
-      .copy_cmd_channel (cmd_channel),
-      .copy_cmd_slot    (cmd_slot),
-      .copy_cmd_tail    (cmd_tail),
-      .copy_done        (copy_done),
-      .copy_idle        (copy_idle),
-      .fgv_bits         (any_fgv_bits),
-      .parkv_bits       (any_parkv_bits),
-      .bgv_bits         (any_bgv_bits),
-      .fgv_set_valid    (fgv_set_valid),
-      .fgv_set_channel  (fgv_set_channel),
-      .parkv_set_valid  (parkv_set_valid),
-      .parkv_set_channel(parkv_set_channel),
-      .bgv_set_valid    (bgv_set_valid),
-      .bgv_set_slot     (bgv_set_slot),
-      .fg_ce            (fg_ce),
-      .fg_we            (fg_we),
-      .fg_addr          (fg_addr),
-      .fg_wdata         (fg_wdata),
-      .park_ce          (park_ce),
-      .park_we          (park_we),
-      .park_addr        (park_addr),
-      .park_wdata       (park_wdata),
-      .bg_ce            (bg_ce),
-      .bg_we            (bg_we),
-      .bg_addr          (bg_addr),
-      .bg_wdata         (bg_wdata),
-      .fg_rdata         ({`SLEC_FG_WORD_W{1'b0}}),
-      .park_rdata       ({`SLEC_FG_WORD_W{1'b0}}),
-      .bg0_rdata        ({`SLEC_BG_WORD_W{1'b0}}),
-      .bg1_rdata        ({`SLEC_BG_WORD_W{1'b0}})
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .accept_enable   (rst_n),
+      .seq_phase       (phase_reg),
+      .copy_cmd_valid  (cmd_valid),
+      .copy_cmd_ready  (copy_cmd_ready),
+      .copy_cmd_kind   (cmd_kind),
+      .copy_cmd_channel(cmd_channel),
+      .copy_cmd_slot   (cmd_slot),
+      .copy_cmd_tail   (cmd_tail),
+      .copy_done       (copy_done),
+      .copy_idle       (copy_idle),
+      .bgv_bits        (bgv_reg),
+      .fgv_set_valid   (fgv_set_valid),
+      .fgv_set_channel (fgv_set_channel),
+      .bgv_clr_valid   (bgv_clr_valid),
+      .bgv_clr_slot    (bgv_clr_slot),
+      .fg_ce           (fg_ce),
+      .fg_we           (fg_we),
+      .fg_addr         (fg_addr),
+      .fg_wdata        (fg_wdata),
+      .bg_ce           (bg_ce),
+      .bg_addr         (bg_addr),
+      .bg0_rdata       (BG_PATTERN),
+      .bg1_rdata       (BG_PATTERN)
   );
 
   // ---------------------------------------------------------------------------
   // Command record
   // ---------------------------------------------------------------------------
-  reg  [`SLEC_COPY_W-1:0] q_kind   [0:QUEUE-1];
-  reg  [        CH_W-1:0] q_channel[0:QUEUE-1];
-  reg  [        SL_W-1:0] q_slot   [0:QUEUE-1];
-  reg  [             6:0] q_words  [0:QUEUE-1];
+  // Every command gets a sequence number. TRANSFERs and CLEARs are also kept
+  // in queues of their own, so that writes and clears each belong to the
+  // oldest command of their kind. A TRANSFER must read the background
+  // exactly when BG-valid of its slot is set after every command ahead of
+  // it, so its expected source is taken at acceptance from the flag and the
+  // CLEARs of that slot still owed.
   reg  [             3:0] q_head = 4'd0;
   reg  [             3:0] q_tail = 4'd0;
+  reg                     q_made           [0:QUEUE-1];
+  reg  [        CH_W-1:0] t_channel        [0:QUEUE-1];
+  reg  [             6:0] t_words          [0:QUEUE-1];
+  reg                     t_source         [0:QUEUE-1];
+  reg  [             2:0] t_number         [0:QUEUE-1];
+  reg  [             3:0] t_head = 4'd0;
+  reg  [             3:0] t_tail = 4'd0;
+  reg  [        SL_W-1:0] c_slot           [0:QUEUE-1];
+  reg  [             2:0] c_number         [0:QUEUE-1];
+  reg  [             3:0] c_head = 4'd0;
+  reg  [             3:0] c_tail = 4'd0;
+  reg  [             3:0] clears_owed      [0:NUM_SLOTS-1];
   reg  [             6:0] written = 7'd0;
-  reg  [             3:0] owed_done = 4'd0;
   reg  [             5:0] stall = 6'd0;
 
   wire                    fire = cmd_valid && copy_cmd_ready;
+  wire                    fire_clear = fire && (cmd_kind == `SLEC_COPY_CLEAR);
   wire                    fg_write = fg_ce && fg_we;
-  wire                    park_write = park_ce && park_we;
-  wire                    bg_write = (|bg_ce) && bg_we;
-  wire                    any_write = fg_write || park_write || bg_write;
-  wire [  `SLEC_COPY_W-1:0] w_kind = q_kind[q_head[2:0]];
-  wire [          CH_W-1:0] w_channel = q_channel[q_head[2:0]];
-  wire [          SL_W-1:0] w_slot = q_slot[q_head[2:0]];
-  wire [               6:0] w_words = q_words[q_head[2:0]];
-  wire                    w_last = (written + 7'd1 == w_words);
   wire                    queued = (q_head != q_tail);
+  wire                    w_owed = (t_head != t_tail);
+  wire                    c_owed = (c_head != c_tail);
+  wire [        CH_W-1:0] w_channel = t_channel[t_head[2:0]];
+  wire [             6:0] w_words = t_words[t_head[2:0]];
+  wire                    w_source = t_source[t_head[2:0]];
+  wire                    w_last = (written + 7'd1 == w_words);
+
+  integer s;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      q_head    <= 4'd0;
-      q_tail    <= 4'd0;
-      written   <= 7'd0;
-      owed_done <= 4'd0;
-      stall     <= 6'd0;
+      q_head  <= 4'd0;
+      q_tail  <= 4'd0;
+      t_head  <= 4'd0;
+      t_tail  <= 4'd0;
+      c_head  <= 4'd0;
+      c_tail  <= 4'd0;
+      written <= 7'd0;
+      stall   <= 6'd0;
+      for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+        clears_owed[s] <= 4'd0;
+      end
     end else begin
       if (fire) begin
-        q_kind[q_tail[2:0]]    <= cmd_kind;
-        q_channel[q_tail[2:0]] <= cmd_channel;
-        q_slot[q_tail[2:0]]    <= cmd_slot;
-        q_words[q_tail[2:0]]   <= {cmd_tail, 2'b00};
-        q_tail                 <= q_tail + 4'd1;
+        q_made[q_tail[2:0]] <= 1'b0;
+        q_tail              <= q_tail + 4'd1;
       end
-      if (any_write) begin
+      if (fire && !fire_clear) begin
+        t_channel[t_tail[2:0]] <= cmd_channel;
+        t_words[t_tail[2:0]]   <= {cmd_tail, 2'b00};
+        t_source[t_tail[2:0]]  <= bgv_reg[cmd_slot] && clears_owed[cmd_slot] == 4'd0;
+        t_number[t_tail[2:0]]  <= q_tail[2:0];
+        t_tail                 <= t_tail + 4'd1;
+      end
+      if (fire_clear) begin
+        c_slot[c_tail[2:0]]   <= cmd_slot;
+        c_number[c_tail[2:0]] <= q_tail[2:0];
+        c_tail                <= c_tail + 4'd1;
+      end
+      for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+        clears_owed[s] <= clears_owed[s] + {3'd0, fire_clear && cmd_slot == s}
+                        - {3'd0, bgv_clr_valid && bgv_clr_slot == s};
+      end
+      if (fg_write) begin
         written <= w_last ? 7'd0 : written + 7'd1;
         if (w_last) begin
-          q_head <= q_head + 4'd1;
+          q_made[t_number[t_head[2:0]]] <= 1'b1;
+          t_head <= t_head + 4'd1;
         end
       end
-      owed_done <= owed_done + {3'd0, any_write && w_last} - {3'd0, copy_done};
-      stall <= (any_write || copy_done || !queued) ? 6'd0 : stall + 6'd1;
+      if (bgv_clr_valid) begin
+        q_made[c_number[c_head[2:0]]] <= 1'b1;
+        c_head <= c_head + 4'd1;
+      end
+      if (copy_done) begin
+        q_head <= q_head + 4'd1;
+      end
+      stall <= (fg_write || bgv_clr_valid || copy_done || !queued) ? 6'd0 : stall + 6'd1;
     end
   end
 
@@ -211,33 +249,27 @@ module slec_mem_copy_formal #(
   // ---------------------------------------------------------------------------
   always @(*) begin
     if (rst_n) begin
-      // Writes only in BOUNDARY, one at a time, and none without a command
-      assert (!any_write || in_boundary);
-      assert (fg_write + park_write + bg_write <= 1);
-      assert (!any_write || queued);
-
-      // A RAM is never read and written in one cycle by the engine
-      assert (!(fg_ce && !fg_we && fg_write));
-      assert (!(park_ce && !park_we && park_write));
+      // The engine writes only the foreground, only in BOUNDARY and never
+      // without a TRANSFER
+      assert (!fg_ce || fg_we);
+      assert (!fg_write || (in_boundary && w_owed));
       assert (!(bg_ce[0] && bg_ce[1]));
 
-      // Writes go in order to the region of the oldest command
-      assert (!fg_write || (w_kind == `SLEC_COPY_TRANSFER
-                            && fg_addr == {w_channel, written[WORD_W-1:0]}));
-      assert (!park_write || (w_kind == `SLEC_COPY_PARK
-                              && park_addr == {w_channel, written[WORD_W-1:0]}));
-      assert (!bg_write || (w_kind == `SLEC_COPY_WARM && bg_ce == (written[0] ? 2'b10 : 2'b01)
-                            && bg_addr == {w_slot, written[WORD_W-1:1]}));
+      // Writes go in order to the region of the oldest TRANSFER, from the
+      // source that its place in the command order gives
+      assert (!fg_write || fg_addr == {w_channel, written[WORD_W-1:0]});
+      assert (!fg_write || ((fg_wdata != {`SLEC_FG_WORD_W{1'b0}}) == w_source));
 
-      // Flags only with the last write of a whole tail
+      // FG-valid only with the last write of a whole tail
       assert (!fgv_set_valid || (fg_write && w_last && fgv_set_channel == w_channel));
-      assert (!parkv_set_valid || (park_write && w_last && parkv_set_channel == w_channel));
-      assert (!bgv_set_valid || (bg_write && w_last && bgv_set_slot == w_slot));
 
-      // One done per command, idle only when nothing is owed
-      assert (!copy_done || owed_done != 0);
-      assert (!copy_idle || (!queued && owed_done == 0));
-      assert (q_tail - q_head <= 4'd6);
+      // A CLEAR makes no access of its own and clears only its own slot
+      assert (!bgv_clr_valid || (in_boundary && c_owed && bgv_clr_slot == c_slot[c_head[2:0]]));
+
+      // One done per command, in order, idle only when nothing is owed
+      assert (!copy_done || (queued && q_made[q_head[2:0]]));
+      assert (!copy_idle || !queued);
+      assert (q_tail - q_head <= 4'd8);
 
       // Progress within a bound while commands wait in BOUNDARY
       assert (stall < STALL_BOUND);

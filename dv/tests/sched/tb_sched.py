@@ -150,9 +150,9 @@ class Env:
         if slot_valid and slot_ready:
             entry = (int(dut.slot_index.value), int(dut.slot_occupied.value),
                      int(dut.slot_channel.value), int(dut.slot_reset.value),
-                     int(dut.slot_last.value))
+                     int(dut.slot_warm.value), int(dut.slot_last.value))
             self.log["stream"].append(entry)
-            if entry[4]:
+            if entry[5]:
                 self.stream_done = True
         if copy_valid and copy_ready:
             self.log["copies"].append((int(dut.copy_cmd_kind.value),
@@ -247,7 +247,7 @@ class Env:
 
     async def process(self, cls_updates=(), frame_lost=False):
         self.dut.seq_frame_lost.value = int(frame_lost)
-        expected = self.model.slot_stream(frame_lost)
+        expected = self.model.stream_entries(frame_lost)
         self.log["stream"] = []
         self.stream_done = False
         self.pulse["seq_process_start"] = 1

@@ -122,11 +122,12 @@ class AdaptEnv(TopEnv):
     # Calls
     # -------------------------------------------------------------------------
     async def start_call(self, channel, call, msel=0, theta=224, gamma=32, qualify=3,
-                         inhibit=False, new_call=False, nlp=True):
+                         inhibit=False, new_call=False, nlp=True, ipnlms=False):
         """Configure a linear channel without high-pass and give it a call."""
         xfer = theta | (gamma << 8) | (msel << 16) | (qualify << 20)
         await self.apb.write(rm.cfg_addr(channel, rm.CH_XFER), xfer)
-        await self.configure(channel, law=codec.LINEAR, hpf=False, inhibit=inhibit, nlp=nlp)
+        await self.configure(channel, law=codec.LINEAR, hpf=False, inhibit=inhibit, nlp=nlp,
+                             ipnlms=ipnlms)
         if new_call:
             await self.apb.write(rm.cfg_addr(channel, rm.CH_CMD), rm.CMD_NEW_CALL)
         self.echo.calls[channel] = call

@@ -34,6 +34,7 @@ async def test_capacity(dut):
     frames = int(os.environ.get("ADAPT_FRAMES", "40"))
     strict = os.environ.get("CAPACITY_STRICT", "1") == "1"
     fg_charged = os.environ.get("FG_CHARGED", "0") == "1"
+    ipnlms = os.environ.get("IPNLMS", "0") == "1"
     env = await open_env(dut)
     env.watch_busy()
 
@@ -41,7 +42,8 @@ async def test_capacity(dut):
     rng = env.numpy_rng
     for channel in range(env.num_channels):
         call = EchoCall(rng, frames + 8, short_path(rng, env.num_taps, max_delay=64))
-        await env.start_call(channel, call, msel=0, theta=255, gamma=255, qualify=1)
+        await env.start_call(channel, call, msel=0, theta=255, gamma=255, qualify=1,
+                             ipnlms=ipnlms)
     await env.wait_tick()
     await env.run_echo(frames, check_every=4)
     await env.settle()
@@ -57,7 +59,8 @@ async def test_capacity(dut):
     # Copy traffic runs in BOUNDARY. It is either spread over the run or
     # charged in full to the frame whose BOUNDARY carries it.
     copies = sum(cycles for _, cycles in env.busy["copy"])
-    report = [f"{env.num_channels} channels, {env.num_taps} taps, {len(fg_rows)} periods, "
+    report = [f"{env.num_channels} {'IPNLMS' if ipnlms else 'NLMS'} channels, "
+              f"{env.num_taps} taps, {len(fg_rows)} periods, "
               f"{transfers} transfers, {copies} copy engine cycles",
               f"{'':24}{'average':>9}{'worst':>9}{'spread':>9}{'charged':>9}{'target':>8}"]
     worst = {}

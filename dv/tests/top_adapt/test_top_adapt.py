@@ -63,6 +63,14 @@ def test_adapt_capacity_fg_charged():
         ADAPT_FRAMES=96, FG_CHARGED=1)
 
 
+@pytest.mark.slow
+def test_adapt_capacity_ipnlms():
+    """The frames of test_adapt_capacity with every channel on IPNLMS, each
+    frame charged with the copies of its own BOUNDARY."""
+    run("top_adapt_capacity_ipnlms", "tb_adapt_capacity", TAIL_1024, seed=5402,
+        ADAPT_FRAMES=96, FG_CHARGED=1, IPNLMS=1)
+
+
 # -----------------------------------------------------------------------------
 # Full tail with a 100 ms bulk delay
 # -----------------------------------------------------------------------------
