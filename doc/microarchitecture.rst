@@ -1804,10 +1804,11 @@ Bound checker       The park and warm kinds and their region, flag and
 Top invariants      A park write and a warm read name the channel that holds
                     the slot of the same access.
 Copy formal run     Kinds restricted to TRANSFER and CLEAR. The fg-only write
-                    rule, the latched source of a TRANSFER followed by a
-                    CLEAR of its slot, and one ``copy_done`` per command are
-                    proved to the present depth of 30. The park path is
-                    outside the engine and is checked in simulation only.
+                    rule, the source of every TRANSFER before and after a
+                    CLEAR of its slot, and one ``copy_done`` per command in
+                    order are proved to depth 17 (section 8.13). The park
+                    path is outside the engine and is checked in simulation
+                    only.
 Unit model          PARK and WARM are replaced by CLEAR. The model gains the
                     park write and warm read ports, sets park-valid on
                     ``bg_parkv_set`` and no longer clears it on a transfer.
@@ -1905,8 +1906,10 @@ reserve_witness The check of reserve is reached with a       98        Reached a
                 than slots. The task must fail.
 bound           Every allocation state ends within 100       180       Passed,
                 cycles.                                                184 s
-copy            The copy properties of the bound checker at  30        Passed,
-                2 channels, 2 slots and 4 words.                       47 s
+copy            Writes, clears and done pulses of TRANSFER   17        Passed,
+                and CLEAR, and the source of every TRANSFER            45 s
+                from its place in the command order, at 2
+                channels, 2 slots and 4 words.
 =============== ============================================ ========= ===========
 
 The ownership proof is complete. Its induction step holds because the
@@ -1930,10 +1933,14 @@ pass releases only channels that no longer request.
 The bound proof covers the first BOUNDARY, which starts at about cycle 20.
 A quantum end without stalls lasts about 145 cycles, so the depth leaves
 about 15 cycles for stalls. The limit of 400 cycles on a whole BOUNDARY
-cannot fail within the depth and is covered by the BOUNDARY length test. A
-copy command of one block takes 5 cycles, 8 after a change of direction, so
-30 cycles cover the four-entry queue filling and at least three commands in
-any order of direction.
+cannot fail within the depth and is covered by the BOUNDARY length test.
+
+The copy proof covers 16 cycles after reset. A TRANSFER of one block takes
+5 cycles and a CLEAR 1, so the depth covers the four-entry queue filling, a
+TRANSFER followed by a CLEAR of its slot and a CLEAR followed by a TRANSFER of
+its slot. One-cycle CLEARs keep up to eight commands in flight, and abc bmc3
+needs about twice as long for each further cycle (23 s for 16 cycles, 45 s
+for 17), so depth 30 is out of reach.
 
 The reservation proof covers the first quantum end after reset with a fixed
 group layout only. A run from any state that satisfies the invariants of the

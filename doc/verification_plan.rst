@@ -120,17 +120,18 @@ R2      c_handover_from_floor       slec_bg            A slot taken with ``slot_
 R3      c_grant_from_released       slec_sched_alloc   A quantum-end grant while the free-slot    ``test_sched_directed[release_before_grant]``
                                                        FIFO was empty at the start of the         (``dv/tests/sched``)
                                                        release pass
-R4      c_warm_unused_slot          slec_mem           A warm load of a channel with FG-valid     ``test_regrant_unused_slot``
-                                                       set into a slot whose BG-valid bit has     (``dv/tests/top_cover``); ``test_mem``
+R4      c_warm_unused_slot          slec_mem           A warm read of a channel with FG-valid     ``test_regrant_unused_slot``
+                                                       set from a slot whose BG-valid bit has     (``dv/tests/top_cover``); ``test_mem``
                                                        not been set since reset                   (``dv/tests/mem``)
 R5      c_reset_in_init             slec_sched_seq     As in section 2.3                          ``test_top_reduced``
 R6      c_release_mid_interval      slec_xfer          A frame of a channel whose slot was        ``test_xfer_directed``, ``test_xfer_random``
                                                        released during the running interval       (``dv/tests/xfer``)
-R7      c_warm_from_park            slec_mem           A warm load of a channel with park-valid   ``test_mem``; ``test_regrant_unused_slot``
+R7      c_warm_from_park            slec_mem           A warm read of a channel with park-valid   ``test_mem``; ``test_regrant_unused_slot``
                                                        set
 R8      c_frame_grant               slec_sched_alloc   A grant at a BOUNDARY that is not a        ``test_sched_directed[free_slot_latency]``
                                                        quantum end
-C1      c_park_valid_foreground     slec_mem           A park of a channel with FG-valid set      ``test_mem``; ``test_handover_from_floor``
+C1      c_park_valid_foreground     slec_mem           A park write of a channel with FG-valid    ``test_mem``; ``test_handover_from_floor``
+                                                       set
 C3      c_caps_on                   slec_sched_alloc   The release pass of a quantum end with     ``test_sched_groups[caps_case]``
                                                        the group caps on
 C4      c_overrun_two               slec_sched_seq     As in section 2.3                          ``test_top_reduced``

@@ -119,7 +119,6 @@ module slec_bg #(
   localparam CFG_BITS = 34;
   localparam STATE_BITS = 92;
   localparam integer TAIL_BLOCKS = NUM_TAPS / `SLEC_TAIL_BLOCK;
-  localparam [35:0] RESIDUAL_ROUND = 36'd4194304;
 
   // Sweep timing, in cycles from the first read request of a sweep
   localparam [COUNT_W-1:0] LANE_IN = 8'd5;
@@ -462,90 +461,30 @@ module slec_bg #(
   // ---------------------------------------------------------------------------
   // Sums over the tail
   // ---------------------------------------------------------------------------
-  wire [35:0] filter_word_sum;
-  wire [29:0] residual_word_sum;
-  reg [47:0] filter_acc_reg;
-  reg [35:0] residual_acc_reg;
-  wire [25:0] magnitude_acc;
-  wire [47:0] weighted_acc;
-
   wire [COUNT_W-1:0] words_count = {1'b0, run_words};
-  wire [COUNT_W-1:0] filter_word = count_reg - FILTER_SUM_AT;
-  wire [COUNT_W-1:0] weighted_word = count_reg - WEIGHTED_SUM_AT;
-  wire filter_in_range = (count_reg >= FILTER_SUM_AT) && (filter_word < words_count);
-  wire weighted_in_range = (count_reg >= WEIGHTED_SUM_AT) && (weighted_word < words_count);
+  wire [       47:0] filter_acc;
+  wire [       35:0] residual_acc;
+  wire [       25:0] magnitude_acc;
+  wire [       47:0] weighted_acc;
 
-  slec_bg_sum #(
-      .IN_W(32)
-  ) u_filter_sum (
-      .clk     (clk),
-      .in_terms(filter_products),
-      .out_sum (filter_word_sum)
+  slec_bg_acc #(
+      .IPNLMS_EN      (IPNLMS_EN),
+      .COUNT_W        (COUNT_W),
+      .FILTER_SUM_AT  (FILTER_SUM_AT),
+      .WEIGHTED_SUM_AT(WEIGHTED_SUM_AT)
+  ) u_acc (
+      .clk            (clk),
+      .count          (count_reg),
+      .words          (words_count),
+      .filter_products(filter_products),
+      .residual_terms (residual_terms),
+      .coef_magnitudes(coef_magnitudes),
+      .power_terms    (power_terms),
+      .filter_acc     (filter_acc),
+      .residual_acc   (residual_acc),
+      .magnitude_acc  (magnitude_acc),
+      .weighted_acc   (weighted_acc)
   );
-
-  slec_bg_sum #(
-      .IN_W(26)
-  ) u_residual_sum (
-      .clk     (clk),
-      .in_terms(residual_terms),
-      .out_sum (residual_word_sum)
-  );
-
-  // The residual sum starts at 2^22, the rounding constant of the full product
-  always @(posedge clk) begin
-    if (filter_in_range) begin
-      filter_acc_reg <= ((count_reg == FILTER_SUM_AT) ? 48'd0 : filter_acc_reg) +
-                        {{12{filter_word_sum[35]}}, filter_word_sum};
-      residual_acc_reg <= ((count_reg == FILTER_SUM_AT) ? RESIDUAL_ROUND : residual_acc_reg) +
-                          {{6{residual_word_sum[29]}}, residual_word_sum};
-    end
-  end
-
-  generate
-    if (IPNLMS_EN != 0) begin : g_weighted
-      wire [20:0] magnitude_word_sum;
-      wire [35:0] weighted_word_sum;
-      reg  [25:0] magnitude_acc_reg;
-      reg  [47:0] weighted_acc_reg;
-
-      slec_bg_sum #(
-          .IN_W(17)
-      ) u_magnitude_sum (
-          .clk     (clk),
-          .in_terms(coef_magnitudes),
-          .out_sum (magnitude_word_sum)
-      );
-
-      slec_bg_sum #(
-          .IN_W(32)
-      ) u_weighted_sum (
-          .clk     (clk),
-          .in_terms(power_terms),
-          .out_sum (weighted_word_sum)
-      );
-
-      always @(posedge clk) begin
-        if (filter_in_range) begin
-          magnitude_acc_reg <= ((count_reg == FILTER_SUM_AT) ? 26'd0 : magnitude_acc_reg) +
-                               {5'd0, magnitude_word_sum};
-        end
-        if (weighted_in_range) begin
-          weighted_acc_reg <= ((count_reg == WEIGHTED_SUM_AT) ? 48'd0 : weighted_acc_reg) +
-                              {12'd0, weighted_word_sum};
-        end
-      end
-
-      assign magnitude_acc = magnitude_acc_reg;
-      assign weighted_acc  = weighted_acc_reg;
-    end else begin : g_no_weighted
-      // verilator lint_off UNUSEDSIGNAL
-      wire unused_terms = &{1'b0, coef_magnitudes, power_terms, weighted_in_range};
-      // verilator lint_on UNUSEDSIGNAL
-
-      assign magnitude_acc = 26'd0;
-      assign weighted_acc  = 48'd0;
-    end
-  endgenerate
 
   // ---------------------------------------------------------------------------
   // Step of each sample
@@ -565,8 +504,8 @@ module slec_bg #(
       .clk           (clk),
       .rst_n         (rst_n_local[RESET_STEP]),
       .in_valid      (step_start_reg),
-      .filter_sum    (filter_acc_reg),
-      .residual_sum  (residual_acc_reg),
+      .filter_sum    (filter_acc),
+      .residual_sum  (residual_acc),
       .magnitude_sum (magnitude_acc),
       .weighted_sum  (weighted_acc),
       .power_previous(run_power_reg),
@@ -674,7 +613,7 @@ module slec_bg #(
       run_level_reg         <= {`SLEC_LEVEL_W{1'b0}};
     end
     if (power_end) begin
-      run_power_reg <= filter_acc_reg;
+      run_power_reg <= filter_acc;
     end
     if ((run_state_reg == RUN_STEP) && step_valid) begin
       run_power_reg         <= step_power;

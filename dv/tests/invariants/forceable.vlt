@@ -16,9 +16,13 @@ forceable -module "slec_top" -var "slot_ready"
 forceable -module "slec_top" -var "slot_index"
 forceable -module "slec_top" -var "slot_channel"
 forceable -module "slec_top" -var "copy_cmd_kind"
+forceable -module "slec_top" -var "copy_cmd_slot"
 forceable -module "slec_top" -var "copy_cmd_tail"
 forceable -module "slec_top" -var "copy_done"
 forceable -module "slec_top" -var "bg_coef_wr_valid"
+forceable -module "slec_top" -var "bg_coef_wr_channel"
+forceable -module "slec_top" -var "bg_coef_rd_req_warm"
+forceable -module "slec_top" -var "bg_coef_rd_req_channel"
 forceable -module "slec_top" -var "bg_bgv_set_slot"
 forceable -module "slec_top" -var "bg_sin_req_channel"
 forceable -module "slec_top" -var "bg_fst_channel"
@@ -42,14 +46,14 @@ forceable -module "slec_mem" -var "park_ce"
 forceable -module "slec_mem" -var "park_we"
 forceable -module "slec_mem" -var "hist_we"
 forceable -module "slec_mem" -var "hist_write_channel1_reg"
-forceable -module "slec_mem" -var "copy_park_ce"
-forceable -module "slec_mem" -var "copy_park_we"
+forceable -module "slec_mem" -var "copy_fg_ce"
+forceable -module "slec_mem" -var "copy_fg_we"
 forceable -module "slec_mem" -var "copy_fgv_set_valid"
+forceable -module "slec_mem" -var "park_write_addr2_reg"
 forceable -module "slec_mem_flags" -var "apply_reset"
 forceable -module "slec_mem_copy" -var "start"
-forceable -module "slec_mem_copy" -var "source_reg"
-forceable -module "slec_mem_copy" -var "channel3_reg"
-forceable -module "slec_mem_copy" -var "slot3_reg"
+forceable -module "slec_mem_copy" -var "source_bg_reg"
+forceable -module "slec_mem_copy" -var "slot_reg"
 
 // -----------------------------------------------------------------------------
 // Background engine

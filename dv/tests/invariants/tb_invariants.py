@@ -17,8 +17,7 @@ from slecmodel import codec
 from slecmodel import regmap as rm
 
 PHASE_IDLE, PHASE_COMMIT, PHASE_PROCESS, PHASE_BOUNDARY = range(4)
-COPY_TRANSFER, COPY_PARK, COPY_WARM = range(3)
-SOURCE_BG, SOURCE_FG, SOURCE_PARK = range(3)
+COPY_TRANSFER, COPY_CLEAR = range(2)
 
 # Echo path of the clean run: taps 2 to 4 in Q15, about 6 dB of loss
 ECHO = ((2, 13107), (3, -8192), (4, 3277))
@@ -274,7 +273,8 @@ async def run_fault(dut, bench, name, expect, body):
 # Clean run
 # =============================================================================
 class BoundaryCounts:
-    """Counts the copy traffic of every BOUNDARY, polling only inside it."""
+    """Counts the copy traffic of every BOUNDARY and the warm reads of every
+    PROCESS, polling only inside them."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -282,6 +282,20 @@ class BoundaryCounts:
         self.transfers = 0
         self.loaded_words = 0
         self.task = cocotb.start_soon(self._run())
+        self.warm_task = cocotb.start_soon(self._warm())
+
+    async def _warm(self):
+        dut = self.dut
+        mem = dut.u_mem
+        while True:
+            await RisingEdge(dut.seq_process_start)
+            while True:
+                await FallingEdge(dut.clk)
+                if int(dut.seq_phase.value) != PHASE_PROCESS:
+                    break
+                if int(dut.bg_coef_rd_req_valid.value) and int(dut.bg_coef_rd_req_warm.value):
+                    channel = int(dut.bg_coef_rd_req_channel.value)
+                    self.loaded_words += int(mem.parkv_bits.value) >> channel & 1
 
     async def _run(self):
         dut = self.dut
@@ -295,9 +309,6 @@ class BoundaryCounts:
                 self.releases += int(dut.release_valid.value)
                 if int(dut.copy_cmd_valid.value) and int(dut.copy_cmd_ready.value):
                     self.transfers += int(dut.copy_cmd_kind.value) == COPY_TRANSFER
-                reads = (int(mem.copy_fg_ce.value) and not int(mem.copy_fg_we.value)) or \
-                        (int(mem.copy_park_ce.value) and not int(mem.copy_park_we.value))
-                self.loaded_words += bool(reads)
 
 
 @cocotb.test()
@@ -325,10 +336,10 @@ async def test_clean_echo_run(dut):
     await bench.ticks(QUANTUM + 2)
     await bench.disable(range(4, 8))
     await bench.ticks(3)
-    dut._log.info("%d releases, %d transfers, %d words loaded from the park or foreground",
+    dut._log.info("%d releases, %d transfers, %d words read warm from park",
                   counts.releases, counts.transfers, counts.loaded_words)
     assert counts.releases >= 8, "the converged channels were not evicted and released"
-    assert counts.loaded_words, "no warm load read a parked or transferred model"
+    assert counts.loaded_words, "no warm slot read a parked model"
 
 
 # =============================================================================
@@ -445,24 +456,16 @@ async def request_withheld(bench, dut):
 # =============================================================================
 # Copy commands
 # =============================================================================
-async def warm_as_park(bench, dut):
+async def clear_other_slot(bench, dut):
     await bench.start([0])
-    await bench.command_taken(COPY_WARM)
-    await bench.pulse({dut.copy_cmd_kind: COPY_PARK})
-
-
-async def park_as_warm(bench, dut):
-    await bench.start([0, 1])
-    await bench.grants(2)
-    await bench.disable([1])
-    await bench.command_taken(COPY_PARK)
-    await bench.pulse({dut.copy_cmd_kind: COPY_WARM})
+    await bench.command_taken(COPY_CLEAR)
+    await bench.pulse({dut.copy_cmd_slot: int(dut.copy_cmd_slot.value) ^ 1})
 
 
 async def transfer_unrequested(bench, dut):
     mem = dut.u_mem
     await bench.start([0])
-    await bench.command_taken(COPY_WARM)
+    await bench.command_taken(COPY_CLEAR)
     await bench.pulse({dut.copy_cmd_kind: COPY_TRANSFER})
     await bench.until(lambda: int(mem.copy_fg_ce.value) and int(mem.copy_fg_we.value),
                       PHASE_BOUNDARY, what="foreground write")
@@ -471,7 +474,7 @@ async def transfer_unrequested(bench, dut):
 
 async def command_tail(bench, dut):
     await bench.start([0])
-    await bench.command_taken(COPY_WARM)
+    await bench.command_taken(COPY_CLEAR)
     await bench.pulse({dut.copy_cmd_tail: bench.tail + 1})
 
 
@@ -487,55 +490,74 @@ async def start_without_command(bench, dut):
     await bench.pulse({dut.u_mem.u_copy.start: 1})
 
 
-async def park_writes_outside_copy(bench, dut):
+async def foreground_write_outside_copy(bench, dut):
     mem = dut.u_mem
     await bench.start()
     await bench.until(lambda: bench.phase() == PHASE_IDLE)
-    await bench.pulse({mem.copy_park_ce: 1, mem.copy_park_we: 1})
-    await ClockCycles(dut.clk, 4)
+    await bench.pulse({mem.copy_fg_ce: 1, mem.copy_fg_we: 1})
+
+
+async def foreground_read_by_copy(bench, dut):
+    mem = dut.u_mem
+    await bench.start()
+    await bench.until(lambda: bench.phase() == PHASE_IDLE)
+    await bench.pulse({mem.copy_fg_ce: 1, mem.copy_fg_we: 0})
+
+
+async def transfer_reads_other_slot(bench, dut):
+    copy = dut.u_mem.u_copy
+    await bench.start([0])
+    await bench.command_taken(COPY_CLEAR)
+    await bench.pulse({dut.copy_cmd_kind: COPY_TRANSFER})
+    await bench.until(lambda: int(copy.busy_reg.value), PHASE_BOUNDARY, what="transfer")
+    await bench.pulse({copy.source_bg_reg: 1, copy.slot_reg: int(copy.slot_reg.value) ^ 1})
+
+
+# =============================================================================
+# Park path
+# =============================================================================
+def park_writing(dut):
+    return int(dut.bg_coef_wr_valid.value) and int(dut.bg_coef_wr_park.value)
+
+
+async def park_write_other_channel(bench, dut):
+    await bench.start([0])
+    await bench.grants(1)
+    await bench.until(lambda: park_writing(dut), PHASE_PROCESS, what="park write")
+    await bench.pulse({dut.bg_coef_wr_channel: 1})
+
+
+async def warm_read_other_channel(bench, dut):
+    await bench.start([0])
+    await bench.grants(1)
+    await bench.until(lambda: int(dut.bg_coef_rd_req_valid.value), PHASE_PROCESS,
+                      what="coefficient read")
+    await bench.pulse({dut.bg_coef_rd_req_warm: 1, dut.bg_coef_rd_req_channel: 1})
+
+
+async def park_write_misplaced(bench, dut):
+    mem = dut.u_mem
+    await bench.start([0])
+    await bench.grants(1)
+    await bench.until(lambda: int(mem.park_write_valid2_reg.value), PHASE_PROCESS,
+                      what="park write")
+    await bench.pulse({mem.park_write_addr2_reg: int(mem.park_write_addr2_reg.value) ^ (1 << 2)})
+
+
+async def park_write_outside_sweep(bench, dut):
+    mem = dut.u_mem
+    await bench.start()
+    await bench.until(lambda: bench.phase() == PHASE_IDLE)
     await bench.pulse({mem.park_ce: 1, mem.park_we: 1})
 
 
-async def park_other_channel(bench, dut):
-    mem = dut.u_mem
-    await bench.start([0, 1])
-    await bench.grants(2)
-    await bench.disable([1])
-    await bench.until(lambda: int(mem.copy_park_ce.value) and int(mem.copy_park_we.value),
-                      PHASE_BOUNDARY, what="park write")
-    await bench.pulse({mem.u_copy.channel3_reg: 0})
-
-
-async def warm_other_slot(bench, dut):
+async def park_write_dropped(bench, dut):
     mem = dut.u_mem
     await bench.start([0])
-    await bench.until(lambda: int(mem.copy_bg_ce.value) and int(mem.copy_bg_we.value),
-                      PHASE_BOUNDARY, what="warm load write")
-    await bench.pulse({mem.u_copy.slot3_reg: int(mem.u_copy.slot3_reg.value) ^ 1})
-
-
-def copying(copy, kind):
-    return int(copy.busy_reg.value) and int(copy.kind_reg.value) == kind
-
-
-async def warm_reads_background(bench, dut):
-    copy = dut.u_mem.u_copy
-    await bench.start([0])
-    await bench.until(lambda: copying(copy, COPY_WARM), PHASE_BOUNDARY, what="warm load")
-    await bench.pulse({copy.source_reg: SOURCE_BG})
-
-
-async def park_reads_foreground(bench, dut):
-    copy = dut.u_mem.u_copy
-    await bench.start([0, 1, 2])
-    await bench.grants(3)
-    await bench.disable([1, 2])
-    await bench.until(lambda: copying(copy, COPY_PARK), PHASE_BOUNDARY, what="park")
-    first = int(copy.channel_reg.value)
-    await bench.pulse({copy.source_reg: SOURCE_FG})
-    await bench.until(lambda: copying(copy, COPY_PARK) and int(copy.channel_reg.value) != first,
-                      PHASE_BOUNDARY, what="second park")
-    await bench.pulse({copy.source_reg: SOURCE_PARK})
+    await bench.grants(1)
+    await bench.until(lambda: int(mem.park_write_valid2_reg.value), PHASE_PROCESS,
+                      what="park write")
+    await bench.pulse({mem.park_ce: 0, mem.park_we: 0})
 
 
 # =============================================================================
@@ -663,18 +685,19 @@ FAULTS = [
     ("request_early", ["a_request_after_d", "a_request_owed"], request_early),
     ("request_without_slot", ["a_request_slot_held"], request_without_slot),
     ("request_withheld", ["a_requests_sent"], request_withheld),
-    ("warm_as_park", ["a_park_released", "a_boundary_complete"], warm_as_park),
-    ("park_as_warm", ["a_warm_granted"], park_as_warm),
+    ("clear_other_slot", ["a_clear_granted", "a_boundary_complete"], clear_other_slot),
     ("transfer_unrequested", ["a_transfer_requested", "a_fg_write_order"], transfer_unrequested),
     ("command_tail", ["a_command_tail"], command_tail),
     ("done_without_command", ["a_copy_done_whole"], done_without_command),
     ("start_without_command", ["a_copy_start_owed"], start_without_command),
-    ("park_writes_outside_copy", ["a_copy_write_owed", "a_park_write_by_copy"],
-     park_writes_outside_copy),
-    ("park_other_channel", ["a_park_write_region"], park_other_channel),
-    ("warm_other_slot", ["a_bg_copy_write_region"], warm_other_slot),
-    ("warm_reads_background", ["a_bg_copy_read_region"], warm_reads_background),
-    ("park_reads_foreground", ["a_fg_read_region", "a_park_read_region"], park_reads_foreground),
+    ("foreground_write_outside_copy", ["a_copy_write_owed"], foreground_write_outside_copy),
+    ("foreground_read_by_copy", ["a_fg_no_copy_read"], foreground_read_by_copy),
+    ("transfer_reads_other_slot", ["a_bg_copy_read_region"], transfer_reads_other_slot),
+    ("park_write_other_channel", ["a_park_write_holder"], park_write_other_channel),
+    ("warm_read_other_channel", ["a_warm_read_holder"], warm_read_other_channel),
+    ("park_write_misplaced", ["a_park_write_region"], park_write_misplaced),
+    ("park_write_outside_sweep", ["a_park_write_region"], park_write_outside_sweep),
+    ("park_write_dropped", ["a_park_write_taken"], park_write_dropped),
     ("foreground_write_in_process", ["a_fg_write_in_boundary", "a_fg_write_by_transfer"],
      foreground_write_in_process),
     ("foreground_valid_flips", ["a_fgv_set_by_transfer", "a_fgv_clear_by_reset"],

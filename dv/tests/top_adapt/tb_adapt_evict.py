@@ -7,7 +7,7 @@ import os
 
 import cocotb
 
-from slecmodel.adapt import PARK, TRANSFER
+from slecmodel.adapt import CLEAR, TRANSFER
 from adapt_env import EchoCall, open_env, short_path
 from slecmodel import codec
 from slecmodel import regmap as rm
@@ -87,9 +87,10 @@ async def test_transfer_in_eviction_frame(dut):
     assert evicted, f"channel {EVICTED} kept its slot at {boundary}"
     assert NEWCOMER in [channel for channel, _ in output.grants], \
         f"channel {NEWCOMER} was not granted at {boundary}"
-    kinds = [(kind, channel) for kind, channel, _, _ in output.copies]
-    assert kinds.index((TRANSFER, EVICTED)) < kinds.index((PARK, EVICTED)), \
-        "the model parks the slot before the transfer"
+    kinds = [(kind, slot) for kind, _, slot, _ in output.copies]
+    clears = [place for place, entry in enumerate(kinds) if entry == (CLEAR, evicted[0])]
+    assert kinds.index((TRANSFER, evicted[0])) < min(clears, default=len(kinds)), \
+        "the model clears the evicted slot before the transfer"
     assert model.adapt.memory.fg_valid[EVICTED]
     assert any(model.adapt.memory.foreground[EVICTED]), "the transferred foreground is zero"
 

@@ -7,7 +7,7 @@ import os
 
 import cocotb
 
-from slecmodel.adapt import PARK, WARM
+from slecmodel.adapt import CLEAR
 from adapt_env import EchoCall, open_env, short_path
 from slecmodel import regmap as rm
 
@@ -50,22 +50,19 @@ async def test_slot_handover(dut):
     await env.settle()
     await env.check_adaptation()
 
-    # Eviction, park and warm load all took place
-    copies = [copy for output in env.model.outputs for copy in output.copies]
+    # Eviction, and a grant of a channel that held a slot before, took place
     releases = sum(len(output.releases) for output in env.model.outputs)
-    parks = [copy for copy in copies if copy[0] == PARK]
-    warms = [copy for copy in copies if copy[0] == WARM]
-    dut._log.info(f"{releases} releases, {len(parks)} parks, {len(warms)} warm loads, "
-                  f"transfers {env.model.xfer_counts}")
-    assert releases and parks, "no slot was handed over"
+    clears = sum(1 for output in env.model.outputs for copy in output.copies
+                 if copy[0] == CLEAR)
+    dut._log.info(f"{releases} releases, {clears} grants, transfers {env.model.xfer_counts}")
+    assert releases and clears, "no slot was handed over"
     parked = set()
     from_park = 0
-    for kind, channel, _, _ in copies:
-        if kind == PARK:
-            parked.add(channel)
-        elif kind == WARM and channel in parked:
-            from_park += 1
-    assert from_park, "no warm load followed a park"
+    for output in env.model.outputs:
+        parked.update(channel for channel, _ in output.releases)
+        from_park += sum(1 for kind, channel, _, _ in output.copies
+                         if kind == CLEAR and channel in parked)
+    assert from_park, "no channel was granted again after a release"
     resets = [number for number, output in enumerate(env.model.outputs)
               for _, channel, reset, _ in output.slots if reset and channel == LOUD_CHANNEL]
     assert resets and resets[-1] >= switch_at[0], \

@@ -8,7 +8,7 @@ import os
 import cocotb
 import numpy as np
 
-from slecmodel.adapt import WARM
+from slecmodel.adapt import CLEAR
 from adapt_env import EchoCall, open_env, short_path
 from slecmodel import codec
 from slecmodel import regmap as rm
@@ -112,7 +112,7 @@ async def test_handover_from_floor(dut):
     slot = granted[0]
     assert model.adapt.memory.fg_valid[CONVERGED]
     assert slot in stream_resets(model, handover + 1, CONVERGED), "slot not reset at handover"
-    assert (WARM, CONVERGED, slot) in [copy[:3] for copy in output.copies]
+    assert (CLEAR, CONVERGED, slot) in [copy[:3] for copy in output.copies]
 
     # Background, statistics and transfers against the model
     await env.read_region(rm.RB_BG, slot, taps)
@@ -171,7 +171,7 @@ async def test_regrant_unused_slot(dut):
     dut._log.info(f"BOUNDARY {regrant}: grants {output.grants}, slots used before {earlier}")
     assert granted and granted[0] not in earlier, "the re-grant reused a slot"
     slot = granted[0]
-    assert (WARM, CONVERGED, slot) in [copy[:3] for copy in output.copies]
+    assert (CLEAR, CONVERGED, slot) in [copy[:3] for copy in output.copies]
     transfers = [number for number, past in enumerate(model.outputs)
                  if number > regrant and CONVERGED in past.transfers]
     assert transfers, "no transfer followed the re-grant"
