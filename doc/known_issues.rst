@@ -28,16 +28,20 @@ The missed targets and the limits of the measured figures are listed below.
        backgrounds agree within 0.07 dB, and taken at the same transfer frames
        the foregrounds agree within 0.79 dB. Kept as an expected failure of the
        slow run.
-   * - The foreground quantum-end frame takes 589.6 cycles per channel-frame
-       when all its copies are charged to it, against 560
-       (``test_adapt_capacity_fg_charged``, strict expected failure)
-     - Eight valid foregrounds take 515.5 cycles each, and the 593 copy cycles
-       of the quantum end add 74 per channel. With copy traffic spread over the
-       quantum, as the architecture budgets it, the worst frame is 522.0.
-   * - A quantum-end frame in which every slot runs IPNLMS is reckoned at about
-       1,109 background cycles per slot-frame with its copies charged
-     - An IPNLMS slot-frame is 16 cycles longer than an NLMS one. The capacity
-       run uses NLMS only, so this figure is reasoned, not measured.
+   * - The capacity runs do not reach a quantum end in which every slot
+       transfers
+     - The worst frames measured with their copies charged take 525.4
+       foreground and 1,029.0 background cycles with NLMS
+       (``test_adapt_capacity_fg_charged``), and 525.5 and 1,045.0 with IPNLMS
+       (``test_adapt_capacity_ipnlms``). The worst foreground frames carry 79
+       and 80 copy cycles. A quantum end with four transfers and four grants is reckoned
+       at 551.6 foreground and 1,033.3 background cycles with IPNLMS
+       (microarchitecture section 9.6), within the targets but not measured.
+   * - The full load at full size was measured while the copy engine still
+       parked and warm-loaded in BOUNDARY
+     - ``test_adapt_full_load`` has not been run again since parks and warm
+       loads moved to the background engine, so the periods of the
+       microarchitecture section 8.13 are the earlier ones.
    * - The full load at full size was measured with every foreground still
        invalid
      - No channel reached a transfer in the three periods that the run can
@@ -165,6 +169,12 @@ The gaps of the testbench and the proofs are listed below.
        beyond what bmc3 reaches, and slec_sched_free needs at least four slots,
        so the proof cannot shrink to two. Both properties run as concurrent
        assertions in simulation.
+   * - The copy proof reaches depth 17, where the proof of the engine with
+       parks and warm loads reached 30
+     - One-cycle CLEAR commands keep up to eight commands in flight, and abc
+       bmc3 needs about twice as long for each further cycle (45 s at depth
+       17). The depth covers a TRANSFER and a CLEAR of one slot in either
+       order, and the unit testbench and the bound checker cover longer runs.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
        right after a change of groups or reservations
      - The bound restarts after such a change (section 1.2)

@@ -689,32 +689,33 @@ filter, residual and L1 sums are complete 20 cycles after the last read, and
 Q two cycles later. Only IPNLMS uses Q, so an NLMS sweep starts its step
 without waiting for it.
 
-The figures measured at the top level with 8 NLMS channels, 4 occupied
-slots and 1,024 taps over 96 periods are listed below. They include the
-unhidden prefetch of the first slot and the end of the period, and were taken
-with no backpressure on the ports by the slow run of ``test_capacity`` in
+The figures measured at the top level with 8 channels, 4 occupied slots and
+1,024 taps over 96 periods are listed below, per channel-frame for slec_fg and
+per slot-frame for slec_bg. They include the unhidden prefetch of the first
+slot and the end of the period, and were taken with no backpressure on the
+ports by the slow runs ``test_adapt_capacity_fg_charged`` (NLMS) and
+``test_adapt_capacity_ipnlms`` (every channel on IPNLMS) in
 ``dv/tests/top_adapt`` (``python3 -m pytest -m slow
-dv/tests/top_adapt/test_top_adapt.py::test_adapt_capacity``). Copy cycles are
-the cycles in which the copy engine is not idle.
+dv/tests/top_adapt/test_top_adapt.py -k capacity_``). Copy cycles are the
+cycles in which the copy engine is not idle.
 
-====================================================== =====================
-Period                                                 Cycles per slot-frame
-====================================================== =====================
-Average                                                949.7
-Worst                                                  1,029.0
-Worst, with the copies of the run spread over it       1,042.1
-Worst, with the copies of its own BOUNDARY charged     1,093.2
-Target                                                 1,100
-====================================================== =====================
+=================================================== ====== ====== ======== ======
+Period                                              FG     FG     BG       BG
+                                                    NLMS   IPNLMS NLMS     IPNLMS
+=================================================== ====== ====== ======== ======
+Average                                             398.5  398.5  949.7    965.0
+Worst                                               515.5  515.5  1,029.0  1,045.0
+Worst, with the copies of the run spread over it    517.7  518.0  1,033.5  1,050.0
+Worst, with the copies of its own BOUNDARY charged  525.4  525.5  1,029.0  1,045.0
+Target                                              560    560    1,100    1,100
+=================================================== ====== ====== ======== ======
 
-These figures were taken while the copy engine parked every released slot and
-warm-loaded every grant in BOUNDARY. The worst frame with its copies charged
-is then a quantum end, where four parks, four warm loads and a transfer take
-593 cycles. An IPNLMS slot-frame is 16 cycles longer, so with every channel on
-IPNLMS that frame would take about 1,109 cycles. With the engine write path of
-section 9.6 the copies of that frame fall to at most 94 cycles, and the
-reckoned figures are given there. They must be measured again by the same
-test.
+The runs made 24 (NLMS) and 27 (IPNLMS) transfers, and the copy engine was
+busy for 1,743 and 1,952 cycles in all. The worst foreground frame with its
+copies charged carries 79 and 80 copy cycles, and the worst background frame
+has none in its own BOUNDARY. With parks and warm loads in BOUNDARY the same
+NLMS run had taken 593 copy cycles at a quantum end and 1,093.2 background
+cycles per slot-frame with them charged.
 
 7. Transfer control
 ===================
@@ -1711,7 +1712,9 @@ Target                                                     560    1,100    1,100
 
 The third row adds its copies to the measured worst slot-frame of 1,029.0
 (section 6.12), taken as a frame in which every slot runs its power sweep (4 x
-974 cycles and the 220 fixed cycles of the quantum-end frame). The two-word
+974 cycles and the 220 fixed cycles of the quantum-end frame). The second
+and third rows are reckoned only, because the runs of section 6.12 do not
+reach such frames. The two-word
 rows take a command as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a
 change of direction. At full size the hand-over quantum end of section 8.13
 carries 256 CLEAR commands in place of 256 parks and 256 warm loads.

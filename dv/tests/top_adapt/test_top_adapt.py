@@ -55,10 +55,9 @@ def test_adapt_capacity():
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason="known issue: a quantum-end frame whose eight "
-                   "channels all have a valid foreground takes 515.5 foreground cycles per "
-                   "channel-frame, and its 593 copy cycles charged to it bring that to 589.6")
 def test_adapt_capacity_fg_charged():
+    """The frames of test_adapt_capacity, each charged with the copies of its
+    own BOUNDARY on the foreground as well."""
     run("top_adapt_capacity_fg", "tb_adapt_capacity", TAIL_1024, seed=5402,
         ADAPT_FRAMES=96, FG_CHARGED=1)
 
