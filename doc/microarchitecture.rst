@@ -1713,10 +1713,8 @@ Target                                                     560    1,100    1,100
 The third row adds its copies to the measured worst slot-frame of 1,029.0
 (section 6.12), taken as a frame in which every slot runs its power sweep (4 x
 974 cycles and the 220 fixed cycles of the quantum-end frame). The second
-and third rows are reckoned only, because the runs of section 6.12 do not
-reach such frames. The two-word
-rows take a command as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a
-change of direction. At full size the hand-over quantum end of section 8.13
+and third rows are reckoned, not measured. The two-word rows take a command
+as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a change of direction. At full size the hand-over quantum end of section 8.13
 carries 256 CLEAR commands in place of 256 parks and 256 warm loads.
 
 9.7 RAM tiling
