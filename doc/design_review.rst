@@ -454,5 +454,5 @@ listed below.
      - The scheduler transaction model carries ``slot_warm``, set by a grant
        and cleared by the stream entry and by ``bgv_clr``, and every
        scheduler test compares it on each stream entry.
-     - Every test of ``dv/tests/sched`` (stream entries), with the path
-       changes of ``changes_while_holding``
+     - Every test of ``dv/tests/sched`` compares ``slot_warm`` on each
+       stream entry. A directed test of the failing case: not yet run

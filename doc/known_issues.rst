@@ -175,6 +175,11 @@ The gaps of the testbench and the proofs are listed below.
        bmc3 needs about twice as long for each further cycle (45 s at depth
        17). The depth covers a TRANSFER and a CLEAR of one slot in either
        order, and the unit testbench and the bound checker cover longer runs.
+   * - No directed scheduler test regrants a channel at a quantum end while
+       its path-change reset is pending
+     - The scheduler tests compare ``slot_warm`` with the model on every
+       stream entry, but none is known to reach this case, in which the
+       apply beat must clear the pending ``slot_warm`` of the new slot.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
        right after a change of groups or reservations
      - The bound restarts after such a change (section 1.2)
