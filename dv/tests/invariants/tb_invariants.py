@@ -18,6 +18,7 @@ from slecmodel import regmap as rm
 
 PHASE_IDLE, PHASE_COMMIT, PHASE_PROCESS, PHASE_BOUNDARY = range(4)
 COPY_TRANSFER, COPY_CLEAR = range(2)
+BG_READ_LATENCY = 4
 
 # Echo path of the clean run: taps 2 to 4 in Q15, about 6 dB of loss
 ECHO = ((2, 13107), (3, -8192), (4, 3277))
@@ -281,21 +282,27 @@ class BoundaryCounts:
         self.releases = 0
         self.transfers = 0
         self.loaded_words = 0
+        self.warm_words = 0
         self.task = cocotb.start_soon(self._run())
         self.warm_task = cocotb.start_soon(self._warm())
 
     async def _warm(self):
         dut = self.dut
-        mem = dut.u_mem
         while True:
             await RisingEdge(dut.seq_process_start)
-            while True:
+            for _ in range(8):
                 await FallingEdge(dut.clk)
-                if int(dut.seq_phase.value) != PHASE_PROCESS:
+                if int(dut.seq_phase.value) == PHASE_PROCESS:
                     break
-                if int(dut.bg_coef_rd_req_valid.value) and int(dut.bg_coef_rd_req_warm.value):
-                    channel = int(dut.bg_coef_rd_req_channel.value)
-                    self.loaded_words += int(mem.parkv_bits.value) >> channel & 1
+            # A warm read answered with a non-zero word read a parked model
+            warm = [False] * BG_READ_LATENCY
+            while int(dut.seq_phase.value) == PHASE_PROCESS:
+                if warm.pop(0) and int(dut.bg_coef_rd_rsp_valid.value):
+                    self.loaded_words += int(dut.bg_coef_rd_rsp_data.value) != 0
+                reading = int(dut.bg_coef_rd_req_valid.value) and int(dut.bg_coef_rd_req_warm.value)
+                warm.append(bool(reading))
+                self.warm_words += reading
+                await FallingEdge(dut.clk)
 
     async def _run(self):
         dut = self.dut
@@ -334,10 +341,11 @@ async def test_clean_echo_run(dut):
     # once they leave, the evicted channels load their parked models again.
     await bench.enable(range(4, 8), echo=True)
     await bench.ticks(QUANTUM + 2)
+    # A regrant is read from park in the PROCESS after its BOUNDARY
     await bench.disable(range(4, 8))
-    await bench.ticks(3)
-    dut._log.info("%d releases, %d transfers, %d words read warm from park",
-                  counts.releases, counts.transfers, counts.loaded_words)
+    await bench.ticks(4)
+    dut._log.info("%d releases, %d transfers, %d warm reads, %d of them non-zero",
+                  counts.releases, counts.transfers, counts.warm_words, counts.loaded_words)
     assert counts.releases >= 8, "the converged channels were not evicted and released"
     assert counts.loaded_words, "no warm slot read a parked model"
 
@@ -685,8 +693,9 @@ FAULTS = [
     ("request_early", ["a_request_after_d", "a_request_owed"], request_early),
     ("request_without_slot", ["a_request_slot_held"], request_without_slot),
     ("request_withheld", ["a_requests_sent"], request_withheld),
-    ("clear_other_slot", ["a_clear_granted", "a_boundary_complete"], clear_other_slot),
-    ("transfer_unrequested", ["a_transfer_requested", "a_fg_write_order"], transfer_unrequested),
+    ("clear_other_slot", ["a_clear_granted"], clear_other_slot),
+    ("transfer_unrequested", ["a_transfer_requested", "a_fg_write_order", "a_boundary_complete"],
+     transfer_unrequested),
     ("command_tail", ["a_command_tail"], command_tail),
     ("done_without_command", ["a_copy_done_whole"], done_without_command),
     ("start_without_command", ["a_copy_start_owed"], start_without_command),
