@@ -169,6 +169,16 @@ The gaps of the testbench and the proofs are listed below.
        beyond what bmc3 reaches, and slec_sched_free needs at least four slots,
        so the proof cannot shrink to two. Both properties run as concurrent
        assertions in simulation.
+   * - ``test_random_mix`` of ``test_top_default`` (``dv/tests/top``) fails:
+       at cycle 26599 EVENT returns MALFORMED of channel 5 where the model
+       expects MISSING of channel 2
+     - The send-out monitor draws its ready pattern from the stimulus
+       generator every cycle, so the shorter BOUNDARY of the engine park
+       path changes the random frames of this test. The new stimulus appears
+       to end a malformed frame in the first cycles after a tick, while the
+       MISSING events of that tick are still being pushed. This cause has not
+       been confirmed, and the order of these events has not been compared
+       with the Stint-LEC Interface Specification, section 7.5.
    * - The copy proof reaches depth 17, where the proof of the engine with
        parks and warm loads reached 30
      - One-cycle CLEAR commands keep up to eight commands in flight, and abc
