@@ -174,11 +174,14 @@ The gaps of the testbench and the proofs are listed below.
        expects MISSING of channel 2
      - The send-out monitor draws its ready pattern from the stimulus
        generator every cycle, so the shorter BOUNDARY of the engine park
-       path changes the random frames of this test. The new stimulus appears
-       to end a malformed frame in the first cycles after a tick, while the
-       MISSING events of that tick are still being pushed. This cause has not
-       been confirmed, and the order of these events has not been compared
-       with the Stint-LEC Interface Specification, section 7.5.
+       path changes the random frames of this test. slec_ingress pushes the
+       MISSING events of a tick from its commit pass, channel by channel in
+       COMMIT, and the event merge takes a reception event of the new period
+       in between, while the model raises every MISSING event at the tick.
+       The new stimulus appears to end a malformed frame during COMMIT. This
+       cause was read from the RTL and not confirmed by a trace, and the
+       Stint-LEC Interface Specification, section 7.5, does not say when a
+       missing frame occurs.
    * - The copy proof reaches depth 17, where the proof of the engine with
        parks and warm loads reached 30
      - One-cycle CLEAR commands keep up to eight commands in flight, and abc
