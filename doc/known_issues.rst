@@ -178,10 +178,12 @@ The gaps of the testbench and the proofs are listed below.
        MISSING events of a tick from its commit pass, channel by channel in
        COMMIT, and the event merge takes a reception event of the new period
        in between, while the model raises every MISSING event at the tick.
-       The new stimulus appears to end a malformed frame during COMMIT. This
-       cause was read from the RTL and not confirmed by a trace, and the
-       Stint-LEC Interface Specification, section 7.5, does not say when a
-       missing frame occurs.
+       A trace of the failing run shows it: after the tick at cycle 22553 a
+       malformed receive-in frame of channel 5 ends in COMMIT and its event
+       enters at cycle 22573, ahead of the MISSING event of channel 2 at
+       22589. The Stint-LEC Interface Specification, section 7.5, does not
+       say when a missing frame occurs, so the RTL, the model or the
+       specification must be changed.
    * - The copy proof reaches depth 17, where the proof of the engine with
        parks and warm loads reached 30
      - One-cycle CLEAR commands keep up to eight commands in flight, and abc
