@@ -28,16 +28,15 @@ The missed targets and the limits of the measured figures are listed below.
        backgrounds agree within 0.07 dB, and taken at the same transfer frames
        the foregrounds agree within 0.79 dB. Kept as an expected failure of the
        slow run.
-   * - The foreground quantum-end frame takes 589.6 cycles per channel-frame
-       when all its copies are charged to it, against 560
-       (``test_adapt_capacity_fg_charged``, strict expected failure)
-     - Eight valid foregrounds take 515.5 cycles each, and the 593 copy cycles
-       of the quantum end add 74 per channel. With copy traffic spread over the
-       quantum, as the architecture budgets it, the worst frame is 522.0.
-   * - A quantum-end frame in which every slot runs IPNLMS is reckoned at about
-       1,109 background cycles per slot-frame with its copies charged
-     - An IPNLMS slot-frame is 16 cycles longer than an NLMS one. The capacity
-       run uses NLMS only, so this figure is reasoned, not measured.
+   * - The capacity runs do not reach a quantum end in which every slot
+       transfers
+     - The worst frames measured with their copies charged take 525.4
+       foreground and 1,029.0 background cycles with NLMS
+       (``test_adapt_capacity_fg_charged``), and 525.5 and 1,045.0 with IPNLMS
+       (``test_adapt_capacity_ipnlms``). The worst foreground frames carry 79
+       and 80 copy cycles. A quantum end with four transfers and four grants
+       is reckoned at 551.6 foreground and 1,033.3 background cycles with IPNLMS
+       (microarchitecture section 9.6), within the targets but not measured.
    * - The full load at full size has not been measured with every
        foreground valid (``test_adapt_full_load``, slow, not finished)
      - The run reaches that quantum end after about 40 periods, because each
@@ -45,7 +44,9 @@ The missed targets and the limits of the measured figures are listed below.
        transfer. On a shared machine a full-size period took 2 to 7 minutes
        of wall time, and the run did not reach the quantum end in the time
        available. The periods it did run are given in section 8.13 of the
-       Stint-LEC Microarchitecture.
+       Stint-LEC Microarchitecture. They were measured with parks and warm
+       loads still copied in BOUNDARY, before the engine write path of
+       section 9.6.
    * - With NEAR_GATE clear, the ERLE loss in double talk is 10.32 dB at 256
        taps on the model, against 3 dB
        (``test_double_talk_256_taps[False]``, slow, strict expected failure)
@@ -188,6 +189,17 @@ The gaps of the testbench and the proofs are listed below.
        cannot shrink to two. A model of the rule alone, one BOUNDARY per
        cycle at 8 channels, was not decided by abc pdr in 7 minutes. Both
        properties run as concurrent assertions in simulation.
+   * - The copy proof reaches depth 17, where the proof of the engine with
+       parks and warm loads reached 30
+     - One-cycle CLEAR commands keep up to eight commands in flight, and abc
+       bmc3 needs about twice as long for each further cycle (45 s at depth
+       17). The depth covers a TRANSFER and a CLEAR of one slot in either
+       order, and the unit testbench and the bound checker cover longer runs.
+   * - No directed scheduler test regrants a channel at a quantum end while
+       its path-change reset is pending
+     - The scheduler tests compare ``slot_warm`` with the model on every
+       stream entry, but none is known to reach this case, in which the
+       apply beat must clear the pending ``slot_warm`` of the new slot.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
        where the bound restarts
      - The bound restarts after such a change (section 1.2)

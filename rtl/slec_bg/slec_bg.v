@@ -40,6 +40,7 @@ module slec_bg #(
     input  wire [CH_W-1:0] slot_channel,
     input  wire            slot_occupied,
     input  wire            slot_reset,
+    input  wire            slot_warm,
     input  wire            slot_last,
 
     // Send-in read port
@@ -62,16 +63,22 @@ module slec_bg #(
     output wire                       bg_coef_rd_req_valid,
     output wire [           SL_W-1:0] bg_coef_rd_req_slot,
     output wire [                5:0] bg_coef_rd_req_word,
+    output wire                       bg_coef_rd_req_warm,
+    output wire [           CH_W-1:0] bg_coef_rd_req_channel,
     input  wire                       bg_coef_rd_rsp_valid,
     input  wire [`SLEC_BG_WORD_W-1:0] bg_coef_rd_rsp_data,
 
-    // Coefficient write and BG-valid
+    // Coefficient write, BG-valid and park-valid
     output wire                       bg_coef_wr_valid,
     output wire [           SL_W-1:0] bg_coef_wr_slot,
     output wire [                5:0] bg_coef_wr_word,
     output wire [`SLEC_BG_WORD_W-1:0] bg_coef_wr_data,
+    output wire                       bg_coef_wr_park,
+    output wire [           CH_W-1:0] bg_coef_wr_channel,
     output wire                       bg_bgv_set_valid,
     output wire [           SL_W-1:0] bg_bgv_set_slot,
+    output wire                       bg_parkv_set_valid,
+    output wire [           CH_W-1:0] bg_parkv_set_channel,
 
     // Frame level of e_b
     output wire                     fst_valid,
@@ -112,7 +119,6 @@ module slec_bg #(
   localparam CFG_BITS = 34;
   localparam STATE_BITS = 92;
   localparam integer TAIL_BLOCKS = NUM_TAPS / `SLEC_TAIL_BLOCK;
-  localparam [35:0] RESIDUAL_ROUND = 36'd4194304;
 
   // Sweep timing, in cycles from the first read request of a sweep
   localparam [COUNT_W-1:0] LANE_IN = 8'd5;
@@ -153,6 +159,7 @@ module slec_bg #(
   reg power_sweep_reg;
   reg step_start_reg;
   reg bgv_reg;
+  reg parkv_reg;
   reg fst_reg;
 
   // ---------------------------------------------------------------------------
@@ -161,6 +168,7 @@ module slec_bg #(
   reg [SL_W-1:0] pf_slot_reg;
   reg [CH_W-1:0] pf_channel_reg;
   reg pf_reset_reg;
+  reg pf_warm_reg;
   reg [CFG_BITS-1:0] pf_cfg_reg;
   reg [STATE_BITS-1:0] pf_state_word_reg;
   reg [127:0] pf_z_reg;
@@ -171,6 +179,7 @@ module slec_bg #(
   reg [SL_W-1:0] run_slot_reg;
   reg [CH_W-1:0] run_channel_reg;
   reg run_reset_reg;
+  reg run_warm_reg;
   reg [7:0] run_mu_reg;
   reg [3:0] run_proportion_reg;
   reg [15:0] run_floor_reg;
@@ -318,6 +327,7 @@ module slec_bg #(
       pf_slot_reg    <= slot_index;
       pf_channel_reg <= slot_channel;
       pf_reset_reg   <= slot_reset || seq_frame_lost;
+      pf_warm_reg    <= slot_warm;
     end
     if (pf_state_reg == PF_TAKE) begin
       pf_cfg_reg        <= cfg_rdata_reg;
@@ -451,90 +461,30 @@ module slec_bg #(
   // ---------------------------------------------------------------------------
   // Sums over the tail
   // ---------------------------------------------------------------------------
-  wire [35:0] filter_word_sum;
-  wire [29:0] residual_word_sum;
-  reg [47:0] filter_acc_reg;
-  reg [35:0] residual_acc_reg;
-  wire [25:0] magnitude_acc;
-  wire [47:0] weighted_acc;
-
   wire [COUNT_W-1:0] words_count = {1'b0, run_words};
-  wire [COUNT_W-1:0] filter_word = count_reg - FILTER_SUM_AT;
-  wire [COUNT_W-1:0] weighted_word = count_reg - WEIGHTED_SUM_AT;
-  wire filter_in_range = (count_reg >= FILTER_SUM_AT) && (filter_word < words_count);
-  wire weighted_in_range = (count_reg >= WEIGHTED_SUM_AT) && (weighted_word < words_count);
+  wire [       47:0] filter_acc;
+  wire [       35:0] residual_acc;
+  wire [       25:0] magnitude_acc;
+  wire [       47:0] weighted_acc;
 
-  slec_bg_sum #(
-      .IN_W(32)
-  ) u_filter_sum (
-      .clk     (clk),
-      .in_terms(filter_products),
-      .out_sum (filter_word_sum)
+  slec_bg_acc #(
+      .IPNLMS_EN      (IPNLMS_EN),
+      .COUNT_W        (COUNT_W),
+      .FILTER_SUM_AT  (FILTER_SUM_AT),
+      .WEIGHTED_SUM_AT(WEIGHTED_SUM_AT)
+  ) u_acc (
+      .clk            (clk),
+      .count          (count_reg),
+      .words          (words_count),
+      .filter_products(filter_products),
+      .residual_terms (residual_terms),
+      .coef_magnitudes(coef_magnitudes),
+      .power_terms    (power_terms),
+      .filter_acc     (filter_acc),
+      .residual_acc   (residual_acc),
+      .magnitude_acc  (magnitude_acc),
+      .weighted_acc   (weighted_acc)
   );
-
-  slec_bg_sum #(
-      .IN_W(26)
-  ) u_residual_sum (
-      .clk     (clk),
-      .in_terms(residual_terms),
-      .out_sum (residual_word_sum)
-  );
-
-  // The residual sum starts at 2^22, the rounding constant of the full product
-  always @(posedge clk) begin
-    if (filter_in_range) begin
-      filter_acc_reg <= ((count_reg == FILTER_SUM_AT) ? 48'd0 : filter_acc_reg) +
-                        {{12{filter_word_sum[35]}}, filter_word_sum};
-      residual_acc_reg <= ((count_reg == FILTER_SUM_AT) ? RESIDUAL_ROUND : residual_acc_reg) +
-                          {{6{residual_word_sum[29]}}, residual_word_sum};
-    end
-  end
-
-  generate
-    if (IPNLMS_EN != 0) begin : g_weighted
-      wire [20:0] magnitude_word_sum;
-      wire [35:0] weighted_word_sum;
-      reg  [25:0] magnitude_acc_reg;
-      reg  [47:0] weighted_acc_reg;
-
-      slec_bg_sum #(
-          .IN_W(17)
-      ) u_magnitude_sum (
-          .clk     (clk),
-          .in_terms(coef_magnitudes),
-          .out_sum (magnitude_word_sum)
-      );
-
-      slec_bg_sum #(
-          .IN_W(32)
-      ) u_weighted_sum (
-          .clk     (clk),
-          .in_terms(power_terms),
-          .out_sum (weighted_word_sum)
-      );
-
-      always @(posedge clk) begin
-        if (filter_in_range) begin
-          magnitude_acc_reg <= ((count_reg == FILTER_SUM_AT) ? 26'd0 : magnitude_acc_reg) +
-                               {5'd0, magnitude_word_sum};
-        end
-        if (weighted_in_range) begin
-          weighted_acc_reg <= ((count_reg == WEIGHTED_SUM_AT) ? 48'd0 : weighted_acc_reg) +
-                              {12'd0, weighted_word_sum};
-        end
-      end
-
-      assign magnitude_acc = magnitude_acc_reg;
-      assign weighted_acc  = weighted_acc_reg;
-    end else begin : g_no_weighted
-      // verilator lint_off UNUSEDSIGNAL
-      wire unused_terms = &{1'b0, coef_magnitudes, power_terms, weighted_in_range};
-      // verilator lint_on UNUSEDSIGNAL
-
-      assign magnitude_acc = 26'd0;
-      assign weighted_acc  = 48'd0;
-    end
-  endgenerate
 
   // ---------------------------------------------------------------------------
   // Step of each sample
@@ -554,8 +504,8 @@ module slec_bg #(
       .clk           (clk),
       .rst_n         (rst_n_local[RESET_STEP]),
       .in_valid      (step_start_reg),
-      .filter_sum    (filter_acc_reg),
-      .residual_sum  (residual_acc_reg),
+      .filter_sum    (filter_acc),
+      .residual_sum  (residual_acc),
       .magnitude_sum (magnitude_acc),
       .weighted_sum  (weighted_acc),
       .power_previous(run_power_reg),
@@ -583,6 +533,7 @@ module slec_bg #(
   // An NLMS slot does not use the weighted sum, so its sweep ends as soon as
   // the filter, residual and L1 sums are complete, two cycles earlier.
   wire [COUNT_W-1:0] sums_at = run_proportionate_reg ? WEIGHTED_SUM_AT : FILTER_SUM_AT;
+  wire [COUNT_W-1:0] write_word = count_reg - WRITE_AT;
   wire sweep_end = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
                    (count_reg == words_count + sums_at);
   wire power_end = (run_state_reg == RUN_SWEEP) && power_sweep_reg &&
@@ -597,9 +548,11 @@ module slec_bg #(
       power_sweep_reg <= 1'b0;
       step_start_reg  <= 1'b0;
       bgv_reg         <= 1'b0;
+      parkv_reg       <= 1'b0;
     end else begin
       step_start_reg <= sweep_end;
-      bgv_reg        <= sweep_end && run_reset_reg && (sample_reg == 3'd0);
+      bgv_reg <= sweep_end && run_reset_reg && (sample_reg == 3'd0);
+      parkv_reg <= bg_coef_wr_valid && (sample_reg == 3'd7) && (write_word == words_count - 8'd1);
       case (run_state_reg)
         RUN_IDLE: begin
           if (switch_slot) begin
@@ -645,6 +598,7 @@ module slec_bg #(
       run_slot_reg          <= pf_slot_reg;
       run_channel_reg       <= pf_channel_reg;
       run_reset_reg         <= pf_reset_reg;
+      run_warm_reg          <= pf_warm_reg;
       run_mu_reg            <= pf_cfg_reg[7:0];
       run_proportion_reg    <= pf_cfg_reg[11:8];
       run_floor_reg         <= pf_cfg_reg[27:12];
@@ -659,7 +613,7 @@ module slec_bg #(
       run_level_reg         <= {`SLEC_LEVEL_W{1'b0}};
     end
     if (power_end) begin
-      run_power_reg <= filter_acc_reg;
+      run_power_reg <= filter_acc;
     end
     if ((run_state_reg == RUN_STEP) && step_valid) begin
       run_power_reg         <= step_power;
@@ -680,19 +634,25 @@ module slec_bg #(
   // ---------------------------------------------------------------------------
   // Memory ports
   // ---------------------------------------------------------------------------
-  wire [COUNT_W-1:0] write_word = count_reg - WRITE_AT;
-
+  // Sweep 0 of a warm slot reads the park region of its channel, and sweep 7
+  // of every slot also writes it.
   assign bg_coef_rd_req_valid = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
                                 (count_reg < words_count);
   assign bg_coef_rd_req_slot = run_slot_reg;
   assign bg_coef_rd_req_word = count_reg[5:0];
+  assign bg_coef_rd_req_warm = run_warm_reg && (sample_reg == 3'd0);
+  assign bg_coef_rd_req_channel = run_channel_reg;
   assign bg_coef_wr_valid     = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
                                 (count_reg >= WRITE_AT) && (write_word < words_count);
   assign bg_coef_wr_slot = run_slot_reg;
   assign bg_coef_wr_word = write_word[5:0];
   assign bg_coef_wr_data = coef_updated;
+  assign bg_coef_wr_park = (sample_reg == 3'd7);
+  assign bg_coef_wr_channel = run_channel_reg;
   assign bg_bgv_set_valid = bgv_reg;
   assign bg_bgv_set_slot = run_slot_reg;
+  assign bg_parkv_set_valid = parkv_reg;
+  assign bg_parkv_set_channel = run_channel_reg;
 
   // ---------------------------------------------------------------------------
   // Period control
