@@ -43,7 +43,7 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Foreground convolution, 16 lanes, 48-bit accumulators | Built |
 | Background NLMS and IPNLMS with weighted normalization, 16 lanes | Built |
 | Two-model transfer control with hangover, ERL and ERLE | Built |
-| Slot scheduler with classes, group reservations and caps, park and warm load | Built |
+| Slot scheduler with classes, group reservations and caps; parks and warm loads made by the background engine in PROCESS | Built |
 | Near-end speech and echo path change detection (slec_dtd), slot reset on a path change, background ERLE drop gate on transfers | Built |
 | Residual echo suppression with comfort noise (slec_nlp) | Built |
 | Single-tone disabler with phase-reversal detection (slec_tone) | Built |
@@ -86,9 +86,9 @@ reasons are listed in the Stint-LEC Known Issues.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | 515.5 worst frame, 398.5 average, 522.0 worst with copy traffic spread, 589.6 with a quantum end's copies charged to its frame (known issue) | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_capacity` |
+| Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | NLMS: 515.5 worst frame, 398.5 average, 517.7 worst with copy traffic spread, 525.4 with a quantum end's copies charged to its frame; IPNLMS: 525.5 charged | slow `dv/tests/top_adapt/test_top_adapt.py` (`test_adapt_capacity_fg_charged`, `test_adapt_capacity_ipnlms`) |
 | Foreground cycles per channel-frame, engine alone | 560 | 515.6 | `make test` (`dv/tests/fg`) |
-| Background cycles per slot-frame, 1,024 taps, 8 NLMS channels | 1,100 | 1,029.0 worst frame, 949.7 average, 1,042.1 worst with copy traffic spread, 1,093.2 with a quantum end's copies charged | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_capacity` |
+| Background cycles per slot-frame, 1,024 taps, 8 channels | 1,100 | NLMS: 1,029.0 worst frame, 949.7 average, 1,033.5 worst with copy traffic spread, 1,029.0 with a quantum end's copies charged; IPNLMS: 1,045.0 worst, 965.0 average, 1,050.0 spread, 1,045.0 charged | same runs |
 | Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | not measured (known issue): the run was stopped after period 18, before its quantum end (about period 40). Periods 3 to 18, with up to 252 valid foregrounds and 96 copies, ended their work 233,202 to 254,706 cycles after the tick, on the RTL before the copy-path change | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
 | Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 31.3 to 49.9 dB over 42 paths | slow `dv/tests/adapt` |
 | Model ERLE against the double-precision model, 1,024 taps | within 1 dB | foreground 0.00 to 0.79 dB below at the same transfer frames and background within 0.07 dB over 42 paths; up to 2.0 dB apart when each model makes its own transfer decisions (known issue) | slow `dv/tests/adapt` |
@@ -111,7 +111,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Layout of every other top at 16 channels and 256 taps | 0 DRC, 0 ps setup and hold | not routed (known issues) | `make pnr` |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.7 % and 99.3 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
-| Reservations after the first quantum end, BOUNDARY bound, copy engine | bounded proofs | passed at depths 98, 180 and 30 (Stint-LEC Microarchitecture, section 9) | `make formal` |
+| Reservations after the first quantum end, BOUNDARY bound, copy engine (TRANSFER and CLEAR) | bounded proofs | passed at depths 98, 180 and 17 (Stint-LEC Microarchitecture, section 9) | `make formal` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
 CI time: `.ci/run` on a clean clone with an empty HOME took 36 min 30 s on 8 cores (171.6 CPU-minutes; lint, elab, formal and mutants ran beside make test, which took 36 min 16 s) on the merged tree just before its last three failing cases were marked as expected failures. On 2 cores no run has finished: one under taskset on a shared machine had used 73 CPU-minutes after 64 minutes with 6 of 295 tests done (known issue).
