@@ -77,3 +77,11 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# The fakeram clock pins are clustered with the flops on one tree. By default
+# the flow builds the macros a tree of their own, which reached them about
+# 250 ps after the flops in slec_mem, more hold than the repair could buffer.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
