@@ -96,10 +96,14 @@ marked "not yet run" is required by the test plan and does not exist yet.
        config and SDC.
      - ``make netlists timing RUNS=<unit>/full`` for every unit (slec_bg
        224,590 cells, assembled from one synthesized lane) and
-       ``RUNS=slec_top/full`` for the block (740,359 cells); ``make layouts
-       pnr_report PNR_TOPS=slec_egress`` routed without violations; slec_mem
-       failed clock tree hold repair twice and the other tops have no routed
-       layout yet (known issues)
+       ``RUNS=slec_top/full`` for the block (740,359 cells), on the RTL
+       before the detector, tone, NLP, scheduler and NLMS step changes;
+       ``make layouts pnr_report PNR_TOPS=slec_egress`` routed without
+       violations before the port-delay change; ``make layouts
+       PNR_TOPS=slec_mem`` with the macros on the register clock tree
+       passed hold repair after clock tree synthesis (3,864 buffers), not
+       yet routed; ``make gate`` passed the reset check from X and failed the
+       frames test; the other tops have no routed layout yet (known issues)
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.
      - Medium

@@ -214,33 +214,36 @@ below.
 
    * - Item
      - Reason
-   * - The slec_mem layout fails hold repair after clock-tree synthesis, so
-       the -2.3 ps BC hold on paths from a flop straight to a fakeram pin
-       (slec_mem, slec_dtd and the block, -2.0 ps in slec_tone, before
-       layout) is not shown fixed
-     - In two attempts the macro clock arrived about 250 ps after the flop
-       clock (554 ps against 308 ps), giving -231.6 ps at BC on the fakeram
-       data and address pins. Hold repair stopped at its limit of 4,876
-       buffers with -177.5 ps left. The macro clock branch needs balancing
-       through the clock-tree settings or a buffer beside each macro clock
-       pin.
+   * - The slec_mem layout has no routed result, so the BC hold on paths from
+       a flop straight to a fakeram pin (-2.3 ps before layout in slec_mem,
+       slec_dtd and the block, -2.0 ps in slec_tone) is shown repaired after
+       clock tree synthesis only
+     - With the macros clustered on the register clock tree (``CTS_ARGS`` in
+       ``syn/config.mk``) the worst hold before repair was -92.9 ps at 1,367
+       endpoints, against -231.6 ps with the flow's separate macro tree, and
+       the flow's hold repair closed it with 3,864 buffers (+1.5 % area).
+       Setup slack after repair was +492.1 ps. Detailed routing had not
+       finished when the runs stopped.
    * - make pnr has no top routed with the present constraints
-     - slec_xfer and slec_sched were stopped in global placement to free the
-       machine for the block synthesis, the slec_egress rerun with the
-       reference-pin port delays was stopped in detailed routing, and
-       slec_csr, slec_dtd, slec_nlp, slec_tone and the five split tops were
-       not started. The routed slec_egress figures predate the port-delay
-       change.
-   * - The gate-level reset check and the netlist top-level test
-       (``dv/tests/gate``, slow) have no result
-     - The block netlist at 8 channels and 64 taps has 520,144 generic cells
-       (334,427 gates, mostly adders and multipliers, 91,663 multiplexers of
-       memories under 4,096 bits that become flops, and 94,051 flops). ABC
-       barely shrinks it, and the Icarus compile had not finished after 87
-       minutes. Both tests count as failed.
-   * - make synth with its default run list fails its report
-     - Most of the 16-channel, 256-tap synthesis runs were not made. Every
-       full-size run, the block included, has its report.
+     - The machine was shared with other builds, so detailed routing of
+       slec_egress took about 20 minutes per iteration and was paused in its
+       second iteration (876 violations at 30 %) to give the machine to
+       slec_mem. slec_xfer, slec_sched, slec_csr, slec_dtd, slec_nlp and the
+       split tops were not started. The routed slec_egress figures predate
+       the port-delay change.
+   * - The gate-level frames test fails (``test_gate_top`` in
+       ``dv/tests/gate``, slow, strict expected failure)
+     - At 16,610 ns (seed 4401) a send-out beat with TVALID and TREADY high
+       carries unknown data bits, so no frame was compared with the model.
+       Not yet analysed. The reset check from X passed on the same netlist.
+   * - make synth with its default run list fails its report, and the full-size
+       runs of the present RTL are incomplete
+     - Most of the 16-channel, 256-tap synthesis runs were not made. The
+       full-size runs of slec_bg_lane, slec_ingress and slec_mem were
+       made on the present RTL, and the other units and the block were not
+       reached before the runs stopped. The figures of the Stint-LEC
+       Microarchitecture, section 10.3, come from the RTL before the detector,
+       tone, NLP, scheduler and NLMS step changes.
    * - CI CPU time exceeds the aim of about 30 minutes on 8 cores and 60
        minutes on 2 cores
      - On 8 cores ``.ci/run`` took 36 min 30 s and 171.6 CPU-minutes, so 2 cores need at least 86 minutes. A top-level cycle with traffic costs about 370 us of CPU, of

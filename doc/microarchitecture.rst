@@ -1926,8 +1926,11 @@ Every unit was synthesized alone at full size with
 ``make report``. The runs predate the reworked detector rules, the tone
 disabler's steady-tone history and lost-period input, the NLP noise and
 far-end rules, the scheduler's AGE rule and the earlier NLMS step start in
-slec_bg, and those changes have not been synthesized. The figures are listed below in picoseconds. Cell counts
-include the fakeram macros, whose number follows in parentheses.
+slec_bg. The runs of slec_ingress, slec_mem and slec_bg_lane were repeated
+on the present RTL and gave the same cell counts and slack. The other units
+and the block have not been synthesized since those changes. The figures are
+listed below in picoseconds. Cell counts include the fakeram macros, whose
+number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
@@ -2002,25 +2005,29 @@ fails does not stop the others. The runs are listed below with their
 synthesized cell counts at the layout size (macros in parentheses), from the
 previous RTL where the present one has not been synthesized at that size.
 
-=============== =========== ==================================================
-Run             Cells       Plan
-=============== =========== ==================================================
-slec_mem        19,505 (9)  One run
-slec_xfer       35,513      One run
-slec_sched      30,635      One run
-slec_csr        35,749      One run
-slec_egress     5,837       One run
-slec_dtd        not run     One run
-slec_nlp        not run     One run
-slec_tone       not run     One run
-slec_ingress_rx 20,996 (6)  Once, placed for receive-in and for send-in
-slec_fg_mac     not run     One run, the MAC array of slec_fg
-slec_bg_lane    10,730      Once, placed for each of the 16 lanes
-slec_bg_step    21,444      One run
-slec_bg_sum     not run     Once, placed for each of the four lane sums
-=============== =========== ==================================================
+================ =========== ==================================================
+Run              Cells       Plan
+================ =========== ==================================================
+slec_mem         19,505 (9)  One run
+slec_xfer        35,513      One run
+slec_sched       30,635      One run
+slec_csr         35,749      One run
+slec_egress      5,837       One run
+slec_dtd         18,933 (4)  One run
+slec_nlp         32,331      One run
+slec_ingress_rx  20,996 (6)  Once, placed for receive-in and for send-in
+slec_fg_mac      39,186      One run, the MAC array of slec_fg
+slec_bg_lane     10,730      Once, placed for each of the 16 lanes
+slec_bg_step     21,444      One run
+slec_bg_sum      3,077       Once, placed for each of the four lane sums
+slec_tone_corr   14,468      Once, placed for each of the two correlators
+slec_tone_stream 5,345       Once, placed for each of the two stream tests
+================ =========== ==================================================
 
-Three units are split, and only part of each is laid out. The rest is timed
+slec_tone has 58,447 cells (4 macros) at the layout size, so it is split as
+well. The two correlators and the two stream tests hold 39,626 of them.
+
+Four units are split, and only part of each is laid out. The rest is timed
 by synthesis alone (section 10.3), until it can be placed around the split
 parts as block abstracts of the flow. The division is listed below.
 
@@ -2037,7 +2044,16 @@ slec_bg      Lane (slec_bg_lane), step     Window, state and configuration
              and reciprocal pipeline       RAM wrappers, the narrower lane
              (slec_bg_step), lane sum      sums, weighted accumulation, unit
              (slec_bg_sum, 32 bits)        control and reset stage
+slec_tone    Correlator (slec_tone_corr)   Reference (slec_tone_ref), class
+             and stream test               and state FIFOs, RAM wrappers,
+             (slec_tone_stream)            unit control and reset stage
 ============ ============================= ===================================
+
+The flow builds the clock tree with ``-no_insertion_delay``
+(``CTS_ARGS`` in ``syn/config.mk``), so the fakeram clock pins are clustered
+with the flops on one tree. The flow's default gives the macros a tree of
+their own, which reached them about 250 ps after the flops in slec_mem
+(section 10.6).
 
 Every routed layout is then timed by OpenROAD (``syn/pnr_sta.tcl``) at WC
 and at BC, from the final database, the constraints written by the flow and
@@ -2070,36 +2086,49 @@ Top         Cells  Area   DRC  Setup WC Hold WC  Reset WC Setup BC Hold BC  Rese
 slec_egress 6,488  914.8  0    1,095.0  18.0     20.8     1,349.5  15.1     15.1
 =========== ====== ====== ==== ======== ======== ======== ======== ======== ========
 
-slec_mem did not get through clock tree synthesis in two attempts, so the BC
-hold of its staged flop-to-macro pins (section 10.2) has not been shown
-repaired in a routed layout. The first attempt, with port delays given from
-the ``clk`` port, failed hold on 2,536 input endpoints by up to 458 ps. The
-second, with the port delays of section 10.2, failed on 1,572 endpoints,
-nearly all data and address pins of the fakeram macros, by up to 231.6 ps at
-BC. The clock reaches the register sinks through ten buffers in about 300 ps
-but reaches each macro through three buffers and a last wire that takes 386 ps
-at placement parasitics (``u_park_ram`` macro ``clk`` pin), so every macro pin
-sees about 250 ps of skew. The hold repair stopped at its limit of 4,876
-buffers with -177.5 ps left, and the flow ends there. A repeat of the clock
-tree step alone, with one macro per cluster and buffers every 20 um, still
-gave -170.3 ps before hold repair. The macro clock branch must be balanced with the register tree
-before the hold repair can close.
+The staged flop-to-macro pins of slec_mem (section 10.2) need hold repair
+after clock tree synthesis. With the flow's default clock tree, which gives the
+macros a tree of their own, the clock reached the register sinks through ten
+buffers in about 300 ps but each macro through three buffers and a last wire
+of 386 ps at placement parasitics, so every macro pin saw about 250 ps of
+skew. The third attempt clusters the macro clock pins with the flops on one
+tree (section 10.5). Its tree has 276 buffers and five or six on every path,
+with 108.7 ps of skew for setup and 123.7 ps for hold at placement
+parasitics. The three attempts are listed below, with the worst hold slack
+over both corners in picoseconds.
 
-slec_xfer and slec_sched were stopped in global placement, and the other tops
-have not been laid out on the present RTL.
+======= ========================== ========== ========= ======= ==========
+Attempt Clock tree and port delays Before     Endpoints Buffers After
+                                   repair                       repair
+======= ========================== ========== ========= ======= ==========
+1       Macro tree, ``clk`` port   -458       2,536             Failed
+2       Macro tree, section 10.2   -231.6     1,572     4,876   -177.5
+3       One tree, section 10.2     -92.9      1,367     3,864   0.0
+======= ========================== ========== ========= ======= ==========
+
+The second attempt stopped at the repair's buffer limit, and a repeat of its
+clock tree step with one macro per cluster and buffers every 20 um still gave
+-170.3 ps before repair. After the repair of the third attempt the worst setup
+slack was +492.1 ps. Its detailed routing had not finished when the runs
+stopped, so no routed slec_mem figures exist yet.
+
+slec_xfer and slec_sched were stopped in global placement in an earlier
+run, and the other tops have not been laid out on the present RTL.
 
 10.7 Gate-level check
 ---------------------
 
 ``make -C syn gate``, which make pnr also runs, synthesizes the block with
 Yosys to generic gates at 8 channels and 64 taps, the size of the default
-top-level test build. ``SYNTHESIS`` is defined as in the flow, so the RAM
-wrappers take fakeram macros, which are simulated by the models of
-``rtl/common/sim``, or flops. Initial values are removed, so every flop and
-macro word starts unknown. Internal nets are split into single bits before
-the netlist is written. Both testbenches are compiled into one Icarus image,
-and the reset check runs only when ``+xcheck`` is given. The two tests of
-``dv/tests/gate`` are listed below.
+top-level test build. ``SYNTHESIS`` is defined as in the flow, so every RAM
+wrapper of 4,096 bits or more takes fakeram macros, which are simulated by the
+models of ``rtl/common/sim``. The smaller arrays stay behavioural memories
+rather than flops and multiplexers, and the netlist keeps one module per
+instance of the RTL hierarchy. Initial values are removed, so every flop,
+memory word and macro word starts unknown. Internal nets are split into
+single bits before the netlist is written. Both testbenches are compiled into
+one Icarus image, and the reset check runs only when ``+xcheck`` is given.
+The two tests of ``dv/tests/gate`` are listed below.
 
 ============== ==============================================================
 Test           Check
@@ -2118,27 +2147,44 @@ Frames         The top-level testbench resets the block, sets every channel
 The ASAP7 netlists of the flow are not simulated, and the check does not
 run at the layout size.
 
-The netlist has 520,144 generic cells, listed below by kind. Technology
-mapping would not shrink it much, because ABC reduced the foreground engine
-alone at the same size from 48,880 to 45,406 cells.
+The netlist has 427,024 cells, listed below by kind.
 
 =================================== ======= ==================================
 Cells                               Count   Source
 =================================== ======= ==================================
-AND, XOR, OR and NOT gates          334,427 Adders and multipliers, largely
-                                            in the 16-lane engines (31,581
-                                            AND and XOR in slec_fg alone)
-Multiplexers                        91,663  Read and write paths of the arrays
-                                            under 4,096 bits, built from flops
-Flops                               94,051  The same arrays and the pipelines
+AND, XOR, OR and NOT gates          338,675 Adders and multipliers, largely
+                                            in the 16-lane engines (12,443
+                                            cells in each background lane)
+Multiplexers                        49,821  Datapath selects and register
+                                            enables
+Flops                               38,283  Pipelines and control state
+Behavioural memories                242     Arrays under 4,096 bits
 fakeram macros                      3       Simulated by their models
 =================================== ======= ==================================
 
-On the foreground engine alone and on two copies of it, Icarus took about
-1 ms of processor time per cell with split nets and 1.8 ms without, which
-would put the block near 9 minutes. The block image took far longer. Its
-compile had not finished after 87 minutes on the loaded machine (45 minutes
-of processor time), so neither test has a result, and both count as failed.
+The flat netlist of the earlier form, with the small arrays built from
+94,051 flops and 91,663 multiplexers, had not finished compiling in Icarus
+after 87 minutes. The hierarchical netlist compiles in 143 s of processor
+time. The results of ``make -C syn gate`` on a loaded machine are listed
+below.
+
+============== ======= ========================================================
+Step           Result  Time
+============== ======= ========================================================
+Netlist        427,024 857 s wall, 221 s processor (Yosys)
+Icarus image           9 min 54 s wall, 143 s processor, measured on a compile
+                       of the same netlist form run by hand
+Reset from X   Passed  Every control output known in all 512 cycles
+Frames         Failed  At 16,610 ns (seed 4401) a send-out beat with TVALID
+                       and TREADY high carries unknown data bits. The run had
+                       taken 998 s to that point (16.6 ns of simulated time
+                       per second).
+Whole target   Failed  41 min 56 s wall, 934 s processor
+============== ======= ========================================================
+
+The frames test is an expected failure until the source of the unknown bits
+is found. The monitor stops at the first such beat, so no send-out frame was
+compared with the model.
 
 11. Near-end and path-change detector
 =====================================
