@@ -216,14 +216,15 @@ below.
      - Reason
    * - The slec_mem layout has no routed result, so the BC hold on paths from
        a flop straight to a fakeram pin (-2.3 ps before layout in slec_mem,
-       slec_dtd and the block, -2.0 ps in slec_tone) is shown repaired after
-       clock tree synthesis only
+       slec_dtd and the block, -2.0 ps in slec_tone) is shown repaired only up
+       to global routing
      - With the macros clustered on the register clock tree (``CTS_ARGS`` in
        ``syn/config.mk``) the worst hold before repair was -92.9 ps at 1,367
        endpoints, against -231.6 ps with the flow's separate macro tree, and
        the flow's hold repair closed it with 3,864 buffers (+1.5 % area).
-       Setup slack after repair was +492.1 ps. Detailed routing had not
-       finished when the runs stopped.
+       After global routing, without overflow, the repair closed -46.8 ps at
+       529 endpoints with 1,049 more buffers, with no setup violation. Detailed
+       routing was stopped at the end of the runs.
    * - make pnr has no top routed with the present constraints
      - The machine was shared with other builds, so detailed routing of
        slec_egress took about 20 minutes per iteration and was paused in its
@@ -233,17 +234,22 @@ below.
        the port-delay change.
    * - The gate-level frames test fails (``test_gate_top`` in
        ``dv/tests/gate``, slow, strict expected failure)
-     - At 16,610 ns (seed 4401) a send-out beat with TVALID and TREADY high
-       carries unknown data bits, so no frame was compared with the model.
-       Not yet analysed. The reset check from X passed on the same netlist.
+     - Every data bit of the four beats of the first send-out frame of
+       channel 0 after the tick at cycle 8,210 is unknown (cycles 8,306 to
+       8,309, seed 4401). That frame is the first one with traffic and with
+       linear coding applied, so no frame was compared with the model. The
+       cause is not yet analysed, and the RTL tests start from random state
+       in Verilator, where an unknown cannot show. The reset check from X
+       passed on the same netlist, and an idle run of three periods on it
+       gave no unknown send-out bit.
    * - make synth with its default run list fails its report, and the full-size
        runs of the present RTL are incomplete
-     - Most of the 16-channel, 256-tap synthesis runs were not made. The
-       full-size runs of slec_bg_lane, slec_ingress and slec_mem were
-       made on the present RTL, and the other units and the block were not
-       reached before the runs stopped. The figures of the Stint-LEC
-       Microarchitecture, section 10.3, come from the RTL before the detector,
-       tone, NLP, scheduler and NLMS step changes.
+     - Most of the 16-channel, 256-tap synthesis runs were not made. On the
+       present RTL, the full-size runs of slec_ingress, slec_mem, slec_fg,
+       slec_bg, slec_xfer and slec_sched were synthesized and timed without a
+       violation other than the known -2.3 ps macro-pin hold of slec_mem at
+       BC. slec_csr, slec_egress, slec_dtd, slec_nlp, slec_tone and the block
+       were not reached on the shared machine.
    * - CI CPU time exceeds the aim of about 30 minutes on 8 cores and 60
        minutes on 2 cores
      - On 8 cores ``.ci/run`` took 36 min 30 s and 171.6 CPU-minutes, so 2 cores need at least 86 minutes. A top-level cycle with traffic costs about 370 us of CPU, of

@@ -1926,11 +1926,11 @@ Every unit was synthesized alone at full size with
 ``make report``. The runs predate the reworked detector rules, the tone
 disabler's steady-tone history and lost-period input, the NLP noise and
 far-end rules, the scheduler's AGE rule and the earlier NLMS step start in
-slec_bg. The runs of slec_ingress, slec_mem and slec_bg_lane were repeated
-on the present RTL and gave the same cell counts and slack. The other units
-and the block have not been synthesized since those changes. The figures are
-listed below in picoseconds. Cell counts include the fakeram macros, whose
-number follows in parentheses.
+slec_bg. The rows of slec_ingress, slec_mem, slec_fg, slec_bg, slec_xfer and
+slec_sched were measured again on the present RTL. slec_csr, slec_egress,
+slec_dtd, slec_nlp, slec_tone and the block have not been synthesized since
+those changes. The figures are listed below in picoseconds. Cell counts
+include the fakeram macros, whose number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
@@ -1938,9 +1938,9 @@ Run          Cells         Setup WC Hold WC Setup BC Hold BC
 slec_ingress 47,576 (22)   677.9    33.8    788.4    20.4
 slec_mem     130,260 (436) 690.1    25.9    802.0    -2.3
 slec_fg      57,843 (2)    623.2    31.2    1,324.4  15.4
-slec_bg      224,590 (6)   652.8    25.9    1,272.8  9.2
-slec_xfer    43,187 (10)   629.4    41.3    1,115.0  15.4
-slec_sched   54,834 (2)    703.2    31.2    818.1    14.3
+slec_bg      224,537 (6)   651.7    25.9    1,282.6  9.2
+slec_xfer    40,438 (10)   663.6    41.3    1,132.8  15.4
+slec_sched   54,848 (2)    750.4    31.2    822.1    14.3
 slec_csr     69,867 (18)   408.9    33.8    657.4    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     26,734 (11)   658.3    25.9    1,102.4  -2.3
@@ -2075,8 +2075,8 @@ slec_egress is the only top routed to the end. Its figures from make pnr's
 own timing of the routed layout, with extracted parasitics, are listed below
 in picoseconds and square microns. They come from a run with the port delays
 given from the ``clk`` port. The repeat with the constraints of section 10.2
-was in its second detailed routing iteration, with 876 violations at 30%,
-when it was stopped. The reset column
+reached its second detailed routing iteration, with 876 violations at 30%,
+twice, and was stopped there both times. The reset column
 gives the worst slack of any path from ``rst_n`` or from the stage flop,
 which is the port-to-stage hold path at both corners.
 
@@ -2109,8 +2109,11 @@ Attempt Clock tree and port delays Before     Endpoints Buffers After
 The second attempt stopped at the repair's buffer limit, and a repeat of its
 clock tree step with one macro per cluster and buffers every 20 um still gave
 -170.3 ps before repair. After the repair of the third attempt the worst setup
-slack was +492.1 ps. Its detailed routing had not finished when the runs
-stopped, so no routed slec_mem figures exist yet.
+slack was +492.1 ps. Its global routing had no overflow on any layer, and the
+hold repair that follows it, with global routing parasitics, closed -46.8 ps
+at 529 endpoints with 1,049 more buffers and found no setup violation. The
+detailed routing was stopped at the end of the runs, so no routed slec_mem
+figures exist yet.
 
 slec_xfer and slec_sched were stopped in global placement in an earlier
 run, and the other tops have not been laid out on the present RTL.
@@ -2182,9 +2185,14 @@ Frames         Failed  At 16,610 ns (seed 4401) a send-out beat with TVALID
 Whole target   Failed  41 min 56 s wall, 934 s processor
 ============== ======= ========================================================
 
-The frames test is an expected failure until the source of the unknown bits
-is found. The monitor stops at the first such beat, so no send-out frame was
-compared with the model.
+The unknown beat is the first of the first send-out frame of channel 0 after
+the tick at cycle 8,210, which is the first frame with traffic and with linear
+coding applied. A repeat with a monitor that reports such beats instead of
+stopping found every data bit of all four beats of that frame unknown
+(cycles 8,306 to 8,309). An idle run of three periods on the same netlist, with
+no traffic and the reset configuration, gave no unknown send-out bit. The
+frames test is an expected failure until the source is found, and no
+send-out frame has been compared with the model on the netlist.
 
 11. Near-end and path-change detector
 =====================================
