@@ -245,11 +245,10 @@ below.
    * - make synth with its default run list fails its report, and the full-size
        runs of the present RTL are incomplete
      - Most of the 16-channel, 256-tap synthesis runs were not made. On the
-       present RTL, the full-size runs of slec_ingress, slec_mem, slec_fg,
-       slec_bg, slec_xfer and slec_sched were synthesized and timed without a
-       violation other than the known -2.3 ps macro-pin hold of slec_mem at
-       BC. slec_csr, slec_egress, slec_dtd, slec_nlp, slec_tone and the block
-       were not reached on the shared machine.
+       present RTL every unit except slec_tone was synthesized and timed at
+       full size, without a violation other than the known -2.3 ps macro-pin
+       hold of slec_mem and slec_dtd at BC. slec_tone and the block were not
+       reached on the shared machine.
    * - CI CPU time exceeds the aim of about 30 minutes on 8 cores and 60
        minutes on 2 cores
      - On 8 cores ``.ci/run`` took 36 min 30 s and 171.6 CPU-minutes, so 2 cores need at least 86 minutes. A top-level cycle with traffic costs about 370 us of CPU, of
