@@ -216,8 +216,7 @@ below.
      - Reason
    * - The slec_mem layout has no routed result, so the BC hold on paths from
        a flop straight to a fakeram pin (-2.3 ps before layout in slec_mem,
-       slec_dtd and the block, -2.0 ps in slec_tone) is shown repaired only up
-       to global routing
+       slec_dtd and the block) is shown repaired only up to global routing
      - With the macros clustered on the register clock tree (``CTS_ARGS`` in
        ``syn/config.mk``) the worst hold before repair was -92.9 ps at 1,367
        endpoints, against -231.6 ps with the flow's separate macro tree, and
@@ -245,10 +244,10 @@ below.
    * - make synth with its default run list fails its report, and the full-size
        runs of the present RTL are incomplete
      - Most of the 16-channel, 256-tap synthesis runs were not made. On the
-       present RTL every unit except slec_tone was synthesized and timed at
-       full size, without a violation other than the known -2.3 ps macro-pin
-       hold of slec_mem and slec_dtd at BC. slec_tone and the block were not
-       reached on the shared machine.
+       present RTL every unit was synthesized and timed at full size, without
+       a violation other than the known -2.3 ps macro-pin hold of slec_mem and
+       slec_dtd at BC. The block assembly was stopped unfinished at the end of
+       the runs.
    * - CI CPU time exceeds the aim of about 30 minutes on 8 cores and 60
        minutes on 2 cores
      - On 8 cores ``.ci/run`` took 36 min 30 s and 171.6 CPU-minutes, so 2 cores need at least 86 minutes. A top-level cycle with traffic costs about 370 us of CPU, of

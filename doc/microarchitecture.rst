@@ -1926,8 +1926,8 @@ Every unit was synthesized alone at full size with
 ``make report``. The runs predate the reworked detector rules, the tone
 disabler's steady-tone history and lost-period input, the NLP noise and
 far-end rules, the scheduler's AGE rule and the earlier NLMS step start in
-slec_bg. Every unit row except slec_tone was measured again on the present
-RTL. slec_tone and the block have not been synthesized since those changes. The figures are listed below in picoseconds. Cell counts
+slec_bg. Every unit row was measured again on the present RTL. The block
+has not been synthesized since those changes. The figures are listed below in picoseconds. Cell counts
 include the fakeram macros, whose number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
@@ -1943,7 +1943,7 @@ slec_csr     69,867 (18)   408.9    33.8    657.4    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
-slec_tone    64,865 (12)   890.4    25.9    1,345.0  -2.0
+slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
 slec_top     740,359 (525) 562.4    47.3    1,319.7  -2.3
 ============ ============= ======== ======= ======== =======
 
@@ -1960,8 +1960,8 @@ read register of slec_xfer at a logic depth of 31. Its largest stage takes
 product of the background lanes is part of these figures. The only negative
 slack is the hold of staged flop-to-macro pins at BC (section 10.2). It is
 -2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd (41.8 ps total, report
-queue RAM) and in the block (35,360.8 ps total), and -2.0 ps in slec_tone
-(56.1 ps total, control RAM of the disabler core).
+queue RAM) and in the block (35,360.8 ps total). The -2.0 ps that slec_tone
+had on the earlier RTL is now +1.4 ps.
 
 10.4 Memory unit timing
 -----------------------
