@@ -2254,7 +2254,8 @@ Every unit was synthesized alone at full size with
 ``make report``. The runs predate the reworked detector rules, the tone
 disabler's steady-tone history and lost-period input, the NLP noise and
 far-end rules, the scheduler's AGE rule and the earlier NLMS step start in
-slec_bg, and those changes have not been synthesized. The figures are listed below in picoseconds. Cell counts
+slec_bg. Every unit row was measured again on the present RTL. The block
+has not been synthesized since those changes. The figures are listed below in picoseconds. Cell counts
 include the fakeram macros, whose number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
@@ -2263,14 +2264,14 @@ Run          Cells         Setup WC Hold WC Setup BC Hold BC
 slec_ingress 47,576 (22)   677.9    33.8    788.4    20.4
 slec_mem     130,260 (436) 690.1    25.9    802.0    -2.3
 slec_fg      57,843 (2)    623.2    31.2    1,324.4  15.4
-slec_bg      224,590 (6)   652.8    25.9    1,272.8  9.2
-slec_xfer    43,187 (10)   629.4    41.3    1,115.0  15.4
-slec_sched   54,834 (2)    703.2    31.2    818.1    14.3
+slec_bg      224,537 (6)   651.7    25.9    1,282.6  9.2
+slec_xfer    40,438 (10)   663.6    41.3    1,132.8  15.4
+slec_sched   54,848 (2)    750.4    31.2    822.1    14.3
 slec_csr     69,867 (18)   408.9    33.8    657.4    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
-slec_dtd     26,734 (11)   658.3    25.9    1,102.4  -2.3
-slec_nlp     20,590 (6)    807.4    33.8    1,296.4  15.4
-slec_tone    64,865 (12)   890.4    25.9    1,345.0  -2.0
+slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
+slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
+slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
 slec_top     740,359 (525) 562.4    47.3    1,319.7  -2.3
 ============ ============= ======== ======= ======== =======
 
@@ -2286,9 +2287,9 @@ read register of slec_xfer at a logic depth of 31. Its largest stage takes
 11,410 cells) keeps 212.0 ps with its inputs taken from ports. The residual
 product of the background lanes is part of these figures. The only negative
 slack is the hold of staged flop-to-macro pins at BC (section 10.2). It is
--2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd (42.7 ps total, report
-queue RAM) and in the block (35,360.8 ps total), and -2.0 ps in slec_tone
-(56.1 ps total, control RAM of the disabler core).
+-2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd (41.8 ps total, report
+queue RAM) and in the block (35,360.8 ps total). The -2.0 ps that slec_tone
+had on the earlier RTL is now +1.4 ps.
 
 10.4 Memory unit timing
 -----------------------
@@ -2330,25 +2331,29 @@ fails does not stop the others. The runs are listed below with their
 synthesized cell counts at the layout size (macros in parentheses), from the
 previous RTL where the present one has not been synthesized at that size.
 
-=============== =========== ==================================================
-Run             Cells       Plan
-=============== =========== ==================================================
-slec_mem        19,505 (9)  One run
-slec_xfer       35,513      One run
-slec_sched      30,635      One run
-slec_csr        35,749      One run
-slec_egress     5,837       One run
-slec_dtd        not run     One run
-slec_nlp        not run     One run
-slec_tone       not run     One run
-slec_ingress_rx 20,996 (6)  Once, placed for receive-in and for send-in
-slec_fg_mac     not run     One run, the MAC array of slec_fg
-slec_bg_lane    10,730      Once, placed for each of the 16 lanes
-slec_bg_step    21,444      One run
-slec_bg_sum     not run     Once, placed for each of the four lane sums
-=============== =========== ==================================================
+================ =========== ==================================================
+Run              Cells       Plan
+================ =========== ==================================================
+slec_mem         19,505 (9)  One run
+slec_xfer        35,513      One run
+slec_sched       30,635      One run
+slec_csr         35,749      One run
+slec_egress      5,837       One run
+slec_dtd         18,933 (4)  One run
+slec_nlp         32,331      One run
+slec_ingress_rx  20,996 (6)  Once, placed for receive-in and for send-in
+slec_fg_mac      39,186      One run, the MAC array of slec_fg
+slec_bg_lane     10,730      Once, placed for each of the 16 lanes
+slec_bg_step     21,444      One run
+slec_bg_sum      3,077       Once, placed for each of the four lane sums
+slec_tone_corr   14,468      Once, placed for each of the two correlators
+slec_tone_stream 5,345       Once, placed for each of the two stream tests
+================ =========== ==================================================
 
-Three units are split, and only part of each is laid out. The rest is timed
+slec_tone has 58,447 cells (4 macros) at the layout size, so it is split as
+well. The two correlators and the two stream tests hold 39,626 of them.
+
+Four units are split, and only part of each is laid out. The rest is timed
 by synthesis alone (section 10.3), until it can be placed around the split
 parts as block abstracts of the flow. The division is listed below.
 
@@ -2365,7 +2370,16 @@ slec_bg      Lane (slec_bg_lane), step     Window, state and configuration
              and reciprocal pipeline       RAM wrappers, the narrower lane
              (slec_bg_step), lane sum      sums, weighted accumulation, unit
              (slec_bg_sum, 32 bits)        control and reset stage
+slec_tone    Correlator (slec_tone_corr)   Reference (slec_tone_ref), class
+             and stream test               and state FIFOs, RAM wrappers,
+             (slec_tone_stream)            unit control and reset stage
 ============ ============================= ===================================
+
+The flow builds the clock tree with ``-no_insertion_delay``
+(``CTS_ARGS`` in ``syn/config.mk``), so the fakeram clock pins are clustered
+with the flops on one tree. The flow's default gives the macros a tree of
+their own, which reached them about 250 ps after the flops in slec_mem
+(section 10.6).
 
 Every routed layout is then timed by OpenROAD (``syn/pnr_sta.tcl``) at WC
 and at BC, from the final database, the constraints written by the flow and
@@ -2387,8 +2401,8 @@ slec_egress is the only top routed to the end. Its figures from make pnr's
 own timing of the routed layout, with extracted parasitics, are listed below
 in picoseconds and square microns. They come from a run with the port delays
 given from the ``clk`` port. The repeat with the constraints of section 10.2
-was in its second detailed routing iteration, with 876 violations at 30%,
-when it was stopped. The reset column
+reached its second detailed routing iteration, with 876 violations at 30%,
+twice, and was stopped there both times. The reset column
 gives the worst slack of any path from ``rst_n`` or from the stage flop,
 which is the port-to-stage hold path at both corners.
 
@@ -2398,36 +2412,52 @@ Top         Cells  Area   DRC  Setup WC Hold WC  Reset WC Setup BC Hold BC  Rese
 slec_egress 6,488  914.8  0    1,095.0  18.0     20.8     1,349.5  15.1     15.1
 =========== ====== ====== ==== ======== ======== ======== ======== ======== ========
 
-slec_mem did not get through clock tree synthesis in two attempts, so the BC
-hold of its staged flop-to-macro pins (section 10.2) has not been shown
-repaired in a routed layout. The first attempt, with port delays given from
-the ``clk`` port, failed hold on 2,536 input endpoints by up to 458 ps. The
-second, with the port delays of section 10.2, failed on 1,572 endpoints,
-nearly all data and address pins of the fakeram macros, by up to 231.6 ps at
-BC. The clock reaches the register sinks through ten buffers in about 300 ps
-but reaches each macro through three buffers and a last wire that takes 386 ps
-at placement parasitics (``u_park_ram`` macro ``clk`` pin), so every macro pin
-sees about 250 ps of skew. The hold repair stopped at its limit of 4,876
-buffers with -177.5 ps left, and the flow ends there. A repeat of the clock
-tree step alone, with one macro per cluster and buffers every 20 um, still
-gave -170.3 ps before hold repair. The macro clock branch must be balanced with the register tree
-before the hold repair can close.
+The staged flop-to-macro pins of slec_mem (section 10.2) need hold repair
+after clock tree synthesis. With the flow's default clock tree, which gives the
+macros a tree of their own, the clock reached the register sinks through ten
+buffers in about 300 ps but each macro through three buffers and a last wire
+of 386 ps at placement parasitics, so every macro pin saw about 250 ps of
+skew. The third attempt clusters the macro clock pins with the flops on one
+tree (section 10.5). Its tree has 276 buffers and five or six on every path,
+with 108.7 ps of skew for setup and 123.7 ps for hold at placement
+parasitics. The three attempts are listed below, with the worst hold slack
+over both corners in picoseconds.
 
-slec_xfer and slec_sched were stopped in global placement, and the other tops
-have not been laid out on the present RTL.
+======= ========================== ========== ========= ======= ==========
+Attempt Clock tree and port delays Before     Endpoints Buffers After
+                                   repair                       repair
+======= ========================== ========== ========= ======= ==========
+1       Macro tree, ``clk`` port   -458       2,536             Failed
+2       Macro tree, section 10.2   -231.6     1,572     4,876   -177.5
+3       One tree, section 10.2     -92.9      1,367     3,864   0.0
+======= ========================== ========== ========= ======= ==========
+
+The second attempt stopped at the repair's buffer limit, and a repeat of its
+clock tree step with one macro per cluster and buffers every 20 um still gave
+-170.3 ps before repair. After the repair of the third attempt the worst setup
+slack was +492.1 ps. Its global routing had no overflow on any layer, and the
+hold repair that follows it, with global routing parasitics, closed -46.8 ps
+at 529 endpoints with 1,049 more buffers and found no setup violation. The
+detailed routing was stopped at the end of the runs, so no routed slec_mem
+figures exist yet.
+
+slec_xfer and slec_sched were stopped in global placement in an earlier
+run, and the other tops have not been laid out on the present RTL.
 
 10.7 Gate-level check
 ---------------------
 
 ``make -C syn gate``, which make pnr also runs, synthesizes the block with
 Yosys to generic gates at 8 channels and 64 taps, the size of the default
-top-level test build. ``SYNTHESIS`` is defined as in the flow, so the RAM
-wrappers take fakeram macros, which are simulated by the models of
-``rtl/common/sim``, or flops. Initial values are removed, so every flop and
-macro word starts unknown. Internal nets are split into single bits before
-the netlist is written. Both testbenches are compiled into one Icarus image,
-and the reset check runs only when ``+xcheck`` is given. The two tests of
-``dv/tests/gate`` are listed below.
+top-level test build. ``SYNTHESIS`` is defined as in the flow, so every RAM
+wrapper of 4,096 bits or more takes fakeram macros, which are simulated by the
+models of ``rtl/common/sim``. The smaller arrays stay behavioural memories
+rather than flops and multiplexers, and the netlist keeps one module per
+instance of the RTL hierarchy. Initial values are removed, so every flop,
+memory word and macro word starts unknown. Internal nets are split into
+single bits before the netlist is written. Both testbenches are compiled into
+one Icarus image, and the reset check runs only when ``+xcheck`` is given.
+The two tests of ``dv/tests/gate`` are listed below.
 
 ============== ==============================================================
 Test           Check
@@ -2446,27 +2476,49 @@ Frames         The top-level testbench resets the block, sets every channel
 The ASAP7 netlists of the flow are not simulated, and the check does not
 run at the layout size.
 
-The netlist has 520,144 generic cells, listed below by kind. Technology
-mapping would not shrink it much, because ABC reduced the foreground engine
-alone at the same size from 48,880 to 45,406 cells.
+The netlist has 427,024 cells, listed below by kind.
 
 =================================== ======= ==================================
 Cells                               Count   Source
 =================================== ======= ==================================
-AND, XOR, OR and NOT gates          334,427 Adders and multipliers, largely
-                                            in the 16-lane engines (31,581
-                                            AND and XOR in slec_fg alone)
-Multiplexers                        91,663  Read and write paths of the arrays
-                                            under 4,096 bits, built from flops
-Flops                               94,051  The same arrays and the pipelines
+AND, XOR, OR and NOT gates          338,675 Adders and multipliers, largely
+                                            in the 16-lane engines (12,443
+                                            cells in each background lane)
+Multiplexers                        49,821  Datapath selects and register
+                                            enables
+Flops                               38,283  Pipelines and control state
+Behavioural memories                242     Arrays under 4,096 bits
 fakeram macros                      3       Simulated by their models
 =================================== ======= ==================================
 
-On the foreground engine alone and on two copies of it, Icarus took about
-1 ms of processor time per cell with split nets and 1.8 ms without, which
-would put the block near 9 minutes. The block image took far longer. Its
-compile had not finished after 87 minutes on the loaded machine (45 minutes
-of processor time), so neither test has a result, and both count as failed.
+The flat netlist of the earlier form, with the small arrays built from
+94,051 flops and 91,663 multiplexers, had not finished compiling in Icarus
+after 87 minutes. The hierarchical netlist compiles in 143 s of processor
+time. The results of ``make -C syn gate`` on a loaded machine are listed
+below.
+
+============== ======= ========================================================
+Step           Result  Time
+============== ======= ========================================================
+Netlist        427,024 857 s wall, 221 s processor (Yosys)
+Icarus image           9 min 54 s wall, 143 s processor, measured on a compile
+                       of the same netlist form run by hand
+Reset from X   Passed  Every control output known in all 512 cycles
+Frames         Failed  At 16,610 ns (seed 4401) a send-out beat with TVALID
+                       and TREADY high carries unknown data bits. The run had
+                       taken 998 s to that point (16.6 ns of simulated time
+                       per second).
+Whole target   Failed  41 min 56 s wall, 934 s processor
+============== ======= ========================================================
+
+The unknown beat is the first of the first send-out frame of channel 0 after
+the tick at cycle 8,210, which is the first frame with traffic and with linear
+coding applied. A repeat with a monitor that reports such beats instead of
+stopping found every data bit of all four beats of that frame unknown
+(cycles 8,306 to 8,309). An idle run of three periods on the same netlist, with
+no traffic and the reset configuration, gave no unknown send-out bit. The
+frames test is an expected failure until the source is found, and no
+send-out frame has been compared with the model on the netlist.
 
 11. Near-end and path-change detector
 =====================================
