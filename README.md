@@ -61,7 +61,7 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | `make formal` | SymbiYosys proofs of the slot allocation and the copy engine |
 | `make synth` | Full-size synthesis and two-corner timing through the OpenROAD flow (outside CI) |
 | `make pnr` | Layout of each unit at 16 channels and 256 taps, routed timing at WC and BC with the reset paths, and the gate-level reset check (outside CI) |
-| `.ci/run` | Installs the Python packages and runs lint, elab, test, coverage, mutants and formal, with lint, elab, formal and mutants beside the tests |
+| `.ci/run` | Installs the Python packages and runs lint, elab, test, coverage, mutants and formal, with lint, elab, formal and mutants beside the tests on six cores or more and after them below |
 
 The test command is `make test`. Tests need Verilator 5.052 and Python 3.11
 with the packages in `dv/requirements.txt`.
