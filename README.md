@@ -115,4 +115,4 @@ reasons are listed in the Stint-LEC Known Issues.
 | Reservations after the first quantum end, BOUNDARY bound, copy engine (TRANSFER and CLEAR) | bounded proofs | passed at depths 98, 180 and 17 (Stint-LEC Microarchitecture, section 9) | `make formal` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
-CI time: `.ci/run` on a clean clone with an empty HOME took 36 min 30 s on 8 cores (171.6 CPU-minutes; lint, elab, formal and mutants ran beside make test, which took 36 min 16 s) on the merged tree just before its last three failing cases were marked as expected failures. On 2 cores no run has finished: one under taskset on a shared machine had used 73 CPU-minutes after 64 minutes with 6 of 295 tests done (known issue).
+CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset, took 59 min 31 s on 2 cores (110.2 CPU-minutes, make test 45 min 43 s, then lint, elab, formal and mutants) and 26 min 24 s on 6 cores (116.1 CPU-minutes, the side lane beside make test), both with 414 passed and 0 failed. The two runs shared the machine with each other. No run on all 8 cores was timed.
