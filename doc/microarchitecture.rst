@@ -2654,15 +2654,15 @@ HOLD_COUNT     8     0       Near-end hold frames remaining
 NEAR_PREVIOUS  1     0       Near-end speech was declared for the last frame
 PROCESSED      1     0       A beat was processed since the reset
 SEND_PREVIOUS  13    0       L of the send-in level of the last frame
-CANDIDATE_     1     0       The last frame had FAR >= 512 and Z >= 512
+CANDIDATE\_    1     0       The last frame had FAR >= 512 and Z >= 512
 PREVIOUS
-RECEIVE_       1     0       The last frame had X >= 512
+RECEIVE\_      1     0       The last frame had X >= 512
 PREVIOUS
 LOSS_PREVIOUS  12    0       Apparent loss of the last frame, clipped to 256
                              to 2,560, L
-FOREGROUND_    14    0       Smoothed foreground ERLE, L, signed
+FOREGROUND\_   14    0       Smoothed foreground ERLE, L, signed
 ERLE
-BACKGROUND_    14    0       Smoothed background ERLE, L, signed
+BACKGROUND\_   14    0       Smoothed background ERLE, L, signed
 ERLE
 BEST_ERLE      14    0       Recent best of FOREGROUND_ERLE, L, signed
 PATH_COUNT     2     0       Net count of path-change frames, 0 to 3
