@@ -257,6 +257,7 @@ class Env:
         await self.until(lambda: not self.apply_queue, "apply pass")
         await self.cycles(6)
         assert self.log["clr"] == expected, f"bgv_clr {self.log['clr']} expected {expected}"
+        return expected
 
     async def process(self, cls_updates=(), frame_lost=False):
         self.dut.seq_frame_lost.value = int(frame_lost)
@@ -809,3 +810,110 @@ async def enable_change_push(dut):
     assert holding(env) == [0, 3, 4, 7], f"holders after the third quantum end {holding(env)}"
     assert env.model.entries[1].age == 2
     env.report("enable_change_push")
+
+
+async def apply_only_clears(env, cls_updates, quantum_end):
+    """One period in which bgv_clr may pulse only in the apply pass."""
+    expected = await env.commit()
+    await env.process(cls_updates)
+    result = await env.boundary(quantum_end)
+    await env.cycles(3)
+    assert env.log["clr"] == expected, (
+        f"bgv_clr {env.log['clr']} in the period, {expected} in its apply pass")
+    return expected, result
+
+
+@cocotb.test()
+async def path_change_regrant(dut):
+    """A holder with a path change pending loses its slot at a quantum end
+    and is granted another by the frame-boundary allocation of the same
+    BOUNDARY. The next apply beat must clear the new slot's pending warm
+    read, so its stream entry is a reset without slot_warm."""
+    env = await start(dut, 41)
+    assert env.channels == 8 and env.groups == 2
+    env.reserve = [2, 1]
+    layout = [0, 0, 0, 1, 1, 0, 1, 1]
+    for c in range(env.channels):
+        env.cfg[c]["group"] = layout[c]
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+
+    # 2, 3 and 4 take slots and lose their new-call urgency
+    for c in (2, 3, 4):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    for _ in range(2):
+        await apply_only_clears(env, active, True)
+    assert holding(env) == [2, 3, 4]
+    assert all(env.model.channel_class(c) == model_lib.TRACKING for c in (2, 3, 4))
+
+    # New calls on 0 and 1 take the reservation of group 0, the path change
+    # leaves 2 urgent, and the caps leave one slot for the frame-boundary pass
+    for c in (0, 1):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    old_slot = env.model.entries[2].slot
+    path_change = active + [(2, model_lib.CLS_DTD, 1, 0)]
+    _, result = await apply_only_clears(env, path_change, True)
+    assert result.info["quantum"]["caps"]
+    assert 2 not in result.info["quantum"]["winners"]
+    assert (2, old_slot) in result.releases, result.releases
+    new_slot = env.model.entries[2].slot
+    assert new_slot != old_slot and (2, new_slot) in result.grants, result.grants
+    assert env.model.entries[2].path_reset
+
+    # The apply beat resets the new slot and clears its warm read, while the
+    # slots granted to the new calls keep theirs
+    cleared, _ = await apply_only_clears(env, active, False)
+    assert cleared == [new_slot], cleared
+    entries = {entry[0]: entry for entry in env.log["stream"]}
+    assert entries[new_slot][1:5] == (1, 2, 1, 0), entries[new_slot]
+    for c in (0, 1):
+        slot = env.model.entries[c].slot
+        assert entries[slot][1:5] == (1, c, 1, 1), entries[slot]
+
+    # Nothing is pending afterwards
+    cleared, _ = await apply_only_clears(env, active, False)
+    assert cleared == []
+    assert not any(entry[3] or entry[4] for entry in env.log["stream"])
+    env.report("path_change_regrant")
+
+
+@cocotb.test()
+async def path_change_reset(dut):
+    """A path change on a holder, with no new call, tail change, grant or
+    lost frame, resets its slot once without a warm read. A detector update
+    with the urgent bit clear and one for a channel without a slot reset
+    nothing."""
+    env = await start(dut, 43)
+    assert env.channels == 8 and env.groups == 2
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+    for c in range(4):
+        env.cfg[c]["enable"] = 1
+
+    # Grants, then one period with no reset pending
+    for _ in range(3):
+        await apply_only_clears(env, active, False)
+    assert holding(env) == [0, 1, 2, 3]
+    assert not any(entry[3] or entry[4] for entry in env.log["stream"])
+
+    # Path change on 1, an update without urgency on 2 and one on idle 5
+    updates = active + [(1, model_lib.CLS_DTD, 1, 0), (2, model_lib.CLS_DTD, 0, 0),
+                        (5, model_lib.CLS_DTD, 1, 0)]
+    cleared, result = await apply_only_clears(env, updates, False)
+    assert cleared == [] and not result.grants and not result.releases
+    assert env.model.channel_class(1) == model_lib.URGENT
+
+    # The next apply pass resets only the slot of 1, without a warm read
+    slot = env.model.entries[1].slot
+    cleared, _ = await apply_only_clears(env, active, False)
+    assert cleared == [slot], cleared
+    for entry in env.log["stream"]:
+        want = (1, 0) if entry[0] == slot else (0, 0)
+        assert entry[3:5] == want, entry
+
+    # The apply beat cleared the flag, so the reset is not repeated
+    cleared, _ = await apply_only_clears(env, active, False)
+    assert cleared == []
+    assert not any(entry[3] or entry[4] for entry in env.log["stream"])
+    assert holding(env) == [0, 1, 2, 3]
+    env.report("path_change_reset")
