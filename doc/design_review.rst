@@ -512,4 +512,5 @@ listed below.
        and cleared by the stream entry and by ``bgv_clr``, and every
        scheduler test compares it on each stream entry.
      - Every test of ``dv/tests/sched`` compares ``slot_warm`` on each
-       stream entry. A directed test of the failing case: not yet run
+       stream entry, and ``test_sched_directed[path_change_regrant]`` runs
+       the failing case

@@ -195,11 +195,6 @@ The gaps of the testbench and the proofs are listed below.
        bmc3 needs about twice as long for each further cycle (45 s at depth
        17). The depth covers a TRANSFER and a CLEAR of one slot in either
        order, and the unit testbench and the bound checker cover longer runs.
-   * - No directed scheduler test regrants a channel at a quantum end while
-       its path-change reset is pending
-     - The scheduler tests compare ``slot_warm`` with the model on every
-       stream entry, but none is known to reach this case, in which the
-       apply beat must clear the pending ``slot_warm`` of the new slot.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
        where the bound restarts
      - The bound restarts after such a change (section 1.2)
@@ -208,9 +203,6 @@ The gaps of the testbench and the proofs are listed below.
        held send-out cannot cause an overrun, and the 16-channel build that
        can is built without the tone disabler. The lost-period rule is tested
        on the block model and in the unit testbench of slec_tone.
-   * - No scheduler test drives the path-change slot reset alone
-     - It is exercised by the scheduler tests that compare against the model
-       with detector class updates, and by the top-level path-change tests
    * - ``tb_xfer``'s path-change hangover case checks expected values worked by
        hand from the specification
      - That unit case does not compare against the model. The top-level

@@ -1990,6 +1990,13 @@ Reservation change push    8, 4, 2      with a disable and a reservation
 Spare channel              8 and 9, 4,  Model only, the two-group push with
                            2            a disable, with and without a spare
                                         channel
+Path change regrant        8, 4, 2      A holder with a path change pending
+                                        loses its slot at a quantum end and
+                                        is granted another in the same
+                                        BOUNDARY
+Path change reset          8, 4, 2      A path change alone on a holder, with
+                                        detector updates that must reset
+                                        nothing
 ========================== ============ =======================================
 
 The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
@@ -2114,6 +2121,20 @@ urgent channel loses twice after a disable or a reservation change, and
 in both at the third quantum end. The spare channel test runs the push with
 two groups, 9 channels and a disable on the model, and the same writes at 8
 channels, where no urgent channel loses twice.
+
+The path change regrant test (``path_change_regrant``, 8 channels, 4 slots,
+reservations 2 and 1) starts from channels 2, 3 and 4 holding slots as
+tracking channels. In the period of the next quantum end, channels 0 and 1 of
+group 0 start new calls and a path change is declared on channel 2. The new
+calls take the reservation of group 0 and one holder of group 1 keeps that of
+group 1. The caps leave the general pick unmade, so channel 2 and the other
+holder of group 1 are released, and the frame-boundary grant pass gives the
+free slot to channel 2, which is urgent. The next apply pass pulses
+``bgv_clr`` for that slot only, and its stream entry has ``slot_reset`` set
+and ``slot_warm`` clear, while the slots of the new calls keep ``slot_warm``.
+The test asserts each step on the model as well, so it fails if the case is
+not reached. Both path change tests also check that ``bgv_clr`` pulses only
+in the apply pass.
 
 The urgent bound is not proved. Its check falls in the release pass of the
 second quantum end, about 230 cycles after reset, beyond what abc bmc3 reaches
