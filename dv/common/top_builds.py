@@ -19,6 +19,11 @@ SMALL_REDUCED = dict(SMALL, TONE_EN=0, CNG_EN=0, IPNLMS_EN=0)
 TAIL_256 = dict(SMALL, NUM_TAPS=256, FRAME_INIT=4096, QUANTUM_INIT=16)
 TAIL_1024 = dict(SMALL, NUM_TAPS=1024, FRAME_INIT=8192, QUANTUM_INIT=16)
 
+# Interval ends are staggered by channel number modulo 8, so four slot holders
+# can end an interval in one BOUNDARY only with at least 25 channels. The
+# capacity run of that quantum end enables 8 of these 32.
+TAIL_1024_WIDE = dict(TAIL_1024, NUM_CHANNELS=32)
+
 # The full-load run at full size and the 1 ms period. The quantum is the
 # shortest that keeps a channel active with 64-sample intervals (M / 8 frames).
 FULL_SIZE = dict(NUM_CHANNELS=512, NUM_TAPS=1024, NUM_SLOTS=256, NUM_GROUPS=8,

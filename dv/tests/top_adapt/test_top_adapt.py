@@ -4,7 +4,7 @@
 # =============================================================================
 
 import pytest
-from top_builds import FULL_SIZE, SMALL, TAIL_1024, run
+from top_builds import FULL_SIZE, SMALL, TAIL_1024, TAIL_1024_WIDE, run
 
 
 # -----------------------------------------------------------------------------
@@ -68,6 +68,22 @@ def test_adapt_capacity_ipnlms():
     frame charged with the copies of its own BOUNDARY."""
     run("top_adapt_capacity_ipnlms", "tb_adapt_capacity", TAIL_1024, seed=5402,
         ADAPT_FRAMES=96, FG_CHARGED=1, IPNLMS=1)
+
+
+@pytest.mark.slow
+def test_adapt_quantum_end_ipnlms():
+    """The quantum-end frame in which every slot transfers and passes to a
+    waiting channel, with every foreground valid and every channel on
+    IPNLMS. Eight channels of the wide build carry calls."""
+    run("top_adapt_quantum_end", "tb_adapt_quantum_end", TAIL_1024_WIDE, seed=5403,
+        ADAPT_FRAMES=72, IPNLMS=1, STATE_FG_VALID=1)
+
+
+@pytest.mark.slow
+def test_adapt_quantum_end_nlms():
+    """The same quantum end with every channel on NLMS."""
+    run("top_adapt_quantum_end_nlms", "tb_adapt_quantum_end", TAIL_1024_WIDE, seed=5403,
+        ADAPT_FRAMES=72, STATE_FG_VALID=1)
 
 
 # -----------------------------------------------------------------------------
