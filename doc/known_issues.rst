@@ -28,15 +28,15 @@ The missed targets and the limits of the measured figures are listed below.
        backgrounds agree within 0.07 dB, and taken at the same transfer frames
        the foregrounds agree within 0.79 dB. Kept as an expected failure of the
        slow run.
-   * - The capacity runs do not reach a quantum end in which every slot
-       transfers
-     - The worst frames measured with their copies charged take 525.4
-       foreground and 1,029.0 background cycles with NLMS
-       (``test_adapt_capacity_fg_charged``), and 525.5 and 1,045.0 with IPNLMS
-       (``test_adapt_capacity_ipnlms``). The worst foreground frames carry 79
-       and 80 copy cycles. A quantum end with four transfers and four grants
-       is reckoned at 551.6 foreground and 1,033.3 background cycles with IPNLMS
-       (microarchitecture section 9.6), within the targets but not measured.
+   * - The quantum end in which every slot transfers is measured on a
+       32-channel build, of which 8 channels carry calls
+     - Interval ends are staggered by channel number modulo 8, so at 8
+       channels no BOUNDARY carries more than one transfer. With four
+       transfers and four grants charged, that quantum end takes 549.2
+       foreground and 1,028.0 background cycles with IPNLMS
+       (``test_adapt_quantum_end_ipnlms``), and 549.2 and 1,012.0 with NLMS
+       (``test_adapt_quantum_end_nlms``). The foreground figure is per
+       channel with a call (Stint-LEC Microarchitecture, section 9.6).
    * - The full load at full size has not been measured with every
        foreground valid (``test_adapt_full_load``, slow, not finished)
      - The run reaches that quantum end after about 40 periods, because each

@@ -1828,9 +1828,48 @@ Target                                                     560    1,100    1,100
 The third row adds its copies to the measured worst slot-frame of 1,029.0
 (section 6.12), taken as a frame in which every slot runs its power sweep (4 x
 974 cycles and the 220 fixed cycles of the quantum-end frame). The second
-and third rows are reckoned, not measured. The two-word rows take a command
-as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a change of direction. At full size the hand-over quantum end of section 8.13
+and third rows are reckoned, and the second is measured below. The two-word
+rows take a command as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a
+change of direction. At full size the hand-over quantum end of section 8.13
 carries 256 CLEAR commands in place of 256 parks and 256 warm loads.
+
+At 8 channels no BOUNDARY carries more than one transfer, because interval
+ends are staggered by channel number modulo 8 (section 7.1). The quantum end
+of the second row is therefore measured on a build of 32 channels, 1,024
+taps, 4 slots and QUANTUM 16, in which 8 channels carry calls. Four holders
+are placed on channels whose interval ends fall in quantum-end BOUNDARY
+phases (channels 1, 9, 17 and 25 in the run). Four waiters start as new
+calls in the first half of a quantum after 16 periods. Every channel runs
+with MSEL 0, D 1, THETA and GAMMA 255 and an ERLE threshold of 0, so the
+slots pass between the two sets at every quantum end and a converging
+background qualifies at every interval end that it holds through. The third quantum end after the waiters start is measured,
+when all eight foregrounds are valid. The runs read the transfer count and
+state of the eight channels before and after that quantum end, and fail
+unless every holder transferred and was released and every waiter was
+granted a slot. They are the slow runs ``test_adapt_quantum_end_nlms`` and
+``test_adapt_quantum_end_ipnlms`` in ``dv/tests/top_adapt`` (``python3 -m
+pytest -m slow dv/tests/top_adapt/test_top_adapt.py -k quantum_end``).
+
+The measured quantum end is listed below, per channel with a call for the
+foreground and per slot-frame for the background, with the copies of its own
+BOUNDARY charged.
+
+===================================== ====== ====== ======== ========
+Frame                                 Copy   FG     BG       BG
+                                                    NLMS     IPNLMS
+===================================== ====== ====== ======== ========
+Quantum end, 4 transfers and 4 grants 269    549.2  1,012.0  1,028.0
+Target                                       560    1,100    1,100
+===================================== ====== ====== ======== ========
+
+The frame takes 4,125 foreground cycles with either update, against 4,124 in
+the quantum-end frame of ``test_adapt_capacity``, so the channels without a
+call add almost nothing. It takes 3,779 (NLMS) and 3,843 (IPNLMS) background
+cycles. The 269 copy cycles are one run of four transfers and four CLEAR
+commands (4 x 65 + 4 + 5), whereas the reckoning charged each CLEAR as a run
+of its own. The heaviest background frame of both runs is the frame after
+the first handover, in which every slot is reset, at 1,028.8 (NLMS) and
+1,044.8 (IPNLMS) cycles per slot-frame with no copies in its BOUNDARY.
 
 9.7 RAM tiling
 --------------
