@@ -37,11 +37,16 @@ def _syllable(rng, length, pitch):
     return voiced
 
 
-def speech_like(rng, length, level_dbfs=-20.0, talk_spurt=(0.8, 2.5), pause=(0.3, 1.5)):
-    """Returns (samples, active) with the active level set to level_dbfs."""
+def speech_like(rng, length, level_dbfs=-20.0, talk_spurt=(0.8, 2.5), pause=(0.3, 1.5),
+                lead=None):
+    """Returns (samples, active) with the active level set to level_dbfs.
+    The first syllable starts lead seconds in, or after a random pause of up
+    to the longest pause when lead is None."""
     out = np.zeros(length)
     active = np.zeros(length, dtype=bool)
-    position = int(rng.uniform(0.0, pause[1]) * SAMPLE_RATE)
+    if lead is None:
+        lead = rng.uniform(0.0, pause[1])
+    position = int(lead * SAMPLE_RATE)
     pitch = rng.uniform(100.0, 220.0)
     while position < length:
         spurt_end = min(length, position + int(rng.uniform(*talk_spurt) * SAMPLE_RATE))

@@ -27,6 +27,8 @@ async def test_double_talk(dut):
     converge = int(os.environ.get("CONVERGE_FRAMES", "300"))
     talk = int(os.environ.get("TALK_FRAMES", "300"))
     near_gate = os.environ.get("NEAR_GATE", "1") == "1"
+    onset_range = os.environ.get("NEAR_ONSET")
+    least_talk = int(os.environ.get("MIN_TALK_FRAMES", "0"))
     env = await open_near(dut, ready=float(os.environ.get("SOUT_READY", "1.0")))
     rng = env.numpy_rng
     taps = env.num_taps
@@ -37,11 +39,25 @@ async def test_double_talk(dut):
     calls, measures = {}, {}
     for channel in CHANNELS:
         path = signals.sparse_echo_path(rng, max_delay=taps - 128, max_length=taps)
-        calls[channel] = signals.converge_then_talk(rng, path, converge, talk, near=True)
+        onsets = None
+        if onset_range:
+            first, last = (int(value) for value in onset_range.split(","))
+            onsets = (0, int(rng.integers(first, last + 1)))
+        calls[channel] = signals.converge_then_talk(rng, path, converge, talk, near=True,
+                                                    onsets=onsets)
         measures[channel] = measurement_call(rng, path, settle + MEASURE_FRAMES)
         await env.start_call(channel, FrameCall.of(calls[channel]), msel=MSEL,
                              qualify=QUALIFY, nlp=False,
                              detect=rm.ch_detect(12, 32, 24, near_gate=near_gate))
+
+    # Frames with both talkers active
+    talk_frames = {c: int(np.sum(calls[c].near_active[converge:converge + talk]
+                                 & calls[c].far_active[converge:converge + talk]))
+                   for c in CHANNELS}
+    for channel in CHANNELS:
+        assert talk_frames[channel] >= least_talk, \
+            f"channel {channel}: {talk_frames[channel]} double-talk frames, " \
+            f"at least {least_talk} needed"
     await env.wait_tick()
 
     # Foreground ERLE at the speech onset and after every transfer from then on
@@ -96,12 +112,14 @@ async def test_double_talk(dut):
             f"{levels[channel][-1]:.2f} dB of the last foreground"
     loss = {c: max(levels[c]) - talk_erle[c] for c in CHANNELS}
     false, intervals = total_false_rate(counts)
+    false_frames = {c: count.false_transfers for c, count in zip(CHANNELS, counts)}
     dut._log.info(f"NEAR_GATE {int(near_gate)}: ERLE at the onset "
                   + " ".join(f"{levels[c][0]:.1f}" for c in CHANNELS) + ", highest "
                   + " ".join(f"{max(levels[c]):.1f}" for c in CHANNELS) + ", at the end "
                   + " ".join(f"{talk_erle[c]:.1f}" for c in CHANNELS)
-                  + f"; {false} false transfers in {intervals} double-talk intervals; "
-                  f"path changes in the talk {changes}")
+                  + f"; double-talk frames {[talk_frames[c] for c in CHANNELS]}; "
+                  f"{false} false transfers in {intervals} double-talk intervals, at frames "
+                  f"{false_frames}; path changes in the talk {changes}")
     assert max(loss.values()) <= ERLE_LOSS_DB
     assert not any(changes.values()), "path change declared in double talk"
     assert false <= 0.001 * max(intervals, 1000)

@@ -56,10 +56,13 @@ def test_near_reset(case):
 # -----------------------------------------------------------------------------
 # Double talk
 # -----------------------------------------------------------------------------
+# The near end starts 10 to 40 frames into the far-end speech, so that every
+# channel has at least three intervals of double talk.
 @pytest.mark.parametrize("near_gate", [0, 1])
 def test_near_talk_short(near_gate):
     run(f"top_near_talk_{near_gate}", "tb_near_talk", TAIL_256, seed=7301 + near_gate,
-        CONVERGE_FRAMES=260, TALK_FRAMES=100, NEAR_GATE=near_gate, SOUT_READY=0.8)
+        CONVERGE_FRAMES=260, TALK_FRAMES=100, NEAR_GATE=near_gate, SOUT_READY=0.8,
+        NEAR_ONSET="10,40", MIN_TALK_FRAMES=48)
 
 
 @pytest.mark.slow
