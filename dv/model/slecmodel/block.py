@@ -4,6 +4,7 @@
 # =============================================================================
 
 from collections import deque, namedtuple
+from dataclasses import dataclass
 
 from . import regmap as rm
 from .canceller import HISTORY_FRAMES, ChannelCanceller
@@ -37,6 +38,25 @@ STATE_EVENTS = (
     (rm.STATE_NEAR_END,     rm.EV_NEAR_END),
 )
 TAKEN, HELD, LOST = "taken", "held", "lost"
+EVENT_COUNT_MASK = 0x3F
+
+
+@dataclass
+class OpenEvent:
+    """A TONE event of a state update that csr may take in its own pass or
+    at the channel's next offer. It may enter the FIFO anywhere after the
+    event of serial low, and before the event of serial high once that is
+    known."""
+    channel: int
+    value: int
+    images: frozenset
+    low: int
+    high: int = None
+    raised: bool = False
+
+    @property
+    def word(self):
+        return (1 << 31) | (rm.STREAM_RIN << 28) | (rm.EV_TONE << 24) | self.channel
 
 
 class Period:
@@ -98,6 +118,11 @@ class SlecModel:
         self.group_reserve = [0] * 8
         self.rb_addr = 0
         self.events = []
+        self.serials = []
+        self.next_serial = 0
+        self.open_events = []
+        self.open_event_count = 0
+        self.open_outcomes = {"taken": 0, "refused": 0, "offered again": 0}
         self.event_overflow = False
 
         # Channels
@@ -148,11 +173,24 @@ class SlecModel:
 
     def _event(self, stream, code, channel):
         self._set_irq(rm.EVENT_IRQ[code])
-        if len(self.events) >= rm.EVENT_FIFO_DEPTH:
+        held = self._events_held()
+        if held >= rm.EVENT_FIFO_DEPTH:
             self.event_overflow = True
             self._set_irq(rm.IRQ_EVENT_OVERFLOW)
         else:
+            self._check_room(held + 1)
             self.events.append(Event(stream, code, channel))
+            self.serials.append(self.next_serial)
+            self.next_serial += 1
+
+    def _events_held(self):
+        return len(self.events) + sum(event.raised for event in self.open_events)
+
+    def _check_room(self, held):
+        unsure = sum(not event.raised for event in self.open_events)
+        if held + unsure > rm.EVENT_FIFO_DEPTH:
+            raise AssertionError("an event FIFO overflow that depends on a TONE event of "
+                                 "open timing is not modelled")
 
     @property
     def irq(self):
@@ -342,9 +380,10 @@ class SlecModel:
                 samples = frame[1] if frame else [0] * FRAME_SAMPLES
                 self.cancellers[channel].commit(samples)
 
-    def _unit_update(self, channel, kind, value):
+    def _unit_update(self, channel, kind, value, event=True):
         """A statistics update of the tone disabler, the detector or the NLP
-        as csr applies it."""
+        as csr applies it. event is clear where an open TONE event already
+        stands for the rise."""
         stats = self.stats[channel]
         if kind in STATE_OWNERS:
             mask = STATE_OWNERS[kind]
@@ -352,7 +391,7 @@ class SlecModel:
             new = (old & ~mask) | (value & mask)
             self.unit_state[channel] = new
             for bit, code in STATE_EVENTS:
-                if new & ~old & bit:
+                if new & ~old & bit and (event or code != rm.EV_TONE):
                     self._event(rm.STREAM_RIN, code, channel)
         elif kind == "near_frames":
             stats.near_frames = min(stats.near_frames + value, COUNT32)
@@ -376,6 +415,7 @@ class SlecModel:
         in channel order. The queued tone updates reach slec_sched and
         slec_csr before PROCESS."""
         silence = [0] * FRAME_SAMPLES
+        offers = []
         self.detector.start_pass()
         self.detector_classes = []
         beats = {}
@@ -391,13 +431,8 @@ class SlecModel:
             # Tone disabler
             outcome = self.tone.frame(channel, x, z, self._tone_config(channel))
             self.tone_disabled[channel] = outcome.disabled
-
-            # A TONE event that csr may raise in this pass or a later one has
-            # no place in the event order.
-            if outcome.event_open:
-                raise AssertionError(f"channel {channel}: a TONE event of open timing, "
-                                     "after four tone state updates in one pass, "
-                                     "is not modelled")
+            if outcome.state_offer is not None:
+                offers.append((channel, outcome))
 
             # Detector, then the snapshot of the NLP
             beat, pushed = self.detector.beat(channel, sample_levels(x), sample_levels(z),
@@ -411,9 +446,75 @@ class SlecModel:
             beats[channel] = beat
 
         self.tone_classes = self.tone.class_fifo.drain()
+        opened, closed, quiet = self._sort_tone_offers(offers)
         for channel, _, value in self.tone.state_fifo.drain():
-            self._unit_update(channel, "tone_state", value)
+            self._unit_update(channel, "tone_state", value, event=channel not in quiet)
+
+        # Windows of the open TONE events
+        for event in closed:
+            event.high = self.next_serial
+            if event.channel in quiet:
+                self.open_outcomes["offered again"] += 1
+                event.raised = True
+                self._set_irq(rm.IRQ_TONE)
+                self._check_room(self._events_held())
+        for channel, outcome in opened:
+            value = outcome.state_offer[2]
+            self.open_events.append(OpenEvent(channel, value, outcome.images,
+                                              self.next_serial))
+            self.open_event_count += 1
+        self._check_room(self._events_held())
         return beats
+
+    def _sort_tone_offers(self, offers):
+        """Returns the offers that open a TONE event, the open events whose
+        window closes in this pass and the channels whose update raises no
+        event of its own because an open event stands for it."""
+        opened, closed, quiet = [], [], set()
+        for channel, outcome in offers:
+            waiting = [event for event in self.open_events
+                       if event.channel == channel and event.high is None]
+            accepted = outcome.state_accepted
+            if not outcome.event_open:
+                # A release reported before the open event settled closes its
+                # window, and the event then either came in it or never will.
+                if accepted and waiting:
+                    closed += waiting
+                continue
+            if not accepted and outcome.rises == {True} and not waiting:
+                opened.append((channel, outcome))
+            elif not accepted and outcome.rises == {False, True} and len(waiting) == 1:
+                continue
+            elif accepted and outcome.rises == {False, True} and len(waiting) == 1:
+                closed += waiting
+                quiet.add(channel)
+            else:
+                raise AssertionError(f"channel {channel}: a TONE event of open timing "
+                                     "after a tone release that may not have been "
+                                     "taken is not modelled")
+        return opened, closed, quiet
+
+    def _settle(self, event, raised):
+        """Fix an open TONE event from what the block showed. A window that
+        is still open means that the update was the channel's last offer,
+        so csr holds its value when the event came and the old image
+        when it did not."""
+        if event.high is None:
+            channel = event.channel
+            self.open_outcomes["taken" if raised else "refused"] += 1
+            if raised:
+                self.tone.settle(channel, {event.value})
+                self.unit_state[channel] = ((self.unit_state[channel] & ~STATE_TONE_MASK)
+                                            | event.value)
+            else:
+                self.tone.settle(channel, event.images)
+        if raised:
+            event.raised = True
+            if event.high is None:
+                event.high = self.next_serial
+            self._set_irq(rm.IRQ_TONE)
+        else:
+            self.open_events.remove(event)
 
     @property
     def tone_state(self):
@@ -553,8 +654,10 @@ class SlecModel:
         """APB read. Returns (value, mask, pslverr), where a clear mask bit
         marks what the model cannot predict.
 
-        observed is the value the block returned; it only selects the stream
-        of an EVENT pop, because the order across streams is free.
+        observed is the value the block returned. It selects the stream of
+        an EVENT pop, because the order across streams is free, and it
+        settles an open TONE event where IRQ_STATUS, EVENT_STATUS or EVENT
+        shows whether it came.
         """
         if addr >= rm.CH_STAT2_BASE + rm.CH_STRIDE * 2048:
             return 0, COUNT32, True
@@ -572,6 +675,10 @@ class SlecModel:
             if offset not in rm.CFG_MASK:
                 return 0, COUNT32, True
             return self.shadow[channel][offset], COUNT32, False
+
+        if addr == rm.IRQ_STATUS:
+            mask = self._settle_irq(observed)
+            return self.irq_status, mask, False
 
         simple = {
             rm.ID: rm.ID_VALUE,
@@ -602,9 +709,10 @@ class SlecModel:
         if addr == rm.EVENT:
             return self._pop_event(observed), COUNT32, False
         if addr == rm.EVENT_STATUS:
-            value = len(self.events) | (int(self.event_overflow) << 16)
+            mask = self._settle_count(observed)
+            value = self._events_held() | (int(self.event_overflow) << 16)
             self.event_overflow = False
-            return value, COUNT32, False
+            return value, mask, False
         if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32 and addr % 4 == 0:
             group = (addr - rm.GROUP_BASE) // 4
             if group >= self.num_groups:
@@ -645,6 +753,46 @@ class SlecModel:
             return 0
         return 1 if code in (rm.EV_LATE, rm.EV_MISSING) else 2
 
+    # -------------------------------------------------------------------------
+    # Open TONE events
+    # -------------------------------------------------------------------------
+    def _unsure(self):
+        return [event for event in self.open_events if not event.raised]
+
+    def _settle_irq(self, observed):
+        """Mask of an IRQ_STATUS read. The TONE bit settles the open events
+        while it is clear in the model."""
+        unsure = self._unsure()
+        bit = 1 << rm.IRQ_TONE
+        if not unsure or self.irq_status & bit:
+            return COUNT32
+        if observed is None:
+            return COUNT32 & ~bit
+        if observed & bit:
+            self._set_irq(rm.IRQ_TONE)
+            if len(unsure) == 1:
+                self._settle(unsure[0], True)
+        else:
+            for event in unsure:
+                self._settle(event, False)
+        return COUNT32
+
+    def _settle_count(self, observed):
+        """Mask of an EVENT_STATUS read. The count settles the open events
+        when none or all of them came."""
+        unsure = self._unsure()
+        if not unsure:
+            return COUNT32
+        if observed is None:
+            return COUNT32 & ~EVENT_COUNT_MASK
+        came = (observed & EVENT_COUNT_MASK) - self._events_held()
+        if came in (0, len(unsure)):
+            for event in unsure:
+                self._settle(event, bool(came))
+        elif 0 < came < len(unsure):
+            return COUNT32 & ~EVENT_COUNT_MASK
+        return COUNT32
+
     def _pop_event(self, observed):
         # Events raised from statistics, the tick's LATE and MISSING events and
         # the other frame events each keep their own order, and the order
@@ -653,12 +801,51 @@ class SlecModel:
         if observed is not None and observed >> 31:
             stream = (observed >> 28) & 1
             queue = self._event_queue((observed >> 24) & 0xF)
-        for position, event in enumerate(self.events):
-            if stream is None or (event.stream == stream
-                                  and self._event_queue(event.code) == queue):
-                del self.events[position]
-                return (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
-        return 0
+        elif observed is not None:
+            for event in self._unsure():
+                self._settle(event, False)
+            if self.open_events and not self.events:
+                return self.open_events[0].word
+        position = next((index for index, event in enumerate(self.events)
+                         if stream is None or (event.stream == stream
+                                               and self._event_queue(event.code) == queue)),
+                        None)
+        if observed is not None and stream == rm.STREAM_RIN and queue == 0:
+            open_event = self._pop_open(observed, position)
+            if open_event is not None:
+                return open_event
+        if position is None:
+            return 0
+        event = self.events.pop(position)
+        del self.serials[position]
+        return (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
+
+    def _pop_open(self, observed, position):
+        """An open TONE event that the observed word can be, or one that must
+        come before the statistics event at position. Returns None when the
+        event at position comes next."""
+        head = None if position is None else self.serials[position]
+        ordered = None if position is None else self.events[position]
+        observed_event = Event(rm.STREAM_RIN, (observed >> 24) & 0xF, observed & 0x1FF)
+        for event in list(self.open_events):
+            if head is not None and head < event.low:
+                continue
+            if observed_event == (rm.STREAM_RIN, rm.EV_TONE, event.channel) \
+                    and ordered != observed_event:
+                if not event.raised:
+                    self._settle(event, True)
+                self.open_events.remove(event)
+                return event.word
+        if head is None:
+            return None
+
+        # An open event whose window ends before the head came or never will
+        for event in list(self.open_events):
+            if event.high is not None and event.high <= head:
+                if event.raised:
+                    return event.word
+                self._settle(event, False)
+        return None
 
     def _read_stats(self, addr):
         channel = (addr - rm.CH_STAT_BASE) // rm.CH_STRIDE

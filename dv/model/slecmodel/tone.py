@@ -106,6 +106,8 @@ class ToneFrame:
     state_accepted: bool = False
     state_open: bool = False
     event_open: bool = False
+    rises: frozenset = frozenset()
+    images: frozenset = frozenset()
     inband: tuple = (False, False)
     reversal: tuple = (False, False)
 
@@ -339,12 +341,18 @@ class ToneDisabler:
         accepted = self.state_fifo.offer(outcome.state_offer)
         rises = {bool(value & ~image & STATE_TONE_DISABLED) for image in images}
         outcome.event_open = len(rises) > 1 or (not accepted and True in rises)
+        outcome.rises = frozenset(rises)
+        outcome.images = images
         if accepted:
             outcome.state_accepted = True
             reported.images = frozenset({value})
         else:
             outcome.state_open = True
             reported.images = images | {value}
+
+    def settle(self, channel, images):
+        """csr is known to hold one of images, as its events show."""
+        self.reported[channel].images = frozenset(images)
 
     def open_bits(self, channel):
         """ST_STATE bits of the channel that csr may hold either way."""

@@ -373,6 +373,102 @@ def test_block_bypass_and_event():
 
 
 # -----------------------------------------------------------------------------
+# TONE events of open timing
+# -----------------------------------------------------------------------------
+# Eight channels find a steady tone in one pass. The state updates of channels
+# 4 to 7 are open, so their TONE events may come in that pass or the next.
+OPEN_CHANNELS = 8
+OPEN_MIN_TIME = 4
+
+
+def tone_event(channel):
+    return (1 << 31) | (rm.STREAM_RIN << 28) | (rm.EV_TONE << 24) | channel
+
+
+def open_tone_model():
+    """Block model stopped after the pass in which every channel is
+    disabled."""
+    model = SlecModel(num_channels=OPEN_CHANNELS, num_taps=64, frame_init=4096,
+                      quantum_init=4)
+    model.tick()
+    tone = ToneConfig(reversal=False, min_time=OPEN_MIN_TIME)
+    ch_tone = tone.level | (tone.purity << 8) | (tone.min_time << 24)
+    ctrl = rm.ch_ctrl(enable=True, law=codec.LINEAR, hpf=False, tail=1)
+    for channel in range(OPEN_CHANNELS):
+        assert model.write(rm.cfg_addr(channel, rm.CH_TONE), ch_tone) is False
+        assert model.write(rm.cfg_addr(channel, rm.CH_CTRL), ctrl) is False
+    samples = to_int16(signals.tone(LENGTH // 4, 2100.0, -20.0, start=START))
+    silence = codec.pack_words(codec.LINEAR, [0] * 8)
+    frames = iter(frames_of(samples))
+
+    def period():
+        words = codec.pack_words(codec.LINEAR, [int(v) for v in next(frames)])
+        for channel in range(OPEN_CHANNELS):
+            for index, (word, quiet) in enumerate(zip(words, silence)):
+                last = index == len(words) - 1
+                model.beat(rm.STREAM_RIN, word, channel, last)
+                model.beat(rm.STREAM_SIN, quiet, channel, last)
+        model.tick()
+        model.boundary_done()
+        model.expected.clear()
+
+    while not model.open_events:
+        period()
+        assert model.ticks < LENGTH // 32, "no TONE event of open timing"
+    return model, period
+
+
+def pop_all(model, order):
+    for channel in order:
+        value, mask, _ = model.read(rm.EVENT, tone_event(channel))
+        assert value == tone_event(channel), f"channel {channel}"
+    assert model.read(rm.EVENT, 0)[0] == 0
+    assert not model.open_events
+
+
+def test_open_tone_events_in_either_pass():
+    model, period = open_tone_model()
+    assert [event.channel for event in model.open_events] == [4, 5, 6, 7]
+    assert not any(event.raised for event in model.open_events)
+    assert [entry.channel for entry in model.events] == [0, 1, 2, 3]
+    count, mask, _ = model.read(rm.EVENT_STATUS)
+    assert count == 4 and not mask & 0x3F
+
+    # The next pass offers the open updates again and settles every event
+    period()
+    assert all(event.raised for event in model.open_events)
+    assert model.read(rm.EVENT_STATUS)[0] == 8
+
+    # The open events follow the four taken before them, in any order
+    assert model.read(rm.EVENT, tone_event(4))[0] == tone_event(0)
+    pop_all(model, [1, 2, 3, 6, 4, 7, 5])
+
+
+def test_open_tone_events_taken_in_their_pass():
+    model, period = open_tone_model()
+    assert model.read(rm.EVENT_STATUS, 8)[0] == 8
+    assert all(event.raised for event in model.open_events)
+    value, mask, _ = model.read(rm.stat_addr(6, rm.ST_STATE))
+    assert mask & STATE_TONE_DISABLED and value & STATE_TONE_DISABLED
+
+    # The updates were taken, so the next pass raises nothing
+    period()
+    assert len(model.events) == 4 and len(model.open_events) == 4
+    pop_all(model, [0, 1, 2, 3, 5, 4, 6, 7])
+
+
+def test_open_tone_events_left_to_the_next_pass():
+    model, period = open_tone_model()
+    assert model.read(rm.IRQ_STATUS, 0)[0] & (1 << rm.IRQ_TONE)
+    assert model.read(rm.EVENT_STATUS, 4)[0] == 4
+    assert not model.open_events
+    period()
+    assert [entry.channel for entry in model.events] == list(range(OPEN_CHANNELS))
+    value, mask, _ = model.read(rm.EVENT, tone_event(4))
+    assert value == tone_event(0)
+
+
+# -----------------------------------------------------------------------------
 # Lost periods
 # -----------------------------------------------------------------------------
 # At 1,500 Hz a frame is one and a half turns of the reference, so a reference
