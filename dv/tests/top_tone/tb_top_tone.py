@@ -350,3 +350,42 @@ async def test_new_call_and_reset(dut):
         first = env.tone_log.first(5)
         assert first is not None and first >= 4 * MIN_TIME - 4
     dut._log.info(env.summary())
+
+
+@cocotb.test()
+async def test_many_disabled_in_one_pass(dut):
+    """Every channel finds the same tone in one pass, so the state updates
+    of four channels wait behind four others and their TONE events may come
+    in that pass or the next."""
+    periods = int(os.environ.get("TONE_FRAMES", "64"))
+    check_every = int(os.environ.get("CHECK_EVERY", "1"))
+    env = await open_tone_env(dut)
+    await env.apb.write(rm.IRQ_ENABLE, 1 << rm.IRQ_TONE)
+    start = 5
+    tone = signals.tone((periods + 8) * FRAME_SAMPLES, 2100.0, -20.0, start * FRAME_SAMPLES)
+    quiet = silence(periods + 8)
+    channels = tuple(range(env.num_channels))
+
+    # Two channels adapt and the others are frozen, to keep the period short
+    # enough for the checks.
+    for channel in channels:
+        streams = (tone, quiet) if channel % 2 == 0 else (quiet, tone)
+        await tone_call(env, channel, SignalCall(*streams), ch_tone(reversal=False),
+                        inhibit=channel >= 2)
+    await run(env, periods, channels, check_every=check_every)
+    await env.check_registers()
+
+    if built(env):
+        firsts = {env.tone_log.first(channel) for channel in channels}
+        assert len(firsts) == 1 and None not in firsts, f"first disabled frames {firsts}"
+        assert env.model.open_event_count == env.num_channels - 4
+        assert not env.model.open_events, "TONE events never seen"
+
+        # Registers read after every period settle each open event before
+        # the next pass. Read every fourth period, they miss the quiet part
+        # after the disabling pass, so the next pass settles every one.
+        again = env.model.open_outcomes["offered again"]
+        expected = 0 if check_every == 1 else env.model.open_event_count
+        assert again == expected, f"{again} open events settled by the next pass"
+    dut._log.info(f"{env.model.open_event_count} TONE events of open timing, settled as "
+                  f"{env.model.open_outcomes}; " + env.summary())

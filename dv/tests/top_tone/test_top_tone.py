@@ -39,6 +39,15 @@ def test_tone_default_holding_slot():
         testcase="test_tone_while_holding_slot")
 
 
+# Every channel is disabled in one pass. Registers and events are checked
+# after every period, where they show which TONE events came in that pass,
+# or every fourth period, where the next pass settles them.
+@pytest.mark.parametrize("check_every", [1, 4])
+def test_tone_many_disabled(check_every):
+    run(f"top_tone_many_disabled_{check_every}", "tb_top_tone", SMALL, seed=6106,
+        testcase="test_many_disabled_in_one_pass", TONE_FRAMES=64, CHECK_EVERY=check_every)
+
+
 # Without the tone disabler the cases check that no channel is disabled, so
 # the run may stop before the first reversal.
 def test_tone_reduced_build():
