@@ -215,20 +215,25 @@ The gaps of the testbench and the proofs are listed below.
        hand from the specification
      - That unit case does not compare against the model. The top-level
        path-change tests do.
-   * - The model stops with "a TONE event of open timing" when a channel's
-       tone-disabled state changes behind four other tone state updates of
-       one pass
-     - csr takes tone state updates during the pass at a rate that the
-       specification leaves open, so such an update can land in this pass or
-       the next, and the model has no place for its event in the event
-       order. The ST_STATE tone bits of such channels are left unchecked
-       until a later update settles them. No test disables more than four
-       channels in one pass.
-   * - ``test_near_talk_short`` has no frame of double talk with its seeds,
-       so its ERLE-loss and false-transfer checks cover single talk only
-     - Near-end speech that starts at a random pause of up to 1.5 s seldom
-       begins within its 100 talk frames (3 of 40 seeds tried). The slow
-       runs of 1,500 and 3,000 talk frames carry the double talk.
+   * - A TONE event of open timing is checked within a window of the event
+       order, not at one place, and the model still stops on two such cases
+       (found by reasoning, not tested)
+     - A tone state update offered behind four others of one pass can be
+       taken in that pass or at the channel's next offer. The model keeps its
+       event open until IRQ_STATUS, EVENT_STATUS, EVENT or the next offer
+       settles it, and accepts it anywhere after the events of the updates
+       ahead of it (``test_tone_many_disabled``). The model stops where such
+       an event follows a tone release that may not have been taken, and
+       where it could meet a full event FIFO.
+   * - ``test_near_talk_short`` holds 19 and 18 double-talk intervals in its
+       two runs, too few to show a false-transfer rate of 0.1 %
+     - The near end starts 10 to 40 frames into the far-end speech, so every
+       channel carries 61 to 86 frames of double talk. The rate check takes
+       at least 1,000 intervals as its base and so admits one false transfer
+       per run. ``test_near_talk_short[1]`` counts one, a transfer of channel
+       3 at frame 299 of its call, the first frame of its near-end speech, and
+       that channel ends at its highest ERLE (38.0 dB). The slow runs of
+       1,500 and 3,000 talk frames measure the rate.
    * - The invariant fault test reads the simulator's assertion lines from a
        log that Python also writes
      - It runs Python unbuffered. With buffered output a chunk could split an
