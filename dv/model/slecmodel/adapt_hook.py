@@ -35,6 +35,7 @@ class AdaptiveSlecModel(SlecModel):
         self.slot_time = [0] * self.num_channels
         self.last_record = [None] * self.num_channels
         self.errors = {}
+        self.boundary_pending = None
         self.state_mask = rm.STATE_FG_VALID | STATE_HOLD | UNIT_STATE_MASK
 
     # -------------------------------------------------------------------------
@@ -52,6 +53,28 @@ class AdaptiveSlecModel(SlecModel):
         super()._process(period)
         for _, channel, _, errors in output.slots:
             self.detector.background_level(channel, sum(abs(int(e)) for e in errors))
+        if self.timed:
+            self.boundary_pending = output
+        else:
+            self._finish_boundary(output)
+
+    def boundary_start(self):
+        """First cycle of BOUNDARY, where the first BOUNDARY of a quantum
+        reads QUANTUM."""
+        output = self.boundary_pending
+        if output is None:
+            raise AssertionError("BOUNDARY with no processed period")
+        self.boundary_pending = None
+        self.adapt.quantum = self.quantum
+        self.adapt.boundary(False, output)
+        self._finish_boundary(output)
+
+    def _finish_boundary(self, output):
+        for channel, kind, value in output.stats:
+            if kind == STAT_SLOT_TIME:
+                self.slot_time[channel] = min(self.slot_time[channel] + value, COUNT32)
+        for record in output.records:
+            self.last_record[record.channel] = record
 
         # Transfers of BOUNDARY follow the PROCESS events of the detector
         for channel in output.transfers:
@@ -87,13 +110,8 @@ class AdaptiveSlecModel(SlecModel):
         updates += [(channel, CLS_DTD, True, True) for channel in self.detector_classes]
         flags = {channel: (beat.tone_disabled, beat.near_end, beat.path_change)
                  for channel, beat in self.beats.items()}
-        output = adapt.period(frames, class_updates=updates, flags=flags)
-        for channel, kind, value in output.stats:
-            if kind == STAT_SLOT_TIME:
-                self.slot_time[channel] = min(self.slot_time[channel] + value, COUNT32)
-        for record in output.records:
-            self.last_record[record.channel] = record
-
+        output = adapt.period(frames, class_updates=updates, flags=flags,
+                              boundary=not self.timed)
         enabled = sum(1 for tags in period.tags if tags.enable)
         self.outputs.append(output)
         self.periods.append((period.index, enabled, len(output.slots)))
@@ -102,8 +120,8 @@ class AdaptiveSlecModel(SlecModel):
     # -------------------------------------------------------------------------
     # Registers
     # -------------------------------------------------------------------------
-    def write(self, addr, data, strb=0xF):
-        error = super().write(addr, data, strb)
+    def write(self, addr, data, strb=0xF, cycle=None):
+        error = super().write(addr, data, strb, cycle=cycle)
         is_command = (addr >= rm.CH_CFG_BASE and addr < rm.CH_STAT_BASE
                       and addr % rm.CH_STRIDE == rm.CH_CMD)
         if not error and is_command and data & rm.CMD_CLR_STATS:

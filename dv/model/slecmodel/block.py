@@ -17,6 +17,7 @@ from .tone import (STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_MASK, TONE_FR
                    sample_levels)
 
 RxTags = namedtuple("RxTags", "enable law hpf new_call group")
+ShadowWrite = namedtuple("ShadowWrite", "cycle channel offset old new")
 Expected = namedtuple("Expected", "period channel law words last send_in")
 Event = namedtuple("Event", "stream code channel")
 
@@ -73,6 +74,9 @@ class SlecModel:
     The caller feeds beats, ticks and APB accesses in the order they happen
     and reports the end of each processed period's send-out with
     boundary_done(); expected send-out frames collect in self.expected.
+
+    With timed set, a taken period waits for apply_pass(), and every
+    configuration write carries the edge that completed it.
     """
 
     def __init__(self, num_channels=8, num_taps=64, num_slots=None,
@@ -139,6 +143,11 @@ class SlecModel:
         self.ticks = 0
         self.period_cycles = frame_init
         self.expected = deque()
+
+        # Apply timing
+        self.timed = False
+        self.commits = deque()
+        self.write_log = []
 
     # -------------------------------------------------------------------------
     # Events and interrupts
@@ -301,6 +310,14 @@ class SlecModel:
             self._take(period)
 
     def _take(self, period):
+        if self.timed:
+            if self.lost_kept is not None:
+                raise AssertionError("lost periods are not modelled with the apply timing")
+            self.commits.append(period)
+            return
+        self._commit(period)
+
+    def _commit(self, period):
         if self.lost_kept is not None:
             self._apply(self.lost_kept.tags)
             self._commit_history(self.lost_kept)
@@ -312,6 +329,45 @@ class SlecModel:
         self._commit_history(period)
         self.beats = self._frame_state(period)
         self._process(period)
+
+    # -------------------------------------------------------------------------
+    # Apply pass
+    # -------------------------------------------------------------------------
+    def open_writes(self, start, first_beat):
+        """Shadow writes whose pass is left open: completed from the edge that
+        samples seq_apply_start up to the edge that samples the channel's
+        apply beat."""
+        return [write for write in self.write_log
+                if start <= write.cycle <= first_beat + write.channel]
+
+    def apply_pass(self, start, first_beat, take_open=True):
+        """The COMMIT apply pass that starts at edge start and broadcasts
+        channel c at edge first_beat + c. It runs the commit of the oldest
+        taken period with the shadow as the pass read it. take_open says
+        whether the writes of open_writes() are in this pass or the next."""
+        if not self.commits:
+            raise AssertionError(f"apply pass at edge {start} with no taken period")
+        period = self.commits.popleft()
+
+        # Writes after the channel's read, and open writes left out, are
+        # undone in reverse order for this pass only.
+        view = [dict(registers) for registers in self.shadow]
+        for write in reversed(self.write_log):
+            late = write.cycle > first_beat + write.channel
+            open_write = start <= write.cycle and not late
+            if late or (open_write and not take_open):
+                view[write.channel][write.offset] = write.old
+        self.write_log = []
+
+        current = self.shadow
+        self.shadow = view
+        try:
+            self._commit(period)
+        finally:
+            self.shadow = current
+
+    def boundary_start(self):
+        """First cycle of BOUNDARY. The cancel path has nothing to do in it."""
 
     def _apply(self, tags):
         self.tone.apply_pass(self.tone_frequency, self.tone_release)
@@ -513,8 +569,9 @@ class SlecModel:
         total = sum(max(2 * r, e) for r, e in zip(reserves, enabled))
         return total <= 2 * self.num_slots
 
-    def write(self, addr, data, strb=0xF):
-        """APB write. Returns the PSLVERR it should see."""
+    def write(self, addr, data, strb=0xF, cycle=None):
+        """APB write completed at edge cycle. Returns the PSLVERR it should
+        see."""
         data &= 0xFFFFFFFF
         if self.write_error(addr, data, strb):
             return True
@@ -527,7 +584,13 @@ class SlecModel:
                 if data & rm.CMD_CLR_STATS:
                     self.stats[channel].clear()
             else:
+                old = self.shadow[channel][offset]
                 self.shadow[channel][offset] = data & rm.CFG_MASK[offset]
+                if self.timed:
+                    if cycle is None:
+                        raise AssertionError("a timed model needs the edge of every write")
+                    self.write_log.append(ShadowWrite(cycle, channel, offset, old,
+                                                      self.shadow[channel][offset]))
         elif addr == rm.FRAME_CYCLES:
             self.frame_cycles = data & 0xFFFFF
         elif addr == rm.QUANTUM:
@@ -723,6 +786,10 @@ class SlecModel:
     # -------------------------------------------------------------------------
     # Test hooks
     # -------------------------------------------------------------------------
+    def next_frame(self, channel, words):
+        """The expected frame that the next send-out frame is compared with."""
+        return self.expected.popleft()
+
     def reception_tags(self):
         """Tags of the period being filled, as the stimulus needs them."""
         return self.fill.tags

@@ -16,6 +16,7 @@ from slecmodel import regmap as rm
 from .framer import StreamDriver, Traffic
 from .monitor import PortMonitor
 from .registers import RegisterHelper
+from .timing import Candidates, PassWatch
 
 STREAMS = (rm.STREAM_RIN, rm.STREAM_SIN)
 CLOCK_NS = 2
@@ -44,8 +45,13 @@ def build_parameters(dut):
 
 
 class TopEnv:
-    def __init__(self, dut, seed):
+    """With timed set, the model applies configuration at the apply pass and
+    reads QUANTUM at the start of BOUNDARY, as the sequencer's signals show
+    them, instead of at the tick."""
+
+    def __init__(self, dut, seed, timed=False):
         self.dut = dut
+        self.timed = timed
         self.rng = random.Random(seed)
         self.params = build_parameters(dut)
         self.num_channels = self.params["NUM_CHANNELS"]
@@ -62,6 +68,7 @@ class TopEnv:
         timeout = 4 * self.params["FRAME_INIT"] + 1000
         self.apb = RegisterHelper(self, timeout)
         self.traffic = Traffic(self.rng, self.num_channels)
+        self.pass_watch = PassWatch(self) if timed else None
 
     def new_model(self):
         p = self.params
@@ -88,7 +95,11 @@ class TopEnv:
         self.model = None
         self.monitor.on_reset()
         await ClockCycles(self.dut.clk, cycles)
-        self.model = self.new_model()
+        model = self.new_model()
+        if self.timed:
+            model.timed = True
+            model = Candidates(model)
+        self.model = model
         self.dut.rst_n.value = 1
         if on_release is not None:
             on_release()

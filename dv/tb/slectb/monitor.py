@@ -311,7 +311,7 @@ class PortMonitor:
         if not model.expected:
             self.fail(f"unexpected send-out frame, channel {channel}, "
                       f"beats {[hex(w) for w in words]}")
-        expected = model.expected.popleft()
+        expected = model.next_frame(channel, words)
         if expected.channel != channel or expected.words != words:
             self.fail(
                 f"send-out mismatch in period {expected.period}: expected channel "

@@ -118,7 +118,7 @@ class RegisterHelper:
         await self.host.write(addr, data, strb=strb)
         self._check_quiet(addr, ticks)
         self._check_error(f"write (strobes 0x{strb:x})", addr, data, error)
-        model.write(addr, data, strb)
+        model.write(addr, data, strb, cycle=self.env.cycle)
         self.accesses += 1
         return error
 

@@ -209,12 +209,13 @@ class AdaptSystem:
         output.quantum_end = quantum_end
         self.boundaries += 1
 
-    def period(self, frames, frame_lost=False, class_updates=(), flags=None):
+    def period(self, frames, frame_lost=False, class_updates=(), flags=None, boundary=True):
         """frames maps an enabled channel to (x, z); missing frames are silence.
         class_updates are (channel, source, urgent, active) updates that reach
         slec_sched after the apply pass and before BOUNDARY. flags maps a
         channel to the (tone, near, path) flags of its frame-state beat, all
-        clear when left out.
+        clear when left out. With boundary clear the caller runs boundary()
+        on the output later.
 
         Returns a FrameOutput whose send_out holds e for every enabled channel.
         """
@@ -245,7 +246,8 @@ class AdaptSystem:
             output.send_out[channel] = e
 
         self.process_background(send_in, frame_lost, output)
-        self.boundary(frame_lost, output)
+        if boundary:
+            self.boundary(frame_lost, output)
         return output
 
 
