@@ -197,3 +197,117 @@ async def test_review_layouts(dut):
     await env.check_registers()
     await env.settle()
     dut._log.info(env.summary())
+
+
+# -----------------------------------------------------------------------------
+# Processing-field writes across the apply pass
+# -----------------------------------------------------------------------------
+# Write start offsets from the tick, across the reception pass, the apply
+# pass and the history pass that follows it, in two rounds
+PROCESSING_OFFSETS = tuple(range(-4, 60)) * 2
+
+# Bits of CH_CTRL that the processing side applies, with BYPASS and MUTE
+# drawn more often because send-out shows them in the same period
+CTRL_TOGGLES = (rm.CTRL_BYPASS, rm.CTRL_MUTE, rm.CTRL_BYPASS, rm.CTRL_MUTE, rm.CTRL_NLP,
+                rm.CTRL_CNG, rm.CTRL_TONE, rm.CTRL_IPNLMS, rm.CTRL_INHIBIT)
+
+
+class TimedEnv(TopEnv):
+    """Top-level environment with the scheduler in the model and the model
+    applying configuration at the apply pass."""
+
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed, timed=True)
+
+    def new_model(self):
+        p = self.params
+        model = AdaptiveSlecModel(num_channels=p["NUM_CHANNELS"], num_taps=p["NUM_TAPS"],
+                                  num_slots=p["NUM_SLOTS"], num_groups=p["NUM_GROUPS"],
+                                  tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
+                                  ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
+                                  quantum_init=p["QUANTUM_INIT"])
+        model.state_mask &= ~rm.STATE_FG_VALID
+        return model
+
+
+async def feed_at_tick(env):
+    """Frames for every channel that the model enables at each tick."""
+    while True:
+        tick = await env.wait_tick()
+        plan = env.traffic.plan(env.model.reception_tags(), env.model.period_cycles)
+        env.drive(tick, plan)
+
+
+def processing_write(env, channels):
+    """One write of processing fields that changes what the channel does."""
+    rng = env.rng
+    channel = rng.randrange(channels)
+    shadow = env.model.shadow[channel]
+    kind = rng.randrange(6)
+    if kind < 3:
+        offset = rm.CH_CTRL
+        value = shadow[offset] ^ rng.choice(CTRL_TOGGLES)
+    elif kind == 3:
+        offset = rm.CH_ADAPT
+        value = rng.choice((64, 128, 192)) | (rng.randrange(4) << 8) | (16 << 16)
+    elif kind == 4:
+        offset = rm.CH_XFER
+        value = (rng.choice((192, 224, 240)) | (32 << 8) | (rng.randrange(1, 3) << 16)
+                 | (rng.randrange(1, 5) << 20))
+    else:
+        offset = rm.CH_NLP
+        value = rm.ch_nlp(rng.choice((32, 64, 96)), rng.randrange(1, 4), rng.choice((8, 32)))
+    return rm.cfg_addr(channel, offset), value
+
+
+@cocotb.test()
+async def test_processing_writes_at_each_cycle(dut):
+    """Processing-field writes started at every cycle offset from before the
+    tick to after the apply pass, with send-out, events and registers
+    compared with a model that applies each write at the pass that reads
+    it."""
+    env = TimedEnv(dut, cocotb.RANDOM_SEED)
+    await env.start()
+    await env.until(env.monitor.ticks[-1] + QUIET)
+
+    channels = 6
+    for channel in range(channels):
+        await env.configure(channel, law=codec.LINEAR)
+    feeder = cocotb.start_soon(feed_at_tick(env))
+    await env.wait_tick()
+
+    # Completion edges of the writes, relative to the start of the pass of
+    # the period they were started in
+    placed = []
+    watch = env.pass_watch
+    for step, offset in enumerate(PROCESSING_OFFSETS):
+        await env.quiet()
+        next_tick = env.monitor.ticks[-1] + env.monitor.period_length
+        await env.until(next_tick + offset)
+        addr, data = processing_write(env, channels)
+        await env.apb.write(addr, data)
+        done = env.cycle
+        channel = (addr - rm.CH_CFG_BASE) // rm.CH_STRIDE
+        while not watch.passes or watch.passes[-1][0] < next_tick:
+            await ClockCycles(dut.clk, 1)
+        start, first_beat = watch.passes[-1]
+        placed.append((offset, done - start, done - first_beat - channel))
+        if step % CHECK_EVERY == CHECK_EVERY - 1:
+            await env.check_registers()
+            await env.check_channels()
+
+    await env.check_registers()
+    await env.check_channels()
+    feeder.cancel()
+    await env.settle()
+
+    # Writes completed before the pass starts, between its start and the
+    # beat of their channel, and after that beat
+    before = [item for item in placed if item[1] < 0]
+    window = [item for item in placed if item[1] >= 0 and item[2] <= 0]
+    after = [item for item in placed if item[2] > 0]
+    dut._log.info(f"{len(placed)} processing writes: {len(before)} before the pass, "
+                  f"{len(window)} open {window}, {len(after)} after the beat; "
+                  f"{len(env.model.models)} candidates left; {env.summary()}")
+    assert len(before) >= 4, f"only {len(before)} writes completed before the pass"
+    assert len(after) >= 10, f"only {len(after)} writes completed after the pass"

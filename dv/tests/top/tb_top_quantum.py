@@ -32,7 +32,11 @@ WRITE_MARGIN = 64
 
 
 class QuantumEnv(TopEnv):
-    """Top-level environment with the scheduler in the model."""
+    """Top-level environment with the scheduler in the model, which reads
+    QUANTUM at the start of BOUNDARY."""
+
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed, timed=True)
 
     def new_model(self):
         p = self.params
@@ -79,9 +83,8 @@ async def test_quantum_write_mid_quantum(dut):
             position, value, ends_between = pending[0]
             fresh = len(quantum_ends(env.model)) - ends_at_write >= ends_between
 
-            # The model takes QUANTUM at the tick and the block at BOUNDARY, so
-            # the write must land in the quiet part. The guarded read opens it,
-            # and the position is read after it.
+            # The guarded read opens the quiet part, and the position is read
+            # after it.
             await env.apb.read(rm.QUANTUM)
             adapt = env.model.adapt
             if fresh and adapt.quantum_frames == position and env.cycles_left() > WRITE_MARGIN:
@@ -218,6 +221,7 @@ async def test_quantum_write_at_boundary_start(dut):
         old = env.model.adapt.quantum_length
         value = [v for v in EDGE_VALUES if v != old][attempt % 2]
         target = tick + entry + offset
+        before = env.model.quantum
         await ClockCycles(dut.clk, target - latency - watch.falling)
         await env.apb.write(rm.QUANTUM, value)
         while watch.boundaries[-1] <= tick:
@@ -227,10 +231,10 @@ async def test_quantum_write_at_boundary_start(dut):
         latency += placed - offset
         plan = [o for o in plan if o != placed]
 
-        # The model has read QUANTUM at the tick, before the write
-        if placed <= 0:
-            env.model.adapt.quantum_length = value
         length = env.model.adapt.quantum_length
+        rule = value if placed <= 0 else before
+        assert length == rule, \
+            f"QUANTUM {value} written at edge {placed}: model quantum {length}, expected {rule}"
         seen.append((placed, old, value, length))
 
         for _ in range(length + value + 1):
