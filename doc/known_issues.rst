@@ -165,19 +165,25 @@ The gaps of the testbench and the proofs are listed below.
      - After a held tick the reception pass can start later than edge 3, and
        the test cannot place its writes against that start. The unit test of
        slec_csr runs deferred reception passes against its own model.
-   * - The block model applies the processing fields at the tick, while the
-       block applies them in the COMMIT apply pass (found by reasoning)
-     - A processing-field write that completes between the two is seen a
-       period apart. The top-level tests therefore write those fields in the
-       quiet part of a period.
-   * - The block model reads QUANTUM at the tick, while the block reads it in
-       the first cycle of the first BOUNDARY of a quantum
-     - A QUANTUM write that completes between the tick and that BOUNDARY is
-       seen a quantum apart. ``test_quantum_write_mid_quantum`` therefore
-       writes in the quiet part of a period, and
-       ``test_quantum_write_at_boundary_start`` sets the model's quantum
-       length by the specified rule after each write it places one edge
-       before, at or after the BOUNDARY.
+   * - Only ``test_processing_writes_at_each_cycle`` (``dv/tests/top``) and
+       the QUANTUM tests run the block model with the apply timing. The other
+       top-level tests apply the processing fields and read QUANTUM at the
+       tick.
+     - Those tests write configuration in the quiet part of a period, where
+       both timings give the same result. The timed model does not take lost
+       periods and stops when one is kept.
+   * - The timed model takes the apply pass from ``seq_apply_start`` and
+       ``apply_valid`` inside the block, and accepts either period for a
+       write that completes from the edge that samples ``seq_apply_start``
+       up to the edge that samples its channel's apply beat
+     - The specification places the apply pass only by the cycle in which it
+       reads a channel, which the ports do not show. In
+       ``test_processing_writes_at_each_cycle`` 3 of 164 writes fell in that
+       window, each at the edge that samples ``seq_apply_start``. All three
+       wrote CH_NLP or CH_ADAPT, no send-out frame or register read told the
+       two outcomes apart, and the two model states were equal again after
+       the next apply pass. The CH_CTRL writes started at the same offsets
+       completed before the pass or after it.
    * - The reservation proof covers only the first quantum end after reset
        with a fixed group layout, and the two-quanta urgent bound is not proved
      - A run from any invariant state at a BOUNDARY start was undecided at its

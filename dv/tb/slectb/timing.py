@@ -4,6 +4,7 @@
 # =============================================================================
 
 import copy
+import pickle
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -25,6 +26,9 @@ class Candidates:
 
     def __init__(self, model):
         self.models = [model]
+        self.forks = 0
+        self.merges = 0
+        self.drops = 0
 
     def __getattr__(self, name):
         return getattr(self.models[0], name)
@@ -68,13 +72,26 @@ class Candidates:
                 model.apply_pass(start, first_beat, take_open=True)
                 other.apply_pass(start, first_beat, take_open=False)
                 models += [model, other]
+                self.forks += 1
             else:
                 model.apply_pass(start, first_beat)
                 models.append(model)
+
+        # Candidates whose states have come together again are merged
+        if len(models) > 1:
+            states = {}
+            for model in models:
+                states.setdefault(pickle.dumps(model.__dict__), model)
+            self.merges += len(models) - len(states)
+            models = list(states.values())
         if len(models) > CANDIDATE_LIMIT:
             raise AssertionError(f"{len(models)} candidates after the apply pass at "
                                  f"edge {start}")
         self.models = models
+
+    def _keep(self, matching):
+        self.drops += len(self.models) - len(matching)
+        self.models = [self.models[index] for index in matching]
 
     # Observations
     def next_frame(self, channel, words):
@@ -83,7 +100,7 @@ class Candidates:
                     if frame.channel == channel and frame.words == words]
         if not matching:
             return frames[0]
-        self.models = [self.models[index] for index in matching]
+        self._keep(matching)
         return frames[matching[0]]
 
     def read(self, addr, observed=None):
@@ -94,7 +111,7 @@ class Candidates:
                     if not (observed ^ value) & mask]
         if not matching:
             return results[0]
-        self.models = [self.models[index] for index in matching]
+        self._keep(matching)
         return results[matching[0]]
 
 

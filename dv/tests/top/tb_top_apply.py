@@ -202,14 +202,19 @@ async def test_review_layouts(dut):
 # -----------------------------------------------------------------------------
 # Processing-field writes across the apply pass
 # -----------------------------------------------------------------------------
-# Write start offsets from the tick, across the reception pass, the apply
-# pass and the history pass that follows it, in two rounds
-PROCESSING_OFFSETS = tuple(range(-4, 60)) * 2
-
 # Bits of CH_CTRL that the processing side applies, with BYPASS and MUTE
 # drawn more often because send-out shows them in the same period
 CTRL_TOGGLES = (rm.CTRL_BYPASS, rm.CTRL_MUTE, rm.CTRL_BYPASS, rm.CTRL_MUTE, rm.CTRL_NLP,
                 rm.CTRL_CNG, rm.CTRL_TONE, rm.CTRL_IPNLMS, rm.CTRL_INHIBIT)
+
+# Write start offsets from the tick, across the reception pass, the apply
+# pass and the history pass that follows it, in two rounds
+PROCESSING_OFFSETS = tuple(range(-4, 60)) * 2
+
+# Start offsets whose writes can complete near the start of the apply pass,
+# run four more times. Half of these writes toggle MUTE, which send-out shows
+# in the same period, and half change CH_NLP or CH_ADAPT.
+WINDOW_OFFSETS = tuple(range(8, 17)) * 4
 
 
 class TimedEnv(TopEnv):
@@ -238,13 +243,19 @@ async def feed_at_tick(env):
         env.drive(tick, plan)
 
 
-def processing_write(env, channels):
+def processing_write(env, channels, window):
     """One write of processing fields that changes what the channel does."""
     rng = env.rng
     channel = rng.randrange(channels)
     shadow = env.model.shadow[channel]
     kind = rng.randrange(6)
-    if kind < 3:
+    if window and kind < 3:
+        offset = rm.CH_CTRL
+        value = shadow[offset] ^ rm.CTRL_MUTE
+    elif window:
+        offset = rng.choice((rm.CH_NLP, rm.CH_ADAPT))
+        value = shadow[offset] ^ rng.choice((0x20, 0x40))
+    elif kind < 3:
         offset = rm.CH_CTRL
         value = shadow[offset] ^ rng.choice(CTRL_TOGGLES)
     elif kind == 3:
@@ -280,11 +291,11 @@ async def test_processing_writes_at_each_cycle(dut):
     # the period they were started in
     placed = []
     watch = env.pass_watch
-    for step, offset in enumerate(PROCESSING_OFFSETS):
+    for step, offset in enumerate(PROCESSING_OFFSETS + WINDOW_OFFSETS):
         await env.quiet()
         next_tick = env.monitor.ticks[-1] + env.monitor.period_length
         await env.until(next_tick + offset)
-        addr, data = processing_write(env, channels)
+        addr, data = processing_write(env, channels, step >= len(PROCESSING_OFFSETS))
         await env.apb.write(addr, data)
         done = env.cycle
         channel = (addr - rm.CH_CFG_BASE) // rm.CH_STRIDE
@@ -306,8 +317,10 @@ async def test_processing_writes_at_each_cycle(dut):
     before = [item for item in placed if item[1] < 0]
     window = [item for item in placed if item[1] >= 0 and item[2] <= 0]
     after = [item for item in placed if item[2] > 0]
+    model = env.model
     dut._log.info(f"{len(placed)} processing writes: {len(before)} before the pass, "
                   f"{len(window)} open {window}, {len(after)} after the beat; "
-                  f"{len(env.model.models)} candidates left; {env.summary()}")
+                  f"{model.forks} forks, {model.drops} candidates dropped, {model.merges} "
+                  f"merged, {len(model.models)} left; {env.summary()}")
     assert len(before) >= 4, f"only {len(before)} writes completed before the pass"
     assert len(after) >= 10, f"only {len(after)} writes completed after the pass"
