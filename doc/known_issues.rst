@@ -180,10 +180,10 @@ The gaps of the testbench and the proofs are listed below.
        reads a channel, which the ports do not show. In
        ``test_processing_writes_at_each_cycle`` 3 of 164 writes fell in that
        window, each at the edge that samples ``seq_apply_start``. All three
-       wrote CH_NLP or CH_ADAPT, no send-out frame or register read told the
-       two outcomes apart, and the two model states were equal again after
-       the next apply pass. The CH_CTRL writes started at the same offsets
-       completed before the pass or after it.
+       wrote CH_ADAPT, no send-out frame or register read told the two
+       outcomes apart, and the two model states were equal again after the
+       next apply pass. The MUTE writes started at the same offsets, which
+       send-out would have decided, all completed after the pass.
    * - The reservation proof covers only the first quantum end after reset
        with a fixed group layout, and the two-quanta urgent bound is not proved
      - A run from any invariant state at a BOUNDARY start was undecided at its

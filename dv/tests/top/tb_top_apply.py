@@ -288,7 +288,8 @@ async def test_processing_writes_at_each_cycle(dut):
     await env.wait_tick()
 
     # Completion edges of the writes, relative to the start of the pass of
-    # the period they were started in
+    # the period they were started in and to the beat of their channel, with
+    # the register offset
     placed = []
     watch = env.pass_watch
     for step, offset in enumerate(PROCESSING_OFFSETS + WINDOW_OFFSETS):
@@ -302,7 +303,8 @@ async def test_processing_writes_at_each_cycle(dut):
         while not watch.passes or watch.passes[-1][0] < next_tick:
             await ClockCycles(dut.clk, 1)
         start, first_beat = watch.passes[-1]
-        placed.append((offset, done - start, done - first_beat - channel))
+        placed.append((offset, done - start, done - first_beat - channel,
+                       f"0x{addr % rm.CH_STRIDE:02x}"))
         if step % CHECK_EVERY == CHECK_EVERY - 1:
             await env.check_registers()
             await env.check_channels()
