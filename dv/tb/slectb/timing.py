@@ -33,10 +33,6 @@ class Candidates:
     def __getattr__(self, name):
         return getattr(self.models[0], name)
 
-    @property
-    def primary(self):
-        return self.models[0]
-
     # Inputs
     def beat(self, *args):
         for model in self.models:
