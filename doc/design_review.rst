@@ -478,7 +478,8 @@ The copy path was later changed so that parks and warm loads are made by the
 background engine in PROCESS and leave BOUNDARY (microarchitecture sections
 6.11, 8.8 and 9.6). The change was reviewed the same way, from the
 requirements and the changed plan. The findings that held (P1 and P2) are
-listed below.
+listed below. A later review of the landed units found P3 and P4 with
+top-level tests against the block model.
 
 .. list-table:: Review findings for the engine park path
    :header-rows: 1
@@ -513,3 +514,33 @@ listed below.
        scheduler test compares it on each stream entry.
      - Every test of ``dv/tests/sched`` compares ``slot_warm`` on each
        stream entry. A directed test of the failing case: not yet run
+   * - P3
+     - Channel 1 holds slot 1 (8 channels, 64 taps) and ENABLE is cleared.
+       The slot still runs the channel in the PROCESS of the first period
+       without it. Ingress writes a zero word into the history of every
+       channel that is not enabled and the head advances, so that PROCESS
+       adapts on a zero frame, while the block model commits no frame for
+       the channel. Park tap 16 of channel 1 then reads 0xca where the model
+       gives 0x65. The specification does not say which history this
+       PROCESS uses.
+     - Low
+     - Open. Only readback of the disabled channel's park region and of the
+       released slot differs, because enabling the channel again starts a
+       new call. The specification must state what the last PROCESS of a
+       disabled holder runs on, and the model or the RTL will follow it.
+     - ``test_adapt_disable_while_holding`` in
+       ``dv/tests/top_adapt/test_top_disable.py`` (strict expected failure)
+   * - P4
+     - At 256 taps channel 1 has had a transfer, is disabled and has lost
+       its slot. A CH_CTRL write then changes TAIL from 4 to 2 with ENABLE
+       still clear. slec_csr raises ``apply_tail_change`` only for an enabled
+       channel, so the COMMIT applies the new TAIL without the reset of a
+       tail change, and FG-valid and park-valid stay set. ST_STATE of channel
+       1 reads 0x00010018 where the model gives 0x00010000.
+     - Low
+     - Open. Enabling the channel again starts a new call, which resets the
+       models. Either slec_csr raises the flag whatever ENABLE is, or the
+       specification states that a disabled channel takes a new TAIL without
+       a reset and the model follows.
+     - ``test_adapt_tail_change_while_disabled`` in
+       ``dv/tests/top_adapt/test_top_disable.py`` (strict expected failure)

@@ -98,6 +98,20 @@ requirements and the specification are listed below.
        reset are run as tests (``test_sched_reserve_change_push``,
        ``test_sched_enable_change_push``, ``overdue_push``). No proof or
        exhaustive search covers every sequence.
+   * - A slot still runs a channel that was just disabled for one PROCESS,
+       on a history with a zero frame, where the model keeps the history
+       (``test_adapt_disable_while_holding``, strict expected failure)
+     - Park tap 16 of channel 1 reads 0xca against 0x65 from the model (seed
+       7301). The specification does not say which history this PROCESS
+       uses. Only readback of the disabled channel's park region and of its
+       released slot differs (design review P3).
+   * - A TAIL change written while ENABLE is clear does not reset the
+       channel's models (``test_adapt_tail_change_while_disabled``, strict
+       expected failure)
+     - slec_csr raises ``apply_tail_change`` only for an enabled channel, so
+       FG-valid and park-valid stay set and ST_STATE reads 0x00010018 against
+       0x00010000 from the model. Enabling the channel starts a new call,
+       which resets the models (design review P4).
    * - QUANTUM must be at least M/8 frames
      - Activity reaches the scheduler only at interval ends, so a shorter
        quantum can let a channel fall idle
