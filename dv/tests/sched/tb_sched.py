@@ -37,6 +37,8 @@ class Env:
         self.groups = int(os.environ["SCHED_GROUPS"])
         self.model = model_lib.SlotScheduler(self.channels, self.slots, self.groups)
         self.ready_rate = ready_rate
+        self.stat_rate = ready_rate
+        self.check_stats_at_done = False
         self.cfg = [dict(enable=0, bypass=0, inhibit=0, group=0, tail=1)
                     for _ in range(self.channels)]
         self.applied_enable = [0] * self.channels
@@ -66,6 +68,7 @@ class Env:
         self.copy_timer = 0
         self.log = dict(grants=[], releases=[], copies=[], stats=[], clr=[], stream=[])
         self.alloc_done = False
+        self.stats_at_done = False
         self.stream_done = False
 
     # -------------------------------------------------------------------------
@@ -84,11 +87,12 @@ class Env:
                                          int(dut.release_slot.value)))
         if int(dut.bgv_clr_valid.value):
             self.log["clr"].append(int(dut.bgv_clr_slot.value))
-        if int(dut.alloc_done.value):
-            self.alloc_done = True
         slot_valid = int(dut.slot_valid.value)
         copy_valid = int(dut.copy_cmd_valid.value)
         stat_valid = int(dut.stat_valid.value)
+        if int(dut.alloc_done.value):
+            self.alloc_done = True
+            self.stats_at_done = bool(stat_valid)
         # The transfer port's ready does not depend on any valid
         cls_ready = int(dut.xfer_cls_ready.value)
         xfer_ready = int(dut.xfer_req_ready.value)
@@ -145,7 +149,7 @@ class Env:
 
         slot_ready = int(rng.random() < self.ready_rate)
         copy_ready = int(rng.random() < self.ready_rate)
-        stat_ready = int(rng.random() < self.ready_rate)
+        stat_ready = int(rng.random() < self.stat_rate)
         dut.slot_ready.value = slot_ready
         dut.copy_cmd_ready.value = copy_ready
         dut.stat_ready.value = stat_ready
@@ -288,6 +292,10 @@ class Env:
         self.xfer_done_due = not transfers
         self.cls_queue = list(late_updates)
         await self.until(lambda: self.alloc_done, "alloc_done")
+        if self.check_stats_at_done:
+            assert not self.stats_at_done, (
+                f"frame {self.frame}: a statistics update is still queued at alloc_done, "
+                f"after {self.log['stats']}")
         assert not self.cls_queue, f"class updates left at alloc_done: {self.cls_queue}"
         dut.seq_quantum_end.value = 0
         result = self.model.boundary(quantum_end, transfers, self.reserve)
@@ -809,3 +817,19 @@ async def enable_change_push(dut):
     assert holding(env) == [0, 3, 4, 7], f"holders after the third quantum end {holding(env)}"
     assert env.model.entries[1].age == 2
     env.report("enable_change_push")
+
+
+@cocotb.test()
+async def stats_before_alloc_done(dut):
+    """BOUNDARY ends with alloc_done, so every SLOT_TIME and STATE update of
+    its passes must have left by then. Grants with a slow statistics port
+    and a fast copy engine."""
+    env = await start(dut, 41, ready_rate=1.0)
+    env.stat_rate = 0.1
+    env.check_stats_at_done = True
+    env.quantum = 2
+    for c in range(env.channels):
+        env.cfg[c].update(enable=1)
+    urgent = [(c, model_lib.CLS_XFER, 1, 1) for c in range(env.channels)]
+    for _ in range(3 * env.quantum):
+        await env.period(cls_updates=urgent)
