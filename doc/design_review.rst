@@ -479,7 +479,8 @@ background engine in PROCESS and leave BOUNDARY (microarchitecture sections
 6.11, 8.8 and 9.6). The change was reviewed the same way, from the
 requirements and the changed plan. The findings that held (P1 and P2) are
 listed below. A later review of the landed units found P3 and P4 with
-top-level tests against the block model.
+top-level tests against the block model and P5 with a unit test of the
+scheduler.
 
 .. list-table:: Review findings for the engine park path
    :header-rows: 1
@@ -544,3 +545,18 @@ top-level tests against the block model.
        a reset and the model follows.
      - ``test_adapt_tail_change_while_disabled`` in
        ``dv/tests/top_adapt/test_top_disable.py`` (strict expected failure)
+   * - P5
+     - slec_sched ends BOUNDARY with ``alloc_done`` once its passes have run
+       and its copy commands are done, but does not wait for its statistics
+       queue. With 8 urgent channels, 4 free slots and a statistics port
+       that is ready in one cycle of ten, only the first of the four grant
+       STATE updates has left when ``alloc_done`` pulses. Interface section
+       5.2 needs every statistic of the period in place while STATUS shows
+       IDLE. Releases issue no command now and a CLEAR takes one cycle, so
+       only the CLEAR of the last grant still covers the queue. In top-level
+       probes at 8 and 16 channels the last scheduler update left 2 to 3
+       cycles before IDLE, and no stale read was seen.
+     - Low
+     - Open. The drain state must also wait for an empty statistics queue.
+     - ``test_sched_stats_before_alloc_done`` in
+       ``dv/tests/sched/test_sched.py`` (strict expected failure)

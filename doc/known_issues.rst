@@ -112,6 +112,13 @@ requirements and the specification are listed below.
        FG-valid and park-valid stay set and ST_STATE reads 0x00010018 against
        0x00010000 from the model. Enabling the channel starts a new call,
        which resets the models (design review P4).
+   * - ``alloc_done`` of slec_sched does not wait for its statistics queue
+       (``test_sched_stats_before_alloc_done``, strict expected failure)
+     - With a statistics port ready in one cycle of ten, three of four grant
+       STATE updates are still queued when it pulses. At the top level the
+       CLEAR of the last grant has kept BOUNDARY open until the queue was
+       empty, by 2 to 3 cycles in probes at 8 and 16 channels, so a port
+       stalled for longer could leave an update for IDLE (design review P5).
    * - QUANTUM must be at least M/8 frames
      - Activity reaches the scheduler only at interval ends, so a shorter
        quantum can let a channel fall idle
