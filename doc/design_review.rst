@@ -552,8 +552,8 @@ scheduler.
        that is ready in one cycle of ten, only the first of the four grant
        STATE updates has left when ``alloc_done`` pulses. Interface section
        5.2 needs every statistic of the period in place while STATUS shows
-       IDLE. Releases issue no command now and a CLEAR takes one cycle, so
-       only the CLEAR of the last grant still covers the queue. In top-level
+       IDLE. Releases issue no command and a CLEAR takes one cycle, so only
+       the CLEAR of the last grant still covers the queue. In top-level
        probes at 8 and 16 channels the last scheduler update left 2 to 3
        cycles before IDLE, and no stale read was seen.
      - Low

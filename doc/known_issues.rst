@@ -98,9 +98,10 @@ requirements and the specification are listed below.
        reset are run as tests (``test_sched_reserve_change_push``,
        ``test_sched_enable_change_push``, ``overdue_push``). No proof or
        exhaustive search covers every sequence.
-   * - A slot still runs a channel that was just disabled for one PROCESS,
-       on a history with a zero frame, where the model keeps the history
-       (``test_adapt_disable_while_holding``, strict expected failure)
+   * - A channel disabled while it holds a slot is adapted for one more
+       PROCESS on a history with a zero frame, where the model keeps the
+       history (``test_adapt_disable_while_holding``, strict expected
+       failure)
      - Park tap 16 of channel 1 reads 0xca against 0x65 from the model (seed
        7301). The specification does not say which history this PROCESS
        uses. Only readback of the disabled channel's park region and of its
