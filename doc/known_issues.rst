@@ -120,6 +120,13 @@ requirements and the specification are listed below.
        CLEAR of the last grant has kept BOUNDARY open until the queue was
        empty, by 2 to 3 cycles in probes at 8 and 16 channels, so a port
        stalled for longer could leave an update for IDLE (design review P5).
+   * - A channel that loses its slot in the BOUNDARY after its path change is
+       declared, and is granted a slot in a later BOUNDARY, restarts from
+       the model of the old path (found by reasoning, not tested)
+     - The next apply beat clears PATH_RESET whether or not the channel holds
+       a slot, and a path change leaves park-valid set, so sweep 0 of the
+       later grant loads the park region written before the change. The
+       block model does the same, and the specification allows it.
    * - QUANTUM must be at least M/8 frames
      - Activity reaches the scheduler only at interval ends, so a shorter
        quantum can let a channel fall idle
