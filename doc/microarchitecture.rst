@@ -303,7 +303,9 @@ once the frame of the last job has been accepted on ``cf_*`` and its level has
 been sent, and also in a period with no enabled channel.
 
 A job first sends the send-in request and the FG-valid query. With FG-valid
-clear no coefficient or history word is read and y is zero. Otherwise, for a
+clear no coefficient or history word is read and y is zero. The MAC array then
+loads zeros into both operand registers, because the word queues hold no word
+of that job and their heads may never have been written. Otherwise, for a
 tail of T blocks (L = 64 T taps), the engine reads coefficient words 0 to
 4 T - 1 and history lags 0 to 8 T, and the MAC array runs 32 T cycles. In cycle
 j the 16 lanes multiply taps 2j and 2j+1 with a window of nine samples, so that

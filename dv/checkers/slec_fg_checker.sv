@@ -14,7 +14,9 @@ module slec_fg_checker #(
     parameter COEF_DEPTH = 2,
     parameter HIST_DEPTH = 4,
     parameter SIN_DEPTH  = 8,
-    parameter CF_DEPTH   = 4
+    parameter CF_DEPTH   = 4,
+    parameter SAMPLE_W   = `SLEC_SAMPLE_W,
+    parameter WINDOW_W   = (`SLEC_FRAME_SAMPLES + 2) * SAMPLE_W
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -52,7 +54,10 @@ module slec_fg_checker #(
     input logic                            ag_start,
     input logic [  $clog2(AG_DEPTH+1)-1:0] ag_count,
     input logic                            mac_job_start,
+    input logic                            mac_job_fgv,
     input logic [ $clog2(MAC_DEPTH+1)-1:0] mac_count,
+    input logic [            WINDOW_W-1:0] mac_window,
+    input logic [          2*SAMPLE_W-1:0] mac_pair,
     input logic                            coef_pop,
     input logic [$clog2(COEF_DEPTH+1)-1:0] coef_count,
     input logic [                     1:0] hist_pop,
@@ -194,6 +199,12 @@ module slec_fg_checker #(
   assert property (@(posedge clk) disable iff (!checking)
     (hist_pop[0] |-> hist_count != 0) and (hist_pop[1] |-> hist_count >= 2 && hist_pop[0]));
 
+  // A job without FG-valid fetches no history, so its lanes must see zeros
+  // and never the unwritten words at the head of the history queue.
+  a_mac_no_stale_operands :
+  assert property (@(posedge clk) disable iff (!checking)
+    mac_job_start && !mac_job_fgv |=> mac_window == '0 && mac_pair == '0);
+
   a_cf_bound :
   assert property (@(posedge clk) disable iff (!checking) cf_count <= CF_DEPTH);
 
@@ -282,7 +293,10 @@ bind slec_fg slec_fg_checker #(
     .ag_start          (ag_start),
     .ag_count          (ag_count),
     .mac_job_start     (mac_job_start),
+    .mac_job_fgv       (mac_head[JOB_W]),
     .mac_count         (mac_count),
+    .mac_window        (u_mac.window_reg),
+    .mac_pair          (u_mac.pair_reg),
     .coef_pop          (coef_pop),
     .coef_count        (coef_count),
     .hist_pop          (hist_pop),

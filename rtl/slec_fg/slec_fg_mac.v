@@ -106,8 +106,8 @@ module slec_fg_mac #(
   // ---------------------------------------------------------------------------
   // Operand registers
   // ---------------------------------------------------------------------------
-  // The window holds x(8p-2j-2) to x(8p-2j+7) with the oldest sample in the
-  // low bits. Sample 0 only waits to shift up and takes no product this cycle.
+  // The window holds x(8p-2j-2) to x(8p-2j+7), oldest low, and sample 0 takes
+  // no product. A job without FG-valid loads zeros, not words it never fetched.
   reg [         WINDOW_W-1:0] window_reg;
   reg [           FEED_W-1:0] feed_reg;
   reg [       2*SAMPLE_W-1:0] pair_reg;
@@ -115,7 +115,7 @@ module slec_fg_mac #(
 
   always @(posedge clk) begin
     if (job_start) begin
-      window_reg <= {hist_head, hist_next[HIST_W-1-:2*SAMPLE_W]};
+      window_reg <= job_fgv ? {hist_head, hist_next[HIST_W-1-:2*SAMPLE_W]} : {WINDOW_W{1'b0}};
       feed_reg   <= hist_next[FEED_W-1:0];
       pair_reg   <= job_fgv ? coef_head[2*SAMPLE_W-1:0] : {2 * SAMPLE_W{1'b0}};
       rest_reg   <= coef_head[COEF_W-1:2*SAMPLE_W];
