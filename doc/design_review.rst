@@ -102,8 +102,9 @@ marked "not yet run" is required by the test plan and does not exist yet.
        violations before the port-delay change; ``make layouts
        PNR_TOPS=slec_mem`` with the macros on the register clock tree
        passed hold repair after clock tree synthesis and after global
-       routing, detailed routing not finished; ``make gate`` passed the reset check from X and failed the
-       frames test; the other tops have no routed layout yet (known issues)
+       routing, detailed routing not finished; ``make gate`` passed the reset
+       check from X and the frames test; the other tops have no routed layout
+       yet (known issues)
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.
      - Medium

@@ -262,16 +262,6 @@ The sign-off runs that are missing or failed are listed below.
        slec_mem. slec_xfer, slec_sched, slec_csr, slec_dtd, slec_nlp and the
        split tops were not started. The routed slec_egress figures predate
        the port-delay change.
-   * - The gate-level frames test fails (``test_gate_top`` in
-       ``dv/tests/gate``, slow, strict expected failure)
-     - Every data bit of the four beats of the first send-out frame of
-       channel 0 after the tick at cycle 8,210 is unknown (cycles 8,306 to
-       8,309, seed 4401). That frame is the first one with traffic and with
-       linear coding applied, so no frame was compared with the model. The
-       cause is not yet analysed, and the RTL tests start from random state
-       in Verilator, where an unknown cannot show. The reset check from X
-       passed on the same netlist, and an idle run of three periods on it
-       gave no unknown send-out bit.
    * - make synth with its default run list fails its report, and the full-size
        runs are incomplete
      - Most of the 16-channel, 256-tap synthesis runs were not made. On the

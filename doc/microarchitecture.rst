@@ -2478,17 +2478,17 @@ Frames         The top-level testbench resets the block, sets every channel
 The ASAP7 netlists of the flow are not simulated, and the check does not
 run at the layout size.
 
-The netlist has 427,024 cells, listed below by kind.
+The netlist has 427,896 cells, listed below by kind.
 
 =================================== ======= ==================================
 Cells                               Count   Source
 =================================== ======= ==================================
-AND, XOR, OR and NOT gates          338,675 Adders and multipliers, largely
+AND, XOR, OR and NOT gates          339,790 Adders and multipliers, largely
                                             in the 16-lane engines (12,443
                                             cells in each background lane)
-Multiplexers                        49,821  Datapath selects and register
+Multiplexers                        48,902  Datapath selects and register
                                             enables
-Flops                               38,283  Pipelines and control state
+Flops                               38,959  Pipelines and control state
 Behavioural memories                242     Arrays under 4,096 bits
 fakeram macros                      3       Simulated by their models
 =================================== ======= ==================================
@@ -2496,31 +2496,33 @@ fakeram macros                      3       Simulated by their models
 The flat netlist of the earlier form, with the small arrays built from
 94,051 flops and 91,663 multiplexers, had not finished compiling in Icarus
 after 87 minutes. The hierarchical netlist compiles in 143 s of processor
-time. The results of ``make -C syn gate`` on a loaded machine are listed
-below.
+time. The results of the two tests of ``dv/tests/gate``, run one after the
+other with ``SLEC_SLOW=1`` on a loaded machine, are listed below.
 
 ============== ======= ========================================================
 Step           Result  Time
 ============== ======= ========================================================
-Netlist        427,024 857 s wall, 221 s processor (Yosys)
-Icarus image           9 min 54 s wall, 143 s processor, measured on a compile
-                       of the same netlist form run by hand
-Reset from X   Passed  Every control output known in all 512 cycles
-Frames         Failed  At 16,610 ns (seed 4401) a send-out beat with TVALID
-                       and TREADY high carries unknown data bits. The run had
-                       taken 998 s to that point (16.6 ns of simulated time
-                       per second).
-Whole target   Failed  41 min 56 s wall, 934 s processor
+Netlist        427,896 258 s wall, 213 s processor (Yosys)
+Icarus image           258 s wall
+Reset from X   Passed  Every control output known in all 512 cycles, 67 s wall
+Frames         Passed  32 send-out frames and 343 APB accesses over 6 ticks
+                       match the model. 1,210 s for 44,961 ns of simulated
+                       time, 21 min 6 s wall for the pytest run
 ============== ======= ========================================================
 
-The unknown beat is the first of the first send-out frame of channel 0 after
-the tick at cycle 8,210, which is the first frame with traffic and with linear
-coding applied. A repeat with a monitor that reports such beats instead of
-stopping found every data bit of all four beats of that frame unknown
-(cycles 8,306 to 8,309). An idle run of three periods on the same netlist, with
-no traffic and the reset configuration, gave no unknown send-out bit. The
-frames test is an expected failure until the source is found, and no
-send-out frame has been compared with the model on the netlist.
+The first frames run, on the RTL before the zero MAC window of section 5.1,
+failed with every data bit of the first send-out frame of channel 0 unknown.
+Channel 0 has FG-valid clear, and the MAC array loaded its window from the
+history queue, which held no word of that job and had never been written. Its
+coefficient pair was zero, and silicon gives a zero product for any window.
+The generic-gate simulation gave the upper 17 product bits unknown, because
+Yosys builds the signed multiplier with sign-bit partial products of the form
+~c & x and cancels them with a constant, which an unknown x defeats.
+The RTL now loads a zero window, and ``a_mac_no_stale_operands`` in the
+foreground checker fails if a job without FG-valid starts with a nonzero
+operand. That assertion fails both foreground unit tests on the earlier RTL.
+A transfer needs D intervals of M samples, so the two periods of the frames
+test set no FG-valid, and no MAC job with coefficients runs on the netlist.
 
 11. Near-end and path-change detector
 =====================================

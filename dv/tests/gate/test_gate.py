@@ -128,8 +128,6 @@ def test_gate_reset_from_x():
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason="known issue: the send-out beat at 16,610 ns (seed "
-                   "4401) carries unknown data bits while TVALID and TREADY are high")
 def test_gate_top():
     """Send-out and register reads of a few periods match the model."""
     simulator, build_dir = compile_image()
