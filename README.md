@@ -109,7 +109,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Every unit alone at full size, worst setup slack WC | 0 ps | +408.9 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue), on the RTL before the engine park path, the layout sample of the reception pass and the transfer drop gate; per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make netlists timing RUNS=<unit>/full` then `make report` in syn/ |
 | Layout of slec_egress at 16 channels and 256 taps, routed, WC and BC | 0 DRC, 0 ps setup and hold | 0 DRC violations; setup +1,095.0 and +1,349.5 ps; hold +18.0 and +15.1 ps; worst reset path +20.8 and +15.1 ps, before the port delays were referenced to a flop clock pin | `make layouts pnr_report PNR_TOPS=slec_egress PNR_CORES=4` in syn/ |
 | Layout of every other top at 16 channels and 256 taps | 0 DRC, 0 ps setup and hold | not routed (known issues). slec_mem reached global routing with its flop-to-fakeram hold repaired to +0.006 ps and no setup violation | `make pnr` |
-| Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed; the frames test fails with unknown send-out data (known issue) | slow `make -C syn gate` (`dv/tests/gate`) |
+| Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed (67 s); the frames test passed, 32 send-out frames and 343 APB accesses over 6 ticks against the model (21 min), on a hierarchical netlist of 427,896 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), the two tests of `make -C syn gate` run one at a time |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.7 % and 99.3 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound, copy engine (TRANSFER and CLEAR) | bounded proofs | passed at depths 98, 180 and 17 (Stint-LEC Microarchitecture, section 9) | `make formal` |
