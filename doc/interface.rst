@@ -275,7 +275,7 @@ count. A channel that becomes enabled, or that receives a NEW_CALL command,
 starts a new call with the first period it is enabled for after the write. The
 new call resets its echo history, models, filter state and transfer state
 before its first frame is processed. A tail change resets its models and echo
-history. A law change resets nothing.
+history whether or not the channel is enabled. A law change resets nothing.
 
 6.2 Input filtering
 -------------------

@@ -547,7 +547,7 @@ module slec_csr_cfg #(
     rx_new_call_reg <= rx_new_call;
     apply_cfg_reg <= merged_cfg;
     apply_new_call_reg <= tag_enable && tag_new_call;
-    apply_tail_change_reg <= tag_enable && !tag_new_call && (shadow_tail != applied_tail);
+    apply_tail_change_reg <= !tag_new_call && (shadow_tail != applied_tail);
     wb_tag_reg <= {
       ctrl_q_reg[`SLEC_CFG_GROUP_MSB:`SLEC_CFG_GROUP_LSB],
       rx_new_call,

@@ -519,6 +519,6 @@ class CsrModel:
         if channel == 0:
             self.reserve_applied = list(self.reserve_banks[bank])
         tail = field(ch.ctrl, 16, 5)
-        tail_change = int(bool(enable) and not new_call and tail != ch.applied_tail)
+        tail_change = int(not new_call and tail != ch.applied_tail)
         ch.applied_tail = tail
         return ch.cfg_word(enable, law, group), int(bool(enable and new_call)), tail_change

@@ -241,8 +241,7 @@ class Env:
         for c in range(self.channels):
             cfg = self.cfg[c]
             new_call = int(cfg["enable"] and (not self.applied_enable[c] or c in self.new_call))
-            tail_change = int(cfg["enable"] and not new_call
-                              and cfg["tail"] != self.applied_tail[c])
+            tail_change = int(not new_call and cfg["tail"] != self.applied_tail[c])
             if self.applied_enable[c] and not cfg["enable"]:
                 self.disabled = True
             if self.applied_group[c] != cfg["group"]:

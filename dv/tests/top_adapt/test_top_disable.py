@@ -15,9 +15,6 @@ def test_adapt_disable_while_holding():
         testcase="test_disable_while_holding")
 
 
-@pytest.mark.xfail(reason="known issue: a TAIL change applied while ENABLE is clear is not a tail "
-                   "change for the block, so ST_STATE of channel 1 keeps FG-valid and park-valid "
-                   "(0x18) where the model has cleared them", strict=True)
 def test_adapt_tail_change_while_disabled():
     run("top_adapt_tail_disabled", "tb_adapt_disable", TAIL_256, seed=7302, ADAPT_FRAMES=24,
         STATE_FG_VALID=1, testcase="test_tail_change_while_disabled")
