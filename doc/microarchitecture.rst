@@ -1087,8 +1087,8 @@ the last frame of a quantum (``seq_quantum_end`` high) it reallocates every
 slot, releasing losers and granting winners. In every BOUNDARY, including a
 quantum end, it then releases the slots of channels that no longer request
 and grants the free slots to waiting requesters. ``alloc_done`` pulses when
-the passes have finished and every copy command that the BOUNDARY issued has
-completed.
+the passes have finished, every copy command that the BOUNDARY issued has
+completed and the statistics queue is empty.
 
 At ``seq_process_start`` the slot table is streamed to slec_bg in slot order.
 During COMMIT the apply broadcast updates the channel table. Class updates
@@ -1514,6 +1514,11 @@ Slot stream                         one entry per cycle while ready
 At 512 channels a frame boundary takes about 1,100 cycles and a quantum end
 about 2,700 cycles, plus the copy commands. Every pass ends within
 NUM_CHANNELS + 5 cycles plus its stalls.
+
+After the last pass the allocation waits until its copy commands have
+completed and its statistics queue is empty. The queue holds at most four
+entries of two updates each. The wait keeps no engine busy and adds
+nothing to the engine cycles of section 9.6.
 
 8.13 Measured frame load
 ------------------------

@@ -169,6 +169,12 @@ module slec_sched_alloc #(
   wire                          copy_full = (copy_count == QUEUE_DEPTH[QUEUE_COUNT_W-1:0]);
   wire                          stat_full = (stat_count == QUEUE_DEPTH[QUEUE_COUNT_W-1:0]);
 
+  // BOUNDARY also waits for the statistics queue, so that every update of the
+  // period has reached csr before STATUS shows IDLE.
+  wire                          copy_empty = (copy_count == {QUEUE_COUNT_W{1'b0}});
+  wire                          stat_empty = (stat_count == {QUEUE_COUNT_W{1'b0}});
+  wire                          queues_empty = copy_empty && stat_empty;
+
   // ---------------------------------------------------------------------------
   // Class update arbiter
   // ---------------------------------------------------------------------------
@@ -227,7 +233,7 @@ module slec_sched_alloc #(
       .xfer_done_in      (xfer_done_in),
       .xfer_push         (xfer_push),
       .copy_full         (copy_full),
-      .copy_empty        (copy_count == {QUEUE_COUNT_W{1'b0}}),
+      .queues_empty      (queues_empty),
       .copy_accept       (copy_cmd_valid && copy_cmd_ready),
       .copy_done         (copy_done),
       .cls_open          (cls_open),

@@ -23,7 +23,7 @@ module slec_sched_ctrl #(
     input  wire xfer_done_in,
     output wire xfer_push,
     input  wire copy_full,
-    input  wire copy_empty,
+    input  wire queues_empty,
     input  wire copy_accept,
     input  wire copy_done,
 
@@ -193,7 +193,7 @@ module slec_sched_ctrl #(
         end
 
         STATE_DRAIN: begin
-          if (copy_empty && (outstanding_reg == {OUTSTANDING_W{1'b0}})) begin
+          if (queues_empty && (outstanding_reg == {OUTSTANDING_W{1'b0}})) begin
             done_reg      <= 1'b1;
             xfer_seen_reg <= 1'b0;
             state_reg     <= STATE_IDLE;

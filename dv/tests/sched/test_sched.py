@@ -58,9 +58,6 @@ def test_sched_enable_change_push():
     run("enable_change_push", 8, 3, "enable_change_push")
 
 
-@pytest.mark.xfail(reason="known issue: alloc_done waits for the copy commands but not for the "
-                   "statistics queue, so with a slow statistics port only the first of the "
-                   "four grant STATE updates of frame 1 has left when it pulses", strict=True)
 def test_sched_stats_before_alloc_done():
     run("stats_before_alloc_done", 8, 2, "stats_before_alloc_done")
 
