@@ -277,6 +277,15 @@ new call resets its echo history, models, filter state and transfer state
 before its first frame is processed. A tail change resets its models and echo
 history whether or not the channel is enabled. A law change resets nothing.
 
+A channel that is disabled while it holds an adaptation slot is adapted once
+more, in the PROCESS that handles the first period it is not enabled for, and
+the BOUNDARY that follows releases the slot. The echo history of that PROCESS
+has a frame of zeros as its newest frame. The zero frame does not count as a
+frame of the call, so while fewer than NUM_TAPS / 8 + 1 frames of the call
+have been committed, the oldest of them reads as zero in that PROCESS.
+The update is seen only in the park region of the channel and in the released
+slot, and a new call resets both before the channel is processed again.
+
 6.2 Input filtering
 -------------------
 

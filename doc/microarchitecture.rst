@@ -188,7 +188,8 @@ fields it uses.
 
 Ingress writes one word per channel in channel order with ``hist_wr_valid``,
 ``hist_wr_ready``, ``hist_wr_channel`` and ``hist_wr_data`` (128 bits), then
-pulses ``hist_advance`` after the last write is accepted. mem writes at
+pulses ``hist_advance`` after the last write is accepted. The word of a
+channel that is not enabled is zero. mem writes at
 ``(head + 1) mod 129``, increments the fill count of enabled channels
 (saturating at 129) and advances the head on ``hist_advance``. A new call or a
 tail change in the apply broadcast clears the fill count before the channel's

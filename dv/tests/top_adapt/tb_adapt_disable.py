@@ -32,14 +32,15 @@ async def test_disable_while_holding(dut):
     held = []
 
     # ENABLE is cleared in the quiet part of one period, so the slot still
-    # runs the channel in the PROCESS of the next period
+    # runs the channel in the PROCESS of the next period. The regions are read
+    # in three periods only, because the reads of one period outlast it.
     async def disable_then_read(index, tick):
         if index == frames:
             assert sched.entries[DISABLED].hold, f"channel {DISABLED} holds no slot"
             held.append(sched.entries[DISABLED].slot)
             await env.configure(DISABLED, law=codec.LINEAR, hpf=False, enable=False)
             dut._log.info(f"channel {DISABLED} disabled at cycle {env.cycle}, slot {held[0]}")
-        elif index > frames:
+        elif frames < index <= frames + 3:
             dut._log.info(f"index {index} cycle {env.cycle}: holding "
                           f"{sched.entries[DISABLED].hold}")
             await env.read_region(rm.RB_PARK, DISABLED, taps)

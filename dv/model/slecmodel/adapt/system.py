@@ -92,6 +92,7 @@ class AdaptSystem:
         self.sched = SlotScheduler(num_channels, self.num_slots, num_groups)
         self.slots = [SlotState() for _ in range(self.num_slots)]
         self.history = np.zeros((num_channels, num_taps + FRAME_SAMPLES), dtype=np.int64)
+        self.history_frames = [0] * num_channels
 
         reset = ChannelConfig(tail=num_taps // 64)
         self.shadow = [replace(reset) for _ in range(num_channels)]
@@ -126,6 +127,7 @@ class AdaptSystem:
         if new_call or tail_change:
             self.memory.reset_channel(channel)
             self.history[channel] = 0
+            self.history_frames[channel] = 0
         self.xfer.apply(channel, TransferConfig(
             enable=config.enable, inhibit=config.inhibit, tail=config.tail,
             theta=config.theta, gamma=config.gamma, msel=config.msel,
@@ -147,6 +149,16 @@ class AdaptSystem:
         row = self.history[channel]
         row[:-FRAME_SAMPLES] = row[FRAME_SAMPLES:]
         row[-FRAME_SAMPLES:] = x
+        self.history_frames[channel] = min(self.history_frames[channel] + 1,
+                                           len(row) // FRAME_SAMPLES)
+
+    def commit_disabled(self, channel):
+        # Ingress writes a zero frame without counting it, so a slot that the
+        # channel still holds sees the oldest counted frame drop out.
+        row = self.history[channel]
+        row[:-FRAME_SAMPLES] = row[FRAME_SAMPLES:]
+        row[-FRAME_SAMPLES:] = 0
+        row[:len(row) - self.history_frames[channel] * FRAME_SAMPLES] = 0
 
     def foreground_replica(self, channel):
         if not self.memory.fg_valid[channel]:
@@ -229,6 +241,7 @@ class AdaptSystem:
         send_in = {}
         for channel in range(self.num_channels):
             if not self.active[channel].enable:
+                self.commit_disabled(channel)
                 continue
             x, z = frames.get(channel, ([0] * FRAME_SAMPLES, [0] * FRAME_SAMPLES))
             x = [int(v) for v in x]
