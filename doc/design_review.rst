@@ -526,12 +526,13 @@ scheduler.
        gives 0x65. The specification does not say which history this
        PROCESS uses.
      - Low
-     - Open. Only readback of the disabled channel's park region and of the
-       released slot differs, because enabling the channel again starts a
-       new call. The specification must state what the last PROCESS of a
-       disabled holder runs on, and the model or the RTL will follow it.
-     - ``test_adapt_disable_while_holding`` in
-       ``dv/tests/top_adapt/test_top_disable.py`` (strict expected failure)
+     - Section 6.1 of the Stint-LEC Interface Specification states that this
+       PROCESS runs on a history whose newest frame is zero, and that the
+       zero frame is not counted as a frame of the call. The block model
+       commits that frame for every channel that is not enabled.
+     - ``test_adapt_disable_while_holding`` and
+       ``test_adapt_disable_early_in_call`` (history not yet full) in
+       ``dv/tests/top_adapt/test_top_disable.py``
    * - P4
      - At 256 taps channel 1 has had a transfer, is disabled and has lost
        its slot. A CH_CTRL write then changes TAIL from 4 to 2 with ENABLE
@@ -540,12 +541,13 @@ scheduler.
        tail change, and FG-valid and park-valid stay set. ST_STATE of channel
        1 reads 0x00010018 where the model gives 0x00010000.
      - Low
-     - Open. Enabling the channel again starts a new call, which resets the
-       models. Either slec_csr raises the flag whatever ENABLE is, or the
-       specification states that a disabled channel takes a new TAIL without
-       a reset and the model follows.
+     - slec_csr raises ``apply_tail_change`` whatever ENABLE is, and section
+       6.1 of the Stint-LEC Interface Specification states that a tail change
+       resets a disabled channel too. A disabled channel requests no slot, so
+       the flag still has no effect on the scheduler unless the channel holds
+       a slot, and then it resets the slot as for an enabled holder.
      - ``test_adapt_tail_change_while_disabled`` in
-       ``dv/tests/top_adapt/test_top_disable.py`` (strict expected failure)
+       ``dv/tests/top_adapt/test_top_disable.py``
    * - P5
      - slec_sched ends BOUNDARY with ``alloc_done`` once its passes have run
        and its copy commands are done, but does not wait for its statistics
@@ -558,6 +560,7 @@ scheduler.
        probes at 8 and 16 channels the last scheduler update left 2 to 3
        cycles before IDLE, and no stale read was seen.
      - Low
-     - Open. The drain state must also wait for an empty statistics queue.
+     - The drain state of the allocation also waits for an empty statistics
+       queue before ``alloc_done``.
      - ``test_sched_stats_before_alloc_done`` in
-       ``dv/tests/sched/test_sched.py`` (strict expected failure)
+       ``dv/tests/sched/test_sched.py``

@@ -98,28 +98,6 @@ requirements and the specification are listed below.
        reset are run as tests (``test_sched_reserve_change_push``,
        ``test_sched_enable_change_push``, ``overdue_push``). No proof or
        exhaustive search covers every sequence.
-   * - A channel disabled while it holds a slot is adapted for one more
-       PROCESS on a history with a zero frame, where the model keeps the
-       history (``test_adapt_disable_while_holding``, strict expected
-       failure)
-     - Park tap 16 of channel 1 reads 0xca against 0x65 from the model (seed
-       7301). The specification does not say which history this PROCESS
-       uses. Only readback of the disabled channel's park region and of its
-       released slot differs (design review P3).
-   * - A TAIL change written while ENABLE is clear does not reset the
-       channel's models (``test_adapt_tail_change_while_disabled``, strict
-       expected failure)
-     - slec_csr raises ``apply_tail_change`` only for an enabled channel, so
-       FG-valid and park-valid stay set and ST_STATE reads 0x00010018 against
-       0x00010000 from the model. Enabling the channel starts a new call,
-       which resets the models (design review P4).
-   * - ``alloc_done`` of slec_sched does not wait for its statistics queue
-       (``test_sched_stats_before_alloc_done``, strict expected failure)
-     - With a statistics port ready in one cycle of ten, three of four grant
-       STATE updates are still queued when it pulses. At the top level the
-       CLEAR of the last grant has kept BOUNDARY open until the queue was
-       empty, by 2 to 3 cycles in probes at 8 and 16 channels, so a port
-       stalled for longer could leave an update for IDLE (design review P5).
    * - A channel that loses its slot in the BOUNDARY after its path change is
        declared, and is granted a slot in a later BOUNDARY, restarts from
        the model of the old path (found by reasoning, not tested)
