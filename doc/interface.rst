@@ -283,8 +283,8 @@ the BOUNDARY that follows releases the slot. The echo history of that PROCESS
 has a frame of zeros as its newest frame. The zero frame does not count as a
 frame of the call, so while fewer than NUM_TAPS / 8 + 1 frames of the call
 have been committed, the oldest of them reads as zero in that PROCESS.
-The update is seen only in the park region of the channel and in the released
-slot, and a new call resets both before the channel is processed again.
+The update is seen only in the park region of the channel, which a new call
+clears, and in the background of the released slot until it is granted again.
 
 6.2 Input filtering
 -------------------
