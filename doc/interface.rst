@@ -275,7 +275,16 @@ count. A channel that becomes enabled, or that receives a NEW_CALL command,
 starts a new call with the first period it is enabled for after the write. The
 new call resets its echo history, models, filter state and transfer state
 before its first frame is processed. A tail change resets its models and echo
-history. A law change resets nothing.
+history whether or not the channel is enabled. A law change resets nothing.
+
+A channel that is disabled while it holds an adaptation slot is adapted once
+more, in the PROCESS that handles the first period it is not enabled for, and
+the BOUNDARY that follows releases the slot. The echo history of that PROCESS
+has a frame of zeros as its newest frame. The zero frame does not count as a
+frame of the call, so while fewer than NUM_TAPS / 8 + 1 frames of the call
+have been committed, the oldest of them reads as zero in that PROCESS.
+The update is seen only in the park region of the channel, which a new call
+clears, and in the background of the released slot until it is granted again.
 
 6.2 Input filtering
 -------------------
