@@ -46,7 +46,9 @@ The missed targets and the limits of the measured figures are listed below.
        available. The periods it did run are given in section 8.13 of the
        Stint-LEC Microarchitecture. They were measured with parks and warm
        loads still copied in BOUNDARY, before the engine write path of
-       section 9.6.
+       section 9.6. A run on the present copy path was stopped after its
+       second period, which took 21 minutes of wall time beside three
+       layouts, so no period of that RTL at full load is measured.
    * - With NEAR_GATE clear, the ERLE loss in double talk is 10.32 dB at 256
        taps on the model, against 3 dB
        (``test_double_talk_256_taps[False]``, slow, strict expected failure)
