@@ -109,6 +109,7 @@ synth_stitched = \
 # -----------------------------------------------------------------------------
 # Timing at the slow and fast corners
 # -----------------------------------------------------------------------------
+# A timing run that fails removes its report, so the summary fails on it.
 timing:
 	@mkdir -p $(BUILD)/sta
 	@$(foreach run,$(RUNS),$(foreach corner,$(CORNERS), \
@@ -121,7 +122,7 @@ timing:
 	    SLEC_CORNER=$(corner) SLEC_LIBS="$(LIBS_$(corner))" \
 	    SLEC_SDC=$(CURDIR)/constraints.sdc SLEC_REPORT=$$report \
 	      sta -no_init -no_splash -exit sta.tcl > $$report.log 2>&1 \
-	      || echo "sta $(run) $(corner) failed"; \
+	      || { echo "sta $(run) $(corner) failed"; rm -f $$report; }; \
 	  fi;))
 
 # -----------------------------------------------------------------------------
@@ -155,7 +156,8 @@ layouts:
 	    finish > $(BUILD)/layout_$(top).log 2>&1 \
 	    || echo "layout $(top) failed, see $(BUILD)/layout_$(top).log";)
 
-# Timing of every routed layout at both corners from its extracted parasitics
+# Timing of every routed layout at both corners from its extracted parasitics.
+# A timing run that fails removes its report, as in make timing.
 pnr_report:
 	@mkdir -p $(BUILD)/pnr
 	@$(foreach top,$(PNR_TOPS),$(foreach corner,$(CORNERS), \
@@ -166,7 +168,7 @@ pnr_report:
 	    SLEC_RESULTS=$$results SLEC_CORNER=$(corner) SLEC_LIBS="$(LIBS_$(corner))" \
 	    SLEC_REPORT=$$report \
 	      openroad -no_init -no_splash -exit pnr_sta.tcl > $$report.log 2>&1 \
-	      || echo "sta $(top) $(corner) failed"; \
+	      || { echo "sta $(top) $(corner) failed"; rm -f $$report; }; \
 	  fi;))
 	@$(PYTHON) pnr_report.py --build $(BUILD) --tops $(PNR_TOPS) \
 	  --corners $(CORNERS) > $(BUILD)/pnr_summary.txt; status=$$?; \

@@ -15,6 +15,9 @@ SLACK_RE = re.compile(r"^(setup|hold) (worst|tns) (-?[\d.]+)\s*$")
 RESET_RE = re.compile(r"^(setup|hold) reset (-?[\d.]+) (\S+)\s*$")
 DRC_KEY = "detailedroute__route__drc_errors"
 
+# OpenSTA reports a slack of about 1e30 where no path is constrained.
+UNCONSTRAINED = 1e9
+
 
 class ReportError(Exception):
     pass
@@ -50,6 +53,9 @@ def read_corner(path, corner):
             raise ReportError(f"no {key} in {path}")
     if result["corner"] != corner:
         raise ReportError(f"{path} is for corner {result['corner']}")
+    for key in ("setup_worst", "hold_worst", "setup_reset", "hold_reset"):
+        if abs(result[key]) >= UNCONSTRAINED:
+            raise ReportError(f"no constrained path for {key} in {path}")
     return result
 
 

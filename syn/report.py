@@ -17,6 +17,9 @@ HEAD_RE = re.compile(r"^(top|corner) (\S+)\s*$")
 POINT_RE = re.compile(r"^\s*(-?[\d.]+)\s+-?[\d.]+\s+[\^v]\s+(\S+)\s+\((\S+)\)\s*$")
 DEFAULT_GROUP = "clk"
 
+# OpenSTA reports a slack of about 1e30 where no path is constrained.
+UNCONSTRAINED = 1e9
+
 
 class ReportError(Exception):
     pass
@@ -109,10 +112,16 @@ def read_timing(path, top, corner):
             raise ReportError(f"no {key} in {path}")
     if result["top"] != top or result["corner"] != corner:
         raise ReportError(f"{path} is for {result['top']} at {result['corner']}")
+    for key in ("setup_worst", "hold_worst"):
+        if abs(result[key]) >= UNCONSTRAINED:
+            raise ReportError(f"no constrained path for {key} in {path}")
     chunks = text.split("Startpoint: ")[1:]
     if not chunks:
         raise ReportError(f"no paths in {path}")
     result["paths"] = [parse_path("Startpoint: " + chunk) for chunk in chunks]
+    for kind in ("max", "min"):
+        if not any(path["type"] == kind for path in result["paths"]):
+            raise ReportError(f"no {kind} path in {path}")
     return result
 
 
