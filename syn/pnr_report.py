@@ -12,7 +12,7 @@ from pathlib import Path
 
 VALUE_RE = re.compile(r"^(corner|cells|area|unrouted) (\S+)\s*$")
 SLACK_RE = re.compile(r"^(setup|hold) (worst|tns) (-?[\d.]+)\s*$")
-RESET_RE = re.compile(r"^(setup|hold) reset (-?[\d.]+) (\S+)\s*$")
+RESET_RE = re.compile(r"^(setup|hold) reset (?:(-?[\d.]+) (\S+)|(none))\s*$")
 DRC_KEY = "detailedroute__route__drc_errors"
 
 # OpenSTA reports a slack of about 1e30 where no path is constrained.
@@ -44,7 +44,8 @@ def read_corner(path, corner):
             continue
         match = RESET_RE.match(line)
         if match:
-            result[f"{match.group(1)}_reset"] = float(match.group(2))
+            result[f"{match.group(1)}_reset"] = (None if match.group(4)
+                                                 else float(match.group(2)))
             continue
         raise ReportError(f"unparsed line '{line.strip()}' in {path}")
     for key in ("corner", "cells", "area", "unrouted", "setup_worst", "setup_tns",
@@ -53,8 +54,10 @@ def read_corner(path, corner):
             raise ReportError(f"no {key} in {path}")
     if result["corner"] != corner:
         raise ReportError(f"{path} is for corner {result['corner']}")
+    if (result["setup_reset"] is None) != (result["hold_reset"] is None):
+        raise ReportError(f"reset paths for one check only in {path}")
     for key in ("setup_worst", "hold_worst", "setup_reset", "hold_reset"):
-        if abs(result[key]) >= UNCONSTRAINED:
+        if result[key] is not None and abs(result[key]) >= UNCONSTRAINED:
             raise ReportError(f"no constrained path for {key} in {path}")
     return result
 
@@ -110,9 +113,10 @@ def main():
         for corner in args.corners:
             result = row.get(corner)
             if result:
-                reset = min(result["setup_reset"], result["hold_reset"])
+                reset = ("none" if result["setup_reset"] is None else
+                         f"{min(result['setup_reset'], result['hold_reset']):.1f}")
                 line += (f" {result['setup_worst']:>8.1f} {result['hold_worst']:>8.1f}"
-                         f" {reset:>8.1f}")
+                         f" {reset:>8}")
             else:
                 line += f" {'-':>8} {'-':>8} {'-':>8}"
         print(line)
@@ -131,7 +135,7 @@ def main():
             for kind in ("setup", "hold"):
                 for scope in ("worst", "reset"):
                     slack = result[f"{kind}_{scope}"]
-                    if slack < 0:
+                    if slack is not None and slack < 0:
                         errors.append(f"{row['top']}: {kind} slack {slack} ({scope})"
                                       f" at {corner}")
     for error in errors:

@@ -53,22 +53,30 @@ puts $out "unrouted $unrouted"
 # -----------------------------------------------------------------------------
 # Slack
 # -----------------------------------------------------------------------------
-# Reset paths start at the rst_n port and, once every unit has its reset
-# stage, at the stage flops.
-set reset_starts [concat [get_ports rst_n] [get_cells -quiet *u_reset_stage.*]]
+# Reset paths start at the rst_n port and at the reset stage flops. The
+# datapath parts of the split units have neither and report no reset path. A
+# top with a reset and no path from it ends the script with an error.
+set reset_starts [concat [get_ports -quiet rst_n] [get_cells -quiet *u_reset_stage.*]]
 foreach {kind check} {setup max hold min} {
   puts $out [format "%s worst %.1f" $kind [sta::time_sta_ui [sta::worst_slack_cmd $check]]]
   puts $out [format "%s tns %.1f" $kind [sta::time_sta_ui [sta::total_negative_slack_cmd $check]]]
+  if {[llength $reset_starts] == 0} {
+    puts $out "$kind reset none"
+    continue
+  }
   set paths [find_timing_paths -from $reset_starts -path_delay $check \
                -group_path_count 1 -sort_by_slack]
-  if {[llength $paths] > 0} {
-    set path [lindex $paths 0]
-    puts $out [format "%s reset %.1f %s" $kind [get_property $path slack] \
-                 [get_full_name [get_property $path endpoint]]]
+  if {[llength $paths] == 0} {
+    error "no $kind path from the reset"
   }
+  set path [lindex $paths 0]
+  puts $out [format "%s reset %.1f %s" $kind [get_property $path slack] \
+               [get_full_name [get_property $path endpoint]]]
 }
 close $out
 
 report_checks -path_delay max -group_path_count 3 -digits 1 >> $report
 report_checks -path_delay min -group_path_count 3 -digits 1 >> $report
-report_checks -from $reset_starts -path_delay min_max -digits 1 >> $report
+if {[llength $reset_starts] > 0} {
+  report_checks -from $reset_starts -path_delay min_max -digits 1 >> $report
+}
