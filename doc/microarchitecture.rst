@@ -2397,20 +2397,24 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-slec_egress is the only top routed to the end. Its figures from make pnr's
-own timing of the routed layout, with extracted parasitics, are listed below
-in picoseconds and square microns. They come from a run with the port delays
-given from the ``clk`` port. The repeat with the constraints of section 10.2
-reached its second detailed routing iteration, with 876 violations at 30%,
-twice, and was stopped there both times. The reset column
-gives the worst slack of any path from ``rst_n`` or from the stage flop,
-which is the port-to-stage hold path at both corners.
+The layouts were made on the present RTL in three runs side by side, each
+``make layouts PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/``, and every routed
+top was timed with ``make pnr_report PNR_TOPS=<top>``. The routed tops are
+listed below with the figures of make pnr's own timing, in picoseconds and
+square microns. None has an unrouted net. The reset columns give the worst
+setup or hold slack of any path from ``rst_n`` or from a reset stage flop,
+and "none" marks a datapath part without a reset.
 
-=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
-Top         Cells  Area   DRC  Setup WC Hold WC  Reset WC Setup BC Hold BC  Reset BC
-=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
-slec_egress 6,488  914.8  0    1,095.0  18.0     20.8     1,349.5  15.1     15.1
-=========== ====== ====== ==== ======== ======== ======== ======== ======== ========
+================ ===== ===== === ======== ======= ======== ======== ======= ========
+Top              Cells Area  DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
+================ ===== ===== === ======== ======= ======== ======== ======= ========
+slec_egress      5,904 872.2 0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
+slec_bg_sum      3,678 579.6 0   829.2    72.5    none     1,205.8  43.3    none
+slec_tone_stream 5,714 939.8 0   473.7    31.1    none     1,038.0  30.1    none
+================ ===== ===== === ======== ======= ======== ======== ======= ========
+
+The worst reset path of slec_egress is the hold path from ``rst_n`` into its
+stage flop at both corners.
 
 The staged flop-to-macro pins of slec_mem (section 10.2) need hold repair
 after clock tree synthesis. With the flow's default clock tree, which gives the
@@ -2441,8 +2445,8 @@ at 529 endpoints with 1,049 more buffers and found no setup violation. The
 detailed routing was stopped at the end of the runs, so no routed slec_mem
 figures exist yet.
 
-slec_xfer and slec_sched were stopped in global placement in an earlier
-run, and the other tops have not been laid out on the present RTL.
+The other eleven tops have no routed layout yet (Stint-LEC Known Issues,
+section 1.4).
 
 10.7 Gate-level check
 ---------------------
