@@ -245,23 +245,36 @@ The sign-off runs that are missing or failed are listed below.
 
    * - Item
      - Reason
-   * - The slec_mem layout has no routed result, so the BC hold on paths from
-       a flop straight to a fakeram pin (-2.3 ps before layout in slec_mem,
-       slec_dtd and the block) is shown repaired only up to global routing
-     - With the macros clustered on the register clock tree (``CTS_ARGS`` in
-       ``syn/config.mk``) the worst hold before repair was -92.9 ps at 1,367
-       endpoints, against -231.6 ps with the flow's separate macro tree, and
-       the flow's hold repair closed it with 3,864 buffers (+1.5 % area).
-       After global routing, without overflow, the repair closed -46.8 ps at
-       529 endpoints with 1,049 more buffers, with no setup violation. Detailed
-       routing was stopped at the end of the runs.
-   * - make pnr has no top routed with the present constraints
-     - The machine was shared with other builds, so detailed routing of
-       slec_egress took about 20 minutes per iteration and was paused in its
-       second iteration (876 violations at 30 %) to give the machine to
-       slec_mem. slec_xfer, slec_sched, slec_csr, slec_dtd, slec_nlp and the
-       split tops were not started. The routed slec_egress figures predate
-       the port-delay change.
+   * - The BC hold on paths from a flop straight to a fakeram pin (-2.3 ps
+       before layout in slec_mem and slec_dtd at full size) is shown repaired only up to
+       global routing, because slec_mem has no routed layout
+     - The slec_mem layout of the present runs follows slec_egress and
+       slec_xfer in its run and had not started when the figures were taken.
+       In an earlier run with the macros clustered on the register clock tree
+       (``CTS_ARGS`` in ``syn/config.mk``) the worst hold before repair was
+       -92.9 ps at 1,367 endpoints, against -231.6 ps with the flow's
+       separate macro tree, and the flow's hold repair closed it with 3,864
+       buffers (+1.5 % area). After global routing, without overflow, the
+       repair closed -46.8 ps at 529 endpoints with 1,049 more buffers, with
+       no setup violation. That detailed routing was stopped before its end.
+   * - make pnr has routed 3 of its 14 tops
+     - slec_egress, slec_bg_sum and slec_tone_stream are routed without
+       violations and with positive slack at both corners (Stint-LEC
+       Microarchitecture, section 10.6). The three layout runs shared the
+       machine with synthesis, simulation and another layout, so detailed
+       routing took 15 to 40 minutes for tops of 3,700 to 5,900 cells, and
+       its first iteration took 46 minutes for slec_sched. The slec_sched
+       detailed routing was then ended by the out-of-memory killer of the
+       kernel at 9.4 GB, 30 % into its second iteration with 6,373
+       violations. When the figures were taken, slec_xfer was in its first
+       detailed routing iteration, slec_tone_corr in global routing and
+       slec_dtd in macro placement, and slec_mem, slec_bg_lane, slec_fg_mac,
+       slec_nlp, slec_ingress_rx and slec_bg_step had not started.
+   * - slec_csr has 54,776 cells at the layout size and no layout
+     - The unit has grown past the split size of about 40,000 cells and is
+       still laid out whole. Its detailed routing was stopped at its start,
+       because the 24 GB of the machine could not hold it beside three other
+       detailed routing runs. It must be split along its submodules.
    * - The gate-level frames test fails (``test_gate_top`` in
        ``dv/tests/gate``, slow, strict expected failure)
      - Every data bit of the four beats of the first send-out frame of
@@ -272,11 +285,10 @@ The sign-off runs that are missing or failed are listed below.
        in Verilator, where an unknown cannot show. The reset check from X
        passed on the same netlist, and an idle run of three periods on it
        gave no unknown send-out bit.
-   * - make synth with its default run list fails its report, and the full-size
-       runs are incomplete
-     - Most of the 16-channel, 256-tap synthesis runs were not made. On the
-       RTL before the engine park path, the layout sample of the reception
-       pass and the transfer drop gate, every unit was synthesized and timed
-       at full size, without a violation other than the known -2.3 ps
-       macro-pin hold of slec_mem and slec_dtd at BC. The block assembly was stopped unfinished at the end of
-       the runs.
+   * - make synth has no timing of slec_tone and of the block at full size
+       on the present RTL
+     - Every other unit was synthesized and timed at full size on the
+       present RTL without negative setup slack, and with the known -2.3 ps
+       flop-to-macro hold of slec_mem and slec_dtd at BC (Stint-LEC
+       Microarchitecture, section 10.3). slec_tone and the block assembly
+       were still running when the figures were taken.

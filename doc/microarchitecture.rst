@@ -2249,47 +2249,43 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-Every unit was synthesized alone at full size with
-``make netlists timing RUNS=<unit>/full`` in ``syn/`` and summarized with
-``make report``. The runs predate the reworked detector rules, the tone
-disabler's steady-tone history and lost-period input, the NLP noise and
-far-end rules, the scheduler's AGE rule and the earlier NLMS step start in
-slec_bg. Every unit row was measured again on the present RTL. The block
-has not been synthesized since those changes. The figures are listed below in picoseconds. Cell counts
-include the fakeram macros, whose number follows in parentheses.
+Every unit and the block were synthesized at full size on the present RTL,
+which has the engine park path, the layout sample of the reception pass, the
+tail sums of slec_bg in their own module and the background ERLE rule of
+slec_xfer. The runs were made one after another with
+``make netlists RUNS="<unit>/full ..."`` in ``syn/``, the block last, and
+timed with ``make timing`` and summarized with ``make report``. The figures
+are listed below in picoseconds. Cell counts include the fakeram macros,
+whose number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
 ============ ============= ======== ======= ======== =======
 slec_ingress 47,576 (22)   677.9    33.8    788.4    20.4
-slec_mem     130,260 (436) 690.1    25.9    802.0    -2.3
+slec_mem     128,772 (436) 671.3    25.9    783.7    -2.3
 slec_fg      57,843 (2)    623.2    31.2    1,324.4  15.4
-slec_bg      224,537 (6)   651.7    25.9    1,282.6  9.2
-slec_xfer    40,438 (10)   663.6    41.3    1,132.8  15.4
-slec_sched   54,848 (2)    750.4    31.2    822.1    14.3
-slec_csr     69,867 (18)   408.9    33.8    657.4    20.1
+slec_bg      223,769 (6)   565.2    25.9    1,100.0  9.2
+slec_xfer    41,076 (10)   753.6    41.3    1,175.6  15.4
+slec_sched   56,409 (2)    747.6    31.2    821.5    14.1
+slec_csr     95,020 (18)   432.9    33.8    669.2    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
-slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
-slec_top     740,359 (525) 562.4    47.3    1,319.7  -2.3
 ============ ============= ======== ======= ======== =======
 
-The block row was measured with ``make netlists timing RUNS=slec_top/full``
-after the unit runs, on the netlist assembled from them (section 10.1).
+The slec_tone run and the block, which is assembled from the unit netlists
+(section 10.1), had not finished when these figures were taken.
 
 No run has negative setup slack at either corner, so no unit was pipelined
-further. The worst setup path of the block at WC runs from the
-initialization flag of slec_csr (``u_csr.u_cfg.init_busy``) into a slot RAM
-read register of slec_xfer at a logic depth of 31. Its largest stage takes
-104.7 ps, the unbuffered fanout of that flag across the units. The worst setup path of slec_bg at WC is the lane multiply into
-``filter_product`` at a logic depth of 31, and a lane alone (slec_bg_lane,
-11,410 cells) keeps 212.0 ps with its inputs taken from ports. The residual
-product of the background lanes is part of these figures. The only negative
-slack is the hold of staged flop-to-macro pins at BC (section 10.2). It is
--2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd (41.8 ps total, report
-queue RAM) and in the block (35,360.8 ps total). The -2.0 ps that slec_tone
-had on the earlier RTL is now +1.4 ps.
+further. The worst setup path of slec_csr at WC, the lowest of the units,
+runs from ``nlp_stat_valid`` to ``nlp_stat_ready`` through ten cells, and it
+carries both port delays of section 10.2. The
+worst setup path of slec_bg at WC runs from the reciprocal of the step
+pipeline into ``step_product26_reg`` at a logic depth of 33, and a lane
+alone (slec_bg_lane, 11,410 cells) keeps 212.0 ps with its inputs taken from
+ports. The only negative slack is the hold of staged flop-to-macro pins at
+BC (section 10.2). It is -2.3 ps in slec_mem (35,262.0 ps total) and in
+slec_dtd (41.8 ps total, report queue RAM).
 
 10.4 Memory unit timing
 -----------------------
@@ -2328,27 +2324,32 @@ one top after another on one core each (``PNR_CORES``), since about 60,000
 cells take 18 GB and the layout of 30,000 cells routes in about an hour. A
 unit over about 40,000 cells is split along its submodules. A layout that
 fails does not stop the others. The runs are listed below with their
-synthesized cell counts at the layout size (macros in parentheses), from the
-previous RTL where the present one has not been synthesized at that size.
+synthesized cell counts on the present RTL at the layout size (macros in
+parentheses), from ``make netlists`` with the reduced runs of ``RUNS``.
 
 ================ =========== ==================================================
 Run              Cells       Plan
 ================ =========== ==================================================
-slec_mem         19,505 (9)  One run
-slec_xfer        35,513      One run
-slec_sched       30,635      One run
-slec_csr         35,749      One run
+slec_mem         19,408 (9)  One run
+slec_xfer        36,909      One run
+slec_sched       30,275      One run
+slec_csr         54,776      One run, past the split size (known issue)
 slec_egress      5,837       One run
 slec_dtd         18,933 (4)  One run
 slec_nlp         32,331      One run
 slec_ingress_rx  20,996 (6)  Once, placed for receive-in and for send-in
 slec_fg_mac      39,186      One run, the MAC array of slec_fg
-slec_bg_lane     10,730      Once, placed for each of the 16 lanes
-slec_bg_step     21,444      One run
+slec_bg_lane     11,410      Once, placed for each of the 16 lanes
+slec_bg_step     21,964      One run
 slec_bg_sum      3,077       Once, placed for each of the four lane sums
 slec_tone_corr   14,468      Once, placed for each of the two correlators
 slec_tone_stream 5,345       Once, placed for each of the two stream tests
 ================ =========== ==================================================
+
+slec_csr has grown past the split size on the present RTL and is not yet
+split. Its detailed routing was stopped at its start, because the 24 GB of
+the machine could not hold it beside three other detailed routing runs
+(slec_sched alone reached 8.8 GB with 30,275 cells).
 
 slec_tone has 58,447 cells (4 macros) at the layout size, so it is split as
 well. The two correlators and the two stream tests hold 39,626 of them.
