@@ -2300,7 +2300,7 @@ earlier run of the unit with that form, the worst setup path of slec_mem at
 WC was an input-to-output path of the handshake logic
 (``hist_wr_valid`` to ``bg_hist_req_ready``), and the worst paths of the unit
 at WC were those listed below. On the present RTL the worst path ends in the
-fill counters of ``u_flags`` at 690.1 ps (section 10.3).
+fill counters of ``u_flags`` at 671.3 ps (section 10.3).
 
 ===================== ================================== ======= ===== =====
 Start                 End                                Slack   Depth Stage
