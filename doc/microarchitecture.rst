@@ -2249,14 +2249,14 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-Every unit and the block were synthesized at full size on the present RTL,
-which has the engine park path, the layout sample of the reception pass, the
-tail sums of slec_bg in their own module and the background ERLE rule of
-slec_xfer. The runs were made one after another with
-``make netlists RUNS="<unit>/full ..."`` in ``syn/``, the block last, and
-timed with ``make timing`` and summarized with ``make report``. The figures
-are listed below in picoseconds. Cell counts include the fakeram macros,
-whose number follows in parentheses.
+The units were synthesized at full size on the present RTL, which has the
+engine park path, the layout sample of the reception pass, the tail sums of
+slec_bg in their own module and the background ERLE rule of slec_xfer. The
+runs were made one after another with ``make netlists RUNS="<unit>/full ..."``
+in ``syn/``, with the block last, then timed with ``make timing`` and
+summarized with ``make report``. The figures are listed below in
+picoseconds. Cell counts include the fakeram macros, whose number follows in
+parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
