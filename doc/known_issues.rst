@@ -246,8 +246,9 @@ The sign-off runs that are missing or failed are listed below.
    * - Item
      - Reason
    * - The BC hold on paths from a flop straight to a fakeram pin (-2.3 ps
-       before layout in slec_mem and slec_dtd at full size) is shown repaired only up to
-       global routing, because slec_mem has no routed layout
+       before layout in slec_mem and slec_dtd at full size) is shown
+       repaired only up to global routing, because slec_mem has no routed
+       layout
      - The slec_mem layout of the present runs follows slec_egress and
        slec_xfer in its run and had not started when the figures were taken.
        In an earlier run with the macros clustered on the register clock tree
@@ -263,13 +264,16 @@ The sign-off runs that are missing or failed are listed below.
        Microarchitecture, section 10.6). The three layout runs shared the
        machine with synthesis, simulation and another layout, so detailed
        routing took 15 to 40 minutes for tops of 3,700 to 5,900 cells, and
-       its first iteration took 46 minutes for slec_sched. The slec_sched
-       detailed routing was then ended by the out-of-memory killer of the
-       kernel at 9.4 GB, 30 % into its second iteration with 6,373
-       violations. When the figures were taken, slec_xfer was in its first
-       detailed routing iteration, slec_tone_corr in global routing and
-       slec_dtd in macro placement, and slec_mem, slec_bg_lane, slec_fg_mac,
-       slec_nlp, slec_ingress_rx and slec_bg_step had not started.
+       its first iteration took 46 minutes for slec_sched. The out-of-memory
+       killer of the kernel then ended the slec_sched detailed routing at
+       9.4 GB, 30 % into its second iteration with 6,373 violations, and
+       later that of slec_tone_corr, halfway through its first iteration
+       with 275 violations. slec_tone_corr had been marked as the first
+       process to end, so that slec_xfer would be kept. When the figures were taken, slec_xfer was near
+       the end of its first detailed routing iteration (4,261 violations at
+       90 %), slec_dtd in global routing and slec_ingress_rx in macro
+       placement, and slec_mem, slec_bg_lane, slec_fg_mac, slec_nlp and
+       slec_bg_step had not started.
    * - slec_csr has 54,776 cells at the layout size and no layout
      - The unit has grown past the split size of about 40,000 cells and is
        still laid out whole. Its detailed routing was stopped at its start,
