@@ -2271,10 +2271,11 @@ slec_csr     95,020 (18)   432.9    33.8    669.2    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
+slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
 ============ ============= ======== ======= ======== =======
 
-The slec_tone run and the block, which is assembled from the unit netlists
-(section 10.1), had not finished when these figures were taken.
+The block, which is assembled from the unit netlists (section 10.1), had not
+finished when these figures were taken.
 
 No run has negative setup slack at either corner, so no unit was pipelined
 further. The worst setup path of slec_csr at WC, the lowest of the units,
