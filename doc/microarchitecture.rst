@@ -2163,7 +2163,8 @@ default order. OpenSTA then times every netlist at the slow corner (WC, SS
 libraries) and the fast corner (BC, FF libraries). ``syn/report.py`` collects
 the cell counts, the slack and the worst path into and within every unit and
 memory, and the target fails when a netlist or a report section is missing or
-cannot be parsed. One synthesis runs at a time, and all output is placed in
+cannot be parsed, or when a timing run ends with an error or finds no
+constrained setup or hold path. One synthesis runs at a time, and all output is placed in
 ``build/syn/``.
 
 ``syn/config.mk`` and ``syn/constraints.sdc`` serve both make synth and
@@ -2390,8 +2391,10 @@ The report counts cells and cell area without fillers and tap cells, takes
 the detailed router's violation count after its last iteration, counts
 signal nets without wires, and gives the worst setup and hold slack and the
 worst slack of the paths that start at ``rst_n`` or at a reset stage flop.
-The target fails when a figure is missing or cannot be parsed, or when a top
-has a router violation, an unrouted net or a negative slack.
+A datapath part with neither reports no reset path. The target fails when a
+figure is missing or cannot be parsed, when a timing run ends with an error
+or finds no constrained path, when a top with a reset has no path from it,
+or when a top has a router violation, an unrouted net or a negative slack.
 ``PNR_TOPS`` selects the tops, for example
 ``make -C syn pnr PNR_TOPS=slec_egress``, and ``make -C syn pnr_report``
 repeats the check on the layouts already made.
