@@ -250,7 +250,8 @@ The sign-off runs that are missing or failed are listed below.
        repaired only up to global routing, because slec_mem has no routed
        layout
      - The slec_mem layout of the present runs follows slec_egress and
-       slec_xfer in its run and had not started when the figures were taken.
+       slec_xfer in its run and was in macro placement when the figures were
+       taken.
        In an earlier run with the macros clustered on the register clock tree
        (``CTS_ARGS`` in ``syn/config.mk``) the worst hold before repair was
        -92.9 ps at 1,367 endpoints, against -231.6 ps with the flow's
@@ -265,15 +266,16 @@ The sign-off runs that are missing or failed are listed below.
        machine with synthesis, simulation and another layout, so detailed
        routing took 15 to 40 minutes for tops of 3,700 to 5,900 cells, and
        its first iteration took 46 minutes for slec_sched. The out-of-memory
-       killer of the kernel then ended the slec_sched detailed routing at
-       9.4 GB, 30 % into its second iteration with 6,373 violations, and
-       later that of slec_tone_corr, halfway through its first iteration
-       with 275 violations. slec_tone_corr had been marked as the first
-       process to end, so that slec_xfer would be kept. When the figures were taken, slec_xfer was near
-       the end of its first detailed routing iteration (4,261 violations at
-       90 %), slec_dtd in global routing and slec_ingress_rx in macro
-       placement, and slec_mem, slec_bg_lane, slec_fg_mac, slec_nlp and
-       slec_bg_step had not started.
+       killer of the kernel ended three detailed routing runs: slec_sched at
+       9.4 GB, 30 % into its second iteration with 6,373 violations,
+       slec_tone_corr halfway through its first iteration with 275
+       violations, and slec_xfer at 10.9 GB, at the start of its second
+       iteration with 7,475 violations. slec_tone_corr had been marked as
+       the first process to end, to keep slec_xfer. When the figures were
+       taken, slec_dtd was in its first detailed routing iteration,
+       slec_ingress_rx in global placement and slec_mem in macro placement,
+       and slec_bg_lane, slec_fg_mac, slec_nlp and slec_bg_step had not
+       started.
    * - slec_csr has 54,776 cells at the layout size and no layout
      - The unit has grown past the split size of about 40,000 cells and is
        still laid out whole. Its detailed routing was stopped at its start,
