@@ -96,15 +96,16 @@ marked "not yet run" is required by the test plan and does not exist yet.
        config and SDC.
      - ``make netlists`` then ``make timing report``, each with
        ``RUNS=<unit>/full``, for every unit on the present RTL (slec_bg 223,769 cells, assembled from
-       one synthesized lane), no negative setup slack; ``make layouts
+       one synthesized lane) and for the block (766,296 cells), no negative
+       setup slack; ``make layouts
        PNR_CORES=2`` in three runs over the 14 tops, then ``make pnr_report
        PNR_TOPS=<top>``, with slec_egress, slec_bg_sum and slec_tone_stream
        routed without violations or negative slack; ``make layouts
        PNR_TOPS=slec_mem`` with the macros on the register clock tree passed
        hold repair after clock tree synthesis and after global routing in an
        earlier run, detailed routing not finished; ``make gate`` passed the
-       reset check from X and failed the frames test; the block at full size
-       and the other tops have no present result (known issues)
+       reset check from X and failed the frames test; the other tops have no
+       routed layout yet (known issues)
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.
      - Medium

@@ -291,10 +291,3 @@ The sign-off runs that are missing or failed are listed below.
        in Verilator, where an unknown cannot show. The reset check from X
        passed on the same netlist, and an idle run of three periods on it
        gave no unknown send-out bit.
-   * - make synth has no timing of the block at full size on the present
-       RTL
-     - Every unit was synthesized and timed at full size on the present RTL
-       without negative setup slack, and with the known -2.3 ps
-       flop-to-macro hold of slec_mem and slec_dtd at BC (Stint-LEC
-       Microarchitecture, section 10.3). The block assembly was still
-       running when the figures were taken.

@@ -2250,7 +2250,8 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-The units were synthesized at full size on the present RTL, which has the
+The units and the block were synthesized at full size on the present RTL,
+which has the
 engine park path, the layout sample of the reception pass, the tail sums of
 slec_bg in their own module and the background ERLE rule of slec_xfer. The
 runs were made one after another with ``make netlists RUNS="<unit>/full ..."``
@@ -2273,10 +2274,12 @@ slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
 slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
+slec_top     766,296 (531) 565.2    47.3    1,319.7  -2.3
 ============ ============= ======== ======= ======== =======
 
-The block, which is assembled from the unit netlists (section 10.1), had not
-finished when these figures were taken.
+The block row was measured with ``make netlists timing RUNS=slec_top/full``
+after the unit runs, on the netlist assembled from them (section 10.1). Its
+worst setup path at WC is the slec_bg step path below.
 
 No run has negative setup slack at either corner, so no unit was pipelined
 further. The worst setup path of slec_csr at WC, the lowest of the units,
@@ -2287,7 +2290,8 @@ pipeline into ``step_product26_reg`` at a logic depth of 33, and a lane
 alone (slec_bg_lane, 11,410 cells) keeps 212.0 ps with its inputs taken from
 ports. The only negative slack is the hold of staged flop-to-macro pins at
 BC (section 10.2). It is -2.3 ps in slec_mem (35,262.0 ps total) and in
-slec_dtd (41.8 ps total, report queue RAM).
+slec_dtd (41.8 ps total, report queue RAM) and in the block
+(35,303.8 ps total).
 
 10.4 Memory unit timing
 -----------------------
