@@ -2251,10 +2251,9 @@ synthesis, and no exception is written for them.
 ------------
 
 The units and the block were synthesized at full size on the present RTL,
-which has the
-engine park path, the layout sample of the reception pass, the tail sums of
-slec_bg in their own module and the background ERLE rule of slec_xfer. The
-runs were made one after another with ``make netlists RUNS="<unit>/full ..."``
+which has the engine park path, the layout sample of the reception pass, the
+tail sums of slec_bg in their own module and the background ERLE rule of
+slec_xfer. The runs were made one after another with ``make netlists RUNS="<unit>/full ..."``
 in ``syn/``, with the block last, then timed with ``make timing`` and
 summarized with ``make report``. The figures are listed below in
 picoseconds. Cell counts include the fakeram macros, whose number follows in
