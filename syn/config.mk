@@ -73,8 +73,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.55
+# The larger logic tops are placed at 30 % utilization, because at 40 % the
+# first layouts of slec_sched and slec_xfer left thousands of violations to
+# the detailed router and outgrew the memory.
+SLEC_SPARSE_TOPS := slec_xfer slec_sched slec_nlp slec_ingress_rx slec_fg_mac \
+                    slec_bg_step
+
+export CORE_UTILIZATION = $(if $(filter $(SLEC_TOP),$(SLEC_SPARSE_TOPS)),30,40)
+export PLACE_DENSITY    = $(if $(filter $(SLEC_TOP),$(SLEC_SPARSE_TOPS)),0.45,0.55)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
