@@ -271,10 +271,10 @@ The sign-off runs that are missing or failed are listed below.
        buffers (+1.5 % area). After global routing, without overflow, the
        repair closed -46.8 ps at 529 endpoints with 1,049 more buffers, with
        no setup violation. That detailed routing was stopped before its end.
-   * - make pnr has routed 3 of its 14 tops
-     - slec_egress, slec_bg_sum and slec_tone_stream are routed without
-       violations and with positive slack at both corners (Stint-LEC
-       Microarchitecture, section 10.6). The three layout runs shared the
+   * - make pnr has routed 4 of its 14 tops
+     - slec_egress, slec_bg_sum, slec_tone_stream and slec_bg_lane are
+       routed without violations and with positive slack at both corners
+       (Stint-LEC Microarchitecture, section 10.6). The three layout runs shared the
        machine with synthesis, simulation and another layout, so detailed
        routing took 15 to 40 minutes for tops of 3,700 to 5,900 cells, and
        its first iteration took 46 minutes for slec_sched. The out-of-memory

@@ -2473,24 +2473,28 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-The layouts were made on the present RTL in three runs side by side, each
-``make layouts PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/``, and every routed
-top was timed with ``make pnr_report PNR_TOPS=<top>``. The routed tops are
+The layouts were made on the present RTL, each in a run of
+``make layouts PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/`` beside other
+layout runs, and every routed top was timed with
+``make pnr_report PNR_TOPS=<top>``. The routed tops are
 listed below with the figures of make pnr's own timing, in picoseconds and
 square microns. None has an unrouted net. The reset columns give the worst
 setup or hold slack of any path from ``rst_n`` or from a reset stage flop,
 and "none" marks a datapath part without a reset.
 
-================ ===== ===== === ======== ======= ======== ======== ======= ========
-Top              Cells Area  DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
-================ ===== ===== === ======== ======= ======== ======== ======= ========
-slec_egress      5,904 872.2 0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
-slec_bg_sum      3,678 579.6 0   829.2    72.5    none     1,205.8  43.3    none
-slec_tone_stream 5,714 939.8 0   473.7    31.1    none     1,038.0  30.1    none
-================ ===== ===== === ======== ======= ======== ======== ======= ========
+================ ====== ======= === ======== ======= ======== ======== ======= ========
+Top              Cells  Area    DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
+================ ====== ======= === ======== ======= ======== ======== ======= ========
+slec_egress      5,904  872.2   0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
+slec_bg_sum      3,678  579.6   0   829.2    72.5    none     1,205.8  43.3    none
+slec_tone_stream 5,714  939.8   0   473.7    31.1    none     1,038.0  30.1    none
+slec_bg_lane     11,317 1,529.4 0   69.2     32.1    none     827.0    27.8    none
+================ ====== ======= === ======== ======= ======== ======== ======= ========
 
 The worst reset path of slec_egress is the hold path from ``rst_n`` into its
-stage flop at both corners.
+stage flop at both corners. The worst setup path of slec_bg_lane at WC runs
+from the input ``power_sweep`` into bit 31 of ``filter_product`` and carries
+the 667 ps input delay of section 10.2.
 
 The staged flop-to-macro pins of slec_mem (section 10.2) need hold repair
 after clock tree synthesis. With the flow's default clock tree, which gives the
@@ -2521,7 +2525,7 @@ at 529 endpoints with 1,049 more buffers and found no setup violation. The
 detailed routing was stopped at the end of the runs, so no routed slec_mem
 figures exist yet.
 
-The other eleven tops have no routed layout yet (Stint-LEC Known Issues,
+The other ten tops have no routed layout yet (Stint-LEC Known Issues,
 section 1.4).
 
 10.7 Gate-level check
