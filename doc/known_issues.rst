@@ -258,19 +258,18 @@ The sign-off runs that are missing or failed are listed below.
    * - Item
      - Reason
    * - The BC hold on paths from a flop straight to a fakeram pin (-2.3 ps
-       before layout in slec_mem and slec_dtd at full size) is shown
-       repaired only up to global routing, because slec_mem has no routed
-       layout
-     - The slec_mem layout of the present runs follows slec_egress and
-       slec_xfer in its run and was in macro placement when the figures were
-       taken.
-       In an earlier run with the macros clustered on the register clock tree
-       (``CTS_ARGS`` in ``syn/config.mk``) the worst hold before repair was
-       -92.9 ps at 1,367 endpoints, against -231.6 ps with the flow's
-       separate macro tree, and the flow's hold repair closed it with 3,864
-       buffers (+1.5 % area). After global routing, without overflow, the
-       repair closed -46.8 ps at 529 endpoints with 1,049 more buffers, with
-       no setup violation. That detailed routing was stopped before its end.
+       before layout in slec_mem and slec_dtd at full size) is not shown
+       closed on a routed layout, because slec_mem has no routed layout
+     - In the slec_mem layout of the present RTL, with the macros clustered on
+       the register clock tree (``CTS_ARGS`` in ``syn/config.mk``), the hold
+       repair after clock tree synthesis closed -33.9 ps at 657 endpoints
+       with 1,069 buffers, and the repair after global routing closed
+       -29.9 ps at 315 endpoints with 402 more. Once those buffers were
+       legalized and routed, -1.2 ps of hold was left at BC on two endpoints
+       (Stint-LEC Microarchitecture, section 10.6). The detailed router
+       repairs no timing, so a routed layout can keep that violation. The
+       detailed routing was ended by the out-of-memory killer (next row),
+       so the routed hold at WC and BC is not known.
    * - make pnr has routed 4 of its 14 tops
      - slec_egress, slec_bg_sum, slec_tone_stream and slec_bg_lane are
        routed without violations and with positive slack at both corners

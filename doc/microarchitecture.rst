@@ -2514,6 +2514,7 @@ Attempt Clock tree and port delays Before     Endpoints Buffers After
 1       Macro tree, ``clk`` port   -458       2,536             Failed
 2       Macro tree, section 10.2   -231.6     1,572     4,876   -177.5
 3       One tree, section 10.2     -92.9      1,367     3,864   0.0
+4       One tree, section 10.2     -33.9      657       1,069   0.0
 ======= ========================== ========== ========= ======= ==========
 
 The second attempt stopped at the repair's buffer limit, and a repeat of its
@@ -2521,9 +2522,20 @@ clock tree step with one macro per cluster and buffers every 20 um still gave
 -170.3 ps before repair. After the repair of the third attempt the worst setup
 slack was +492.1 ps. Its global routing had no overflow on any layer, and the
 hold repair that follows it, with global routing parasitics, closed -46.8 ps
-at 529 endpoints with 1,049 more buffers and found no setup violation. The
-detailed routing was stopped at the end of the runs, so no routed slec_mem
-figures exist yet.
+at 529 endpoints with 1,049 more buffers and found no setup violation. Its
+detailed routing was stopped before its end.
+
+The fourth attempt is the layout of the present RTL. Its tree has 327 buffers
+and six or seven on every path, with 70.8 ps of skew for setup and 83.5 ps for
+hold at placement parasitics, and the worst setup slack after the hold repair
+was +388.6 ps. Global routing had no overflow, and the repair after it closed
+-29.9 ps at 315 endpoints with 402 more buffers. Once those buffers were
+legalized and routed, two endpoints were left at -1.2 ps of hold at BC
+(-1.8 ps in total). The worst runs from a write data flop of the staged row of
+background bank 0 to a data pin of its fakeram7_64x256, whose clock pin hangs
+on an 83 ps leaf wire and sees the clock 54 ps after the flop. The detailed
+routing was ended by the out-of-memory killer in its first iteration at
+9.0 GB, so no routed slec_mem figures exist.
 
 The other ten tops have no routed layout yet (Stint-LEC Known Issues,
 section 1.4).
