@@ -268,8 +268,8 @@ The sign-off runs that are missing or failed are listed below.
        legalized and routed, -1.2 ps of hold was left at BC on two endpoints
        (Stint-LEC Microarchitecture, section 10.6). The detailed router
        repairs no timing, so a routed layout can keep that violation. The
-       detailed routing was ended by the out-of-memory killer (next row),
-       so the routed hold at WC and BC is not known.
+       detailed routing did not finish (next row), so the routed hold at WC
+       and BC is not known.
    * - make pnr has routed 4 of its 14 tops
      - slec_egress, slec_bg_sum, slec_tone_stream and slec_bg_lane are
        routed without violations and with positive slack at both corners

@@ -2535,7 +2535,9 @@ legalized and routed, two endpoints were left at -1.2 ps of hold at BC
 background bank 0 to a data pin of its fakeram7_64x256, whose clock pin hangs
 on an 83 ps leaf wire and sees the clock 54 ps after the flop. The detailed
 routing was ended by the out-of-memory killer in its first iteration at
-9.0 GB, so no routed slec_mem figures exist.
+9.0 GB. A repeat from the same global routing with three threads reached
+11.6 GB at 20 % of its first iteration, still without a violation, and was
+stopped there, so no routed slec_mem figures exist.
 
 The other ten tops have no routed layout yet (Stint-LEC Known Issues,
 section 1.4).
