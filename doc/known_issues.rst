@@ -270,9 +270,10 @@ The sign-off runs that are missing or failed are listed below.
        repairs no timing, so a routed layout can keep that violation. The
        detailed routing did not finish (next row), so the routed hold at WC
        and BC is not known.
-   * - make pnr has routed 4 of its 14 tops
-     - slec_egress, slec_bg_sum, slec_tone_stream and slec_bg_lane are
-       routed without violations and with positive slack at both corners
+   * - make pnr has routed 5 of its 14 tops
+     - slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane and
+       slec_tone_corr are routed without violations and with positive slack
+       at both corners
        (Stint-LEC Microarchitecture, section 10.6). The three layout runs shared the
        machine with synthesis, simulation and another layout, so detailed
        routing took 15 to 40 minutes for tops of 3,700 to 5,900 cells, and

@@ -2489,6 +2489,7 @@ slec_egress      5,904  872.2   0   1,047.1  32.3    34.9     1,295.4  30.4    3
 slec_bg_sum      3,678  579.6   0   829.2    72.5    none     1,205.8  43.3    none
 slec_tone_stream 5,714  939.8   0   473.7    31.1    none     1,038.0  30.1    none
 slec_bg_lane     11,317 1,529.4 0   69.2     32.1    none     827.0    27.8    none
+slec_tone_corr   14,320 1,866.6 0   198.3    97.9    none     896.0    44.0    none
 ================ ====== ======= === ======== ======= ======== ======== ======= ========
 
 The worst reset path of slec_egress is the hold path from ``rst_n`` into its
@@ -2539,7 +2540,7 @@ routing was ended by the out-of-memory killer in its first iteration at
 11.6 GB at 20 % of its first iteration, still without a violation, and was
 stopped there, so no routed slec_mem figures exist.
 
-The other ten tops have no routed layout yet (Stint-LEC Known Issues,
+The other nine tops have no routed layout yet (Stint-LEC Known Issues,
 section 1.4).
 
 10.7 Gate-level check
