@@ -273,22 +273,23 @@ The sign-off runs that are missing or failed are listed below.
    * - make pnr has routed 5 of its 14 tops
      - slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane and
        slec_tone_corr are routed without violations and with positive slack
-       at both corners
-       (Stint-LEC Microarchitecture, section 10.6). The three layout runs shared the
-       machine with synthesis, simulation and another layout, so detailed
-       routing took 15 to 40 minutes for tops of 3,700 to 5,900 cells, and
-       its first iteration took 46 minutes for slec_sched. The out-of-memory
-       killer of the kernel ended three detailed routing runs: slec_sched at
-       9.4 GB, 30 % into its second iteration with 6,373 violations,
-       slec_tone_corr halfway through its first iteration with 275
-       violations, and slec_xfer at 10.9 GB, at the start of its second
-       iteration with 7,475 violations. slec_tone_corr had been marked as
-       the first process to end, to keep slec_xfer. When the figures were
-       taken, slec_dtd was in its first detailed routing iteration,
-       slec_ingress_rx in global placement and slec_mem in macro placement,
-       slec_nlp, in a fourth run, was in its first detailed routing iteration
-       with 5,596 violations, and slec_bg_lane, slec_fg_mac and slec_bg_step
-       had not started.
+       at both corners. The present runs, three side by side with
+       ``PNR_CORES=2`` on a machine of 24 GB shared with synthesis,
+       simulation and other layouts, ran out of memory or time on the
+       others. The detailed routing of slec_mem was ended by the
+       out-of-memory killer at 9.0 GB, 10 % into its first iteration
+       without a violation, and a repeat with three threads was stopped at
+       11.6 GB, 20 % into it. slec_sched was stopped at 8.0 GB, 60 % into
+       its first iteration with 2,970 violations, and slec_ingress_rx in
+       global routing. slec_dtd was still in detailed routing when the
+       figures were taken, in its fourth iteration with 120 violations at
+       9.4 GB. slec_xfer, slec_nlp, slec_fg_mac and slec_bg_step were not
+       started. Earlier runs at 40 % utilization reached the second
+       detailed routing iteration of slec_sched (6,373 violations, 9.4 GB)
+       and of slec_xfer (7,475 violations, 10.9 GB), and the first of
+       slec_nlp (5,596 violations). slec_fg_mac and slec_bg_step have never
+       been laid out. Stage times and figures are given in the Stint-LEC
+       Microarchitecture, section 10.6.
    * - slec_csr has 54,776 cells at the layout size and no layout
      - The unit has grown past the split size of about 40,000 cells and is
        still laid out whole. Its detailed routing was stopped at its start,

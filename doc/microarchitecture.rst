@@ -2541,7 +2541,44 @@ routing was ended by the out-of-memory killer in its first iteration at
 stopped there, so no routed slec_mem figures exist.
 
 The other nine tops have no routed layout yet (Stint-LEC Known Issues,
-section 1.4).
+section 1.4). The stage times of the present runs are listed below in minutes
+of wall time for every top that passed synthesis. The machine was shared with
+synthesis, simulation and other layouts, and the times include two pauses of
+about three minutes in which the runs were held for lack of memory. Pin access
+takes most of global routing on the larger tops, and the detailed router
+repeats it before its first iteration.
+
+=============== ========= ========= === ======= ======== =======================
+Top             Floorplan Placement CTS Global  Detailed Outcome
+                                        routing routing
+=============== ========= ========= === ======= ======== =======================
+slec_bg_lane    0.7       2.7       0.9 6.2     47.3     Routed in six
+                                                         iterations
+slec_tone_corr  0.9       3.8       0.9 6.0     44.1     Routed in four
+                                                         iterations
+slec_mem        11.8      12.4      2.1 24.7    25.5     Ended by the
+                                                         out-of-memory killer
+                                                         at 9.0 GB, 10 % into
+                                                         the first iteration,
+                                                         no violation
+slec_sched      1.2       7.6       2.8 23.2    44       Stopped at 8.0 GB,
+                                                         60 % into the first
+                                                         iteration, 2,970
+                                                         violations
+slec_dtd        3.7       5.4       1.2 17.8    80       Not finished when the
+                                                         figures were taken,
+                                                         fourth iteration at
+                                                         40 % with 120
+                                                         violations (142 after
+                                                         the third), 9.4 GB,
+                                                         peak 10.0 GB
+slec_ingress_rx 2.8       7.1       2.0 5.4              Stopped in the pin
+                                                         access of global
+                                                         routing
+=============== ========= ========= === ======= ======== =======================
+
+Most of the floorplan time of slec_mem is macro placement. The runs of
+slec_bg_step, slec_xfer, slec_fg_mac and slec_nlp had not started.
 
 10.7 Gate-level check
 ---------------------
