@@ -3,10 +3,10 @@
 # Top-level testbench components
 # =============================================================================
 
-from .env import TopEnv
+from .env import AdaptiveTopEnv, TopEnv, model_options
 from .framer import Item, StreamDriver, Traffic, item, random_words
 from .monitor import CheckError, PortMonitor
 from .registers import RegisterHelper
 
-__all__ = ["TopEnv", "Item", "StreamDriver", "Traffic", "item", "random_words",
-           "CheckError", "PortMonitor", "RegisterHelper"]
+__all__ = ["AdaptiveTopEnv", "TopEnv", "model_options", "Item", "StreamDriver", "Traffic",
+           "item", "random_words", "CheckError", "PortMonitor", "RegisterHelper"]

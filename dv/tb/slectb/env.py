@@ -12,6 +12,7 @@ from cocotb.utils import get_sim_steps
 
 from slecmodel import SlecModel
 from slecmodel import regmap as rm
+from slecmodel.adapt_hook import AdaptiveSlecModel
 
 from .framer import StreamDriver, Traffic
 from .monitor import PortMonitor
@@ -44,6 +45,15 @@ def build_parameters(dut):
     return {name: int(getattr(dut, name).value) for name in names}
 
 
+def model_options(params):
+    """Keyword arguments of the block model for a build."""
+    return dict(num_channels=params["NUM_CHANNELS"], num_taps=params["NUM_TAPS"],
+                num_slots=params["NUM_SLOTS"], num_groups=params["NUM_GROUPS"],
+                tone_en=params["TONE_EN"], cng_en=params["CNG_EN"],
+                ipnlms_en=params["IPNLMS_EN"], frame_init=params["FRAME_INIT"],
+                quantum_init=params["QUANTUM_INIT"])
+
+
 class TopEnv:
     """With timed set, the model applies configuration at the apply pass and
     reads QUANTUM at the start of BOUNDARY, as the sequencer's signals show
@@ -71,12 +81,7 @@ class TopEnv:
         self.pass_watch = PassWatch(self) if timed else None
 
     def new_model(self):
-        p = self.params
-        return SlecModel(num_channels=p["NUM_CHANNELS"], num_taps=p["NUM_TAPS"],
-                         num_slots=p["NUM_SLOTS"], num_groups=p["NUM_GROUPS"],
-                         tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
-                         ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
-                         quantum_init=p["QUANTUM_INIT"])
+        return SlecModel(**model_options(self.params))
 
     # -------------------------------------------------------------------------
     # Reset
@@ -342,3 +347,16 @@ class TopEnv:
         return (f"{self.monitor.frames_checked} send-out frames and "
                 f"{self.apb.accesses} APB accesses checked over "
                 f"{len(self.monitor.ticks)} ticks")
+
+
+class AdaptiveTopEnv(TopEnv):
+    """Top-level environment with the background engine, transfer control,
+    slot scheduler and copy engine in the model."""
+
+    def new_model(self):
+        model = AdaptiveSlecModel(**model_options(self.params))
+
+        # The memory reports foreground-valid from a scan of its own, which
+        # can lag the period that set it, so ST_STATE[3] is not compared.
+        model.state_mask &= ~rm.STATE_FG_VALID
+        return model

@@ -8,8 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from slecmodel import TAKEN, codec
 from slecmodel import regmap as rm
-from slecmodel.adapt_hook import AdaptiveSlecModel
-from slectb import TopEnv
+from slectb import AdaptiveTopEnv
 
 QUIET = 300
 
@@ -26,18 +25,12 @@ START_GROUPS = (0, 0, 1, 1, 2, 2)
 START_RESERVE = (1, 1)
 
 
-class ApplyEnv(TopEnv):
+class ApplyEnv(AdaptiveTopEnv):
     """Top-level environment with the scheduler in the model and the model's
     reception pass placed at the block's snapshot edge."""
 
     def new_model(self):
-        p = self.params
-        model = AdaptiveSlecModel(num_channels=p["NUM_CHANNELS"], num_taps=p["NUM_TAPS"],
-                                  num_slots=p["NUM_SLOTS"], num_groups=p["NUM_GROUPS"],
-                                  tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
-                                  ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
-                                  quantum_init=p["QUANTUM_INIT"])
-        model.state_mask &= ~rm.STATE_FG_VALID
+        model = super().new_model()
         tick = model.tick
 
         # No beat is accepted between the tick and the end of the reception
@@ -217,22 +210,12 @@ PROCESSING_OFFSETS = tuple(range(-4, 60)) * 2
 WINDOW_OFFSETS = tuple(range(8, 17)) * 4
 
 
-class TimedEnv(TopEnv):
+class TimedEnv(AdaptiveTopEnv):
     """Top-level environment with the scheduler in the model and the model
     applying configuration at the apply pass."""
 
     def __init__(self, dut, seed):
         super().__init__(dut, seed, timed=True)
-
-    def new_model(self):
-        p = self.params
-        model = AdaptiveSlecModel(num_channels=p["NUM_CHANNELS"], num_taps=p["NUM_TAPS"],
-                                  num_slots=p["NUM_SLOTS"], num_groups=p["NUM_GROUPS"],
-                                  tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
-                                  ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
-                                  quantum_init=p["QUANTUM_INIT"])
-        model.state_mask &= ~rm.STATE_FG_VALID
-        return model
 
 
 async def feed_at_tick(env):

@@ -8,8 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from slecmodel import codec
 from slecmodel import regmap as rm
-from slecmodel.adapt_hook import AdaptiveSlecModel
-from slectb import TopEnv
+from slectb import AdaptiveTopEnv
 
 QUIET = 300
 
@@ -31,22 +30,12 @@ EXPECTED_LENGTHS = (8, 13, 4, 3, 5, 5, 2, 2, 2)
 WRITE_MARGIN = 64
 
 
-class QuantumEnv(TopEnv):
+class QuantumEnv(AdaptiveTopEnv):
     """Top-level environment with the scheduler in the model, which reads
     QUANTUM at the start of BOUNDARY."""
 
     def __init__(self, dut, seed):
         super().__init__(dut, seed, timed=True)
-
-    def new_model(self):
-        p = self.params
-        model = AdaptiveSlecModel(num_channels=p["NUM_CHANNELS"], num_taps=p["NUM_TAPS"],
-                                  num_slots=p["NUM_SLOTS"], num_groups=p["NUM_GROUPS"],
-                                  tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
-                                  ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
-                                  quantum_init=p["QUANTUM_INIT"])
-        model.state_mask &= ~rm.STATE_FG_VALID
-        return model
 
 
 async def check_slots(env):
