@@ -39,16 +39,16 @@ condition that each cover point counts and the tests that hit it.
 =========================== ================== ========================================== ==============================================
 Cover point                 Checker            Condition                                  Hit by
 =========================== ================== ========================================== ==============================================
-c_transfer_in_eviction      slec_sched_alloc   A release at a quantum end of a channel    ``test_sched_random`` (``dv/tests/sched``)
-                                               whose transfer request was taken in the
+c_transfer_in_eviction      slec_sched_alloc   A release at a quantum end of a channel    ``test_sched_random`` (``dv/tests/sched``);
+                                               whose transfer request was taken in the    ``test_top_config`` (``dv/tests/top``)
                                                same BOUNDARY
 c_law_change_holding        slec_sched_alloc   An apply beat that changes the law of a    ``test_changes_while_holding``
-                                               channel holding a slot                     (``dv/tests/top_cover``); ``test_top_reduced``
-                                                                                          (``dv/tests/top``)
+                                               channel holding a slot                     (``dv/tests/top_cover``); ``test_top_reduced``,
+                                                                                          ``test_top_config`` (``dv/tests/top``)
 c_tail_change_holding       slec_sched_alloc   An apply beat with ``apply_tail_change``   ``test_changes_while_holding``;
-                                               for a channel holding a slot               ``test_sched_random``
+                                               for a channel holding a slot               ``test_sched_random``; ``test_top_config``
 c_group_change_holding      slec_sched_alloc   An apply beat that changes the group of a  ``test_changes_while_holding``;
-                                               channel holding a slot                     ``test_sched_random``
+                                               channel holding a slot                     ``test_sched_random``; ``test_top_config``
 c_all_urgent                slec_sched_alloc   Every channel urgent in the release pass   ``test_sched_full_size[all_urgent]`` at 512
                                                of a quantum end                           channels; ``test_sched_groups[review_groups]``
 c_power_floor               slec_bg            The input power of a sample is below the   ``test_bg_modes`` (``dv/tests/bg``);

@@ -6,9 +6,11 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
-sys.path[:0] = [str(HERE), str(DV / "common"), str(DV / "tb"), str(DV / "model")]
+sys.path[:0] = [str(HERE), str(DV), str(DV / "common"), str(DV / "tb"), str(DV / "model")]
 
 import top_builds  # noqa: E402
 
@@ -28,6 +30,20 @@ def test_top_apply():
 
 def test_top_quantum():
     top_builds.run("top_quantum", "tb_top_quantum", top_builds.FORCED, seed=1109)
+
+
+# The tail changes need more than one block of 64 taps, so this test runs on
+# the 256-tap build of the cover tests rather than on the forced one.
+def test_top_config():
+    top_builds.run("top_config", "tb_top_config", top_builds.TAIL_256, seed=1117,
+                   CONFIG_PERIODS=240)
+
+
+@pytest.mark.slow
+def test_top_config_long():
+    """The random configuration writes over more periods and another seed."""
+    top_builds.run("top_config_long", "tb_top_config", top_builds.TAIL_256, seed=1123,
+                   CONFIG_PERIODS=1000)
 
 
 def test_top_reduced():
