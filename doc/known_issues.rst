@@ -174,13 +174,29 @@ The gaps of the testbench and the proofs are listed below.
      - After a held tick the reception pass can start later than edge 3, and
        the test cannot place its writes against that start. The unit test of
        slec_csr runs deferred reception passes against its own model.
-   * - Only ``test_processing_writes_at_each_cycle`` (``dv/tests/top``) and
-       the QUANTUM tests run the block model with the apply timing. The other
-       top-level tests apply the processing fields and read QUANTUM at the
-       tick.
+   * - Only ``test_processing_writes_at_each_cycle``, ``test_top_config``
+       (both in ``dv/tests/top``) and the QUANTUM tests run the block model
+       with the apply timing. The other top-level tests apply the processing
+       fields and read QUANTUM at the tick.
      - Those tests write configuration in the quiet part of a period, where
        both timings give the same result. The timed model does not take lost
        periods and stops when one is kept.
+   * - ``test_top_config`` makes no CLR_STATS, QUANTUM, FRAME_CYCLES,
+       TONE_FREQ or TONE_RELEASE write during traffic, runs without send-out
+       backpressure, and completes few writes inside the apply pass (the
+       model kept both outcomes 3 times in the 795 writes of the CI run)
+     - The timed model counts the statistics of a period at its apply pass,
+       while the block counts them through PROCESS and BOUNDARY, so a
+       CLR_STATS made in between cannot be predicted. The global registers
+       are not channel configuration, and QUANTUM has tests of its own. With
+       backpressure an overrun could lose a period, which the timed model
+       does not take. Writes inside the apply pass are placed by
+       ``test_processing_writes_at_each_cycle``.
+   * - ``test_top_config`` makes few transfers (11 in 240 periods)
+     - Its tail, NEW_CALL and ENABLE writes reset the models of a channel
+       about every 16 periods, and a transfer needs a whole interval in a
+       slot without a reset. The slow run (``test_top_config_long``, 1,000
+       periods) makes 23.
    * - The timed model takes the apply pass from ``seq_apply_start`` and
        ``apply_valid`` inside the block, and accepts either period for a
        write that completes from the edge that samples ``seq_apply_start``

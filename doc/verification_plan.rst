@@ -185,3 +185,116 @@ L6      ``dv/tests/sched`` (push and restart cases)                      A rule 
 L7      ``test_top_apply`` (``dv/tests/top``), ``a_layout_shared``       Write timing against the tick, placed by the test
 L8      ``dv/tests/xfer``, ``dv/tests/top_near``                         A rule of the transfer control, checked against the model
 ======= ================================================================ =====================================================
+
+4. Configuration writes during traffic
+======================================
+
+``test_top_config`` (``dv/tests/top``) makes per-channel configuration writes
+at random cycles while the eight channels of the 256-tap build carry calls.
+Each call is band-limited noise at -26 to -14 dBFS through a sparse echo path
+of its own. Every path fits in one block of 64 taps, so the echo lies within
+every tail that the test writes. The frames of a period are coded with the
+law that the reception pass gives the channel for that period.
+
+At the start the channels use linear, A-law and mu-law in turn and are placed
+in groups 0, 1 and 2 (three, three and two channels), with one slot reserved
+for each of groups 0 and 1. Channel 5 is bypassed and channel 6 is muted.
+Every channel starts with M = 64, D = 1, THETA, GAMMA and MU at 255, so that a
+transfer can follow the first interval in which a channel holds a slot.
+
+4.1 Placement
+-------------
+
+Four writes are started in every period, as listed below. The phase spans
+are measured on the sequencer's phase signal.
+
+=========== ==================================================================
+Write       Start cycle
+=========== ==================================================================
+Any         A cycle drawn over the whole period
+PROCESS     A cycle inside PROCESS, drawn from the span of PROCESS in the
+            period before
+BOUNDARY    A cycle inside BOUNDARY, drawn in the same way
+Tick        12 cycles before to 24 cycles after the tick that ends the period
+=========== ==================================================================
+
+Six writes in ten go to a channel that holds a slot in the model. The kinds of
+writes and their weights are listed below.
+
+========= ======================================================= ======
+Kind      Write                                                   Weight
+========= ======================================================= ======
+law       CH_CTRL with another LAW                                6
+tail      CH_CTRL with another TAIL                               4
+group     CH_CTRL with another GROUP, 0 to 2                      5
+hpf       CH_CTRL with HPF inverted                               2
+enable    CH_CTRL with ENABLE inverted                            2
+new call  CH_CMD with NEW_CALL                                    1
+reserve   GROUP_RESERVE of group 0 to 2, 0 to 2 slots             2
+control   CH_CTRL with BYPASS, MUTE, NLP, CNG, TONE, IPNLMS or    10
+          INHIBIT inverted
+adapt     CH_ADAPT: MU, A from -4 to 3, FLOOR                     3
+xfer      CH_XFER: THETA, GAMMA, MSEL 0 or 1, D 1 or 2            3
+time      CH_TIME: HANG, ERLE                                     2
+detect    CH_DETECT with NEAR_GATE and PATH_HANG drawn            4
+nlp       CH_NLP                                                  3
+tone      CH_TONE                                                 2
+========= ======================================================= ======
+
+An enable write picks a disabled channel seven times in ten where there is
+one, and half of the control writes clear a BYPASS, MUTE or INHIBIT bit that
+is set on any channel. Few channels therefore stay out of adaptation or out
+of the send-out comparison for long.
+
+4.2 Checks
+----------
+
+The model takes the reception fields at the sample of the reception pass,
+edge 3 after the tick (Stint-LEC Interface Specification, section 6.1), and
+the processing fields at the apply pass. A write that completes inside the
+apply pass is kept both ways until a send-out frame or a register read
+decides between the two, as in ``test_processing_writes_at_each_cycle``.
+PSLVERR of every write and every send-out frame are compared. In the quiet
+part of every fourth period the test also compares the following with the
+model:
+
+* IRQ_STATUS, the ``irq`` pin, STATUS, OVERRUN_COUNT, LOST_COUNT and
+  RANGE_COUNT,
+* the event FIFO, which is read until it is empty,
+* the ten statistics registers of every channel in both blocks,
+* the configuration registers of every channel and GROUP_RESERVE.
+
+Per 64 periods the run must make at least one transfer and at least four
+changes each of law, tail and group to a channel that holds a slot in the
+model. It must complete at least one write per four periods in each phase,
+and start at least one write per two periods within the tick window. A run
+that misses any of these fails.
+
+4.3 Results
+-----------
+
+The results of the CI run and of the slow run are listed below. Both were
+run with ``python3 -m pytest -n 1`` under ``nice -n 10``, the CI run with the
+coverage counters of ``make test`` and the slow run without them. The changes
+while holding are counted by the test from the model when each write starts,
+and the cover counts are read from the coverage data of the CI run.
+
+================================= ================= ======================
+Figure                            test_top_config   test_top_config_long
+================================= ================= ======================
+Seed                              1117              1123
+Periods                           240               1,000
+Writes                            795               3,304
+Writes refused                    24                84
+Law changes while holding         63                343
+Tail changes while holding        71                215
+Group changes while holding       48                246
+c_law_change_holding              58                not counted
+c_tail_change_holding             65                not counted
+c_group_change_holding            40                not counted
+c_transfer_in_eviction            1                 not counted
+Transfers                         11                23
+Send-out frames compared          1,672             6,979
+Mismatches                        0                 0
+CPU time                          117 s             294 s
+================================= ================= ======================
