@@ -146,7 +146,7 @@ class AdaptiveSlecModel(SlecModel):
             entry = self.adapt.sched.entries[channel]
             value = rm.STATE_FG_VALID if self.adapt.memory.fg_valid[channel] else 0
             value |= self.unit_state[channel]
-            mask = self.state_mask & ~self.tone.open_bits(channel)
+            mask = self.state_mask
             if entry.hold:
                 value |= STATE_HOLD | (entry.slot << 8)
                 mask |= STATE_SLOT_MASK

@@ -3,8 +3,9 @@
 # Frame-level model of the whole block
 # =============================================================================
 
+import copy
 from collections import deque, namedtuple
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 from . import regmap as rm
 from .canceller import HISTORY_FRAMES, ChannelCanceller
@@ -13,9 +14,9 @@ from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
 from .detector import NearEndDetector
 from .filter import DcBlocker
 from .nlp import Suppressor
-from .tone import (STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_MASK, TONE_FREQ_RESET,
-                   TONE_RELEASE_MASK, TONE_RELEASE_RESET, ToneConfig, ToneDisabler,
-                   sample_levels)
+from .tone import (FIFO_DEPTH, STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_MASK,
+                   TONE_FREQ_RESET, TONE_RELEASE_MASK, TONE_RELEASE_RESET, ToneConfig,
+                   ToneDisabler, sample_levels)
 
 RxTags = namedtuple("RxTags", "enable law hpf new_call group")
 ShadowWrite = namedtuple("ShadowWrite", "cycle channel offset old new")
@@ -39,25 +40,44 @@ STATE_EVENTS = (
     (rm.STATE_NEAR_END,     rm.EV_NEAR_END),
 )
 TAKEN, HELD, LOST = "taken", "held", "lost"
-EVENT_COUNT_MASK = 0x3F
+
+# Views kept apart before a run stops instead of slowing down
+VIEW_LIMIT = 256
 
 
 @dataclass
-class OpenEvent:
-    """A TONE event of a state update that csr may take in its own pass or
-    at the channel's next offer. It may enter the FIFO anywhere after the
-    event of serial low, and before the event of serial high once that is
-    known."""
-    channel: int
-    value: int
-    images: frozenset
-    low: int
-    high: int = None
-    raised: bool = False
+class CsrView:
+    """What csr holds after one outcome of every open tone state offer so
+    far: the event FIFO, IRQ_STATUS, the unit bits of ST_STATE and the tone
+    state that slec_tone saw taken last for each channel. dropped counts the
+    open offers that this outcome dropped."""
+    unit_state: list
+    reported: list
+    irq_status: int = 0
+    event_overflow: bool = False
+    events: list = field(default_factory=list)
+    offers: int = 0
+    taken: list = field(default_factory=list)
+    dropped: int = 0
 
-    @property
-    def word(self):
-        return (1 << 31) | (rm.STREAM_RIN << 28) | (rm.EV_TONE << 24) | self.channel
+    def key(self):
+        return (tuple(self.unit_state), tuple(self.reported), self.irq_status,
+                self.event_overflow, tuple(self.events))
+
+    def push(self, stream, code, channel):
+        """Returns False when the FIFO was full and the event was dropped."""
+        self.irq_status |= 1 << rm.EVENT_IRQ[code]
+        if len(self.events) >= rm.EVENT_FIFO_DEPTH:
+            self.event_overflow = True
+            self.irq_status |= 1 << rm.IRQ_EVENT_OVERFLOW
+            return False
+        self.events.append(Event(stream, code, channel))
+        return True
+
+
+def _view_field(name):
+    return property(lambda self: getattr(self.view, name),
+                    lambda self, value: setattr(self.view, name, value))
 
 
 class Period:
@@ -97,7 +117,16 @@ class SlecModel:
 
     With timed set, a taken period waits for apply_pass(), and every
     configuration write carries the edge that completed it.
+
+    The event FIFO, IRQ_STATUS and the unit bits of ST_STATE are kept in
+    one view per outcome of the open tone state offers. Reads of them drop
+    the views that the block contradicts, and the fields below are those
+    of the first view left.
     """
+    irq_status = _view_field("irq_status")
+    event_overflow = _view_field("event_overflow")
+    events = _view_field("events")
+    unit_state = _view_field("unit_state")
 
     def __init__(self, num_channels=8, num_taps=64, num_slots=None,
                  num_groups=8, tone_en=1, cng_en=1, ipnlms_en=1,
@@ -111,23 +140,20 @@ class SlecModel:
         self.slots_value = self.num_slots | (num_groups << 16)
         self.tail_blocks = num_taps // 64
 
+        # Outcomes of the open tone state offers
+        self.views = [CsrView([0] * num_channels, [0] * num_channels)]
+        self.view = self.views[0]
+        self.open_offers = {"disable": 0, "release": 0, "other": 0, "full": 0}
+
         # Registers
         self.frame_cycles = frame_init
         self.quantum = quantum_init
-        self.irq_status = 0
         self.irq_enable = 0
         self.overrun_count = 0
         self.lost_count = 0
         self.range_count = 0
         self.group_reserve = [0] * 8
         self.rb_addr = 0
-        self.events = []
-        self.serials = []
-        self.next_serial = 0
-        self.open_events = []
-        self.open_event_count = 0
-        self.open_outcomes = {"taken": 0, "refused": 0, "offered again": 0}
-        self.event_overflow = False
 
         # Channels
         reset_cfg = dict(rm.CFG_RESET_FIXED)
@@ -146,10 +172,9 @@ class SlecModel:
         # Frame-state chain with what csr holds of its reports
         self.tone_frequency = TONE_FREQ_RESET
         self.tone_release = TONE_RELEASE_RESET
-        self.tone = ToneDisabler(num_channels, built=bool(tone_en))
+        self.tone = ToneDisabler(num_channels, built=bool(tone_en), report_state=False)
         self.detector = NearEndDetector(num_channels)
         self.nlp = Suppressor(num_channels, cng_en=bool(cng_en))
-        self.unit_state = [0] * num_channels
         self.noise_level = [0] * num_channels
         self.beats = {}
         self.decisions = [[] for _ in range(num_channels)]
@@ -178,28 +203,12 @@ class SlecModel:
     # Events and interrupts
     # -------------------------------------------------------------------------
     def _set_irq(self, bit):
-        self.irq_status |= 1 << bit
+        for view in self.views:
+            view.irq_status |= 1 << bit
 
     def _event(self, stream, code, channel):
-        self._set_irq(rm.EVENT_IRQ[code])
-        held = self._events_held()
-        if held >= rm.EVENT_FIFO_DEPTH:
-            self.event_overflow = True
-            self._set_irq(rm.IRQ_EVENT_OVERFLOW)
-        else:
-            self._check_room(held + 1)
-            self.events.append(Event(stream, code, channel))
-            self.serials.append(self.next_serial)
-            self.next_serial += 1
-
-    def _events_held(self):
-        return len(self.events) + sum(event.raised for event in self.open_events)
-
-    def _check_room(self, held):
-        unsure = sum(not event.raised for event in self.open_events)
-        if held + unsure > rm.EVENT_FIFO_DEPTH:
-            raise AssertionError("an event FIFO overflow that depends on a TONE event of "
-                                 "open timing is not modelled")
+        for view in self.views:
+            view.push(stream, code, channel)
 
     @property
     def irq(self):
@@ -436,25 +445,31 @@ class SlecModel:
                 samples = frame[1] if frame else [0] * FRAME_SAMPLES
                 self.cancellers[channel].commit(samples)
 
-    def _unit_update(self, channel, kind, value, event=True):
-        """A statistics update of the tone disabler, the detector or the NLP
-        as csr applies it. event is clear where an open TONE event already
-        stands for the rise."""
+    def _unit_update(self, channel, kind, value):
+        """A statistics update of the detector or the NLP as csr applies
+        it."""
         stats = self.stats[channel]
         if kind in STATE_OWNERS:
-            mask = STATE_OWNERS[kind]
-            old = self.unit_state[channel]
-            new = (old & ~mask) | (value & mask)
-            self.unit_state[channel] = new
-            for bit, code in STATE_EVENTS:
-                if new & ~old & bit and (event or code != rm.EV_TONE):
-                    self._event(rm.STREAM_RIN, code, channel)
+            for view in self.views:
+                self._state_update(view, channel, STATE_OWNERS[kind], value)
         elif kind == "near_frames":
             stats.near_frames = min(stats.near_frames + value, COUNT32)
         elif kind == "near_clipped":
             stats.near_clipped = min(stats.near_clipped + value, COUNT32)
         else:
             self.noise_level[channel] = value
+
+    @staticmethod
+    def _state_update(view, channel, mask, value):
+        """Returns False when an event that the update raises is dropped."""
+        old = view.unit_state[channel]
+        new = (old & ~mask) | (value & mask)
+        view.unit_state[channel] = new
+        kept = True
+        for bit, code in STATE_EVENTS:
+            if new & ~old & bit:
+                kept = view.push(rm.STREAM_RIN, code, channel) and kept
+        return kept
 
     def _commit_silence(self, tags):
         for channel in range(self.num_channels):
@@ -487,8 +502,8 @@ class SlecModel:
             # Tone disabler
             outcome = self.tone.frame(channel, x, z, self._tone_config(channel))
             self.tone_disabled[channel] = outcome.disabled
-            if outcome.state_offer is not None:
-                offers.append((channel, outcome))
+            if outcome.state_value is not None:
+                offers.append((channel, outcome.state_value))
 
             # Detector, then the snapshot of the NLP
             beat, pushed = self.detector.beat(channel, sample_levels(x), sample_levels(z),
@@ -502,75 +517,77 @@ class SlecModel:
             beats[channel] = beat
 
         self.tone_classes = self.tone.class_fifo.drain()
-        opened, closed, quiet = self._sort_tone_offers(offers)
-        for channel, _, value in self.tone.state_fifo.drain():
-            self._unit_update(channel, "tone_state", value, event=channel not in quiet)
-
-        # Windows of the open TONE events
-        for event in closed:
-            event.high = self.next_serial
-            if event.channel in quiet:
-                self.open_outcomes["offered again"] += 1
-                event.raised = True
-                self._set_irq(rm.IRQ_TONE)
-                self._check_room(self._events_held())
-        for channel, outcome in opened:
-            value = outcome.state_offer[2]
-            self.open_events.append(OpenEvent(channel, value, outcome.images,
-                                              self.next_serial))
-            self.open_event_count += 1
-        self._check_room(self._events_held())
+        self._report_tone(offers)
         return beats
 
-    def _sort_tone_offers(self, offers):
-        """Returns the offers that open a TONE event, the open events whose
-        window closes in this pass and the channels whose update raises no
-        event of its own because an open event stands for it."""
-        opened, closed, quiet = [], [], set()
-        for channel, outcome in offers:
-            waiting = [event for event in self.open_events
-                       if event.channel == channel and event.high is None]
-            accepted = outcome.state_accepted
-            if not outcome.event_open:
-                # A release reported before the open event settled closes its
-                # window, and the event then either came in it or never will.
-                if accepted and waiting:
-                    closed += waiting
-                continue
-            if not accepted and outcome.rises == {True} and not waiting:
-                opened.append((channel, outcome))
-            elif not accepted and outcome.rises == {False, True} and len(waiting) == 1:
-                continue
-            elif accepted and outcome.rises == {False, True} and len(waiting) == 1:
-                closed += waiting
-                quiet.add(channel)
-            else:
-                raise AssertionError(f"channel {channel}: a TONE event of open timing "
-                                     "after a tone release that may not have been "
-                                     "taken is not modelled")
-        return opened, closed, quiet
+    # -------------------------------------------------------------------------
+    # Tone state offers
+    # -------------------------------------------------------------------------
+    def _report_tone(self, offers):
+        """The tone state offers of one pass, in channel order, in every
+        view. csr drains the four-entry queue at a rate that the
+        specification leaves open, so an offer with four others ahead of it
+        in its pass may be taken or dropped, and its view splits in two."""
+        views = []
+        kinds = {}
+        for view in self.views:
+            branches = [view]
+            for channel, value in offers:
+                branches = [result for branch in branches
+                            for result in self._offer_tone(branch, channel, value, kinds)]
+            views += branches
 
-    def _settle(self, event, raised):
-        """Fix an open TONE event from what the block showed. A window that
-        is still open means that the update was the channel's last offer,
-        so csr holds its value when the event came and the old image
-        when it did not."""
-        if event.high is None:
-            channel = event.channel
-            self.open_outcomes["taken" if raised else "refused"] += 1
-            if raised:
-                self.tone.settle(channel, {event.value})
-                self.unit_state[channel] = ((self.unit_state[channel] & ~STATE_TONE_MASK)
-                                            | event.value)
-            else:
-                self.tone.settle(channel, event.images)
-        if raised:
-            event.raised = True
-            if event.high is None:
-                event.high = self.next_serial
-            self._set_irq(rm.IRQ_TONE)
+        # An open TONE event that fills or overflows the FIFO in some view
+        full = set()
+        for view in views:
+            for channel, value, open_offer in view.taken:
+                kept = self._state_update(view, channel, STATE_TONE_MASK, value)
+                if open_offer and kinds[channel] == "disable" \
+                        and (not kept or len(view.events) == rm.EVENT_FIFO_DEPTH):
+                    full.add(channel)
+            view.taken = []
+            view.offers = 0
+        for kind in kinds.values():
+            self.open_offers[kind] += 1
+        self.open_offers["full"] += len(full)
+        self._keep_views(views)
+
+    @staticmethod
+    def _offer_tone(view, channel, value, kinds):
+        reported = view.reported[channel]
+        if reported == value:
+            return [view]
+        certain = view.offers < FIFO_DEPTH
+        view.offers += 1
+        if certain:
+            view.reported[channel] = value
+            view.taken.append((channel, value, False))
+            return [view]
+
+        if value & ~reported & STATE_TONE_DISABLED:
+            kinds[channel] = "disable"
+        elif reported & ~value & STATE_TONE_DISABLED:
+            kinds.setdefault(channel, "release")
         else:
-            self.open_events.remove(event)
+            kinds.setdefault(channel, "other")
+        dropped = copy.deepcopy(view)
+        dropped.dropped += 1
+        view.reported[channel] = value
+        view.taken.append((channel, value, True))
+        return [view, dropped]
+
+    def _keep_views(self, views):
+        """Views that have come together again, such as two event orders
+        after both were read out, are merged."""
+        merged = {}
+        for view in views:
+            merged.setdefault(view.key(), view)
+        views = list(merged.values())
+        if len(views) > VIEW_LIMIT:
+            raise AssertionError(f"{len(views)} outcomes of open tone state offers are "
+                                 "left undecided by the registers")
+        self.views = views
+        self.view = views[0]
 
     @property
     def tone_state(self):
@@ -697,7 +714,8 @@ class SlecModel:
         elif addr == rm.QUANTUM:
             self.quantum = data & 0xFFFF
         elif addr == rm.IRQ_STATUS:
-            self.irq_status &= ~data & rm.IRQ_MASK
+            for view in self.views:
+                view.irq_status &= ~data & rm.IRQ_MASK
         elif addr == rm.IRQ_ENABLE:
             self.irq_enable = data & rm.IRQ_MASK
         elif addr == rm.RB_ADDR:
@@ -719,9 +737,37 @@ class SlecModel:
 
         observed is the value the block returned. It selects the stream of
         an EVENT pop, because the order across streams is free, and it
-        settles an open TONE event where IRQ_STATUS, EVENT_STATUS or EVENT
-        shows whether it came.
+        drops the views that a read of IRQ_STATUS, EVENT, EVENT_STATUS or
+        ST_STATE contradicts. Without it, the bits in which the views differ
+        are left out of the mask.
         """
+        if len(self.views) == 1 or not self._reads_view(addr):
+            return self._read(addr, observed)
+        results = []
+        for view in self.views:
+            self.view = view
+            results.append(self._read(addr, observed))
+        self.view = self.views[0]
+
+        if observed is None:
+            value, mask, error = results[0]
+            for other, other_mask, _ in results[1:]:
+                mask &= other_mask & ~(value ^ other)
+            return value, mask, error
+        matching = [index for index, (value, mask, _) in enumerate(results)
+                    if not (observed ^ value) & mask]
+        if not matching:
+            return results[0]
+        self._keep_views([self.views[index] for index in matching])
+        return results[matching[0]]
+
+    @staticmethod
+    def _reads_view(addr):
+        if addr in (rm.IRQ_STATUS, rm.EVENT, rm.EVENT_STATUS):
+            return True
+        return rm.CH_STAT_BASE <= addr < rm.CH_STAT2_BASE and addr % rm.CH_STRIDE == rm.ST_STATE
+
+    def _read(self, addr, observed):
         if addr >= rm.CH_STAT2_BASE + rm.CH_STRIDE * 2048:
             return 0, COUNT32, True
         if addr >= rm.CH_STAT2_BASE:
@@ -738,10 +784,6 @@ class SlecModel:
             if offset not in rm.CFG_MASK:
                 return 0, COUNT32, True
             return self.shadow[channel][offset], COUNT32, False
-
-        if addr == rm.IRQ_STATUS:
-            mask = self._settle_irq(observed)
-            return self.irq_status, mask, False
 
         simple = {
             rm.ID: rm.ID_VALUE,
@@ -772,10 +814,9 @@ class SlecModel:
         if addr == rm.EVENT:
             return self._pop_event(observed), COUNT32, False
         if addr == rm.EVENT_STATUS:
-            mask = self._settle_count(observed)
-            value = self._events_held() | (int(self.event_overflow) << 16)
+            value = len(self.events) | (int(self.event_overflow) << 16)
             self.event_overflow = False
-            return value, mask, False
+            return value, COUNT32, False
         if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32 and addr % 4 == 0:
             group = (addr - rm.GROUP_BASE) // 4
             if group >= self.num_groups:
@@ -816,46 +857,6 @@ class SlecModel:
             return 0
         return 1 if code in (rm.EV_LATE, rm.EV_MISSING) else 2
 
-    # -------------------------------------------------------------------------
-    # Open TONE events
-    # -------------------------------------------------------------------------
-    def _unsure(self):
-        return [event for event in self.open_events if not event.raised]
-
-    def _settle_irq(self, observed):
-        """Mask of an IRQ_STATUS read. The TONE bit settles the open events
-        while it is clear in the model."""
-        unsure = self._unsure()
-        bit = 1 << rm.IRQ_TONE
-        if not unsure or self.irq_status & bit:
-            return COUNT32
-        if observed is None:
-            return COUNT32 & ~bit
-        if observed & bit:
-            self._set_irq(rm.IRQ_TONE)
-            if len(unsure) == 1:
-                self._settle(unsure[0], True)
-        else:
-            for event in unsure:
-                self._settle(event, False)
-        return COUNT32
-
-    def _settle_count(self, observed):
-        """Mask of an EVENT_STATUS read. The count settles the open events
-        when none or all of them came."""
-        unsure = self._unsure()
-        if not unsure:
-            return COUNT32
-        if observed is None:
-            return COUNT32 & ~EVENT_COUNT_MASK
-        came = (observed & EVENT_COUNT_MASK) - self._events_held()
-        if came in (0, len(unsure)):
-            for event in unsure:
-                self._settle(event, bool(came))
-        elif 0 < came < len(unsure):
-            return COUNT32 & ~EVENT_COUNT_MASK
-        return COUNT32
-
     def _pop_event(self, observed):
         # Events raised from statistics, the tick's LATE and MISSING events and
         # the other frame events each keep their own order, and the order
@@ -864,51 +865,12 @@ class SlecModel:
         if observed is not None and observed >> 31:
             stream = (observed >> 28) & 1
             queue = self._event_queue((observed >> 24) & 0xF)
-        elif observed is not None:
-            for event in self._unsure():
-                self._settle(event, False)
-            if self.open_events and not self.events:
-                return self.open_events[0].word
-        position = next((index for index, event in enumerate(self.events)
-                         if stream is None or (event.stream == stream
-                                               and self._event_queue(event.code) == queue)),
-                        None)
-        if observed is not None and stream == rm.STREAM_RIN and queue == 0:
-            open_event = self._pop_open(observed, position)
-            if open_event is not None:
-                return open_event
-        if position is None:
-            return 0
-        event = self.events.pop(position)
-        del self.serials[position]
-        return (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
-
-    def _pop_open(self, observed, position):
-        """An open TONE event that the observed word can be, or one that must
-        come before the statistics event at position. Returns None when the
-        event at position comes next."""
-        head = None if position is None else self.serials[position]
-        ordered = None if position is None else self.events[position]
-        observed_event = Event(rm.STREAM_RIN, (observed >> 24) & 0xF, observed & 0x1FF)
-        for event in list(self.open_events):
-            if head is not None and head < event.low:
-                continue
-            if observed_event == (rm.STREAM_RIN, rm.EV_TONE, event.channel) \
-                    and ordered != observed_event:
-                if not event.raised:
-                    self._settle(event, True)
-                self.open_events.remove(event)
-                return event.word
-        if head is None:
-            return None
-
-        # An open event whose window ends before the head came or never will
-        for event in list(self.open_events):
-            if event.high is not None and event.high <= head:
-                if event.raised:
-                    return event.word
-                self._settle(event, False)
-        return None
+        for position, event in enumerate(self.events):
+            if stream is None or (event.stream == stream
+                                  and self._event_queue(event.code) == queue):
+                del self.events[position]
+                return (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
+        return 0
 
     def _read_stats(self, addr):
         channel = (addr - rm.CH_STAT_BASE) // rm.CH_STRIDE
@@ -925,7 +887,7 @@ class SlecModel:
             value = rm.STATE_FG_VALID if self.cancellers[channel].fg_valid else 0
             value |= self.unit_state[channel]
             mask = COUNT32 if fresh else rm.STATE_FG_VALID | UNIT_STATE_MASK
-            return value, mask & ~self.tone.open_bits(channel), False
+            return value, mask, False
         if offset == rm.ST_XFER_COUNT:
             return 0, COUNT32, False
         return 0, COUNT32 if fresh else 0, False

@@ -106,8 +106,7 @@ class ToneFrame:
     state_accepted: bool = False
     state_open: bool = False
     event_open: bool = False
-    rises: frozenset = frozenset()
-    images: frozenset = frozenset()
+    state_value: int = None
     inband: tuple = (False, False)
     reversal: tuple = (False, False)
 
@@ -158,9 +157,13 @@ class StateFifo:
 
 
 class ToneDisabler:
-    def __init__(self, num_channels, built=True):
+    """With report_state clear the unit leaves its state offers to the
+    caller, which sees the value of every frame in state_value."""
+
+    def __init__(self, num_channels, built=True, report_state=True):
         self.num_channels = num_channels
         self.built = built
+        self.report_state = report_state
         self.reset()
 
     def reset(self):
@@ -334,25 +337,20 @@ class ToneDisabler:
         # hold another, so the offer counts against the certain four.
         value = ((STATE_TONE_PRESENT if present else 0)
                  | (STATE_TONE_DISABLED if state.disabled else 0))
+        outcome.state_value = value
         images = reported.images
-        if images == {value}:
+        if not self.report_state or images == {value}:
             return
         outcome.state_offer = (channel, STAT_STATE, value)
         accepted = self.state_fifo.offer(outcome.state_offer)
         rises = {bool(value & ~image & STATE_TONE_DISABLED) for image in images}
         outcome.event_open = len(rises) > 1 or (not accepted and True in rises)
-        outcome.rises = frozenset(rises)
-        outcome.images = images
         if accepted:
             outcome.state_accepted = True
             reported.images = frozenset({value})
         else:
             outcome.state_open = True
             reported.images = images | {value}
-
-    def settle(self, channel, images):
-        """csr is known to hold one of images, as its events show."""
-        self.reported[channel].images = frozenset(images)
 
     def open_bits(self, channel):
         """ST_STATE bits of the channel that csr may hold either way."""

@@ -373,49 +373,62 @@ def test_block_bypass_and_event():
 
 
 # -----------------------------------------------------------------------------
-# TONE events of open timing
+# Open tone state offers
 # -----------------------------------------------------------------------------
-# Eight channels find a steady tone in one pass. The state updates of channels
-# 4 to 7 are open, so their TONE events may come in that pass or the next.
+# Eight channels find a steady tone in one pass. The state offers of channels
+# 4 to 7 have four others ahead of them, so each may be taken in that pass or
+# dropped and made again at the next beat.
 OPEN_CHANNELS = 8
 OPEN_MIN_TIME = 4
+TONE_BITS = STATE_TONE_PRESENT | STATE_TONE_DISABLED
+
+# A tone that is in band for LEVEL 10 but lies below the release level, so
+# that a channel is released after the release time and disabled again at
+# the next block end
+WEAK_LEVEL = 10
+WEAK_DBM0 = -47.0
 
 
 def tone_event(channel):
     return (1 << 31) | (rm.STREAM_RIN << 28) | (rm.EV_TONE << 24) | channel
 
 
-def open_tone_model():
-    """Block model stopped after the pass in which every channel is
-    disabled."""
+def open_tone_model(level_dbm0=-20.0, level=90, release_time=250, send_in=lambda index: True):
+    """Block model with the same tone on receive-in of every channel.
+    send_in(index) says whether period index carries send-in frames."""
     model = SlecModel(num_channels=OPEN_CHANNELS, num_taps=64, frame_init=4096,
                       quantum_init=4)
     model.tick()
-    tone = ToneConfig(reversal=False, min_time=OPEN_MIN_TIME)
+    tone = ToneConfig(level=level, reversal=False, min_time=OPEN_MIN_TIME)
     ch_tone = tone.level | (tone.purity << 8) | (tone.min_time << 24)
     ctrl = rm.ch_ctrl(enable=True, law=codec.LINEAR, hpf=False, tail=1)
+    model.write(rm.TONE_RELEASE, 1800 | (release_time << 16))
     for channel in range(OPEN_CHANNELS):
         assert model.write(rm.cfg_addr(channel, rm.CH_TONE), ch_tone) is False
         assert model.write(rm.cfg_addr(channel, rm.CH_CTRL), ctrl) is False
-    samples = to_int16(signals.tone(LENGTH // 4, 2100.0, -20.0, start=START))
+    samples = to_int16(signals.tone(LENGTH // 4, 2100.0, level_dbm0, start=START))
     silence = codec.pack_words(codec.LINEAR, [0] * 8)
     frames = iter(frames_of(samples))
 
     def period():
         words = codec.pack_words(codec.LINEAR, [int(v) for v in next(frames)])
+        with_send_in = send_in(model.ticks)
         for channel in range(OPEN_CHANNELS):
             for index, (word, quiet) in enumerate(zip(words, silence)):
                 last = index == len(words) - 1
                 model.beat(rm.STREAM_RIN, word, channel, last)
-                model.beat(rm.STREAM_SIN, quiet, channel, last)
+                if with_send_in:
+                    model.beat(rm.STREAM_SIN, quiet, channel, last)
         model.tick()
         model.boundary_done()
         model.expected.clear()
-
-    while not model.open_events:
-        period()
-        assert model.ticks < LENGTH // 32, "no TONE event of open timing"
     return model, period
+
+
+def until_open(model, period):
+    while not model.open_offers["disable"]:
+        period()
+        assert model.ticks < LENGTH // 32, "no open tone state offer"
 
 
 def pop_all(model, order):
@@ -423,49 +436,131 @@ def pop_all(model, order):
         value, mask, _ = model.read(rm.EVENT, tone_event(channel))
         assert value == tone_event(channel), f"channel {channel}"
     assert model.read(rm.EVENT, 0)[0] == 0
-    assert not model.open_events
+    assert len(model.views) == 1
+
+
+def observe(model, pick):
+    """Registers read as the block would show them in the view pick, which
+    stands for one draining rate of csr. Returns the events popped."""
+    view = model.views[pick]
+    irq = view.irq_status
+    assert model.read(rm.IRQ_STATUS, irq)[0] == irq
+    count = len(view.events) | (int(view.event_overflow) << 16)
+    assert model.read(rm.EVENT_STATUS, count)[0] == count
+    popped = []
+    while view.events:
+        event = view.events[0]
+        word = (1 << 31) | (event.stream << 28) | (event.code << 24) | event.channel
+        assert model.read(rm.EVENT, word)[0] == word
+        popped.append(event)
+    for channel in range(OPEN_CHANNELS):
+        addr = rm.stat_addr(channel, rm.ST_STATE)
+        value, mask, _ = model.read(addr)
+        state = view.unit_state[channel] & TONE_BITS
+        assert model.read(addr, (value & ~TONE_BITS) | state)[0] & TONE_BITS == state
+    assert model.views == [view]
+    return popped
 
 
 def test_open_tone_events_in_either_pass():
     model, period = open_tone_model()
-    assert [event.channel for event in model.open_events] == [4, 5, 6, 7]
-    assert not any(event.raised for event in model.open_events)
-    assert [entry.channel for entry in model.events] == [0, 1, 2, 3]
+    until_open(model, period)
+    assert model.open_offers["disable"] == 4
+    assert len(model.views) == 16
+    assert all(view.events[:4] == [(rm.STREAM_RIN, rm.EV_TONE, c) for c in range(4)]
+               for view in model.views)
     count, mask, _ = model.read(rm.EVENT_STATUS)
-    assert count == 4 and not mask & 0x3F
+    assert count & 0x3F in range(4, 9) and mask & 0x3F != 0x3F
 
-    # The next pass offers the open updates again and settles every event
+    # The next pass offers the dropped updates again, now without four ahead
     period()
-    assert all(event.raised for event in model.open_events)
-    assert model.read(rm.EVENT_STATUS)[0] == 8
+    assert {len(view.events) for view in model.views} == {8}
+    assert model.read(rm.EVENT_STATUS, 8)[0] == 8
 
-    # The open events follow the four taken before them, in any order
-    assert model.read(rm.EVENT, tone_event(4))[0] == tone_event(0)
-    pop_all(model, [1, 2, 3, 6, 4, 7, 5])
+    # Channel 6 was taken in its pass and 4, 5 and 7 in the next, each pass
+    # in channel order
+    assert model.read(rm.EVENT, tone_event(0))[0] == tone_event(0)
+    pop_all(model, [1, 2, 3, 6, 4, 5, 7])
 
 
 def test_open_tone_events_taken_in_their_pass():
     model, period = open_tone_model()
+    until_open(model, period)
     assert model.read(rm.EVENT_STATUS, 8)[0] == 8
-    assert all(event.raised for event in model.open_events)
+    assert len(model.views) == 1
     value, mask, _ = model.read(rm.stat_addr(6, rm.ST_STATE))
     assert mask & STATE_TONE_DISABLED and value & STATE_TONE_DISABLED
 
-    # The updates were taken, so the next pass raises nothing
+    # The updates were taken in channel order, so the next pass raises
+    # nothing and no other order is accepted
     period()
-    assert len(model.events) == 4 and len(model.open_events) == 4
-    pop_all(model, [0, 1, 2, 3, 5, 4, 6, 7])
+    assert len(model.events) == 8
+    assert model.read(rm.EVENT, tone_event(5))[0] == tone_event(0)
+    pop_all(model, [1, 2, 3, 4, 5, 6, 7])
 
 
 def test_open_tone_events_left_to_the_next_pass():
     model, period = open_tone_model()
-    assert model.read(rm.IRQ_STATUS, 0)[0] & (1 << rm.IRQ_TONE)
+    until_open(model, period)
+    assert model.read(rm.IRQ_STATUS)[0] & (1 << rm.IRQ_TONE)
     assert model.read(rm.EVENT_STATUS, 4)[0] == 4
-    assert not model.open_events
+    assert len(model.views) == 1
+    value, mask, _ = model.read(rm.stat_addr(6, rm.ST_STATE))
+    assert mask & STATE_TONE_DISABLED and not value & STATE_TONE_DISABLED
     period()
     assert [entry.channel for entry in model.events] == list(range(OPEN_CHANNELS))
-    value, mask, _ = model.read(rm.EVENT, tone_event(4))
-    assert value == tone_event(0)
+
+
+@pytest.mark.parametrize("pick", [0, -1])
+def test_disable_after_open_release(pick):
+    """With a release time of three frames every channel is released one
+    frame before a block end and disabled again at it. A channel whose
+    release was dropped holds its disabled image and makes no offer, so its
+    TONE event comes only where the release was taken."""
+    model, period = open_tone_model(WEAK_DBM0, WEAK_LEVEL, release_time=3)
+    until_open(model, period)
+    events = []
+    for _ in range(24):
+        period()
+        events += observe(model, pick)
+    raised = [event.channel for event in events if event.code == rm.EV_TONE]
+    assert model.open_offers["release"] >= 8
+    if pick == 0:
+        assert model.open_offers["disable"] >= 8
+        assert raised.count(0) == raised.count(7) >= 4
+    else:
+        assert raised.count(0) >= 4 and raised.count(7) == 1
+
+
+@pytest.mark.parametrize("pick", [0, -1])
+def test_open_disable_meets_full_fifo(pick):
+    """Send-in frames are left out until the FIFO has overflowed, 26 events
+    are left in it, and eight channels are disabled in one pass. The four
+    open offers meet a FIFO of 30, so which of their events are kept and
+    whether EVENT_OVERFLOW is set depends on what csr took."""
+    model, period = open_tone_model(send_in=lambda index: not 1 < index <= 6)
+    for _ in range(6):
+        period()
+    assert len(model.events) == 32 and model.event_overflow
+    while model.tone.channels[0].streams[0].duration < OPEN_MIN_TIME - 1:
+        period()
+    for _ in range(3):
+        period()
+    assert not model.open_offers["disable"] and len(model.views) == 1
+
+    # EVENT_STATUS clears the overflow flag and the IRQ_STATUS write its bit
+    model.read(rm.EVENT_STATUS)
+    model.write(rm.IRQ_STATUS, rm.IRQ_MASK)
+    for _ in range(6):
+        model.read(rm.EVENT)
+    assert len(model.events) == 26
+    period()
+    assert model.open_offers["disable"] == 4 and model.open_offers["full"] == 3
+    assert {view.event_overflow for view in model.views} == {False, True}
+    events = observe(model, pick)
+    tone = [event.channel for event in events if event.code == rm.EV_TONE]
+    assert tone == ([0, 1, 2, 3, 4, 5] if pick == 0 else [0, 1, 2, 3])
+    assert bool(model.irq_status >> rm.IRQ_EVENT_OVERFLOW & 1) == (pick == 0)
 
 
 # -----------------------------------------------------------------------------

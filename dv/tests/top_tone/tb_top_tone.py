@@ -29,6 +29,12 @@ PURITY = 128
 # Cycles that the register checks of one period take, with margin
 CHECK_CYCLES = 256
 
+# A tone in band for LEVEL 10 but below the release level, so that a channel
+# is released after the release time and disabled again at the next block end
+WEAK_LEVEL = 10
+WEAK_DBM0 = -47.0
+CYCLE_MIN_TIME = 4
+
 
 def ch_tone(reversal=True, min_time=MIN_TIME, level=LEVEL, purity=PURITY):
     return level | (purity << 8) | (int(reversal) << 16) | (min_time << 24)
@@ -378,14 +384,61 @@ async def test_many_disabled_in_one_pass(dut):
     if built(env):
         firsts = {env.tone_log.first(channel) for channel in channels}
         assert len(firsts) == 1 and None not in firsts, f"first disabled frames {firsts}"
-        assert env.model.open_event_count == env.num_channels - 4
-        assert not env.model.open_events, "TONE events never seen"
+        assert env.model.open_offers["disable"] == env.num_channels - 4
+        assert len(env.model.views) == 1, "open tone state offers never settled"
+    dut._log.info(f"open tone state offers {env.model.open_offers}, "
+                  f"{env.model.views[0].dropped} dropped; " + env.summary())
 
-        # Registers read after every period settle each open event before
-        # the next pass. Read every fourth period, they miss the quiet part
-        # after the disabling pass, so the next pass settles every one.
-        again = env.model.open_outcomes["offered again"]
-        expected = 0 if check_every == 1 else env.model.open_event_count
-        assert again == expected, f"{again} open events settled by the next pass"
-    dut._log.info(f"{env.model.open_event_count} TONE events of open timing, settled as "
-                  f"{env.model.open_outcomes}; " + env.summary())
+
+async def check_irq(env):
+    await env.apb.read(rm.IRQ_STATUS)
+    if bool(int(env.dut.irq.value)) != env.model.irq:
+        raise AssertionError(f"cycle {env.cycle}: irq pin {int(env.dut.irq.value)}, "
+                             f"expected {int(env.model.irq)}")
+
+
+def disabled_runs(states):
+    return sum(1 for index, state in enumerate(states)
+               if state and (index == 0 or not states[index - 1]))
+
+
+@cocotb.test()
+async def test_disable_release_cycle(dut):
+    """Every channel carries the same weak tone, so all are disabled at one
+    block end and released RELEASE_TIME frames later, and the state offers
+    of four channels wait behind four others in each of those passes. With
+    a release time of three frames the release falls one frame before the
+    next block end. Events are read from period DRAIN_FROM on, so that the
+    FIFO can fill before."""
+    periods = int(os.environ.get("TONE_FRAMES", "64"))
+    release_time = int(os.environ.get("RELEASE_TIME", "3"))
+    drain_from = int(os.environ.get("DRAIN_FROM", "0"))
+    env = await open_tone_env(dut)
+    await env.apb.write(rm.IRQ_ENABLE, (1 << rm.IRQ_TONE) | (1 << rm.IRQ_EVENT_OVERFLOW))
+    await env.apb.write(rm.TONE_RELEASE, 1800 | (release_time << 16))
+    length = periods + 8
+    tone = signals.tone(length * FRAME_SAMPLES, 2100.0, WEAK_DBM0, 5 * FRAME_SAMPLES)
+    channels = tuple(range(env.num_channels))
+    for channel in channels:
+        await tone_call(env, channel, SignalCall(tone, silence(length)),
+                        ch_tone(reversal=False, min_time=CYCLE_MIN_TIME, level=WEAK_LEVEL),
+                        inhibit=True)
+
+    async def read_events(index, tick):
+        if index >= drain_from:
+            await env.check_registers()
+        else:
+            await check_irq(env)
+            await env.apb.read(rm.EVENT_STATUS)
+    await run(env, periods, channels, check_every=periods + 1, then=read_events)
+    await env.check_registers()
+
+    if built(env):
+        runs = {channel: disabled_runs(env.tone_log.frames[channel]) for channel in channels}
+        assert min(runs.values()) >= 4, f"disabled runs {runs}"
+        assert env.model.open_offers["release"] >= 4
+        if drain_from:
+            assert env.model.open_offers["full"], "no open TONE event met a full FIFO"
+        assert len(env.model.views) == 1, "open tone state offers never settled"
+    dut._log.info(f"open tone state offers {env.model.open_offers}, "
+                  f"{env.model.views[0].dropped} dropped; " + env.summary())

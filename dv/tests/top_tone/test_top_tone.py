@@ -48,6 +48,21 @@ def test_tone_many_disabled(check_every):
         testcase="test_many_disabled_in_one_pass", TONE_FRAMES=64, CHECK_EVERY=check_every)
 
 
+# Every channel is disabled and released together, over and over. A release
+# time of three frames puts each release one frame before the block end that
+# disables again, so a channel whose release was dropped makes no offer
+# there. With events left in the FIFO until period 72 and a release time of
+# two frames, the TONE events of open offers meet a full FIFO.
+def test_tone_release_after_open_offer():
+    run("top_tone_release_open", "tb_top_tone", SMALL, seed=6107,
+        testcase="test_disable_release_cycle", TONE_FRAMES=64, RELEASE_TIME=3)
+
+
+def test_tone_open_offer_full_fifo():
+    run("top_tone_open_full", "tb_top_tone", SMALL, seed=6108,
+        testcase="test_disable_release_cycle", TONE_FRAMES=88, RELEASE_TIME=2, DRAIN_FROM=72)
+
+
 # Without the tone disabler the cases check that no channel is disabled, so
 # the run may stop before the first reversal.
 def test_tone_reduced_build():
