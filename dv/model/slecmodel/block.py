@@ -43,6 +43,7 @@ TAKEN, HELD, LOST = "taken", "held", "lost"
 
 # Views kept apart before a run stops instead of slowing down
 VIEW_LIMIT = 256
+OFFER_KINDS = ("disable", "release", "other")
 
 
 @dataclass
@@ -50,7 +51,7 @@ class CsrView:
     """What csr holds after one outcome of every open tone state offer so
     far: the event FIFO, IRQ_STATUS, the unit bits of ST_STATE and the tone
     state that slec_tone saw taken last for each channel. dropped counts the
-    open offers that this outcome dropped."""
+    open offers that this outcome dropped, by kind."""
     unit_state: list
     reported: list
     irq_status: int = 0
@@ -58,7 +59,7 @@ class CsrView:
     events: list = field(default_factory=list)
     offers: int = 0
     taken: list = field(default_factory=list)
-    dropped: int = 0
+    dropped: dict = field(default_factory=lambda: dict.fromkeys(OFFER_KINDS, 0))
 
     def key(self):
         return (tuple(self.unit_state), tuple(self.reported), self.irq_status,
@@ -143,7 +144,7 @@ class SlecModel:
         # Outcomes of the open tone state offers
         self.views = [CsrView([0] * num_channels, [0] * num_channels)]
         self.view = self.views[0]
-        self.open_offers = {"disable": 0, "release": 0, "other": 0, "full": 0}
+        self.open_offers = dict.fromkeys(OFFER_KINDS + ("full",), 0)
 
         # Registers
         self.frame_cycles = frame_init
@@ -565,13 +566,16 @@ class SlecModel:
             return [view]
 
         if value & ~reported & STATE_TONE_DISABLED:
-            kinds[channel] = "disable"
+            kind = "disable"
         elif reported & ~value & STATE_TONE_DISABLED:
-            kinds.setdefault(channel, "release")
+            kind = "release"
         else:
-            kinds.setdefault(channel, "other")
+            kind = "other"
+        if OFFER_KINDS.index(kind) < OFFER_KINDS.index(kinds.get(channel, "other")):
+            kinds[channel] = kind
+        kinds.setdefault(channel, kind)
         dropped = copy.deepcopy(view)
-        dropped.dropped += 1
+        dropped.dropped[kind] += 1
         view.reported[channel] = value
         view.taken.append((channel, value, True))
         return [view, dropped]
