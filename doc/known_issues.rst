@@ -148,6 +148,16 @@ requirements and the specification are listed below.
        for a few frames, and ST_STATE bit 17 flickers for tones 70 Hz or more
        off frequency
      - The in-band test spans two blocks
+   * - A channel whose release update is dropped and that is disabled
+       again before its next offer shows no release in ST_STATE bit 18 and
+       raises no TONE event for the second disable
+     - A dropped offer is made again at the channel's next beat and sends
+       nothing when the state has returned (Stint-LEC Microarchitecture,
+       section 13.8). With every channel released together and a release
+       time of three frames, which ends one frame before a block end,
+       ``test_tone_release_after_open_offer`` reaches this case. The
+       interface specification does not state that a release can go
+       unreported.
    * - A change to an echo louder by about NEAR_MARGIN is declared near end
        until the background has learnt the new path, which delays the path
        change by up to one 32-frame near-end hold
@@ -222,16 +232,18 @@ The gaps of the testbench and the proofs are listed below.
        hand from the specification
      - That unit case does not compare against the model. The top-level
        path-change tests do.
-   * - A TONE event of open timing is checked within a window of the event
-       order, not at one place, and the model still stops on two such cases
-       (found by reasoning, not tested)
-     - A tone state update offered behind four others of one pass can be
-       taken in that pass or at the channel's next offer. The model keeps its
-       event open until IRQ_STATUS, EVENT_STATUS, EVENT or the next offer
-       settles it, and accepts it anywhere after the events of the updates
-       ahead of it (``test_tone_many_disabled``). The model stops where such
-       an event follows a tone release that may not have been taken, and
-       where it could meet a full event FIFO.
+   * - The block model takes each tone state offer that has four others
+       ahead of it in its FRAME pass as taken or dropped, independently of
+       the other offers, and places the TONE event of a taken offer in its
+       pass, before the statistics reports of PROCESS
+     - The specification leaves open how fast csr drains the four-entry
+       queue, so the model keeps one view of the event FIFO, IRQ_STATUS and
+       ST_STATE per outcome until a read tells them apart (Stint-LEC
+       Verification Plan, section 4). A draining rate that couples the
+       outcomes of one pass would allow fewer orders, and the model accepts
+       every order of the independent outcomes. The place before PROCESS is
+       the model's reading of section 13.8 of the Stint-LEC
+       Microarchitecture and is not checked on its own.
    * - ``test_near_talk_short`` holds 19 and 18 double-talk intervals in its
        two runs, too few to show a false-transfer rate of 0.1 %
      - The near end starts 10 to 40 frames into the far-end speech, so every

@@ -185,3 +185,37 @@ L6      ``dv/tests/sched`` (push and restart cases)                      A rule 
 L7      ``test_top_apply`` (``dv/tests/top``), ``a_layout_shared``       Write timing against the tick, placed by the test
 L8      ``dv/tests/xfer``, ``dv/tests/top_near``                         A rule of the transfer control, checked against the model
 ======= ================================================================ =====================================================
+
+4. Outcomes left open
+=====================
+
+Where the specification allows more than one outcome, the model keeps each
+of them until the ports tell them apart, and a result that matches none of
+them fails. The cases are listed below.
+
+================================ ================================ ==============================================
+Case                             Outcomes kept                    Tests
+================================ ================================ ==============================================
+A write completed between the    Read by this pass or by the      ``test_processing_writes_at_each_cycle``
+start of the apply pass and its  next, as two model candidates    (``dv/tests/top``)
+channel's apply beat
+Events of the statistics, of the Any interleaving of the three    Every top-level test that reads EVENT
+tick's LATE and MISSING and of   queues, each in its own order
+the other frame events
+A tone state offer with four     Taken in its pass or dropped     ``test_tone_many_disabled``,
+others ahead of it in the FRAME  and made again at the next beat, ``test_tone_release_after_open_offer``,
+pass                             as two views of the event FIFO,  ``test_tone_open_offer_full_fifo``
+                                 IRQ_STATUS and ST_STATE          (``dv/tests/top_tone``),
+                                                                  ``dv/tests/model/test_tone.py``
+================================ ================================ ==============================================
+
+A taken offer raises its TONE event in its own pass, after the events of the
+offers ahead of it and before the reports of PROCESS. A read of IRQ_STATUS,
+EVENT_STATUS, EVENT or ST_STATE drops the views that it contradicts, and
+views that have come together again are merged. Two cases are reached on
+purpose. With a release time of three frames, every channel is released one
+frame before the block end that disables it again, so a dropped release
+leaves no offer and no TONE event for the new disable. With events left in
+the FIFO until period 72, the TONE events of open offers fill it or are
+dropped with EVENT_OVERFLOW in the views that took them. A run that leaves
+more than 256 views undecided fails.
