@@ -39,9 +39,10 @@ def test_tone_default_holding_slot():
         testcase="test_tone_while_holding_slot")
 
 
-# Every channel is disabled in one pass. Registers and events are checked
-# after every period, where they show which TONE events came in that pass,
-# or every fourth period, where the next pass settles them.
+# Every channel is disabled in one pass. ST_STATE is read after every period
+# and shows which of the four open offers were taken. The event FIFO is read
+# out after every period, or every fourth, where it holds the TONE events of
+# the disabling pass and of the next one together.
 @pytest.mark.parametrize("check_every", [1, 4])
 def test_tone_many_disabled(check_every):
     run(f"top_tone_many_disabled_{check_every}", "tb_top_tone", SMALL, seed=6106,
