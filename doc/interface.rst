@@ -582,7 +582,11 @@ Detection is made at the end of blocks of four frames (4 ms) from the last
 eight frames of each stream, and it affects send-out from the next frame.
 ST_STATE bit 17 shows that a tone is present on either stream and bit 18 that
 the channel is tone-disabled. The TONE event (IRQ_STATUS bit 10, code 8,
-stream 0) is raised when bit 18 sets. The arithmetic is given to the bit in
+stream 0) is raised when bit 18 sets. The two bits report a change when the
+register block can take it, which can be a frame later when several channels
+change in one period. A state that returns before it is reported is never
+shown, so a release followed by a new disable within that frame leaves bit 18
+set and raises no second TONE event. The arithmetic is given to the bit in
 section 13 of the Stint-LEC Microarchitecture document.
 
 The fields are listed below.

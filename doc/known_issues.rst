@@ -156,8 +156,7 @@ requirements and the specification are listed below.
        section 13.8). With every channel released together and a release
        time of three frames, which ends one frame before a block end,
        ``test_tone_release_after_open_offer`` reaches this case. The
-       interface specification does not state that a release can go
-       unreported.
+       interface specification states it (section 6.9).
    * - A change to an echo louder by about NEAR_MARGIN is declared near end
        until the background has learnt the new path, which delays the path
        change by up to one 32-frame near-end hold
