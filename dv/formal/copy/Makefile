@@ -1,16 +1,18 @@
 # =============================================================================
 # Makefile
-# Bounded proof of the copy engine
+# Unbounded proof of the copy engine
 # =============================================================================
 
 BUILD ?= ../../../build/mem/formal
 
 .PHONY: formal clean
 
-# Bounded model check to depth 17 at 2 channels, 2 slots and 4 words
+# k-induction at 2 channels, 2 slots and 4 words, and the witness that
+# must fail
 formal:
 	mkdir -p $(BUILD)
-	TMPDIR=/tmp sby -f copy.sby bmc -d $(BUILD)/bmc
+	TMPDIR=/tmp sby -f copy.sby prove -d $(BUILD)/prove
+	TMPDIR=/tmp sby -f copy.sby witness -d $(BUILD)/witness
 
 clean:
 	rm -rf $(BUILD)

@@ -1,15 +1,20 @@
 [tasks]
-bmc
+prove
+witness
 
 [options]
-bmc: mode bmc
-bmc: depth 17
+prove: mode prove
+prove: depth 1
+witness: mode bmc
+witness: expect fail
+witness: depth 12
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -I. slec_mem_round.v slec_mem_copy.v slec_mem_copy_formal.sv --top slec_mem_copy_formal
+prove: read_slang -DINVARIANTS -I. slec_mem_round.v slec_mem_copy.v slec_mem_copy_formal.sv --top slec_mem_copy_formal
+witness: read_slang -DWITNESS -I. slec_mem_round.v slec_mem_copy.v slec_mem_copy_formal.sv --top slec_mem_copy_formal
 prep -flatten -top slec_mem_copy_formal
 memory_map
 opt -fast

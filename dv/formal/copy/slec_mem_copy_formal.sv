@@ -276,4 +276,239 @@ module slec_mem_copy_formal #(
     end
   end
 
+  // Witness of seven commands owed at once, the most that the invariants
+  // allow. The task that runs it is expected to fail.
+`ifdef WITNESS
+  always @(*) begin
+    if (rst_n) assert (q_tail - q_head < 4'd7);
+  end
+`endif
+
+`ifdef INVARIANTS
+  // ---------------------------------------------------------------------------
+  // Strengthening invariants for the induction
+  // ---------------------------------------------------------------------------
+  // Every accepted command is also kept by its sequence number, and each
+  // invariant places it in the queue, at the start of the engine, in one
+  // pipeline stage or in the done register.
+  localparam COMMAND_W = `SLEC_COPY_W + CH_W + SL_W + `SLEC_TAIL_W;
+
+  reg                     record_clear     [0:QUEUE-1];
+  reg  [        CH_W-1:0] record_channel   [0:QUEUE-1];
+  reg  [        SL_W-1:0] record_slot      [0:QUEUE-1];
+  reg  [`SLEC_TAIL_W-1:0] record_tail      [0:QUEUE-1];
+  reg                     record_source    [0:QUEUE-1];
+
+  always @(posedge clk) begin
+    if (fire) begin
+      record_clear[q_tail[2:0]]   <= fire_clear;
+      record_channel[q_tail[2:0]] <= cmd_channel;
+      record_slot[q_tail[2:0]]    <= cmd_slot;
+      record_tail[q_tail[2:0]]    <= cmd_tail;
+      record_source[q_tail[2:0]]  <= bgv_reg[cmd_slot] && clears_owed[cmd_slot] == 4'd0;
+    end
+  end
+
+  // Engine state
+  wire [             2:0] fifo_count = u_copy.fifo_count_reg;
+  wire [             1:0] fifo_read = u_copy.fifo_read_reg;
+  wire [             1:0] fifo_write = u_copy.fifo_write_reg;
+  wire                    busy = u_copy.busy_reg;
+  wire [             6:0] word = u_copy.word_reg;
+  wire [             6:0] words = u_copy.words_reg;
+  wire                    done = u_copy.done_reg;
+  wire [             3:0] stage_valid = {u_copy.valid3_reg, u_copy.valid2_reg, u_copy.valid1_reg, busy};
+  wire [             3:0] stage_write = {u_copy.write3_reg, u_copy.write2_reg, u_copy.write1_reg, 1'b1};
+  wire [             3:0] stage_last = {u_copy.last3_reg, u_copy.last2_reg, u_copy.last1_reg, 1'b0};
+  wire                    stage_source [0:3];
+  wire [        CH_W-1:0] stage_channel[0:3];
+  wire [             6:0] stage_word   [0:3];
+
+  assign stage_source[0]  = u_copy.source_bg_reg;
+  assign stage_source[1]  = u_copy.source1_reg;
+  assign stage_source[2]  = u_copy.source2_reg;
+  assign stage_source[3]  = u_copy.source3_reg;
+  assign stage_channel[0] = u_copy.channel_reg;
+  assign stage_channel[1] = u_copy.channel1_reg;
+  assign stage_channel[2] = u_copy.channel2_reg;
+  assign stage_channel[3] = u_copy.channel3_reg;
+  assign stage_word[0]    = word;
+  assign stage_word[1]    = {5'd0, u_copy.word1_reg};
+  assign stage_word[2]    = {5'd0, u_copy.word2_reg};
+  assign stage_word[3]    = {5'd0, u_copy.word3_reg};
+
+  // Sequence number of the command in each stage, oldest first. Stage 0 is
+  // the issuing TRANSFER, whose word is the next to be read.
+  reg  [             3:0] stage_command[0:3];
+  reg  [             3:0] fifo_first;
+  reg  [             3:0] unmade_transfers;
+  reg  [             3:0] unmade_clears;
+  reg  [             3:0] owed_of_slot [0:NUM_SLOTS-1];
+  reg  [             3:0] position;
+  reg  [             3:0] number;
+  reg  [             3:0] other;
+  reg  [   COMMAND_W-1:0] fifo_entry;
+  reg                     cleared_ahead;
+  reg  [             2:0] progress_due;
+  integer k;
+  integer i;
+  integer j;
+
+  always @(*) begin
+    stage_command[3] = q_head + {3'd0, done};
+    for (k = 3; k > 0; k = k - 1) begin
+      stage_command[k-1] = stage_command[k] + {3'd0, stage_valid[k] && stage_last[k]};
+    end
+    fifo_first = q_tail - {1'b0, fifo_count};
+
+    // Cycles until the next write, clear or done
+    progress_due = 3'd7;
+    if (fifo_count != 3'd0 && !busy) progress_due = 3'd4;
+    if (busy) progress_due = 3'd3;
+    if (stage_valid[1]) progress_due = stage_write[1] ? 3'd2 : 3'd3;
+    if (stage_valid[2]) progress_due = stage_write[2] ? 3'd1 : 3'd2;
+    if (stage_valid[3]) progress_due = stage_write[3] ? 3'd0 : 3'd1;
+    if (done || (fifo_count != 3'd0 && !busy && u_copy.head_clear)) progress_due = 3'd0;
+
+    // Commands not yet made, by kind and by cleared slot
+    unmade_transfers = 4'd0;
+    unmade_clears = 4'd0;
+    for (i = 0; i < QUEUE; i = i + 1) begin
+      position = q_head + i[3:0];
+      if (i[3:0] < q_tail - q_head && !q_made[position[2:0]]) begin
+        if (record_clear[position[2:0]]) unmade_clears = unmade_clears + 4'd1;
+        else unmade_transfers = unmade_transfers + 4'd1;
+      end
+    end
+    for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+      owed_of_slot[s] = 4'd0;
+      for (i = 0; i < QUEUE; i = i + 1) begin
+        position = q_head + i[3:0];
+        if (i[3:0] < q_tail - q_head && !q_made[position[2:0]] && record_clear[position[2:0]] &&
+            record_slot[position[2:0]] == s)
+          owed_of_slot[s] = owed_of_slot[s] + 4'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+    number = 4'd0;
+    other = 4'd0;
+    fifo_entry = {COMMAND_W{1'b0}};
+    cleared_ahead = 1'b0;
+    if (initialized) begin
+      // Work only in BOUNDARY
+      if (offer_reg || fifo_count != 3'd0 || stage_valid != 4'd0 || done) assert (in_boundary);
+
+      // Progress
+      if (!queued) assert (stall == 6'd0);
+      if (queued) assert (stall + {3'd0, progress_due} <= 6'd4);
+
+      // Queue pointers and counts
+      assert (fifo_count <= 3'd4);
+      assert (q_tail - q_head <= 4'd7);
+      assert (fifo_write == fifo_read + fifo_count[1:0]);
+      assert (stage_command[0] + {3'd0, busy} == fifo_first);
+      assert (t_tail - t_head == unmade_transfers);
+      assert (c_tail - c_head == unmade_clears);
+      for (s = 0; s < NUM_SLOTS; s = s + 1) assert (clears_owed[s] == owed_of_slot[s]);
+
+      // Queued commands, with the source each TRANSFER will latch
+      for (i = 0; i < 4; i = i + 1) begin
+        number = fifo_first + i[3:0];
+        fifo_entry = u_copy.fifo_mem[2'(fifo_read + i[1:0])];
+        if (i[2:0] < fifo_count) begin
+          assert (fifo_entry[`SLEC_TAIL_W+SL_W+CH_W+:2] == {1'b0, record_clear[number[2:0]]});
+          assert (fifo_entry[`SLEC_TAIL_W+SL_W+:CH_W] == record_channel[number[2:0]]);
+          assert (fifo_entry[`SLEC_TAIL_W+:SL_W] == record_slot[number[2:0]]);
+          assert (fifo_entry[`SLEC_TAIL_W-1:0] == record_tail[number[2:0]]);
+          assert (!q_made[number[2:0]]);
+          cleared_ahead = 1'b0;
+          for (j = 0; j < i; j = j + 1) begin
+            other = fifo_first + j[3:0];
+            if (record_clear[other[2:0]] && record_slot[other[2:0]] == record_slot[number[2:0]])
+              cleared_ahead = 1'b1;
+          end
+          if (!record_clear[number[2:0]])
+            assert (record_source[number[2:0]] ==
+                    (bgv_reg[record_slot[number[2:0]]] && !cleared_ahead));
+        end
+      end
+
+      // Started commands. A CLEAR is made as it starts and a TRANSFER with
+      // its last write, one cycle before its done.
+      if (done) assert (queued && q_made[q_head[2:0]]);
+      for (i = 0; i < QUEUE; i = i + 1) begin
+        number = q_head + i[3:0];
+        if (i[3:0] < q_tail - q_head)
+          assert (record_tail[number[2:0]] >= 1 && record_tail[number[2:0]] <= NT);
+        if (i[3:0] < fifo_first - q_head) begin
+          assert (q_made[number[2:0]] == (record_clear[number[2:0]] || (done && i == 0)));
+        end
+      end
+
+      // Issue and pipeline stages
+      if (busy) begin
+        assert (!record_clear[stage_command[0][2:0]]);
+        assert (words == {record_tail[stage_command[0][2:0]], 2'b00});
+        assert (word < words);
+        assert (u_copy.slot_reg == record_slot[stage_command[0][2:0]]);
+      end
+      for (k = 0; k < 4; k = k + 1) begin
+        number = stage_command[k];
+        if (stage_valid[k]) begin
+          assert (stage_write[k] == !record_clear[number[2:0]]);
+          if (!stage_write[k]) assert (stage_last[k]);
+          if (stage_write[k]) begin
+            assert (stage_channel[k] == record_channel[number[2:0]]);
+            assert (stage_source[k] == record_source[number[2:0]]);
+            assert (stage_word[k] < {record_tail[number[2:0]], 2'b00});
+            if (k > 0)
+              assert (stage_last[k] == (stage_word[k] + 7'd1 == {record_tail[number[2:0]], 2'b00}));
+            if (k > 0 && !stage_last[k])
+              assert (stage_valid[k-1] && stage_write[k-1] && stage_word[k-1] == stage_word[k] + 7'd1);
+            if (k < 3 && stage_word[k] != 7'd0)
+              assert (stage_valid[k+1] && stage_write[k+1] && !stage_last[k+1]);
+          end
+        end
+      end
+      if (busy && word == 7'd0) assert (!stage_valid[1]);
+
+      // Writes of the oldest TRANSFER
+      if (written != 7'd0) assert (stage_valid[3] && stage_write[3] && stage_word[3] == written);
+      if (stage_valid[3] && stage_write[3]) begin
+        assert (w_owed && t_number[t_head[2:0]] == stage_command[3][2:0]);
+        assert (stage_word[3] == written);
+      end
+      if (!w_owed) assert (written == 7'd0);
+
+      // TRANSFER and CLEAR queues in command order
+      for (i = 0; i < QUEUE; i = i + 1) begin
+        if (i[3:0] < t_tail - t_head) begin
+          number = {1'b0, t_number[3'(t_head[2:0] + i[2:0])] - q_head[2:0]};
+          assert (number < q_tail - q_head);
+          number = q_head + number;
+          assert (!record_clear[number[2:0]] && !q_made[number[2:0]]);
+          assert (t_channel[3'(t_head[2:0] + i[2:0])] == record_channel[number[2:0]]);
+          assert (t_words[3'(t_head[2:0] + i[2:0])] == {record_tail[number[2:0]], 2'b00});
+          assert (t_source[3'(t_head[2:0] + i[2:0])] == record_source[number[2:0]]);
+          if (i > 0)
+            assert (3'(t_number[3'(t_head[2:0] + i[2:0] - 3'd1)] - q_head[2:0]) <
+                    3'(t_number[3'(t_head[2:0] + i[2:0])] - q_head[2:0]));
+        end
+        if (i[3:0] < c_tail - c_head) begin
+          number = {1'b0, c_number[3'(c_head[2:0] + i[2:0])] - q_head[2:0]};
+          assert (number < q_tail - q_head);
+          number = q_head + number;
+          assert (record_clear[number[2:0]] && !q_made[number[2:0]]);
+          assert (c_slot[3'(c_head[2:0] + i[2:0])] == record_slot[number[2:0]]);
+          if (i > 0)
+            assert (3'(c_number[3'(c_head[2:0] + i[2:0] - 3'd1)] - q_head[2:0]) <
+                    3'(c_number[3'(c_head[2:0] + i[2:0])] - q_head[2:0]));
+        end
+      end
+    end
+  end
+`endif
+
 endmodule
