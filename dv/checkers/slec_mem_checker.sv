@@ -113,6 +113,22 @@ module slec_mem_checker #(
     input logic                                copy_done,
     input logic                                copy_idle,
 
+    // Copy engine state
+    input logic [                                    2:0] copy_fifo_count,
+    input logic [                                    1:0] copy_fifo_read,
+    input logic [                                    1:0] copy_fifo_write,
+    input logic [`SLEC_COPY_W+CH_W+SL_W+`SLEC_TAIL_W-1:0] copy_fifo_mem     [  4],
+    input logic                                           copy_busy,
+    input logic [                       `SLEC_TAIL_W+1:0] copy_word,
+    input logic [                       `SLEC_TAIL_W+1:0] copy_words,
+    input logic [                               CH_W-1:0] copy_channel,
+    input logic [                               SL_W-1:0] copy_slot,
+    input logic [                                    3:1] copy_stage_valid,
+    input logic [                                    3:1] copy_stage_write,
+    input logic [                                    3:1] copy_stage_last,
+    input logic [                               CH_W-1:0] copy_stage_channel[1:3],
+    input logic [                $clog2(NUM_TAPS/16)-1:0] copy_stage_word   [1:3],
+
     // Flags
     input logic [NUM_CHANNELS-1:0] fgv_bits,
     input logic [NUM_CHANNELS-1:0] parkv_bits
@@ -498,6 +514,97 @@ module slec_mem_checker #(
       copy_bg_addr[SL_W+WORD_W-2:WORD_W-1]
   ));
 
+  // ---------------------------------------------------------------------------
+  // Copy engine state against the accepted commands
+  // ---------------------------------------------------------------------------
+  // The command of each pipeline stage is found by counting the last beats
+  // older than it. Stage 0 is the TRANSFER that issues reads.
+  int unsigned stage_command  [4];
+  int unsigned fifo_first;
+  logic        copy_fifo_ok;
+  logic        copy_made_ok;
+  logic        copy_stages_ok;
+
+  function automatic logic command_matches(int unsigned number,
+                                           logic [`SLEC_COPY_W+CH_W+SL_W+`SLEC_TAIL_W-1:0] entry);
+    return entry == {q_kind[number%QUEUE], q_channel[number%QUEUE], q_slot[number%QUEUE],
+                     `SLEC_TAIL_W'(q_words[number%QUEUE] / 4)};
+  endfunction
+
+  always_comb begin
+    automatic logic [3:0] valid = {copy_stage_valid, copy_busy};
+    automatic logic [3:0] write = {copy_stage_write, 1'b1};
+    automatic logic [3:0] last = {copy_stage_last, 1'b0};
+    automatic int unsigned word[4];
+    automatic logic [CH_W-1:0] channel[4];
+
+    word[0] = int'(copy_word);
+    channel[0] = copy_channel;
+    for (int k = 1; k < 4; k++) begin
+      word[k] = int'(copy_stage_word[k]);
+      channel[k] = copy_stage_channel[k];
+    end
+    stage_command[3] = q_head + int'(copy_done);
+    for (int k = 3; k > 0; k--) stage_command[k-1] = stage_command[k] + int'(valid[k] && last[k]);
+    fifo_first = q_tail - int'(copy_fifo_count);
+
+    // Queued commands
+    copy_fifo_ok = copy_fifo_count <= 4 && copy_fifo_write == copy_fifo_read + copy_fifo_count[1:0];
+    for (int i = 0; i < 4; i++) begin
+      if (i < int'(copy_fifo_count)) begin
+        copy_fifo_ok &= command_matches(fifo_first + i, copy_fifo_mem[2'(int'(copy_fifo_read)+i)]);
+        copy_fifo_ok &= !q_made[(fifo_first+i)%QUEUE];
+      end
+    end
+
+    // A CLEAR is made as it starts, a TRANSFER with its last write
+    copy_made_ok = 1'b1;
+    for (int unsigned number = q_head; number < fifo_first; number++) begin
+      copy_made_ok &= q_made[number%QUEUE] ==
+          (q_kind[number%QUEUE] == `SLEC_COPY_CLEAR || (copy_done && number == q_head));
+    end
+
+    // Issue and pipeline stages
+    copy_stages_ok = !copy_busy || (q_kind[stage_command[0]%QUEUE] != `SLEC_COPY_CLEAR &&
+        copy_words == q_words[stage_command[0]%QUEUE] && copy_word < copy_words &&
+        copy_slot == q_slot[stage_command[0]%QUEUE]);
+    for (int k = 0; k < 4; k++) begin
+      automatic int unsigned number = stage_command[k];
+      if (valid[k] && !write[k]) begin
+        copy_stages_ok &= q_kind[number%QUEUE] == `SLEC_COPY_CLEAR && last[k];
+      end
+      if (valid[k] && write[k]) begin
+        copy_stages_ok &= q_kind[number%QUEUE] != `SLEC_COPY_CLEAR;
+        copy_stages_ok &= channel[k] == q_channel[number%QUEUE];
+        copy_stages_ok &= word[k] < int'(q_words[number%QUEUE]);
+        if (k > 0) copy_stages_ok &= last[k] == (word[k] + 1 == int'(q_words[number%QUEUE]));
+        if (k > 0 && !last[k])
+          copy_stages_ok &= valid[k-1] && write[k-1] && word[k-1] == word[k] + 1;
+        if (k < 3 && word[k] != 0) copy_stages_ok &= valid[k+1] && write[k+1] && !last[k+1];
+      end
+    end
+    if (copy_busy && copy_word == 0) copy_stages_ok &= !valid[1];
+  end
+
+  a_copy_work_in_boundary :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_fifo_count != 0 || copy_busy || copy_stage_valid != 0 || copy_done
+    |-> seq_phase == `SLEC_PHASE_BOUNDARY);
+  a_copy_commands_in_engine :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    q_tail - q_head <= 7 && stage_command[0] + int'(copy_busy) == fifo_first);
+  a_copy_queue_matches :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_fifo_ok);
+  a_copy_made_matches :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_made_ok);
+  a_copy_stages_match :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_stages_ok);
+  a_copy_written_matches :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    (written == 0 || (copy_stage_valid[3] && copy_stage_write[3] &&
+                      int'(copy_stage_word[3]) == written)) &&
+    (!(copy_stage_valid[3] && copy_stage_write[3]) || (w_ptr == stage_command[3] && w_owed)));
+
 endmodule
 
 
@@ -594,6 +701,20 @@ bind slec_mem slec_mem_checker #(
     .copy_bgv_clr_valid     (copy_bgv_clr_valid),
     .copy_bgv_clr_slot      (copy_bgv_clr_slot),
     .copy_done              (copy_done),
+    .copy_fifo_count        (u_copy.fifo_count_reg),
+    .copy_fifo_read         (u_copy.fifo_read_reg),
+    .copy_fifo_write        (u_copy.fifo_write_reg),
+    .copy_fifo_mem          (u_copy.fifo_mem),
+    .copy_busy              (u_copy.busy_reg),
+    .copy_word              (u_copy.word_reg),
+    .copy_words             (u_copy.words_reg),
+    .copy_channel           (u_copy.channel_reg),
+    .copy_slot              (u_copy.slot_reg),
+    .copy_stage_valid       ({u_copy.valid3_reg, u_copy.valid2_reg, u_copy.valid1_reg}),
+    .copy_stage_write       ({u_copy.write3_reg, u_copy.write2_reg, u_copy.write1_reg}),
+    .copy_stage_last        ({u_copy.last3_reg, u_copy.last2_reg, u_copy.last1_reg}),
+    .copy_stage_channel     ('{u_copy.channel1_reg, u_copy.channel2_reg, u_copy.channel3_reg}),
+    .copy_stage_word        ('{u_copy.word1_reg, u_copy.word2_reg, u_copy.word3_reg}),
     .copy_idle              (copy_idle),
     .fgv_bits               (fgv_bits),
     .parkv_bits             (parkv_bits)
