@@ -126,12 +126,14 @@ module slec_mem_checker #(
     input logic [                                    3:1] copy_stage_valid,
     input logic [                                    3:1] copy_stage_write,
     input logic [                                    3:1] copy_stage_last,
+    input logic [                                    3:1] copy_stage_source,
     input logic [                               CH_W-1:0] copy_stage_channel[1:3],
     input logic [                $clog2(NUM_TAPS/16)-1:0] copy_stage_word   [1:3],
 
     // Flags
     input logic [NUM_CHANNELS-1:0] fgv_bits,
-    input logic [NUM_CHANNELS-1:0] parkv_bits
+    input logic [NUM_CHANNELS-1:0] parkv_bits,
+    input logic [   NUM_SLOTS-1:0] bgv_bits
 );
 
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
@@ -416,6 +418,7 @@ module slec_mem_checker #(
   logic [SL_W-1:0] q_slot[QUEUE];
   logic [6:0] q_words[QUEUE];
   logic q_made[QUEUE];
+  logic q_source[QUEUE];
   int unsigned q_head;
   int unsigned q_tail;
   int unsigned w_ptr;
@@ -438,6 +441,16 @@ module slec_mem_checker #(
     return index;
   endfunction
 
+  // A CLEAR of the slot accepted and not yet made
+  function automatic logic clear_owed(logic [SL_W-1:0] slot);
+    for (int i = 0; i < QUEUE; i++) begin
+      if (q_head + i < q_tail && q_kind[(q_head+i)%QUEUE] == `SLEC_COPY_CLEAR &&
+          !q_made[(q_head+i)%QUEUE] && q_slot[(q_head+i)%QUEUE] == slot)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q_head  <= 0;
@@ -458,6 +471,7 @@ module slec_mem_checker #(
         q_slot[q_tail%QUEUE]    <= copy_cmd_slot;
         q_words[q_tail%QUEUE]   <= 7'(copy_cmd_tail) * 4;
         q_made[q_tail%QUEUE]    <= 1'b0;
+        q_source[q_tail%QUEUE]  <= bgv_bits[copy_cmd_slot] && !clear_owed(copy_cmd_slot);
         tail_next = q_tail + 1;
       end
       if (copy_write) begin
@@ -599,6 +613,26 @@ module slec_mem_checker #(
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_made_ok);
   a_copy_stages_match :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_stages_ok);
+  // A TRANSFER reads the background exactly when BG-valid of its slot was
+  // set at acceptance and no CLEAR of that slot was owed ahead of it
+  a_copy_source_order :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_stage_valid[3] && copy_stage_write[3] |-> copy_stage_source[3] == q_source[w_ptr%QUEUE]);
+
+  // Progress while commands are owed
+  int unsigned copy_stall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || q_head == q_tail || copy_write || copy_bgv_clr_valid || copy_done) begin
+      copy_stall <= 0;
+    end else begin
+      copy_stall <= copy_stall + 1;
+    end
+  end
+
+  a_copy_progress :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_stall < 8);
+
   a_copy_written_matches :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     (written == 0 || (copy_stage_valid[3] && copy_stage_write[3] &&
@@ -713,11 +747,13 @@ bind slec_mem slec_mem_checker #(
     .copy_stage_valid       ({u_copy.valid3_reg, u_copy.valid2_reg, u_copy.valid1_reg}),
     .copy_stage_write       ({u_copy.write3_reg, u_copy.write2_reg, u_copy.write1_reg}),
     .copy_stage_last        ({u_copy.last3_reg, u_copy.last2_reg, u_copy.last1_reg}),
+    .copy_stage_source      ({u_copy.source3_reg, u_copy.source2_reg, u_copy.source1_reg}),
     .copy_stage_channel     ('{u_copy.channel1_reg, u_copy.channel2_reg, u_copy.channel3_reg}),
     .copy_stage_word        ('{u_copy.word1_reg, u_copy.word2_reg, u_copy.word3_reg}),
     .copy_idle              (copy_idle),
     .fgv_bits               (fgv_bits),
-    .parkv_bits             (parkv_bits)
+    .parkv_bits             (parkv_bits),
+    .bgv_bits               (bgv_bits)
 );
 
 // -----------------------------------------------------------------------------
