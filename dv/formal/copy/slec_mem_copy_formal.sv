@@ -7,11 +7,11 @@
 
 module slec_mem_copy_formal #(
     parameter NUM_CHANNELS = 2,
-    parameter NUM_TAPS     = 64,
+    parameter NUM_TAPS     = 128,
     parameter NUM_SLOTS    = 2,
     parameter CH_W         = 1,
     parameter SL_W         = 1,
-    parameter WORD_W       = 2
+    parameter WORD_W       = 3
 ) (
     input wire clk,
 
@@ -333,9 +333,9 @@ module slec_mem_copy_formal #(
   assign stage_channel[2] = u_copy.channel2_reg;
   assign stage_channel[3] = u_copy.channel3_reg;
   assign stage_word[0]    = word;
-  assign stage_word[1]    = {5'd0, u_copy.word1_reg};
-  assign stage_word[2]    = {5'd0, u_copy.word2_reg};
-  assign stage_word[3]    = {5'd0, u_copy.word3_reg};
+  assign stage_word[1]    = {{(7 - WORD_W) {1'b0}}, u_copy.word1_reg};
+  assign stage_word[2]    = {{(7 - WORD_W) {1'b0}}, u_copy.word2_reg};
+  assign stage_word[3]    = {{(7 - WORD_W) {1'b0}}, u_copy.word3_reg};
 
   // Sequence number of the command in each stage, oldest first. Stage 0 is
   // the issuing TRANSFER, whose word is the next to be read.
