@@ -202,14 +202,13 @@ The gaps of the testbench and the proofs are listed below.
        bound's check lies about 230 cycles after reset, beyond what bmc3
        reaches, and slec_sched_free needs at least four slots, so the proof
        cannot shrink to two. A model of the rule alone, one BOUNDARY per
-       cycle at 8 channels, was not decided by abc pdr in 7 minutes. Both
+       cycle at 8 channels, was not decided by abc pdr in 7 minutes.
+       k-induction of the reservation check with the invariants of the
+       ownership proof (smtbmc with bitwuzla, k = 12) fails in 2 minutes. Its
+       trace starts inside the quantum-end grant pass with requester counts
+       and latched reservations that no invariant ties to the channel table,
+       and closing it needs invariants of the threshold and grant passes. Both
        properties run as concurrent assertions in simulation.
-   * - The copy proof reaches depth 17, where the proof of the engine with
-       parks and warm loads reached 30
-     - One-cycle CLEAR commands keep up to eight commands in flight, and abc
-       bmc3 needs about twice as long for each further cycle (45 s at depth
-       17). The depth covers a TRANSFER and a CLEAR of one slot in either
-       order, and the unit testbench and the bound checker cover longer runs.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
        where the bound restarts
      - The bound restarts after such a change (section 1.2)

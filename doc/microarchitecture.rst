@@ -1969,7 +1969,7 @@ Top invariants      A park write and a warm read name the channel that holds
 Copy formal run     Kinds restricted to TRANSFER and CLEAR. The fg-only write
                     rule, the source of every TRANSFER before and after a
                     CLEAR of its slot, and one ``copy_done`` per command in
-                    order are proved to depth 17 (section 8.13). The park
+                    order are proved by k-induction (section 8.13). The park
                     path is outside the engine and is checked in simulation
                     only.
 Unit model          PARK and WARM are replaced by CLEAR. The model gains the
@@ -2068,35 +2068,53 @@ environment drives the initialization stream, whole apply passes and periods
 with free configuration, class updates, reservations within NUM_SLOTS,
 transfer requests and quantum ends, and ends every wait of the copy engine,
 the statistics port and the slot stream within three cycles. The proofs of
-the allocation and of the copy engine are listed below. The run times of the
-allocation proofs were taken with ``make formal FORMAL_JOBS=1`` on one core
-(the five tasks took 482 s in all).
+the allocation and of the copy engine are listed below with the engine of
+each. The run times of the allocation proofs were taken with ``make formal
+FORMAL_JOBS=1`` on one core. The copy tasks were timed alone with sby, as CPU
+time on one core, while layouts ran on the other cores.
 
-=============== ============================================ ========= ===========
-Proof           Properties                                   Depth     Result
-=============== ============================================ ========= ===========
-ownership       No slot holds two channels and no channel    Unbounded Proved,
-                holds two slots. The stream matches the      (k = 4)   51 s
+=============== ============================================ ========= ============== ===========
+Proof           Properties                                   Depth     Engine         Result
+=============== ============================================ ========= ============== ===========
+ownership       No slot holds two channels and no channel    Unbounded smtbmc yices   Proved,
+                holds two slots. The stream matches the      (k = 4)                  51 s
                 grants, no bank conflict occurs and the
                 free-slot FIFO stays in range.
-reserve         Every group holds min(R(g), D(g)) slots      98        Passed,
-                once the quantum-end grant pass has ended.             213 s
-reserve_witness The check of reserve is reached with a       98        Reached at
-                reservation in use and more requesters                 96, 24 s
+reserve         Every group holds min(R(g), D(g)) slots      98        abc bmc3       Passed,
+                once the quantum-end grant pass has ended.                            213 s
+reserve_witness The check of reserve is reached with a       98        abc bmc3       Reached at
+                reservation in use and more requesters                                96, 24 s
                 than slots. The task must fail.
-bound           Every allocation state ends within 100       180       Passed,
-                cycles.                                                152 s
-copy            Writes, clears and done pulses of TRANSFER   17        Passed,
-                and CLEAR, and the source of every TRANSFER            45 s
-                from its place in the command order, at 2
-                channels, 2 slots and 4 words.
-=============== ============================================ ========= ===========
+bound           Every allocation state ends within 100       180       abc bmc3       Passed,
+                cycles.                                                               152 s
+copy prove      Writes, clears and done pulses of TRANSFER   Unbounded smtbmc         Proved,
+                and CLEAR, the source of every TRANSFER      (k = 1)   bitwuzla       33 s
+                from its place in the command order, and
+                progress within 8 cycles while commands
+                wait, at 2 channels, 2 slots and tails of
+                one and two blocks (128 taps).
+copy witness    Seven commands are owed at once. The task    12        smtbmc         Reached at
+                must fail.                                             bitwuzla       10, 4 s
+=============== ============================================ ========= ============== ===========
 
 The ownership proof is complete. Its induction step holds because the
 environment also asserts invariants that tie the shadow ownership of the
 checker to the channel table, the slot table, the free-slot FIFO, the pass
 pipeline and the registered grant and release events, and the allocation
 states to the phase of the environment. They are proved with the properties.
+
+The copy proof is complete as well. Its induction step holds at k = 1
+because the environment asserts invariants that place every accepted command
+in the command queue, in the issuing TRANSFER, in one of the three pipeline
+stages or in the done register, with its kind, channel, slot and tail. They
+tie the records of TRANSFERs and CLEARs still owed, the count of written words
+and the CLEARs owed per slot to those places. A queued TRANSFER must latch a
+set source flag exactly when BG-valid of its slot is set and no CLEAR of that
+slot is queued ahead of it. The stall count plus the cycles until the next
+write, clear or done is at most 4, and at most seven commands are owed. The
+witness shows that seven can be owed. Yices and abc pdr were slower on
+earlier forms of these invariants (166 s at k = 6, and no convergence in 12
+minutes).
 
 The other depths are counted in clock cycles from reset, and each covers only
 the start of a run. The reservation check falls two cycles after the scan pass
@@ -2114,13 +2132,6 @@ The bound proof covers the first BOUNDARY, which starts at about cycle 20.
 A quantum end without stalls lasts about 145 cycles, so the depth leaves
 about 15 cycles for stalls. The limit of 400 cycles on a whole BOUNDARY
 cannot fail within the depth and is covered by the BOUNDARY length test.
-
-The copy proof covers 16 cycles after reset. A TRANSFER of one block takes
-5 cycles and a CLEAR 1, so the depth covers the four-entry queue filling, a
-TRANSFER followed by a CLEAR of its slot and a CLEAR followed by a TRANSFER of
-its slot. One-cycle CLEARs keep up to eight commands in flight, and abc bmc3
-needs about twice as long for each further cycle (23 s for 16 cycles, 45 s
-for 17), so depth 30 is out of reach.
 
 The reservation proof covers the first quantum end after reset with a fixed
 group layout only. A run from any state that satisfies the invariants of the

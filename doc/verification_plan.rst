@@ -185,3 +185,41 @@ L6      ``dv/tests/sched`` (push and restart cases)                      A rule 
 L7      ``test_top_apply`` (``dv/tests/top``), ``a_layout_shared``       Write timing against the tick, placed by the test
 L8      ``dv/tests/xfer``, ``dv/tests/top_near``                         A rule of the transfer control, checked against the model
 ======= ================================================================ =====================================================
+
+4. Formal proofs
+================
+
+``make formal`` runs every SymbiYosys task under ``dv/formal``, two at a time.
+A task passes only when sby decides it. A task that ends undecided or runs
+past 30 minutes fails, and a witness task passes only when it fails. The
+tasks, their depths, engines and run times are listed in the Stint-LEC
+Microarchitecture, section 8.13 (Verification).
+
+The copy proof is inductive because of invariants that tie the copy engine
+to the accepted commands. The bound checker of slec_mem asserts them in
+every simulation build against its own record of the commands, together with
+the source and progress properties of the proof. These assertions are listed
+below.
+
+=========================== ==================================================
+Assertion                   Rule
+=========================== ==================================================
+a_copy_work_in_boundary     The command queue, the engine and the done
+                            register hold work only in BOUNDARY
+a_copy_commands_in_engine   Every owed command is in the queue, the issuing
+                            TRANSFER, a pipeline stage or the done register,
+                            and at most seven are owed
+a_copy_queue_matches        Every queue entry holds the kind, channel, slot
+                            and tail of its command
+a_copy_made_matches         A started CLEAR is made, and a started TRANSFER
+                            only once it reaches the done register
+a_copy_stages_match         The stages hold consecutive words of a TRANSFER
+                            for its channel, or the last beat of a CLEAR
+a_copy_written_matches      A foreground write carries the next word of the
+                            oldest TRANSFER not yet written
+a_copy_source_order         A TRANSFER reads the background exactly when
+                            BG-valid of its slot was set at acceptance and no
+                            CLEAR of that slot was owed
+a_copy_progress             A write, a clear or a done follows within 8 cycles
+                            while commands are owed
+=========================== ==================================================
