@@ -202,7 +202,7 @@ The gaps of the testbench and the proofs are listed below.
        bound's check lies about 230 cycles after reset, beyond what bmc3
        reaches, and slec_sched_free needs at least four slots, so the proof
        cannot shrink to two. A model of the rule alone, one BOUNDARY per
-       cycle at 8 channels, was not decided by abc pdr in 7 minutes.
+       cycle at 8 channels, was not decided by abc pdr in 7 minutes. A
        k-induction of the reservation check with the invariants of the
        ownership proof (smtbmc with bitwuzla, k = 12) fails in 2 minutes. Its
        trace starts inside the quantum-end grant pass with requester counts
