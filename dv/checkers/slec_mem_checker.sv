@@ -571,11 +571,16 @@ module slec_mem_checker #(
       end
     end
 
-    // A CLEAR is made as it starts, a TRANSFER with its last write
+    // A CLEAR is made as it starts, a TRANSFER with its last write. The loop
+    // is bounded by QUEUE because a forced fault can wrap the FIFO count and
+    // put fifo_first far beyond q_head.
     copy_made_ok = 1'b1;
-    for (int unsigned number = q_head; number < fifo_first; number++) begin
-      copy_made_ok &= q_made[number%QUEUE] ==
-          (q_kind[number%QUEUE] == `SLEC_COPY_CLEAR || (copy_done && number == q_head));
+    for (int i = 0; i < QUEUE; i++) begin
+      automatic int unsigned number = q_head + i;
+      if (number < fifo_first) begin
+        copy_made_ok &= q_made[number%QUEUE] ==
+            (q_kind[number%QUEUE] == `SLEC_COPY_CLEAR || (copy_done && number == q_head));
+      end
     end
 
     // Issue and pipeline stages
