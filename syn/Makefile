@@ -26,7 +26,8 @@ FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 UNITS  := slec_ingress slec_mem slec_fg slec_bg slec_xfer slec_sched slec_csr \
           slec_egress slec_dtd slec_nlp slec_tone
 SPLITS := slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step slec_bg_sum \
-          slec_tone_corr slec_tone_stream
+          slec_tone_corr slec_tone_stream slec_csr_cfg slec_csr_stats \
+          slec_csr_events
 
 # Parts come before the runs assembled from them.
 RUNS := $(foreach split,$(SPLITS),$(split)/reduced) slec_bg_lane/full \
@@ -131,11 +132,13 @@ timing:
 # Units over about 40,000 cells are split along their submodules. The
 # stream assembler stands for ingress, the MAC array for the foreground
 # engine, one lane, the step pipeline and the lane sum for the background
-# engine, and one correlator and one stream test for the tone disabler,
-# because the rest of those four units still needs the flow's block abstracts.
-PNR_TOPS := slec_mem slec_xfer slec_sched slec_csr slec_egress slec_dtd \
-            slec_nlp slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step \
-            slec_bg_sum slec_tone_corr slec_tone_stream
+# engine, one correlator and one stream test for the tone disabler, and the
+# configuration, statistics and event blocks for the registers, because the
+# rest of those five units still needs the flow's block abstracts.
+PNR_TOPS := slec_mem slec_xfer slec_sched slec_egress slec_dtd slec_nlp \
+            slec_ingress_rx slec_fg_mac slec_bg_lane slec_bg_step \
+            slec_bg_sum slec_tone_corr slec_tone_stream slec_csr_cfg \
+            slec_csr_stats slec_csr_events
 
 PNR_CORES ?= 1
 

@@ -77,7 +77,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # first layouts of slec_sched and slec_xfer left thousands of violations to
 # the detailed router and outgrew the memory.
 SLEC_SPARSE_TOPS := slec_xfer slec_sched slec_nlp slec_ingress_rx slec_fg_mac \
-                    slec_bg_step
+                    slec_bg_step slec_csr_cfg slec_csr_stats
 
 export CORE_UTILIZATION = $(if $(filter $(SLEC_TOP),$(SLEC_SPARSE_TOPS)),30,40)
 export PLACE_DENSITY    = $(if $(filter $(SLEC_TOP),$(SLEC_SPARSE_TOPS)),0.45,0.55)

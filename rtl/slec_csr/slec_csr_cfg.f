@@ -1,0 +1,1 @@
+rtl/slec_csr/slec_csr_cfg.v
