@@ -271,7 +271,7 @@ The sign-off runs that are missing or failed are listed below.
        buffers (+1.5 % area). After global routing, without overflow, the
        repair closed -46.8 ps at 529 endpoints with 1,049 more buffers, with
        no setup violation. That detailed routing was stopped before its end.
-   * - make pnr has routed 3 of its 14 tops
+   * - make pnr has routed 3 of its 16 tops
      - slec_egress, slec_bg_sum and slec_tone_stream are routed without
        violations and with positive slack at both corners (Stint-LEC
        Microarchitecture, section 10.6). The three layout runs shared the
@@ -289,8 +289,12 @@ The sign-off runs that are missing or failed are listed below.
        slec_nlp, in a fourth run, was in its first detailed routing iteration
        with 5,596 violations, and slec_bg_lane, slec_fg_mac and slec_bg_step
        had not started.
-   * - slec_csr has 54,776 cells at the layout size and no layout
-     - The unit has grown past the split size of about 40,000 cells and is
-       still laid out whole. Its detailed routing was stopped at its start,
-       because the 24 GB of the machine could not hold it beside three other
-       detailed routing runs. It must be split along its submodules.
+   * - slec_csr is laid out as three parts (slec_csr_cfg, slec_csr_stats
+       and slec_csr_events), which have no routed layout yet, and about 4,000
+       of its 54,619 cells at the layout size are timed by synthesis alone
+     - The unit is past the split size of about 40,000 cells. Its APB access
+       control and decode, group sharing check, global registers, readback
+       request, statistics merge and reset stage can only be placed around
+       the parts as block abstracts of the flow (Stint-LEC
+       Microarchitecture, section 10.5). The layouts of the parts had not
+       finished when these figures were taken.

@@ -2406,7 +2406,6 @@ Run              Cells       Plan
 slec_mem         19,408 (9)  One run
 slec_xfer        36,909      One run
 slec_sched       30,275      One run
-slec_csr         54,776      One run, past the split size (known issue)
 slec_egress      5,837       One run
 slec_dtd         18,933 (4)  One run
 slec_nlp         32,331      One run
@@ -2417,17 +2416,22 @@ slec_bg_step     21,964      One run
 slec_bg_sum      3,077       Once, placed for each of the four lane sums
 slec_tone_corr   14,468      Once, placed for each of the two correlators
 slec_tone_stream 5,345       Once, placed for each of the two stream tests
+slec_csr_cfg     18,472      One run, shadow configuration and passes
+slec_csr_stats   28,464      One run, statistics and frame event counts
+slec_csr_events  3,619       One run, event FIFO and interrupt status
 ================ =========== ==================================================
 
-slec_csr has grown past the split size on the present RTL and is not yet
-split. Its detailed routing was stopped at its start, because the 24 GB of
-the machine could not hold it beside three other detailed routing runs
-(slec_sched alone reached 8.8 GB with 30,275 cells).
+slec_csr has 54,619 cells at the layout size, so it is split along its
+submodules. The configuration, statistics and event blocks hold 50,555 of
+them. slec_csr_cfg takes NUM_CHANNELS and NUM_TAPS from the flow,
+slec_csr_stats takes NUM_CHANNELS, and slec_csr_events has no parameter.
+slec_csr_cfg keeps its default reservation width of 72 bits, which is the
+width slec_csr gives it with its default of eight groups.
 
 slec_tone has 58,447 cells (4 macros) at the layout size, so it is split as
 well. The two correlators and the two stream tests hold 39,626 of them.
 
-Four units are split, and only part of each is laid out. The rest is timed
+Five units are split, and only part of each is laid out. The rest is timed
 by synthesis alone (section 10.3), until it can be placed around the split
 parts as block abstracts of the flow. The division is listed below.
 
@@ -2447,6 +2451,12 @@ slec_bg      Lane (slec_bg_lane), step     Window, state and configuration
 slec_tone    Correlator (slec_tone_corr)   Reference (slec_tone_ref), class
              and stream test               and state FIFOs, RAM wrappers,
              (slec_tone_stream)            unit control and reset stage
+slec_csr     Shadow configuration and      APB access control and decode,
+             passes (slec_csr_cfg),        group sharing check, global
+             statistics and event counts   registers, readback request,
+             (slec_csr_stats), event FIFO  statistics merge
+             and interrupts                (slec_csr_stat_merge) and reset
+             (slec_csr_events)             stage
 ============ ============================= ===================================
 
 The flow builds the clock tree with ``-no_insertion_delay``
@@ -2521,7 +2531,7 @@ at 529 endpoints with 1,049 more buffers and found no setup violation. The
 detailed routing was stopped at the end of the runs, so no routed slec_mem
 figures exist yet.
 
-The other eleven tops have no routed layout yet (Stint-LEC Known Issues,
+The other thirteen tops have no routed layout yet (Stint-LEC Known Issues,
 section 1.4).
 
 10.7 Gate-level check
