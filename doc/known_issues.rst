@@ -296,5 +296,11 @@ The sign-off runs that are missing or failed are listed below.
        control and decode, group sharing check, global registers, readback
        request, statistics merge and reset stage can only be placed around
        the parts as block abstracts of the flow (Stint-LEC
-       Microarchitecture, section 10.5). The layouts of the parts had not
-       finished when these figures were taken.
+       Microarchitecture, section 10.5). The first layout run of the parts
+       (``make layouts PNR_TOPS="slec_csr_cfg slec_csr_stats
+       slec_csr_events" PNR_CORES=2``) was stopped 34 minutes into the first
+       detailed routing iteration of slec_csr_cfg, 90 % through it with
+       2,829 violations at 6.5 GB, so slec_csr_stats and slec_csr_events
+       have not started. After global routing slec_csr_cfg had no overflow,
+       the flow's repair found no setup or hold violation, and the flow's
+       own report at WC gave +482.6 ps setup and +27.2 ps hold.

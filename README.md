@@ -108,7 +108,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps on paths from a flop straight to a fakeram pin, before layout (known issue) | same run |
 | Every unit alone at full size, worst setup slack WC | 0 ps | +432.9 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue), on the same RTL as the block; per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make netlists` then `make timing report`, each with `RUNS=<unit>/full`, in syn/ |
 | Layouts at 16 channels and 256 taps, routed, WC and BC: slec_egress, slec_bg_sum, slec_tone_stream | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each; setup +1,047.1 / +1,295.4, +829.2 / +1,205.8 and +473.7 / +1,038.0 ps; hold +32.3 / +30.4, +72.5 / +43.3 and +31.1 / +30.1 ps; worst reset path of slec_egress +34.9 / +38.3 ps (the other two have no reset) | `make layouts PNR_TOPS="<tops>" PNR_CORES=2`, then `make pnr_report PNR_TOPS=<top>`, in syn/ |
-| Layout of the other thirteen tops at 16 channels and 256 taps | 0 DRC, 0 ps setup and hold | not routed (known issues): slec_sched, slec_xfer and slec_tone_corr were ended by the out-of-memory killer in detailed routing, the three parts of slec_csr (slec_csr_cfg, slec_csr_stats, slec_csr_events) were not finished, the rest were still running or not started. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, in an earlier run | `make pnr` |
+| Layout of the other thirteen tops at 16 channels and 256 taps | 0 DRC, 0 ps setup and hold | not routed (known issues): slec_sched, slec_xfer and slec_tone_corr were ended by the out-of-memory killer in detailed routing, of the three parts of slec_csr, slec_csr_cfg was stopped in its first detailed routing iteration and slec_csr_stats and slec_csr_events had not started, the rest were still running or not started. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, in an earlier run | `make pnr` |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed (67 s); the frames test passed, 32 send-out frames and 343 APB accesses over 6 ticks against the model (21 min), on a hierarchical netlist of 427,896 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), the two tests of `make -C syn gate` run one at a time |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.3 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
