@@ -94,10 +94,9 @@ marked "not yet run" is required by the test plan and does not exist yet.
      - High
      - Background window in RAM wrappers; layout unit by unit from one
        config and SDC.
-     - ``make netlists`` then ``make timing report``, each with
-       ``RUNS=<unit>/full``, for every unit on the present RTL (slec_bg 223,769 cells, assembled from
-       one synthesized lane) and for the block (766,296 cells), no negative
-       setup slack; ``make layouts
+     - ``make synth`` for every unit on the present RTL (slec_bg 223,769
+       cells, assembled from one synthesized lane) and for the block
+       (766,273 cells), no negative setup slack; ``make layouts
        PNR_CORES=2`` in three runs over the 14 tops, then ``make pnr_report
        PNR_TOPS=<top>``, with slec_egress, slec_bg_sum and slec_tone_stream
        routed without violations or negative slack; ``make layouts

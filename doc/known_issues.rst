@@ -289,7 +289,7 @@ The sign-off runs that are missing or failed are listed below.
        slec_nlp, in a fourth run, was in its first detailed routing iteration
        with 5,596 violations, and slec_bg_lane, slec_fg_mac and slec_bg_step
        had not started.
-   * - slec_csr has 54,776 cells at the layout size and no layout
+   * - slec_csr has 54,619 cells at the layout size and no layout
      - The unit has grown past the split size of about 40,000 cells and is
        still laid out whole. Its detailed routing was stopped at its start,
        because the 24 GB of the machine could not hold it beside three other

@@ -2225,7 +2225,7 @@ slec_top     The eleven unit netlists of the A flat run reached ABC only after
 No logic is optimized across a part boundary, so an assembled netlist keeps
 the boundary buffers of its parts and no constant crosses a boundary. Only
 cells that drive nothing once the parts are linked are removed, such as the
-drivers of unit outputs that the block leaves open, so the block has 5,943
+drivers of unit outputs that the block leaves open, so the block has 5,946
 cells fewer than the sum of its units. The runs must come after their parts in ``RUNS``, which is the
 default order. OpenSTA then times every netlist at the slow corner (WC, SS
 libraries) and the fast corner (BC, FF libraries). ``syn/report.py`` collects
@@ -2318,47 +2318,48 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-The units and the block were synthesized at full size on the present RTL,
-which has the engine park path, the layout sample of the reception pass, the
-tail sums of slec_bg in their own module and the background ERLE rule of
-slec_xfer. The runs were made one after another with ``make netlists RUNS="<unit>/full ..."``
-in ``syn/``, with the block last, then timed with ``make timing`` and
-summarized with ``make report``. The figures are listed below in
-picoseconds. Cell counts include the fakeram macros, whose number follows in
-parentheses.
+The units and the block were synthesized at full size on the present RTL by
+one ``make synth`` in ``syn/``, which made every run of ``RUNS`` in order and
+then timed and summarized them. In that run the kernel's out-of-memory killer
+ended the assembly of the block while layouts shared the machine. The
+assembly was repeated alone with ``make netlists RUNS=slec_top/full`` (5.6 GB
+peak) before the timing step of the run reached the block, so the block row
+comes from the same unit netlists and the same timing step as the units. The
+figures are listed below in picoseconds. Cell counts include the fakeram
+macros, whose number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
 ============ ============= ======== ======= ======== =======
 slec_ingress 47,576 (22)   677.9    33.8    788.4    20.4
 slec_mem     128,772 (436) 671.3    25.9    783.7    -2.3
-slec_fg      57,843 (2)    623.2    31.2    1,324.4  15.4
+slec_fg      57,291 (2)    545.6    31.2    1,324.4  15.4
 slec_bg      223,769 (6)   565.2    25.9    1,100.0  9.2
 slec_xfer    41,076 (10)   753.6    41.3    1,175.6  15.4
-slec_sched   56,409 (2)    747.6    31.2    821.5    14.1
-slec_csr     95,020 (18)   432.9    33.8    669.2    20.1
+slec_sched   56,836 (2)    732.4    31.2    814.1    14.1
+slec_csr     95,124 (18)   388.0    33.8    647.3    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
 slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
-slec_top     766,296 (531) 565.2    47.3    1,319.7  -2.3
+slec_top     766,273 (531) 545.6    47.3    1,319.7  -2.3
 ============ ============= ======== ======= ======== =======
-
-The block row was measured with ``make netlists timing RUNS=slec_top/full``
-after the unit runs, on the netlist assembled from them (section 10.1). Its
-worst setup path at WC is the slec_bg step path below.
 
 No run has negative setup slack at either corner, so no unit was pipelined
 further. The worst setup path of slec_csr at WC, the lowest of the units,
-runs from ``nlp_stat_valid`` to ``nlp_stat_ready`` through ten cells, and it
-carries both port delays of section 10.2. The
-worst setup path of slec_bg at WC runs from the reciprocal of the step
-pipeline into ``step_product26_reg`` at a logic depth of 33, and a lane
-alone (slec_bg_lane, 11,410 cells) keeps 212.0 ps with its inputs taken from
-ports. The only negative slack is the hold of staged flop-to-macro pins at
-BC (section 10.2). It is -2.3 ps in slec_mem (35,262.0 ps total) and in
-slec_dtd (41.8 ps total, report queue RAM) and in the block
-(35,303.8 ps total).
+runs from ``nlp_stat_valid`` to ``tone_stat_ready`` through eleven cells, and
+it carries both port delays of section 10.2. The worst setup path of slec_fg
+at WC, which is also the worst of the block, runs from ``u_mac.pair_reg``
+into ``product_even_reg`` of lane 6 at a logic depth of 36. The worst setup
+path of slec_bg at WC runs from the reciprocal of the step pipeline into
+``step_product26_reg`` at a logic depth of 33, and a lane alone
+(slec_bg_lane, 11,410 cells) keeps 212.0 ps with its inputs taken from
+ports.
+
+The only negative slack is the hold of staged flop-to-macro pins at BC
+(section 10.2). It is -2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd
+(41.8 ps total, report queue RAM) and in the block (35,303.8 ps total). At
+the layout size slec_mem has the same -2.3 ps (3,899.0 ps total).
 
 10.4 Memory unit timing
 -----------------------
@@ -2398,20 +2399,20 @@ cells take 18 GB and the layout of 30,000 cells routes in about an hour. A
 unit over about 40,000 cells is split along its submodules. A layout that
 fails does not stop the others. The runs are listed below with their
 synthesized cell counts on the present RTL at the layout size (macros in
-parentheses), from ``make netlists`` with the reduced runs of ``RUNS``.
+parentheses), from the ``make synth`` run of section 10.3.
 
 ================ =========== ==================================================
 Run              Cells       Plan
 ================ =========== ==================================================
 slec_mem         19,408 (9)  One run
 slec_xfer        36,909      One run
-slec_sched       30,275      One run
-slec_csr         54,776      One run, past the split size (known issue)
+slec_sched       30,458      One run
+slec_csr         54,619      One run, past the split size (known issue)
 slec_egress      5,837       One run
 slec_dtd         18,933 (4)  One run
 slec_nlp         32,331      One run
 slec_ingress_rx  20,996 (6)  Once, placed for receive-in and for send-in
-slec_fg_mac      39,186      One run, the MAC array of slec_fg
+slec_fg_mac      39,198      One run, the MAC array of slec_fg
 slec_bg_lane     11,410      Once, placed for each of the 16 lanes
 slec_bg_step     21,964      One run
 slec_bg_sum      3,077       Once, placed for each of the four lane sums
@@ -2422,7 +2423,7 @@ slec_tone_stream 5,345       Once, placed for each of the two stream tests
 slec_csr has grown past the split size on the present RTL and is not yet
 split. Its detailed routing was stopped at its start, because the 24 GB of
 the machine could not hold it beside three other detailed routing runs
-(slec_sched alone reached 8.8 GB with 30,275 cells).
+(slec_sched alone, with about 30,000 cells, reached 8.8 GB).
 
 slec_tone has 58,447 cells (4 macros) at the layout size, so it is split as
 well. The two correlators and the two stream tests hold 39,626 of them.

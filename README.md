@@ -103,10 +103,10 @@ reasons are listed in the Stint-LEC Known Issues.
 | Suppression hold after the far end stops | one tail plus RELEASE (interface specification, section 6.8) | exactly one tail plus RELEASE, 40 frames at 64 taps (model and RTL) | `dv/tests/top_nlp` (`test_nlp_far_end`), `dv/tests/model` |
 | Answer tone with reversals, disabling time | section 6.9 of the interface specification | model 3 to 7 ms after the first reversal (28 cases); RTL unit 6 ms, 4 to 6 ms next to a lost period; steady tones 25 to 70 Hz off TONE_FREQ never disabled | `dv/tests/model/test_tone.py`, `dv/tests/tone` |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
-| Block at full size, all eleven units, assembled from the unit netlists | | 766,296 cells, of which 531 are fakeram macros, on the RTL before the review fixes of the disabled holder, the tail change while disabled, the scheduler statistics drain and the foreground MAC zero window | `make netlists RUNS=slec_top/full` after the unit runs, then `make timing report RUNS=slec_top/full`, in syn/ |
-| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +565.2 and +1,319.7 ps | same run |
+| Block at full size, all eleven units, assembled from the unit netlists | | 766,273 cells, of which 531 are fakeram macros | `make synth` in syn/, with the block assembly repeated by `make netlists RUNS=slec_top/full` before its timing step (Stint-LEC Microarchitecture, section 10.3) |
+| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +545.6 and +1,319.7 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps on paths from a flop straight to a fakeram pin, before layout (known issue) | same run |
-| Every unit alone at full size, worst setup slack WC | 0 ps | +432.9 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue), on the same RTL as the block; per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make netlists` then `make timing report`, each with `RUNS=<unit>/full`, in syn/ |
+| Every unit alone at full size, worst setup slack WC | 0 ps | +388.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
 | Layouts at 16 channels and 256 taps, routed, WC and BC: slec_egress, slec_bg_sum, slec_tone_stream | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each; setup +1,047.1 / +1,295.4, +829.2 / +1,205.8 and +473.7 / +1,038.0 ps; hold +32.3 / +30.4, +72.5 / +43.3 and +31.1 / +30.1 ps; worst reset path of slec_egress +34.9 / +38.3 ps (the other two have no reset) | `make layouts PNR_TOPS="<tops>" PNR_CORES=2`, then `make pnr_report PNR_TOPS=<top>`, in syn/ |
 | Layout of the other eleven tops at 16 channels and 256 taps | 0 DRC, 0 ps setup and hold | not routed (known issues): slec_sched, slec_xfer and slec_tone_corr were ended by the out-of-memory killer in detailed routing, slec_csr (54,776 cells, to be split) was stopped, the rest were still running or not started. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, in an earlier run | `make pnr` |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed (67 s); the frames test passed, 32 send-out frames and 343 APB accesses over 6 ticks against the model (21 min), on a hierarchical netlist of 427,896 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), the two tests of `make -C syn gate` run one at a time |
