@@ -110,9 +110,9 @@ reasons are listed in the Stint-LEC Known Issues.
 | Layouts at 16 channels and 256 taps, routed, WC and BC: slec_egress, slec_bg_sum, slec_tone_stream | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each; setup +1,047.1 / +1,295.4, +829.2 / +1,205.8 and +473.7 / +1,038.0 ps; hold +32.3 / +30.4, +72.5 / +43.3 and +31.1 / +30.1 ps; worst reset path of slec_egress +34.9 / +38.3 ps (the other two have no reset) | `make layouts PNR_TOPS="<tops>" PNR_CORES=2`, then `make pnr_report PNR_TOPS=<top>`, in syn/ |
 | Layout of the other thirteen tops at 16 channels and 256 taps | 0 DRC, 0 ps setup and hold | not routed (known issues): slec_sched, slec_xfer and slec_tone_corr were ended by the out-of-memory killer in detailed routing, of the three parts of slec_csr, slec_csr_cfg was stopped in its first detailed routing iteration and slec_csr_stats and slec_csr_events had not started, the rest were still running or not started. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, in an earlier run | `make pnr` |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed (67 s); the frames test passed, 32 send-out frames and 343 APB accesses over 6 ticks against the model (21 min), on a hierarchical netlist of 427,896 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), the two tests of `make -C syn gate` run one at a time |
-| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.3 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
+| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.4 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 9) | `make formal` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
-CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 58 min 9 s (107.3 CPU-minutes, make test 44 min 16 s, then coverage, lint, elab, formal and mutants) with 425 passed and 0 failed, while layouts ran on the other six cores. The last run on 6 cores, on an earlier tree, took 26 min 24 s. No run on all 8 cores was timed.
+CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 55 min 14 s (make test 41 min 38 s, then coverage, lint, elab, formal and mutants) with 432 passed and 0 failed, while layouts and a synthesis run shared the other six cores. The last run on 6 cores, on an earlier tree, took 26 min 24 s. No run on all 8 cores was timed.
