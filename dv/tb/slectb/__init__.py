@@ -3,10 +3,10 @@
 # Top-level testbench components
 # =============================================================================
 
-from .env import AdaptiveTopEnv, TopEnv, model_options
+from .env import AdaptiveTopEnv, TopEnv, defer_tick, model_options
 from .framer import Item, StreamDriver, Traffic, item, random_words
 from .monitor import CheckError, PortMonitor
 from .registers import RegisterHelper
 
-__all__ = ["AdaptiveTopEnv", "TopEnv", "model_options", "Item", "StreamDriver", "Traffic",
+__all__ = ["AdaptiveTopEnv", "TopEnv", "defer_tick", "model_options", "Item", "StreamDriver", "Traffic",
            "item", "random_words", "CheckError", "PortMonitor", "RegisterHelper"]

@@ -6,11 +6,12 @@
 import random
 from contextlib import asynccontextmanager
 
+import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 from cocotb.utils import get_sim_steps
 
-from slecmodel import SlecModel
+from slecmodel import TAKEN, SlecModel
 from slecmodel import regmap as rm
 from slecmodel.adapt_hook import AdaptiveSlecModel
 
@@ -52,6 +53,27 @@ def model_options(params):
                 tone_en=params["TONE_EN"], cng_en=params["CNG_EN"],
                 ipnlms_en=params["IPNLMS_EN"], frame_init=params["FRAME_INIT"],
                 quantum_init=params["QUANTUM_INIT"])
+
+
+def defer_tick(env, model, edges):
+    """Moves the model's tick from the tick edge to the falling edge after
+    the given number of further clock edges."""
+    take = model.tick
+
+    # No beat is accepted between the tick and the end of the reception pass,
+    # so a later tick changes only which writes the pass sees first. The
+    # falling edge orders it after every write completed at the last edge.
+    async def late_tick():
+        await ClockCycles(env.dut.clk, edges)
+        await FallingEdge(env.dut.clk)
+        outcome = take()
+        assert outcome == TAKEN, f"cycle {env.cycle}: tick {outcome}"
+
+    def deferred():
+        cocotb.start_soon(late_tick())
+        return TAKEN
+
+    model.tick = deferred
 
 
 class TopEnv:

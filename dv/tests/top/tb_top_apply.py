@@ -4,11 +4,11 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
-from slecmodel import TAKEN, codec
+from slecmodel import codec
 from slecmodel import regmap as rm
-from slectb import AdaptiveTopEnv
+from slectb import AdaptiveTopEnv, defer_tick
 
 QUIET = 300
 
@@ -31,23 +31,7 @@ class ApplyEnv(AdaptiveTopEnv):
 
     def new_model(self):
         model = super().new_model()
-        tick = model.tick
-
-        # No beat is accepted between the tick and the end of the reception
-        # pass, so moving the model's tick to the snapshot edge changes only
-        # which writes it sees first. The falling edge orders it after every
-        # write that completed at the snapshot edge.
-        async def late_tick():
-            await ClockCycles(self.dut.clk, SNAPSHOT_EDGE)
-            await FallingEdge(self.dut.clk)
-            outcome = tick()
-            assert outcome == TAKEN, f"cycle {self.cycle}: tick {outcome}"
-
-        def deferred():
-            cocotb.start_soon(late_tick())
-            return TAKEN
-
-        model.tick = deferred
+        defer_tick(self, model, SNAPSHOT_EDGE)
         return model
 
 

@@ -8,12 +8,12 @@ from collections import Counter
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
 import signals
-from slecmodel import TAKEN, codec
+from slecmodel import codec
 from slecmodel import regmap as rm
-from slectb import AdaptiveTopEnv, item
+from slectb import AdaptiveTopEnv, defer_tick, item
 
 QUIET = 300
 CHECK_EVERY = 4
@@ -161,24 +161,7 @@ class ConfigEnv(AdaptiveTopEnv):
 
     async def reset(self, cycles=6, on_release=None):
         await super().reset(cycles, on_release)
-        candidates = self.model
-        take = candidates.tick
-
-        # The model takes the tick at the sample edge instead of the tick
-        # edge. No beat is accepted in between, so this changes only which
-        # writes the reception pass sees. The falling edge orders it after
-        # every write completed at the sample edge.
-        async def late_tick():
-            await ClockCycles(self.dut.clk, SNAPSHOT_EDGE)
-            await FallingEdge(self.dut.clk)
-            outcome = take()
-            assert outcome == TAKEN, f"cycle {self.cycle}: tick {outcome}"
-
-        def deferred():
-            cocotb.start_soon(late_tick())
-            return TAKEN
-
-        candidates.tick = deferred
+        defer_tick(self, self.model, SNAPSHOT_EDGE)
 
 
 class PhaseWatch:
