@@ -94,10 +94,9 @@ marked "not yet run" is required by the test plan and does not exist yet.
      - High
      - Background window in RAM wrappers; layout unit by unit from one
        config and SDC.
-     - ``make netlists`` then ``make timing report``, each with
-       ``RUNS=<unit>/full``, for every unit on the present RTL (slec_bg
-       223,769 cells, assembled from one synthesized lane) and for the block
-       (766,296 cells), no negative setup slack; make pnr as three runs of
+     - ``make synth`` for every unit on the present RTL (slec_bg 223,769
+       cells, assembled from one synthesized lane) and for the block
+       (766,273 cells), no negative setup slack; make pnr as three runs of
        ``make layouts PNR_CORES=2`` side by side, with ``PNR_TOPS`` set to
        ``"slec_mem slec_dtd slec_nlp"``, ``"slec_bg_lane slec_tone_corr
        slec_ingress_rx slec_bg_step"`` and ``"slec_sched slec_xfer

@@ -148,6 +148,15 @@ requirements and the specification are listed below.
        for a few frames, and ST_STATE bit 17 flickers for tones 70 Hz or more
        off frequency
      - The in-band test spans two blocks
+   * - A channel whose release update is dropped and that is disabled
+       again before its next offer shows no release in ST_STATE bit 18 and
+       raises no TONE event for the second disable
+     - A dropped offer is made again at the channel's next beat and sends
+       nothing when the state has returned (Stint-LEC Microarchitecture,
+       section 13.8). With every channel released together and a release
+       time of three frames, which ends one frame before a block end,
+       ``test_tone_release_after_open_offer`` reaches this case. The
+       interface specification states it (section 6.9).
    * - A change to an echo louder by about NEAR_MARGIN is declared near end
        until the background has learnt the new path, which delays the path
        change by up to one 32-frame near-end hold
@@ -174,13 +183,29 @@ The gaps of the testbench and the proofs are listed below.
      - After a held tick the reception pass can start later than edge 3, and
        the test cannot place its writes against that start. The unit test of
        slec_csr runs deferred reception passes against its own model.
-   * - Only ``test_processing_writes_at_each_cycle`` (``dv/tests/top``) and
-       the QUANTUM tests run the block model with the apply timing. The other
-       top-level tests apply the processing fields and read QUANTUM at the
-       tick.
+   * - Only ``test_processing_writes_at_each_cycle``, ``test_top_config``
+       (both in ``dv/tests/top``) and the QUANTUM tests run the block model
+       with the apply timing. The other top-level tests apply the processing
+       fields and read QUANTUM at the tick.
      - Those tests write configuration in the quiet part of a period, where
        both timings give the same result. The timed model does not take lost
        periods and stops when one is kept.
+   * - ``test_top_config`` makes no CLR_STATS, QUANTUM, FRAME_CYCLES,
+       TONE_FREQ or TONE_RELEASE write during traffic, runs without send-out
+       backpressure, and completes few writes inside the apply pass (the
+       model kept both outcomes 3 times in the 795 writes of the CI run)
+     - The timed model counts the statistics of a period at its apply pass,
+       while the block counts them through PROCESS and BOUNDARY, so a
+       CLR_STATS made in between cannot be predicted. The global registers
+       are not channel configuration, and QUANTUM has tests of its own. With
+       backpressure an overrun could lose a period, which the timed model
+       does not take. Writes inside the apply pass are placed by
+       ``test_processing_writes_at_each_cycle``.
+   * - ``test_top_config`` makes few transfers (11 in 240 periods)
+     - Its tail, NEW_CALL and ENABLE writes reset the models of a channel
+       about every 16 periods, and a transfer needs a whole interval in a
+       slot without a reset. The slow run (``test_top_config_long``, 1,000
+       periods) makes 23.
    * - The timed model takes the apply pass from ``seq_apply_start`` and
        ``apply_valid`` inside the block, and accepts either period for a
        write that completes from the edge that samples ``seq_apply_start``
@@ -202,14 +227,13 @@ The gaps of the testbench and the proofs are listed below.
        bound's check lies about 230 cycles after reset, beyond what bmc3
        reaches, and slec_sched_free needs at least four slots, so the proof
        cannot shrink to two. A model of the rule alone, one BOUNDARY per
-       cycle at 8 channels, was not decided by abc pdr in 7 minutes. Both
+       cycle at 8 channels, was not decided by abc pdr in 7 minutes. A
+       k-induction of the reservation check with the invariants of the
+       ownership proof (smtbmc with bitwuzla, k = 12) fails in 2 minutes. Its
+       trace starts inside the quantum-end grant pass with requester counts
+       and latched reservations that no invariant ties to the channel table,
+       and closing it needs invariants of the threshold and grant passes. Both
        properties run as concurrent assertions in simulation.
-   * - The copy proof reaches depth 17, where the proof of the engine with
-       parks and warm loads reached 30
-     - One-cycle CLEAR commands keep up to eight commands in flight, and abc
-       bmc3 needs about twice as long for each further cycle (45 s at depth
-       17). The depth covers a TRANSFER and a CLEAR of one slot in either
-       order, and the unit testbench and the bound checker cover longer runs.
    * - ``test_sched_random`` skips its urgent-bound check at the quantum ends
        where the bound restarts
      - The bound restarts after such a change (section 1.2)
@@ -222,16 +246,18 @@ The gaps of the testbench and the proofs are listed below.
        hand from the specification
      - That unit case does not compare against the model. The top-level
        path-change tests do.
-   * - A TONE event of open timing is checked within a window of the event
-       order, not at one place, and the model still stops on two such cases
-       (found by reasoning, not tested)
-     - A tone state update offered behind four others of one pass can be
-       taken in that pass or at the channel's next offer. The model keeps its
-       event open until IRQ_STATUS, EVENT_STATUS, EVENT or the next offer
-       settles it, and accepts it anywhere after the events of the updates
-       ahead of it (``test_tone_many_disabled``). The model stops where such
-       an event follows a tone release that may not have been taken, and
-       where it could meet a full event FIFO.
+   * - The block model takes each tone state offer that has four others
+       ahead of it in its FRAME pass as taken or dropped, independently of
+       the other offers, and places the TONE event of a taken offer in its
+       pass, before the statistics reports of PROCESS
+     - The specification leaves open how fast csr drains the four-entry
+       queue, so the model keeps one view of the event FIFO, IRQ_STATUS and
+       ST_STATE per outcome until a read tells them apart (Stint-LEC
+       Verification Plan, section 5). A draining rate that couples the
+       outcomes of one pass would allow fewer orders, and the model accepts
+       every order of the independent outcomes. The place before PROCESS is
+       the model's reading of section 13.8 of the Stint-LEC
+       Microarchitecture and is not checked on its own.
    * - ``test_near_talk_short`` holds 19 and 18 double-talk intervals in its
        two runs, too few to show a false-transfer rate of 0.1 %
      - The near end starts 10 to 40 frames into the far-end speech, so every
@@ -270,28 +296,39 @@ The sign-off runs that are missing or failed are listed below.
        repairs no timing, so a routed layout can keep that violation. The
        detailed routing did not finish (next row), so the routed hold at WC
        and BC is not known.
-   * - make pnr has routed 5 of its 14 tops
+   * - make pnr has routed 5 of its 16 tops
      - slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane and
-       slec_tone_corr are routed without violations and with positive slack
-       at both corners. The present runs, three side by side with
+       slec_tone_corr are routed without violations and with positive
+       slack at both corners. The present runs, three side by side with
        ``PNR_CORES=2`` on a machine of 24 GB shared with synthesis,
        simulation and other layouts, ran out of memory or time on the
-       others. The detailed routing of slec_mem was ended by the
-       out-of-memory killer at 9.0 GB, 10 % into its first iteration
-       without a violation, and a repeat with three threads was stopped at
-       11.6 GB, 20 % into it. slec_sched was stopped at 8.0 GB, 60 % into
-       its first iteration with 2,970 violations, and slec_ingress_rx in
-       global routing. slec_dtd was still in detailed routing when the
-       figures were taken, in its fourth iteration with 120 violations at
-       9.4 GB. slec_xfer, slec_nlp, slec_fg_mac and slec_bg_step were not
-       started. Earlier runs at 40 % utilization reached the second
-       detailed routing iteration of slec_sched (6,373 violations, 9.4 GB)
-       and of slec_xfer (7,475 violations, 10.9 GB), and the first of
-       slec_nlp (5,596 violations). slec_fg_mac and slec_bg_step have never
-       been laid out. Stage times and figures are given in the Stint-LEC
+       others outside slec_csr (next row). The detailed routing of
+       slec_mem was ended by the out-of-memory killer at 9.0 GB, 10 %
+       into its first iteration without a violation, and a repeat with
+       three threads was stopped at 11.6 GB, 20 % into it. slec_sched
+       was stopped at 8.0 GB, 60 % into its first iteration with 2,970
+       violations, and slec_ingress_rx in global routing. slec_dtd was
+       still in detailed routing when the figures were taken, in its
+       fourth iteration with 120 violations at 9.4 GB. slec_xfer,
+       slec_nlp, slec_fg_mac and slec_bg_step were not started. Earlier
+       runs at 40 % utilization reached the second detailed routing
+       iteration of slec_sched (6,373 violations, 9.4 GB) and of
+       slec_xfer (7,475 violations, 10.9 GB), and the first of slec_nlp
+       (5,596 violations). slec_fg_mac and slec_bg_step have never been
+       laid out. Stage times and figures are given in the Stint-LEC
        Microarchitecture, section 10.6.
-   * - slec_csr has 54,776 cells at the layout size and no layout
-     - The unit has grown past the split size of about 40,000 cells and is
-       still laid out whole. Its detailed routing was stopped at its start,
-       because the 24 GB of the machine could not hold it beside three other
-       detailed routing runs. It must be split along its submodules.
+   * - slec_csr is laid out as three parts (slec_csr_cfg, slec_csr_stats
+       and slec_csr_events), which have no routed layout yet, and about 4,000
+       of its 54,619 cells at the layout size are timed by synthesis alone
+     - The unit is past the split size of about 40,000 cells. Its APB access
+       control and decode, group sharing check, global registers, readback
+       request, statistics merge and reset stage can only be placed around
+       the parts as block abstracts of the flow (Stint-LEC
+       Microarchitecture, section 10.5). The first layout run of the parts
+       (``make layouts PNR_TOPS="slec_csr_cfg slec_csr_stats
+       slec_csr_events" PNR_CORES=2``) was stopped 34 minutes into the first
+       detailed routing iteration of slec_csr_cfg, 90 % through it with
+       2,829 violations at 6.5 GB, so slec_csr_stats and slec_csr_events
+       have not started. After global routing slec_csr_cfg had no overflow,
+       the flow's repair found no setup or hold violation, and the flow's
+       own report at WC gave +482.6 ps setup and +27.2 ps hold.

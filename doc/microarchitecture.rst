@@ -1969,7 +1969,7 @@ Top invariants      A park write and a warm read name the channel that holds
 Copy formal run     Kinds restricted to TRANSFER and CLEAR. The fg-only write
                     rule, the source of every TRANSFER before and after a
                     CLEAR of its slot, and one ``copy_done`` per command in
-                    order are proved to depth 17 (section 8.13). The park
+                    order are proved by k-induction (section 8.13). The park
                     path is outside the engine and is checked in simulation
                     only.
 Unit model          PARK and WARM are replaced by CLEAR. The model gains the
@@ -2068,35 +2068,53 @@ environment drives the initialization stream, whole apply passes and periods
 with free configuration, class updates, reservations within NUM_SLOTS,
 transfer requests and quantum ends, and ends every wait of the copy engine,
 the statistics port and the slot stream within three cycles. The proofs of
-the allocation and of the copy engine are listed below. The run times of the
-allocation proofs were taken with ``make formal FORMAL_JOBS=1`` on one core
-(the five tasks took 482 s in all).
+the allocation and of the copy engine are listed below with the engine of
+each. The run times of the allocation proofs were taken with ``make formal
+FORMAL_JOBS=1`` on one core. The copy tasks were timed alone with sby, as CPU
+time on one core, while layouts ran on the other cores.
 
-=============== ============================================ ========= ===========
-Proof           Properties                                   Depth     Result
-=============== ============================================ ========= ===========
-ownership       No slot holds two channels and no channel    Unbounded Proved,
-                holds two slots. The stream matches the      (k = 4)   51 s
+=============== ============================================ ========= ============== ===========
+Proof           Properties                                   Depth     Engine         Result
+=============== ============================================ ========= ============== ===========
+ownership       No slot holds two channels and no channel    Unbounded smtbmc yices   Proved,
+                holds two slots. The stream matches the      (k = 4)                  51 s
                 grants, no bank conflict occurs and the
                 free-slot FIFO stays in range.
-reserve         Every group holds min(R(g), D(g)) slots      98        Passed,
-                once the quantum-end grant pass has ended.             213 s
-reserve_witness The check of reserve is reached with a       98        Reached at
-                reservation in use and more requesters                 96, 24 s
+reserve         Every group holds min(R(g), D(g)) slots      98        abc bmc3       Passed,
+                once the quantum-end grant pass has ended.                            213 s
+reserve_witness The check of reserve is reached with a       98        abc bmc3       Reached at
+                reservation in use and more requesters                                96, 24 s
                 than slots. The task must fail.
-bound           Every allocation state ends within 100       180       Passed,
-                cycles.                                                152 s
-copy            Writes, clears and done pulses of TRANSFER   17        Passed,
-                and CLEAR, and the source of every TRANSFER            45 s
-                from its place in the command order, at 2
-                channels, 2 slots and 4 words.
-=============== ============================================ ========= ===========
+bound           Every allocation state ends within 100       180       abc bmc3       Passed,
+                cycles.                                                               152 s
+copy prove      Writes, clears and done pulses of TRANSFER   Unbounded smtbmc         Proved,
+                and CLEAR, the source of every TRANSFER      (k = 1)   bitwuzla       33 s
+                from its place in the command order, and
+                progress within 8 cycles while commands
+                wait, at 2 channels, 2 slots and tails of
+                one and two blocks (128 taps).
+copy witness    Seven commands are owed at once. The task    12        smtbmc         Reached at
+                must fail.                                             bitwuzla       10, 4 s
+=============== ============================================ ========= ============== ===========
 
 The ownership proof is complete. Its induction step holds because the
 environment also asserts invariants that tie the shadow ownership of the
 checker to the channel table, the slot table, the free-slot FIFO, the pass
 pipeline and the registered grant and release events, and the allocation
 states to the phase of the environment. They are proved with the properties.
+
+The copy proof is complete as well. Its induction step holds at k = 1
+because the environment asserts invariants that place every accepted command
+in the command queue, in the issuing TRANSFER, in one of the three pipeline
+stages or in the done register, with its kind, channel, slot and tail. They
+tie the records of TRANSFERs and CLEARs still owed, the count of written words
+and the CLEARs owed per slot to those places. A queued TRANSFER must latch a
+set source flag exactly when BG-valid of its slot is set and no CLEAR of that
+slot is queued ahead of it. The stall count plus the cycles until the next
+write, clear or done is at most 4, and at most seven commands are owed. The
+witness shows that seven can be owed. Yices and abc pdr were slower on
+earlier forms of these invariants (166 s at k = 6, and no convergence in 12
+minutes).
 
 The other depths are counted in clock cycles from reset, and each covers only
 the start of a run. The reservation check falls two cycles after the scan pass
@@ -2114,13 +2132,6 @@ The bound proof covers the first BOUNDARY, which starts at about cycle 20.
 A quantum end without stalls lasts about 145 cycles, so the depth leaves
 about 15 cycles for stalls. The limit of 400 cycles on a whole BOUNDARY
 cannot fail within the depth and is covered by the BOUNDARY length test.
-
-The copy proof covers 16 cycles after reset. A TRANSFER of one block takes
-5 cycles and a CLEAR 1, so the depth covers the four-entry queue filling, a
-TRANSFER followed by a CLEAR of its slot and a CLEAR followed by a TRANSFER of
-its slot. One-cycle CLEARs keep up to eight commands in flight, and abc bmc3
-needs about twice as long for each further cycle (23 s for 16 cycles, 45 s
-for 17), so depth 30 is out of reach.
 
 The reservation proof covers the first quantum end after reset with a fixed
 group layout only. A run from any state that satisfies the invariants of the
@@ -2225,7 +2236,7 @@ slec_top     The eleven unit netlists of the A flat run reached ABC only after
 No logic is optimized across a part boundary, so an assembled netlist keeps
 the boundary buffers of its parts and no constant crosses a boundary. Only
 cells that drive nothing once the parts are linked are removed, such as the
-drivers of unit outputs that the block leaves open, so the block has 5,943
+drivers of unit outputs that the block leaves open, so the block has 5,946
 cells fewer than the sum of its units. The runs must come after their parts in ``RUNS``, which is the
 default order. OpenSTA then times every netlist at the slow corner (WC, SS
 libraries) and the fast corner (BC, FF libraries). ``syn/report.py`` collects
@@ -2318,47 +2329,48 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-The units and the block were synthesized at full size on the present RTL,
-which has the engine park path, the layout sample of the reception pass, the
-tail sums of slec_bg in their own module and the background ERLE rule of
-slec_xfer. The runs were made one after another with ``make netlists RUNS="<unit>/full ..."``
-in ``syn/``, with the block last, then timed with ``make timing`` and
-summarized with ``make report``. The figures are listed below in
-picoseconds. Cell counts include the fakeram macros, whose number follows in
-parentheses.
+The units and the block were synthesized at full size on the present RTL by
+one ``make synth`` in ``syn/``, which made every run of ``RUNS`` in order and
+then timed and summarized them. In that run the kernel's out-of-memory killer
+ended the assembly of the block while layouts shared the machine. The
+assembly was repeated alone with ``make netlists RUNS=slec_top/full`` (5.6 GB
+peak) before the timing step of the run reached the block, so the block row
+comes from the same unit netlists and the same timing step as the units. The
+figures are listed below in picoseconds. Cell counts include the fakeram
+macros, whose number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
 ============ ============= ======== ======= ======== =======
 slec_ingress 47,576 (22)   677.9    33.8    788.4    20.4
 slec_mem     128,772 (436) 671.3    25.9    783.7    -2.3
-slec_fg      57,843 (2)    623.2    31.2    1,324.4  15.4
+slec_fg      57,291 (2)    545.6    31.2    1,324.4  15.4
 slec_bg      223,769 (6)   565.2    25.9    1,100.0  9.2
 slec_xfer    41,076 (10)   753.6    41.3    1,175.6  15.4
-slec_sched   56,409 (2)    747.6    31.2    821.5    14.1
-slec_csr     95,020 (18)   432.9    33.8    669.2    20.1
+slec_sched   56,836 (2)    732.4    31.2    814.1    14.1
+slec_csr     95,124 (18)   388.0    33.8    647.3    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
 slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
-slec_top     766,296 (531) 565.2    47.3    1,319.7  -2.3
+slec_top     766,273 (531) 545.6    47.3    1,319.7  -2.3
 ============ ============= ======== ======= ======== =======
-
-The block row was measured with ``make netlists timing RUNS=slec_top/full``
-after the unit runs, on the netlist assembled from them (section 10.1). Its
-worst setup path at WC is the slec_bg step path below.
 
 No run has negative setup slack at either corner, so no unit was pipelined
 further. The worst setup path of slec_csr at WC, the lowest of the units,
-runs from ``nlp_stat_valid`` to ``nlp_stat_ready`` through ten cells, and it
-carries both port delays of section 10.2. The
-worst setup path of slec_bg at WC runs from the reciprocal of the step
-pipeline into ``step_product26_reg`` at a logic depth of 33, and a lane
-alone (slec_bg_lane, 11,410 cells) keeps 212.0 ps with its inputs taken from
-ports. The only negative slack is the hold of staged flop-to-macro pins at
-BC (section 10.2). It is -2.3 ps in slec_mem (35,262.0 ps total) and in
-slec_dtd (41.8 ps total, report queue RAM) and in the block
-(35,303.8 ps total).
+runs from ``nlp_stat_valid`` to ``tone_stat_ready`` through eleven cells, and
+it carries both port delays of section 10.2. The worst setup path of slec_fg
+at WC, which is also the worst of the block, runs from ``u_mac.pair_reg``
+into ``product_even_reg`` of lane 6 at a logic depth of 36. The worst setup
+path of slec_bg at WC runs from the reciprocal of the step pipeline into
+``step_product26_reg`` at a logic depth of 33, and a lane alone
+(slec_bg_lane, 11,410 cells) keeps 212.0 ps with its inputs taken from
+ports.
+
+The only negative slack is the hold of staged flop-to-macro pins at BC
+(section 10.2). It is -2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd
+(41.8 ps total, report queue RAM) and in the block (35,303.8 ps total). At
+the layout size slec_mem has the same -2.3 ps (3,899.0 ps total).
 
 10.4 Memory unit timing
 -----------------------
@@ -2398,36 +2410,40 @@ cells take 18 GB and the layout of 30,000 cells routes in about an hour. A
 unit over about 40,000 cells is split along its submodules. A layout that
 fails does not stop the others. The runs are listed below with their
 synthesized cell counts on the present RTL at the layout size (macros in
-parentheses), from ``make netlists`` with the reduced runs of ``RUNS``.
+parentheses), from the ``make synth`` run of section 10.3.
 
 ================ =========== ==================================================
 Run              Cells       Plan
 ================ =========== ==================================================
 slec_mem         19,408 (9)  One run
 slec_xfer        36,909      One run
-slec_sched       30,275      One run
-slec_csr         54,776      One run, past the split size (known issue)
+slec_sched       30,458      One run
 slec_egress      5,837       One run
 slec_dtd         18,933 (4)  One run
 slec_nlp         32,331      One run
 slec_ingress_rx  20,996 (6)  Once, placed for receive-in and for send-in
-slec_fg_mac      39,186      One run, the MAC array of slec_fg
+slec_fg_mac      39,198      One run, the MAC array of slec_fg
 slec_bg_lane     11,410      Once, placed for each of the 16 lanes
 slec_bg_step     21,964      One run
 slec_bg_sum      3,077       Once, placed for each of the four lane sums
 slec_tone_corr   14,468      Once, placed for each of the two correlators
 slec_tone_stream 5,345       Once, placed for each of the two stream tests
+slec_csr_cfg     18,472      One run, shadow configuration and passes
+slec_csr_stats   28,464      One run, statistics and frame event counts
+slec_csr_events  3,619       One run, event FIFO and interrupt status
 ================ =========== ==================================================
 
-slec_csr has grown past the split size on the present RTL and is not yet
-split. Its detailed routing was stopped at its start, because the 24 GB of
-the machine could not hold it beside three other detailed routing runs
-(slec_sched alone reached 8.8 GB with 30,275 cells).
+slec_csr has 54,619 cells at the layout size, so it is split along its
+submodules. The configuration, statistics and event blocks hold 50,555 of
+them. slec_csr_cfg takes NUM_CHANNELS and NUM_TAPS from the flow,
+slec_csr_stats takes NUM_CHANNELS, and slec_csr_events has no parameter.
+slec_csr_cfg keeps its default reservation width of 72 bits, which is the
+width slec_csr gives it with its default of eight groups.
 
 slec_tone has 58,447 cells (4 macros) at the layout size, so it is split as
 well. The two correlators and the two stream tests hold 39,626 of them.
 
-Four units are split, and only part of each is laid out. The rest is timed
+Five units are split, and only part of each is laid out. The rest is timed
 by synthesis alone (section 10.3), until it can be placed around the split
 parts as block abstracts of the flow. The division is listed below.
 
@@ -2447,6 +2463,12 @@ slec_bg      Lane (slec_bg_lane), step     Window, state and configuration
 slec_tone    Correlator (slec_tone_corr)   Reference (slec_tone_ref), class
              and stream test               and state FIFOs, RAM wrappers,
              (slec_tone_stream)            unit control and reset stage
+slec_csr     Shadow configuration and      APB access control and decode,
+             passes (slec_csr_cfg),        group sharing check, global
+             statistics and event counts   registers, readback request,
+             (slec_csr_stats), event FIFO  statistics merge
+             and interrupts                (slec_csr_stat_merge) and reset
+             (slec_csr_events)             stage
 ============ ============================= ===================================
 
 The flow builds the clock tree with ``-no_insertion_delay``
@@ -2540,7 +2562,7 @@ routing was ended by the out-of-memory killer in its first iteration at
 11.6 GB at 20 % of its first iteration, still without a violation, and was
 stopped there, so no routed slec_mem figures exist.
 
-The other nine tops have no routed layout yet (Stint-LEC Known Issues,
+The other eleven tops have no routed layout yet (Stint-LEC Known Issues,
 section 1.4). The stage times of the present runs are listed below in minutes
 of wall time for every top that passed synthesis. The machine was shared with
 synthesis, simulation and other layouts, and the times include two pauses of

@@ -4,12 +4,11 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
-from slecmodel import TAKEN, codec
+from slecmodel import codec
 from slecmodel import regmap as rm
-from slecmodel.adapt_hook import AdaptiveSlecModel
-from slectb import TopEnv
+from slectb import AdaptiveTopEnv, defer_tick
 
 QUIET = 300
 
@@ -26,35 +25,13 @@ START_GROUPS = (0, 0, 1, 1, 2, 2)
 START_RESERVE = (1, 1)
 
 
-class ApplyEnv(TopEnv):
+class ApplyEnv(AdaptiveTopEnv):
     """Top-level environment with the scheduler in the model and the model's
     reception pass placed at the block's snapshot edge."""
 
     def new_model(self):
-        p = self.params
-        model = AdaptiveSlecModel(num_channels=p["NUM_CHANNELS"], num_taps=p["NUM_TAPS"],
-                                  num_slots=p["NUM_SLOTS"], num_groups=p["NUM_GROUPS"],
-                                  tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
-                                  ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
-                                  quantum_init=p["QUANTUM_INIT"])
-        model.state_mask &= ~rm.STATE_FG_VALID
-        tick = model.tick
-
-        # No beat is accepted between the tick and the end of the reception
-        # pass, so moving the model's tick to the snapshot edge changes only
-        # which writes it sees first. The falling edge orders it after every
-        # write that completed at the snapshot edge.
-        async def late_tick():
-            await ClockCycles(self.dut.clk, SNAPSHOT_EDGE)
-            await FallingEdge(self.dut.clk)
-            outcome = tick()
-            assert outcome == TAKEN, f"cycle {self.cycle}: tick {outcome}"
-
-        def deferred():
-            cocotb.start_soon(late_tick())
-            return TAKEN
-
-        model.tick = deferred
+        model = super().new_model()
+        defer_tick(self, model, SNAPSHOT_EDGE)
         return model
 
 
@@ -217,22 +194,12 @@ PROCESSING_OFFSETS = tuple(range(-4, 60)) * 2
 WINDOW_OFFSETS = tuple(range(8, 17)) * 4
 
 
-class TimedEnv(TopEnv):
+class TimedEnv(AdaptiveTopEnv):
     """Top-level environment with the scheduler in the model and the model
     applying configuration at the apply pass."""
 
     def __init__(self, dut, seed):
         super().__init__(dut, seed, timed=True)
-
-    def new_model(self):
-        p = self.params
-        model = AdaptiveSlecModel(num_channels=p["NUM_CHANNELS"], num_taps=p["NUM_TAPS"],
-                                  num_slots=p["NUM_SLOTS"], num_groups=p["NUM_GROUPS"],
-                                  tone_en=p["TONE_EN"], cng_en=p["CNG_EN"],
-                                  ipnlms_en=p["IPNLMS_EN"], frame_init=p["FRAME_INIT"],
-                                  quantum_init=p["QUANTUM_INIT"])
-        model.state_mask &= ~rm.STATE_FG_VALID
-        return model
 
 
 async def feed_at_tick(env):

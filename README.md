@@ -103,16 +103,16 @@ reasons are listed in the Stint-LEC Known Issues.
 | Suppression hold after the far end stops | one tail plus RELEASE (interface specification, section 6.8) | exactly one tail plus RELEASE, 40 frames at 64 taps (model and RTL) | `dv/tests/top_nlp` (`test_nlp_far_end`), `dv/tests/model` |
 | Answer tone with reversals, disabling time | section 6.9 of the interface specification | model 3 to 7 ms after the first reversal (28 cases); RTL unit 6 ms, 4 to 6 ms next to a lost period; steady tones 25 to 70 Hz off TONE_FREQ never disabled | `dv/tests/model/test_tone.py`, `dv/tests/tone` |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
-| Block at full size, all eleven units, assembled from the unit netlists | | 766,296 cells, of which 531 are fakeram macros, on the RTL before the review fixes of the disabled holder, the tail change while disabled, the scheduler statistics drain and the foreground MAC zero window | `make netlists RUNS=slec_top/full` after the unit runs, then `make timing report RUNS=slec_top/full`, in syn/ |
-| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +565.2 and +1,319.7 ps | same run |
+| Block at full size, all eleven units, assembled from the unit netlists | | 766,273 cells, of which 531 are fakeram macros | `make synth` in syn/, with the block assembly repeated by `make netlists RUNS=slec_top/full` before its timing step (Stint-LEC Microarchitecture, section 10.3) |
+| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +545.6 and +1,319.7 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps on paths from a flop straight to a fakeram pin, before layout (known issue) | same run |
-| Every unit alone at full size, worst setup slack WC | 0 ps | +432.9 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue), on the same RTL as the block; per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make netlists` then `make timing report`, each with `RUNS=<unit>/full`, in syn/ |
+| Every unit alone at full size, worst setup slack WC | 0 ps | +388.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
 | Layouts at 16 channels and 256 taps, routed, WC and BC: slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane, slec_tone_corr | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each. Worst setup +69.2 ps (slec_bg_lane, WC), worst hold +27.8 ps (slec_bg_lane, BC), worst reset path +34.9 ps (slec_egress, WC). Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=2`, then `make pnr_report PNR_TOPS=<top>`, in syn/ |
-| Layout of the other nine tops at 16 channels and 256 taps | 0 DRC, 0 ps setup and hold | not routed (known issues): the detailed routing of slec_mem and slec_sched did not finish for lack of memory, slec_dtd was still in detailed routing (fourth iteration, 120 violations), slec_ingress_rx was stopped in global routing, slec_xfer, slec_nlp, slec_fg_mac and slec_bg_step were not started, and slec_csr (54,776 cells) is to be split. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, with -1.2 ps left at BC on two endpoints | `make pnr` |
+| Layout of the other eleven tops at 16 channels and 256 taps | 0 DRC, 0 ps setup and hold | not routed (known issues): the detailed routing of slec_mem and slec_sched did not finish for lack of memory, slec_dtd was still in detailed routing (fourth iteration, 120 violations), slec_ingress_rx was stopped in global routing, slec_xfer, slec_nlp, slec_fg_mac and slec_bg_step were not started, and the three parts of slec_csr have no routed layout yet. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, with -1.2 ps left at BC on two endpoints | `make pnr` |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed (67 s); the frames test passed, 32 send-out frames and 343 APB accesses over 6 ticks against the model (21 min), on a hierarchical netlist of 427,896 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), the two tests of `make -C syn gate` run one at a time |
-| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.3 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
-| Ownership of slots, k-induction at 8 channels and 4 slots | proof | proved (unbounded) | `make formal` |
-| Reservations after the first quantum end, BOUNDARY bound, copy engine (TRANSFER and CLEAR) | bounded proofs | passed at depths 98, 180 and 17 (Stint-LEC Microarchitecture, section 9) | `make formal` |
+| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.4 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
+| Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
+| Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 9) | `make formal` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
-CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 58 min 9 s (107.3 CPU-minutes, make test 44 min 16 s, then coverage, lint, elab, formal and mutants) with 425 passed and 0 failed, while layouts ran on the other six cores. The last run on 6 cores, on an earlier tree, took 26 min 24 s. No run on all 8 cores was timed.
+CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 55 min 14 s (make test 41 min 38 s, then coverage, lint, elab, formal and mutants) with 432 passed and 0 failed, while layouts and a synthesis run shared the other six cores. The last run on 6 cores, on an earlier tree, took 26 min 24 s. No run on all 8 cores was timed.
