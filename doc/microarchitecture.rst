@@ -2498,10 +2498,10 @@ repeats the check on the layouts already made.
 The layouts were made on the present RTL, each in a run of
 ``make layouts PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/`` beside other
 layout runs, and every routed top was timed with
-``make pnr_report PNR_TOPS=<top>``. The routed tops are
-listed below with the figures of make pnr's own timing, in picoseconds and
-square microns. None has an unrouted net. The reset columns give the worst
-setup or hold slack of any path from ``rst_n`` or from a reset stage flop,
+``make pnr_report PNR_TOPS=<top>``. The routed tops are listed below with the
+figures of make pnr's own timing, in picoseconds and square microns. None has
+an unrouted net. The reset columns give the worst setup or hold slack of any
+path from ``rst_n`` or from a reset stage flop,
 and "none" marks a datapath part without a reset.
 
 ================ ====== ======= === ======== ======= ======== ======== ======= ========
