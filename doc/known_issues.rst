@@ -284,8 +284,9 @@ The sign-off runs that are missing or failed are listed below.
    * - Item
      - Reason
    * - The BC hold on paths from a flop straight to a fakeram pin (-2.3 ps
-       before layout in slec_mem and slec_dtd at full size) is not shown
-       closed on a routed layout, because slec_mem has no routed layout
+       before layout in slec_mem and slec_dtd at full size) is closed on
+       the routed layout of slec_dtd (+2.8 ps at BC) but not shown closed
+       for slec_mem, which has no routed layout
      - In the slec_mem layout of the present RTL, with the macros clustered on
        the register clock tree (``CTS_ARGS`` in ``syn/config.mk``), the hold
        repair after clock tree synthesis closed -33.9 ps at 657 endpoints
@@ -296,27 +297,25 @@ The sign-off runs that are missing or failed are listed below.
        repairs no timing, so a routed layout can keep that violation. The
        detailed routing did not finish (next row), so the routed hold at WC
        and BC is not known.
-   * - make pnr has routed 5 of its 16 tops
-     - slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane and
-       slec_tone_corr are routed without violations and with positive
-       slack at both corners. The present runs, three side by side with
-       ``PNR_CORES=2`` on a machine of 24 GB shared with synthesis,
-       simulation and other layouts, ran out of memory or time on the
-       others outside slec_csr (next row). The detailed routing of
-       slec_mem was ended by the out-of-memory killer at 9.0 GB, 10 %
-       into its first iteration without a violation, and a repeat with
-       three threads was stopped at 11.6 GB, 20 % into it. slec_sched
-       was stopped at 8.0 GB, 60 % into its first iteration with 2,970
-       violations, and slec_ingress_rx in global routing. slec_dtd was
-       still in detailed routing when the figures were taken, in its
-       fourth iteration with 120 violations at 9.4 GB. slec_xfer,
-       slec_nlp, slec_fg_mac and slec_bg_step were not started. Earlier
-       runs at 40 % utilization reached the second detailed routing
-       iteration of slec_sched (6,373 violations, 9.4 GB) and of
-       slec_xfer (7,475 violations, 10.9 GB), and the first of slec_nlp
-       (5,596 violations). slec_fg_mac and slec_bg_step have never been
-       laid out. Stage times and figures are given in the Stint-LEC
-       Microarchitecture, section 10.6.
+   * - make pnr has routed 6 of its 16 tops
+     - slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane,
+       slec_tone_corr and slec_dtd are routed without violations and
+       with positive slack at both corners. The present runs, three side
+       by side with ``PNR_CORES=2`` on a machine of 24 GB shared with
+       synthesis, simulation and other layouts, ran out of memory or
+       time on the others outside slec_csr (next row). The detailed
+       routing of slec_mem was ended by the out-of-memory killer at
+       9.0 GB, 10 % into its first iteration without a violation, and a
+       repeat with three threads was stopped at 11.6 GB, 20 % into it.
+       slec_sched was stopped at 8.0 GB, 60 % into its first iteration
+       with 2,970 violations, and slec_ingress_rx in global routing.
+       slec_nlp had just started when the figures were taken, and
+       slec_xfer, slec_fg_mac and slec_bg_step were not started. Earlier runs at 40 % utilization reached the second
+       detailed routing iteration of slec_sched (6,373 violations,
+       9.4 GB) and of slec_xfer (7,475 violations, 10.9 GB), and the first
+       of slec_nlp (5,596 violations). slec_fg_mac and slec_bg_step have
+       never been laid out. Stage times and figures are given in the
+       Stint-LEC Microarchitecture, section 10.6.
    * - slec_csr is laid out as three parts (slec_csr_cfg, slec_csr_stats
        and slec_csr_events), which have no routed layout yet, and about 4,000
        of its 54,619 cells at the layout size are timed by synthesis alone

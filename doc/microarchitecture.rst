@@ -2512,12 +2512,17 @@ slec_bg_sum      3,678  579.6   0   829.2    72.5    none     1,205.8  43.3    n
 slec_tone_stream 5,714  939.8   0   473.7    31.1    none     1,038.0  30.1    none
 slec_bg_lane     11,317 1,529.4 0   69.2     32.1    none     827.0    27.8    none
 slec_tone_corr   14,320 1,866.6 0   198.3    97.9    none     896.0    44.0    none
+slec_dtd         19,255 9,551.3 0   516.7    0.2     36.9     957.2    2.8     33.0
 ================ ====== ======= === ======== ======= ======== ======== ======= ========
 
 The worst reset path of slec_egress is the hold path from ``rst_n`` into its
 stage flop at both corners. The worst setup path of slec_bg_lane at WC runs
 from the input ``power_sweep`` into bit 31 of ``filter_product`` and carries
-the 667 ps input delay of section 10.2.
+the 667 ps input delay of section 10.2. The cells and area of slec_dtd include
+its four fakeram macros. Its worst hold path at WC runs from the input
+``tone_fst_x_level`` into ``u_beat.s1_x_reg``, and at BC from a beat pipeline
+flop straight to a data pin of a fakeram7_64x256 of its state RAM, so the
+flop-to-macro hold of slec_dtd (section 10.2) is closed on its routed layout.
 
 The staged flop-to-macro pins of slec_mem (section 10.2) need hold repair
 after clock tree synthesis. With the flow's default clock tree, which gives the
@@ -2562,7 +2567,7 @@ routing was ended by the out-of-memory killer in its first iteration at
 11.6 GB at 20 % of its first iteration, still without a violation, and was
 stopped there, so no routed slec_mem figures exist.
 
-The other eleven tops have no routed layout yet (Stint-LEC Known Issues,
+The other ten tops have no routed layout yet (Stint-LEC Known Issues,
 section 1.4). The stage times of the present runs are listed below in minutes
 of wall time for every top that passed synthesis. The machine was shared with
 synthesis, simulation and other layouts, and the times include two pauses of
@@ -2587,20 +2592,17 @@ slec_sched      1.2       7.6       2.8 23.2    44       Stopped at 8.0 GB,
                                                          60 % into the first
                                                          iteration, 2,970
                                                          violations
-slec_dtd        3.7       5.4       1.2 17.8    80       Not finished when the
-                                                         figures were taken,
-                                                         fourth iteration at
-                                                         40 % with 120
-                                                         violations (142 after
-                                                         the third), 9.4 GB,
-                                                         peak 10.0 GB
+slec_dtd        3.7       5.4       1.2 17.8    84.5     Routed in seven
+                                                         iterations, peak
+                                                         10.0 GB
 slec_ingress_rx 2.8       7.1       2.0 5.4              Stopped in the pin
                                                          access of global
                                                          routing
 =============== ========= ========= === ======= ======== =======================
 
-Most of the floorplan time of slec_mem is macro placement. The runs of
-slec_bg_step, slec_xfer, slec_fg_mac and slec_nlp had not started.
+Most of the floorplan time of slec_mem is macro placement. The run of
+slec_nlp had just started when the figures were taken, and those of
+slec_bg_step, slec_xfer and slec_fg_mac had not started.
 
 10.7 Gate-level check
 ---------------------
