@@ -2495,24 +2495,34 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-The layouts were made on the present RTL in three runs side by side, each
-``make layouts PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/``, and every routed
-top was timed with ``make pnr_report PNR_TOPS=<top>``. The routed tops are
-listed below with the figures of make pnr's own timing, in picoseconds and
-square microns. None has an unrouted net. The reset columns give the worst
-setup or hold slack of any path from ``rst_n`` or from a reset stage flop,
+The layouts were made on the present RTL, each in a run of
+``make layouts PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/`` beside other
+layout runs, and every routed top was timed with
+``make pnr_report PNR_TOPS=<top>``. The routed tops are listed below with the
+figures of make pnr's own timing, in picoseconds and square microns. None has
+an unrouted net. The reset columns give the worst setup or hold slack of any
+path from ``rst_n`` or from a reset stage flop,
 and "none" marks a datapath part without a reset.
 
-================ ===== ===== === ======== ======= ======== ======== ======= ========
-Top              Cells Area  DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
-================ ===== ===== === ======== ======= ======== ======== ======= ========
-slec_egress      5,904 872.2 0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
-slec_bg_sum      3,678 579.6 0   829.2    72.5    none     1,205.8  43.3    none
-slec_tone_stream 5,714 939.8 0   473.7    31.1    none     1,038.0  30.1    none
-================ ===== ===== === ======== ======= ======== ======== ======= ========
+================ ====== ======= === ======== ======= ======== ======== ======= ========
+Top              Cells  Area    DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
+================ ====== ======= === ======== ======= ======== ======== ======= ========
+slec_egress      5,904  872.2   0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
+slec_bg_sum      3,678  579.6   0   829.2    72.5    none     1,205.8  43.3    none
+slec_tone_stream 5,714  939.8   0   473.7    31.1    none     1,038.0  30.1    none
+slec_bg_lane     11,317 1,529.4 0   69.2     32.1    none     827.0    27.8    none
+slec_tone_corr   14,320 1,866.6 0   198.3    97.9    none     896.0    44.0    none
+slec_dtd         19,255 9,551.3 0   516.7    0.2     36.9     957.2    2.8     33.0
+================ ====== ======= === ======== ======= ======== ======== ======= ========
 
 The worst reset path of slec_egress is the hold path from ``rst_n`` into its
-stage flop at both corners.
+stage flop at both corners. The worst setup path of slec_bg_lane at WC runs
+from the input ``power_sweep`` into bit 31 of ``filter_product`` and carries
+the 667 ps input delay of section 10.2. The cells and area of slec_dtd include
+its four fakeram macros. Its worst hold path at WC runs from the input
+``tone_fst_x_level`` into ``u_beat.s1_x_reg``, and at BC from a beat pipeline
+flop straight to a data pin of a fakeram7_64x256 of its state RAM, so the
+flop-to-macro hold of slec_dtd (section 10.2) is closed on its routed layout.
 
 The staged flop-to-macro pins of slec_mem (section 10.2) need hold repair
 after clock tree synthesis. With the flow's default clock tree, which gives the
@@ -2532,6 +2542,7 @@ Attempt Clock tree and port delays Before     Endpoints Buffers After
 1       Macro tree, ``clk`` port   -458       2,536             Failed
 2       Macro tree, section 10.2   -231.6     1,572     4,876   -177.5
 3       One tree, section 10.2     -92.9      1,367     3,864   0.0
+4       One tree, section 10.2     -33.9      657       1,069   0.0
 ======= ========================== ========== ========= ======= ==========
 
 The second attempt stopped at the repair's buffer limit, and a repeat of its
@@ -2539,12 +2550,59 @@ clock tree step with one macro per cluster and buffers every 20 um still gave
 -170.3 ps before repair. After the repair of the third attempt the worst setup
 slack was +492.1 ps. Its global routing had no overflow on any layer, and the
 hold repair that follows it, with global routing parasitics, closed -46.8 ps
-at 529 endpoints with 1,049 more buffers and found no setup violation. The
-detailed routing was stopped at the end of the runs, so no routed slec_mem
-figures exist yet.
+at 529 endpoints with 1,049 more buffers and found no setup violation. Its
+detailed routing was stopped before its end.
 
-The other thirteen tops have no routed layout yet (Stint-LEC Known Issues,
-section 1.4).
+The fourth attempt is the layout of the present RTL. Its tree has 327 buffers
+and six or seven on every path, with 70.8 ps of skew for setup and 83.5 ps for
+hold at placement parasitics, and the worst setup slack after the hold repair
+was +388.6 ps. Global routing had no overflow, and the repair after it closed
+-29.9 ps at 315 endpoints with 402 more buffers. Once those buffers were
+legalized and routed, two endpoints were left at -1.2 ps of hold at BC
+(-1.8 ps in total). The worst runs from a write data flop of the staged row of
+background bank 0 to a data pin of its fakeram7_64x256, whose clock pin hangs
+on an 83 ps leaf wire and sees the clock 54 ps after the flop. The detailed
+routing was ended by the out-of-memory killer in its first iteration at
+9.0 GB. A repeat from the same global routing with three threads reached
+11.6 GB at 20 % of its first iteration, still without a violation, and was
+stopped there, so no routed slec_mem figures exist.
+
+The other ten tops have no routed layout yet (Stint-LEC Known Issues,
+section 1.4). The stage times of the present runs are listed below in minutes
+of wall time for every top that passed synthesis. The machine was shared with
+synthesis, simulation and other layouts, and the times include two pauses of
+about three minutes in which the runs were held for lack of memory. Pin access
+takes most of global routing on the larger tops, and the detailed router
+repeats it before its first iteration.
+
+=============== ========= ========= === ======= ======== =======================
+Top             Floorplan Placement CTS Global  Detailed Outcome
+                                        routing routing
+=============== ========= ========= === ======= ======== =======================
+slec_bg_lane    0.7       2.7       0.9 6.2     47.3     Routed in six
+                                                         iterations
+slec_tone_corr  0.9       3.8       0.9 6.0     44.1     Routed in four
+                                                         iterations
+slec_mem        11.8      12.4      2.1 24.7    25.5     Ended by the
+                                                         out-of-memory killer
+                                                         at 9.0 GB, 10 % into
+                                                         the first iteration,
+                                                         no violation
+slec_sched      1.2       7.6       2.8 23.2    44       Stopped at 8.0 GB,
+                                                         60 % into the first
+                                                         iteration, 2,970
+                                                         violations
+slec_dtd        3.7       5.4       1.2 17.8    84.5     Routed in seven
+                                                         iterations, peak
+                                                         10.0 GB
+slec_ingress_rx 2.8       7.1       2.0 5.4              Stopped in the pin
+                                                         access of global
+                                                         routing
+=============== ========= ========= === ======= ======== =======================
+
+Most of the floorplan time of slec_mem is macro placement. The run of
+slec_nlp had just started when the figures were taken, and those of
+slec_bg_step, slec_xfer and slec_fg_mac had not started.
 
 10.7 Gate-level check
 ---------------------
