@@ -101,14 +101,17 @@ marked "not yet run" is required by the test plan and does not exist yet.
        set to ``"slec_mem slec_dtd slec_nlp"``, ``"slec_bg_lane
        slec_tone_corr slec_ingress_rx slec_bg_step"`` and ``"slec_sched
        slec_xfer slec_fg_mac"``, a repeat of ``make layouts
-       PNR_TOPS=slec_mem PNR_CORES=3``, and ``make pnr_report
-       PNR_TOPS=<top>`` on every routed top: slec_bg_lane,
-       slec_tone_corr and slec_dtd routed without violations or negative
-       slack, beside slec_egress, slec_bg_sum and slec_tone_stream from
-       earlier runs, slec_mem repaired to -1.2 ps of BC hold after
-       global routing and not routed; ``make gate`` passed the reset
-       check from X and the frames test; the other tops have no routed
-       layout yet (known issues)
+       PNR_TOPS=slec_mem PNR_CORES=3``, a fourth run of ``make layouts
+       PNR_TOPS="slec_csr_cfg slec_csr_stats slec_csr_events"
+       PNR_CORES=2`` with repeats for slec_csr_events and slec_csr_cfg,
+       and ``make pnr_report PNR_TOPS=<top>`` on every routed top:
+       slec_bg_lane, slec_tone_corr, slec_dtd, slec_csr_cfg and
+       slec_csr_events routed without violations or negative slack,
+       beside slec_egress, slec_bg_sum and slec_tone_stream from earlier
+       runs, slec_mem repaired to -1.2 ps of BC hold after global routing
+       and not routed; ``make gate`` passed the reset check from X and
+       the frames test; the other eight tops have no routed layout
+       (known issues)
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.
      - Medium

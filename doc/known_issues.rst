@@ -297,37 +297,39 @@ The sign-off runs that are missing or failed are listed below.
        repairs no timing, so a routed layout can keep that violation. The
        detailed routing did not finish (next row), so the routed hold at WC
        and BC is not known.
-   * - make pnr has routed 6 of its 16 tops
+   * - make pnr has routed 8 of its 16 tops, and slec_mem, slec_xfer,
+       slec_sched, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_step and
+       slec_csr_stats have no routed layout
      - slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane,
-       slec_tone_corr and slec_dtd are routed without violations and
-       with positive slack at both corners. The present runs, three side
-       by side with ``PNR_CORES=2`` on a machine of 24 GB shared with
-       synthesis, simulation and other layouts, ran out of memory or
-       time on the others outside slec_csr (next row). The detailed
-       routing of slec_mem was ended by the out-of-memory killer at
-       9.0 GB, 10 % into its first iteration without a violation, and a
-       repeat with three threads was stopped at 11.6 GB, 20 % into it.
-       slec_sched was stopped at 8.0 GB, 60 % into its first iteration
-       with 2,970 violations, and slec_ingress_rx in global routing.
-       slec_nlp had just started when the figures were taken, and
-       slec_xfer, slec_fg_mac and slec_bg_step were not started. Earlier runs at 40 % utilization reached the second
-       detailed routing iteration of slec_sched (6,373 violations,
-       9.4 GB) and of slec_xfer (7,475 violations, 10.9 GB), and the first
-       of slec_nlp (5,596 violations). slec_fg_mac and slec_bg_step have
-       never been laid out. Stage times and figures are given in the
-       Stint-LEC Microarchitecture, section 10.6.
+       slec_tone_corr, slec_dtd, slec_csr_cfg and slec_csr_events are routed
+       without violations and with positive slack at both corners
+       (Stint-LEC Microarchitecture, section 10.6). The others ran out of
+       memory or time. Detailed routing needs 7.5 to 10 GB for tops of
+       18,000 to 19,000 cells and took 67 to 85 minutes for the two that
+       finished, so the runs, three or four side by side with
+       ``PNR_CORES=2`` on a machine of 24 GB shared with synthesis and
+       simulation, could not hold every top. The detailed routing of
+       slec_mem grows by about 7 GB for each tenth of its first iteration
+       without a violation (4.6 GB at 10 %, 11.6 GB at 20 %). It was ended
+       by the out-of-memory killer at 9.0 GB in one run and stopped at
+       13.5 GB in a repeat with three threads. slec_sched was stopped at
+       8.0 GB, 60 % into its first iteration with 2,970 violations, after
+       global routing without overflow (+308 ps setup, +28.8 ps hold at WC
+       from the flow's report). slec_ingress_rx was stopped in global
+       routing, and slec_nlp and slec_csr_stats before it. Earlier runs at
+       40 % utilization reached the second detailed routing iteration of
+       slec_sched (6,373 violations, 9.4 GB) and of slec_xfer (7,475
+       violations, 10.9 GB), and the first of slec_nlp (5,596 violations).
+       slec_fg_mac and slec_bg_step have never been laid out. Each of the
+       eight needs a run of its own, one or two at a time, on a machine
+       with more memory than this one.
    * - slec_csr is laid out as three parts (slec_csr_cfg, slec_csr_stats
-       and slec_csr_events), which have no routed layout yet, and about 4,000
-       of its 54,619 cells at the layout size are timed by synthesis alone
+       and slec_csr_events), and about 4,000 of its 54,619 cells at the
+       layout size are timed by synthesis alone
      - The unit is past the split size of about 40,000 cells. Its APB access
        control and decode, group sharing check, global registers, readback
        request, statistics merge and reset stage can only be placed around
        the parts as block abstracts of the flow (Stint-LEC
-       Microarchitecture, section 10.5). The first layout run of the parts
-       (``make layouts PNR_TOPS="slec_csr_cfg slec_csr_stats
-       slec_csr_events" PNR_CORES=2``) was stopped 34 minutes into the first
-       detailed routing iteration of slec_csr_cfg, 90 % through it with
-       2,829 violations at 6.5 GB, so slec_csr_stats and slec_csr_events
-       have not started. After global routing slec_csr_cfg had no overflow,
-       the flow's repair found no setup or hold violation, and the flow's
-       own report at WC gave +482.6 ps setup and +27.2 ps hold.
+       Microarchitecture, section 10.5). slec_csr_cfg and slec_csr_events
+       are routed. slec_csr_stats, 28,464 cells at the layout size, has no
+       layout (previous row).

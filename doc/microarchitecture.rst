@@ -2513,6 +2513,8 @@ slec_tone_stream 5,714  939.8   0   473.7    31.1    none     1,038.0  30.1    n
 slec_bg_lane     11,317 1,529.4 0   69.2     32.1    none     827.0    27.8    none
 slec_tone_corr   14,320 1,866.6 0   198.3    97.9    none     896.0    44.0    none
 slec_dtd         19,255 9,551.3 0   516.7    0.2     36.9     957.2    2.8     33.0
+slec_csr_cfg     17,841 2,817.3 0   526.7    58.8    112.6    790.9    24.7    77.1
+slec_csr_events  3,663  520.1   0   798.3    71.9    116.4    1,156.9  46.2    77.3
 ================ ====== ======= === ======== ======= ======== ======== ======= ========
 
 The worst reset path of slec_egress is the hold path from ``rst_n`` into its
@@ -2567,7 +2569,7 @@ routing was ended by the out-of-memory killer in its first iteration at
 11.6 GB at 20 % of its first iteration, still without a violation, and was
 stopped there, so no routed slec_mem figures exist.
 
-The other ten tops have no routed layout yet (Stint-LEC Known Issues,
+The other eight tops have no routed layout yet (Stint-LEC Known Issues,
 section 1.4). The stage times of the present runs are listed below in minutes
 of wall time for every top that passed synthesis. The machine was shared with
 synthesis, simulation and other layouts, and the times include two pauses of
@@ -2598,11 +2600,19 @@ slec_dtd        3.7       5.4       1.2 17.8    84.5     Routed in seven
 slec_ingress_rx 2.8       7.1       2.0 5.4              Stopped in the pin
                                                          access of global
                                                          routing
+slec_csr_cfg    1.2       7.0       1.8 16.9    66.7     Routed in four
+                                                         iterations, peak
+                                                         7.5 GB
+slec_csr_events 0.6       1.4       0.6 2.9     20.3     Routed in three
+                                                         iterations
 =============== ========= ========= === ======= ======== =======================
 
-Most of the floorplan time of slec_mem is macro placement. The run of
-slec_nlp had just started when the figures were taken, and those of
-slec_bg_step, slec_xfer and slec_fg_mac had not started.
+Most of the floorplan time of slec_mem is macro placement. The detailed
+routing of slec_csr_cfg is that of a second run from the same global routing,
+because the first was stopped 34 minutes into its first iteration to free
+memory. The runs of slec_nlp and slec_csr_stats were stopped in synthesis and
+placement at the end of the runs, and those of slec_bg_step, slec_xfer and
+slec_fg_mac were not started.
 
 10.7 Gate-level check
 ---------------------
