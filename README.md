@@ -115,4 +115,4 @@ reasons are listed in the Stint-LEC Known Issues.
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 9) | `make formal` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
-CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 55 min 14 s (make test 41 min 38 s, then coverage, lint, elab, formal and mutants) with 432 passed and 0 failed, while layouts and a synthesis run shared the other six cores. The last run on 6 cores, on an earlier tree, took 26 min 24 s. No run on all 8 cores was timed.
+CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 55 min 14 s (make test 41 min 38 s, then coverage, lint, elab, formal and mutants) with 432 passed and 0 failed, while layouts and a synthesis run shared the other six cores. A later run on the idle machine, with six cores at its start and so four test workers, took 20 min 26 s with the same result. No run on all 8 cores was timed.
