@@ -3,21 +3,28 @@
 // Filter, residual and norm sums of one sweep
 // =============================================================================
 
+`include "slec_defs.vh"
+
 module slec_bg_acc #(
     parameter               IPNLMS_EN       = 1,
     parameter               COUNT_W         = 8,
     parameter [COUNT_W-1:0] FILTER_SUM_AT   = 8'd19,
-    parameter [COUNT_W-1:0] WEIGHTED_SUM_AT = 8'd21
+    parameter [COUNT_W-1:0] WEIGHTED_SUM_AT = 8'd21,
+    parameter               LANES           = `SLEC_WORD_TAPS,
+    parameter               PRODUCT_W       = 2 * `SLEC_SAMPLE_W,
+    parameter               RESIDUAL_W      = `SLEC_SAMPLE_W + 10,
+    parameter               MAGNITUDE_W     = `SLEC_SAMPLE_W + 1,
+    parameter               POWER_W         = 2 * `SLEC_SAMPLE_W
 ) (
     input wire clk,
 
     input wire [COUNT_W-1:0] count,
     input wire [COUNT_W-1:0] words,
 
-    input wire [32*16-1:0] filter_products,
-    input wire [26*16-1:0] residual_terms,
-    input wire [17*16-1:0] coef_magnitudes,
-    input wire [32*16-1:0] power_terms,
+    input wire [  PRODUCT_W*LANES-1:0] filter_products,
+    input wire [ RESIDUAL_W*LANES-1:0] residual_terms,
+    input wire [MAGNITUDE_W*LANES-1:0] coef_magnitudes,
+    input wire [    POWER_W*LANES-1:0] power_terms,
 
     output reg  [47:0] filter_acc,
     output reg  [35:0] residual_acc,
@@ -35,7 +42,7 @@ module slec_bg_acc #(
   wire               weighted_in_range = (count >= WEIGHTED_SUM_AT) && (weighted_word < words);
 
   slec_bg_sum #(
-      .IN_W(32)
+      .IN_W(PRODUCT_W)
   ) u_filter_sum (
       .clk     (clk),
       .in_terms(filter_products),
@@ -43,7 +50,7 @@ module slec_bg_acc #(
   );
 
   slec_bg_sum #(
-      .IN_W(26)
+      .IN_W(RESIDUAL_W)
   ) u_residual_sum (
       .clk     (clk),
       .in_terms(residual_terms),
@@ -68,7 +75,7 @@ module slec_bg_acc #(
       reg  [47:0] weighted_acc_reg;
 
       slec_bg_sum #(
-          .IN_W(17)
+          .IN_W(MAGNITUDE_W)
       ) u_magnitude_sum (
           .clk     (clk),
           .in_terms(coef_magnitudes),
@@ -76,7 +83,7 @@ module slec_bg_acc #(
       );
 
       slec_bg_sum #(
-          .IN_W(32)
+          .IN_W(POWER_W)
       ) u_weighted_sum (
           .clk     (clk),
           .in_terms(power_terms),

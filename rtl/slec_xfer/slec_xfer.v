@@ -435,6 +435,13 @@ module slec_xfer #(
   wire s2_dropped = !s2_new_call_reg && s2_state_reg[STATE_DROPPED];
   wire s2_frame_loud = |s2_frame_xz_reg[FRAME_Z_LSB+DROP_FLOOR_LOG+:LEVEL_W-DROP_FLOOR_LOG];
 
+  wire s2_bad = s2_state_reg[STATE_SPOILED] || s2_new_call_reg ||
+                s2_cfg_reg[CFG_TAIL_CHANGE] || lost_reg ||
+                !s2_cfg_reg[CFG_ENABLE] || s2_cfg_reg[CFG_INHIBIT] ||
+                (s2_msel != s2_state_reg[STATE_MSEL_LSB+:2]) || !s2_hold ||
+                (s2_slot_reg[SLOT_CHANGED] && !s2_first) ||
+                s2_tone_disabled || s2_near_gated || s2_state_reg[STATE_PATH_LAST];
+
   // Staggered interval end
   // verilator lint_off UNUSEDSIGNAL
   // Only the low bits of the channel set its phase
@@ -452,33 +459,26 @@ module slec_xfer #(
     endcase
   end
 
-  wire s2_bad = s2_state_reg[STATE_SPOILED] || s2_new_call_reg ||
-                s2_cfg_reg[CFG_TAIL_CHANGE] || lost_reg ||
-                !s2_cfg_reg[CFG_ENABLE] || s2_cfg_reg[CFG_INHIBIT] ||
-                (s2_msel != s2_state_reg[STATE_MSEL_LSB+:2]) || !s2_hold ||
-                (s2_slot_reg[SLOT_CHANGED] && !s2_first) ||
-                s2_tone_disabled || s2_near_gated || s2_state_reg[STATE_PATH_LAST];
-
   // ---------------------------------------------------------------------------
   // Stage 3: products and the third condition
   // ---------------------------------------------------------------------------
-  reg s3_valid_reg;
-  reg [CH_W-1:0] s3_channel_reg;
-  reg [SUM_W-1:0] s3_lx_reg;
-  reg [SUM_W-1:0] s3_lz_reg;
-  reg [SUM_W-1:0] s3_lef_reg;
-  reg [SUM_W-1:0] s3_leb_reg;
-  reg s3_end_reg;
-  reg s3_bad_reg;
-  reg s3_path_reg;
-  reg [HANG_W-1:0] s3_hang_left_reg;
-  reg s3_hang_was_reg;
+  reg               s3_valid_reg;
+  reg [   CH_W-1:0] s3_channel_reg;
+  reg [  SUM_W-1:0] s3_lx_reg;
+  reg [  SUM_W-1:0] s3_lz_reg;
+  reg [  SUM_W-1:0] s3_lef_reg;
+  reg [  SUM_W-1:0] s3_leb_reg;
+  reg               s3_end_reg;
+  reg               s3_bad_reg;
+  reg               s3_path_reg;
+  reg [ HANG_W-1:0] s3_hang_left_reg;
+  reg               s3_hang_was_reg;
   reg [COUNT_W-1:0] s3_count_reg;
-  reg [SL_W:0] s3_slot_reg;
-  reg [CFG_W-1:0] s3_cfg_reg;
-  reg [STEP_W-1:0] s3_erle_last_reg;
-  reg s3_dropped_reg;
-  reg s3_frame_loud_reg;
+  reg [     SL_W:0] s3_slot_reg;
+  reg [  CFG_W-1:0] s3_cfg_reg;
+  reg [ STEP_W-1:0] s3_erle_last_reg;
+  reg               s3_dropped_reg;
+  reg               s3_frame_loud_reg;
   reg [LEVEL_W-1:0] s3_frame_z_reg;
   reg [LEVEL_W-1:0] s3_frame_eb_reg;
 
@@ -510,6 +510,14 @@ module slec_xfer #(
   wire [PRODUCT_W-1:0] s3_gamma_lz = s3_cfg_reg[CFG_GAMMA_LSB+:8] * s3_lz_reg;
   wire [PRODUCT_W-1:0] s3_erle_lef = s3_cfg_reg[CFG_ERLE_LSB+:8] * s3_lef_reg;
   wire                 s3_c3_raw = (s3_lz_reg < s3_lx_reg);
+
+  // Quarter-octave logs of z and e_b, of the interval and of the frame
+  wire [    SUM_W-1:0] s3_frame_z_wide = {{(SUM_W - LEVEL_W) {1'b0}}, s3_frame_z_reg};
+  wire [    SUM_W-1:0] s3_frame_eb_wide = {{(SUM_W - LEVEL_W) {1'b0}}, s3_frame_eb_reg};
+  wire [QUARTER_W-1:0] s3_quarter_z = quarter_log(s3_lz_reg);
+  wire [QUARTER_W-1:0] s3_quarter_eb = quarter_log(s3_leb_reg);
+  wire [QUARTER_W-1:0] s3_frame_quarter_z = quarter_log(s3_frame_z_wide);
+  wire [QUARTER_W-1:0] s3_frame_quarter_eb = quarter_log(s3_frame_eb_wide);
   reg                  s3_active;
 
   // Far end active at an average absolute sample of 64 or more
@@ -522,45 +530,35 @@ module slec_xfer #(
     endcase
   end
 
-  // Quarter-octave logs of z and e_b, of the interval and of the frame
-  wire [QUARTER_W-1:0] s3_quarter_z = quarter_log(s3_lz_reg);
-  wire [QUARTER_W-1:0] s3_quarter_eb = quarter_log(s3_leb_reg);
-  wire [QUARTER_W-1:0] s3_frame_quarter_z = quarter_log(
-      {{(SUM_W - LEVEL_W) {1'b0}}, s3_frame_z_reg}
-  );
-  wire [QUARTER_W-1:0] s3_frame_quarter_eb = quarter_log(
-      {{(SUM_W - LEVEL_W) {1'b0}}, s3_frame_eb_reg}
-  );
-
   // ---------------------------------------------------------------------------
   // Stage 4: first, second and urgency compares
   // ---------------------------------------------------------------------------
-  reg s4_valid_reg;
-  reg [CH_W-1:0] s4_channel_reg;
-  reg [SUM_W-1:0] s4_lx_reg;
-  reg [SUM_W-1:0] s4_lz_reg;
-  reg [SUM_W-1:0] s4_lef_reg;
-  reg [SUM_W-1:0] s4_leb_reg;
+  reg                 s4_valid_reg;
+  reg [     CH_W-1:0] s4_channel_reg;
+  reg [    SUM_W-1:0] s4_lx_reg;
+  reg [    SUM_W-1:0] s4_lz_reg;
+  reg [    SUM_W-1:0] s4_lef_reg;
+  reg [    SUM_W-1:0] s4_leb_reg;
   reg [PRODUCT_W-1:0] s4_theta_lef_reg;
   reg [PRODUCT_W-1:0] s4_gamma_lz_reg;
   reg [PRODUCT_W-1:0] s4_erle_lef_reg;
-  reg s4_c3_raw_reg;
-  reg s4_active_reg;
-  reg s4_end_reg;
-  reg s4_bad_reg;
-  reg s4_path_reg;
-  reg [HANG_W-1:0] s4_hang_left_reg;
-  reg s4_hang_was_reg;
-  reg [COUNT_W-1:0] s4_count_reg;
-  reg [SL_W:0] s4_slot_reg;
-  reg [CFG_W-1:0] s4_cfg_reg;
+  reg                 s4_c3_raw_reg;
+  reg                 s4_active_reg;
+  reg                 s4_end_reg;
+  reg                 s4_bad_reg;
+  reg                 s4_path_reg;
+  reg [   HANG_W-1:0] s4_hang_left_reg;
+  reg                 s4_hang_was_reg;
+  reg [  COUNT_W-1:0] s4_count_reg;
+  reg [       SL_W:0] s4_slot_reg;
+  reg [    CFG_W-1:0] s4_cfg_reg;
   reg [QUARTER_W-1:0] s4_quarter_z_reg;
   reg [QUARTER_W-1:0] s4_quarter_eb_reg;
   reg [QUARTER_W-1:0] s4_frame_quarter_z_reg;
   reg [QUARTER_W-1:0] s4_frame_quarter_eb_reg;
-  reg s4_frame_loud_reg;
-  reg s4_dropped_reg;
-  reg [STEP_W-1:0] s4_erle_last_reg;
+  reg                 s4_frame_loud_reg;
+  reg                 s4_dropped_reg;
+  reg [   STEP_W-1:0] s4_erle_last_reg;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -609,34 +607,36 @@ module slec_xfer #(
   wire signed [STEP_W:0] s4_erle_reference = {s4_erle_last_reg[STEP_W-1], s4_erle_last_reg};
 
   // A frame whose background ERLE falls by more than 12 dB spoils the interval
-  wire s4_frame_drop = s4_cfg_reg[CFG_NEAR_GATE] && s4_frame_loud_reg &&
-                       (s4_frame_raised < s4_erle_reference);
+  wire s4_frame_drop;
+
+  assign s4_frame_drop = s4_cfg_reg[CFG_NEAR_GATE] && s4_frame_loud_reg &&
+                         (s4_frame_raised < s4_erle_reference);
 
   // ---------------------------------------------------------------------------
   // Stage 5: qualification, count, hangover and write-back
   // ---------------------------------------------------------------------------
-  reg s5_valid_reg;
-  reg [CH_W-1:0] s5_channel_reg;
-  reg [SUM_W-1:0] s5_lx_reg;
-  reg [SUM_W-1:0] s5_lz_reg;
-  reg [SUM_W-1:0] s5_lef_reg;
-  reg [SUM_W-1:0] s5_leb_reg;
-  reg s5_c1_reg;
-  reg s5_c2_reg;
-  reg s5_c3_raw_reg;
-  reg s5_urgent_reg;
-  reg s5_active_reg;
-  reg s5_end_reg;
-  reg s5_bad_reg;
-  reg s5_path_reg;
-  reg [HANG_W-1:0] s5_hang_left_reg;
-  reg s5_hang_was_reg;
+  reg               s5_valid_reg;
+  reg [   CH_W-1:0] s5_channel_reg;
+  reg [  SUM_W-1:0] s5_lx_reg;
+  reg [  SUM_W-1:0] s5_lz_reg;
+  reg [  SUM_W-1:0] s5_lef_reg;
+  reg [  SUM_W-1:0] s5_leb_reg;
+  reg               s5_c1_reg;
+  reg               s5_c2_reg;
+  reg               s5_c3_raw_reg;
+  reg               s5_urgent_reg;
+  reg               s5_active_reg;
+  reg               s5_end_reg;
+  reg               s5_bad_reg;
+  reg               s5_path_reg;
+  reg [ HANG_W-1:0] s5_hang_left_reg;
+  reg               s5_hang_was_reg;
   reg [COUNT_W-1:0] s5_count_reg;
-  reg [SL_W:0] s5_slot_reg;
-  reg [CFG_W-1:0] s5_cfg_reg;
-  reg s5_dropped_reg;
-  reg [STEP_W-1:0] s5_erle_step_reg;
-  reg [STEP_W-1:0] s5_erle_last_reg;
+  reg [     SL_W:0] s5_slot_reg;
+  reg [  CFG_W-1:0] s5_cfg_reg;
+  reg               s5_dropped_reg;
+  reg [ STEP_W-1:0] s5_erle_step_reg;
+  reg [ STEP_W-1:0] s5_erle_last_reg;
 
   always @(posedge clk) begin
     if (advance) begin

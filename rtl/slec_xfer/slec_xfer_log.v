@@ -34,7 +34,7 @@ module slec_xfer_log #(
     end
   end
 
-  reg [VALUE_W-1:0] value_reg;
+  reg [   VALUE_W-1:0] value_reg;
   reg [EXPONENT_W-1:0] exponent_reg;
 
   always @(posedge clk) begin
