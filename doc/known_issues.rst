@@ -39,16 +39,12 @@ The missed targets and the limits of the measured figures are listed below.
        channel with a call (Stint-LEC Microarchitecture, section 9.6).
    * - The full load at full size has not been measured with every
        foreground valid (``test_adapt_full_load``, slow, not finished)
-     - The run reaches that quantum end after about 40 periods, because each
-       half of the channels needs 8 to 16 frames in a slot before its first
-       transfer. On a shared machine a full-size period took 2 to 7 minutes
-       of wall time, and the run did not reach the quantum end in the time
-       available. The periods it did run are given in section 8.13 of the
-       Stint-LEC Microarchitecture. They were measured with parks and warm
-       loads still copied in BOUNDARY, before the engine write path of
-       section 9.6. A run on the present copy path was stopped after its
-       second period, which took 21 minutes of wall time beside three
-       layouts, so no period of that RTL at full load is measured.
+     - The run needs about 40 periods to reach that quantum end, and one
+       full-size period takes up to 21 minutes of wall time. Best figure, on
+       the earlier copy path that moved parks and warm loads in BOUNDARY: the
+       18 periods run ended their work at most 254,706 cycles after the tick,
+       within the budget of 315,000, with up to 252 foregrounds valid
+       (Stint-LEC Microarchitecture, section 8.13).
    * - With NEAR_GATE clear, the ERLE loss in double talk is 10.32 dB at 256
        taps on the model, against 3 dB
        (``test_double_talk_256_taps[False]``, slow, strict expected failure)
@@ -283,53 +279,50 @@ The sign-off runs that are missing or failed are listed below.
 
    * - Item
      - Reason
+   * - make pnr has routed 8 of its 16 tops (Stint-LEC Microarchitecture,
+       section 10.6)
+     - The other eight ran out of memory or time on a machine of 24 GB shared
+       with synthesis and simulation. Detailed routing needs 7.5 to 10 GB for
+       tops of 18,000 to 19,000 cells, so each needs a run of its own on a
+       larger machine.
+   * - slec_mem has no routed layout
+     - Detailed routing ran out of memory in its first iteration. Best
+       figure: global routing without overflow, +388.6 ps setup and -1.2 ps
+       hold at BC on two endpoints after the hold repairs.
+   * - slec_sched has no routed layout
+     - Detailed routing was stopped for memory 60 % into its first iteration,
+       with 2,970 violations. Best figure: global routing without overflow,
+       +308 ps setup and +28.8 ps hold at WC (flow report).
+   * - slec_xfer has no routed layout
+     - Not laid out on the present RTL. Best figure: an earlier run at 40 %
+       utilization reached the second detailed routing iteration with 7,475
+       violations.
+   * - slec_nlp has no routed layout
+     - Stopped before global routing on the present RTL. Best figure: an
+       earlier run at 40 % utilization reached the first detailed routing
+       iteration with 5,596 violations.
+   * - slec_ingress_rx has no routed layout
+     - Stopped in the pin access of global routing, after placement and clock
+       tree synthesis.
+   * - slec_csr_stats has no routed layout
+     - Stopped before global routing, so its only figures are those of
+       synthesis (28,464 cells at the layout size).
+   * - slec_fg_mac and slec_bg_step have no layout
+     - Not started, so their only figures are those of synthesis (39,198 and
+       21,964 cells at the layout size).
    * - The BC hold on paths from a flop straight to a fakeram pin (-2.3 ps
-       before layout in slec_mem and slec_dtd at full size) is closed on
-       the routed layout of slec_dtd (+2.8 ps at BC) but not shown closed
-       for slec_mem, which has no routed layout
-     - In the slec_mem layout of the present RTL, with the macros clustered on
-       the register clock tree (``CTS_ARGS`` in ``syn/config.mk``), the hold
-       repair after clock tree synthesis closed -33.9 ps at 657 endpoints
-       with 1,069 buffers, and the repair after global routing closed
-       -29.9 ps at 315 endpoints with 402 more. Once those buffers were
-       legalized and routed, -1.2 ps of hold was left at BC on two endpoints
-       (Stint-LEC Microarchitecture, section 10.6). The detailed router
-       repairs no timing, so a routed layout can keep that violation. The
-       detailed routing did not finish (next row), so the routed hold at WC
-       and BC is not known.
-   * - make pnr has routed 8 of its 16 tops, and slec_mem, slec_xfer,
-       slec_sched, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_step and
-       slec_csr_stats have no routed layout
-     - slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane,
-       slec_tone_corr, slec_dtd, slec_csr_cfg and slec_csr_events are routed
-       without violations and with positive slack at both corners
-       (Stint-LEC Microarchitecture, section 10.6). The others ran out of
-       memory or time. Detailed routing needs 7.5 to 10 GB for tops of
-       18,000 to 19,000 cells and took 67 to 85 minutes for the two that
-       finished, so the runs, three or four side by side with
-       ``PNR_CORES=2`` on a machine of 24 GB shared with synthesis and
-       simulation, could not hold every top. The detailed routing of
-       slec_mem grows by about 7 GB for each tenth of its first iteration
-       without a violation (4.6 GB at 10 %, 11.6 GB at 20 %). It was ended
-       by the out-of-memory killer at 9.0 GB in one run and stopped at
-       13.5 GB in a repeat with three threads. slec_sched was stopped at
-       8.0 GB, 60 % into its first iteration with 2,970 violations, after
-       global routing without overflow (+308 ps setup, +28.8 ps hold at WC
-       from the flow's report). slec_ingress_rx was stopped in global
-       routing, and slec_nlp and slec_csr_stats before it. Earlier runs at
-       40 % utilization reached the second detailed routing iteration of
-       slec_sched (6,373 violations, 9.4 GB) and of slec_xfer (7,475
-       violations, 10.9 GB), and the first of slec_nlp (5,596 violations).
-       slec_fg_mac and slec_bg_step have never been laid out. Each of the
-       eight needs a run of its own, one or two at a time, on a machine
-       with more memory than this one.
-   * - slec_csr is laid out as three parts (slec_csr_cfg, slec_csr_stats
-       and slec_csr_events), and about 4,000 of its 54,619 cells at the
-       layout size are timed by synthesis alone
-     - The unit is past the split size of about 40,000 cells. Its APB access
-       control and decode, group sharing check, global registers, readback
-       request, statistics merge and reset stage can only be placed around
-       the parts as block abstracts of the flow (Stint-LEC
-       Microarchitecture, section 10.5). slec_csr_cfg and slec_csr_events
-       are routed. slec_csr_stats, 28,464 cells at the layout size, has no
-       layout (previous row).
+       before layout in slec_mem and slec_dtd at full size) is closed on the
+       routed slec_dtd (+2.8 ps) but not shown closed for slec_mem
+     - slec_mem has no routed layout (row above), and the detailed router
+       repairs no timing, so its -1.2 ps after the hold repairs can remain.
+   * - slec_ingress, slec_fg, slec_bg, slec_tone and slec_csr are laid out
+       only in parts, and the rest of each is timed by synthesis alone (about
+       4,000 of the 54,619 cells of slec_csr at the layout size)
+     - The units are past the split size of about 40,000 cells, and the rest
+       can only be placed around the parts as block abstracts of the flow
+       (Stint-LEC Microarchitecture, section 10.5).
+   * - The block row of make synth comes from a repeated assembly step
+       (``make netlists RUNS=slec_top/full``)
+     - The out-of-memory killer ended the block assembly of the make synth
+       run while layouts shared the machine. The repeat ran alone (5.6 GB
+       peak) from the same unit netlists, before the timing step of that run.

@@ -28,6 +28,9 @@ slec_xfer    Interval levels, transfer conditions, ERL and ERLE
 slec_sched   Frame timer, phase sequencer, slot allocation
 slec_csr     APB4 slave, configuration passes, statistics, interrupts
 slec_egress  Bypass, mute, G.711 compression, send-out
+slec_dtd     Near-end and echo-path-change detection
+slec_nlp     Residual echo suppression and comfort noise
+slec_tone    Single-tone disabler with phase-reversal detection
 slec_top     Instances and wiring only
 ============ ===============================================================
 
@@ -136,13 +139,12 @@ seq_lost              1    Pulse, a period was lost
 The done inputs are ``rx_done`` (csr and ingress), ``apply_done`` (csr),
 ``hist_done`` (ingress, delayed 16 cycles inside slec_sched), ``process_done``
 (AND of the NLP's done, which follows fg, and bg), and ``boundary_done`` (AND
-of xfer, sched allocation and the copy engine). The delay of ``hist_done``
-lets the tone disabler and the detector deliver the last frame beat of the
-pass (11 cycles after ingress) before PROCESS starts, because the NLP reads
-those beats. A
-COMMIT runs its steps in order: for a lost period kept, an apply pass and a
-LOST history pass; then one SILENT history pass per further lost period; then
-an apply pass and a FRAME history pass for the period to process.
+of xfer, sched allocation and the copy engine). The delay of ``hist_done`` lets
+the tone disabler and the detector deliver the last frame beat of the pass
+(11 cycles after ingress) before PROCESS starts, because the NLP reads those
+beats. A COMMIT runs its steps in order: for a lost period kept, an apply pass
+and a LOST history pass; then one SILENT history pass per further lost period;
+then an apply pass and a FRAME history pass for the period to process.
 
 csr never receives overlapping passes. A reception pass whose banks are free
 goes before an apply pass, so the apply pass of a tick taken in IDLE starts
@@ -160,15 +162,15 @@ reset state that reads as a period in which no channel was enabled.
 At every tick csr reads the shadow of each channel in order and sends
 ``rxcfg_valid``, ``rxcfg_channel``, ``rxcfg_enable``, ``rxcfg_law``,
 ``rxcfg_hpf`` and ``rxcfg_new_call``, with ``rxcfg_last`` on the last channel.
-It records the same fields and GROUP as the tags of ``seq_rx_rin_bank``, and
-in the first cycle of the pass it copies the eight reservations into a
-register of that bank. No APB write is granted from the cycle the pass starts
-until its last write-back, and GROUP_RESERVE writes wait for the same grant as
-CH_CTRL writes. Ingress clears
-the channel's present bits in its new fill banks, stores the tags, zeroes the
-filter state on a new call, and keeps TREADY low until it has handled
-``rxcfg_last`` and has stored every frame that ended before the tick. It then
-pulses ``rx_done``. ``seq_rx_start`` may come later than ``seq_tick``.
+It records the same fields and GROUP as the tags of ``seq_rx_rin_bank``, and in
+the first cycle of the pass it copies the eight reservations into a register of
+that bank. No APB write is granted from the cycle the pass starts until its
+last write-back, and GROUP_RESERVE writes wait for the same grant as CH_CTRL
+writes. Ingress clears the channel's present bits in its new fill banks, stores
+the tags, zeroes the filter state on a new call, and keeps TREADY low until it
+has handled ``rxcfg_last`` and has stored every frame that ended before the
+tick. It then pulses ``rx_done``. ``seq_rx_start`` may come later than
+``seq_tick``.
 
 4.4 Apply broadcast (csr to every unit)
 ---------------------------------------
@@ -188,22 +190,21 @@ fields it uses.
 
 Ingress writes one word per channel in channel order with ``hist_wr_valid``,
 ``hist_wr_ready``, ``hist_wr_channel`` and ``hist_wr_data`` (128 bits), then
-pulses ``hist_advance`` after the last write is accepted. The word of a
-channel that is not enabled is zero. mem writes at
-``(head + 1) mod 129``, increments the fill count of enabled channels
-(saturating at 129) and advances the head on ``hist_advance``. A new call or a
-tail change in the apply broadcast clears the fill count before the channel's
-write of the same step.
+pulses ``hist_advance`` after the last write is accepted. The word of a channel
+that is not enabled is zero. mem writes at ``(head + 1) mod 129``, increments
+the fill count of enabled channels (saturating at 129) and advances the head on
+``hist_advance``. A new call or a tail change in the apply broadcast clears the
+fill count before the channel's write of the same step.
 
 4.6 Send-in read ports (ingress to engines)
 -------------------------------------------
 
-Ingress serves two request ports, ``fg_sin_*`` and ``bg_sin_*``, from the send-in
-bank ``seq_process_sin_bank``. A request carries a channel. The response, in
-request order, carries ``z`` (filtered, 128 bits), ``raw`` (as received,
-128 bits, foreground port only) and the frame flags. The foreground port has
-priority. The response comes two cycles after the request is accepted, and the
-two ports together take one request per cycle.
+Ingress serves two request ports, ``fg_sin_*`` and ``bg_sin_*``, from the
+send-in bank ``seq_process_sin_bank``. A request carries a channel. The
+response, in request order, carries ``z`` (filtered, 128 bits), ``raw`` (as
+received, 128 bits, foreground port only) and the frame flags. The foreground
+port has priority. The response comes two cycles after the request is accepted,
+and the two ports together take one request per cycle.
 
 4.7 Foreground memory ports (fg to mem)
 ---------------------------------------
@@ -220,7 +221,8 @@ ahead of every other requester. History must not be requested during COMMIT
 
 ``cf_valid``, ``cf_ready``, ``cf_channel``, ``cf_data`` (e, 128 bits),
 ``cf_raw`` (128 bits), ``cf_flags``, ``cf_law``, ``cf_bypass`` and ``cf_mute``.
-A frame is one transfer. Low ``cf_ready`` stalls the foreground engine.
+A frame is one transfer. slec_nlp sits on this stream between slec_fg and
+slec_egress (section 12), and low ``cf_ready`` stalls the foreground engine.
 
 4.9 Frame statistics
 --------------------
@@ -231,15 +233,14 @@ fg and EB from bg during PROCESS. There is no backpressure. Ingress sends X
 and Z of a channel in one strobe (``fst_x_level`` and ``fst_z_level``), once
 per enabled channel. The same strobe carries the eight filtered samples
 behind each level in ``fst_x_data`` and ``fst_z_data`` (128 bits each,
-sample 0 in bits 15:0). The ingress strobe passes through slec_tone and
-slec_dtd, which add their flags, and reaches slec_xfer as ``dtd_fst_*``.
-The EF and EB strobes go to slec_xfer and slec_dtd directly.
+sample 0 in bits 15:0).
 
-The ingress strobe also carries the eight filtered samples of each stream
-and passes through slec_tone before the other units. slec_tone analyses the
+The ingress strobe passes through slec_tone and then slec_dtd, which add
+their flags, and reaches slec_xfer as ``dtd_fst_*``. slec_tone analyses the
 frames during the FRAME history pass of COMMIT, alongside the history commit,
 and forwards each strobe three cycles later with the channel's tone-disabled
-state (section 13).
+state (section 13). The EF and EB strobes go to slec_xfer and slec_dtd
+directly.
 
 4.10 Events and statistics
 --------------------------
@@ -253,8 +254,8 @@ raises the TRANSFER event of its channel (stream 0). A STATE update carries a
 whole ST_STATE image, of which csr keeps only the bits owned by the sending
 port (``SLEC_STATE_MASK_*``): class, holding and slot from slec_sched,
 FG-valid and park-valid from slec_mem (``mem_stat_*``), and the hangover bit
-from slec_xfer. The event stream accepts
-every code of section 7.5 of the interface specification, so PATH_CHANGE and
+from slec_xfer. The event stream accepts every code of section 7.5 of the
+interface specification, so PATH_CHANGE and
 TONE events can be merged into it. csr takes one event per cycle while
 consecutive events belong to one channel, and at least one every two cycles
 otherwise.
@@ -382,7 +383,8 @@ Level       Three adder stages to the 19-bit sum
 5.4 Measured capacity
 ---------------------
 
-The unit testbench measures PROCESS with every channel enabled at the longest
+The unit testbench (``test_fg_8ch_1024`` and ``test_fg_16ch_256`` in
+``dv/tests/fg``) measures PROCESS with every channel enabled at the longest
 tail of the build, FG-valid set and no backpressure. The results are listed
 below.
 
@@ -482,7 +484,7 @@ The send-in flags are not used. A missing frame arrives as silence.
 ---------
 
 The per-slot state is listed below. The initialization stream writes it to
-zero, and a slot reset acts as described in section 6.8.
+zero, and a slot reset acts as described in section 6.10.
 
 ============ ====== =========================================================
 Field        Bits   Meaning
@@ -517,9 +519,9 @@ rnd16(h)            sat16((h + 128) >> 8), the Q1.23 to Q1.15 rounding
 lz(v)               floor(log2(v)) for v > 0
 =================== =========================================================
 
-x(n) and z(n) are the receive-in and send-in samples of the channel (section
-6.3 of the Stint-LEC Interface Specification). h(i) is tap i of the background
-model in Q1.23.
+x(n) and z(n) are the receive-in and send-in samples of the channel, as
+section 6.3 of the Stint-LEC Interface Specification defines them. h(i) is
+tap i of the background model in Q1.23.
 
 6.5 Sweep arithmetic
 --------------------
@@ -552,12 +554,11 @@ replica that the foreground would form after a transfer. Note that L1 and Q
 are formed from the same rounded coefficient. The frame level sent on
 ``fst_level`` is the sum of abs(e_b) over the eight sweeps.
 
-The step is formed from e_s instead, the error of the full Q1.23 model
-(y_s is sum of h' f / 2^23, rounded). Adapting on e_b would hold the
-background within about one Q1.15 step of the echo path and cost up to
-1.1 dB of ERLE near 48 dB. The residual h' - 256 hr lies between -128 and
-255, so each lane forms it in 10 bits and multiplies it beside the Q1.15
-product.
+The step is formed from e_s instead, the error of the full Q1.23 model (y_s is
+sum of h' f / 2^23, rounded). Adapting on e_b would hold the background within
+about one Q1.15 step of the echo path and cost up to about a decibel of ERLE
+(1.1 dB near 48 dB). The residual h' - 256 hr lies between -128 and 255, so
+each lane forms it in 10 bits and multiplies it beside the Q1.15 product.
 
 6.6 Input power
 ---------------
@@ -723,9 +724,7 @@ Target                                              560    560    1,100    1,100
 The runs made 24 (NLMS) and 27 (IPNLMS) transfers, and the copy engine was
 busy for 1,743 and 1,952 cycles in all. The worst foreground frame with its
 copies charged carries 79 and 80 copy cycles, and the worst background frame
-has none in its own BOUNDARY. With parks and warm loads in BOUNDARY the same
-NLMS run had taken 593 copy cycles at a quantum end and 1,093.2 background
-cycles per slot-frame with them charged.
+has none in its own BOUNDARY.
 
 7. Transfer control
 ===================
@@ -740,17 +739,16 @@ three conditions at the end of each interval and requests a transfer after D
 consecutive qualifying intervals. At the same interval ends it reports ERL,
 ERLE and the channel's class to slec_csr and slec_sched.
 
-The x and z levels arrive from slec_dtd with three flags of the frame:
-near-end speech, tone-disabled and echo path change. A tone-disabled frame
-spoils its interval, and so does a near-end frame of a channel whose
-NEAR_GATE is set. NEAR_GATE also spoils the interval of a frame whose
-background ERLE has fallen abruptly (section 7.4). A path change ends a running hangover only when the
-channel's PATH_HANG bit is set (``SLEC_CFG_PATH_HANG``, reset value 0). The
-bit is clear after reset because the detector can declare a path change in
-double talk when it misses the near-end speech, and ending the hangover then
-lets a background model disturbed by that speech reach the foreground. With
-every flag clear the transfer control behaves as it did without the
-detector.
+The x and z levels arrive from slec_dtd with three flags of the frame: near-end
+speech, tone-disabled and echo path change. A tone-disabled frame spoils its
+interval, and so does a near-end frame of a channel whose NEAR_GATE is set.
+NEAR_GATE also spoils the interval of a frame whose background ERLE has fallen
+abruptly (section 7.4). A path change ends a running hangover only when the
+channel's PATH_HANG bit is set (``SLEC_CFG_PATH_HANG``, reset value 0). The bit
+is clear after reset because the detector can declare a path change in double
+talk when it misses the near-end speech, and ending the hangover then lets a
+background model disturbed by that speech reach the foreground. With every flag
+clear the transfer control behaves as it did without the detector.
 
 The frame levels of one period arrive as strobes and are stored as they come,
 one word per channel and source. Nothing is added at strobe time, so every
@@ -883,9 +881,9 @@ beat enables it, so the zero configuration is never used.
 A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB. An apply beat
 writes CFG, and with ``apply_new_call`` it also sets NEW_CALL. A grant writes
 HOLD = 1, SLOT and CHANGED = 1, and a release writes HOLD = 0 and
-CHANGED = 1. Only the pass writes the other fields, PATH_LAST among them, and it clears FX,
-FZ, TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of every channel it
-visits.
+CHANGED = 1. Only the pass writes the other fields, PATH_LAST among them,
+and it clears FX, FZ, TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of
+every channel it visits.
 
 7.4 Evaluation pass
 -------------------
@@ -936,29 +934,29 @@ quarter octaves, formed from the leading-one position and the two bits below
 it. step and fstep are therefore the background ERLE of the interval and of
 the frame in steps of about 1.5 dB, and 8 steps are 12.04 dB.
 
-TC is the tail-change flag in CFG. Unlike NEW_CALL it is not sticky, but a COMMIT
-with two apply passes always has ``lost`` set, so a tail change in the first
-of them still spoils the interval. The configuration fields are those of the
-last apply beat, so THETA, GAMMA, D and the others take effect at the next
+TC is the tail-change flag in CFG. Unlike NEW_CALL it is not sticky, but a
+COMMIT with two apply passes always has ``lost`` set, so a tail change in the
+first of them still spoils the interval. The configuration fields are those of
+the last apply beat, so THETA, GAMMA, D and the others take effect at the next
 interval end after they are applied. A change of MSEL spoils the running
 interval, which then ends at the first BOUNDARY that meets the new K.
 
-An interval qualifies only when the channel held one slot through every
-PROCESS of the interval. HOLD read by the pass of frame f tells whether the
-channel held a slot during PROCESS of frame f. A grant in the BOUNDARY that
-ended the previous interval leaves FIRST and CHG set together and does not
-spoil the new interval, whereas a grant or a release in any later BOUNDARY of
-the interval does.
-A transfer that qualifies in the BOUNDARY where its slot is evicted is
-therefore requested from that slot, because the pass runs before the
+An interval qualifies only when the channel held one slot through every PROCESS
+of the interval. HOLD read by the pass of frame f tells whether the channel
+held a slot during PROCESS of frame f. A grant in the BOUNDARY that ended the
+previous interval leaves FIRST and CHANGED set together and does not spoil the
+new interval, whereas a grant or a release in any later BOUNDARY of the
+interval does. A transfer that qualifies in the BOUNDARY where its slot is
+evicted is therefore requested from that slot, because the pass runs before the
 allocation passes.
 
 A failure of (iii) at an interval end of an enabled channel loads HANG_LEFT
 with HANG, also when a hangover is running. The hangover counts down by one
 in every pass, so (iii) counts as failed at every interval end in the HANG
 frames that follow. A new call clears the hangover and the sums of the old
-call. A path change with PATH_HANG set clears the hangover but not the sums, and a failure of
-(iii) at an interval end in the same pass starts a new hangover. A transfer
+call. A path change with PATH_HANG set clears the hangover but not the
+sums, and a failure of (iii) at an interval end in the same pass starts a new
+hangover. A transfer
 returns COUNT to zero, so the next transfer needs D new qualifying intervals.
 
 TONE and NEAR act like INHIBIT. They spoil the interval of the frame that
@@ -1062,8 +1060,8 @@ Item                                Cycles
 =================================== ========================================
 Evaluation pass without stalls      NUM_CHANNELS + 9
 ``xfer_done`` after                 at most NUM_CHANNELS + 16, measured
-``seq_boundary_start``, outputs     NUM_CHANNELS + 13
-always ready
+``seq_boundary_start``, outputs     NUM_CHANNELS + 13 (``boundary_budget``
+always ready                        in ``dv/tests/xfer``)
 Strobes                             one per source per cycle
 =================================== ========================================
 
@@ -1381,10 +1379,10 @@ ended, which holds the model that the old slot reached.
 ---------------
 
 At ``seq_process_start`` the slot table is sent in slot order, one entry per
-handshake, with ``slot_last`` on slot NUM_SLOTS - 1. ``slot_reset`` is set
-when a grant, a new call, a tail change or a path-change reset reached the
-slot since it was last sent, or when ``seq_frame_lost`` is high. Sending the entry clears the
-pending reset.
+handshake, with ``slot_last`` on slot NUM_SLOTS - 1. ``slot_reset`` is set when
+a grant, a new call, a tail change or a path-change reset reached the slot
+since it was last sent, or when ``seq_frame_lost`` is high. Sending the entry
+clears the pending reset.
 
 8.10 Statistics
 ---------------
@@ -1449,7 +1447,7 @@ A holder that loses its slot leaves the quantum end with AGE 0, because it
 held a slot in the quantum that ended. If its AGE were raised, evicted holders
 would rank with the channels that waited and lost at the same quantum end and
 could take the general picks from them at the next one (the regrouping test of
-section 8.13 is such a case).
+section 8.14 is such a case).
 
 D(g) changes with the request pattern, so slec_csr must keep the sum over
 groups of max(2 R(g), E(g)) at or below 2 NUM_SLOTS, where E(g) is the number
@@ -1496,7 +1494,7 @@ quantum end only with overdue channels that lost the quantum end before under
 the same reservations and groups. They number at most E(g) - R(g), so the rule
 of slec_csr leaves enough slots at the second for the reservations and for
 every urgent channel that lost the first. This is reasoned from the rule and
-checked by the tests of section 8.13, and it is not proved.
+checked by the tests of section 8.14, and it is not proved.
 
 8.12 Timing
 -----------
@@ -1527,7 +1525,7 @@ nothing to the engine cycles of section 9.6.
 ------------------------
 
 The frame load at full size (512 channels, 1,024 taps, 256 slots, QUANTUM 8)
-is measured by ``test_adapt_full_load`` in ``dv/tests/top_adapt``
+is measured by the slow run ``test_adapt_full_load`` in ``dv/tests/top_adapt``
 (``python3 -m pytest -m slow
 dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load``). Every channel
 carries a call with transfer settings under which a transfer qualifies in the
@@ -1537,51 +1535,204 @@ held back with INHIBIT, and its slot passes at the next BOUNDARY to a channel
 of the second half, which waited with INHIBIT set. Once every foreground is
 valid the first half requests again. Its ERLE threshold of 255 keeps it urgent
 and the second half's threshold of 0 keeps it tracking, so the next quantum
-end hands every slot back with a park and a warm load each, besides the
-transfers of that BOUNDARY. That quantum end, with every foreground valid and
-every slot held, is measured against 315,000 cycles. The periods before it run
-at a FRAME_CYCLES of 320,000 to shorten the run, and the quantum end runs at
+end hands every slot back with one CLEAR per grant, besides the transfers of
+that BOUNDARY. That quantum end, with every foreground valid and every slot
+held, is measured against 315,000 cycles. The periods before it run at a
+FRAME_CYCLES of 320,000 to shorten the run, and the quantum end runs at
 450,000. The end of a frame's work is taken as the first STATUS read that
 shows IDLE after the tick.
 
-The periods that the run completed are listed below.
+A frame with every foreground valid needs 512 x 515.5 = 263,936 foreground
+cycles (section 6.12). Activity reaches the scheduler only at interval ends,
+so with a quantum shorter than M / 8 frames the holders fall idle and release
+their slots. The run therefore uses QUANTUM 8. It has not yet reached the
+measured quantum end on the present RTL (Stint-LEC Known Issues, section 1.1).
 
-====== ===== ====== ========= ================= ============================
-Period Slots Copies Transfers Foregrounds valid IDLE after the tick (cycles)
-====== ===== ====== ========= ================= ============================
-2      0     256    0         0                 21,621
-3      256   0      0         0                 254,706
-4      256   0      0         0                 233,202
-10     256   29     29        29                234,240
-12     256   91     31        90                240,023
-15     256   96     32        185               241,975
-17     256   96     32        249               240,609
-18     256   67     3         252               239,104
-====== ===== ====== ========= ================= ============================
+8.14 Verification
+-----------------
 
-Period 2 grants every slot, and in period 3 every slot runs its power sweep,
-which sets the longest PROCESS so far. From period 11 on, each BOUNDARY
-carries the transfers of the first half and a park and a warm load for every
-slot that passes to the second half. The work ends at most 254,706 cycles
-after the tick, within the 315,000 cycles of the budget, but every period so
-far ran with some foregrounds invalid. The run reached period 18 in 56
-minutes of wall time on a shared machine and did not reach the quantum end
-with every foreground valid in the time available.
+The allocation is checked against a transaction model written from the rules of
+sections 8.1 to 8.12. Every test compares the grant, release, copy command,
+statistics and ``bgv_clr`` sequences of each BOUNDARY and every slot stream
+entry with the model, and runs with the bound checker. The tests of
+``dv/tests/sched`` are listed below.
 
-An earlier form of the same test, at QUANTUM 2 with every channel a new call
-from the first period, measured the quantum end that hands every slot over
-(256 parks and 256 warm loads, after a PROCESS in which every slot runs its
-power sweep) at 288,028 cycles after the tick. No channel had reached a
-transfer there, so slec_fg skipped every convolution. A frame with every
-foreground valid needs 512 x 515.5 = 263,936 foreground cycles. Activity
-reaches the scheduler only at interval ends, so with a quantum shorter than
-M / 8 frames the holders of the present run fell idle and released their
-slots. The run therefore uses QUANTUM 8.
+========================== ============ =======================================
+Test                       Size         Stimulus
+========================== ============ =======================================
+All urgent                 512, 256, 8  Every channel urgent at once for four
+                                        quanta of three frames
+Release before grant       8, 4, 2      Channels 4 to 7 hold every slot and
+                                        channels 0 to 3 turn urgent
+Review groups              16, 8, 3     Groups of 8, 4 and 4 channels reserving
+                                        4, 2 and 0 slots, all urgent
+Caps case                  16, 8, 3     A layout that breaks the bound without
+                                        the caps
+Changes while holding      8, 4, 2      Group, tail, new call, bypass, disable,
+                                        inhibit, tone, path change, lost frame
+                                        and transfers on holders
+Free slot latency          8, 4, 2      New calls one at a time with free slots
+Reset in BOUNDARY          8, 4, 2      Reset during a quantum end, restart
+BOUNDARY length            8 and 512    Counts of section 8.12
+Random groups (3 seeds)    16, 8, 4     Random configuration, classes,
+                                        reservations, transfers and stalls,
+                                        one group switching between all urgent
+                                        and all quiet
+Sharing rule               16, 8, 3     Model only, 400 random scenarios with
+                                        and without the caps
+Regrouping                 8, 4, 2      Waiting channels disabled and evicted
+                                        holders moved between quantum ends
+Reservation change         8, 4, 2      The reservation case of section 8.11
+Enable changes             8 and 12     Model only, described below
+Overdue push               8, 4, 2      Overdue channels of group 1 take the
+                                        general picks from urgent channels of
+                                        group 0, which must win next
+Enable change push         8, 4, 3      The restart cases of section 8.11
+Reservation change push    8, 4, 2      with a disable and a reservation
+                                        change
+Spare channel              8 and 9, 4,  Model only, the two-group push with
+                           2            a disable, with and without a spare
+                                        channel
+Path change regrant        8, 4, 2      A holder with a path change pending
+                                        loses its slot at a quantum end and
+                                        is granted another in the same
+                                        BOUNDARY
+Path change reset          8, 4, 2      A path change alone on a holder, with
+                                        detector updates that must reset
+                                        nothing
+========================== ============ =======================================
 
-These periods were measured with parks and warm loads as copies in BOUNDARY.
-With the engine write path of section 9.6 a slot that passes to another
-channel costs one CLEAR command of one cycle instead, so the run must be
-repeated on the present design.
+The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
+measured by these tests are listed below.
+
+================================ ==============================================
+Measurement                      Result
+================================ ==============================================
+Urgent quantum ends lost in a    At most 1 in every test, counted as section
+row while waiting                8.11 restarts the bound
+Holdings per group, all urgent   32 in every group and every quantum (reserving
+at 512 channels                  16 each)
+Holdings per group, review       4, 2 and 2 in every quantum
+groups
+Free slot grant latency          0 periods (granted at the BOUNDARY of the
+                                 first period)
+Model without caps               9 of 400 scenarios lose two quantum ends
+================================ ==============================================
+
+The regrouping test (``regroup_before_quantum_end``, 8 channels, 4 slots,
+reservations 2 and 0) checks the holder rule of section 8.11. Channels 2 to 5
+of group 0 hold every slot and channels 0, 1, 6 and 7 of group 1 wait as new
+calls, so the first quantum end releases 4 and 5 and leaves 6 and 7 waiting.
+In the next period 0 and 1 are disabled and 4 and 5 move to group 1, with
+every write keeping the rule of section 8.11. At the second quantum end 6 and
+7 are overdue and take the general picks. With AGE raised for evicted
+holders, 4 and 5 would win instead because they come first in walk order.
+
+The enable change test runs the model alone from 4,000 random table states
+at 8 channels (4 slots, 2 groups) and 4,000 at 12 channels (6 slots,
+3 groups), each meeting the ownership invariants and the rule of section
+8.11 with nearly every slot held. After a quantum end that leaves an urgent
+channel waiting, random writes that keep the rule change ENABLE, classes
+change, and a second quantum end follows, with or without a period between.
+No urgent channel may lose both quantum ends while the condition of section
+8.11 holds at both. States in which most slots are free at the first quantum
+end are not reached.
+
+The overdue push test (``overdue_push``, 8 channels, 4 slots, reservations 0
+and 2, channels 0 to 2 in group 0 and 3 to 7 in group 1) makes channels 5 to
+7 of group 1 lose a quantum end and leaves two slots free in the next
+period. At the second quantum end the overdue channels take the reservation
+of group 1 and one general pick, so the urgent channels 0 and 1 lose, and at
+the third they must win. ``enable_change_push`` and ``reserve_change_push``
+run the two sequences of section 8.11 in which an urgent channel loses twice
+after a disable or a reservation change, and ``a_urgent_two_quanta`` must
+stay quiet. The spare channel test runs the push with two groups, 9 channels
+and a disable on the model, and the same writes at 8 channels, where no
+urgent channel loses twice.
+
+The path change regrant test (``path_change_regrant``, 8 channels, 4 slots,
+reservations 2 and 1) declares a path change on holder 2 in the period of a
+quantum end in which channels 0 and 1 start new calls. The caps leave the
+general pick unmade, so channel 2 is released and then granted the free slot
+by the frame-boundary grant pass of the same BOUNDARY. The next apply pass
+pulses ``bgv_clr`` for that slot only, and its stream entry has
+``slot_reset`` set and ``slot_warm`` clear, while the slots of the new calls
+keep ``slot_warm``. The test asserts each step on the model as well, so it
+fails if the case is not reached. Both path change tests also check that
+``bgv_clr`` pulses only in the apply pass.
+
+The proofs run at 8 channels, 4 slots and 2 groups, from reset. The
+environment drives the initialization stream, whole apply passes and periods
+with free configuration, class updates, reservations within NUM_SLOTS,
+transfer requests and quantum ends, and ends every wait of the copy engine,
+the statistics port and the slot stream within three cycles. The copy engine
+stand-in takes 5 cycles for a TRANSFER of one block and 1 for a CLEAR. The
+proofs of the allocation and of the copy engine that ``make formal`` runs are
+listed below with the engine of each. The run times of the allocation proofs
+were taken with ``make formal FORMAL_JOBS=1`` on one core, and the copy tasks
+were timed alone with sby as processor time on one core.
+
+=============== ============================================ ========= ============== ===========
+Proof           Properties                                   Depth     Engine         Result
+=============== ============================================ ========= ============== ===========
+ownership       No slot holds two channels and no channel    Unbounded smtbmc yices   Proved,
+                holds two slots. The stream matches the      (k = 4)                  51 s
+                grants, no bank conflict occurs and the
+                free-slot FIFO stays in range.
+reserve         Every group holds min(R(g), D(g)) slots      98        abc bmc3       Passed,
+                once the quantum-end grant pass has ended.                            213 s
+reserve_witness The check of reserve is reached with a       98        abc bmc3       Reached at
+                reservation in use and more requesters                                96, 24 s
+                than slots. The task must fail.
+bound           Every allocation state ends within 100       180       abc bmc3       Passed,
+                cycles.                                                               152 s
+copy prove      Writes, clears and done pulses of TRANSFER   Unbounded smtbmc         Proved,
+                and CLEAR, the source of every TRANSFER      (k = 1)   bitwuzla       33 s
+                from its place in the command order, and
+                progress within 8 cycles while commands
+                wait, at 2 channels, 2 slots and tails of
+                one and two blocks (128 taps).
+copy witness    Seven commands are owed at once. The task    12        smtbmc         Reached at
+                must fail.                                             bitwuzla       10, 4 s
+=============== ============================================ ========= ============== ===========
+
+The ownership proof is complete. Its induction step holds because the
+environment also asserts invariants that tie the shadow ownership of the
+checker to the channel table, the slot table, the free-slot FIFO, the pass
+pipeline and the registered grant and release events, and the allocation
+states to the phase of the environment. They are proved with the properties.
+
+The copy proof is complete as well. Its induction step holds at k = 1
+because the environment asserts invariants that place every accepted command
+in the command queue, in the issuing TRANSFER, in one of the three pipeline
+stages or in the done register, with its kind, channel, slot and tail. They
+tie the records of TRANSFERs and CLEARs still owed, the count of written words
+and the CLEARs owed per slot to those places. A queued TRANSFER must latch a
+set source flag exactly when BG-valid of its slot is set and no CLEAR of that
+slot is queued ahead of it. The stall count plus the cycles until the next
+write, clear or done is at most 4, and at most seven commands are owed. The
+witness shows that seven can be owed.
+
+The other depths are counted in clock cycles from reset, and each covers only
+the start of a run. The reservation check falls two cycles after the scan
+pass of a quantum end starts, before that pass can release anything, and is
+first reached at cycle 96 in a first BOUNDARY that is a quantum end. The depth
+of 98 covers the traces in which this check falls at cycle 96 to 98, with free
+configuration, classes and reservations. The slot stream is left out of this
+proof, so PROCESS may end in any cycle. Channels 0 to 3 are placed in group 0
+and channels 4 to 7 in group 1, because abc bmc3 does not pass cycle 96 with
+a free group per channel. The same count at ``alloc_done`` is asserted in
+simulation only. It follows from the earlier one because the scan pass
+releases only channels that no longer request.
+
+The bound proof covers the first BOUNDARY, which starts at about cycle 20. A
+quantum end without stalls lasts about 145 cycles, so the depth leaves about
+15 cycles for stalls. The limit of 400 cycles on a whole BOUNDARY cannot fail
+within the depth and is covered by the BOUNDARY length test.
+
+The reservation proof covers only the first quantum end after reset with a
+fixed group layout, and the two-quanta urgent bound is not proved. Both run
+as concurrent assertions in simulation (Stint-LEC Known Issues, section 1.3).
 
 9. Memory unit
 ==============
@@ -1763,11 +1914,11 @@ W + 3  Last write, with FG-valid set in the same cycle
 W + 4  ``copy_done``
 ====== ======================================================================
 
-A CLEAR makes no memory access. It clears BG-valid of its slot in the cycle
-in which it starts, so a TRANSFER of that slot queued behind it reads zero,
-while a TRANSFER ahead of it has already latched its source flag. The CLEAR
-then passes the three pipeline stages as a tag with no read, and
-``copy_done`` follows stage 3, so the done pulses stay in command order. A command starts one
+A CLEAR makes no memory access. It clears BG-valid of its slot in the cycle in
+which it starts, so a TRANSFER of that slot queued behind it reads zero, while
+a TRANSFER ahead of it has already latched its source flag. The CLEAR then
+passes the three pipeline stages as a tag with no read, and ``copy_done``
+follows stage 3, so the done pulses stay in command order. A command starts one
 cycle after the previous one has issued its last read, so in a run of queued
 commands a TRANSFER takes TAIL x 4 + 1 cycles and a CLEAR one cycle. Every
 TRANSFER reads the background and writes the foreground, so no command waits
@@ -1780,33 +1931,34 @@ last sweep of every frame and reads it in sweep 0 of a granted slot (section
 6.11). This engine write path was chosen over a copy engine that moves two
 words a cycle for the reasons below.
 
-* It removes every park and warm load from BOUNDARY. A BOUNDARY then carries
-  at most one transfer per slot and one CLEAR per grant, and the worst
-  quantum end stays within both targets with IPNLMS. A two-word engine
-  halves every command but keeps all three kinds, and the quantum end in
-  which every slot transfers, is parked and is warm-loaded exceeds the
-  foreground target (table below).
+* It removes every park and warm load from BOUNDARY, which then carries at
+  most one transfer per slot and one CLEAR per grant. The worst quantum end
+  stays within both targets with IPNLMS, whereas a two-word engine exceeds
+  the foreground target when every slot transfers, is parked and is
+  warm-loaded (table below).
 * No memory changes its size, word or banking. A two-word engine needs the
   foreground and park memories in two banks by word parity, or 512-bit
   words, and a write converter twice as wide.
-* The park words are the words a park copy writes, rounded in the same way
-  from the same background words. A warm read returns what a warm load
-  writes. The background models, and therefore send-out, are unchanged.
+* The park words are rounded as a park copy rounds them, and a warm read
+  returns what a warm load writes, so the background models and send-out
+  are those of the copy form.
 * A warm read never uses the foreground memory, which slec_fg reads in
-  PROCESS at the highest priority. The foreground fallback of a warm load is
-  not needed, because FG-valid is never set without park-valid (section 9.3).
+  PROCESS at the highest priority, and needs no foreground fallback because
+  FG-valid is never set without park-valid (section 9.3).
 
 The cost is one park write per word in sweep 7 of every occupied slot, and
 a warm read port on the park memory.
 
 The copy cycles of a BOUNDARY are the cycles in which ``copy_idle`` is low. A
 run of commands costs its command cycles plus 5 (the cycle of the offer, three
-pipeline stages and ``copy_done``). The 593 cycles measured at the quantum end
-of section 6.12 are nine commands of 65 cycles, one 3-cycle wait at the change
-of direction and these 5. The transfers of a BOUNDARY are forwarded in the
-transfer pass at its start, faster than the engine takes them, and form one
-run. The CLEAR commands follow the grant passes and can arrive one at a time,
-so the reckoning charges each CLEAR as a run of its own (6 cycles).
+pipeline stages and ``copy_done``). With parks and warm loads copied in
+BOUNDARY, the quantum end of the NLMS run of section 6.12 took 593 copy cycles
+(nine commands of 65 cycles, one 3-cycle wait at the change of direction and
+these 5) and 1,093.2 background cycles per slot-frame with them charged. The
+transfers of a BOUNDARY are forwarded in the transfer pass at its start, faster
+than the engine takes them, and form one run. The CLEAR commands follow the
+grant passes and can arrive one at a time, so the reckoning charges each CLEAR
+as a run of its own (6 cycles).
 
 A slot that runs its power sweep in a frame never transfers in that frame's
 BOUNDARY, because a grant starts a new interval of at least 8 frames (M is at
@@ -1835,25 +1987,25 @@ Target                                                     560    1,100    1,100
 
 The third row adds its copies to the measured worst slot-frame of 1,029.0
 (section 6.12), taken as a frame in which every slot runs its power sweep (4 x
-974 cycles and the 220 fixed cycles of the quantum-end frame). The second
-and third rows are reckoned, and the second is measured below. The two-word
-rows take a command as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a
-change of direction. At full size the hand-over quantum end of section 8.13
-carries 256 CLEAR commands in place of 256 parks and 256 warm loads.
+974 cycles and the 220 fixed cycles of the quantum-end frame). The second and
+third rows are reckoned, and the second is measured below. The two-word rows
+take a command as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a change of
+direction. At full size the hand-over quantum end of section 8.13 carries 256
+CLEAR commands where the copy form carried 256 parks and 256 warm loads.
 
-At 8 channels no BOUNDARY carries more than one transfer, because interval
-ends are staggered by channel number modulo 8 (section 7.1). The quantum end
-of the second row is therefore measured on a build of 32 channels, 1,024
-taps, 4 slots and QUANTUM 16, in which 8 channels carry calls. Four holders
-are placed on channels whose interval ends fall in quantum-end BOUNDARY
-phases (channels 1, 9, 17 and 25 in the run). Four waiters start as new
-calls in the first half of a quantum after 16 periods. Every channel runs
-with MSEL 0, D 1, THETA and GAMMA 255 and an ERLE threshold of 0, so the
-slots pass between the two sets at every quantum end and a converging
-background qualifies at every interval end that it holds through. The third quantum end after the waiters start is measured,
-when all eight foregrounds are valid. The runs read the transfer count and
-state of the eight channels before and after that quantum end, and fail
-unless every holder transferred and was released and every waiter was
+At 8 channels no BOUNDARY carries more than one transfer, because interval ends
+are staggered by channel number modulo 8 (section 7.1). The quantum end of the
+second row is therefore measured on a build of 32 channels, 1,024 taps, 4 slots
+and QUANTUM 16, in which 8 channels carry calls. Four holders are placed on
+channels whose interval ends fall in quantum-end BOUNDARY phases (channels 1,
+9, 17 and 25 in the run). Four waiters start as new calls in the first half of
+a quantum after 16 periods. Every channel runs with MSEL 0, D 1, THETA and
+GAMMA 255 and an ERLE threshold of 0, so the slots pass between the two sets at
+every quantum end and a converging background qualifies at every interval end
+that it holds through. The third quantum end after the waiters start is
+measured, when all eight foregrounds are valid. The runs read the transfer
+count and state of the eight channels before and after that quantum end, and
+fail unless every holder transferred and was released and every waiter was
 granted a slot. They are the slow runs ``test_adapt_quantum_end_nlms`` and
 ``test_adapt_quantum_end_ipnlms`` in ``dv/tests/top_adapt`` (``python3 -m
 pytest -m slow dv/tests/top_adapt/test_top_adapt.py -k quantum_end``).
@@ -1925,17 +2077,15 @@ Background    2 x 8,192 x 384   2 x 64 x 384       2048x39 4 x 10,
                                                    64x256 1 x 2 per bank
 ============= ================= ================== ==========================
 
-No memory changes its size or word with the copy path of section 9.6, so
-these tilings stand at full and reduced size. The park memory takes its
-write data from the rounding register of section 6.11, which drives the
-staged row copies as the copy engine did, and its registered read data join
+The park memory takes its write data from the rounding register of section
+6.11, which drives the staged row copies, and its registered read data join
 the background read response in the output multiplexer. Every RAM output
 therefore stays registered, and no net drives more than one row of macros.
 
 A generic Yosys synthesis of the full-size unit (without technology mapping)
 gives 436 macros and about 77,000 cells, most of them multiplexers of the
 flag lookups and of the macro rows. At 16 channels and 256 taps it gives 9
-macros and about 12,500 cells. Neither has been timed.
+macros and about 12,500 cells. The mapped netlists are timed in section 10.3.
 
 9.8 Verification
 ----------------
@@ -1947,258 +2097,42 @@ copies in every order of direction, and a reset in mid-traffic followed by
 requests in the first cycle after it. It runs at 8 channels and 64 taps, at
 16 channels and 128 taps, and at 16 channels and 256 taps on the macro array
 of the synthesis path with macro models. The wrapper is also tested alone on
-five tilings. A SymbiYosys run on the copy engine checks the copy
-properties of the bound checker as immediate assertions (section 8.13).
+five tilings. A SymbiYosys run on the copy engine checks the copy properties
+of the bound checker as immediate assertions (section 8.14).
 
-The engine write path of section 9.6 changes the verification as listed
-below.
+The checks of the copy engine and of the park path are listed below.
 
 =================== ==========================================================
-Item                Change
+Item                Check
 =================== ==========================================================
-Bound checker       The park and warm kinds and their region, flag and
-                    direction properties go. New properties: the copy engine
-                    never accesses the park memory, a CLEAR makes no access
-                    and clears only its own slot, a park write or warm read
-                    happens only in PROCESS, a park read and write never
-                    meet, ``bg_parkv_set`` follows a park write of word
-                    TAIL x 4 - 1 of its channel, and FG-valid implies
-                    park-valid for every channel.
+Bound checker       The copy engine never accesses the park memory, a CLEAR
+                    makes no access and clears only its own slot, a park
+                    write or warm read happens only in PROCESS, a park read
+                    and write never meet, ``bg_parkv_set`` follows a park
+                    write of word TAIL x 4 - 1 of its channel, and FG-valid
+                    implies park-valid for every channel.
 Top invariants      A park write and a warm read name the channel that holds
                     the slot of the same access.
-Copy formal run     Kinds restricted to TRANSFER and CLEAR. The fg-only write
-                    rule, the source of every TRANSFER before and after a
-                    CLEAR of its slot, and one ``copy_done`` per command in
-                    order are proved by k-induction (section 8.13). The park
-                    path is outside the engine and is checked in simulation
-                    only.
-Unit model          PARK and WARM are replaced by CLEAR. The model gains the
-                    park write and warm read ports, sets park-valid on
-                    ``bg_parkv_set`` and no longer clears it on a transfer.
+Copy formal run     Kinds TRANSFER and CLEAR only. The fg-only write rule,
+                    the source of every TRANSFER before and after a CLEAR of
+                    its slot, and one ``copy_done`` per command in order are
+                    proved by k-induction (section 8.14). The park path lies
+                    outside the engine and is checked in simulation only.
+Unit model          Park write and warm read ports. Park-valid is set by
+                    ``bg_parkv_set`` and is not cleared by a transfer.
 Unit testbench      Transfers and clears in every order after a PROCESS with
                     park writes and warm reads, readback of park during
                     sweep 7, and a reset in the quantum-end frame.
 Block model         Parks every holder at the end of PROCESS, reads warm
-                    slots from park, clears BG-valid on a grant. Send-out
-                    and the background models must not change.
+                    slots from park and clears BG-valid on a grant.
 Background tests    ``slot_warm`` entries, park words against the rounding
                     of the written words, ``bg_parkv_set`` timing.
-Capacity tests      The charged foreground run loses its expected-failure
-                    mark, and an IPNLMS run of the same frames is added.
+Capacity tests      The charged foreground run and an IPNLMS run of the same
+                    frames (section 6.12).
 Scheduler tests     The transaction model carries ``slot_warm``, set by a
                     grant and cleared by the stream entry and by
                     ``bgv_clr``, and every stream entry is compared with it.
-Scheduler proofs    The copy engine stand-in takes 5 cycles for a TRANSFER
-                    of one block and 1 for a CLEAR, with no change of
-                    direction, so the depth argument of section 8.13 holds.
 =================== ==========================================================
-
-8.13 Verification
------------------
-
-The allocation is checked against a transaction model written from this
-section. Every test compares the grant, release, copy command, statistics and
-``bgv_clr`` sequences of each BOUNDARY and every slot stream entry with the
-model, and runs with the bound checker. The tests are listed below.
-
-========================== ============ =======================================
-Test                       Size         Stimulus
-========================== ============ =======================================
-All urgent                 512, 256, 8  Every channel urgent at once for four
-                                        quanta of three frames
-Release before grant       8, 4, 2      Channels 4 to 7 hold every slot and
-                                        channels 0 to 3 turn urgent
-Review groups              16, 8, 3     Groups of 8, 4 and 4 channels reserving
-                                        4, 2 and 0 slots, all urgent
-Caps case                  16, 8, 3     A layout that breaks the bound without
-                                        the caps
-Changes while holding      8, 4, 2      Group, tail, new call, bypass, disable,
-                                        inhibit, tone, path change, lost frame
-                                        and transfers on holders
-Free slot latency          8, 4, 2      New calls one at a time with free slots
-Reset in BOUNDARY          8, 4, 2      Reset during a quantum end, restart
-BOUNDARY length            8 and 512    Counts of section 8.12
-Random groups (3 seeds)    16, 8, 4     Random configuration, classes,
-                                        reservations, transfers and stalls,
-                                        one group switching between all urgent
-                                        and all quiet
-Sharing rule               16, 8, 3     Model only, 400 random scenarios with
-                                        and without the caps
-Regrouping                 8, 4, 2      Waiting channels disabled and evicted
-                                        holders moved between quantum ends
-Reservation change         8, 4, 2      The reservation case of section 8.11
-Enable changes             8 and 12     Model only, section text below
-Overdue push               8, 4, 2      Overdue channels of group 1 take the
-                                        general picks from urgent channels of
-                                        group 0, which must win next
-Enable change push         8, 4, 3      The restart cases of section 8.11
-Reservation change push    8, 4, 2      with a disable and a reservation
-                                        change
-Spare channel              8 and 9, 4,  Model only, the two-group push with
-                           2            a disable, with and without a spare
-                                        channel
-Path change regrant        8, 4, 2      A holder with a path change pending
-                                        loses its slot at a quantum end and
-                                        is granted another in the same
-                                        BOUNDARY
-Path change reset          8, 4, 2      A path change alone on a holder, with
-                                        detector updates that must reset
-                                        nothing
-========================== ============ =======================================
-
-The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
-measured by these tests are listed below.
-
-================================ ==============================================
-Measurement                      Result
-================================ ==============================================
-Urgent quantum ends lost in a    At most 1 in every test, counted as section
-row while waiting                8.11 restarts the bound
-Holdings per group, all urgent   32 in every group and every quantum (reserving
-at 512 channels                  16 each)
-Holdings per group, review       4, 2 and 2 in every quantum
-groups
-Free slot grant latency          0 periods (granted at the BOUNDARY of the
-                                 first period)
-Model without caps               9 of 400 scenarios lose two quantum ends
-================================ ==============================================
-
-The proofs run at 8 channels, 4 slots and 2 groups, from reset. The
-environment drives the initialization stream, whole apply passes and periods
-with free configuration, class updates, reservations within NUM_SLOTS,
-transfer requests and quantum ends, and ends every wait of the copy engine,
-the statistics port and the slot stream within three cycles. The proofs of
-the allocation and of the copy engine are listed below with the engine of
-each. The run times of the allocation proofs were taken with ``make formal
-FORMAL_JOBS=1`` on one core. The copy tasks were timed alone with sby, as CPU
-time on one core, while layouts ran on the other cores.
-
-=============== ============================================ ========= ============== ===========
-Proof           Properties                                   Depth     Engine         Result
-=============== ============================================ ========= ============== ===========
-ownership       No slot holds two channels and no channel    Unbounded smtbmc yices   Proved,
-                holds two slots. The stream matches the      (k = 4)                  51 s
-                grants, no bank conflict occurs and the
-                free-slot FIFO stays in range.
-reserve         Every group holds min(R(g), D(g)) slots      98        abc bmc3       Passed,
-                once the quantum-end grant pass has ended.                            213 s
-reserve_witness The check of reserve is reached with a       98        abc bmc3       Reached at
-                reservation in use and more requesters                                96, 24 s
-                than slots. The task must fail.
-bound           Every allocation state ends within 100       180       abc bmc3       Passed,
-                cycles.                                                               152 s
-copy prove      Writes, clears and done pulses of TRANSFER   Unbounded smtbmc         Proved,
-                and CLEAR, the source of every TRANSFER      (k = 1)   bitwuzla       33 s
-                from its place in the command order, and
-                progress within 8 cycles while commands
-                wait, at 2 channels, 2 slots and tails of
-                one and two blocks (128 taps).
-copy witness    Seven commands are owed at once. The task    12        smtbmc         Reached at
-                must fail.                                             bitwuzla       10, 4 s
-=============== ============================================ ========= ============== ===========
-
-The ownership proof is complete. Its induction step holds because the
-environment also asserts invariants that tie the shadow ownership of the
-checker to the channel table, the slot table, the free-slot FIFO, the pass
-pipeline and the registered grant and release events, and the allocation
-states to the phase of the environment. They are proved with the properties.
-
-The copy proof is complete as well. Its induction step holds at k = 1
-because the environment asserts invariants that place every accepted command
-in the command queue, in the issuing TRANSFER, in one of the three pipeline
-stages or in the done register, with its kind, channel, slot and tail. They
-tie the records of TRANSFERs and CLEARs still owed, the count of written words
-and the CLEARs owed per slot to those places. A queued TRANSFER must latch a
-set source flag exactly when BG-valid of its slot is set and no CLEAR of that
-slot is queued ahead of it. The stall count plus the cycles until the next
-write, clear or done is at most 4, and at most seven commands are owed. The
-witness shows that seven can be owed. Yices and abc pdr were slower on
-earlier forms of these invariants (166 s at k = 6, and no convergence in 12
-minutes).
-
-The other depths are counted in clock cycles from reset, and each covers only
-the start of a run. The reservation check falls two cycles after the scan pass
-of a quantum end starts, before that pass can release anything, and is first
-reached at cycle 96 in a first BOUNDARY that is a quantum end. The depth of 98
-covers the traces in which this check falls at cycle 96 to 98, with free
-configuration, classes and reservations. The slot stream is left out of this
-proof, so PROCESS may end in any cycle. Channels 0 to 3 are placed in group 0
-and channels 4 to 7 in group 1, because with a free group per channel abc bmc3
-does not pass cycle 96 in 6 minutes. The same count at ``alloc_done`` is
-asserted in simulation only. It follows from the earlier one because the scan
-pass releases only channels that no longer request.
-
-The bound proof covers the first BOUNDARY, which starts at about cycle 20.
-A quantum end without stalls lasts about 145 cycles, so the depth leaves
-about 15 cycles for stalls. The limit of 400 cycles on a whole BOUNDARY
-cannot fail within the depth and is covered by the BOUNDARY length test.
-
-The reservation proof covers the first quantum end after reset with a fixed
-group layout only. A run from any state that satisfies the invariants of the
-ownership proof at the start of a BOUNDARY would cover every quantum end and
-every layout. With abc bmc3 it reached the check, 76 cycles after the start of
-the BOUNDARY, in 22 s and did not decide that cycle in a further 4 minutes
-(6 minutes in a second run), and abc pdr did not converge in 7 minutes, so
-it is not part of ``make formal``.
-
-The regrouping test (``regroup_before_quantum_end``, 8 channels, 4 slots,
-reservations 2 and 0) checks the holder rule of section 8.11. Channels 2 to 5
-of group 0 hold every slot and channels 0, 1, 6 and 7 of group 1 wait as new
-calls. The first quantum end keeps 2 and 3 by reservation, gives its two
-general picks to 0 and 1 and releases 4 and 5, so 6 and 7 lose it while urgent
-and waiting. In the next period 0 and 1 are disabled and 4 and 5 move to
-group 1. Every write keeps the rule of section 8.11. The group change lies
-outside the bound, but at the second quantum end 6 and 7 are overdue and 4 and
-5 are not, so 6 and 7 take the general picks. With AGE raised for evicted
-holders, 4 and 5 win instead because they come first in walk order.
-
-The enable change test runs the model alone from 4,000 random table states
-at 8 channels (4 slots, 2 groups) and 4,000 at 12 channels (6 slots,
-3 groups). Each state meets the ownership invariants and the rule of section
-8.11, and nearly every slot is held. After a quantum end that leaves an urgent
-channel waiting, random writes that keep the rule change ENABLE, classes
-change, and a second quantum end follows, with or without a period between.
-No urgent channel may lose both quantum ends while the condition of section
-8.11 holds at both. The test does not reach states in which most slots are
-free at the first quantum end.
-
-The overdue push test (``overdue_push``, 8 channels, 4 slots, reservations 0
-and 2, channels 0 to 2 in group 0 and 3 to 7 in group 1) starts every channel
-as a new call with channel 2 held back. At the first quantum end 3 and 4 win
-by reservation, 0 and 1 take the general picks and 5 to 7 lose. In the next
-period 0, 1, 2 and 5 to 7 do not request, so 0 and 1 are released and both
-slots stay free. At the second quantum end every channel requests. Overdue 5
-and 6 take the reservation of group 1, overdue 7 the first general pick and
-2 the second, so the urgent channels 0 and 1 lose. At the third quantum end
-3 and 4 take the reservation back and 0 and 1 win the general picks. The
-enable change and reservation change cases (``enable_change_push`` and
-``reserve_change_push``) run the two sequences of section 8.11 in which an
-urgent channel loses twice after a disable or a reservation change, and
-``a_urgent_two_quanta`` must stay quiet. Before the conditions of section
-8.11 reached back to the quantum end before the first, that assertion fired
-in both at the third quantum end. The spare channel test runs the push with
-two groups, 9 channels and a disable on the model, and the same writes at 8
-channels, where no urgent channel loses twice.
-
-The path change regrant test (``path_change_regrant``, 8 channels, 4 slots,
-reservations 2 and 1) starts from channels 2, 3 and 4 holding slots as
-tracking channels. In the period of the next quantum end, channels 0 and 1 of
-group 0 start new calls and a path change is declared on channel 2. The new
-calls take the reservation of group 0 and one holder of group 1 keeps that of
-group 1. The caps leave the general pick unmade, so channel 2 and the other
-holder of group 1 are released, and the frame-boundary grant pass gives the
-free slot to channel 2, which is urgent. The next apply pass pulses
-``bgv_clr`` for that slot only, and its stream entry has ``slot_reset`` set
-and ``slot_warm`` clear, while the slots of the new calls keep ``slot_warm``.
-The test asserts each step on the model as well, so it fails if the case is
-not reached. Both path change tests also check that ``bgv_clr`` pulses only
-in the apply pass.
-
-The urgent bound is not proved. Its check falls in the release pass of the
-second quantum end, about 230 cycles after reset, beyond what abc bmc3 reaches
-in 14 minutes. A model of the rule alone, with one BOUNDARY per clock cycle,
-8 channels, 4 slots, 2 groups, a fixed layout and free classes in every
-period, did not converge under abc pdr in 7 minutes either.
 
 10. Synthesis and timing
 ========================
@@ -2214,8 +2148,8 @@ synthesized at full size (512 channels, 1,024 taps, 256 slots), every unit
 top is synthesized alone at full size and at the layout size of 16 channels
 and 256 taps, and the submodules that layout takes alone (section 10.5) at
 the layout size. ``RUNS`` selects a subset, for example
-``make -C syn synth RUNS=slec_mem/full``, and ``make -C syn report`` summarizes
-runs already made.
+``make -C syn synth RUNS=slec_mem/full``, and ``make -C syn report``
+summarizes runs already made.
 
 Two runs are assembled from the netlists of their parts rather than
 synthesized whole. The flow first synthesizes the shell of the run with the
@@ -2237,17 +2171,17 @@ No logic is optimized across a part boundary, so an assembled netlist keeps
 the boundary buffers of its parts and no constant crosses a boundary. Only
 cells that drive nothing once the parts are linked are removed, such as the
 drivers of unit outputs that the block leaves open, so the block has 5,946
-cells fewer than the sum of its units. The runs must come after their parts in ``RUNS``, which is the
-default order. OpenSTA then times every netlist at the slow corner (WC, SS
-libraries) and the fast corner (BC, FF libraries). ``syn/report.py`` collects
-the cell counts, the slack and the worst path into and within every unit and
-memory, and the target fails when a netlist or a report section is missing or
-cannot be parsed, or when a timing run ends with an error or finds no
-constrained setup or hold path. One synthesis runs at a time, and all output is placed in
-``build/syn/``.
+cells fewer than the sum of its units. The runs must come after their parts
+in ``RUNS``, which is the default order.
 
-``syn/config.mk`` and ``syn/constraints.sdc`` serve both make synth and
-make pnr.
+OpenSTA then times every netlist at the slow corner (WC, SS libraries) and
+the fast corner (BC, FF libraries). ``syn/report.py`` collects the cell
+counts, the slack and the worst path into and within every unit and memory.
+The target fails when a netlist or a report section is missing or cannot be
+parsed, or when a timing run ends with an error or finds no constrained setup
+or hold path. One synthesis runs at a time, and all output is placed in
+``build/syn/``. ``syn/config.mk`` and ``syn/constraints.sdc`` serve both
+make synth and make pnr.
 
 10.2 Constraints
 ----------------
@@ -2271,18 +2205,17 @@ Output load         3.9 fF
 The port delays are given from the clock pin of one flop of the design
 (``-reference_pin``), because the neighbouring blocks hang on the same
 balanced clock tree. Given from the ``clk`` port, they would leave every
-input short of its hold time by the insertion delay once the tree is built.
-The first slec_mem layout failed clock tree synthesis that way, with input
-hold slack of -458 ps at BC on 2,536 endpoints, more than the hold repair may
-buffer. Before the tree exists the clock is ideal and the reference adds
-nothing, so the synthesis figures do not change.
+input short of its hold time by the insertion delay once the tree is built,
+which in slec_mem came to -458 ps of input hold at BC on 2,536 endpoints,
+more than the hold repair may buffer. Before the tree exists the clock is
+ideal and the reference adds nothing, so the synthesis figures do not change.
 
 Every unit registers ``rst_n`` in its own reset stage (``slec_reset_stage``)
 and resets its flops from the stage outputs only. The block port therefore
 drives a few flops, one or more per unit, and every reset path inside a unit
 is one register-to-register hop. A unit takes one stage copy per submodule
-group that holds reset flops, so that no copy drives more than one part of the
-floorplan. Each copy is a one-bit register whose process carries a keep
+group that holds reset flops, so that no copy drives more than one part of
+the floorplan. Each copy is a one-bit register whose process carries a keep
 attribute, because synthesis would otherwise merge the bits of a vector and
 flops with equal inputs. Submodules take a copy through their ``rst_n`` port
 and never register it again, so every flop of the block leaves reset at the
@@ -2312,8 +2245,8 @@ slec_tone    1      Disabler core, absent when TONE_EN is 0
 make pnr times every path, the reset nets included. make synth alone cuts the
 paths from the stage outputs (sta.tcl), because before placement each copy is
 one unbuffered driver with up to thousands of loads, and its delay means
-nothing until the placer's repair step has built a buffer tree. The constraint
-file has no exception.
+nothing until the placer's repair step has built a buffer tree. The
+constraint file has no exception.
 
 Synthesis builds no buffer trees for high-fanout nets. A path whose largest
 single stage takes nanoseconds is therefore load-bound rather than
@@ -2330,14 +2263,11 @@ synthesis, and no exception is written for them.
 ------------
 
 The units and the block were synthesized at full size on the present RTL by
-one ``make synth`` in ``syn/``, which made every run of ``RUNS`` in order and
-then timed and summarized them. In that run the kernel's out-of-memory killer
-ended the assembly of the block while layouts shared the machine. The
-assembly was repeated alone with ``make netlists RUNS=slec_top/full`` (5.6 GB
-peak) before the timing step of the run reached the block, so the block row
-comes from the same unit netlists and the same timing step as the units. The
-figures are listed below in picoseconds. Cell counts include the fakeram
-macros, whose number follows in parentheses.
+``make synth`` in ``syn/``. The block was assembled by ``make netlists
+RUNS=slec_top/full`` from the same unit netlists and timed in the same timing
+step as the units (Stint-LEC Known Issues, section 1.4). The figures are
+listed below in picoseconds. Cell counts include the fakeram macros, whose
+number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
@@ -2375,31 +2305,14 @@ the layout size slec_mem has the same -2.3 ps (3,899.0 ps total).
 10.4 Memory unit timing
 -----------------------
 
-Before the staged RAM form, slec_mem alone at full size failed setup by
-13,362 ps at WC, and the block by 4,828 ps. One cell drove the address or
-select net of 132 (history) or 112 (foreground, park) macros, and that single
-stage took 2 to 13 ns before any buffer was inserted.
-
-With the staged form, a row register drives at most 10 macro pins. In an
-earlier run of the unit with that form, the worst setup path of slec_mem at
-WC was an input-to-output path of the handshake logic
-(``hist_wr_valid`` to ``bg_hist_req_ready``), and the worst paths of the unit
-at WC were those listed below. On the present RTL the worst path ends in the
-fill counters of ``u_flags`` at 671.3 ps (section 10.3).
-
-===================== ================================== ======= ===== =====
-Start                 End                                Slack   Depth Stage
-===================== ================================== ======= ===== =====
-hist_wr_valid (port)  bg_hist_req_ready (port)           684.9   5     61.7
-hist_wr_channel[0]    u_flags fill count flop            685.9   20    59.4
-seq_phase[1] (port)   u_fg_ram row enable flop           1,065.1 12    66.7
-seq_phase[1] (port)   u_hist_ram row enable flop         1,135.6 11    72.2
-u_copy.word3_reg[0]   background row write data flop     1,544.8 12    107.3
-row write enable flop background macro ``we_in``         1,987.8 0     184.2
-===================== ================================== ======= ===== =====
-
-The only negative slack left is the hold of the flop-to-macro pins at BC
-(section 10.2).
+The memories of slec_mem use the staged RAM form of section 9.7 for timing.
+In the plain form one cell drove the address or select net of 132 (history)
+or 112 (foreground, park) macros, and that single stage took 2 to 13 ns
+before any buffer was inserted, so slec_mem alone failed setup by 13,362 ps
+at WC and the block by 4,828 ps. In the staged form a row register drives at
+most 10 macro pins. The worst setup path of the unit at WC then ends in the
+fill counters of ``u_flags`` at 671.3 ps (section 10.3), and the only
+negative slack left is the hold of the flop-to-macro pins at BC.
 
 10.5 Layout
 -----------
@@ -2408,12 +2321,12 @@ make pnr runs the flow at 16 channels and 256 taps up to its ``finish`` step,
 one top after another on one core each (``PNR_CORES``), since about 60,000
 cells take 18 GB and the layout of 30,000 cells routes in about an hour. A
 unit over about 40,000 cells is split along its submodules. A layout that
-fails does not stop the others. The runs are listed below with their
+fails does not stop the others. The tops are listed below with their
 synthesized cell counts on the present RTL at the layout size (macros in
 parentheses), from the ``make synth`` run of section 10.3.
 
 ================ =========== ==================================================
-Run              Cells       Plan
+Top              Cells       Plan
 ================ =========== ==================================================
 slec_mem         19,408 (9)  One run
 slec_xfer        36,909      One run
@@ -2438,10 +2351,9 @@ submodules. The configuration, statistics and event blocks hold 50,555 of
 them. slec_csr_cfg takes NUM_CHANNELS and NUM_TAPS from the flow,
 slec_csr_stats takes NUM_CHANNELS, and slec_csr_events has no parameter.
 slec_csr_cfg keeps its default reservation width of 72 bits, which is the
-width slec_csr gives it with its default of eight groups.
-
-slec_tone has 58,447 cells (4 macros) at the layout size, so it is split as
-well. The two correlators and the two stream tests hold 39,626 of them.
+width slec_csr gives it with its default of eight groups. slec_tone has
+58,447 cells (4 macros) at the layout size, so it is split as well. The two
+correlators and the two stream tests hold 39,626 of them.
 
 Five units are split, and only part of each is laid out. The rest is timed
 by synthesis alone (section 10.3), until it can be placed around the split
@@ -2471,11 +2383,10 @@ slec_csr     Shadow configuration and      APB access control and decode,
              (slec_csr_events)             stage
 ============ ============================= ===================================
 
-The flow builds the clock tree with ``-no_insertion_delay``
-(``CTS_ARGS`` in ``syn/config.mk``), so the fakeram clock pins are clustered
-with the flops on one tree. The flow's default gives the macros a tree of
-their own, which reached them about 250 ps after the flops in slec_mem
-(section 10.6).
+The flow builds the clock tree with ``-no_insertion_delay`` (``CTS_ARGS`` in
+``syn/config.mk``), so the fakeram clock pins are clustered with the flops on
+one tree. The flow's default gives the macros a tree of their own, which
+reached them about 250 ps after the flops in slec_mem.
 
 Every routed layout is then timed by OpenROAD (``syn/pnr_sta.tcl``) at WC
 and at BC, from the final database, the constraints written by the flow and
@@ -2495,124 +2406,45 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-The layouts were made on the present RTL, each in a run of
-``make layouts PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/`` beside other
-layout runs, and every routed top was timed with
-``make pnr_report PNR_TOPS=<top>``. The routed tops are listed below with the
-figures of make pnr's own timing, in picoseconds and square microns. None has
-an unrouted net. The reset columns give the worst setup or hold slack of any
-path from ``rst_n`` or from a reset stage flop,
-and "none" marks a datapath part without a reset.
+The layouts were made on the present RTL with ``make layouts
+PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/``, and every routed top was timed
+with ``make pnr_report PNR_TOPS=<top>``. The tops are listed below with the
+figures of make pnr's own timing, in picoseconds and square microns. No
+routed top has an unrouted net. The reset columns give the worst setup or
+hold slack of any path from ``rst_n`` or from a reset stage flop, "none"
+marks a datapath part without a reset, and "not routed" marks a top that has
+no routed layout (Stint-LEC Known Issues, section 1.4).
 
-================ ====== ======= === ======== ======= ======== ======== ======= ========
-Top              Cells  Area    DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
-================ ====== ======= === ======== ======= ======== ======== ======= ========
-slec_egress      5,904  872.2   0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
-slec_bg_sum      3,678  579.6   0   829.2    72.5    none     1,205.8  43.3    none
-slec_tone_stream 5,714  939.8   0   473.7    31.1    none     1,038.0  30.1    none
-slec_bg_lane     11,317 1,529.4 0   69.2     32.1    none     827.0    27.8    none
-slec_tone_corr   14,320 1,866.6 0   198.3    97.9    none     896.0    44.0    none
-slec_dtd         19,255 9,551.3 0   516.7    0.2     36.9     957.2    2.8     33.0
-slec_csr_cfg     17,841 2,817.3 0   526.7    58.8    112.6    790.9    24.7    77.1
-slec_csr_events  3,663  520.1   0   798.3    71.9    116.4    1,156.9  46.2    77.3
-================ ====== ======= === ======== ======= ======== ======== ======= ========
+================ ========== ======= === ======== ======= ======== ======== ======= ========
+Top              Cells      Area    DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
+================ ========== ======= === ======== ======= ======== ======== ======= ========
+slec_mem         not routed
+slec_xfer        not routed
+slec_sched       not routed
+slec_egress      5,904      872.2   0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
+slec_dtd         19,255     9,551.3 0   516.7    0.2     36.9     957.2    2.8     33.0
+slec_nlp         not routed
+slec_ingress_rx  not routed
+slec_fg_mac      not routed
+slec_bg_lane     11,317     1,529.4 0   69.2     32.1    none     827.0    27.8    none
+slec_bg_step     not routed
+slec_bg_sum      3,678      579.6   0   829.2    72.5    none     1,205.8  43.3    none
+slec_tone_corr   14,320     1,866.6 0   198.3    97.9    none     896.0    44.0    none
+slec_tone_stream 5,714      939.8   0   473.7    31.1    none     1,038.0  30.1    none
+slec_csr_cfg     17,841     2,817.3 0   526.7    58.8    112.6    790.9    24.7    77.1
+slec_csr_stats   not routed
+slec_csr_events  3,663      520.1   0   798.3    71.9    116.4    1,156.9  46.2    77.3
+================ ========== ======= === ======== ======= ======== ======== ======= ========
 
 The worst reset path of slec_egress is the hold path from ``rst_n`` into its
 stage flop at both corners. The worst setup path of slec_bg_lane at WC runs
 from the input ``power_sweep`` into bit 31 of ``filter_product`` and carries
-the 667 ps input delay of section 10.2. The cells and area of slec_dtd include
-its four fakeram macros. Its worst hold path at WC runs from the input
-``tone_fst_x_level`` into ``u_beat.s1_x_reg``, and at BC from a beat pipeline
-flop straight to a data pin of a fakeram7_64x256 of its state RAM, so the
-flop-to-macro hold of slec_dtd (section 10.2) is closed on its routed layout.
-
-The staged flop-to-macro pins of slec_mem (section 10.2) need hold repair
-after clock tree synthesis. With the flow's default clock tree, which gives the
-macros a tree of their own, the clock reached the register sinks through ten
-buffers in about 300 ps but each macro through three buffers and a last wire
-of 386 ps at placement parasitics, so every macro pin saw about 250 ps of
-skew. The third attempt clusters the macro clock pins with the flops on one
-tree (section 10.5). Its tree has 276 buffers and five or six on every path,
-with 108.7 ps of skew for setup and 123.7 ps for hold at placement
-parasitics. The three attempts are listed below, with the worst hold slack
-over both corners in picoseconds.
-
-======= ========================== ========== ========= ======= ==========
-Attempt Clock tree and port delays Before     Endpoints Buffers After
-                                   repair                       repair
-======= ========================== ========== ========= ======= ==========
-1       Macro tree, ``clk`` port   -458       2,536             Failed
-2       Macro tree, section 10.2   -231.6     1,572     4,876   -177.5
-3       One tree, section 10.2     -92.9      1,367     3,864   0.0
-4       One tree, section 10.2     -33.9      657       1,069   0.0
-======= ========================== ========== ========= ======= ==========
-
-The second attempt stopped at the repair's buffer limit, and a repeat of its
-clock tree step with one macro per cluster and buffers every 20 um still gave
--170.3 ps before repair. After the repair of the third attempt the worst setup
-slack was +492.1 ps. Its global routing had no overflow on any layer, and the
-hold repair that follows it, with global routing parasitics, closed -46.8 ps
-at 529 endpoints with 1,049 more buffers and found no setup violation. Its
-detailed routing was stopped before its end.
-
-The fourth attempt is the layout of the present RTL. Its tree has 327 buffers
-and six or seven on every path, with 70.8 ps of skew for setup and 83.5 ps for
-hold at placement parasitics, and the worst setup slack after the hold repair
-was +388.6 ps. Global routing had no overflow, and the repair after it closed
--29.9 ps at 315 endpoints with 402 more buffers. Once those buffers were
-legalized and routed, two endpoints were left at -1.2 ps of hold at BC
-(-1.8 ps in total). The worst runs from a write data flop of the staged row of
-background bank 0 to a data pin of its fakeram7_64x256, whose clock pin hangs
-on an 83 ps leaf wire and sees the clock 54 ps after the flop. The detailed
-routing was ended by the out-of-memory killer in its first iteration at
-9.0 GB. A repeat from the same global routing with three threads reached
-11.6 GB at 20 % of its first iteration, still without a violation, and was
-stopped there, so no routed slec_mem figures exist.
-
-The other eight tops have no routed layout yet (Stint-LEC Known Issues,
-section 1.4). The stage times of the present runs are listed below in minutes
-of wall time for every top that passed synthesis. The machine was shared with
-synthesis, simulation and other layouts, and the times include two pauses of
-about three minutes in which the runs were held for lack of memory. Pin access
-takes most of global routing on the larger tops, and the detailed router
-repeats it before its first iteration.
-
-=============== ========= ========= === ======= ======== =======================
-Top             Floorplan Placement CTS Global  Detailed Outcome
-                                        routing routing
-=============== ========= ========= === ======= ======== =======================
-slec_bg_lane    0.7       2.7       0.9 6.2     47.3     Routed in six
-                                                         iterations
-slec_tone_corr  0.9       3.8       0.9 6.0     44.1     Routed in four
-                                                         iterations
-slec_mem        11.8      12.4      2.1 24.7    25.5     Ended by the
-                                                         out-of-memory killer
-                                                         at 9.0 GB, 10 % into
-                                                         the first iteration,
-                                                         no violation
-slec_sched      1.2       7.6       2.8 23.2    44       Stopped at 8.0 GB,
-                                                         60 % into the first
-                                                         iteration, 2,970
-                                                         violations
-slec_dtd        3.7       5.4       1.2 17.8    84.5     Routed in seven
-                                                         iterations, peak
-                                                         10.0 GB
-slec_ingress_rx 2.8       7.1       2.0 5.4              Stopped in the pin
-                                                         access of global
-                                                         routing
-slec_csr_cfg    1.2       7.0       1.8 16.9    66.7     Routed in four
-                                                         iterations, peak
-                                                         7.5 GB
-slec_csr_events 0.6       1.4       0.6 2.9     20.3     Routed in three
-                                                         iterations
-=============== ========= ========= === ======= ======== =======================
-
-Most of the floorplan time of slec_mem is macro placement. The detailed
-routing of slec_csr_cfg is that of a second run from the same global routing,
-because the first was stopped 34 minutes into its first iteration to free
-memory. The runs of slec_nlp and slec_csr_stats were stopped in synthesis and
-placement at the end of the runs, and those of slec_bg_step, slec_xfer and
-slec_fg_mac were not started.
+the 667 ps input delay of section 10.2. The cells and area of slec_dtd
+include its four fakeram macros. Its worst hold path at WC runs from the
+input ``tone_fst_x_level`` into ``u_beat.s1_x_reg``, and at BC from a beat
+pipeline flop straight to a data pin of a fakeram7_64x256 of its state RAM,
+so the flop-to-macro hold of slec_dtd (section 10.2) is closed on its routed
+layout.
 
 10.7 Gate-level check
 ---------------------
@@ -2620,10 +2452,12 @@ slec_fg_mac were not started.
 ``make -C syn gate``, which make pnr also runs, synthesizes the block with
 Yosys to generic gates at 8 channels and 64 taps, the size of the default
 top-level test build. ``SYNTHESIS`` is defined as in the flow, so every RAM
-wrapper of 4,096 bits or more takes fakeram macros, which are simulated by the
-models of ``rtl/common/sim``. The smaller arrays stay behavioural memories
-rather than flops and multiplexers, and the netlist keeps one module per
-instance of the RTL hierarchy. Initial values are removed, so every flop,
+wrapper of 4,096 bits or more takes fakeram macros, which are simulated by
+the models of ``rtl/common/sim``. The smaller arrays stay behavioural
+memories rather than flops and multiplexers, and the netlist keeps one module
+per instance of the RTL hierarchy, because Icarus did not finish compiling
+the flat netlist with those arrays in flops (94,051 flops and 91,663
+multiplexers) in 87 minutes. Initial values are removed, so every flop,
 memory word and macro word starts unknown. Internal nets are split into
 single bits before the netlist is written. Both testbenches are compiled into
 one Icarus image, and the reset check runs only when ``+xcheck`` is given.
@@ -2644,9 +2478,7 @@ Frames         The top-level testbench resets the block, sets every channel
 ============== ==============================================================
 
 The ASAP7 netlists of the flow are not simulated, and the check does not
-run at the layout size.
-
-The netlist has 427,896 cells, listed below by kind.
+run at the layout size. The netlist has 427,896 cells, listed below by kind.
 
 =================================== ======= ==================================
 Cells                               Count   Source
@@ -2661,36 +2493,29 @@ Behavioural memories                242     Arrays under 4,096 bits
 fakeram macros                      3       Simulated by their models
 =================================== ======= ==================================
 
-The flat netlist of the earlier form, with the small arrays built from
-94,051 flops and 91,663 multiplexers, had not finished compiling in Icarus
-after 87 minutes. The hierarchical netlist compiles in 143 s of processor
-time. The results of the two tests of ``dv/tests/gate``, run one after the
-other with ``SLEC_SLOW=1`` on a loaded machine, are listed below.
+The results of the two tests, run one after the other with ``SLEC_SLOW=1``
+on a loaded machine, are listed below.
 
 ============== ======= ========================================================
 Step           Result  Time
 ============== ======= ========================================================
 Netlist        427,896 258 s wall, 213 s processor (Yosys)
-Icarus image           258 s wall
+Icarus image           258 s wall, 143 s processor
 Reset from X   Passed  Every control output known in all 512 cycles, 67 s wall
 Frames         Passed  32 send-out frames and 343 APB accesses over 6 ticks
                        match the model. 1,210 s for 44,961 ns of simulated
                        time, 21 min 6 s wall for the pytest run
 ============== ======= ========================================================
 
-The first frames run, on the RTL before the zero MAC window of section 5.1,
-failed with every data bit of the first send-out frame of channel 0 unknown.
-Channel 0 has FG-valid clear, and the MAC array loaded its window from the
-history queue, which held no word of that job and had never been written. Its
-coefficient pair was zero, and silicon gives a zero product for any window.
-The generic-gate simulation gave the upper 17 product bits unknown, because
-Yosys builds the signed multiplier with sign-bit partial products of the form
-~c & x and cancels them with a constant, which an unknown x defeats.
-The RTL now loads a zero window, and ``a_mac_no_stale_operands`` in the
-foreground checker fails if a job without FG-valid starts with a nonzero
-operand. That assertion fails both foreground unit tests on the earlier RTL.
-A transfer needs D intervals of M samples, so the two periods of the frames
-test set no FG-valid, and no MAC job with coefficients runs on the netlist.
+A job without FG-valid must load a zero MAC window (section 5.1). The
+generic-gate multiplier gives its upper 17 product bits unknown for an
+unknown window even with a zero coefficient pair, because Yosys builds the
+signed multiplier with sign-bit partial products of the form ~c & x and
+cancels them with a constant, which an unknown x defeats.
+``a_mac_no_stale_operands`` in the foreground checker fails if a job without
+FG-valid starts with a nonzero operand. A transfer needs D intervals of M
+samples, so the two periods of the frames test set no FG-valid, and no MAC
+job with coefficients runs on the netlist.
 
 11. Near-end and path-change detector
 =====================================
@@ -2712,32 +2537,32 @@ the log2 domain of section 7.5 the apparent echo return loss of a frame is the
 far-end reference minus the send-in level. Near-end speech is declared when the
 apparent loss falls below the channel's own ERL estimate by more than
 NEAR_MARGIN, and the declaration is held for NEAR_HOLD frames after the last
-frame that met the test. While the hold runs, half the margin is enough to
-meet the test. The ERL estimate is the smallest apparent loss of at least the
-last 128 training frames, kept in the same way as block minima and never below
+frame that met the test. While the hold runs, half the margin is enough to meet
+the test. The ERL estimate is the smallest apparent loss of at least the last
+128 training frames, kept in the same way as block minima and never below
 6.02 dB. A frame trains the estimate one beat later, once the error levels of
 that frame show that the foreground or the background cancelled it by at least
 12 dB. Near-end speech is not cancelled by either model, so it never trains the
 estimate, whether it was declared or not.
 
-The path-change test looks at the error levels of the previous frame. On a
-path change the foreground ERLE drops while the background, which keeps
-adapting, soon cancels better than the foreground. In double talk both errors
-carry the near-end speech, so neither ERLE is far better than the other. Both
-ERLE values are smoothed over about four frames. A path change is declared
-when the smoothed foreground ERLE is below 12 dB and has fallen below its
-recent best by more than twice PATH_MARGIN, the smoothed background ERLE is
-above it by more than twice PATH_MARGIN, no near-end speech is declared, and this has held for a net
-count of four evaluated frames. The recent best decays by 3 dB in 128 frames
-and restarts from the poor ERLE at a declaration, and a declaration blocks the
-test for 64 frames. While a call converges for the first time its foreground
-ERLE only rises, so the test does not fire. A louder echo on a new path looks
-like near-end speech to the level test, so a frame that the background
-cancelled by 12 dB while beating the foreground by twice PATH_MARGIN does not
-meet the near-end test. The level-comparison rule that the transfer control
-keeps as its condition (iii) is described in Echo Canceler with Two Echo Path
-Models (IEEE Transactions on Communications, 1977), section A, Transfer
-Control Logic.
+The path-change test looks at the error levels of the previous frame. On a path
+change the foreground ERLE drops while the background, which keeps adapting,
+soon cancels better than the foreground. In double talk both errors carry the
+near-end speech, so neither ERLE is far better than the other. Both ERLE values
+are smoothed over about four frames. A path change is declared when the
+smoothed foreground ERLE is below 12 dB and has fallen below its recent best by
+more than twice PATH_MARGIN, the smoothed background ERLE is above it by more
+than twice PATH_MARGIN, no near-end speech is declared, and this has held for a
+net count of four evaluated frames. The recent best decays by 3 dB in
+128 frames and restarts from the poor ERLE at a declaration, and a declaration
+blocks the test for 64 frames. While a call converges for the first time its
+foreground ERLE only rises, so the test does not fire. A louder echo on a new
+path looks like near-end speech to the level test, so a frame that the
+background cancelled by 12 dB while beating the foreground by twice PATH_MARGIN
+does not meet the near-end test. The level-comparison rule that the transfer
+control keeps as its condition (iii) is described in Echo Canceler with Two
+Echo Path Models (IEEE Transactions on Communications, 1977), section A,
+Transfer Control Logic.
 
 Decisions reach slec_xfer and slec_nlp on ``dtd_fst``. A path change also sends
 an urgent class update to slec_sched, which resets the channel's slot at its
@@ -2981,16 +2806,16 @@ levels are then updated as below::
     BACKGROUND_ERLE' = sb
     PATH_HOLD'       = 64 if pc, else max(PATH_HOLD - 1, 0)
 
-A path change needs the foreground to have stopped cancelling (sf below
-12.04 dB), not merely to trail a background that tracks far-end speech better.
-A frame that is evaluated with both levels and misses lowers the count by one,
-and any near-end frame clears it. BEST_ERLE decays by 1 L per evaluated frame
-(3 dB in 128 frames), so a converged foreground keeps its reference well past
-the 100 ms that a declaration may take. After a declaration BEST_ERLE restarts
-from the poor ERLE of the new path, and PATH_HOLD blocks hits for 64 frames, so
-the same change is declared once. A frame whose own receive-in is below 512 is
-never evaluated, because through a weak receive-in the background tracks part
-of the near-end speech and then looks better than the foreground.
+A path change needs a foreground that has stopped cancelling, with sf below
+12.04 dB, and not one that merely trails a background tracking far-end speech
+better. A frame that is evaluated with both levels and misses lowers the count
+by one, and any near-end frame clears it. BEST_ERLE decays by 1 L per evaluated
+frame (3 dB in 128 frames), so a converged foreground keeps its reference well
+past the 100 ms that a declaration may take. After a declaration BEST_ERLE
+restarts from the poor ERLE of the new path, and PATH_HOLD blocks hits for
+64 frames, so the same change is declared once. A frame whose own receive-in is
+below 512 is never evaluated, because through a weak receive-in the background
+tracks part of the near-end speech and then looks better than the foreground.
 
 The remaining fields::
 
@@ -3014,10 +2839,8 @@ signed.
 ``far_level`` = FAR, ``near_end`` = near and ``path_change`` = pc. The state
 bits of the frame are S = {PATH_HOLD' > 0, near}, bit 7 first.
 
-slec_xfer ends a running hangover on ``path_change`` when the channel's
-PATH_HANG bit is set. The bit is clear after reset, because a path change
-declared during near-end speech that the detector missed would let a disturbed
-background reach the foreground. Software that prefers fast recovery sets it.
+slec_xfer ends a running hangover on ``path_change`` only when the channel's
+PATH_HANG bit is set (section 7.1).
 
 A class update for channel c is raised when pc is set or CLASS_PENDING is set.
 It is pushed into the class FIFO if the FIFO has room in that cycle, and
@@ -3066,10 +2889,10 @@ reach ``stat_*`` in strobe order.
 
 An entry of the queue holds the channel, REPORT_BITS, REPORT_UPDATE and
 REPORT_COUNT. A write has priority over a read in its cycle. A read moves the
-oldest entry into an output register, which offers the STATE update first and then the NEAR_FRAMES update.
-The next read is issued in the cycle in which the last update of the register
-is taken, so the following record is offered two cycles later. The updates are
-listed below.
+oldest entry into an output register, which offers the STATE update first and
+then the NEAR_FRAMES update. The next read is issued in the cycle in which the
+last update of the register is taken, so the following record is offered two
+cycles later. The updates are listed below.
 
 ===================== ===============================================
 stat_id               stat_value
@@ -3167,8 +2990,9 @@ NEAR_GATE    1       The transfer conditions alone let the first syllable of
                      that starts below the echo at 256 taps
 ============ ======= ===========================================================
 
-NEAR_GATE is used by slec_xfer only. Its value is to be confirmed by the
-double-talk measurement.
+NEAR_GATE is used by slec_xfer only. On the model at 256 taps
+(``test_double_talk_256_taps``), double talk costs 2.58 dB of ERLE with
+NEAR_GATE set and 10.32 dB with it clear.
 
 12. Residual echo suppression
 =============================
@@ -3332,16 +3156,16 @@ the detector's far-end reference FL does. FL, the largest frame level of the
 last 128 to 160 frames, still sets the level test while the far end is
 active, because it bounds every echo frame within the tail.
 
-The noise estimate follows el, the level of the cancelled frame, in every
-frame without a declared near end. While the far end is active, a frame above
-twice the estimate (6 dB) is left out, because it carries residual echo of
-far-end speech. Frames of Gaussian noise exceed twice the estimate in only
-a few percent of cases, so a far end that is active all the time with line
-noise on receive-in, whose residual lies below the send-in noise, leaves the
-estimate and its bias nearly as in quiet frames. A zero estimate means that no frame has been
-measured since the reset, and the next frame without a declared near end
-sets it. Once set, the estimate never returns to zero, because a fall
-leaves at least one unit.
+The noise estimate follows el, the level of the cancelled frame, in every frame
+without a declared near end. While the far end is active, a frame above twice
+the estimate (6 dB) is left out, because it carries residual echo of far-end
+speech. Frames of Gaussian noise exceed twice the estimate in only a few
+percent of cases, so a far end that is active all the time with line noise on
+receive-in, whose residual lies below the send-in noise, leaves the estimate
+and its bias nearly as in quiet frames. A zero estimate means that no frame has
+been measured since the reset, and the next frame without a declared near end
+sets it. Once set, the estimate never returns to zero, because a fall leaves at
+least one unit.
 
 The margin is MARGIN / 16 as a ratio of levels, so the reset value 64
 suppresses only a residual at least 12 dB below the far-end reference. With
@@ -3538,7 +3362,7 @@ Every channel is analysed in every period, and nothing waits for the unit.
 Each beat carries the eight filtered samples of each stream. Both streams are
 correlated with a reference tone whose phase is common to all channels,
 because every channel shares the sample clock. The correlations are summed
-over blocks of four frames, and at the end of each block three tests are
+over blocks of four frames, and at the end of each block four tests are
 made per stream:
 
 * in-band level against a threshold (LEVEL),
@@ -3554,7 +3378,9 @@ has shown a reversal during the tone.
 
 With ``TONE_EN = 0`` the module is wiring only: ``tone_fst`` repeats
 ``ingress_fst`` in the same cycle with ``tone_fst_disabled`` at 0, and the
-class and statistics ports are idle.
+class and statistics ports are idle. The register fields of the unit and
+their reset values are those of section 6.9 of the Stint-LEC Interface
+Specification.
 
 13.2 Ports
 ----------
@@ -3661,11 +3487,11 @@ i   T(i) to T(i + 12)
 52  37  34  31  28  25  22  19  16  12  9   6   3   0
 === =======================================================================
 
-The coefficients depend only on P and F, so they are formed once per pass
-and shared by both streams and every channel. Because the lost periods are
-counted into P, the reference stays in phase with the signal across an
-overrun. A write to TONE_FREQ or TONE_RELEASE takes effect at the next pass opening,
-and after a new frequency the detector settles within three blocks.
+The coefficients depend only on P and F, so they are formed once per pass and
+shared by both streams and every channel. Because the lost periods are counted
+into P, the reference stays in phase with the signal across an overrun. A write
+to TONE_FREQ or TONE_RELEASE takes effect at the next pass opening, and after a
+new frequency the detector settles within three blocks.
 
 13.4 Frame correlation
 ----------------------
@@ -3828,20 +3654,20 @@ SD, SP, SX                         3     Flops
 ================================== ===== ======================================
 
 The state is 331 bits, held as a control word of 43 bits (DIS, QUIET and the
-stream fields) and a sums word of 288 bits. The control word is read at a
-beat and written back 12 cycles later, and the sums word is written 2 cycles
-after its own read. Because the beat stream can skip channels and pause, a
-split by channel parity with a fixed read-to-write distance can still meet a
-read in the bank being written. Both words are therefore kept in two copies,
-each a single-port RAM of NUM_CHANNELS words. A pass reads one copy and writes the
-other, and the copies change roles when the next pass opens. The
-initialization stream writes the reset state into copy 0, which the first
-pass reads. A channel that misses a pass is disabled and returns only with a
-new call, so its stale copy is never used. The reset-pending bit is set by
-an apply beat with ``apply_new_call`` or ``apply_tail_change`` and cleared by
-the channel's beat, and the reported bits must outlive the stale copy, so
-both stay in flops. The configuration RAM is written by every apply beat and
-by the initialization stream (TONE clear) and read at each beat.
+stream fields) and a sums word of 288 bits. The control word is read at a beat
+and written back 12 cycles later, and the sums word is written 2 cycles after
+its own read. Because the beat stream can skip channels and pause, a split by
+channel parity with a fixed read-to-write distance can still meet a read in the
+bank being written. Both words are therefore kept in two copies, each a
+single-port RAM of NUM_CHANNELS words. A pass reads one copy and writes the
+other, and the copies change roles when the next pass opens. The initialization
+stream writes the reset state into copy 0, which the first pass reads. A
+channel that misses a pass is disabled and returns only with a new call, so its
+stale copy is never used. The reset-pending bit is set by an apply beat with
+``apply_new_call`` or ``apply_tail_change`` and cleared by the channel's beat,
+and the reported bits must outlive the stale copy, so both stay in flops. The
+configuration RAM is written by every apply beat and by the initialization
+stream (TONE clear) and read at each beat.
 
 The unit has 32 multipliers of 16 x 8 bits for the correlation and two of
 22 x 8 bits for the purity test. The pipeline stages are listed below,
@@ -3875,29 +3701,8 @@ most NUM_CHANNELS beats, one a cycle. Its own work ends 13 cycles after the
 last beat, and its ``tone_fst`` stream is the input stream delayed by three
 cycles, so it adds three cycles to the chain and none to the foreground or
 background budget. The next apply pass must not start before the work of the
-last beat has ended, which the bound checker asserts. At 512 channels the pass takes 512 cycles plus the stalls
-of the history commit, well inside the 2 x 512 + 64 cycles of COMMIT. Class
-and state updates drain at the rate of their consumers, four at a time at
-most per FIFO, and a channel that could not be reported is retried one
-period later.
-
-13.11 Reset values
-------------------
-
-The reset values that csr must use are listed below.
-
-============ ============= ============ =========================================
-Register     Field         Reset        Value
-============ ============= ============ =========================================
-TONE_FREQ    [15:0]        17,203       2,099.98 Hz
-TONE_RELEASE [15:0] RL     1,800        Frame level, about -36 dBm0 sine
-TONE_RELEASE [25:16] RT    250          Frames (250 ms)
-CH_TONE      [7:0] LEVEL   90           Lowest tone about -36 dBm0
-CH_TONE      [15:8] PURITY 128          About 64% of a pure tone
-CH_TONE      [16] REVERSAL 1            Reversals required
-CH_TONE      [31:24]       75           Blocks of 4 ms (300 ms)
-             MIN_TIME
-============ ============= ============ =========================================
-
-The register words are 0x0000_4333 for TONE_FREQ, 0x00FA_0708 for
-TONE_RELEASE and 0x4B01_805A for CH_TONE. CH_CTRL.TONE resets to 1.
+last beat has ended, which the bound checker asserts. At 512 channels the pass
+takes 512 cycles plus the stalls of the history commit, well inside the 2 x 512
++ 64 cycles of COMMIT. Class and state updates drain at the rate of their
+consumers, four at a time at most per FIFO, and a channel that could not be
+reported is retried one period later.

@@ -340,7 +340,7 @@ more than 256 views undecided fails.
 A task passes only when sby decides it. A task that ends undecided or runs
 past 30 minutes fails, and a witness task passes only when it fails. The
 tasks, their depths, engines and run times are listed in the Stint-LEC
-Microarchitecture, section 8.13 (Verification).
+Microarchitecture, section 8.14 (Verification).
 
 The copy proof is inductive because of invariants that tie the copy engine
 to the accepted commands. The bound checker of slec_mem asserts them in
