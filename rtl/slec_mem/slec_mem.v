@@ -87,6 +87,8 @@ module slec_mem #(
     input wire [           CH_W-1:0] bg_parkv_set_channel,
     input wire                       bgv_clr_valid,
     input wire [           SL_W-1:0] bgv_clr_slot,
+    input wire                       parkv_clr_valid,
+    input wire [           CH_W-1:0] parkv_clr_channel,
 
     input  wire                    copy_cmd_valid,
     output wire                    copy_cmd_ready,
@@ -214,6 +216,8 @@ module slec_mem #(
       .fgv_set_channel   (copy_fgv_set_channel),
       .parkv_set_valid   (bg_parkv_set_valid),
       .parkv_set_channel (bg_parkv_set_channel),
+      .parkv_clr_valid   (parkv_clr_valid),
+      .parkv_clr_channel (parkv_clr_channel),
       .bgv_set_valid     (bg_bgv_set_valid),
       .bgv_set_slot      (bg_bgv_set_slot),
       .bgv_clr_valid     (bgv_clr_valid),

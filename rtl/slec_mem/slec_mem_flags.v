@@ -34,6 +34,8 @@ module slec_mem_flags #(
     input wire [CH_W-1:0] fgv_set_channel,
     input wire            parkv_set_valid,
     input wire [CH_W-1:0] parkv_set_channel,
+    input wire            parkv_clr_valid,
+    input wire [CH_W-1:0] parkv_clr_channel,
     input wire            bgv_set_valid,
     input wire [SL_W-1:0] bgv_set_slot,
     input wire            bgv_clr_valid,
@@ -164,6 +166,7 @@ module slec_mem_flags #(
       wire                    write_hit = hist_write_valid && (hist_write_channel == c);
       wire                    transfer_hit = fgv_set_valid && (fgv_set_channel == c);
       wire                    park_hit = parkv_set_valid && (parkv_set_channel == c);
+      wire                    park_clear_hit = parkv_clr_valid && (parkv_clr_channel == c);
 
       always @(posedge clk) begin
         if (!rst_n || init_hit) begin
@@ -192,7 +195,7 @@ module slec_mem_flags #(
             fgv_reg <= 1'b1;
           end
 
-          if (reset_hit) begin
+          if (reset_hit || park_clear_hit) begin
             parkv_reg <= 1'b0;
           end else if (park_hit) begin
             parkv_reg <= 1'b1;

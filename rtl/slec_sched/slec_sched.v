@@ -105,6 +105,8 @@ module slec_sched #(
 
     output wire            bgv_clr_valid,
     output wire [SL_W-1:0] bgv_clr_slot,
+    output wire            parkv_clr_valid,
+    output wire [CH_W-1:0] parkv_clr_channel,
 
     output wire                       stat_valid,
     input  wire                       stat_ready,
@@ -282,6 +284,8 @@ module slec_sched #(
       .copy_done         (copy_done),
       .bgv_clr_valid     (bgv_clr_valid),
       .bgv_clr_slot      (bgv_clr_slot),
+      .parkv_clr_valid   (parkv_clr_valid),
+      .parkv_clr_channel (parkv_clr_channel),
       .stat_valid        (stat_valid),
       .stat_ready        (stat_ready),
       .stat_channel      (stat_channel),

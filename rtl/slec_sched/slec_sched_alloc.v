@@ -83,6 +83,8 @@ module slec_sched_alloc #(
 
     output wire            bgv_clr_valid,
     output wire [SL_W-1:0] bgv_clr_slot,
+    output wire            parkv_clr_valid,
+    output wire [CH_W-1:0] parkv_clr_channel,
 
     output wire                       stat_valid,
     input  wire                       stat_ready,
@@ -321,6 +323,8 @@ module slec_sched_alloc #(
       .reset_set_slot       (reset_set_slot),
       .bgv_clr_valid        (bgv_clr_valid),
       .bgv_clr_slot         (bgv_clr_slot),
+      .parkv_clr_valid      (parkv_clr_valid),
+      .parkv_clr_channel    (parkv_clr_channel),
       .grant_valid          (grant_valid),
       .grant_channel        (grant_channel),
       .grant_slot           (grant_slot),

@@ -82,6 +82,8 @@ module slec_sched_pass #(
     output wire [SL_W-1:0] reset_set_slot,
     output wire            bgv_clr_valid,
     output wire [SL_W-1:0] bgv_clr_slot,
+    output wire            parkv_clr_valid,
+    output wire [CH_W-1:0] parkv_clr_channel,
 
     output wire            grant_valid,
     output wire [CH_W-1:0] grant_channel,
@@ -438,6 +440,7 @@ module slec_sched_pass #(
   reg                        do_release;
   reg                        do_grant;
   reg                        do_model_reset;
+  reg                        do_park_clear;
   reg                        send_time;
   reg                        send_state;
   reg                        count_cand;
@@ -450,6 +453,7 @@ module slec_sched_pass #(
     do_release     = 1'b0;
     do_grant       = 1'b0;
     do_model_reset = 1'b0;
+    do_park_clear  = 1'b0;
     send_time      = 1'b0;
     send_state     = 1'b0;
     count_cand     = 1'b0;
@@ -474,6 +478,10 @@ module slec_sched_pass #(
         end
         new_entry[FIELD_PATH_RESET] = 1'b0;
         do_model_reset = (p_new_call || p_tail_change || s3_entry_reg[FIELD_PATH_RESET]) && e3_hold;
+
+        // The park region still holds the old path, so it is dropped even
+        // when the slot is gone and a later grant would warm-load it.
+        do_park_clear = s3_entry_reg[FIELD_PATH_RESET];
       end
 
       // Class update
@@ -632,6 +640,7 @@ module slec_sched_pass #(
   reg            grant_valid_reg;
   reg            release_valid_reg;
   reg            bgv_clr_valid_reg;
+  reg            parkv_clr_valid_reg;
   reg            table_wr_valid_reg;
   reg            table_wr_occupied_reg;
   reg            free_push_valid_reg;
@@ -644,12 +653,14 @@ module slec_sched_pass #(
       grant_valid_reg     <= 1'b0;
       release_valid_reg   <= 1'b0;
       bgv_clr_valid_reg   <= 1'b0;
+      parkv_clr_valid_reg <= 1'b0;
       table_wr_valid_reg  <= 1'b0;
       free_push_valid_reg <= 1'b0;
     end else begin
       grant_valid_reg     <= s3_pass_fire && do_grant;
       release_valid_reg   <= s3_pass_fire && do_release;
       bgv_clr_valid_reg   <= s3_fire && do_model_reset;
+      parkv_clr_valid_reg <= s3_fire && do_park_clear;
       table_wr_valid_reg  <= s3_pass_fire && (do_grant || do_release);
       free_push_valid_reg <= s3_pass_fire && do_release;
     end
@@ -670,6 +681,8 @@ module slec_sched_pass #(
   assign release_slot = release_slot_reg;
   assign bgv_clr_valid = bgv_clr_valid_reg;
   assign bgv_clr_slot = release_slot_reg;
+  assign parkv_clr_valid = parkv_clr_valid_reg;
+  assign parkv_clr_channel = event_channel_reg;
   assign table_wr_valid = table_wr_valid_reg;
   assign table_wr_slot = table_wr_occupied_reg ? grant_slot_reg : release_slot_reg;
   assign table_wr_occupied = table_wr_occupied_reg;

@@ -183,6 +183,8 @@ module slec_top #(
   wire [                CH_W-1:0] bg_parkv_set_channel;
   wire                            bgv_clr_valid;
   wire [                SL_W-1:0] bgv_clr_slot;
+  wire                            parkv_clr_valid;
+  wire [                CH_W-1:0] parkv_clr_channel;
 
   // ---------------------------------------------------------------------------
   // Copy commands
@@ -535,6 +537,8 @@ module slec_top #(
       .copy_done           (copy_done),
       .bgv_clr_valid       (bgv_clr_valid),
       .bgv_clr_slot        (bgv_clr_slot),
+      .parkv_clr_valid     (parkv_clr_valid),
+      .parkv_clr_channel   (parkv_clr_channel),
       .stat_valid          (stat_valid),
       .stat_ready          (stat_ready),
       .stat_channel        (stat_channel),
@@ -673,6 +677,8 @@ module slec_top #(
       .bg_parkv_set_channel  (bg_parkv_set_channel),
       .bgv_clr_valid         (bgv_clr_valid),
       .bgv_clr_slot          (bgv_clr_slot),
+      .parkv_clr_valid       (parkv_clr_valid),
+      .parkv_clr_channel     (parkv_clr_channel),
       .copy_cmd_valid        (copy_cmd_valid),
       .copy_cmd_ready        (copy_cmd_ready),
       .copy_cmd_kind         (copy_cmd_kind),
