@@ -413,11 +413,16 @@ ERLE only rises, so no path change is declared. After a declaration the recent
 level restarts from the poor ERLE of the changed path, and no further path
 change is declared for 64 frames, so one change gives one declaration.
 
-A declared path change makes the channel urgent for the slot scheduler. When
-the channel holds a slot, the slot is also reset as for a new call: its
-background model restarts from zero with a new input power, in the PROCESS of
-the period after the one in which the change is declared, and the transfer
-interval that contains that period does not qualify. With PATH_HANG set the
+A declared path change makes the channel urgent for the slot scheduler, and
+it is applied in the COMMIT of the period after the one in which it is
+declared. That COMMIT clears the park-valid bit of the channel whether or not
+the channel holds a slot (section 7.6). When the channel holds a slot, the
+slot is also reset as for a new call: its background model restarts from zero
+with a new input power in the PROCESS of that period, and the transfer
+interval that contains the period does not qualify. When the channel holds no
+slot, the next slot it is granted also starts from zero and not from the
+model of the old path. The foreground stays valid and keeps cancelling with
+the old path until a transfer replaces it. With PATH_HANG set the
 declaration also ends a running transfer hangover, so that the new path is
 transferred without waiting out the hangover. PATH_HANG is clear after reset,
 because a path change declared during undetected near-end speech would then let
@@ -946,10 +951,13 @@ or above the channel's tail read as zero.
 While a channel holds a slot, its park region is rewritten in every PROCESS
 with the slot's background model rounded to Q1.15, as the model stands after
 the last update of the frame, and park-valid is set at the end of every such
-PROCESS. A new call and a tail change clear park-valid in the COMMIT that
-applies them, so a park read of that channel returns zero until the end of
-the next PROCESS in which it holds a slot. A transfer leaves park-valid as it
-is. A background
+PROCESS. A new call, a tail change and a declared echo path change clear
+park-valid in the COMMIT that applies them, which for a path change is the
+COMMIT after its declaration (section 6.7). A park read of that channel then
+returns zero until the end of the next PROCESS in which it holds a slot, and a
+park read made during that COMMIT can return the region as it was before or
+after the clear. A transfer leaves park-valid as it is. After a path change
+ST_STATE can therefore show bit 3 set and bit 4 clear. A background
 slot granted in a BOUNDARY reads as zero until the first sweep of the next
 PROCESS has loaded it from the park region of its new channel. Park is
 changed by an engine, so a park read made during PROCESS waits as any read
