@@ -132,6 +132,9 @@ R8      c_frame_grant               slec_sched_alloc   A grant at a BOUNDARY tha
                                                        quantum end
 C1      c_park_valid_foreground     slec_mem           A park write of a channel with FG-valid    ``test_mem``; ``test_handover_from_floor``
                                                        set
+P6      c_warm_after_path_change    slec_mem           A warm read of a channel with FG-valid     ``test_mem``;
+                                                       set and park-valid cleared by a path       ``test_adapt_path_change_regrant_later``
+                                                       change                                     (``dv/tests/top_adapt``)
 C3      c_caps_on                   slec_sched_alloc   The release pass of a quantum end with     ``test_sched_groups[caps_case]``
                                                        the group caps on
 C4      c_overrun_two               slec_sched_seq     As in section 2.3                          ``test_top_reduced``

@@ -46,6 +46,8 @@ module slec_mem_checker #(
     input logic                         bg_parkv_set_valid,
     input logic [             CH_W-1:0] bg_parkv_set_channel,
     input logic [     `SLEC_TAIL_W-1:0] bg_parkv_set_tail,
+    input logic                         parkv_clr_valid,
+    input logic [             CH_W-1:0] parkv_clr_channel,
     input logic                         copy_cmd_valid,
     input logic                         copy_cmd_ready,
     input logic [     `SLEC_COPY_W-1:0] copy_cmd_kind,
@@ -371,11 +373,37 @@ module slec_mem_checker #(
       bg_coef_wr_word
   )) == 32'(bg_parkv_set_tail) * 4 - 1);
 
-  // A transfer comes only from a slot that wrote its park region since the
-  // last clear, and both flags are cleared together.
+  // A path change clears park-valid at its apply beat and nothing else, so
+  // a later warm read of the channel returns zero.
+  a_parkv_clear_in_commit :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    parkv_clr_valid |-> seq_phase == `SLEC_PHASE_COMMIT);
+  a_parkv_clear_taken :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    parkv_clr_valid |=> !parkv_bits[$past(
+      parkv_clr_channel
+  )]);
+
+  // A transfer comes only from a slot that wrote its park region in the
+  // PROCESS before it. FG-valid outlives park-valid only after a park clear,
+  // until the next park-valid set or FG-valid clear of the channel.
+  logic [NUM_CHANNELS-1:0] park_cleared_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_cleared_reg <= '0;
+    end else begin
+      park_cleared_reg <= park_cleared_reg & fgv_bits & ~parkv_bits;
+      if (parkv_clr_valid) park_cleared_reg[parkv_clr_channel] <= 1'b1;
+    end
+  end
+
+  a_fgv_set_needs_parkv :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    copy_fgv_set_valid |-> parkv_bits[copy_fgv_set_channel]);
   a_fgv_needs_parkv :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    (fgv_bits & ~parkv_bits) == '0);
+    (fgv_bits & ~parkv_bits & ~park_cleared_reg) == '0);
 
   // ---------------------------------------------------------------------------
   // Copy engine
@@ -685,6 +713,8 @@ bind slec_mem slec_mem_checker #(
     .bg_parkv_set_valid     (bg_parkv_set_valid),
     .bg_parkv_set_channel   (bg_parkv_set_channel),
     .bg_parkv_set_tail      (tail_bits[bg_parkv_set_channel*`SLEC_TAIL_W+:`SLEC_TAIL_W]),
+    .parkv_clr_valid        (parkv_clr_valid),
+    .parkv_clr_channel      (parkv_clr_channel),
     .copy_cmd_valid         (copy_cmd_valid),
     .copy_cmd_ready         (copy_cmd_ready),
     .copy_cmd_kind          (copy_cmd_kind),
@@ -813,6 +843,10 @@ module slec_mem_cover #(
 
   c_park_valid_foreground :
   cover property (@(posedge clk) disable iff (off) park_write && fgv_bits[park_channel]);
+
+  c_warm_after_path_change :
+  cover property (@(posedge clk) disable iff (off)
+    warm_read && fgv_bits[warm_channel] && !parkv_bits[warm_channel]);
 
 endmodule
 
