@@ -96,6 +96,10 @@ class MemModel:
     def parkv_set(self, channel):
         self.parkv[channel] = True
 
+    def parkv_clear(self, channel):
+        """A path change drops the park region and leaves the foreground valid."""
+        self.parkv[channel] = False
+
     def bgv_set(self, slot):
         self.bgv[slot] = True
 

@@ -78,8 +78,8 @@ class Bench:
                      "fg_hist_req_valid", "bg_hist_req_valid",
                      "bg_coef_rd_req_valid", "bg_coef_rd_req_warm",
                      "bg_coef_wr_valid", "bg_coef_wr_park", "bg_bgv_set_valid",
-                     "bg_parkv_set_valid", "bgv_clr_valid", "copy_cmd_valid",
-                     "rb_req_valid"):
+                     "bg_parkv_set_valid", "parkv_clr_valid", "bgv_clr_valid",
+                     "copy_cmd_valid", "rb_req_valid"):
             getattr(d, name).value = 0
         d.seq_phase.value = self.phase
         d.rst_n.value = 0 if self.in_reset else 1
@@ -94,8 +94,8 @@ class Bench:
                      "bg_coef_rd_req_slot", "bg_coef_rd_req_word",
                      "bg_coef_rd_req_channel", "bg_coef_wr_slot",
                      "bg_coef_wr_word", "bg_coef_wr_data", "bg_coef_wr_channel",
-                     "bg_bgv_set_slot", "bg_parkv_set_channel", "bgv_clr_slot",
-                     "copy_cmd_kind",
+                     "bg_bgv_set_slot", "bg_parkv_set_channel", "parkv_clr_channel",
+                     "bgv_clr_slot", "copy_cmd_kind",
                      "copy_cmd_channel", "copy_cmd_slot", "copy_cmd_tail",
                      "rb_req_kind", "rb_req_index", "rb_req_element"):
             getattr(self.dut, name).value = 0
@@ -239,6 +239,12 @@ class Bench:
         if "parkv_set" in actions:
             m.parkv_set(actions["parkv_set"])
             self.count("parkv_set")
+        if "parkv_clr" in actions:
+            channel = actions["parkv_clr"]
+            if m.fgv[channel] and m.parkv[channel]:
+                self.count("parkv_clr_fgv")
+            m.parkv_clear(channel)
+            self.count("parkv_clr")
         if "bgv_set" in actions:
             m.bgv_set(actions["bgv_set"])
         if "bgv_clr" in actions:
@@ -425,6 +431,18 @@ class Bench:
         actions["apply"] = (channel, enable, tail, new_call or tail_change)
         self.count("apply_reset", int(new_call or tail_change))
 
+    def drive_park_clear(self, actions, rate):
+        """The scheduler's park clear of a path change, mostly on parked channels."""
+        d, rng = self.dut, self.rng
+        if rng.random() >= rate:
+            return
+        parked = [c for c in range(self.channels) if self.model.parkv[c]]
+        channel = rng.choice(parked) if parked and rng.random() < 0.8 \
+            else rng.randrange(self.channels)
+        d.parkv_clr_valid.value = 1
+        d.parkv_clr_channel.value = channel
+        actions["parkv_clr"] = channel
+
     def drive_bgv(self, slot):
         self.dut.bg_bgv_set_valid.value = 1
         self.dut.bg_bgv_set_slot.value = slot
@@ -520,6 +538,7 @@ class Bench:
                         actions = {}
                         self.drive_apply(actions, channel)
                         self.drive_hist_write(actions, channel, data)
+                        self.drive_park_clear(actions, 0.06)
                         self.new_readback(0.1)
                         self.drive_pending()
                         return actions
@@ -536,6 +555,7 @@ class Bench:
                     actions = {}
                     if rng.random() < 0.8:
                         self.drive_apply(actions, channel)
+                    self.drive_park_clear(actions, 0.06)
                     self.new_readback(0.1)
                     self.drive_pending()
                     return actions
@@ -706,7 +726,7 @@ async def test_random_traffic(dut):
                     "rb_kind0": 5, "rb_kind1": 5, "rb_kind2": 5, "rb_kind3": 5,
                     "overlap_write": 8, "apply_reset": 10, "copy_done": 40,
                     "coef_nonzero": 20, "mem_stat": 20, "warm": 50, "warm_nonzero": 20,
-                    "park_write": 100, "parkv_set": 5})
+                    "park_write": 100, "parkv_set": 5, "parkv_clr": 10, "parkv_clr_fgv": 2})
 
 
 @cocotb.test()
@@ -797,3 +817,79 @@ async def test_copy_sequences(dut):
     await bench.check_state_view()
     require(bench, {"copy_done": 25, "rb": 200, "rb_nonzero": 100, "mem_stat": 10,
                     "parkv_set": 6})
+
+
+@cocotb.test()
+async def test_park_clear_after_path_change(dut):
+    """A park clear drops the park region of a channel with a valid foreground.
+    Readback of park and warm reads return zero and the foreground stays, until
+    the next sweep 7 of the channel sets park-valid again."""
+    bench = await start(dut)
+    await bench.init_stream(with_traffic=False)
+    bench.phase = COMMIT
+    for channel in range(bench.channels):
+        def drive(channel=channel):
+            d = bench.dut
+            d.apply_valid.value = 1
+            d.apply_channel.value = channel
+            d.apply_cfg.value = 1 << CFG_ENABLE | bench.max_tail << CFG_TAIL_LSB
+            d.apply_new_call.value = 1
+            return {"apply": (channel, True, bench.max_tail, True)}
+        await bench.step(drive)
+    await bench.fill_background()
+
+    channel, slot = 1, bench.slots - 1
+    await bench.step(lambda: bench.drive_bgv(slot))
+    await bench.park_channel(channel, slot)
+    await bench.boundary_copies([(COPY_TRANSFER, channel, slot, bench.max_tail)])
+    assert bench.model.fgv[channel] and bench.model.parkv[channel]
+
+    # Path change applied in the next COMMIT
+    bench.phase = COMMIT
+
+    def clear():
+        bench.dut.parkv_clr_valid.value = 1
+        bench.dut.parkv_clr_channel.value = channel
+        return {"parkv_clr": channel}
+    await bench.step(clear)
+    await bench.step(lambda: {})
+
+    async def read_region(kind):
+        for element in range(0, bench.taps, 3):
+            bench.rb_pending = (kind, channel, element)
+            while bench.rb_pending is not None or bench.rb_open is not None:
+                await bench.step(lambda: {})
+
+    async def warm_reads():
+        bench.phase = PROCESS
+        for word in range(bench.max_tail * 4):
+            def drive(word=word):
+                d = bench.dut
+                d.bg_coef_rd_req_valid.value = 1
+                d.bg_coef_rd_req_slot.value = slot
+                d.bg_coef_rd_req_word.value = word
+                d.bg_coef_rd_req_channel.value = channel
+                d.bg_coef_rd_req_warm.value = 1
+                return {"warm": (channel, word)}
+            await bench.step(drive)
+        for _ in range(BG_LAT + 1):
+            await bench.step(lambda: {})
+
+    await read_region(RB_PARK)
+    await read_region(RB_FG)
+    await warm_reads()
+    await bench.check_state_view()
+    assert bench.state_view[channel] == 1 << STATE_FG_VALID_BIT
+    before = bench.counts.get("warm_nonzero", 0)
+
+    # The next sweep 7 of the channel makes the region valid again
+    await bench.park_channel(channel, slot)
+    await bench.step(lambda: {})
+    await bench.step(lambda: {})
+    await warm_reads()
+    await read_region(RB_PARK)
+    await bench.drain()
+    await bench.check_state_view()
+    assert bench.state_view[channel] == (1 << STATE_FG_VALID_BIT | 1 << STATE_PARK_VALID_BIT)
+    assert bench.counts.get("warm_nonzero", 0) > before, "no warm read after the new park"
+    require(bench, {"parkv_clr_fgv": 1, "warm": 2 * bench.max_tail * 4, "rb_nonzero": 20})

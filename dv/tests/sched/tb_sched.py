@@ -66,7 +66,8 @@ class Env:
         self.xfer_done_due = False
         self.copy_wait = []
         self.copy_timer = 0
-        self.log = dict(grants=[], releases=[], copies=[], stats=[], clr=[], stream=[])
+        self.log = dict(grants=[], releases=[], copies=[], stats=[], clr=[], park=[], stream=[])
+        self.park_expected = []
         self.alloc_done = False
         self.stats_at_done = False
         self.stream_done = False
@@ -87,6 +88,8 @@ class Env:
                                          int(dut.release_slot.value)))
         if int(dut.bgv_clr_valid.value):
             self.log["clr"].append(int(dut.bgv_clr_slot.value))
+        if int(dut.parkv_clr_valid.value):
+            self.log["park"].append(int(dut.parkv_clr_channel.value))
         slot_valid = int(dut.slot_valid.value)
         copy_valid = int(dut.copy_cmd_valid.value)
         stat_valid = int(dut.stat_valid.value)
@@ -238,6 +241,7 @@ class Env:
     async def commit(self):
         beats = []
         expected = []
+        park_expected = []
         for c in range(self.channels):
             cfg = self.cfg[c]
             new_call = int(cfg["enable"] and (not self.applied_enable[c] or c in self.new_call))
@@ -250,16 +254,24 @@ class Env:
             self.applied_tail[c] = cfg["tail"]
             self.applied_group[c] = cfg["group"]
             beats.append((c, self.cfg_word(cfg), new_call, tail_change))
+
+            # A pending path change drops the park region, slot or no slot
+            if self.model.entries[c].path_reset:
+                park_expected.append(c)
             slot = self.model.apply(c, cfg["enable"], cfg["bypass"], cfg["inhibit"],
                                     cfg["group"], cfg["tail"], new_call, tail_change)
             if slot is not None:
                 expected.append(slot)
         self.new_call.clear()
         self.log["clr"] = []
+        self.log["park"] = []
         self.apply_queue = beats
         await self.until(lambda: not self.apply_queue, "apply pass")
         await self.cycles(6)
         assert self.log["clr"] == expected, f"bgv_clr {self.log['clr']} expected {expected}"
+        assert self.log["park"] == park_expected, (
+            f"parkv_clr {self.log['park']} expected {park_expected}")
+        self.park_expected = park_expected
         return expected
 
     async def process(self, cls_updates=(), frame_lost=False):
@@ -827,6 +839,8 @@ async def apply_only_clears(env, cls_updates, quantum_end):
     await env.cycles(3)
     assert env.log["clr"] == expected, (
         f"bgv_clr {env.log['clr']} in the period, {expected} in its apply pass")
+    assert env.log["park"] == env.park_expected, (
+        f"parkv_clr {env.log['park']} in the period, {env.park_expected} in its apply pass")
     return expected, result
 
 
@@ -872,6 +886,7 @@ async def path_change_regrant(dut):
     # slots granted to the new calls keep theirs
     cleared, _ = await apply_only_clears(env, active, False)
     assert cleared == [new_slot], cleared
+    assert env.park_expected == [2], env.park_expected
     entries = {entry[0]: entry for entry in env.log["stream"]}
     assert entries[new_slot][1:5] == (1, 2, 1, 0), entries[new_slot]
     for c in (0, 1):
@@ -880,9 +895,58 @@ async def path_change_regrant(dut):
 
     # Nothing is pending afterwards
     cleared, _ = await apply_only_clears(env, active, False)
-    assert cleared == []
+    assert cleared == [] and env.park_expected == []
     assert not any(entry[3] or entry[4] for entry in env.log["stream"])
     env.report("path_change_regrant")
+
+
+@cocotb.test()
+async def path_change_regrant_later(dut):
+    """A holder with a path change pending loses its slot at a quantum end
+    and gets none in the same BOUNDARY. The next apply beat clears
+    park-valid of the channel although it resets no slot, so the grant of a
+    later quantum end warm-loads zeros and not the old path."""
+    env = await start(dut, 47)
+    assert env.channels == 8 and env.groups == 2
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+    for c in range(4):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    for _ in range(3):
+        await apply_only_clears(env, active, False)
+    assert holding(env) == [0, 1, 2, 3]
+
+    # New calls on 4 to 7 outrank every holder at the quantum end of the
+    # period in which the path change of 1 is declared
+    for c in range(4, 8):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    old_slot = env.model.entries[1].slot
+    _, result = await apply_only_clears(env, active + [(1, model_lib.CLS_DTD, 1, 0)], True)
+    assert (1, old_slot) in result.releases, result.releases
+    assert not env.model.entries[1].hold and env.model.entries[1].path_reset
+
+    # The apply beat clears park-valid of 1 and resets no slot
+    cleared, result = await apply_only_clears(env, active, False)
+    assert cleared == [] and env.park_expected == [1], (cleared, env.park_expected)
+    assert not env.model.entries[1].hold and not env.model.entries[1].path_reset
+    assert not any(channel == 1 for channel, _ in result.grants), result.grants
+
+    # A later quantum end grants 1 again, as a warm reset slot, and no
+    # further park clear follows
+    for _ in range(3):
+        cleared, result = await apply_only_clears(env, active, True)
+        assert env.park_expected == [], env.park_expected
+        if env.model.entries[1].hold:
+            break
+    assert env.model.entries[1].hold, "channel 1 was never granted again"
+    new_slot = env.model.entries[1].slot
+    assert (1, new_slot) in result.grants, result.grants
+    await apply_only_clears(env, active, False)
+    assert env.park_expected == []
+    entries = {entry[0]: entry for entry in env.log["stream"]}
+    assert entries[new_slot][1:5] == (1, 1, 1, 1), entries[new_slot]
+    env.report("path_change_regrant_later")
 
 
 @cocotb.test()
