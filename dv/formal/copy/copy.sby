@@ -13,8 +13,8 @@ witness: depth 12
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -DINVARIANTS -I. slec_mem_round.v slec_mem_copy.v slec_mem_copy_formal.sv --top slec_mem_copy_formal
-witness: read_slang -DWITNESS -I. slec_mem_round.v slec_mem_copy.v slec_mem_copy_formal.sv --top slec_mem_copy_formal
+prove: read_slang -DINVARIANTS -I. slec_mem_round.v slec_mem_copy.v slec_mem_flags.v slec_mem_copy_formal.sv --top slec_mem_copy_formal
+witness: read_slang -DWITNESS -I. slec_mem_round.v slec_mem_copy.v slec_mem_flags.v slec_mem_copy_formal.sv --top slec_mem_copy_formal
 prep -flatten -top slec_mem_copy_formal
 memory_map
 opt -fast
@@ -23,4 +23,5 @@ opt -fast
 ../../../rtl/include/slec_defs.vh
 ../../../rtl/slec_mem/slec_mem_round.v
 ../../../rtl/slec_mem/slec_mem_copy.v
+../../../rtl/slec_mem/slec_mem_flags.v
 slec_mem_copy_formal.sv

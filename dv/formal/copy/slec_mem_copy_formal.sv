@@ -22,7 +22,15 @@ module slec_mem_copy_formal #(
     input wire [           CH_W-1:0] any_cmd_channel,
     input wire [           SL_W-1:0] any_cmd_slot,
     input wire [   `SLEC_TAIL_W-1:0] any_cmd_tail,
-    input wire [      NUM_SLOTS-1:0] any_bgv_set
+    input wire [      NUM_SLOTS-1:0] any_bgv_set,
+    input wire                       any_apply_valid,
+    input wire [           CH_W-1:0] any_apply_channel,
+    input wire                       any_apply_reset,
+    input wire                       any_parkv_set_valid,
+    input wire [           CH_W-1:0] any_parkv_set_channel,
+    input wire                       any_parkv_clr_valid,
+    input wire [           CH_W-1:0] any_parkv_clr_channel,
+    input wire                       any_report_ready
 );
 
   localparam NT = NUM_TAPS / 64;
@@ -154,6 +162,86 @@ module slec_mem_copy_formal #(
   );
 
   // ---------------------------------------------------------------------------
+  // Channel flags
+  // ---------------------------------------------------------------------------
+  // Apply resets and park clears come only in COMMIT and park-valid sets at
+  // any time. A new TRANSFER is offered only for a channel with park-valid
+  // set, because slec_bg parks every slot in the PROCESS before its transfer.
+  wire                    in_commit = (phase_reg == `SLEC_PHASE_COMMIT);
+  wire                    apply_valid = in_commit && any_apply_valid;
+  wire                    parkv_clr_valid = in_commit && any_parkv_clr_valid;
+  wire [NUM_CHANNELS-1:0] fgv_bits;
+  wire [NUM_CHANNELS-1:0] parkv_bits;
+
+  always @(*) begin
+    if (initialized && any_cmd_valid && in_boundary && !offer_reg &&
+        any_cmd_kind == `SLEC_COPY_TRANSFER)
+      assume (parkv_bits[any_cmd_channel]);
+  end
+
+  slec_mem_flags #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .HIST_WORDS  (NUM_TAPS / `SLEC_FRAME_SAMPLES + 1),
+      .CH_W        (CH_W),
+      .SL_W        (SL_W)
+  ) u_flags (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid        (1'b0),
+      .init_index        ({CH_W{1'b0}}),
+      .apply_valid       (apply_valid),
+      .apply_channel     (any_apply_channel),
+      .apply_enable      (1'b1),
+      .apply_tail        (`SLEC_TAIL_W'(NT)),
+      .apply_reset       (any_apply_reset),
+      .hist_write_valid  (1'b0),
+      .hist_write_channel({CH_W{1'b0}}),
+      .hist_advance      (1'b0),
+      .fgv_set_valid     (fgv_set_valid),
+      .fgv_set_channel   (fgv_set_channel),
+      .parkv_set_valid   (any_parkv_set_valid),
+      .parkv_set_channel (any_parkv_set_channel),
+      .parkv_clr_valid   (parkv_clr_valid),
+      .parkv_clr_channel (any_parkv_clr_channel),
+      .bgv_set_valid     (1'b0),
+      .bgv_set_slot      ({SL_W{1'b0}}),
+      .bgv_clr_valid     (1'b0),
+      .bgv_clr_slot      ({SL_W{1'b0}}),
+      .copy_bgv_clr_valid(bgv_clr_valid),
+      .copy_bgv_clr_slot (bgv_clr_slot),
+      .fgv_bits          (fgv_bits),
+      .parkv_bits        (parkv_bits),
+      .fill_bits         (),
+      .tail_bits         (),
+      .bgv_bits          (),
+      .head_reg          (),
+      .head_next_reg     (),
+      .report_valid      (),
+      .report_ready      (any_report_ready),
+      .report_channel    (),
+      .report_fgv        (),
+      .report_parkv      ()
+  );
+
+  // Channels whose park-valid was last cleared by a park clear while
+  // FG-valid stayed set
+  reg                    park_clear_seen_reg = 1'b0;
+  reg [        CH_W-1:0] park_clear_channel_reg;
+  reg [NUM_CHANNELS-1:0] park_cleared_reg = {NUM_CHANNELS{1'b0}};
+
+  always @(posedge clk) begin
+    park_clear_seen_reg    <= rst_n && parkv_clr_valid;
+    park_clear_channel_reg <= any_parkv_clr_channel;
+    if (!rst_n) begin
+      park_cleared_reg <= {NUM_CHANNELS{1'b0}};
+    end else begin
+      park_cleared_reg <= park_cleared_reg & fgv_bits & ~parkv_bits;
+      if (parkv_clr_valid) park_cleared_reg[any_parkv_clr_channel] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Command record
   // ---------------------------------------------------------------------------
   // Every command gets a sequence number. TRANSFERs and CLEARs are also kept
@@ -262,6 +350,13 @@ module slec_mem_copy_formal #(
 
       // FG-valid only with the last write of a whole tail
       assert (!fgv_set_valid || (fg_write && w_last && fgv_set_channel == w_channel));
+
+      // A transfer sets FG-valid only for a parked channel, a park clear
+      // takes effect at once, and FG-valid outlives park-valid only after
+      // a park clear
+      assert (!fgv_set_valid || parkv_bits[fgv_set_channel]);
+      assert (!park_clear_seen_reg || !parkv_bits[park_clear_channel_reg]);
+      assert ((fgv_bits & ~parkv_bits & ~park_cleared_reg) == {NUM_CHANNELS{1'b0}});
 
       // A CLEAR makes no access of its own and clears only its own slot
       assert (!bgv_clr_valid || (in_boundary && c_owed && bgv_clr_slot == c_slot[c_head[2:0]]));
@@ -412,6 +507,14 @@ module slec_mem_copy_formal #(
       assert (t_tail - t_head == unmade_transfers);
       assert (c_tail - c_head == unmade_clears);
       for (s = 0; s < NUM_SLOTS; s = s + 1) assert (clears_owed[s] == owed_of_slot[s]);
+
+      // Every TRANSFER owed names a parked channel
+      if (offer_reg && offer_kind_reg == `SLEC_COPY_TRANSFER) assert (parkv_bits[offer_channel_reg]);
+      for (i = 0; i < QUEUE; i = i + 1) begin
+        number = q_head + i[3:0];
+        if (i[3:0] < q_tail - q_head && !record_clear[number[2:0]] && !q_made[number[2:0]])
+          assert (parkv_bits[record_channel[number[2:0]]]);
+      end
 
       // Queued commands, with the source each TRANSFER will latch
       for (i = 0; i < 4; i = i + 1) begin

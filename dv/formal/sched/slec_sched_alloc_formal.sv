@@ -220,6 +220,8 @@ module slec_sched_alloc_formal #(
       .copy_done         (copy_done),
       .bgv_clr_valid     (),
       .bgv_clr_slot      (),
+      .parkv_clr_valid   (),
+      .parkv_clr_channel (),
       .stat_valid        (stat_valid),
       .stat_ready        (any_stat_ready),
       .stat_channel      (),
