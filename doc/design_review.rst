@@ -488,7 +488,7 @@ background engine in PROCESS and leave BOUNDARY (microarchitecture sections
 requirements and the changed plan. The findings that held (P1 and P2) are
 listed below. A later review of the landed units found P3 and P4 with
 top-level tests against the block model and P5 with a unit test of the
-scheduler.
+scheduler. P6 was found by reasoning about the landed RTL.
 
 .. list-table:: Review findings for the engine park path
    :header-rows: 1
@@ -572,3 +572,21 @@ scheduler.
        queue before ``alloc_done``.
      - ``test_sched_stats_before_alloc_done`` in
        ``dv/tests/sched/test_sched.py``
+   * - P6
+     - A path change is declared on a holder that loses its slot in the
+       BOUNDARY of the same period and gets none. The next apply beat
+       clears PATH_RESET but resets no slot, and park-valid stays set, so
+       when the channel is granted a slot at a later quantum end, sweep 0
+       warm-loads the model of the old path.
+     - Medium
+     - The apply beat that finds PATH_RESET set pulses ``parkv_clr`` for the
+       channel whether or not it holds a slot, and slec_mem clears
+       park-valid. Section 7.6 of the Stint-LEC Interface Specification
+       states that a declared path change clears park-valid in the COMMIT
+       after its declaration.
+     - ``test_adapt_path_change_regrant_later`` in ``dv/tests/top_adapt``;
+       ``test_sched_directed[path_change_regrant_later]`` in
+       ``dv/tests/sched``; ``test_park_clear_after_path_change`` of
+       ``test_mem`` in ``dv/tests/mem``; ``a_parkv_clear_taken`` and
+       ``a_fgv_needs_parkv`` in the memory checker, also proved in the copy
+       formal run

@@ -100,13 +100,6 @@ requirements and the specification are listed below.
        reset are run as tests (``test_sched_reserve_change_push``,
        ``test_sched_enable_change_push``, ``overdue_push``). No proof or
        exhaustive search covers every sequence.
-   * - A channel that loses its slot in the BOUNDARY after its path change is
-       declared, and is granted a slot in a later BOUNDARY, restarts from
-       the model of the old path (found by reasoning, not tested)
-     - The next apply beat clears PATH_RESET whether or not the channel holds
-       a slot, and a path change leaves park-valid set, so sweep 0 of the
-       later grant loads the park region written before the change. The
-       block model does the same, and the specification allows it.
    * - QUANTUM must be at least M/8 frames
      - Activity reaches the scheduler only at interval ends, so a shorter
        quantum can let a channel fall idle

@@ -348,8 +348,9 @@ Microarchitecture, section 8.13 (Verification).
 The copy proof is inductive because of invariants that tie the copy engine
 to the accepted commands. The bound checker of slec_mem asserts them in
 every simulation build against its own record of the commands, together with
-the source and progress properties of the proof. These assertions are listed
-below.
+the source and progress properties of the proof and the park-valid rules
+that the proof states on the channel flags of slec_mem. These assertions are
+listed below.
 
 =========================== ==================================================
 Assertion                   Rule
@@ -372,4 +373,11 @@ a_copy_source_order         A TRANSFER reads the background exactly when
                             CLEAR of that slot was owed
 a_copy_progress             A write, a clear or a done follows within 8 cycles
                             while commands are owed
+a_parkv_clear_taken         Park-valid of a channel is clear in the cycle
+                            after its park clear
+a_fgv_set_needs_parkv       A transfer sets FG-valid only for a channel with
+                            park-valid set
+a_fgv_needs_parkv           FG-valid without park-valid only after a park
+                            clear of the channel, until its next park-valid
+                            set or FG-valid clear
 =========================== ==================================================

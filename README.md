@@ -111,7 +111,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Layout of the other eight tops at 16 channels and 256 taps: slec_mem, slec_xfer, slec_sched, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_step, slec_csr_stats | 0 DRC, 0 ps setup and hold | not routed (known issues): detailed routing needs 7.5 to 10 GB a top, and the 24 GB machine could not hold them beside the others. slec_mem ran out of memory in its first detailed routing iteration, slec_sched was stopped in it, slec_ingress_rx in global routing, and the rest were not run to routing. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, with -1.2 ps left at BC on two endpoints | `make pnr` |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed (67 s); the frames test passed, 32 send-out frames and 343 APB accesses over 6 ticks against the model (21 min), on a hierarchical netlist of 427,896 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), the two tests of `make -C syn gate` run one at a time |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.4 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
-| Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
+| Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 9) | `make formal` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
