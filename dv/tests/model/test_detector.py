@@ -434,3 +434,22 @@ def test_new_call_resets_detector_not_reports():
     assert erl(detector.state[0]) == 256
     assert [(u.kind, u.value) for u in detector.foreground_level(0, 0)] == \
         [("detect_state", 0)]
+
+
+def test_path_change_clears_the_park_of_a_channel_without_slot():
+    system = AdaptSystem(num_channels=2, num_taps=64, num_slots=1, quantum=4)
+    system.configure(0, enable=True, tail=1)
+    frame = ([1000, -1000] * 4, [100, -100] * 4)
+    for _ in range(3):
+        system.period({0: frame})
+    assert system.sched.entries[0].hold and system.memory.park_valid[0]
+
+    # A new call outranks the declaring channel at the quantum end
+    system.configure(1, enable=True, tail=1)
+    output = system.period({0: frame, 1: frame}, class_updates=[(0, CLS_DTD, True, True)])
+    assert output.quantum_end and output.releases == [(0, 0)]
+    assert system.memory.park_valid[0] and system.memory.park[0].any()
+
+    system.period({0: frame, 1: frame})
+    assert not system.sched.entries[0].hold
+    assert not system.memory.park_valid[0] and not system.memory.park[0].any()

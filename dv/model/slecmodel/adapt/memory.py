@@ -34,6 +34,10 @@ class ModelMemory:
         self.foreground[channel] = 0
         self.park[channel] = 0
 
+    def clear_park(self, channel):
+        self.park_valid[channel] = False
+        self.park[channel] = 0
+
     def clear_slot(self, slot):
         self.bg_valid[slot] = False
         self.background[slot] = 0

@@ -124,10 +124,16 @@ class AdaptSystem:
 
     def apply_beat(self, channel, config, new_call, tail_change):
         self.active[channel] = config
+        path_reset = self.sched.entries[channel].path_reset
         if new_call or tail_change:
             self.memory.reset_channel(channel)
             self.history[channel] = 0
             self.history_frames[channel] = 0
+        elif path_reset:
+            # Cleared also after the channel has lost its slot, so that a
+            # later grant does not warm-load the model of the old path.
+            self.memory.clear_park(channel)
+
         self.xfer.apply(channel, TransferConfig(
             enable=config.enable, inhibit=config.inhibit, tail=config.tail,
             theta=config.theta, gamma=config.gamma, msel=config.msel,
