@@ -158,6 +158,16 @@ c_tone_disabled             slec_tone          A frame sent as tone-disabled    
 c_transfer_request          slec_xfer          A transfer request taken by slec_sched     ``test_xfer_directed``; ``test_handover_from_floor``
 =========================== ================== ========================================== ==============================================
 
+A channel that loses its slot in the BOUNDARY of its path change declaration
+is reached on purpose by ``test_adapt_path_change_regrant_later``
+(``dv/tests/top_adapt``). The test rehearses the call on a copy of the model
+to find the declaring BOUNDARY, stretches the quantum to end there and starts
+four new calls in that period, so that the channel is evicted and is granted
+again at the next quantum end. Between the two grants ST_STATE bit 4 and
+the park region are compared with the model. Send-out is compared in every
+period, and the transfer count and the foreground and park regions at the
+end of the run.
+
 3. Findings without a cover point
 =================================
 

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import os
+from copy import deepcopy
 
 import cocotb
 import numpy as np
@@ -24,14 +25,20 @@ READ_CHUNK = 64
 # Echo stimulus
 # -----------------------------------------------------------------------------
 class EchoCall:
-    """Receive-in and send-in frames of one call, linear 16-bit."""
+    """Receive-in and send-in frames of one call, linear 16-bit. change is
+    an optional (frame, path) from which the echo takes the second path."""
 
-    def __init__(self, rng, frames, path, level_dbfs=-20.0):
+    def __init__(self, rng, frames, path, level_dbfs=-20.0, change=None):
         far = signals.band_limited_noise(rng, frames * FRAME_SAMPLES, level_dbfs)
-        mix = signals.double_talk(far, path)
         self.path = path
-        self.receive_in = signals.frames_of(mix.receive_in)
-        self.send_in = signals.frames_of(mix.send_in)
+        if change is None:
+            mix = signals.double_talk(far, path)
+            self.receive_in = signals.frames_of(mix.receive_in)
+            self.send_in = signals.frames_of(mix.send_in)
+        else:
+            frame, second = change
+            mix = signals.path_change_call(far, [path, second], [frame])
+            self.receive_in, self.send_in = mix.receive_in, mix.send_in
         self.position = 0
 
     def next_frame(self):
@@ -184,6 +191,37 @@ class AdaptEnv(TopEnv):
             ticks = len(self.monitor.ticks)
             await end(signal)
             self.busy[name].append((ticks, self.cycle - start))
+
+
+# -----------------------------------------------------------------------------
+# Rehearsal on a copy of the model
+# -----------------------------------------------------------------------------
+def rehearse(model, calls, stop, limit):
+    """Play the frames that the calls have not yet offered on a copy of the
+    model, one frame a period, until stop(copy) holds after a period. Call it
+    in the quiet part of a period, once its frames have been received.
+    Returns the copy, or None after limit periods."""
+    copy = deepcopy(model)
+    positions = {channel: call.position for channel, call in calls.items()}
+    for _ in range(limit):
+        copy.tick()
+        copy.expected.clear()
+        copy.boundary_done()
+        if stop(copy):
+            return copy
+
+        tags = copy.reception_tags()
+        for channel, call in calls.items():
+            if not tags[channel].enable:
+                continue
+            frame = positions[channel]
+            positions[channel] += 1
+            for stream, samples in ((rm.STREAM_RIN, call.receive_in[frame]),
+                                    (rm.STREAM_SIN, call.send_in[frame])):
+                words = codec.pack_words(codec.LINEAR, [int(v) for v in samples])
+                for number, word in enumerate(words):
+                    copy.beat(stream, word, channel, number == len(words) - 1)
+    return None
 
 
 async def open_env(dut, quiet=300):
