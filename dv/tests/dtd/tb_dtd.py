@@ -121,6 +121,7 @@ class Env:
         self.model = NearEndDetector(self.channels)
         self.model_frames = {c: [] for c in range(self.channels)}
         self.model_stats = []
+        self.model_pushed = []
 
     def idle_inputs(self):
         dut = self.dut
@@ -201,7 +202,9 @@ class Env:
     async def frame_pass(self, beats, gap_rate=0.0):
         self.model.start_pass()
         for channel, x, z in sorted(beats):
-            beat, _ = self.model.beat(channel, x, z)
+            beat, pushed = self.model.beat(channel, x, z)
+            if pushed:
+                self.model_pushed.append((self.period, channel))
             self.model_frames[channel].append((beat.far_level, int(beat.near_end),
                                                int(beat.path_change)))
             while self.rng.random() < gap_rate:
@@ -236,9 +239,14 @@ class Env:
         for _ in range(4):
             await self.cycle()
 
-    async def period_run(self, models, enabled=None, new_call=(), spacing=1, gap_rate=0.0):
-        """One period: apply pass, frame pass, PROCESS strobes."""
+    async def period_run(self, models, enabled=None, new_call=(), spacing=1, gap_rate=0.0,
+                         cls_in_process=False):
+        """One period: apply pass, frame pass, PROCESS strobes. With
+        cls_in_process, class updates are taken only from PROCESS on, as
+        slec_sched takes them."""
         enabled = range(self.channels) if enabled is None else enabled
+        if cls_in_process:
+            self.cls_hold_low = True
         await self.apply_pass(new_call=new_call)
         beats, ef, eb = [], {}, {}
         for channel in enabled:
@@ -248,6 +256,8 @@ class Env:
             if models[channel].slot:
                 eb[channel] = e_b
         await self.frame_pass(beats, gap_rate=gap_rate)
+        if cls_in_process:
+            self.cls_hold_low = False
         await self.process(ef, eb, spacing=spacing)
         await self.settle()
         self.period += 1
@@ -461,6 +471,35 @@ async def class_retry(dut):
     assert sorted(channels) == list(range(env.channels)), f"class updates {channels}"
     assert channels[:FIFO_DEPTH] == list(range(FIFO_DEPTH)), f"first updates {channels}"
     assert channels == sorted(channels), f"class updates out of channel order {channels}"
+
+
+# -----------------------------------------------------------------------------
+# A fifth declaration of one COMMIT is passed in the next one
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def class_retry_next_period(dut):
+    env = await start(dut, seed=16)
+    env.rng.seed(16)
+    models = [Channel(random.Random(99), erl=15.0, delay=10) for _ in range(env.channels)]
+    change = 300
+    for frame in range(change + 100):
+        if frame == change:
+            for model in models:
+                model.erl = 12.0
+                model.change_frame = model.frame
+        await env.period_run(models, cls_in_process=True)
+    await env.drain()
+    env.check_model()
+
+    # Every channel declares in one frame, four updates leave in its PROCESS
+    # and the rest in the next
+    frames = [next(i for i, f in enumerate(env.frames[c]) if f["path"]) for c in range(env.channels)]
+    assert len(set(frames)) == 1, f"declarations not in one frame: {frames}"
+    declared = env.frames[0][frames[0]]["period"]
+    expected = [(declared if c < FIFO_DEPTH else declared + 1, c) for c in range(env.channels)]
+    seen = [(period, channel) for period, channel, _, _ in env.cls_seen]
+    assert seen == expected, f"class updates {seen}, expected {expected}"
+    assert seen == env.model_pushed, f"class updates {seen}, model {env.model_pushed}"
 
 
 # -----------------------------------------------------------------------------

@@ -32,7 +32,7 @@ def run(name, channels, testcase, seed=1):
 
 
 DIRECTED = ["path_change", "double_talk", "new_call_reset", "class_retry",
-            "stat_backpressure", "reset_mid_traffic"]
+            "class_retry_next_period", "stat_backpressure", "reset_mid_traffic"]
 
 def test_dtd_directed():
     run("directed", 8, DIRECTED)

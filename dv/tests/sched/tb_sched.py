@@ -950,6 +950,57 @@ async def path_change_regrant_later(dut):
 
 
 @cocotb.test()
+async def path_change_after_regrant(dut):
+    """The detector update of a deferred path change arrives one PROCESS
+    after its channel lost a slot at a quantum end and was granted another
+    in the same BOUNDARY. The new slot first warm-loads the park region, and
+    the apply beat after the update resets it and clears park-valid, as for
+    a slot that was kept."""
+    env = await start(dut, 53)
+    assert env.channels == 8 and env.groups == 2
+    env.reserve = [2, 1]
+    layout = [0, 0, 0, 1, 1, 0, 1, 1]
+    for c in range(env.channels):
+        env.cfg[c]["group"] = layout[c]
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+
+    # 2, 3 and 4 take slots and lose their new-call urgency
+    for c in (2, 3, 4):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    for _ in range(2):
+        await apply_only_clears(env, active, True)
+    assert holding(env) == [2, 3, 4]
+
+    # New calls on 0 and 1 and a poor ERLE on 2, with no detector update yet
+    for c in (0, 1):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    old_slot = env.model.entries[2].slot
+    poor = [(c, model_lib.CLS_XFER, int(c == 2), 1) for c in range(env.channels)]
+    _, result = await apply_only_clears(env, poor, True)
+    assert (2, old_slot) in result.releases, result.releases
+    new_slot = env.model.entries[2].slot
+    assert new_slot != old_slot and (2, new_slot) in result.grants, result.grants
+    assert not env.model.entries[2].path_reset
+
+    # The new slot warm-loads while the detector update is taken
+    cleared, _ = await apply_only_clears(env, poor + [(2, model_lib.CLS_DTD, 1, 0)], False)
+    assert cleared == [] and env.park_expected == [], (cleared, env.park_expected)
+    entries = {entry[0]: entry for entry in env.log["stream"]}
+    assert entries[new_slot][1:5] == (1, 2, 1, 1), entries[new_slot]
+    assert env.model.entries[2].path_reset
+
+    # The next apply beat resets the new slot without a warm read
+    cleared, _ = await apply_only_clears(env, active, False)
+    assert cleared == [new_slot], cleared
+    assert env.park_expected == [2], env.park_expected
+    entries = {entry[0]: entry for entry in env.log["stream"]}
+    assert entries[new_slot][1:5] == (1, 2, 1, 0), entries[new_slot]
+    env.report("path_change_after_regrant")
+
+
+@cocotb.test()
 async def path_change_reset(dut):
     """A path change on a holder, with no new call, tail change, grant or
     lost frame, resets its slot once without a warm read. A detector update
