@@ -488,7 +488,9 @@ background engine in PROCESS and leave BOUNDARY (microarchitecture sections
 requirements and the changed plan. The findings that held (P1 and P2) are
 listed below. A later review of the landed units found P3 and P4 with
 top-level tests against the block model and P5 with a unit test of the
-scheduler. P6 was found by reasoning about the landed RTL.
+scheduler. P6 was found by reasoning about the landed RTL. P7 to P9 come from
+a review of the P6 change made from the documents alone, with each finding
+then checked against the RTL and the block model.
 
 .. list-table:: Review findings for the engine park path
    :header-rows: 1
@@ -590,3 +592,62 @@ scheduler. P6 was found by reasoning about the landed RTL.
        ``test_mem`` in ``dv/tests/mem``; ``a_parkv_clear_taken`` and
        ``a_fgv_needs_parkv`` in the memory checker, also proved in the copy
        formal run
+   * - P7
+     - A converged channel (FG-valid set) declares a path change. The apply
+       beat of the next COMMIT clears park-valid while FG-valid stays set,
+       until sweep 7 of the next PROCESS, or for good if the channel lost its
+       slot. The memory checker asserted that FG-valid is never set without
+       park-valid, so it would fire in every path-change test, and the warm
+       read relied on that rule to need no foreground fallback. No port
+       carried the clear to slec_mem.
+     - Medium
+     - ``parkv_clr`` runs from slec_sched to slec_mem. The rule is replaced
+       by two: a transfer sets FG-valid only while park-valid is set, and
+       FG-valid outlives park-valid only after ``parkv_clr``, until the
+       channel's next sweep 7, new call or tail change. The warm read after
+       a path change then returns zero, the intended start for the new path
+       (Stint-LEC Microarchitecture, sections 9.3 and 9.6).
+     - ``a_fgv_set_needs_parkv`` and ``a_fgv_needs_parkv`` in the memory
+       checker, bound in ``test_mem`` and in every top-level test, among
+       them ``test_adapt_path_change_regrant_later``; the same rules proved
+       by the copy prove task of ``make formal``
+   * - P8
+     - Five slot holders declare path changes in one COMMIT. The class FIFO
+       of slec_dtd holds four, and slec_sched takes no update before
+       PROCESS, so the fifth waits in CLASS_PENDING and is pushed at the
+       channel's beat in the next COMMIT. PATH_RESET is then set and
+       consumed one period later. A kept slot adapts and parks the old model
+       for one more PROCESS, and a slot granted in the BOUNDARY of the
+       declaring period warm-loads the old park in the next PROCESS. The
+       specification placed both effects in the COMMIT after the
+       declaration.
+     - Low
+     - No RTL change, because the kept slot and the granted slot are both
+       reset at the same later apply beat. The block model already defers
+       the update in the same way. Section 6.7 of the Stint-LEC Interface
+       Specification places the path change in the COMMIT after the period
+       in which the scheduler takes the declaration, and states which
+       declarations wait and that none waits with four slots or fewer.
+     - ``class_retry_next_period`` of ``test_dtd_directed`` in
+       ``dv/tests/dtd``, against the model in every period;
+       ``test_sched_directed[path_change_after_regrant]`` in
+       ``dv/tests/sched``; ``test_class_fifo_holds_four_and_retries`` in
+       ``dv/tests/model``. No top-level test reaches the case (Stint-LEC
+       Known Issues, section 1.3).
+   * - P9
+     - The readback window around a park clear is not given exactly. Park
+       reads are not held in COMMIT, so a read in the COMMIT of the clear
+       returns the old element before the channel's apply beat and zero
+       after it. In the next PROCESS park-valid rises once the slot has
+       written the last word of sweep 7, not at the end of PROCESS. ST_STATE
+       bit 4 follows the flag through the status scan of slec_mem.
+     - Low
+     - No RTL change. Sections 7.6 and 5.2 of the Stint-LEC Interface
+       Specification state that each element read in that COMMIT returns its
+       old value or zero, that park-valid is set once the slot has written
+       the last element, and how far ST_STATE bits 3 and 4 can lag their
+       flags. This also corrects the end-of-PROCESS wording of P1.
+     - The random traffic of ``test_mem`` in ``dv/tests/mem``, which mixes
+       park clears in COMMIT with park readback, and
+       ``test_park_clear_after_path_change`` there; ``a_parkv_after_last_word``
+       and ``a_parkv_clear_taken`` in the memory checker

@@ -195,7 +195,10 @@ section 9 change them, as frames arrive. Registers read while STATUS shows
 IDLE therefore hold the results of the period, and a read made earlier in the
 period can return the results of the previous one. The exception is the
 foreground-valid and park-valid bits of ST_STATE (section 7.4), which the
-memory reports from a scan of its own and can change later.
+memory reports from a scan of its own and can change later. The scan visits
+one channel per cycle and waits while its report is held back, so a bit can
+lag its flag by NUM_CHANNELS cycles or more, and a clear and a set of one
+flag that fall between two visits of the channel are not reported.
 
 5.3 Latency and acceptance
 --------------------------
@@ -413,16 +416,33 @@ ERLE only rises, so no path change is declared. After a declaration the recent
 level restarts from the poor ERLE of the changed path, and no further path
 change is declared for 64 frames, so one change gives one declaration.
 
-A declared path change makes the channel urgent for the slot scheduler, and
-it is applied in the COMMIT of the period after the one in which it is
-declared. That COMMIT clears the park-valid bit of the channel whether or not
-the channel holds a slot (section 7.6). When the channel holds a slot, the
-slot is also reset as for a new call: its background model restarts from zero
-with a new input power in the PROCESS of that period, and the transfer
-interval that contains the period does not qualify. When the channel holds no
-slot, the next slot it is granted also starts from zero and not from the
-model of the old path. The foreground stays valid and keeps cancelling with
-the old path until a transfer replaces it. With PATH_HANG set the
+A declaration is made in the COMMIT of the period in which its frame is
+processed, and it is passed to the slot scheduler, which takes it in the
+PROCESS of the period in which it is passed. From then on the channel is
+urgent, and the path change is applied in the COMMIT of the next period.
+At most four declarations are passed in one period. They are the first four
+in channel order among the declarations of the period and those still
+waiting. Every other declaration waits and is tried again in the next period
+in which the channel is enabled, so it can wait more than one period. A new
+call or a tail change drops a waiting declaration. A channel can declare only
+when it held a slot in the PROCESS of the previous period, so with NUM_SLOTS
+of four or fewer no declaration ever waits, and a path change is applied in
+the COMMIT of the period after its declaration. The other effects of a
+declaration (ST_STATE bit 7, the PATH_CHANGE event and the end of a hangover
+described below) never wait.
+
+The COMMIT that applies a path change clears the park-valid bit of the
+channel whether or not the channel holds a slot (section 7.6). When the
+channel holds a slot, the slot is also reset as for a new call: its
+background model restarts from zero with a new input power in the PROCESS of
+that period, and the transfer interval that contains the period does not
+qualify. When the channel holds no slot, the next slot it is granted also
+starts from zero and not from the model of the old path. Until that COMMIT
+the channel is handled as if no path change had been declared. A slot that
+it holds keeps adapting the model it has reached, and a slot granted to it
+starts from its park region. That COMMIT resets the slot in both cases. The
+foreground stays valid and keeps cancelling with the old path until a
+transfer replaces it. With PATH_HANG set the
 declaration also ends a running transfer hangover, so that the new path is
 transferred without waiting out the hangover. PATH_HANG is clear after reset,
 because a path change declared during undetected near-end speech would then let
@@ -950,19 +970,20 @@ or above the channel's tail read as zero.
 
 While a channel holds a slot, its park region is rewritten in every PROCESS
 with the slot's background model rounded to Q1.15, as the model stands after
-the last update of the frame, and park-valid is set at the end of every such
-PROCESS. A new call, a tail change and a declared echo path change clear
-park-valid in the COMMIT that applies them, which for a path change is the
-COMMIT after its declaration (section 6.7). A park read of that channel then
-returns zero until the end of the next PROCESS in which it holds a slot, and a
-park read made during that COMMIT can return the region as it was before or
-after the clear. A transfer leaves park-valid as it is. After a path change
-ST_STATE can therefore show bit 3 set and bit 4 clear. A background
-slot granted in a BOUNDARY reads as zero until the first sweep of the next
-PROCESS has loaded it from the park region of its new channel. Park is
-changed by an engine, so a park read made during PROCESS waits as any read
-of an engine memory does, and the elements of one region read across a
-PROCESS can come from two frames.
+the last update of the frame. Park-valid is set once the slot has written the
+last element of the region, which is during PROCESS and not at its end. A new
+call, a tail change and a path change clear park-valid in the COMMIT that
+applies them (section 6.7 gives the COMMIT of a path change). The region
+itself is kept, so each element of a park read made during that COMMIT
+returns either its value before the clear or zero. From the clear on, a park
+read of the channel returns zero until its slot has written the region in a
+later PROCESS. A transfer leaves park-valid as it is, so after a path change
+ST_STATE can show bit 3 set and bit 4 clear. A background slot granted in a
+BOUNDARY reads as zero until the first sweep of the next PROCESS has loaded
+it from the park region of its new channel. Park is changed by an engine, so
+a park read made during PROCESS waits as any read of an engine memory does,
+and the elements of one region read across a PROCESS can come from two
+frames.
 
 A history read made during COMMIT waits until COMMIT ends and returns the
 newly committed frame. A read that reached the memory before COMMIT began can

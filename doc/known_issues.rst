@@ -231,6 +231,17 @@ The gaps of the testbench and the proofs are listed below.
        held send-out cannot cause an overrun, and the 16-channel build that
        can is built without the tone disabler. The lost-period rule is tested
        on the block model and in the unit testbench of slec_tone.
+   * - No top-level test reaches a path-change declaration that waits for a
+       later period
+     - Only a build with more than four slots can make a declaration wait
+       (Stint-LEC Interface Specification, section 6.7), and every top-level
+       test that changes an echo path runs a build with four slots. Five
+       channels that converge and declare in the same frame would need a
+       wider build and a long run. The two halves are tested at unit level
+       against the model: ``class_retry_next_period`` in
+       ``test_dtd_directed`` passes the fifth declaration of a COMMIT in the
+       next one, and ``test_sched_directed[path_change_after_regrant]``
+       resets a slot granted in the BOUNDARY before the update arrives.
    * - ``tb_xfer``'s path-change hangover case checks expected values worked by
        hand from the specification
      - That unit case does not compare against the model. The top-level

@@ -289,6 +289,8 @@ bg memory       bg, mem       coefficient read (slot, word, warm flag,
                               channel), coefficient write (slot, word, 384
                               bits, park flag, channel), set BG-valid, set
                               park-valid, history read (channel, lag)
+flag clears     sched, mem    clear BG-valid (slot), clear park-valid
+                              (channel), pulses of the apply pass
 =============== ============= ==============================================
 
 5. Foreground engine
@@ -1173,6 +1175,8 @@ copy_cmd_tail         5      out  Tail in blocks of 64 taps
 copy_done             1      in   Pulse, one command has completed
 bgv_clr_valid         1      out  Clear the BG-valid bit of a slot
 bgv_clr_slot          SL     out  Slot to clear
+parkv_clr_valid       1      out  Clear the park-valid bit of a channel
+parkv_clr_channel     CH     out  Channel to clear
 stat_valid            1      out  Statistics update (section 4.10)
 stat_ready            1      in   Statistics update accepted
 stat_channel          CH     out  Channel of the update
@@ -1181,9 +1185,9 @@ stat_id               3      out  ``SLEC_STAT_SLOT_TIME`` or
 stat_value            32     out  Value of the update
 ===================== ====== ==== ============================================
 
-Grant, release and ``bgv_clr`` events have no backpressure. Copy commands are
-executed in the order they are accepted, and ``copy_done`` pulses once for
-each of them in that order.
+Grant, release, ``bgv_clr`` and ``parkv_clr`` events have no backpressure.
+Copy commands are executed in the order they are accepted, and ``copy_done``
+pulses once for each of them in that order.
 
 8.3 Channel table
 -----------------
@@ -1211,7 +1215,7 @@ GRANT_GROUP   3    Group used to count the slot held
 AGE           2    Quantum ends lost while waiting, saturating at 3
 HELD_FULL     1    Held since the last quantum end
 PATH_RESET    1    A path change waits for the next apply beat to reset the
-                   slot held (section 11.5)
+                   slot held and clear park-valid (section 11.5)
 WIN           1    Chosen at this quantum end but not yet granted
 STAMP         16   Frame count when slot time was last counted
 REP_CLASS     2    Class last sent in a STATE update
@@ -1253,7 +1257,9 @@ PATH_RESET. With ``apply_new_call`` it also sets STICKY and ACT_CUR and clears
 ERLE_URGENT, TONE_OFF and HELD_FULL. When the channel holds a slot and the beat
 has ``apply_new_call`` or ``apply_tail_change``, or PATH_RESET was set, the
 slot is sent with ``slot_reset`` in the next slot stream and ``bgv_clr`` is
-pulsed for it during the apply pass. A new call keeps the slot held.
+pulsed for it during the apply pass. When PATH_RESET was set, ``parkv_clr`` is
+also pulsed for the channel during the apply pass, whether or not it holds a
+slot. A new call keeps the slot held.
 
 Requesting channels are ranked by the levels listed below, 0 first. Waiting
 means not holding a slot.
@@ -1367,13 +1373,17 @@ first PROCESS of its new channel.
 A slot is granted with ``slot_reset`` and ``slot_warm`` pending. Sending the
 entry clears both. An apply pass that pulses ``bgv_clr`` for a slot (section
 8.4) also clears its pending ``slot_warm``, so that a path-change reset of a
-newly granted slot starts from zero. A new call or a tail change clears
-park-valid in the same apply, so its warm read returns zero in any case.
+newly granted slot starts from zero. A new call, a tail change or a pending
+path change clears park-valid in the same apply pass, so its warm read returns
+zero in any case.
 
 A release and a grant of one channel in the same BOUNDARY are possible (a
 quantum-end loser that is granted again by the frame-boundary allocation).
 The new slot then reads the park region written in the PROCESS that just
-ended, which holds the model that the old slot reached.
+ended, which holds the model that the old slot reached. With a path change
+pending, the next apply beat resets the new slot and clears park-valid
+instead. A channel that holds no slot at that beat keeps only the cleared
+park-valid, so the slot of a later grant warm-loads zeros.
 
 8.9 Slot stream
 ---------------
@@ -1552,10 +1562,10 @@ measured quantum end on the present RTL (Stint-LEC Known Issues, section 1.1).
 -----------------
 
 The allocation is checked against a transaction model written from the rules of
-sections 8.1 to 8.12. Every test compares the grant, release, copy command,
-statistics and ``bgv_clr`` sequences of each BOUNDARY and every slot stream
-entry with the model, and runs with the bound checker. The tests of
-``dv/tests/sched`` are listed below.
+sections 8.1 to 8.12. Every test compares the grant, release, copy command
+and statistics sequences of each BOUNDARY, the ``bgv_clr`` and ``parkv_clr``
+sequences of each apply pass and every slot stream entry with the model, and
+runs with the bound checker. The tests of ``dv/tests/sched`` are listed below.
 
 ========================== ============ =======================================
 Test                       Size         Stimulus
@@ -1597,6 +1607,15 @@ Path change regrant        8, 4, 2      A holder with a path change pending
                                         loses its slot at a quantum end and
                                         is granted another in the same
                                         BOUNDARY
+Path change regrant later  8, 4, 2      A holder with a path change pending
+                                        loses its slot at a quantum end, gets
+                                        none in that BOUNDARY and is granted
+                                        one at a later quantum end
+Path change after regrant  8, 4, 2      A holder loses its slot at a quantum
+                                        end and is granted another in the
+                                        same BOUNDARY, and the detector
+                                        update of its path change arrives in
+                                        the next PROCESS
 Path change reset          8, 4, 2      A path change alone on a holder, with
                                         detector updates that must reset
                                         nothing
@@ -1658,8 +1677,17 @@ by the frame-boundary grant pass of the same BOUNDARY. The next apply pass
 pulses ``bgv_clr`` for that slot only, and its stream entry has
 ``slot_reset`` set and ``slot_warm`` clear, while the slots of the new calls
 keep ``slot_warm``. The test asserts each step on the model as well, so it
-fails if the case is not reached. Both path change tests also check that
-``bgv_clr`` pulses only in the apply pass.
+fails if the case is not reached.
+
+The path change after regrant test (``path_change_after_regrant``) runs the
+same layout with a poor ERLE instead of a path change on channel 2, so the
+channel is released and granted again in the quantum-end BOUNDARY without
+PATH_RESET. The detector update then arrives in the next PROCESS, as one that
+waited in the class FIFO of slec_dtd (section 11.5) does. The first stream
+entry of the new slot has ``slot_reset`` and ``slot_warm`` set, and the next
+apply pass pulses ``bgv_clr`` for it and ``parkv_clr`` for channel 2, with
+``slot_warm`` clear in the following entry. Every path change test also
+checks that ``bgv_clr`` and ``parkv_clr`` pulse only in the apply pass.
 
 The proofs run at 8 channels, 4 slots and 2 groups, from reset. The
 environment drives the initialization stream, whole apply passes and periods
@@ -1687,13 +1715,17 @@ reserve_witness The check of reserve is reached with a       98        abc bmc3 
 bound           Every allocation state ends within 100       180       abc bmc3       Passed,
                 cycles.                                                               152 s
 copy prove      Writes, clears and done pulses of TRANSFER   Unbounded smtbmc         Proved,
-                and CLEAR, the source of every TRANSFER      (k = 1)   bitwuzla       33 s
+                and CLEAR, the source of every TRANSFER      (k = 1)   bitwuzla       18 s
                 from its place in the command order, and
                 progress within 8 cycles while commands
                 wait, at 2 channels, 2 slots and tails of
-                one and two blocks (128 taps).
+                one and two blocks (128 taps), and the
+                park-valid rules of section 9.3 on the
+                channel flags, with apply resets and park
+                clears in COMMIT only and every TRANSFER
+                offered for a channel with park-valid set.
 copy witness    Seven commands are owed at once. The task    12        smtbmc         Reached at
-                must fail.                                             bitwuzla       10, 4 s
+                must fail.                                             bitwuzla       11, 3 s
 =============== ============================================ ========= ============== ===========
 
 The ownership proof is complete. Its induction step holds because the
@@ -1806,6 +1838,7 @@ bg_coef_wr_*           1, SL, 6,    in   none
 bg_bgv_set_*,          1, SL        in   none
 bgv_clr_*
 bg_parkv_set_*         1, CH        in   none
+parkv_clr_*            1, CH        in   none
 copy_cmd_*             1, 2, CH,    in   valid/ready
                        SL, 5
 copy_done, copy_idle   1, 1         out  pulse, level
@@ -1837,17 +1870,21 @@ History write         Fill count incremented if ENABLE is set, saturating
                       at NUM_TAPS / 8 + 1
 Transfer done         FG-valid set
 ``bg_parkv_set``      park-valid set
+``parkv_clr``         park-valid cleared
 ``bg_bgv_set``        BG-valid set
 ``bgv_clr``, CLEAR    BG-valid cleared
 ===================== ======================================================
 
 An apply and a history write of one channel in the same cycle act in that
 order, so the write uses the new ENABLE and counts from zero after a reset.
-A clear of BG-valid wins over a set in the same cycle, and the init stream
-wins over every other event. FG-valid is never set without park-valid,
-because a transfer comes only from a slot that ran sweep 7 in the PROCESS
-before it, and only an apply or the init stream clears park-valid. The bound
-checker asserts this for every channel.
+A clear of BG-valid or park-valid wins over a set in the same cycle, and the
+init stream wins over every other event. A transfer sets FG-valid only while
+park-valid is set, because it comes only from a slot that ran sweep 7 in the
+PROCESS before it, and park-valid is cleared only in COMMIT and by the init
+stream. FG-valid without park-valid is left only by ``parkv_clr`` after a path
+change, until the channel's next sweep 7, new call or tail change. The bound
+checker asserts both rules for every channel, and the copy formal run proves
+them.
 
 FG-valid and park-valid are reported to slec_csr as ST_STATE bits 3 and 4 on
 ``mem_stat_*``, with ``mem_stat_id`` = ``SLEC_STAT_STATE`` and every other
@@ -1944,7 +1981,9 @@ words a cycle for the reasons below.
   are those of the copy form.
 * A warm read never uses the foreground memory, which slec_fg reads in
   PROCESS at the highest priority, and needs no foreground fallback because
-  FG-valid is never set without park-valid (section 9.3).
+  a transfer sets FG-valid only while park-valid is set (section 9.3). After
+  a path change FG-valid stays set without park-valid, and the warm read
+  then returns zero, the intended start for the new path.
 
 The cost is one park write per word in sweep 7 of every occupied slot, and
 a warm read port on the park memory.
@@ -2092,13 +2131,14 @@ macros and about 12,500 cells. The mapped netlists are timed in section 10.3.
 
 The unit testbench drives every port at once from a reference model of the
 rules above: random traffic in COMMIT, PROCESS and BOUNDARY, history
-wrap-around, same-cycle apply and history write, readback of every kind,
-copies in every order of direction, and a reset in mid-traffic followed by
-requests in the first cycle after it. It runs at 8 channels and 64 taps, at
-16 channels and 128 taps, and at 16 channels and 256 taps on the macro array
-of the synthesis path with macro models. The wrapper is also tested alone on
-five tilings. A SymbiYosys run on the copy engine checks the copy properties
-of the bound checker as immediate assertions (section 8.14).
+wrap-around, same-cycle apply and history write, park clears in COMMIT,
+readback of every kind, copies in every order of direction, and a reset in
+mid-traffic followed by requests in the first cycle after it. It runs at 8
+channels and 64 taps, at 16 channels and 128 taps, and at 16 channels and 256
+taps on the macro array of the synthesis path with macro models. The wrapper
+is also tested alone on five tilings. A SymbiYosys run on the copy engine and the channel flags
+checks the copy and park-valid properties of the bound checker as immediate
+assertions (section 8.14).
 
 The checks of the copy engine and of the park path are listed below.
 
@@ -2109,22 +2149,28 @@ Bound checker       The copy engine never accesses the park memory, a CLEAR
                     makes no access and clears only its own slot, a park
                     write or warm read happens only in PROCESS, a park read
                     and write never meet, ``bg_parkv_set`` follows a park
-                    write of word TAIL x 4 - 1 of its channel, and FG-valid
-                    implies park-valid for every channel.
+                    write of word TAIL x 4 - 1 of its channel, a transfer
+                    sets FG-valid only with park-valid set, FG-valid
+                    outlives park-valid only after ``parkv_clr``, and
+                    ``parkv_clr`` comes only in COMMIT and takes effect in
+                    the next cycle.
 Top invariants      A park write and a warm read name the channel that holds
                     the slot of the same access.
 Copy formal run     Kinds TRANSFER and CLEAR only. The fg-only write rule,
                     the source of every TRANSFER before and after a CLEAR of
                     its slot, and one ``copy_done`` per command in order are
                     proved by k-induction (section 8.14). The park path lies
-                    outside the engine and is checked in simulation only.
+                    outside the engine and is checked in simulation only,
+                    except the park-valid rules of section 9.3, which the
+                    run proves on the channel flags.
 Unit model          Park write and warm read ports. Park-valid is set by
                     ``bg_parkv_set`` and is not cleared by a transfer.
 Unit testbench      Transfers and clears in every order after a PROCESS with
                     park writes and warm reads, readback of park during
                     sweep 7, and a reset in the quantum-end frame.
 Block model         Parks every holder at the end of PROCESS, reads warm
-                    slots from park and clears BG-valid on a grant.
+                    slots from park, clears BG-valid on a grant and clears
+                    park-valid at the apply beat of a pending path change.
 Background tests    ``slot_warm`` entries, park words against the rounding
                     of the written words, ``bg_parkv_set`` timing.
 Capacity tests      The charged foreground run and an IPNLMS run of the same
@@ -2845,23 +2891,33 @@ PATH_HANG bit is set (section 7.1).
 A class update for channel c is raised when pc is set or CLASS_PENDING is set.
 It is pushed into the class FIFO if the FIFO has room in that cycle, and
 CLASS_PENDING' = 0. Otherwise CLASS_PENDING' = 1 and the update is tried again
-at the channel's next beat. A new call clears CLASS_PENDING. The FIFO holds
+at the channel's next beat. A new call or a tail change clears CLASS_PENDING,
+because the beat after it starts from the reset values. The FIFO holds
 four updates and sends them in push order on ``cls_*`` with ``cls_urgent`` = 1
 and ``cls_active`` = 1. Updates are therefore in channel order within a
-COMMIT.
+COMMIT. slec_sched pops none of them before PROCESS, so the FIFO is empty at
+the first beat of every COMMIT and takes the first four channels, in channel
+order, whose beat raises an update. The others wait for their next beat, in
+the next COMMIT in which the channel is enabled. Only a channel whose slot
+was adapted in the PROCESS before its beat can declare a path change, so no
+update waits in a build with four slots or fewer.
 
 slec_sched takes the dtd class updates in PROCESS. An update sets the
 channel's PATH_RESET flag besides the fields that section 8.4 lists. The next
 apply beat of the channel clears the flag, and when the flag was set and the
 channel holds a slot, the beat resets the slot as a new call does: the slot is
 sent with ``slot_reset`` in the next slot stream and ``bgv_clr`` is pulsed for
-it. The background model therefore restarts from zero, with a zero pending
-step and L1 norm and a power sweep, in the PROCESS of the period after the
-declaration. It does not restart from the old path, whose coefficients and
-IPNLMS gains would slow the new convergence. The reset is made at the apply
-beat because the slot stream and the class updates both start at
-``seq_process_start``, and a reset in PROCESS or BOUNDARY would meet a running
-sweep or a copy of the slot.
+it. When the flag was set, the beat also pulses ``parkv_clr`` for the channel
+whether or not it holds a slot, because a channel that lost its slot in the
+BOUNDARY of the declaration would otherwise warm-load the old path from its
+park region at its next grant. The background model therefore restarts from
+zero, with a zero pending step and L1 norm and a power sweep, in the PROCESS
+of the period after the update was pushed, which is the period after the
+declaration unless the update waited. It does not restart from the old path,
+whose coefficients and IPNLMS gains would slow the new convergence. The reset
+is made at the apply beat because the slot stream and the class updates both
+start at ``seq_process_start``, and a reset in PROCESS or BOUNDARY would meet
+a running sweep or a copy of the slot.
 
 The record for slec_csr is prepared at the beat. When PENDING is clear, the
 previous record was taken by its strobe, so DELIVERED takes REPORT_BITS if

@@ -197,6 +197,9 @@ L3      ``dv/tests/model/test_detector.py``                              A rule 
 L6      ``dv/tests/sched`` (push and restart cases)                      A rule of the scheduler, checked against the model
 L7      ``test_top_apply`` (``dv/tests/top``), ``a_layout_shared``       Write timing against the tick, placed by the test
 L8      ``dv/tests/xfer``, ``dv/tests/top_near``                         A rule of the transfer control, checked against the model
+P7      ``a_fgv_needs_parkv``, copy prove task                           An invariant, asserted and proved
+P8      ``test_dtd_directed``, ``test_sched_directed``                   A deferred class update, checked against the model
+P9      ``test_mem`` (``dv/tests/mem``)                                  A readback outcome, checked against the unit model
 ======= ================================================================ =====================================================
 
 4. Configuration writes during traffic
