@@ -151,6 +151,18 @@ requirements and the specification are listed below.
        change by up to one 32-frame near-end hold
      - The near-end test compares send-in with the echo that the ERL estimate
        explains. The specification accepts the delay.
+   * - Echo alone on a path of about 6 dB ERL is declared near end in up to
+       5.8 % of the frames at 1,024 taps, and with NEAR_GATE set every
+       declaration spoils the intervals of its hold
+     - Single frames show apparent losses up to 5.7 dB below the ERL of the
+       path, while the estimate is held at its 6.02 dB floor, so only
+       NEAR_MARGIN separates them. ``test_no_near_end_at_lowest_erl`` misses
+       the single-talk criterion of 5 % on three of its four paths (5.1 to
+       5.8 %). The convergence target is still met, with at least 36.0 dB
+       after 2 s in ``test_echo_alone_at_lowest_erl``. With the transfer
+       settings of ``test_adapt_full_load`` (M of 64, D of 1), a declaration
+       in the first frames of a call delayed the first transfer from frame 12
+       to frames 44 to 76 on 9 of 100 such paths.
    * - slec_tone keeps four flags per channel in flops and its state in two RAM
        copies, and slec_dtd keeps a 267-bit state word in two RAM copies
      - Chosen for read-modify-write at one channel a cycle without bank rules.

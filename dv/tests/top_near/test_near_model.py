@@ -3,6 +3,8 @@
 # Detector figures on the block model: double talk and path changes
 # =============================================================================
 
+from functools import lru_cache
+
 import numpy as np
 import pytest
 
@@ -270,4 +272,72 @@ def test_no_near_end_in_single_talk(seed):
     rate = float(np.mean(near[300:]))
     print(f"\nseed {seed}, ERL {path.erl_db:.1f} dB: near end declared in "
           f"{rate * 100:.1f}% of far-end single-talk frames")
+    assert rate <= SINGLE_TALK_NEAR_RATE
+
+
+# -----------------------------------------------------------------------------
+# Lowest echo return loss
+# -----------------------------------------------------------------------------
+LOWEST_ERL_DB = 6.0
+LOWEST_ERL_DELAY = 800
+LOWEST_ERL_FRAMES = {64: 500, 1024: 2000}
+LOWEST_ERL_SEEDS = [91, 92, 93, 94]
+
+
+@lru_cache(maxsize=None)
+def lowest_erl_call(seed, taps):
+    """Echo alone on a 6 dB path with the reset detector and transfer
+    settings, NEAR_GATE set. Returns the near-end decisions, the transfer
+    frames and the frozen foreground ERLE."""
+    channel = 2
+    frames = LOWEST_ERL_FRAMES[taps]
+    rng = np.random.default_rng(seed)
+    path = short_path(rng, taps, erl_db=LOWEST_ERL_DB, max_delay=LOWEST_ERL_DELAY)
+    far = signals.band_limited_noise(rng, frames * 8, -20.0)
+    call = signals.path_change_call(far, [path], [])
+    measure = {channel: measurement_signal(rng, path)}
+    driver = ModelDriver(num_channels=8, num_taps=taps)
+    driver.start_call(channel, msel=1, nlp=False)
+    driver.idle()
+    assert driver.model.shadow[channel][rm.CH_DETECT] & rm.DETECT_NEAR_GATE, \
+        "NEAR_GATE is not at its reset value"
+
+    near, transfers = [], []
+    for frame in range(frames):
+        driver.period({channel: (call.receive_in[frame], call.send_in[frame])})
+        near.append(driver.decision(channel)[0])
+        if any(r.channel == channel and r.transfer for r in driver.records()):
+            transfers.append(frame)
+    erle = driver.frozen_erle([channel], measure)[channel]
+    print(f"\nseed {seed}, {taps} taps, delay {path.delay}: near end declared in "
+          f"{sum(near)} of {frames} frames, transfers at {transfers}, ERLE {erle:.1f} dB")
+    return near, transfers, erle
+
+
+@pytest.mark.parametrize("taps", sorted(LOWEST_ERL_FRAMES))
+@pytest.mark.parametrize("seed", LOWEST_ERL_SEEDS)
+def test_echo_alone_at_lowest_erl(seed, taps):
+    """The apparent loss of single frames can dip below the 6.02 dB floor of
+    the ERL estimate by more than NEAR_MARGIN, so echo may be declared near
+    end, yet the foreground must still reach the convergence target."""
+    _, transfers, erle = lowest_erl_call(seed, taps)
+    assert transfers, "no transfer"
+    assert erle >= ERLE_TARGET_DB
+
+
+def floor_held(rate):
+    return pytest.mark.xfail(
+        reason=f"known issue: echo alone is declared near end in {rate} of the frames, because "
+        "the ERL estimate is held at its 6.02 dB floor while single frames of a 6 dB path show "
+        "apparent losses more than NEAR_MARGIN below it", strict=True)
+
+
+@pytest.mark.parametrize("seed", [91, pytest.param(92, marks=floor_held("5.8 %")),
+                                  pytest.param(93, marks=floor_held("5.1 %")),
+                                  pytest.param(94, marks=floor_held("5.8 %"))])
+def test_no_near_end_at_lowest_erl(seed):
+    """The single-talk criterion above, at full size on a 6 dB path."""
+    near, _, _ = lowest_erl_call(seed, 1024)
+    rate = float(np.mean(near[300:]))
+    print(f"near end declared in {rate * 100:.1f}% of far-end single-talk frames")
     assert rate <= SINGLE_TALK_NEAR_RATE
