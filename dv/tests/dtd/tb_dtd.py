@@ -449,17 +449,26 @@ async def new_call_reset(dut):
 # -----------------------------------------------------------------------------
 # Class updates beyond the FIFO are retried at the next beat
 # -----------------------------------------------------------------------------
-@cocotb.test()
-async def class_retry(dut):
+async def shared_path_change(dut):
+    """Every channel on one path, whose echo changes at frame 300."""
     env = await start(dut, seed=16)
     env.rng.seed(16)
     models = [Channel(random.Random(99), erl=15.0, delay=10) for _ in range(env.channels)]
-    change = 300
+    return env, models, 300
+
+
+def louder_echo(models, frame, change):
+    if frame == change:
+        for model in models:
+            model.erl = 12.0
+            model.change_frame = model.frame
+
+
+@cocotb.test()
+async def class_retry(dut):
+    env, models, change = await shared_path_change(dut)
     for frame in range(change + 100):
-        if frame == change:
-            for model in models:
-                model.erl = 12.0
-                model.change_frame = model.frame
+        louder_echo(models, frame, change)
         declared = any(f["path"] for c in range(env.channels) for f in env.frames[c])
         env.cls_hold_low = declared and frame < change + 60
         await env.period_run(models)
@@ -478,15 +487,9 @@ async def class_retry(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def class_retry_next_period(dut):
-    env = await start(dut, seed=16)
-    env.rng.seed(16)
-    models = [Channel(random.Random(99), erl=15.0, delay=10) for _ in range(env.channels)]
-    change = 300
+    env, models, change = await shared_path_change(dut)
     for frame in range(change + 100):
-        if frame == change:
-            for model in models:
-                model.erl = 12.0
-                model.change_frame = model.frame
+        louder_echo(models, frame, change)
         await env.period_run(models, cls_in_process=True)
     await env.drain()
     env.check_model()

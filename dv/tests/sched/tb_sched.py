@@ -844,13 +844,10 @@ async def apply_only_clears(env, cls_updates, quantum_end):
     return expected, result
 
 
-@cocotb.test()
-async def path_change_regrant(dut):
-    """A holder with a path change pending loses its slot at a quantum end
-    and is granted another by the frame-boundary allocation of the same
-    BOUNDARY. The next apply beat must clear the new slot's pending warm
-    read, so its stream entry is a reset without slot_warm."""
-    env = await start(dut, 41)
+async def three_holders(dut, seed):
+    """Channels 2, 3 and 4 hold slots in a two-group layout with
+    reservations 2 and 1, and have lost their new-call urgency."""
+    env = await start(dut, seed)
     assert env.channels == 8 and env.groups == 2
     env.reserve = [2, 1]
     layout = [0, 0, 0, 1, 1, 0, 1, 1]
@@ -858,13 +855,22 @@ async def path_change_regrant(dut):
         env.cfg[c]["group"] = layout[c]
     active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
 
-    # 2, 3 and 4 take slots and lose their new-call urgency
     for c in (2, 3, 4):
         env.cfg[c]["enable"] = 1
     assert env.rule_holds()
     for _ in range(2):
         await apply_only_clears(env, active, True)
     assert holding(env) == [2, 3, 4]
+    return env, active
+
+
+@cocotb.test()
+async def path_change_regrant(dut):
+    """A holder with a path change pending loses its slot at a quantum end
+    and is granted another by the frame-boundary allocation of the same
+    BOUNDARY. The next apply beat must clear the new slot's pending warm
+    read, so its stream entry is a reset without slot_warm."""
+    env, active = await three_holders(dut, 41)
     assert all(env.model.channel_class(c) == model_lib.TRACKING for c in (2, 3, 4))
 
     # New calls on 0 and 1 take the reservation of group 0, the path change
@@ -956,21 +962,7 @@ async def path_change_after_regrant(dut):
     in the same BOUNDARY. The new slot first warm-loads the park region, and
     the apply beat after the update resets it and clears park-valid, as for
     a slot that was kept."""
-    env = await start(dut, 53)
-    assert env.channels == 8 and env.groups == 2
-    env.reserve = [2, 1]
-    layout = [0, 0, 0, 1, 1, 0, 1, 1]
-    for c in range(env.channels):
-        env.cfg[c]["group"] = layout[c]
-    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
-
-    # 2, 3 and 4 take slots and lose their new-call urgency
-    for c in (2, 3, 4):
-        env.cfg[c]["enable"] = 1
-    assert env.rule_holds()
-    for _ in range(2):
-        await apply_only_clears(env, active, True)
-    assert holding(env) == [2, 3, 4]
+    env, active = await three_holders(dut, 53)
 
     # New calls on 0 and 1 and a poor ERLE on 2, with no detector update yet
     for c in (0, 1):
