@@ -2308,22 +2308,26 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-The units and the block were synthesized at full size on the present RTL by
-``make synth`` in ``syn/``. The block was assembled by ``make netlists
-RUNS=slec_top/full`` from the same unit netlists and timed in the same timing
-step as the units (Stint-LEC Known Issues, section 1.4). The figures are
-listed below in picoseconds. Cell counts include the fakeram macros, whose
+The units and the block were synthesized at full size by ``make synth`` in
+``syn/``. The block was assembled by ``make netlists RUNS=slec_top/full`` from
+the same unit netlists and timed in the same timing step as the units
+(Stint-LEC Known Issues, section 1.4). The park clear of a path change (section
+8.4) added a port to slec_sched and slec_mem after that run, so those two
+units were synthesized and timed again on the present RTL by ``make netlists
+timing RUNS="slec_sched/full slec_mem/full"``. Their rows below come from that
+run, and the block row still comes from the RTL without the port. The figures
+are listed below in picoseconds. Cell counts include the fakeram macros, whose
 number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
 ============ ============= ======== ======= ======== =======
 slec_ingress 47,576 (22)   677.9    33.8    788.4    20.4
-slec_mem     128,772 (436) 671.3    25.9    783.7    -2.3
+slec_mem     132,006 (436) 664.4    25.9    789.7    -2.3
 slec_fg      57,291 (2)    545.6    31.2    1,324.4  15.4
 slec_bg      223,769 (6)   565.2    25.9    1,100.0  9.2
 slec_xfer    41,076 (10)   753.6    41.3    1,175.6  15.4
-slec_sched   56,836 (2)    732.4    31.2    814.1    14.1
+slec_sched   57,091 (2)    739.7    31.2    821.1    14.3
 slec_csr     95,124 (18)   388.0    33.8    647.3    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
