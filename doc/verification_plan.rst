@@ -331,7 +331,10 @@ frame before the block end that disables it again, so a dropped release
 leaves no offer and no TONE event for the new disable. With events left in
 the FIFO until period 72, the TONE events of open offers fill it or are
 dropped with EVENT_OVERFLOW in the views that took them. A run that leaves
-more than 256 views undecided fails.
+more than 256 views undecided fails. The full-load run at 512 channels
+therefore sets the tone purity of every channel to 255, because band-limited
+noise at the reset purity sets TONE_PRESENT on so many channels at block ends
+that the views pass that limit within five periods.
 
 6. Formal proofs
 ================

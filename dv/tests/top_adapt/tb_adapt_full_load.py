@@ -11,6 +11,8 @@ import cocotb
 from adapt_env import EchoCall, open_env, short_path
 from slecmodel import codec
 from slecmodel import regmap as rm
+from slecmodel.adapt.memory import CLEAR
+from slecmodel.tone import CH_TONE_RESET
 
 LOAD_TARGET = 315000
 
@@ -28,6 +30,13 @@ ERLE_FIRST = 255
 ERLE_SECOND = 0
 
 STATE_HOLD = 1 << 2
+
+# Band-limited noise at the default purity sets TONE_PRESENT on a few
+# channels at most block ends. With 512 channels the csr outcomes of the open
+# state offers then outgrow what the model can keep apart, so the purity is
+# raised to its maximum. The disabler still runs on every channel.
+TONE_PURITY = 255
+CH_TONE_QUIET = (CH_TONE_RESET & ~0xFF00) | (TONE_PURITY << 8)
 
 
 def quantum_end(model, quantum, ahead=0):
@@ -77,6 +86,7 @@ async def test_full_load(dut):
     for channel in range(env.num_channels):
         erle = ERLE_FIRST if channel < slots else ERLE_SECOND
         await env.apb.write(rm.cfg_addr(channel, rm.CH_TIME), HANG | (erle << 16))
+        await env.apb.write(rm.cfg_addr(channel, rm.CH_TONE), CH_TONE_QUIET)
         await env.start_call(channel, calls[channel], msel=MSEL, theta=THETA, gamma=GAMMA,
                              qualify=QUALIFY, inhibit=channel >= slots)
     await env.wait_tick()
@@ -97,10 +107,11 @@ async def test_full_load(dut):
         row = (number, len(output.slots), len(output.copies), len(output.transfers), valid,
                env.cycle - tick, env.monitor.period_length)
         rows.append(row)
-        dut._log.info(f"period {number:3d}: {row[1]:3d} slots held, {row[2]:3d} copies, "
-                      f"{row[3]:3d} transfers, {valid:3d} foregrounds valid, IDLE {row[5]:7d} "
-                      f"cycles after the tick of a {row[6]}-cycle period, "
-                      f"{time.monotonic() - started:.0f} s")
+        clears = sum(1 for copy in output.copies if copy[0] == CLEAR)
+        dut._log.info(f"period {number:3d}: {row[1]:3d} slots held, {row[2]:3d} copies "
+                      f"({row[3]:3d} transfers, {clears:3d} clears), {valid:3d} foregrounds "
+                      f"valid, IDLE {row[5]:7d} cycles after the tick of a {row[6]}-cycle "
+                      f"period, {time.monotonic() - started:.0f} s")
 
         # A quantum end processed with every foreground valid and every slot held
         if (quantum_end(model, quantum) and row[1] == slots and row[6] == period_cycles
@@ -138,8 +149,11 @@ async def test_full_load(dut):
                   f"and every foreground valid: COMMIT, PROCESS and BOUNDARY end {worst[5]} "
                   f"cycles after the tick, target {LOAD_TARGET} of {period_cycles}")
     assert worst[2] > slots, f"the most copies in one BOUNDARY were {worst[2]}"
+    assert worst[4] == env.num_channels, f"{worst[4]} foregrounds valid after the quantum end"
     assert worst[5] <= LOAD_TARGET, f"the frame ends {worst[5]} cycles after its tick"
-    for number, _, _, _, _, cycles, length in rows:
-        if length == period_cycles:
-            assert cycles <= LOAD_TARGET, f"period {number} ends {cycles} cycles after its tick"
+
+    # The work of a period does not depend on FRAME_CYCLES, so the shortened
+    # periods are held to the same bound
+    late = [(number, cycles) for number, _, _, _, _, cycles, _ in rows if cycles > LOAD_TARGET]
+    assert not late, f"periods ending later than {LOAD_TARGET} cycles after the tick: {late}"
     dut._log.info(env.summary())
