@@ -38,6 +38,12 @@ STATE_HOLD = 1 << 2
 TONE_PURITY = 255
 CH_TONE_QUIET = (CH_TONE_RESET & ~0xFF00) | (TONE_PURITY << 8)
 
+# Until a model explains the echo, the detector takes the ERL at its 6 dB
+# floor, so a path near 6 dB reads as near-end speech and with NEAR_GATE set
+# its first transfer comes long after the run. The paths start at 10 dB.
+ERL_LOWEST = 10.0
+ERL_HIGHEST = 20.0
+
 
 def quantum_end(model, quantum, ahead=0):
     """Whether a BOUNDARY ends a quantum: the last one processed (ahead 0)
@@ -79,8 +85,11 @@ async def test_full_load(dut):
     # Every channel has a call. The second half waits with INHIBIT set, so
     # that it requests no slot.
     rng = env.numpy_rng
-    calls = [EchoCall(rng, limit + 8, short_path(rng, env.num_taps, max_delay=64))
-             for _ in range(env.num_channels)]
+    calls = []
+    for _ in range(env.num_channels):
+        erl = float(rng.uniform(ERL_LOWEST, ERL_HIGHEST))
+        path = short_path(rng, env.num_taps, erl_db=erl, max_delay=64)
+        calls.append(EchoCall(rng, limit + 8, path))
     if warm_cycles:
         await env.apb.write(rm.FRAME_CYCLES, warm_cycles)
     for channel in range(env.num_channels):
