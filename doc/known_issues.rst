@@ -37,14 +37,15 @@ The missed targets and the limits of the measured figures are listed below.
        (``test_adapt_quantum_end_ipnlms``), and 549.2 and 1,012.0 with NLMS
        (``test_adapt_quantum_end_nlms``). The foreground figure is per
        channel with a call (Stint-LEC Microarchitecture, section 9.6).
-   * - The full load at full size has not been measured with every
-       foreground valid (``test_adapt_full_load``, slow, not finished)
-     - The run needs about 40 periods to reach that quantum end, and one
-       full-size period takes up to 21 minutes of wall time. Best figure, on
-       the earlier copy path that moved parks and warm loads in BOUNDARY: the
-       18 periods run ended their work at most 254,706 cycles after the tick,
-       within the budget of 315,000, with up to 252 foregrounds valid
-       (Stint-LEC Microarchitecture, section 8.13).
+   * - The full load at full size is measured with echo paths of 10 to 20 dB
+       ERL and a tone purity of 255 on every channel
+       (``test_adapt_full_load``, slow)
+     - With a 6 dB path in the set, that channel was declared near end so
+       often that it did not transfer within the run (section 1.2), and the
+       run never reached every foreground valid. At the reset purity the
+       open tone state offers of 512 channels outgrow the views that the
+       block model keeps (section 1.3). The run was made on the RTL without
+       the park clear of a path change, which the run never declares.
    * - With NEAR_GATE clear, the ERLE loss in double talk is 10.32 dB at 256
        taps on the model, against 3 dB
        (``test_double_talk_256_taps[False]``, slow, strict expected failure)

@@ -1555,8 +1555,30 @@ shows IDLE after the tick.
 A frame with every foreground valid needs 512 x 515.5 = 263,936 foreground
 cycles (section 6.12). Activity reaches the scheduler only at interval ends,
 so with a quantum shorter than M / 8 frames the holders fall idle and release
-their slots. The run therefore uses QUANTUM 8. It has not yet reached the
-measured quantum end on the present RTL (Stint-LEC Known Issues, section 1.1).
+their slots. The run therefore uses QUANTUM 8. Its echo paths lie between 10
+and 20 dB ERL and every channel has a tone purity of 255 (Stint-LEC Known
+Issues, section 1.1).
+
+The periods of the run are summarized below. The cycles are counted from the
+tick to the end of the period's work, and the copies are the transfers and
+CLEARs of the BOUNDARY.
+
+======== ===================== ================= ========================== =============
+Periods  Cycles after the tick Valid foregrounds Copies (transfers, CLEARs) Period cycles
+======== ===================== ================= ========================== =============
+1 to 2   3,688 to 5,737        0                 0 to 256 (0, 0 to 256)     320,000
+3        254,706               0                 0                          320,000
+4 to 9   233,201 to 235,035    0                 0                          320,000
+10 to 29 233,499 to 238,956    27 to 465         10 to 64                   320,000
+30 to 41 242,769 to 267,970    482 to 512        30 to 32 (30 to 32, 0)     320,000
+42 to 46 266,588 to 266,777    512               30 to 32 (30 to 32, 0)     450,000
+47       269,164               512               287 (31, 256)              450,000
+======== ===================== ================= ========================== =============
+
+Period 47 is the quantum end that hands every slot over with every foreground
+valid and every slot held. Its work ends 269,164 cycles after the tick, within
+the 315,000 cycles of the capacity target. Every send-out frame of the run
+(24,064) matched the block model.
 
 8.14 Verification
 -----------------
