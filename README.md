@@ -110,9 +110,9 @@ reasons are listed in the Stint-LEC Known Issues.
 | Layouts at 16 channels and 256 taps, routed, WC and BC: slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane, slec_tone_corr, slec_dtd, slec_csr_cfg, slec_csr_events | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each. Worst setup +69.2 ps (slec_bg_lane, WC), worst hold +0.2 ps (slec_dtd, WC), worst reset path +33.0 ps (slec_dtd, BC). slec_dtd closes its flop-to-fakeram hold at +2.8 ps (BC). Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=2`, then `make pnr_report PNR_TOPS=<top>`, in syn/ |
 | Layout of the other eight tops at 16 channels and 256 taps: slec_mem, slec_xfer, slec_sched, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_step, slec_csr_stats | 0 DRC, 0 ps setup and hold | not routed (known issues): detailed routing needs 7.5 to 10 GB a top, and the 24 GB machine could not hold them beside the others. slec_mem ran out of memory in its first detailed routing iteration, slec_sched was stopped in it, slec_ingress_rx in global routing, and the rest were not run to routing. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, with -1.2 ps left at BC on two endpoints | `make pnr` |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed (67 s); the frames test passed, 32 send-out frames and 343 APB accesses over 6 ticks against the model (21 min), on a hierarchical netlist of 427,896 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), the two tests of `make -C syn gate` run one at a time |
-| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.4 %, and 36 of 36 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
+| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.4 %, and 37 of 37 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 8.14) | `make formal` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
-CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 55 min 14 s (make test 41 min 38 s, then coverage, lint, elab, formal and mutants) with 432 passed and 0 failed, while layouts and a synthesis run shared the other six cores. A later run on the idle machine, with six cores at its start and so four test workers, took 20 min 26 s with the same result. No run on all 8 cores was timed.
+CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 37 min (make test 29 min, then coverage, lint, elab, formal and mutants) with 445 passed and 0 failed, while layouts ran on the other six cores. make test also reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure.
