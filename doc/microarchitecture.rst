@@ -2550,7 +2550,8 @@ Frames         The top-level testbench resets the block, sets every channel
 ============== ==============================================================
 
 The ASAP7 netlists of the flow are not simulated, and the check does not
-run at the layout size. The netlist has 427,896 cells, listed below by kind.
+run at the layout size. The netlist had 427,896 cells in the run whose cell
+counts are listed below by kind, and 427,948 on the present RTL.
 
 =================================== ======= ==================================
 Cells                               Count   Source
@@ -2565,18 +2566,19 @@ Behavioural memories                242     Arrays under 4,096 bits
 fakeram macros                      3       Simulated by their models
 =================================== ======= ==================================
 
-The results of the two tests, run one after the other with ``SLEC_SLOW=1``
-on a loaded machine, are listed below.
+The results of the two tests on the present RTL, run one after the other with
+``SLEC_SLOW=1`` by ``python3 -m pytest dv/tests/gate`` (13 min 40 s in all) on
+a loaded machine, are listed below.
 
 ============== ======= ========================================================
 Step           Result  Time
 ============== ======= ========================================================
-Netlist        427,896 258 s wall, 213 s processor (Yosys)
-Icarus image           258 s wall, 143 s processor
-Reset from X   Passed  Every control output known in all 512 cycles, 67 s wall
-Frames         Passed  32 send-out frames and 343 APB accesses over 6 ticks
-                       match the model. 1,210 s for 44,961 ns of simulated
-                       time, 21 min 6 s wall for the pytest run
+Netlist        427,948 131 s (Yosys)
+Icarus image           about 60 s wall
+Reset from X   Passed  Every control output known in all 512 cycles, about
+                       100 s wall
+Frames         Passed  Send-out, status, counters and channel state of two
+                       periods match the model, 555 s in the test
 ============== ======= ========================================================
 
 A job without FG-valid must load a zero MAC window (section 5.1). The

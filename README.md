@@ -109,7 +109,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Every unit alone at full size, worst setup slack WC | 0 ps | +388.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
 | Layouts at 16 channels and 256 taps, routed, WC and BC: slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane, slec_tone_corr, slec_dtd, slec_csr_cfg, slec_csr_events | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each. Worst setup +69.2 ps (slec_bg_lane, WC), worst hold +0.2 ps (slec_dtd, WC), worst reset path +33.0 ps (slec_dtd, BC). slec_dtd closes its flop-to-fakeram hold at +2.8 ps (BC). Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=2`, then `make pnr_report PNR_TOPS=<top>`, in syn/ |
 | Layout of the other eight tops at 16 channels and 256 taps: slec_mem, slec_xfer, slec_sched, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_step, slec_csr_stats | 0 DRC, 0 ps setup and hold | not routed (known issues): detailed routing needs 7.5 to 10 GB a top, and the 24 GB machine could not hold them beside the others. slec_mem ran out of memory in its first detailed routing iteration, slec_sched was stopped in it, slec_ingress_rx in global routing, and the rest were not run to routing. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, with -1.2 ps left at BC on two endpoints | `make pnr` |
-| Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | reset from X passed (67 s); the frames test passed, 32 send-out frames and 343 APB accesses over 6 ticks against the model (21 min), on a hierarchical netlist of 427,896 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), the two tests of `make -C syn gate` run one at a time |
+| Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | both passed on the present RTL, 13 min 40 s for the two, on a hierarchical netlist of 427,948 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), `make -C syn gate` |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.4 %, and 37 of 37 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 8.14) | `make formal` |
