@@ -2574,9 +2574,9 @@ a loaded machine, are listed below.
 Step           Result  Time
 ============== ======= ========================================================
 Netlist        427,948 131 s (Yosys)
-Icarus image           about 60 s wall
+Icarus image           about 70 s wall
 Reset from X   Passed  Every control output known in all 512 cycles, about
-                       100 s wall
+                       40 s wall
 Frames         Passed  Send-out, status, counters and channel state of two
                        periods match the model, 555 s in the test
 ============== ======= ========================================================
