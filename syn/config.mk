@@ -73,16 +73,70 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-# The larger logic tops are placed at 30 % utilization, because at 40 % the
-# first layouts of slec_sched and slec_xfer left thousands of violations to
-# the detailed router and outgrew the memory.
-SLEC_SPARSE_TOPS := slec_xfer slec_sched slec_nlp slec_ingress_rx slec_fg_mac \
-                    slec_bg_step slec_csr_cfg slec_csr_stats
+# Utilization is set per top where the default of 40 % does not suit. The
+# detailed router keeps every routed clip of a quarter of the die in memory
+# until that quarter is done, so its memory grows with the die area and not
+# with the cell count or the thread count. At 30 % slec_sched took 9.7 GB for a
+# die of 117 um. The tops routed later are therefore placed at 45 to 50 %,
+# except where the pin count sets the perimeter.
+SLEC_UTILIZATION_slec_sched      := 30
+SLEC_UTILIZATION_slec_csr_cfg    := 30
+SLEC_UTILIZATION_slec_xfer       := 50
+SLEC_UTILIZATION_slec_bg_step    := 50
+SLEC_UTILIZATION_slec_csr_stats  := 50
+SLEC_UTILIZATION_slec_nlp        := 45
+SLEC_UTILIZATION_slec_fg_mac     := 45
 
-export CORE_UTILIZATION = $(if $(filter $(SLEC_TOP),$(SLEC_SPARSE_TOPS)),30,40)
-export PLACE_DENSITY    = $(if $(filter $(SLEC_TOP),$(SLEC_SPARSE_TOPS)),0.45,0.55)
+SLEC_DENSITY_slec_sched      := 0.45
+SLEC_DENSITY_slec_csr_cfg    := 0.45
+SLEC_DENSITY_slec_xfer       := 0.65
+SLEC_DENSITY_slec_bg_step    := 0.65
+SLEC_DENSITY_slec_csr_stats  := 0.65
+SLEC_DENSITY_slec_nlp        := 0.60
+SLEC_DENSITY_slec_fg_mac     := 0.60
+
+export PLACE_DENSITY    = $(or $(SLEC_DENSITY_$(SLEC_TOP)),0.55)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The macro tops have their die and macro rows set by hand. The macro placer
+# left five of the nine pin edges of slec_mem facing another macro across the
+# 4 um of two halos, and its die of 220 um was 90 % empty, which the detailed
+# router paid for in memory. Each macro now faces a channel of its own logic,
+# and the die holds the macros with little more than those channels.
+SLEC_DIE_slec_mem         := 0 0 183 167
+SLEC_CORE_slec_mem        := 1.026 1.08 181.872 165.78
+SLEC_DIE_slec_ingress_rx  := 0 0 140 122
+SLEC_CORE_slec_ingress_rx := 1.026 1.08 138.996 120.96
+
+ifneq ($(SLEC_DIE_$(SLEC_TOP)),)
+export DIE_AREA            = $(SLEC_DIE_$(SLEC_TOP))
+export CORE_AREA           = $(SLEC_CORE_$(SLEC_TOP))
+export MACRO_PLACEMENT_TCL = $(SLEC_ROOT)/syn/$(SLEC_TOP)_macros.tcl
+else
+export CORE_UTILIZATION = $(or $(SLEC_UTILIZATION_$(SLEC_TOP)),40)
+endif
+
+# The I/O pins of the tops routed after this rule are kept 0.5 um apart (ten
+# M5 tracks), and 0.4 um on the two tops whose pin count sets the perimeter.
+# With the flow's two-track default the pin placer packed 328 of the 442 pins
+# of slec_sched at minimum pitch along one edge. Spreading them did not change
+# the router's memory, and it is kept so that the smaller dies above do not
+# crowd their edges. The tops routed before keep the default.
+SLEC_PIN_SPREAD_TOPS := slec_mem slec_xfer slec_sched slec_nlp slec_ingress_rx \
+                        slec_fg_mac slec_bg_step slec_csr_stats
+
+SLEC_PIN_DISTANCE_slec_nlp    := 0.4
+SLEC_PIN_DISTANCE_slec_fg_mac := 0.4
+
+# slec_mem has 1,789 pins on a perimeter of 700 um, so they take M6 and M7 as
+# well as the flow's M4 and M5.
+ifeq ($(SLEC_TOP),slec_mem)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
+export PLACE_PINS_ARGS = $(if $(filter $(SLEC_TOP),$(SLEC_PIN_SPREAD_TOPS)),-min_distance $(or $(SLEC_PIN_DISTANCE_$(SLEC_TOP)),0.5))
 
 # -----------------------------------------------------------------------------
 # Clock tree
