@@ -74,11 +74,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 # Utilization is set per top where the default of 40 % does not suit. The
-# detailed router keeps every routed clip of a quarter of the die in memory
-# until that quarter is done, so its memory grows with the die area and not
-# with the cell count or the thread count. At 30 % slec_sched took 9.7 GB for a
-# die of 117 um. The tops routed later are therefore placed at 45 to 50 %,
-# except where the pin count sets the perimeter.
+# detailed router keeps every routed clip of a quarter of the die until that
+# quarter is done, so its memory grows with the die area as well as with the
+# cells. At 30 % slec_sched took about 10 GB for a die of 117 um, and the tops
+# routed after it are placed at 45 to 50 %, or sparser where the pin count
+# sets the perimeter.
 SLEC_UTILIZATION_slec_sched      := 30
 SLEC_UTILIZATION_slec_csr_cfg    := 30
 SLEC_UTILIZATION_slec_xfer       := 50
@@ -101,9 +101,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 
 # The macro tops have their die and macro rows set by hand. The macro placer
 # left five of the nine pin edges of slec_mem facing another macro across the
-# 4 um of two halos, and its die of 220 um was 90 % empty, which the detailed
-# router paid for in memory. Each macro now faces a channel of its own logic,
-# and the die holds the macros with little more than those channels.
+# 4 um of two halos, and 90 % of its die outside the macros was empty, which
+# the detailed router paid for in memory. Each macro now faces a channel of
+# its own logic, and the die holds little more than the macros and channels.
 SLEC_DIE_slec_mem         := 0 0 183 167
 SLEC_CORE_slec_mem        := 1.026 1.08 181.872 165.78
 SLEC_DIE_slec_ingress_rx  := 0 0 140 122
