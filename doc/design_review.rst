@@ -108,9 +108,13 @@ marked "not yet run" is required by the test plan and does not exist yet.
        slec_bg_lane, slec_tone_corr, slec_dtd, slec_csr_cfg and
        slec_csr_events routed without violations or negative slack,
        beside slec_egress, slec_bg_sum and slec_tone_stream from earlier
-       runs, slec_mem repaired to -1.2 ps of BC hold after global routing
-       and not routed; ``make gate`` passed the reset check from X and
-       the frames test; the other eight tops have no routed layout
+       runs; then, with the floorplans of section 10.5 of the
+       microarchitecture sized for the detailed router's memory, ``make
+       layouts`` one top at a time for slec_sched, slec_bg_step,
+       slec_csr_stats, slec_mem and slec_xfer, all routed without violations
+       or negative slack, slec_mem's flop-to-fakeram hold closed at +1.4 ps
+       (BC); ``make gate`` passed the reset check from X and the frames test;
+       slec_nlp, slec_fg_mac and slec_ingress_rx reached global routing only
        (known issues)
    * - R10
      - A 64-tap RTL run cannot cancel a 100 ms bulk delay.

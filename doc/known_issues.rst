@@ -296,48 +296,32 @@ The sign-off runs that are missing or failed are listed below.
 
    * - Item
      - Reason
-   * - make pnr has routed 8 of its 16 tops (Stint-LEC Microarchitecture,
-       section 10.6)
-     - The other eight ran out of memory or time on a machine of 24 GB shared
-       with synthesis and simulation. Detailed routing needs 7.5 to 10 GB for
-       tops of 18,000 to 19,000 cells, so each needs a run of its own on a
-       larger machine.
-   * - slec_mem has no routed layout
-     - Detailed routing ran out of memory in its first iteration. Best
-       figure: global routing without overflow, +388.6 ps setup and -1.2 ps
-       hold at BC on two endpoints after the hold repairs.
-   * - slec_sched has no routed layout
-     - Detailed routing was stopped for memory 60 % into its first iteration,
-       with 2,970 violations. Best figure: global routing without overflow,
-       +308 ps setup and +28.8 ps hold at WC (flow report).
-   * - slec_xfer has no routed layout
-     - Not laid out on the present RTL. Best figure: an earlier run at 40 %
-       utilization reached the second detailed routing iteration with 7,475
-       violations.
-   * - slec_nlp has no routed layout
-     - Stopped before global routing on the present RTL. Best figure: an
-       earlier run at 40 % utilization reached the first detailed routing
-       iteration with 5,596 violations.
-   * - slec_ingress_rx has no routed layout
-     - Stopped in the pin access of global routing, after placement and clock
-       tree synthesis.
-   * - slec_csr_stats has no routed layout
-     - Stopped before global routing, so its only figures are those of
-       synthesis (28,464 cells at the layout size).
-   * - slec_fg_mac and slec_bg_step have no layout
-     - Not started, so their only figures are those of synthesis (39,198 and
-       21,964 cells at the layout size).
-   * - The BC hold on paths from a flop straight to a fakeram pin (-2.3 ps
-       before layout in slec_mem and slec_dtd at full size) is closed on the
-       routed slec_dtd (+2.8 ps) but not shown closed for slec_mem
-     - slec_mem has no routed layout (row above), and the detailed router
-       repairs no timing, so its -1.2 ps after the hold repairs can remain.
+   * - make pnr has routed 13 of its 16 tops (Stint-LEC Microarchitecture,
+       section 10.6), and slec_nlp, slec_fg_mac and slec_ingress_rx have no
+       routed layout
+     - The three were taken through global routing on the floorplans of
+       section 10.5 of the Stint-LEC Microarchitecture, without overflow and
+       with +365.1, +240.9 and +165.9 ps of setup slack at WC from the flow's
+       report, but not through detailed routing. Each needs about 10 GB and
+       35 to 45 minutes of detailed routing, so the layouts ran one at a time,
+       and these three were not reached.
+   * - No single ``make pnr_report`` has covered all 16 tops
+     - The eight tops routed first and the five routed later were timed by
+       ``make pnr_report`` in separate builds. The floorplans of section 10.5
+       leave the settings of the first eight unchanged, so they were not laid
+       out again.
    * - slec_ingress, slec_fg, slec_bg, slec_tone and slec_csr are laid out
        only in parts, and the rest of each is timed by synthesis alone (about
        4,000 of the 54,619 cells of slec_csr at the layout size)
      - The units are past the split size of about 40,000 cells, and the rest
        can only be placed around the parts as block abstracts of the flow
        (Stint-LEC Microarchitecture, section 10.5).
+   * - The block row of make synth was not repeated after the park clear of
+       a path change
+     - That change added a port to slec_sched and slec_mem, and only those two
+       units were synthesized and timed again (Stint-LEC Microarchitecture,
+       section 10.3). A full make synth takes about two hours, more than the
+       layouts left free.
    * - The block row of make synth comes from a repeated assembly step
        (``make netlists RUNS=slec_top/full``)
      - The out-of-memory killer ended the block assembly of the make synth

@@ -2390,10 +2390,43 @@ negative slack left is the hold of the flop-to-macro pins at BC.
 -----------
 
 make pnr runs the flow at 16 channels and 256 taps up to its ``finish`` step,
-one top after another on one core each (``PNR_CORES``), since about 60,000
-cells take 18 GB and the layout of 30,000 cells routes in about an hour. A
-unit over about 40,000 cells is split along its submodules. A layout that
-fails does not stop the others. The tops are listed below with their
+one top after another with ``PNR_CORES`` threads. A unit over about 40,000
+cells is split along its submodules. A layout that fails does not stop the
+others.
+
+The detailed router works on the die a quarter at a time and keeps every
+routed clip of a quarter until that quarter is done, so its memory follows the
+die area as well as the cell count. The runs of ``make layouts`` gave about
+1 GB, plus 0.3 MB per square micron of die, plus 0.18 MB per cell, and routed
+the larger tops in 19 to 51 minutes with three threads. The floorplan of each
+top is set in ``syn/config.mk`` to keep that memory near 10 GB, as listed
+below.
+
+================ ==============================================================
+Top              Floorplan
+================ ==============================================================
+slec_mem         Die of 183 x 167 um with the nine macros placed by
+                 ``syn/slec_mem_macros.tcl``. Every pin edge of a macro faces a
+                 channel of 10 to 12 um that holds its own logic, so the
+                 launching flops of the macro inputs sit beside their macro.
+                 I/O pins on M4 to M7
+slec_ingress_rx  Die of 140 x 122 um with the six macros placed by
+                 ``syn/slec_ingress_rx_macros.tcl`` in the same way
+slec_xfer,       50 % utilization, placement density 0.65
+slec_bg_step,
+slec_csr_stats
+slec_nlp,        45 % utilization, placement density 0.60, because their pin
+slec_fg_mac      count sets the perimeter
+slec_sched,      30 % utilization, placement density 0.45
+slec_csr_cfg
+Other tops       40 % utilization, placement density 0.55
+================ ==============================================================
+
+The I/O pins of the first eight tops in the table above are kept 0.5 um apart
+(0.4 um on slec_nlp and slec_fg_mac). The flow's default of two tracks packed
+most pins of slec_sched at minimum pitch along one edge. Spreading them did
+not change the router's memory, and it keeps the edges of the smaller dies
+clear. The tops are listed below with their
 synthesized cell counts on the present RTL at the layout size (macros in
 parentheses), from the ``make synth`` run of section 10.3.
 
@@ -2478,35 +2511,38 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-The layouts were made on the present RTL with ``make layouts
-PNR_TOPS="<tops>" PNR_CORES=2`` in ``syn/``, and every routed top was timed
-with ``make pnr_report PNR_TOPS=<top>``. The tops are listed below with the
-figures of make pnr's own timing, in picoseconds and square microns. No
+The layouts were made with ``make layouts PNR_TOPS="<tops>" PNR_CORES=2`` (3
+for slec_mem, slec_xfer, slec_sched, slec_bg_step and slec_csr_stats) in
+``syn/``, and every routed top was timed with ``make pnr_report
+PNR_TOPS=<top>``. The eight tops routed first were not laid out again after
+the floorplans of section 10.5, which leave their settings unchanged, and the
+later RTL changes leave their logic unchanged. The tops are listed below
+with the figures of make pnr's own timing, in picoseconds and square microns. No
 routed top has an unrouted net. The reset columns give the worst setup or
 hold slack of any path from ``rst_n`` or from a reset stage flop, "none"
 marks a datapath part without a reset, and "not routed" marks a top that has
 no routed layout (Stint-LEC Known Issues, section 1.4).
 
-================ ========== ======= === ======== ======= ======== ======== ======= ========
-Top              Cells      Area    DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
-================ ========== ======= === ======== ======= ======== ======== ======= ========
-slec_mem         not routed
-slec_xfer        not routed
-slec_sched       not routed
-slec_egress      5,904      872.2   0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
-slec_dtd         19,255     9,551.3 0   516.7    0.2     36.9     957.2    2.8     33.0
+================ ========== ======== === ======== ======= ======== ======== ======= ========
+Top              Cells      Area     DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
+================ ========== ======== === ======== ======= ======== ======== ======= ========
+slec_mem         22,163     19,434.0 0   495.6    25.3    45.5     673.8    1.4     29.7
+slec_xfer        35,259     5,239.1  0   247.4    84.5    84.5     869.3    44.2    46.4
+slec_sched       29,257     4,019.2  0   426.2    60.5    60.5     659.0    36.0    47.8
+slec_egress      5,904      872.2    0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
+slec_dtd         19,255     9,551.3  0   516.7    0.2     36.9     957.2    2.8     33.0
 slec_nlp         not routed
 slec_ingress_rx  not routed
 slec_fg_mac      not routed
-slec_bg_lane     11,317     1,529.4 0   69.2     32.1    none     827.0    27.8    none
-slec_bg_step     not routed
-slec_bg_sum      3,678      579.6   0   829.2    72.5    none     1,205.8  43.3    none
-slec_tone_corr   14,320     1,866.6 0   198.3    97.9    none     896.0    44.0    none
-slec_tone_stream 5,714      939.8   0   473.7    31.1    none     1,038.0  30.1    none
-slec_csr_cfg     17,841     2,817.3 0   526.7    58.8    112.6    790.9    24.7    77.1
-slec_csr_stats   not routed
-slec_csr_events  3,663      520.1   0   798.3    71.9    116.4    1,156.9  46.2    77.3
-================ ========== ======= === ======== ======= ======== ======== ======= ========
+slec_bg_lane     11,317     1,529.4  0   69.2     32.1    none     827.0    27.8    none
+slec_bg_step     21,418     2,778.1  0   29.3     39.4    139.1    806.0    27.6    90.0
+slec_bg_sum      3,678      579.6    0   829.2    72.5    none     1,205.8  43.3    none
+slec_tone_corr   14,320     1,866.6  0   198.3    97.9    none     896.0    44.0    none
+slec_tone_stream 5,714      939.8    0   473.7    31.1    none     1,038.0  30.1    none
+slec_csr_cfg     17,841     2,817.3  0   526.7    58.8    112.6    790.9    24.7    77.1
+slec_csr_stats   27,230     4,184.8  0   282.4    56.3    99.1     706.5    24.8    69.2
+slec_csr_events  3,663      520.1    0   798.3    71.9    116.4    1,156.9  46.2    77.3
+================ ========== ======== === ======== ======= ======== ======== ======= ========
 
 The worst reset path of slec_egress is the hold path from ``rst_n`` into its
 stage flop at both corners. The worst setup path of slec_bg_lane at WC runs
@@ -2516,7 +2552,27 @@ include its four fakeram macros. Its worst hold path at WC runs from the
 input ``tone_fst_x_level`` into ``u_beat.s1_x_reg``, and at BC from a beat
 pipeline flop straight to a data pin of a fakeram7_64x256 of its state RAM,
 so the flop-to-macro hold of slec_dtd (section 10.2) is closed on its routed
-layout.
+layout. The cells and area of slec_mem include its nine macros. Its worst hold
+path at BC runs from a staged write data flop of the park RAM straight to
+``wd_in`` of a fakeram7_256x256, with the macro clock 8.2 ps after the flop,
+and none of its 2,011 macro input pins has negative hold, so the flop-to-macro
+hold of slec_mem is closed on its routed layout as well.
+
+slec_nlp, slec_fg_mac and slec_ingress_rx have been taken through global
+routing on the floorplans of section 10.5, but not through detailed routing.
+The figures of that step are listed below, with the setup slack from the
+flow's report after the repair that follows global routing.
+
+================ ======== ============== ================================
+Top              Overflow Setup WC (ps)  Hold repair
+================ ======== ============== ================================
+slec_nlp         0        365.1          None needed
+slec_fg_mac      0        240.9          None needed
+slec_ingress_rx  0        165.9          446 buffers after clock tree
+                                         synthesis, none after global
+                                         routing. Flop-to-macro hold at
+                                         BC +46.4 ps
+================ ======== ============== ================================
 
 10.7 Gate-level check
 ---------------------

@@ -49,6 +49,14 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Single-tone disabler with phase-reversal detection (slec_tone) | Built |
 | Reset registered in every unit, one cycle after `rst_n` (interface specification, section 8) | Built |
 
+## Release state
+
+This tree is not release 1.0. Every feature is built, `.ci/run` passes, and
+the Stint-LEC Known Issues list no data corruption or hang, but make pnr has
+routed 13 of its 16 layout tops. slec_nlp, slec_fg_mac and slec_ingress_rx
+have been taken through global routing only, and no single `make pnr_report`
+has covered all 16 tops (Stint-LEC Known Issues, section 1.4).
+
 ## Use
 
 | Command | What it does |
@@ -107,8 +115,8 @@ reasons are listed in the Stint-LEC Known Issues.
 | Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +545.6 and +1,319.7 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps on paths from a flop straight to a fakeram pin, before layout (known issue) | same run |
 | Every unit alone at full size, worst setup slack WC | 0 ps | +388.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
-| Layouts at 16 channels and 256 taps, routed, WC and BC: slec_egress, slec_bg_sum, slec_tone_stream, slec_bg_lane, slec_tone_corr, slec_dtd, slec_csr_cfg, slec_csr_events | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each. Worst setup +69.2 ps (slec_bg_lane, WC), worst hold +0.2 ps (slec_dtd, WC), worst reset path +33.0 ps (slec_dtd, BC). slec_dtd closes its flop-to-fakeram hold at +2.8 ps (BC). Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=2`, then `make pnr_report PNR_TOPS=<top>`, in syn/ |
-| Layout of the other eight tops at 16 channels and 256 taps: slec_mem, slec_xfer, slec_sched, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_step, slec_csr_stats | 0 DRC, 0 ps setup and hold | not routed (known issues): detailed routing needs 7.5 to 10 GB a top, and the 24 GB machine could not hold them beside the others. slec_mem ran out of memory in its first detailed routing iteration, slec_sched was stopped in it, slec_ingress_rx in global routing, and the rest were not run to routing. slec_mem's flop-to-fakeram hold is shown repaired only up to global routing, with -1.2 ps left at BC on two endpoints | `make pnr` |
+| Layouts at 16 channels and 256 taps, routed, WC and BC: 13 of 16 tops (slec_mem, slec_xfer, slec_sched, slec_egress, slec_dtd, slec_bg_lane, slec_bg_step, slec_bg_sum, slec_tone_corr, slec_tone_stream, slec_csr_cfg, slec_csr_stats, slec_csr_events) | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each. Worst setup +29.3 ps (slec_bg_step, WC), worst hold +0.2 ps (slec_dtd, WC), worst reset path +29.7 ps (slec_mem, BC). The flop-to-fakeram hold closes at +1.4 ps in slec_mem and +2.8 ps in slec_dtd (BC). Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=2` (or 3), then `make pnr_report PNR_TOPS=<top>`, in syn/ |
+| Layout of slec_nlp, slec_fg_mac and slec_ingress_rx | 0 DRC, 0 ps setup and hold | not routed (known issue): global routing without overflow, setup +365.1, +240.9 and +165.9 ps at WC from the flow's report; detailed routing not run | `make pnr` |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | both passed on the present RTL, 13 min 40 s for the two, on a hierarchical netlist of 427,948 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), `make -C syn gate` |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.4 %, and 37 of 37 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
