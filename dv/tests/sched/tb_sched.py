@@ -864,6 +864,17 @@ async def three_holders(dut, seed):
     return env, active
 
 
+async def path_reset_of_channel_2(env, active, new_slot):
+    """The apply beat that takes the path change of channel 2 resets its new
+    slot without a warm read and clears its park-valid."""
+    cleared, _ = await apply_only_clears(env, active, False)
+    assert cleared == [new_slot], cleared
+    assert env.park_expected == [2], env.park_expected
+    entries = {entry[0]: entry for entry in env.log["stream"]}
+    assert entries[new_slot][1:5] == (1, 2, 1, 0), entries[new_slot]
+    return entries
+
+
 @cocotb.test()
 async def path_change_regrant(dut):
     """A holder with a path change pending loses its slot at a quantum end
@@ -890,11 +901,7 @@ async def path_change_regrant(dut):
 
     # The apply beat resets the new slot and clears its warm read, while the
     # slots granted to the new calls keep theirs
-    cleared, _ = await apply_only_clears(env, active, False)
-    assert cleared == [new_slot], cleared
-    assert env.park_expected == [2], env.park_expected
-    entries = {entry[0]: entry for entry in env.log["stream"]}
-    assert entries[new_slot][1:5] == (1, 2, 1, 0), entries[new_slot]
+    entries = await path_reset_of_channel_2(env, active, new_slot)
     for c in (0, 1):
         slot = env.model.entries[c].slot
         assert entries[slot][1:5] == (1, c, 1, 1), entries[slot]
@@ -984,11 +991,7 @@ async def path_change_after_regrant(dut):
     assert env.model.entries[2].path_reset
 
     # The next apply beat resets the new slot without a warm read
-    cleared, _ = await apply_only_clears(env, active, False)
-    assert cleared == [new_slot], cleared
-    assert env.park_expected == [2], env.park_expected
-    entries = {entry[0]: entry for entry in env.log["stream"]}
-    assert entries[new_slot][1:5] == (1, 2, 1, 0), entries[new_slot]
+    await path_reset_of_channel_2(env, active, new_slot)
     env.report("path_change_after_regrant")
 
 
