@@ -191,7 +191,8 @@ copies models and reassigns slots. The phase can be read in STATUS.
 
 Statistics, interrupt status, events and the model memories are changed by
 the work of a period until BOUNDARY ends. In IDLE only the frame events of
-section 9 change them, as frames arrive. Registers read while STATUS shows
+section 9, the patrol scrubber and error injection (sections 11.5 and 11.6)
+change them. Registers read while STATUS shows
 IDLE therefore hold the results of the period, and a read made earlier in the
 period can return the results of the previous one. The exception is the
 foreground-valid and park-valid bits of ST_STATE (section 7.4), which the
@@ -749,6 +750,25 @@ Offset  Name           Type Reset        Fields
                                          [24:16] channel or slot,
                                          [10:0] element
 0x00084 RB_DATA        RO   0            Readback data (section 7.6)
+0x00088 ECC_SCRUB      RW   0x20         [9:0] SCRUB_WORDS, addresses
+                                         visited per IDLE (section 11.5)
+0x0008C ECC_CLEAR      WO   -            [3:0] clear the log of memory m
+                                         (section 11.4)
+0x00090 INJECT_ADDR    RW   0            [31:30] memory (0 foreground,
+                                         1 background, 2 history, 3 park),
+                                         [24:16] channel or slot,
+                                         [7:0] word or history lag
+0x00094 INJECT_BITS    RW   0            [8:0] FIRST, [15] FIRST_EN,
+                                         [24:16] SECOND, [31] SECOND_EN,
+                                         stored bit positions
+0x00098 INJECT_CTRL    RW   0            Write [0] START; read [0] BUSY
+                                         (section 11.6)
+0x000A0 ECC_COUNT      RO   0            4 registers at 0xA0 + 4m:
+                                         [15:0] corrected reads,
+                                         [31:16] uncorrectable reads of
+                                         memory m, saturating
+0x000B0 ECC_CAPTURE    RO   0            4 registers at 0xB0 + 4m: first
+                                         error of memory m (section 11.4)
 ======= ============== ==== ============ ==================================
 
 TONE_FREQ and TONE_RELEASE take any 32-bit value and are shared by every
@@ -936,6 +956,8 @@ Bit Name             Set by                          Event code
 9   PATH_CHANGE      ST_STATE[7] rises               7
 10  TONE             ST_STATE[18] rises              8
 11  NEAR_END         ST_STATE[6] rises               9
+12  ECC_CORRECTED    Corrected read (section 11.4)   -
+13  ECC_UNCORRECT    Uncorrectable read              -
 === ================ =============================== ===========
 
 Events with a code push (channel, stream, code) into the 32-entry event FIFO.
@@ -978,6 +1000,12 @@ or index outside the build reads as zero with PSLVERR, makes no memory access
 and leaves the element field unchanged. History element e is
 x(8p + 7 - e) of the most recently committed frame p. Foreground and park taps at
 or above the channel's tail read as zero.
+
+Every element is read from its stored word through the decoder of section
+11. An element of a corrected word reads corrected. An element of an
+uncorrectable word reads as zero with PSLVERR, and the element field is
+incremented as after any read of a valid element. Each read of a valid
+element is counted in the error log of its memory.
 
 While a channel holds a slot, its park region is rewritten in every PROCESS
 with the slot's background model rounded to Q1.15, as the model stands after
@@ -1116,6 +1144,14 @@ Readback and an engine on one memory            The engine first; the read
 Readback and a copy on one memory               The copy first; the read
                                                 returns the element as it
                                                 was before or after the copy
+Readback and the scrubber or an injection on    The readback first; the
+one memory                                      element is read as it was
+                                                before or after the scrub
+                                                write or the injection
+Counted read and an ECC_CLEAR write in one      The read is kept or cleared
+cycle                                           (section 11.4)
+Readback and an engine read of one memory in    Either order in the error
+the error log                                   log (section 11.4)
 A frame's last beat and the tick in one cycle   The frame belongs to the
                                                 period that the tick ends
 A frame's last beat and a read of its event,    The read can return the
@@ -1126,3 +1162,203 @@ count or IRQ_STATUS bit                         state from before the frame
 Receive-in and send-in of one channel           Independent; the order is
                                                 free
 =============================================== ============================
+
+11. Error correction
+====================
+
+11.1 Code
+---------
+
+The foreground, park, history and background memories store every word with
+check bits. A word is cut into 32-bit data groups, and each group is stored as
+a 39-bit codeword of a Hsiao single-error-correcting, double-error-detecting
+code. The stored words are listed below.
+
+============ ========= ========= ============== ================================
+Memory       Data bits Codewords Stored bits    Data group g
+============ ========= ========= ============== ================================
+Foreground   256       8         312            Taps 2g and 2g+1
+Park         256       8         312            Taps 2g and 2g+1
+History      128       4         156            Samples 2g and 2g+1
+Background   384       12        468            Bits 32g+31:32g of the 16 taps
+============ ========= ========= ============== ================================
+
+Codeword g of a stored word holds data bits 32g+31:32g in stored bits
+39g+31:39g and its check bits c6 to c0 in stored bits 39g+38:39g+32 (check bit
+j in stored bit 39g+32+j). The data layout inside a word is that of the
+Stint-LEC Microarchitecture document, section 2.
+
+Each data bit i (0 to 31) has a 7-bit column h(i), the i-th value in
+ascending order of the 7-bit values with exactly three bits set (0x07, 0x0B,
+0x0D, 0x0E, 0x13 and so on, up to 0x62; the three largest values 0x64, 0x68
+and 0x70 are not used). Check bit j of a group d is the XOR of every data bit
+d(i) whose column has bit j set. Check bit j itself has the column with only
+bit j set.
+
+On a read the syndrome is s = c' XOR c(d'), where d' and c' are the stored data
+and check bits and c(d') is the check computed from d'. The outcome of one
+codeword is listed below.
+
+===================================== ====================================
+Syndrome                              Outcome
+===================================== ====================================
+Zero                                  Clean
+Equal to h(i)                         Corrected, data bit i inverted
+One bit set                           Corrected, data unchanged (check bit)
+Any other value                       Uncorrectable
+===================================== ====================================
+
+A word is uncorrectable when any of its codewords is, corrected when at least
+one codeword is corrected and none is uncorrectable, and clean otherwise. One
+flipped stored bit in a codeword is always corrected and two are always
+detected. Three or more can be taken for one.
+
+11.2 Reads
+----------
+
+Every read of valid data is decoded. A corrected word is returned corrected,
+so every result of the block stays exactly that of the error-free block. An
+uncorrectable word is returned as zero in full, to every reader, and no
+validity flag changes. The effect on each reader is listed below.
+
+=================== ============================================================
+Reader              Uncorrectable word
+=================== ============================================================
+Replica, FG word    The 16 taps count as zero in the replica of the frame.
+Replica, history    The eight samples count as zero in the replica of the frame.
+Background, BG word The sweep updates the 16 taps from zero and writes them back
+                    with fresh check bits. The slot's interval is spoiled.
+Background, history The eight samples enter the slot's window as zero in every
+                    use of that period (updates, output, input power). The
+                    slot's interval is spoiled, and its next frame starts with
+                    a power sweep, as after a slot reset but keeping its
+                    pending step and gain.
+Warm read (park)    The 16 taps enter the slot as zero.
+Transfer (BG word)  The foreground word is written as zero.
+Readback            The element reads as zero with PSLVERR (section 7.6).
+Scrubber            The word is left as it is.
+=================== ============================================================
+
+A spoiled interval does not qualify, as after a model reset (section 6.6), and
+the count of qualifying intervals returns to zero. A slot whose window
+reads an uncorrectable history word in every period is spoiled and runs the
+power sweep in every period.
+
+Reads of invalid data return zero and are neither decoded nor counted. Data
+is invalid as listed below, where the written tail of a region is the channel's
+applied TAIL for the foreground and park memories, and for a background slot
+the TAIL of its channel when its background became valid.
+
+=========== ===================================================================
+Memory      Invalid word
+=========== ===================================================================
+Foreground  FG-valid clear, or word at or above 4 x the written tail
+Park        Park-valid clear, or word at or above 4 x the written tail
+History     Lag at or above the channel's fill count
+Background  Slot not valid, or word at or above 4 x the written tail
+=========== ===================================================================
+
+11.3 Reads per period
+---------------------
+
+Each decoded read counts once. The reads that the engines make in a period
+are listed below, for a tail of T (TAIL x 64 taps, W = 4 x TAIL words). They
+are made in PROCESS, except the transfer reads in BOUNDARY.
+
+========================== ====================================================
+Reader                     Reads
+========================== ====================================================
+Replica, per enabled       With FG-valid set: foreground words 0 to W - 1 and
+channel                    history lags 0 to 2 x W, once each. None with
+                           FG-valid clear.
+Background, per occupied   History lags 0 to 2 x W once, and in each of the
+slot                       eight sweeps background words 0 to W - 1 once. A
+                           slot with its warm flag reads sweep 0 from the park
+                           region of its channel instead. The power sweep reads
+                           no coefficients.
+Transfer                   Background words 0 to W - 1 of the slot, once each
+Readback                   One word per element read
+Scrubber                   One word per valid address visited (section 11.5)
+========================== ====================================================
+
+A corrected background word is rewritten with fresh check bits by the sweep
+that reads it, and so is counted once. A history word is rewritten by the
+COMMIT that reuses its place, 129 periods after it was written, so an error
+in history is counted in every period until then. A foreground or park word
+is rewritten only by a transfer, by the slot's sweep 7 (park) or by the
+scrubber.
+
+11.4 Error log
+--------------
+
+The block keeps a log for each of the four memories, in registers ECC_COUNT
+and ECC_CAPTURE (section 7.2). ECC_COUNT holds the number of corrected reads
+and of uncorrectable reads, each saturating at 65,535. ECC_CAPTURE holds the
+first error read since the log was cleared, of either kind, and keeps it until
+a clear. Its fields are listed below.
+
+======= ============= =========================================================
+Bits    Field         Meaning
+======= ============= =========================================================
+[31]    VALID         An error has been captured
+[30]    UNCORRECTABLE The word was uncorrectable (else corrected)
+[28:20] INDEX         Channel (foreground, park, history) or slot (background)
+[19:12] WORD          Word in the region, or history lag at the time of the
+                      read (0 newest)
+[11:8]  CODEWORD      Lowest codeword of the word with the outcome of the word
+[6:0]   SYNDROME      Syndrome of that codeword
+======= ============= =========================================================
+
+A write of ECC_CLEAR with bit m set clears ECC_COUNT and ECC_CAPTURE of memory
+m. A read counted in the same cycle as the clear is either kept or cleared.
+
+Every corrected read sets IRQ_STATUS bit ECC_CORRECTED, and every
+uncorrectable read sets ECC_UNCORRECTABLE, also when the count has
+saturated. Nothing is pushed into the event FIFO.
+
+Reads of one memory are logged in the order they are made. The engines read
+each memory in the fixed order of section 11.3, so a memory's capture is
+given by its first error in that order. The order between a readback and an
+engine read of one memory is free, and so is the order between memories.
+
+11.5 Patrol scrubber
+--------------------
+
+The foreground and park memories are written only by transfers and by sweep
+7, so a scrubber walks both. It runs only in IDLE. In each IDLE it visits the
+next SCRUB_WORDS addresses of the foreground memory and the same addresses of
+the park memory, from a pointer that starts at zero after reset, in address
+order (channel x NUM_TAPS / 16 + word), wrapping after the last address. A
+visited address counts whether or not it holds valid data, and only a valid
+word is read. A corrected word is written back corrected, and an uncorrectable
+word is left as it is. Scrub reads are logged as any read.
+
+SCRUB_WORDS is sampled in the first cycle of IDLE. A SCRUB_WORDS of zero
+disables the scrubber. The visits of one IDLE take at most 8 x SCRUB_WORDS +
+32 cycles, plus the cycles that readback takes from the two memories. Visits
+are started only in IDLE, so an IDLE that ends early leaves the rest of its
+visits undone, and the pointer stays at the first address not visited. A
+period whose BOUNDARY is followed straight by the COMMIT of a held tick has no
+IDLE and makes no visits. Every scrub write lands before the next COMMIT ends.
+
+11.6 Error injection
+--------------------
+
+Software can flip stored bits to test the code and the log. A write of
+INJECT_CTRL with START set takes a copy of INJECT_ADDR and INJECT_BITS and
+sets BUSY. In the first cycle of the next IDLE the block reads the stored
+word without decoding it, inverts the named bits (each enabled position once,
+so two equal positions invert one bit), writes it back with every other bit,
+check bits included, unchanged, and clears BUSY. It does this ahead of the
+scrub visits of that IDLE, and the raw read is neither decoded nor counted.
+BUSY stays set while no IDLE comes. A START write while BUSY is set, or with
+an index, word or enabled bit position outside the memory, is refused with
+PSLVERR and changes nothing.
+
+One bit makes a corrected error in its codeword, two bits in one codeword an
+uncorrectable one, and two bits in different codewords two corrected ones.
+The word is named by memory, index (channel or slot) and word, for history
+by lag at the time of the injection (0 newest). An injection into invalid
+data has no visible effect, because every word is written before its data
+becomes valid again. An injection into history lag 128 is overwritten by the
+next COMMIT.

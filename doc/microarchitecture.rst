@@ -3876,3 +3876,71 @@ takes 512 cycles plus the stalls of the history commit, well inside the 2 x 512
 + 64 cycles of COMMIT. Class and state updates drain at the rate of their
 consumers, four at a time at most per FIFO, and a channel that could not be
 reported is retried one period later.
+14. Error correction
+====================
+
+14.1 Placement
+--------------
+
+The code, the stored layout and the rules seen at the registers are those of
+the Stint-LEC Interface Specification, section 11. The encoder
+(``slec_ecc_enc``) and decoder (``slec_ecc_dec``) are shared modules with a
+``CODES`` parameter that handles one 32-bit group per codeword side by side.
+
+Every write port of slec_mem encodes its data before its request register, so
+an accepted write still drives its macro in the next cycle, as an accepted
+read does. Arbitration, the bank rule of the background engine and the order
+of a readback behind a write are unchanged. One decoder stage is registered
+on the registered read data of each memory, so every requester of a memory
+sees the same corrected word, and the fixed read latency of every port is 5
+cycles (``SLEC_FG_RD_LAT`` and ``SLEC_BG_RD_LAT``). Where a write's data comes
+from a read of the same engine, the extra stage sits in that engine's
+pipeline, and slec_bg keeps an odd read-to-write distance at the port.
+
+14.2 Ports
+----------
+
+The ports added to the units are listed below. The readback, injection and
+log ports connect slec_csr and slec_mem, and the frame-report flag connects
+slec_bg and slec_xfer.
+
+========================= ====== ==== ========================================
+Port                      Width  Dir  Meaning
+========================= ====== ==== ========================================
+``bg_hist_rsp_error``     1      mem  With ``bg_hist_rsp_valid``: the word was
+                                 out  uncorrectable and reads as zero
+``bg_coef_rd_rsp_error``  1      mem  With ``bg_coef_rd_rsp_valid``: the same
+                                 out  for a background or warm read
+``bg_bgv_set_tail``       5      mem  With ``bg_bgv_set_valid``: the slot's
+                                 in   TAIL, whose words are now valid
+``rb_rsp_error``          1      mem  With ``rb_rsp_valid``: the element's word
+                                 out  was uncorrectable
+``ecc_scrub_words``       10     mem  ECC_SCRUB, level
+                                 in
+``ecc_clear_valid``,      1, 4   mem  Pulse: clear the log of each memory
+``ecc_clear_mask``               in   whose bit is set
+``inject_valid``          1      mem  Level from the START write until
+                                 in   ``inject_done``
+``inject_mem``,           2, 9,  mem  The copy taken at START, stable while
+``inject_index``,         8, 9,  in   ``inject_valid`` is high
+``inject_word``,          1, 9,
+``inject_first``,         1
+``inject_first_en``,
+``inject_second``,
+``inject_second_en``
+``inject_done``           1      mem  Pulse: the injection write has landed
+                                 out
+``ecc_count``             128    mem  ECC_COUNT of memory m in bits
+                                 out  32m+31:32m, register layout
+``ecc_capture``           128    mem  ECC_CAPTURE of memory m in bits
+                                 out  32m+31:32m, register layout
+``ecc_corrected``,        1, 1   mem  Pulses: a corrected or an uncorrectable
+``ecc_uncorrectable``            out  read was logged
+``fst_error`` (bg),       1      bg   With the EB strobe: the slot-frame read
+``bg_fst_error`` (xfer)          out  an uncorrectable background or window
+                                      history word, so the interval is spoiled
+========================= ====== ==== ========================================
+
+slec_csr holds ``inject_valid`` and BUSY from the START write until
+``inject_done``, and a reset clears both. It reads ECC_COUNT and ECC_CAPTURE
+straight from ``ecc_count`` and ``ecc_capture``.

@@ -32,8 +32,8 @@
 `define SLEC_FRAME_CYCLES_W  20
 `define SLEC_QUANTUM_W       16
 `define SLEC_RB_DATA_W       24
-`define SLEC_FG_RD_LAT       4
-`define SLEC_BG_RD_LAT       4
+`define SLEC_FG_RD_LAT       5
+`define SLEC_BG_RD_LAT       5
 `define SLEC_FRAME_CYCLES_MIN 2048
 
 // -----------------------------------------------------------------------------
@@ -83,7 +83,7 @@
 // -----------------------------------------------------------------------------
 // Interrupt status bits
 // -----------------------------------------------------------------------------
-`define SLEC_IRQ_W              12
+`define SLEC_IRQ_W              14
 `define SLEC_IRQ_OVERRUN        0
 `define SLEC_IRQ_FRAME_LOST     1
 `define SLEC_IRQ_LATE           2
@@ -96,6 +96,8 @@
 `define SLEC_IRQ_PATH_CHANGE    9
 `define SLEC_IRQ_TONE           10
 `define SLEC_IRQ_NEAR_END       11
+`define SLEC_IRQ_ECC_CORRECTED  12
+`define SLEC_IRQ_ECC_UNCORRECT  13
 
 // -----------------------------------------------------------------------------
 // Phases
@@ -146,6 +148,47 @@
 `define SLEC_RB_HIST         2'd2
 `define SLEC_RB_PARK         2'd3
 `define SLEC_RB_ELEM_W       11
+
+// -----------------------------------------------------------------------------
+// Error correction: Hsiao (39,32) codewords in stored words
+// -----------------------------------------------------------------------------
+// Codeword g of a stored word holds data bits 32g+31:32g in stored bits
+// 39g+31:39g and check bits 6:0 in stored bits 39g+38:39g+32.
+`define SLEC_ECC_DATA_W      32
+`define SLEC_ECC_CHECK_W     7
+`define SLEC_ECC_CODE_W      39
+`define SLEC_FG_CODES        8
+`define SLEC_HIST_CODES      4
+`define SLEC_BG_CODES        12
+`define SLEC_FG_STORED_W     312
+`define SLEC_HIST_STORED_W   156
+`define SLEC_BG_STORED_W     468
+`define SLEC_ECC_BIT_W       9
+`define SLEC_ECC_CW_W        4
+
+// Memories of the error log, injection and readback (readback kind order)
+`define SLEC_ECC_MEM_W       2
+`define SLEC_ECC_MEM_FG      2'd0
+`define SLEC_ECC_MEM_BG      2'd1
+`define SLEC_ECC_MEM_HIST    2'd2
+`define SLEC_ECC_MEM_PARK    2'd3
+`define SLEC_ECC_MEMS        4
+
+// Error log fields
+`define SLEC_ECC_COUNT_W     16
+`define SLEC_ECC_WORD_W      8
+`define SLEC_ECC_SCRUB_W     10
+`define SLEC_ECC_SCRUB_RESET 10'd32
+`define SLEC_CAP_VALID       31
+`define SLEC_CAP_UNCORR      30
+`define SLEC_CAP_INDEX_LSB   20
+`define SLEC_CAP_INDEX_MSB   28
+`define SLEC_CAP_WORD_LSB    12
+`define SLEC_CAP_WORD_MSB    19
+`define SLEC_CAP_CW_LSB      8
+`define SLEC_CAP_CW_MSB      11
+`define SLEC_CAP_SYN_LSB     0
+`define SLEC_CAP_SYN_MSB     6
 
 // -----------------------------------------------------------------------------
 // Channel configuration bus (apply broadcast payload)
@@ -227,6 +270,13 @@
 `define SLEC_REG_GROUP_BASE    18'h00040
 `define SLEC_REG_RB_ADDR       18'h00080
 `define SLEC_REG_RB_DATA       18'h00084
+`define SLEC_REG_ECC_SCRUB     18'h00088
+`define SLEC_REG_ECC_CLEAR     18'h0008C
+`define SLEC_REG_INJECT_ADDR   18'h00090
+`define SLEC_REG_INJECT_BITS   18'h00094
+`define SLEC_REG_INJECT_CTRL   18'h00098
+`define SLEC_REG_ECC_COUNT     18'h000A0
+`define SLEC_REG_ECC_CAPTURE   18'h000B0
 
 `define SLEC_ID_VALUE          32'h534C_4543
 `define SLEC_TONE_FREQ_RESET    32'h0000_4333
