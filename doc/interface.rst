@@ -1317,9 +1317,13 @@ uncorrectable read sets ECC_UNCORRECTABLE, also when the count has
 saturated. Nothing is pushed into the event FIFO.
 
 Reads of one memory are logged in the order they are made. The engines read
-each memory in the fixed order of section 11.3, so a memory's capture is
-given by its first error in that order. The order between a readback and an
-engine read of one memory is free, and so is the order between memories.
+the foreground, park and background memories in the fixed order of section
+11.3 (channels and slots ascending, words ascending within a region), so the
+capture of each is given by its first error in that order. History is read by
+both engines during PROCESS, and the order between their reads is free, so
+with errors in two history words in one period the capture can hold either.
+The order between a readback and an engine read of one memory is free, and so
+is the order between memories.
 
 11.5 Patrol scrubber
 --------------------
