@@ -21,13 +21,18 @@ module slec_ecc_enc #(
   function [DATA_W*CHECK_W-1:0] column_table;
     input integer count;
     integer value;
+    integer position;
+    integer weight;
     integer found;
     begin
       column_table = {(DATA_W * CHECK_W) {1'b0}};
       found        = 0;
       for (value = 0; value < 128; value = value + 1) begin
-        if (found < count &&
-            value[0] + value[1] + value[2] + value[3] + value[4] + value[5] + value[6] == 3) begin
+        weight = 0;
+        for (position = 0; position < CHECK_W; position = position + 1) begin
+          weight = weight + ((value >> position) & 1);
+        end
+        if (weight == 3 && found < count) begin
           column_table[found*CHECK_W+:CHECK_W] = value[CHECK_W-1:0];
           found                                = found + 1;
         end
