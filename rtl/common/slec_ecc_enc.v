@@ -28,6 +28,9 @@ module slec_ecc_enc #(
       column_table = {(DATA_W * CHECK_W) {1'b0}};
       found        = 0;
       for (value = 0; value < 128; value = value + 1) begin
+        // The weight is counted in a loop because the Yosys Verilog front
+        // end sizes a sum of bit selects here to one bit, which empties the
+        // matrix.
         weight = 0;
         for (position = 0; position < CHECK_W; position = position + 1) begin
           weight = weight + ((value >> position) & 1);
