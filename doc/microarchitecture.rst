@@ -3944,3 +3944,63 @@ Port                      Width  Dir  Meaning
 slec_csr holds ``inject_valid`` and BUSY from the START write until
 ``inject_done``, and a reset clears both. It reads ECC_COUNT and ECC_CAPTURE
 straight from ``ecc_count`` and ``ecc_capture``.
+
+14.3 Encoder and decoder
+------------------------
+
+The encoder ``slec_ecc_enc`` and the decoder ``slec_ecc_dec`` are purely
+combinational and handle ``CODES`` codewords side by side, with no logic
+shared between codewords. Codeword g takes data bits 32g+31:32g and stored
+bits 39g+38:39g in the layout of the Stint-LEC Interface Specification,
+section 11.1. The check matrix is built during elaboration by a constant
+function from the rule of that section, and each module holds its own copy
+of the function. slec_mem registers the decoder outputs in the read stage of
+section 14.1.
+
+The ports of the encoder are listed below.
+
+========== ========== ==== ===================================================
+Port       Width      Dir  Meaning
+========== ========== ==== ===================================================
+``data``   32 x CODES in   Data group g in bits 32g+31:32g
+``stored`` 39 x CODES out  Codeword g in bits 39g+38:39g, check bit j in bit
+                           39g+32+j
+========== ========== ==== ===================================================
+
+The ports of the decoder are listed below.
+
+================= ========== ==== ============================================
+Port              Width      Dir  Meaning
+================= ========== ==== ============================================
+``stored``        39 x CODES in   Codeword g in bits 39g+38:39g
+``data``          32 x CODES out  Data group g with a single data-bit error
+                                  corrected. Not defined for an uncorrectable
+                                  codeword, whose word slec_mem returns as zero
+``corrected``     CODES      out  Bit g: the syndrome of codeword g equals a
+                                  column of the matrix
+``uncorrectable`` CODES      out  Bit g: the syndrome is neither zero nor a
+                                  column
+``syndrome``      7 x CODES  out  Syndrome of codeword g in bits 7g+6:7g
+================= ========== ==== ============================================
+
+Each check bit is an XOR tree of at most 15 data bits (rows of 15, 15, 14,
+14, 14, 12 and 12 bits for c0 to c6). The decoder adds the stored check bit
+to the same tree, compares the 7-bit syndrome with all 39 columns in
+parallel and inverts the data bit whose column matches. Each flag is an OR of
+the 39 compares, so the flags are the deepest outputs. The mapped figures at
+CODES = 12 are listed below. They were taken with Yosys (slang front end) and
+ABC on the ASAP7 RVT slow-corner libraries and timed by OpenSTA with ideal
+wires and 2 fF on every output.
+
+============== ============= ============ =========== ========================
+Module         Gate levels   Cells        Area        Longest path
+============== ============= ============ =========== ========================
+slec_ecc_enc   5             871          114 um2     215 ps
+slec_ecc_dec   16            2,210        243 um2     757 ps (to
+                                                      ``uncorrectable``)
+============== ============= ============ =========== ========================
+
+Gate levels are counted on a mapping to two-input gates. The decoder path
+leaves 1.46 ns of the 2.22 ns clock for the read data register, the output
+register and the wires. The tests and the proof of the codec are listed in
+the Stint-LEC Verification Plan, section 8.

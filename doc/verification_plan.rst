@@ -454,8 +454,10 @@ and the quantum-end and full-load runs of ``dv/tests/top_adapt`` set
 ``make formal`` runs every SymbiYosys task under ``dv/formal``, two at a time.
 A task passes only when sby decides it. A task that ends undecided or runs
 past 30 minutes fails, and a witness task passes only when it fails. The
-tasks, their depths, engines and run times are listed in the Stint-LEC
-Microarchitecture, section 8.14 (Verification).
+tasks of the slot allocation and the copy engine, their depths, engines and
+run times are listed in the Stint-LEC Microarchitecture, section 8.14
+(Verification). The tasks of the error correction codec are listed in
+section 8.
 
 The copy proof is inductive because of invariants that tie the copy engine
 to the accepted commands. The bound checker of slec_mem asserts them in
@@ -602,3 +604,50 @@ APB accesses checked              6,877     6,667     7,021     7,757
 Mismatches                        0         0         0         0
 Wall time                         46 s      47 s      45 s      40 s
 ================================= ========= ========= ========= =========
+
+8. Error correction codec
+=========================
+
+The encoder and decoder are checked against a reference code written from
+the Stint-LEC Interface Specification, section 11.1 (``ecc_ref.py`` in
+``dv/tests/ecc``), and proved at one codeword. The test wrapper
+``slec_ecc_tb`` places the encoder, an error mask and the decoder in series.
+Every run compares the stored word, the syndrome and both flags of every
+codeword with the reference, and the data of every codeword that is not
+uncorrectable. The wrapper also carries the three properties of the proof as
+concurrent assertions for each codeword (``a_no_error``,
+``a_single_corrected`` and ``a_double_detected``). The checks are listed
+below.
+
+================================= ======= ================================== ===========
+Check                             CODES   Stimulus                           Result
+================================= ======= ================================== ===========
+``test_reference_columns``        none    The reference against the columns  Passed
+                                          that the specification writes out
+``test_single_and_double_errors`` 1       82 data words (zero, all ones, 32  Passed,
+                                          walking ones, 32 walking zeros     5 s
+                                          and 16 random), each with no
+                                          error, every one of the 39 single
+                                          errors and every one of the 741
+                                          pairs (64,042 codewords)
+``test_every_syndrome``           1, 4,   Each of the 128 syndromes, made    Passed
+                                  8, 12   by flipping check bits only, on
+                                          three data words in every codeword
+``test_random_errors``            1, 4,   3,000 random words with an         Passed,
+                                  8, 12   independent error in each          2 s at 12
+                                          codeword (none, one bit, two bits
+                                          or three to six bits)
+ecc prove                         1       For every data word and every pair Proved
+                                          of distinct positions, no error    (k = 1,
+                                          reads clean, one error at the      smtbmc
+                                          first position is corrected with   bitwuzla),
+                                          the data returned, and errors at   2 s
+                                          both positions are uncorrectable
+ecc witness                       1       A detected double error is         Reached at
+                                          reachable. The task must fail.     0, under
+                                                                             1 s
+================================= ======= ================================== ===========
+
+The properties are combinational, so the proof of one step covers every
+input. Three or more errors can be taken for one error, and the random test
+compares those outcomes with the reference too.
