@@ -1233,7 +1233,8 @@ Background, history The eight samples enter the slot's window as zero in every
                     slot's interval is spoiled, and its next frame starts with
                     a power sweep, as after a slot reset but keeping its
                     pending step and gain.
-Warm read (park)    The 16 taps enter the slot as zero.
+Warm read (park)    The 16 taps enter the slot as zero, and the slot's interval
+                    is spoiled.
 Transfer (BG word)  The foreground word is written as zero.
 Readback            The element reads as zero with PSLVERR (section 7.6).
 Scrubber            The word is left as it is.
