@@ -1148,6 +1148,10 @@ Readback and the scrubber or an injection on    The readback first; the
 one memory                                      element is read as it was
                                                 before or after the scrub
                                                 write or the injection
+START write in the cycle in which the           Refused with PSLVERR while
+injection ends                                  BUSY still reads as set;
+                                                software waits for BUSY to
+                                                clear before a START
 Counted read and an ECC_CLEAR write in one      The read is kept or cleared
 cycle                                           (section 11.4)
 Readback and an engine read of one memory in    Either order in the error
@@ -1304,17 +1308,18 @@ Bits    Field         Meaning
 [31]    VALID         An error has been captured
 [30]    UNCORRECTABLE The word was uncorrectable (else corrected)
 [28:20] INDEX         Channel (foreground, park, history) or slot (background)
-[19:12] WORD          Word in the region, or history lag at the time of the
-                      read (0 newest)
+[19:12] WORD          Word in the region, or history lag in words at the
+                      time of the read (0 newest)
 [11:8]  CODEWORD      Lowest codeword of the word with the outcome of the word
 [6:0]   SYNDROME      Syndrome of that codeword
 ======= ============= =========================================================
 
 A write of ECC_CLEAR with bit m set clears ECC_COUNT and ECC_CAPTURE of memory
-m. A read counted in the same cycle as the clear is either kept or cleared.
+m. A read counted in the same cycle as the clear is either kept or cleared. A
+write with bits 3:0 clear does nothing.
 
 Every corrected read sets IRQ_STATUS bit ECC_CORRECTED, and every
-uncorrectable read sets ECC_UNCORRECTABLE, also when the count has
+uncorrectable read sets ECC_UNCORRECT, also when the count has
 saturated. Nothing is pushed into the event FIFO.
 
 Reads of one memory are logged in the order they are made. The engines read
@@ -1351,7 +1356,9 @@ IDLE and makes no visits. Every scrub write lands before the next COMMIT ends.
 
 Software can flip stored bits to test the code and the log. A write of
 INJECT_CTRL with START set takes a copy of INJECT_ADDR and INJECT_BITS and
-sets BUSY. In the first cycle of the next IDLE the block reads the stored
+sets BUSY. In the first cycle of the next IDLE that begins after the write
+(a START written during IDLE waits for the IDLE of the next period), the
+block reads the stored
 word without decoding it, inverts the named bits (each enabled position once,
 so two equal positions invert one bit), writes it back with every other bit,
 check bits included, unchanged, and clears BUSY. It does this ahead of the
@@ -1363,7 +1370,8 @@ PSLVERR and changes nothing.
 One bit makes a corrected error in its codeword, two bits in one codeword an
 uncorrectable one, and two bits in different codewords two corrected ones.
 The word is named by memory, index (channel or slot) and word, for history
-by lag at the time of the injection (0 newest). An injection into invalid
+by lag in words of eight samples at the time of the injection (0 newest,
+where RB_ADDR counts history lags in samples). An injection into invalid
 data has no visible effect, because every word is written before its data
 becomes valid again. An injection into history lag 128 is overwritten by the
 next COMMIT.
