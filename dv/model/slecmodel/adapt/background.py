@@ -89,12 +89,17 @@ def step(error, norm, mu, floor):
 # -----------------------------------------------------------------------------
 # Slot-frame
 # -----------------------------------------------------------------------------
-def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=False):
+def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=False,
+             power_sweep=False, lost_words=()):
     """Eight sweeps over one slot.
 
     coefficients is the slot's Q1.23 model (int64, updated in place), window
     holds x(8p - L) to x(8p + 7) and send_in holds z(8p) to z(8p + 7). With
     keep_sweeps the result also holds the written model after every sweep.
+    power_sweep recomputes P as a reset does but keeps the pending step and
+    gain, as after an uncorrectable history word in the previous frame.
+    lost_words holds (sweep, word) pairs whose read was uncorrectable, so the
+    16 taps of that word enter the sweep as zero.
     """
     tail = config.tail * 64
     assert len(window) == tail + FRAME_SAMPLES
@@ -106,6 +111,8 @@ def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=Fa
 
     if reset:
         state.reset()
+    fresh_power = reset or power_sweep
+    if fresh_power:
         state.power = sum(squares[1:tail + 1])
 
     errors = []
@@ -113,6 +120,9 @@ def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=Fa
     for k in range(FRAME_SAMPLES):
         current = reverse[7 - k:7 - k + tail]
         previous = reverse[8 - k:8 - k + tail]
+        for sweep, word in lost_words:
+            if sweep == k:
+                model[16 * word:16 * word + 16] = 0
 
         # Pending update
         if state.step_mantissa:
@@ -144,7 +154,7 @@ def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=Fa
         state.gain_mantissa, state.gain_shift = gain[0], gain[1]
 
         # Input power
-        if not (reset and k == 0):
+        if not (fresh_power and k == 0):
             state.power += squares[tail + k] - squares[k]
 
         # Step of this sample
