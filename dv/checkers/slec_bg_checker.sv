@@ -3,34 +3,47 @@
 // Assertions on the background engine ports
 // =============================================================================
 
+`include "slec_defs.vh"
+
 module slec_bg_checker #(
-    parameter CH_W = 9,
-    parameter SL_W = 8
+    parameter CH_W   = 9,
+    parameter SL_W   = 8,
+    parameter RD_LAT = 5
 ) (
-    input wire            clk,
-    input wire            rst_n,
-    input wire            bg_busy,
-    input wire            bg_done,
-    input wire            slot_valid,
-    input wire            slot_ready,
-    input wire            bg_sin_req_valid,
-    input wire            bg_sin_req_ready,
-    input wire [CH_W-1:0] bg_sin_req_channel,
-    input wire            bg_hist_req_valid,
-    input wire            bg_hist_req_ready,
-    input wire [CH_W-1:0] bg_hist_req_channel,
-    input wire [     7:0] bg_hist_req_lag,
-    input wire            bg_coef_rd_req_valid,
-    input wire [SL_W-1:0] bg_coef_rd_req_slot,
-    input wire [     5:0] bg_coef_rd_req_word,
-    input wire            bg_coef_wr_valid,
-    input wire [SL_W-1:0] bg_coef_wr_slot,
-    input wire [     5:0] bg_coef_wr_word,
-    input wire            bg_bgv_set_valid,
-    input wire            fst_valid
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    bg_busy,
+    input wire                    bg_done,
+    input wire                    slot_valid,
+    input wire                    slot_ready,
+    input wire                    bg_sin_req_valid,
+    input wire                    bg_sin_req_ready,
+    input wire [        CH_W-1:0] bg_sin_req_channel,
+    input wire                    bg_hist_req_valid,
+    input wire                    bg_hist_req_ready,
+    input wire [        CH_W-1:0] bg_hist_req_channel,
+    input wire [             7:0] bg_hist_req_lag,
+    input wire                    bg_coef_rd_req_valid,
+    input wire [        SL_W-1:0] bg_coef_rd_req_slot,
+    input wire [             5:0] bg_coef_rd_req_word,
+    input wire                    bg_coef_rd_req_warm,
+    input wire                    bg_coef_rd_rsp_valid,
+    input wire                    bg_coef_wr_valid,
+    input wire [        SL_W-1:0] bg_coef_wr_slot,
+    input wire [             5:0] bg_coef_wr_word,
+    input wire                    bg_coef_wr_park,
+    input wire                    bg_bgv_set_valid,
+    input wire [        SL_W-1:0] bg_bgv_set_slot,
+    input wire [`SLEC_TAIL_W-1:0] bg_bgv_set_tail,
+    input wire                    bg_parkv_set_valid,
+    input wire                    fst_valid,
+    input wire                    fst_error
 );
 
-  localparam WRITE_DISTANCE = 13;
+  // The distance is counted at the port. It is odd, so a read and a write in
+  // one cycle always address opposite banks.
+  localparam WRITE_DISTANCE = 15;
+  localparam BGV_LEAD = 8;
 
   // ---------------------------------------------------------------------------
   // Arming
@@ -102,10 +115,60 @@ module slec_bg_checker #(
       bg_coef_rd_req_slot, WRITE_DISTANCE
   ) == bg_coef_wr_slot);
 
+  // Responses come back a fixed latency after the request
+  coef_response_latency :
+  assert property (@(posedge clk) disable iff (off) bg_coef_rd_rsp_valid |-> $past(
+      bg_coef_rd_req_valid, RD_LAT
+  ));
+
+  park_read_write_apart :
+  assert property (@(posedge clk) disable iff (off)
+    !(bg_coef_rd_req_valid && bg_coef_rd_req_warm && bg_coef_wr_valid && bg_coef_wr_park));
+
+  parkv_after_last_park_write :
+  assert property (@(posedge clk) disable iff (off) bg_parkv_set_valid |-> $past(
+      bg_coef_wr_valid && bg_coef_wr_park
+  ) && !(bg_coef_wr_valid && bg_coef_wr_park));
+
+  bgv_tail_set :
+  assert property (@(posedge clk) disable iff (off) bg_bgv_set_valid |-> bg_bgv_set_tail != 0);
+
+  fst_error_with_valid :
+  assert property (@(posedge clk) disable iff (off) fst_error |-> fst_valid);
+
   traffic_in_process :
   assert property (@(posedge clk) disable iff (off)
     bg_coef_rd_req_valid || bg_coef_wr_valid || bg_bgv_set_valid || fst_valid ||
       bg_hist_req_valid || bg_sin_req_valid |-> bg_busy);
+
+  // ---------------------------------------------------------------------------
+  // BG-valid ahead of the next read of the slot
+  // ---------------------------------------------------------------------------
+  reg [SL_W-1:0] bgv_slot_reg;
+  reg [     3:0] bgv_age_reg;
+
+  always @(posedge clk) begin
+    if (off) begin
+      bgv_age_reg <= BGV_LEAD[3:0];
+    end else if (bg_bgv_set_valid) begin
+      bgv_slot_reg <= bg_bgv_set_slot;
+      bgv_age_reg  <= 4'd1;
+    end else if (bgv_age_reg < BGV_LEAD[3:0]) begin
+      bgv_age_reg <= bgv_age_reg + 4'd1;
+    end
+  end
+
+  bgv_before_read :
+  assert property (@(posedge clk) disable iff (off)
+    bg_coef_rd_req_valid && (bgv_age_reg < BGV_LEAD[3:0]) |-> bg_coef_rd_req_slot != bgv_slot_reg);
+
+  bgv_not_with_read :
+  assert property (@(posedge clk) disable iff (off)
+    bg_bgv_set_valid && bg_coef_rd_req_valid |-> bg_coef_rd_req_slot != bg_bgv_set_slot);
+
+  bgv_after_writes :
+  assert property (@(posedge clk) disable iff (off)
+    bg_bgv_set_valid |-> !bg_coef_wr_valid || bg_coef_wr_slot != bg_bgv_set_slot);
 
   // ---------------------------------------------------------------------------
   // Period control
@@ -126,8 +189,9 @@ module slec_bg_checker #(
 endmodule
 
 bind slec_bg slec_bg_checker #(
-    .CH_W(CH_W),
-    .SL_W(SL_W)
+    .CH_W  (CH_W),
+    .SL_W  (SL_W),
+    .RD_LAT(`SLEC_BG_RD_LAT)
 ) u_slec_bg_checker (
     .clk                 (clk),
     .rst_n               (rst_n_local[RESET_UNIT]),
@@ -145,11 +209,18 @@ bind slec_bg slec_bg_checker #(
     .bg_coef_rd_req_valid(bg_coef_rd_req_valid),
     .bg_coef_rd_req_slot (bg_coef_rd_req_slot),
     .bg_coef_rd_req_word (bg_coef_rd_req_word),
+    .bg_coef_rd_req_warm (bg_coef_rd_req_warm),
+    .bg_coef_rd_rsp_valid(bg_coef_rd_rsp_valid),
     .bg_coef_wr_valid    (bg_coef_wr_valid),
     .bg_coef_wr_slot     (bg_coef_wr_slot),
     .bg_coef_wr_word     (bg_coef_wr_word),
+    .bg_coef_wr_park     (bg_coef_wr_park),
     .bg_bgv_set_valid    (bg_bgv_set_valid),
-    .fst_valid           (fst_valid)
+    .bg_bgv_set_slot     (bg_bgv_set_slot),
+    .bg_bgv_set_tail     (bg_bgv_set_tail),
+    .bg_parkv_set_valid  (bg_parkv_set_valid),
+    .fst_valid           (fst_valid),
+    .fst_error           (fst_error)
 );
 
 // -----------------------------------------------------------------------------

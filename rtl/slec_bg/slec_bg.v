@@ -58,6 +58,7 @@ module slec_bg #(
     output wire [      `SLEC_LAG_W-1:0] bg_hist_req_lag,
     input  wire                         bg_hist_rsp_valid,
     input  wire [`SLEC_HIST_WORD_W-1:0] bg_hist_rsp_data,
+    input  wire                         bg_hist_rsp_error,
 
     // Coefficient read
     output wire                       bg_coef_rd_req_valid,
@@ -67,6 +68,7 @@ module slec_bg #(
     output wire [           CH_W-1:0] bg_coef_rd_req_channel,
     input  wire                       bg_coef_rd_rsp_valid,
     input  wire [`SLEC_BG_WORD_W-1:0] bg_coef_rd_rsp_data,
+    input  wire                       bg_coef_rd_rsp_error,
 
     // Coefficient write, BG-valid and park-valid
     output wire                       bg_coef_wr_valid,
@@ -77,13 +79,15 @@ module slec_bg #(
     output wire [           CH_W-1:0] bg_coef_wr_channel,
     output wire                       bg_bgv_set_valid,
     output wire [           SL_W-1:0] bg_bgv_set_slot,
+    output wire [   `SLEC_TAIL_W-1:0] bg_bgv_set_tail,
     output wire                       bg_parkv_set_valid,
     output wire [           CH_W-1:0] bg_parkv_set_channel,
 
     // Frame level of e_b
     output wire                     fst_valid,
     output wire [         CH_W-1:0] fst_channel,
-    output wire [`SLEC_LEVEL_W-1:0] fst_level
+    output wire [`SLEC_LEVEL_W-1:0] fst_level,
+    output wire                     fst_error
 );
 
   // ---------------------------------------------------------------------------
@@ -106,8 +110,7 @@ module slec_bg #(
   // The slot stream carries every reset, and a missing send-in frame already
   // arrives as silence, so these inputs are not needed here.
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_inputs = &{1'b0, apply_cfg, apply_new_call, apply_tail_change, bg_sin_rsp_flags,
-                         bg_coef_rd_rsp_valid};
+  wire unused_inputs = &{1'b0, apply_cfg, apply_new_call, apply_tail_change, bg_sin_rsp_flags};
   // verilator lint_on UNUSEDSIGNAL
 
   localparam COUNT_W = 8;
@@ -117,14 +120,18 @@ module slec_bg #(
   localparam PAIRS = NUM_TAPS / 16 + 1;
   localparam PAIR_W = $clog2(PAIRS);
   localparam CFG_BITS = 34;
-  localparam STATE_BITS = 92;
+  localparam STATE_BITS = 93;
   localparam integer TAIL_BLOCKS = NUM_TAPS / `SLEC_TAIL_BLOCK;
 
-  // Sweep timing, in cycles from the first read request of a sweep
-  localparam [COUNT_W-1:0] LANE_IN = 8'd5;
-  localparam [COUNT_W-1:0] WRITE_AT = 8'd13;
-  localparam [COUNT_W-1:0] FILTER_SUM_AT = 8'd19;
-  localparam [COUNT_W-1:0] WEIGHTED_SUM_AT = 8'd21;
+  // Sweep timing, in cycles from the first read request of a sweep. The
+  // write of a word leaves WRITE_AT cycles after its read, and this distance
+  // must stay odd so that a read and a write in one cycle fall in opposite
+  // banks.
+  localparam [COUNT_W-1:0] WINDOW_AT = 8'd2;
+  localparam [COUNT_W-1:0] LANE_IN = 8'd6;
+  localparam [COUNT_W-1:0] WRITE_AT = 8'd15;
+  localparam [COUNT_W-1:0] FILTER_SUM_AT = 8'd20;
+  localparam [COUNT_W-1:0] WEIGHTED_SUM_AT = 8'd22;
 
   // ---------------------------------------------------------------------------
   // States
@@ -161,6 +168,13 @@ module slec_bg #(
   reg bgv_reg;
   reg parkv_reg;
   reg fst_reg;
+  reg pf_history_error_reg;
+  reg run_history_error_reg;
+  reg run_error_reg;
+  reg write_valid_reg;
+  reg [5:0] write_word_reg;
+  reg [`SLEC_BG_WORD_W-1:0] write_data_reg;
+  reg write_park_reg;
 
   // ---------------------------------------------------------------------------
   // Prefetch context
@@ -180,6 +194,7 @@ module slec_bg #(
   reg [CH_W-1:0] run_channel_reg;
   reg run_reset_reg;
   reg run_warm_reg;
+  reg run_power_swept_reg;
   reg [7:0] run_mu_reg;
   reg [3:0] run_proportion_reg;
   reg [15:0] run_floor_reg;
@@ -196,6 +211,9 @@ module slec_bg #(
   reg [SAMPLE_W-1:0] sample_old_reg;
 
   wire [6:0] run_words = {run_tail_reg, 2'b00};
+
+  // Power sweep after a reset or a history error
+  wire pf_power_sweep = pf_reset_reg || pf_state_word_reg[STATE_BITS-1];
   wire [7:0] pf_lags = {pf_cfg_reg[32:28], 3'b000} + 8'd1;
 
   // ---------------------------------------------------------------------------
@@ -233,6 +251,7 @@ module slec_bg #(
   // Slot state memory
   // ---------------------------------------------------------------------------
   wire [STATE_BITS-1:0] state_save_word = {
+    run_history_error_reg,
     run_gain_shift_reg,
     run_gain_mantissa_reg,
     run_step_shift_reg,
@@ -347,9 +366,9 @@ module slec_bg #(
   // ---------------------------------------------------------------------------
   // Window memories: two buffers, even and odd lags
   // ---------------------------------------------------------------------------
-  wire [PAIR_W-1:0] read_pair = count_reg[PAIR_W-1:0] - {{(PAIR_W - 1) {1'b0}}, 1'b1};
-  wire                     window_read = (run_state_reg == RUN_SWEEP) && (count_reg >= 8'd1) &&
-                                         (count_reg <= {1'b0, run_words} + 8'd1);
+  wire [PAIR_W-1:0] read_pair = count_reg[PAIR_W-1:0] - WINDOW_AT[PAIR_W-1:0];
+  wire                     window_read = (run_state_reg == RUN_SWEEP) && (count_reg >= WINDOW_AT) &&
+                                         (count_reg <= {1'b0, run_words} + WINDOW_AT);
   wire [`SLEC_FRAME_W-1:0] window_rdata[0:3];
   reg [`SLEC_FRAME_W-1:0] pair_even_reg;
   reg [`SLEC_FRAME_W-1:0] pair_odd_reg;
@@ -509,7 +528,7 @@ module slec_bg #(
       .magnitude_sum (magnitude_acc),
       .weighted_sum  (weighted_acc),
       .power_previous(run_power_reg),
-      .power_direct  (run_reset_reg && (sample_reg == 3'd0)),
+      .power_direct  (run_power_swept_reg && (sample_reg == 3'd0)),
       .sample_new    (sample_new_reg),
       .sample_old    (sample_old_reg),
       .send_in       (run_z_reg[sample_reg*SAMPLE_W+:SAMPLE_W]),
@@ -533,7 +552,9 @@ module slec_bg #(
   // An NLMS slot does not use the weighted sum, so its sweep ends as soon as
   // the filter, residual and L1 sums are complete, two cycles earlier.
   wire [COUNT_W-1:0] sums_at = run_proportionate_reg ? WEIGHTED_SUM_AT : FILTER_SUM_AT;
-  wire [COUNT_W-1:0] write_word = count_reg - WRITE_AT;
+  wire [COUNT_W-1:0] write_word = count_reg - (WRITE_AT - 8'd1);
+  wire write_next = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
+                    (count_reg >= WRITE_AT - 8'd1) && (write_word < words_count);
   wire sweep_end = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
                    (count_reg == words_count + sums_at);
   wire power_end = (run_state_reg == RUN_SWEEP) && power_sweep_reg &&
@@ -549,10 +570,13 @@ module slec_bg #(
       step_start_reg  <= 1'b0;
       bgv_reg         <= 1'b0;
       parkv_reg       <= 1'b0;
+      write_valid_reg <= 1'b0;
     end else begin
       step_start_reg <= sweep_end;
       bgv_reg <= sweep_end && run_reset_reg && (sample_reg == 3'd0);
-      parkv_reg <= bg_coef_wr_valid && (sample_reg == 3'd7) && (write_word == words_count - 8'd1);
+      parkv_reg <= write_valid_reg && write_park_reg &&
+                   ({2'b00, write_word_reg} == words_count - 8'd1);
+      write_valid_reg <= write_next;
       case (run_state_reg)
         RUN_IDLE: begin
           if (switch_slot) begin
@@ -560,7 +584,7 @@ module slec_bg #(
             run_buffer_reg  <= !run_buffer_reg;
             count_reg       <= {COUNT_W{1'b0}};
             sample_reg      <= 3'd0;
-            power_sweep_reg <= pf_reset_reg;
+            power_sweep_reg <= pf_power_sweep;
           end
         end
         RUN_SWEEP: begin
@@ -599,6 +623,7 @@ module slec_bg #(
       run_channel_reg       <= pf_channel_reg;
       run_reset_reg         <= pf_reset_reg;
       run_warm_reg          <= pf_warm_reg;
+      run_power_swept_reg   <= pf_power_sweep;
       run_mu_reg            <= pf_cfg_reg[7:0];
       run_proportion_reg    <= pf_cfg_reg[11:8];
       run_floor_reg         <= pf_cfg_reg[27:12];
@@ -632,6 +657,44 @@ module slec_bg #(
   end
 
   // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+  // slec_mem encodes the write data before its request register, so every
+  // write field leaves from a flop here.
+  always @(posedge clk) begin
+    write_word_reg <= write_word[5:0];
+    write_data_reg <= coef_updated;
+    write_park_reg <= (sample_reg == 3'd7);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Uncorrectable reads
+  // ---------------------------------------------------------------------------
+  // A history error belongs to the slot being prefetched. The zeroed samples
+  // would stay in the running power, so the flag is also saved with the slot
+  // state to force a power sweep in its next frame.
+  always @(posedge clk) begin
+    if (!rst_n_local[RESET_UNIT]) begin
+      pf_history_error_reg  <= 1'b0;
+      run_history_error_reg <= 1'b0;
+      run_error_reg         <= 1'b0;
+    end else begin
+      if (slot_take && slot_occupied) begin
+        pf_history_error_reg <= 1'b0;
+      end else if (bg_hist_rsp_valid && bg_hist_rsp_error) begin
+        pf_history_error_reg <= 1'b1;
+      end
+
+      if (switch_slot) begin
+        run_history_error_reg <= pf_history_error_reg;
+        run_error_reg         <= pf_history_error_reg;
+      end else if (bg_coef_rd_rsp_valid && bg_coef_rd_rsp_error) begin
+        run_error_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Memory ports
   // ---------------------------------------------------------------------------
   // Sweep 0 of a warm slot reads the park region of its channel, and sweep 7
@@ -642,15 +705,15 @@ module slec_bg #(
   assign bg_coef_rd_req_word = count_reg[5:0];
   assign bg_coef_rd_req_warm = run_warm_reg && (sample_reg == 3'd0);
   assign bg_coef_rd_req_channel = run_channel_reg;
-  assign bg_coef_wr_valid     = (run_state_reg == RUN_SWEEP) && !power_sweep_reg &&
-                                (count_reg >= WRITE_AT) && (write_word < words_count);
+  assign bg_coef_wr_valid = write_valid_reg;
   assign bg_coef_wr_slot = run_slot_reg;
-  assign bg_coef_wr_word = write_word[5:0];
-  assign bg_coef_wr_data = coef_updated;
-  assign bg_coef_wr_park = (sample_reg == 3'd7);
+  assign bg_coef_wr_word = write_word_reg;
+  assign bg_coef_wr_data = write_data_reg;
+  assign bg_coef_wr_park = write_park_reg;
   assign bg_coef_wr_channel = run_channel_reg;
   assign bg_bgv_set_valid = bgv_reg;
   assign bg_bgv_set_slot = run_slot_reg;
+  assign bg_bgv_set_tail = run_tail_reg;
   assign bg_parkv_set_valid = parkv_reg;
   assign bg_parkv_set_channel = run_channel_reg;
 
@@ -686,5 +749,6 @@ module slec_bg #(
   assign fst_valid   = fst_reg;
   assign fst_channel = run_channel_reg;
   assign fst_level   = run_level_reg;
+  assign fst_error   = fst_reg && run_error_reg;
 
 endmodule

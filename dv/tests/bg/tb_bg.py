@@ -5,6 +5,7 @@
 
 import os
 import random
+import re
 import sys
 from collections import deque
 from dataclasses import replace
@@ -23,9 +24,19 @@ CFG_TAIL = 14
 CFG_MU = 19
 CFG_A = 27
 CFG_FLOOR = 31
-RD_LAT = 4
-WRITE_DISTANCE = 13
+WRITE_DISTANCE = 15
 TIMEOUT = 20000
+
+
+def read_latency():
+    """SLEC_BG_RD_LAT from the shared header."""
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "include" / "slec_defs.vh").read_text()
+    match = re.search(r"`define\s+SLEC_BG_RD_LAT\s+(\d+)", text)
+    assert match, "SLEC_BG_RD_LAT not found in slec_defs.vh"
+    return int(match.group(1))
+
+
+RD_LAT = read_latency()
 
 
 def params(dut):
@@ -63,7 +74,7 @@ def cfg_word(cfg):
 
 # -----------------------------------------------------------------------------
 # Environment: memory, ingress and sequencer models around the engine
-def model_frame(state, cfg, coef, x_at, z, reset, ipnlms_en=True):
+def model_frame(state, cfg, coef, x_at, z, reset, ipnlms_en=True, power_sweep=False, lost_words=()):
     """One slot-frame of the model; coef is updated in place.
 
     Returns the errors, the level and the coefficient list after each sweep.
@@ -72,7 +83,8 @@ def model_frame(state, cfg, coef, x_at, z, reset, ipnlms_en=True):
     window = [x_at(j) for j in range(-length, 8)]
     model = np.array(coef, dtype=np.int64)
     config = replace(cfg, ipnlms=cfg.ipnlms and ipnlms_en)
-    result = bg.run_slot(state, model, window, z, config, reset, keep_sweeps=True)
+    result = bg.run_slot(state, model, window, z, config, reset, keep_sweeps=True,
+                         power_sweep=power_sweep, lost_words=lost_words)
     coef[:] = [int(v) for v in model]
     return result.errors, result.level, result.sweeps
 
@@ -123,6 +135,16 @@ class Env:
         self.parkv_channel = None
         self.count_parkv = 0
         self.count_warm = 0
+
+        # Uncorrectable reads: history words by (channel, frame they hold),
+        # coefficient reads by slot as (sweep, word) of the coming frame
+        self.bad_history = set()
+        self.lost_next = {}
+        self.lost_now = {}
+        self.read_count = [0] * self.p["slots"]
+        self.last_read = {}
+        self.power_due = [False] * self.p["slots"]
+        self.error_frames = 0
 
     def fail(self, message):
         if len(self.errors) < 10:
@@ -180,6 +202,8 @@ class Env:
         self.warm_reads = [0] * self.p["slots"]
         self.parkv_due = None
         self.owner = [None] * self.p["slots"]
+        self.power_due = [False] * self.p["slots"]
+        self.last_read = {}
         self.model_state = [bg.SlotState() for _ in range(self.p["slots"])]
         self.cfg = [bg.AdaptConfig(tail=self.p["taps"] // 64) for _ in range(self.p["channels"])]
         for _ in range(cycles):
@@ -204,19 +228,23 @@ class Env:
                      "slot_occupied", "slot_reset", "slot_warm", "slot_last", "bg_sin_req_ready",
                      "bg_sin_rsp_valid", "bg_sin_rsp_z", "bg_sin_rsp_flags",
                      "bg_hist_req_ready", "bg_hist_rsp_valid", "bg_hist_rsp_data",
-                     "bg_coef_rd_rsp_valid", "bg_coef_rd_rsp_data"):
+                     "bg_hist_rsp_error", "bg_coef_rd_rsp_valid", "bg_coef_rd_rsp_data",
+                     "bg_coef_rd_rsp_error"):
             getattr(dut, name).value = 0
 
     # -------------------------------------------------------------------------
     # Signal access
     # -------------------------------------------------------------------------
     def history_word(self, channel, lag):
+        """Returns the word and its error flag; an uncorrectable word reads as zero."""
+        if (channel, self.frame - lag) in self.bad_history:
+            return 0, 1
         xs = self.x[channel]
         values = []
         for index in range(8):
             n = 8 * self.frame - 8 * lag + index
             values.append(xs[n] if 0 <= n < len(xs) else 0)
-        return pack(values, 16)
+        return pack(values, 16), 0
 
     # -------------------------------------------------------------------------
     # Cycle loop, at the falling edge
@@ -295,10 +323,14 @@ class Env:
                 self.fail(f"history lag {lag} out of range")
             self.hist_queue.append(self.history_word(channel, lag))
         if self.hist_queue and self.rng.random() < self.rsp_prob:
+            data, error = self.hist_queue.popleft()
             dut.bg_hist_rsp_valid.value = 1
-            dut.bg_hist_rsp_data.value = self.hist_queue.popleft()
+            dut.bg_hist_rsp_data.value = data
+            dut.bg_hist_rsp_error.value = error
         else:
+            # The flag means nothing without the valid
             dut.bg_hist_rsp_valid.value = 0
+            dut.bg_hist_rsp_error.value = self.rng.randrange(2)
 
     def step_coef(self):
         dut = self.dut
@@ -316,6 +348,12 @@ class Env:
         if int(dut.bg_coef_rd_req_valid.value):
             slot = int(dut.bg_coef_rd_req_slot.value)
             word = int(dut.bg_coef_rd_req_word.value)
+            self.last_read[(slot, word)] = self.cycle
+            owner = self.owner[slot]
+            words = 4 * self.cfg[owner].tail if owner is not None else self.words
+            sweep = self.read_count[slot] // words
+            self.read_count[slot] += 1
+            lost = (sweep, word) in self.lost_now.get(slot, ())
             if int(dut.bg_coef_rd_req_warm.value):
                 # Sweep 0 of a warm slot reads the park region of its owner
                 channel = int(dut.bg_coef_rd_req_channel.value)
@@ -330,12 +368,17 @@ class Env:
                 if self.warm_reads[slot]:
                     self.fail(f"sweep 0 of warm slot {slot} read the background at word {word}")
                 data = self.mem[slot][word] if self.bgv[slot] else [0] * 16
-            rd = (slot, word, pack(data, 24))
+            if lost:
+                data = [0] * 16
+            rd = (slot, word, pack(data, 24), int(lost))
         if int(dut.bg_coef_wr_valid.value):
             slot = int(dut.bg_coef_wr_slot.value)
             word = int(dut.bg_coef_wr_word.value)
             data = unpack(int(dut.bg_coef_wr_data.value), 24, 16)
             self.writes_seen += 1
+            distance = self.cycle - self.last_read.get((slot, word), -1000)
+            if distance != WRITE_DISTANCE:
+                self.fail(f"write of slot {slot} word {word} {distance} cycles after its read")
             if rd is not None and (rd[1] & 1) == (word & 1):
                 self.fail(f"read and write in one bank at cycle {self.cycle}")
             if not self.expected_writes:
@@ -363,10 +406,13 @@ class Env:
         out = self.read_pipe.popleft()
         dut.bg_coef_rd_rsp_valid.value = int(out is not None)
         dut.bg_coef_rd_rsp_data.value = out[2] if out else self.rng.getrandbits(384)
+        dut.bg_coef_rd_rsp_error.value = out[3] if out else self.rng.randrange(2)
         if int(dut.bg_bgv_set_valid.value):
             slot = int(dut.bg_bgv_set_slot.value)
-            if not self.expected_bgv or self.expected_bgv[0] != slot:
-                self.fail(f"unexpected BG-valid set of slot {slot}")
+            tail = int(dut.bg_bgv_set_tail.value)
+            if not self.expected_bgv or self.expected_bgv[0] != (slot, tail):
+                self.fail(f"unexpected BG-valid set of slot {slot} tail {tail}, expected "
+                          f"{self.expected_bgv[0] if self.expected_bgv else None}")
             else:
                 self.expected_bgv.popleft()
             self.bgv[slot] = True
@@ -376,13 +422,18 @@ class Env:
         if int(dut.fst_valid.value):
             channel = int(dut.fst_channel.value)
             level = int(dut.fst_level.value)
+            error = int(dut.fst_error.value)
             self.levels.append((self.frame, channel, level))
+            self.error_frames += error
             if not self.expected_levels:
                 self.fail(f"unexpected level of channel {channel}")
             else:
                 expected = self.expected_levels.popleft()
-                if (channel, level) != expected:
-                    self.fail(f"frame {self.frame} level {(channel, level)} expected {expected}")
+                if (channel, level, error) != expected:
+                    self.fail(f"frame {self.frame} level and error {(channel, level, error)} "
+                              f"expected {expected}")
+        elif int(dut.fst_error.value):
+            self.fail(f"fst_error without fst_valid at cycle {self.cycle}")
 
     # -------------------------------------------------------------------------
     # Test actions
@@ -425,6 +476,9 @@ class Env:
             self.z[channel] = list(z_frames.get(channel, [0] * 8))
 
         # Expected results, slot by slot
+        self.lost_now = self.lost_next
+        self.lost_next = {}
+        self.read_count = [0] * self.p["slots"]
         for slot in range(self.p["slots"]):
             channel = self.owner[slot]
             if channel is None:
@@ -435,13 +489,23 @@ class Env:
             coef = self.model_coef[slot][:length]
             xs = self.x[channel]
             base = 8 * self.frame
+            bad = self.bad_history
 
-            def x_at(j, xs=xs, base=base):
+            def x_at(j, xs=xs, base=base, channel=channel, bad=bad):
                 n = base + j
+                if (channel, n // 8) in bad:
+                    return 0
                 return xs[n] if n >= 0 else 0
 
+            # The window reads lags 0 to L / 8, and an uncorrectable word there
+            # forces a power sweep in the slot's next frame
+            history_error = any((channel, self.frame - lag) in bad for lag in range(length // 8 + 1))
+            lost = sorted(self.lost_now.get(slot, ()))
+            power_sweep = self.power_due[slot] and not reset
+            self.power_due[slot] = history_error
             e_list, level, writes = model_frame(self.model_state[slot], cfg, coef, x_at,
-                                                self.z[channel], reset, self.p["ipnlms_en"])
+                                                self.z[channel], reset, self.p["ipnlms_en"],
+                                                power_sweep=power_sweep, lost_words=lost)
             self.model_coef[slot][:length] = coef
             for index, sweep in enumerate(writes):
                 for word in range(length // 16):
@@ -449,9 +513,9 @@ class Env:
                     self.expected_park.append(index == 7)
             if self.pending_warm[slot]:
                 self.warm_reads[slot] = length // 16
-            self.expected_levels.append((channel, level))
+            self.expected_levels.append((channel, level, int(history_error or bool(lost))))
             if reset:
-                self.expected_bgv.append(slot)
+                self.expected_bgv.append((slot, cfg.tail))
 
         # Slot stream
         for slot in range(self.p["slots"]):
@@ -681,6 +745,105 @@ async def reset_mid_period(dut):
     await grant_all(1)
     for frame in range(3):
         await env.run_frame({4: noise(rng, 2000), 5: noise(rng, 50)}, {4: noise(rng, 700), 5: noise(rng, 40)})
+
+
+# -----------------------------------------------------------------------------
+# Uncorrectable reads
+# -----------------------------------------------------------------------------
+async def grant_pair(env, rng, warm=True):
+    """Slots 0 (NLMS) and 1 (IPNLMS) on channels 2 and 3 at the longest tail."""
+    tail = env.p["taps"] // 64
+    for slot in range(2):
+        cfg = bg.AdaptConfig(tail=tail, ipnlms=(slot == 1), proportion=2, mu=160, floor=16)
+        await env.apply(slot + 2, cfg)
+        env.grant(slot, slot + 2, random_coefficients(rng, 64 * tail, 1 << 19) if warm else None)
+
+
+async def run_noise(env, rng, frames, sigma=3000):
+    for _ in range(frames):
+        channels = [env.owner[slot] for slot in range(2)]
+        await env.run_frame({c: noise(rng, sigma) for c in channels},
+                            {c: noise(rng, 900) for c in channels})
+
+
+@cocotb.test()
+async def coefficient_errors(dut):
+    """Uncorrectable background and warm reads: zero taps, rewritten, flagged."""
+    env = Env(dut, 23)
+    rng = env.rng
+    await env.start()
+    await grant_pair(env, rng)
+    words = env.words
+    await run_noise(env, rng, 3)
+    assert env.error_frames == 0, "error flag without an uncorrectable read"
+
+    # Sweeps 0, 3 and 7 of one frame, first and last words included
+    env.lost_next = {0: {(3, 1)}, 1: {(0, 0), (7, words - 1), (5, words // 2)}}
+    await run_noise(env, rng, 1)
+    assert env.error_frames == 2, f"{env.error_frames} flagged slot-frames, expected 2"
+    await run_noise(env, rng, 2)
+    assert env.error_frames == 2, "error flag outlived its frame"
+
+    # Warm read: the channel of slot 1 moves to slot 0 through its park region
+    channel = env.owner[1]
+    env.release(0)
+    env.release(1)
+    env.grant(0, channel, from_park=True)
+    env.lost_next = {0: {(0, 2)}}
+    await env.run_frame({channel: noise(rng, 3000)}, {channel: noise(rng, 900)})
+    assert env.count_warm == words, f"{env.count_warm} warm reads"
+    assert env.error_frames == 3, "uncorrectable warm read not flagged"
+    await env.run_frame({channel: noise(rng, 3000)}, {channel: noise(rng, 900)})
+    assert env.error_frames == 3, "error flag outlived its frame"
+
+
+@cocotb.test()
+async def history_errors(dut):
+    """Uncorrectable history words in the window: zero samples, flag, power sweep."""
+    env = Env(dut, 29)
+    rng = env.rng
+    await env.start()
+    await grant_pair(env, rng)
+    lags = env.p["taps"] // 8 + 1
+    await run_noise(env, rng, lags + 2, sigma=200)
+
+    # A loud frame whose newest word reads as zero in its own period only.
+    # Without the power sweep of the next frame its square would never enter
+    # P, and the steps of slot 0 would differ from the model.
+    env.bad_history.add((env.owner[0], env.frame + 1))
+    await run_noise(env, rng, 1, sigma=12000)
+    env.bad_history.clear()
+    assert env.error_frames == 1, f"{env.error_frames} flagged slot-frames, expected 1"
+    cycles_plain = await env_frame_cycles(env, rng, sweep_due=True)
+    cycles_after = await env_frame_cycles(env, rng, sweep_due=False)
+    assert env.error_frames == 1, "error flag without an uncorrectable read"
+    extra = cycles_plain - cycles_after
+    dut._log.info("frame after the history error took %d cycles more", extra)
+    assert extra > 4 * env.p["taps"] // 64, f"no power sweep after the history error ({extra} cycles)"
+
+    # An older word of slot 1 stays uncorrectable, so every frame that still
+    # holds it in the window is flagged and starts the next with a power sweep
+    held = env.frame - 3
+    env.bad_history.add((env.owner[1], held))
+    flagged = 0
+    for _ in range(lags + 1):
+        in_window = env.frame + 1 - held < lags
+        flagged += int(in_window)
+        await run_noise(env, rng, 1)
+    assert env.error_frames == 1 + flagged, \
+        f"{env.error_frames - 1} flagged slot-frames, expected {flagged}"
+
+
+async def env_frame_cycles(env, rng, sweep_due):
+    """One frame with every port always ready, for a cycle count."""
+    assert env.power_due[0] == sweep_due
+    saved = (env.ready_prob, env.rsp_prob, env.slot_prob)
+    env.ready_prob = env.rsp_prob = env.slot_prob = 1.0
+    channels = [env.owner[slot] for slot in range(2)]
+    cycles = await env.run_frame({c: noise(rng, 3000) for c in channels},
+                                 {c: noise(rng, 900) for c in channels})
+    env.ready_prob, env.rsp_prob, env.slot_prob = saved
+    return cycles
 
 
 # -----------------------------------------------------------------------------
