@@ -423,7 +423,8 @@ configuration and the slot state, requests the send-in frame z and loads the
 history window of the channel into the free half of a double-buffered window
 memory. The sweep engine then runs eight sweeps, one per sample of the frame,
 over the coefficient words of the tail. A slot that was reset first gets one
-power sweep.
+power sweep, and so does a slot whose window read an uncorrectable history
+word in its previous frame.
 
 A sweep for sample n = 8p + k reads every coefficient word of the tail once,
 one word a cycle, and for the 16 taps of each word, in 16 lanes:
@@ -470,18 +471,23 @@ bg_sin_rsp_*            1, 128,   in   Send-in response (valid, z, flags),
                         4              in request order
 bg_hist_req_*           1, CH, 8       History request (valid, ready,
                                        channel, lag)
-bg_hist_rsp_*           1, 128    in   History response, in request order
+bg_hist_rsp_*           1, 128, 1 in   History response (valid, data, error),
+                                       in request order
 bg_coef_rd_req_*        1, SL, 6, out  Coefficient read (valid, slot, word,
                         1, CH          warm, channel)
-bg_coef_rd_rsp_*        1, 384    in   Read data, ``SLEC_BG_RD_LAT`` cycles
-                                       after the request
+bg_coef_rd_rsp_*        1, 384, 1 in   Read data and error flag,
+                                       ``SLEC_BG_RD_LAT`` (5) cycles after the
+                                       request
 bg_coef_wr_*            1, SL,    out  Coefficient write (valid, slot, word,
-                        6, 384,        data, park, channel)
-                        1, CH
-bg_bgv_set_*            1, SL     out  Set the BG-valid bit of a slot
+                        6, 384,        data, park, channel), every field
+                        1, CH          from a flop
+bg_bgv_set_*            1, SL, 5  out  Set the BG-valid bit of a slot (valid,
+                                       slot, TAIL of its channel)
 bg_parkv_set_*          1, CH     out  Set the park-valid bit of a channel
 fst_valid, fst_channel  1, CH     out  e_b frame level of a channel
 fst_level               19        out  Sum of the eight values of abs(e_b)
+fst_error               1         out  With ``fst_valid``, the slot-frame read
+                                       an uncorrectable word
 ======================= ========= ==== ========================================
 
 The send-in flags are not used. A missing frame arrives as silence.
@@ -500,6 +506,7 @@ S_M          16     Pending step mantissa, signed
 S_SH         6      Pending step shift
 G_M          16     Gain factor mantissa (IPNLMS_EN builds)
 G_SH         6      Gain factor shift (IPNLMS_EN builds)
+P_STALE      1      The last window read an uncorrectable history word
 ============ ====== =========================================================
 
 Each channel keeps MU, A, FLOOR, TAIL and the IPNLMS bit from the apply
@@ -647,16 +654,25 @@ occupied slot is reset while ``seq_frame_lost`` is high. A reset slot starts
 with a zero pending step and a zero gain factor, and runs the power sweep
 before sweep 0. Sweep 0 therefore applies no update, and the first gains that
 take effect come from its own L1. After the last write of sweep 0 of a reset
-slot, ``bg_bgv_set`` is pulsed for the slot, at least eight cycles before the
-next read of that slot. slec_mem must apply the bit to every later read.
+slot, ``bg_bgv_set`` is pulsed for the slot with the TAIL of its channel, at
+least eight cycles before the next read of that slot. slec_mem must apply the
+bit to every later read.
+
+A slot with P_STALE set also runs the power sweep before sweep 0, and sweep 0
+uses the new P(8p) as after a reset. Its pending step and gain factor are kept,
+and ``bg_bgv_set`` is not pulsed. P_STALE is saved with the slot state at the
+end of every frame, so a window that reads an uncorrectable word in every
+period runs the power sweep in every period.
 
 6.11 Memory traffic
 -------------------
 
 A sweep reads words 0 to W - 1 in consecutive cycles and writes each word back
-exactly 13 cycles after its read request. Reads and writes in one cycle
-therefore always fall in opposite banks. Every sweep writes every word of the
-tail, changed or not. The power sweep reads no coefficients.
+exactly 15 cycles after its read request. Reads and writes in one cycle
+therefore always fall in opposite banks. The updated word passes one register
+stage before ``bg_coef_wr_*``, because slec_mem encodes the write data before
+its request register. Every sweep writes every word of the tail, changed or
+not. The power sweep reads no coefficients.
 
 The history window holds x(8p - L) to x(8p + 7). The prefetch stage requests
 lags 0 to L / 8 in increasing order, one request a cycle, and accepts every
@@ -677,9 +693,16 @@ to the background memory as usual, and ``bg_bgv_set`` follows the last of
 them. A warm slot is always a reset slot, so its power sweep comes first.
 
 The park memory is used only by slec_bg in PROCESS, and never in one cycle
-for a read and a write. The last park write of sweep 7 comes 14 cycles after
-the last read of that sweep, and the next read of the park memory is at least
-one slot switch and one power sweep later.
+for a read and a write. The last park write of sweep 7 reaches the park memory
+16 cycles after the last read of that sweep, and the next read of the park
+memory is at least one slot switch and one power sweep later.
+
+A response with its error flag set carries zero data, which the engine uses
+as it would any other word. A zero coefficient word is updated and written
+back, and zero history samples enter the window. ``fst_error`` is set with the
+slot's ``fst_valid`` when any history response of its window or any
+coefficient response of its eight sweeps had the flag set. A history error
+also sets P_STALE (section 6.10).
 
 6.12 Timing
 -----------
@@ -692,32 +715,33 @@ its own prefetch.
 ==================================== ===================================
 Item                                 Cycles
 ==================================== ===================================
-Sweep, NLMS (W reads, sums, step)    W + 47
-Sweep, IPNLMS                        W + 49
-Power sweep                          W + 20
+Sweep, NLMS (W reads, sums, step)    W + 48
+Sweep, IPNLMS                        W + 50
+Power sweep                          W + 21
 Slot switch                          2
-Slot-frame at 1,024 taps, NLMS       8 (64 + 47) + 2 = 890
-Slot-frame at 1,024 taps, IPNLMS     8 (64 + 49) + 2 = 906
-Slot-frame after a slot reset        one power sweep more (84)
+Slot-frame at 1,024 taps, NLMS       8 (64 + 48) + 2 = 898
+Slot-frame at 1,024 taps, IPNLMS     8 (64 + 50) + 2 = 914
+Slot-frame with a power sweep        one power sweep more (85)
 ==================================== ===================================
 
 The gap between sweeps is 27 cycles of step formation after the sums. The
-filter, residual and L1 sums are complete 20 cycles after the last read, and
+filter, residual and L1 sums are complete 21 cycles after the last read, and
 Q two cycles later. Only IPNLMS uses Q, so an NLMS sweep starts its step
 without waiting for it.
 
-The figures measured at the top level with 8 channels, 4 occupied slots and
-1,024 taps over 96 periods are listed below, per channel-frame for slec_fg and
-per slot-frame for slec_bg. They include the unhidden prefetch of the first
-slot and the end of the period, and were taken with no backpressure on the
-ports by the slow runs ``test_adapt_capacity_fg_charged`` (NLMS) and
-``test_adapt_capacity_ipnlms`` (every channel on IPNLMS) in
+The figures measured at the top level before error correction was added (read
+latency 4), with 8 channels, 4 occupied slots and 1,024 taps over 96 periods,
+are listed below per channel-frame for slec_fg and per slot-frame for slec_bg.
+They include the unhidden prefetch of the first slot and the end of the
+period, and were taken with no backpressure on the ports by the slow runs
+``test_adapt_capacity_fg_charged`` (NLMS) and ``test_adapt_capacity_ipnlms``
+(every channel on IPNLMS) in
 ``dv/tests/top_adapt`` (``python3 -m pytest -m slow
 dv/tests/top_adapt/test_top_adapt.py -k capacity_``). Copy cycles are the
 cycles in which the copy engine is not idle.
 
 =================================================== ====== ====== ======== ======
-Period                                              FG     FG     BG       BG
+Period, before error correction                     FG     FG     BG       BG
                                                     NLMS   IPNLMS NLMS     IPNLMS
 =================================================== ====== ====== ======== ======
 Average                                             398.5  398.5  949.7    965.0
@@ -731,6 +755,14 @@ The runs made 24 (NLMS) and 27 (IPNLMS) transfers, and the copy engine was
 busy for 1,743 and 1,952 cycles in all. The worst foreground frame with its
 copies charged carries 79 and 80 copy cycles, and the worst background frame
 has none in its own BOUNDARY.
+
+The read latency of 5 adds one cycle to every sweep, so 8 cycles to each
+slot-frame and 9 to one with a power sweep. The worst background frames above
+are therefore expected at about 1,038 (NLMS) and 1,054 (IPNLMS). The
+top-level figures are to be measured again with error correction. The unit test
+``test_bg_capacity`` (four slots at 1,024 taps, two of them on IPNLMS, every
+port always ready) measures 1,033 cycles per slot-frame in its reset frame
+and 948 on average, against 1,024 and 940 at a read latency of 4.
 
 7. Transfer control
 ===================
@@ -3895,7 +3927,8 @@ on the registered read data of each memory, so every requester of a memory
 sees the same corrected word, and the fixed read latency of every port is 5
 cycles (``SLEC_FG_RD_LAT`` and ``SLEC_BG_RD_LAT``). Where a write's data comes
 from a read of the same engine, the extra stage sits in that engine's
-pipeline, and slec_bg keeps an odd read-to-write distance at the port.
+pipeline, and slec_bg keeps an odd read-to-write distance at the port (15
+cycles, section 6.11).
 
 14.2 Ports
 ----------
@@ -3937,8 +3970,9 @@ Port                      Width  Dir  Meaning
 ``ecc_corrected``,        1, 1   mem  Pulses: a corrected or an uncorrectable
 ``ecc_uncorrectable``            out  read was logged
 ``fst_error`` (bg),       1      bg   With the EB strobe: the slot-frame read
-``bg_fst_error`` (xfer)          out  an uncorrectable background or window
-                                      history word, so the interval is spoiled
+``bg_fst_error`` (xfer)          out  an uncorrectable background, warm or
+                                      window history word, so the interval is
+                                      spoiled
 ========================= ====== ==== ========================================
 
 slec_csr holds ``inject_valid`` and BUSY from the START write until
