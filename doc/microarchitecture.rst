@@ -712,22 +712,26 @@ prefetched the engine waits for nothing else, because a prefetch of up to 129
 words fits within one slot's sweeps. Only the first slot of a period waits for
 its own prefetch.
 
-==================================== ===================================
+==================================== ==========================================
 Item                                 Cycles
-==================================== ===================================
-Sweep, NLMS (W reads, sums, step)    W + 48
-Sweep, IPNLMS                        W + 50
+==================================== ==========================================
+Sweep 0 to 6, NLMS                   W + 44
+Sweep 0 to 6, IPNLMS                 W + 46
+Sweep 7, NLMS                        W + 49
+Sweep 7, IPNLMS                      W + 51
 Power sweep                          W + 21
 Slot switch                          2
-Slot-frame at 1,024 taps, NLMS       8 (64 + 48) + 2 = 898
-Slot-frame at 1,024 taps, IPNLMS     8 (64 + 50) + 2 = 914
+Slot-frame at 1,024 taps, NLMS       7 (64 + 44) + (64 + 49) + 2 = 871
+Slot-frame at 1,024 taps, IPNLMS     7 (64 + 46) + (64 + 51) + 2 = 887
 Slot-frame with a power sweep        one power sweep more (85)
-==================================== ===================================
+==================================== ==========================================
 
-The gap between sweeps is 27 cycles of step formation after the sums. The
-filter, residual and L1 sums are complete 21 cycles after the last read, and
-Q two cycles later. Only IPNLMS uses Q, so an NLMS sweep starts its step
-without waiting for it.
+The filter, residual and L1 sums are complete 21 cycles after the last read,
+and Q two cycles later. Only IPNLMS uses Q, so an NLMS sweep starts its step
+without waiting for it. The step takes 27 cycles after the sums. The next
+sweep starts its reads 5 cycles before the step is ready, because the lanes
+first use the step, the gains and the sample number in count 5 of the sweep.
+Sweep 7 waits for its step, which is saved with the slot state.
 
 The figures measured at the top level before error correction was added (read
 latency 4), with 8 channels, 4 occupied slots and 1,024 taps over 96 periods,
@@ -756,13 +760,14 @@ busy for 1,743 and 1,952 cycles in all. The worst foreground frame with its
 copies charged carries 79 and 80 copy cycles, and the worst background frame
 has none in its own BOUNDARY.
 
-The read latency of 5 adds one cycle to every sweep, so 8 cycles to each
-slot-frame and 9 to one with a power sweep. The worst background frames above
-are therefore expected at about 1,038 (NLMS) and 1,054 (IPNLMS). The
-top-level figures are to be measured again with error correction. The unit test
-``test_bg_capacity`` (four slots at 1,024 taps, two of them on IPNLMS, every
-port always ready) measures 1,033 cycles per slot-frame in its reset frame
-and 948 on average, against 1,024 and 940 at a read latency of 4.
+With error correction every sweep takes one cycle more for the read latency
+of 5, and sweeps 0 to 6 overlap the step formation by 5 cycles, so a
+slot-frame takes 27 cycles fewer than before (26 with a power sweep). The
+worst background frames above are therefore expected at about 1,002 (NLMS)
+and 1,018 (IPNLMS). The top-level figures are to be measured again with error
+correction. The unit test ``test_bg_capacity`` (four slots at 1,024 taps, two
+of them on IPNLMS, every port always ready) measures 998 cycles per slot-frame
+in its reset frame and 913 on average, against 1,024 and 940 before.
 
 7. Transfer control
 ===================

@@ -132,6 +132,7 @@ module slec_bg #(
   localparam [COUNT_W-1:0] WRITE_AT = 8'd15;
   localparam [COUNT_W-1:0] FILTER_SUM_AT = 8'd20;
   localparam [COUNT_W-1:0] WEIGHTED_SUM_AT = 8'd22;
+  localparam integer STEP_LEAD = 5;
 
   // ---------------------------------------------------------------------------
   // States
@@ -508,6 +509,7 @@ module slec_bg #(
   // ---------------------------------------------------------------------------
   // Step of each sample
   // ---------------------------------------------------------------------------
+  wire        step_early;
   wire        step_valid;
   wire [15:0] step_error;
   wire [47:0] step_power;
@@ -517,8 +519,12 @@ module slec_bg #(
   wire [ 5:0] step_gain_shift;
   wire [15:0] error_magnitude = step_error[15] ? (16'd0 - step_error) : step_error;
 
+  // The next sweep starts STEP_LEAD cycles before its step is ready. The step,
+  // gains and sample number are then valid from count STEP_LEAD (LANE_IN - 1),
+  // in which the window samples of word 0 are selected.
   slec_bg_step #(
-      .IPNLMS_EN(IPNLMS_EN)
+      .IPNLMS_EN(IPNLMS_EN),
+      .EARLY    (STEP_LEAD)
   ) u_step (
       .clk           (clk),
       .rst_n         (rst_n_local[RESET_STEP]),
@@ -537,6 +543,7 @@ module slec_bg #(
       .power_floor   (run_floor_reg),
       .tail          (run_tail_reg),
       .proportionate (run_proportionate_reg),
+      .out_early     (step_early),
       .out_valid     (step_valid),
       .error         (step_error),
       .power         (step_power),
@@ -598,19 +605,21 @@ module slec_bg #(
           end
         end
         RUN_STEP: begin
-          if (step_valid) begin
-            count_reg <= {COUNT_W{1'b0}};
-            if (sample_reg == 3'd7) begin
-              run_state_reg <= RUN_SAVE;
-            end else begin
-              run_state_reg <= RUN_SWEEP;
-              sample_reg    <= sample_reg + 3'd1;
-            end
+          if (step_early && (sample_reg != 3'd7)) begin
+            run_state_reg <= RUN_SWEEP;
+            count_reg     <= {COUNT_W{1'b0}};
+          end
+          if (step_valid && (sample_reg == 3'd7)) begin
+            run_state_reg <= RUN_SAVE;
           end
         end
         RUN_SAVE: run_state_reg <= RUN_IDLE;
         default:  run_state_reg <= RUN_IDLE;
       endcase
+
+      if (step_valid && (sample_reg != 3'd7)) begin
+        sample_reg <= sample_reg + 3'd1;
+      end
     end
   end
 
@@ -640,7 +649,10 @@ module slec_bg #(
     if (power_end) begin
       run_power_reg <= filter_acc;
     end
-    if ((run_state_reg == RUN_STEP) && step_valid) begin
+    if (sweep_end) begin
+      run_warm_reg <= 1'b0;
+    end
+    if (step_valid) begin
       run_power_reg         <= step_power;
       run_step_mantissa_reg <= step_mantissa;
       run_step_shift_reg    <= step_shift;
@@ -703,7 +715,7 @@ module slec_bg #(
                                 (count_reg < words_count);
   assign bg_coef_rd_req_slot = run_slot_reg;
   assign bg_coef_rd_req_word = count_reg[5:0];
-  assign bg_coef_rd_req_warm = run_warm_reg && (sample_reg == 3'd0);
+  assign bg_coef_rd_req_warm = run_warm_reg;
   assign bg_coef_rd_req_channel = run_channel_reg;
   assign bg_coef_wr_valid = write_valid_reg;
   assign bg_coef_wr_slot = run_slot_reg;

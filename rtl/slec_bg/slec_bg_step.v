@@ -6,7 +6,8 @@
 `include "slec_defs.vh"
 
 module slec_bg_step #(
-    parameter IPNLMS_EN = 1
+    parameter IPNLMS_EN = 1,
+    parameter EARLY     = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,6 +32,7 @@ module slec_bg_step #(
     input wire        proportionate,
 
     // Results
+    output wire        out_early,
     output wire        out_valid,
     output wire [15:0] error,
     output wire [47:0] power,
@@ -56,6 +58,7 @@ module slec_bg_step #(
     end
   end
 
+  assign out_early = valid_reg[LATENCY-EARLY];
   assign out_valid = valid_reg[LATENCY];
 
   // ---------------------------------------------------------------------------
