@@ -104,7 +104,24 @@ module slec_csr #(
     output wire [       `SLEC_TUSER_W-1:0] rb_req_index,
     output wire [     `SLEC_RB_ELEM_W-1:0] rb_req_element,
     input  wire                            rb_rsp_valid,
-    input  wire [     `SLEC_RB_DATA_W-1:0] rb_rsp_data
+    input  wire [     `SLEC_RB_DATA_W-1:0] rb_rsp_data,
+    input  wire                            rb_rsp_error,
+    output wire [   `SLEC_ECC_SCRUB_W-1:0] ecc_scrub_words,
+    output wire                            ecc_clear_valid,
+    output wire [      `SLEC_ECC_MEMS-1:0] ecc_clear_mask,
+    output wire                            inject_valid,
+    output wire [     `SLEC_ECC_MEM_W-1:0] inject_mem,
+    output wire [       `SLEC_TUSER_W-1:0] inject_index,
+    output wire [    `SLEC_ECC_WORD_W-1:0] inject_word,
+    output wire [     `SLEC_ECC_BIT_W-1:0] inject_first,
+    output wire                            inject_first_en,
+    output wire [     `SLEC_ECC_BIT_W-1:0] inject_second,
+    output wire                            inject_second_en,
+    input  wire                            inject_done,
+    input  wire [   `SLEC_ECC_MEMS*32-1:0] ecc_count,
+    input  wire [   `SLEC_ECC_MEMS*32-1:0] ecc_capture,
+    input  wire                            ecc_corrected,
+    input  wire                            ecc_uncorrectable
 );
 
   // -------------------------------------------------------------------------
@@ -218,6 +235,10 @@ module slec_csr #(
   wire [31:0] overrun_count;
   wire [31:0] lost_count;
   wire [31:0] range_count;
+  wire ecc_known;
+  wire ecc_writable;
+  wire ecc_value_bad;
+  wire [31:0] ecc_rdata;
 
   // -------------------------------------------------------------------------
   // APB request capture
@@ -258,6 +279,7 @@ module slec_csr #(
   wire group_hit = (offset[15:5] == 11'd2);
   wire [GROUP_SEL_W-1:0] group_sel = offset[4:2];
   wire group_ok = ({1'b0, group_sel} < GROUP_COUNT);
+  wire ecc_hit = (offset[15:6] == 10'd2) && (offset[5:3] != 3'd0);
 
   // Field checks of channel writes
   wire [`SLEC_LAW_W-1:0] write_law = req_wdata_reg[2:1];
@@ -314,6 +336,11 @@ module slec_csr #(
       global_writable  = 1'b1;
       global_value_bad = reserve_bad;
       global_rdata     = {{(32 - RESERVE_W) {1'b0}}, reserve_old};
+    end else if (ecc_hit) begin
+      global_known     = ecc_known;
+      global_writable  = ecc_writable;
+      global_value_bad = ecc_value_bad;
+      global_rdata     = ecc_rdata;
     end else if (offset[15:8] != 8'd0) begin
       global_known = 1'b0;
     end else begin
@@ -599,9 +626,12 @@ module slec_csr #(
       end
       STATE_RB_RSP: begin
         if (rb_rsp_valid) begin
-          state_next = STATE_IDLE;
-          respond = 1'b1;
-          respond_data = {{(32 - `SLEC_RB_DATA_W) {rb_rsp_data[`SLEC_RB_DATA_W-1]}}, rb_rsp_data};
+          state_next    = STATE_IDLE;
+          respond       = 1'b1;
+          respond_error = rb_rsp_error;
+          if (!rb_rsp_error) begin
+            respond_data = {{(32 - `SLEC_RB_DATA_W) {rb_rsp_data[`SLEC_RB_DATA_W-1]}}, rb_rsp_data};
+          end
         end
       end
       default: state_next = STATE_IDLE;
@@ -692,9 +722,42 @@ module slec_csr #(
   assign rb_req_element = rb_element_reg;
 
   // -------------------------------------------------------------------------
+  // Error correction registers
+  // -------------------------------------------------------------------------
+  slec_csr_ecc #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS),
+      .NUM_SLOTS   (NUM_SLOTS)
+  ) u_ecc (
+      .clk             (clk),
+      .rst_n           (rst_n_local[RESET_UNIT]),
+      .acc_sel         (offset[5:2]),
+      .acc_wdata       (req_wdata_reg),
+      .acc_commit      (global_write && ecc_hit),
+      .acc_known       (ecc_known),
+      .acc_writable    (ecc_writable),
+      .acc_value_bad   (ecc_value_bad),
+      .acc_rdata       (ecc_rdata),
+      .ecc_scrub_words (ecc_scrub_words),
+      .ecc_clear_valid (ecc_clear_valid),
+      .ecc_clear_mask  (ecc_clear_mask),
+      .inject_valid    (inject_valid),
+      .inject_mem      (inject_mem),
+      .inject_index    (inject_index),
+      .inject_word     (inject_word),
+      .inject_first    (inject_first),
+      .inject_first_en (inject_first_en),
+      .inject_second   (inject_second),
+      .inject_second_en(inject_second_en),
+      .inject_done     (inject_done),
+      .ecc_count       (ecc_count),
+      .ecc_capture     (ecc_capture)
+  );
+
+  // -------------------------------------------------------------------------
   // Shadow configuration and passes
   // -------------------------------------------------------------------------
-  assign cfg_acc_valid  = (state_reg == STATE_CONFIG) && !cfg_granted_reg;
+  assign cfg_acc_valid = (state_reg == STATE_CONFIG) && !cfg_granted_reg;
 
   slec_csr_cfg #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -866,6 +929,8 @@ module slec_csr #(
       .update_room      (event_room),
       .seq_overrun      (seq_overrun),
       .seq_lost         (seq_lost),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
       .irq_clear        (irq_clear),
       .irq_enable_write (irq_enable_write),
       .irq_wdata        (req_wdata_reg[`SLEC_IRQ_W-1:0]),

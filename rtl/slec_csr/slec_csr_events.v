@@ -18,6 +18,8 @@ module slec_csr_events (
     output wire                     update_room,
     input  wire                     seq_overrun,
     input  wire                     seq_lost,
+    input  wire                     ecc_corrected,
+    input  wire                     ecc_uncorrectable,
     input  wire                     irq_clear,
     input  wire                     irq_enable_write,
     input  wire [  `SLEC_IRQ_W-1:0] irq_wdata,
@@ -187,6 +189,8 @@ module slec_csr_events (
     status_set[`SLEC_IRQ_OVERRUN] = seq_overrun;
     status_set[`SLEC_IRQ_FRAME_LOST] = seq_lost;
     status_set[`SLEC_IRQ_EVENT_OVERFLOW] = push_drop;
+    status_set[`SLEC_IRQ_ECC_CORRECTED] = ecc_corrected;
+    status_set[`SLEC_IRQ_ECC_UNCORRECT] = ecc_uncorrectable;
     if (update_valid) begin
       status_set[`SLEC_IRQ_TRANSFER+:4] = update_mask;
     end
