@@ -55,6 +55,13 @@
 #define SLEC_GROUP_RESERVE(g)      (0x00040u + 4u * (uint32_t)(g))
 #define SLEC_RB_ADDR               0x00080u
 #define SLEC_RB_DATA               0x00084u
+#define SLEC_ECC_SCRUB             0x00088u
+#define SLEC_ECC_CLEAR             0x0008Cu
+#define SLEC_INJECT_ADDR           0x00090u
+#define SLEC_INJECT_BITS           0x00094u
+#define SLEC_INJECT_CTRL           0x00098u
+#define SLEC_ECC_COUNT(m)          (0x000A0u + 4u * (uint32_t)(m))
+#define SLEC_ECC_CAPTURE(m)        (0x000B0u + 4u * (uint32_t)(m))
 
 /* ID */
 #define SLEC_ID_VALUE              0x534C4543u
@@ -115,7 +122,9 @@
 #define SLEC_IRQ_PATH_CHANGE       (1u << 9)
 #define SLEC_IRQ_TONE              (1u << 10)
 #define SLEC_IRQ_NEAR_END          (1u << 11)
-#define SLEC_IRQ_ALL               0x00000FFFu
+#define SLEC_IRQ_ECC_CORRECTED     (1u << 12)
+#define SLEC_IRQ_ECC_UNCORRECT     (1u << 13)
+#define SLEC_IRQ_ALL               0x00003FFFu
 #define SLEC_IRQ_STATUS_RESET      0x00000000u
 #define SLEC_IRQ_ENABLE_RESET      0x00000000u
 
@@ -173,6 +182,83 @@
 #define SLEC_RB_KIND_HISTORY       2u
 #define SLEC_RB_KIND_PARK          3u
 #define SLEC_RB_DATA_RESET         0x00000000u
+
+/* -----------------------------------------------------------------------------
+ * Error correction
+ * -----------------------------------------------------------------------------
+ */
+/* Memories of ECC_CLEAR, INJECT_ADDR, ECC_COUNT and ECC_CAPTURE */
+#define SLEC_ECC_MEM_FOREGROUND    0u
+#define SLEC_ECC_MEM_BACKGROUND    1u
+#define SLEC_ECC_MEM_HISTORY       2u
+#define SLEC_ECC_MEM_PARK          3u
+#define SLEC_ECC_MEMS              4u
+
+/* Stored words: 39-bit codewords of 32 data bits and 7 check bits */
+#define SLEC_ECC_CODEWORD_BITS     39u
+#define SLEC_ECC_DATA_BITS         32u
+#define SLEC_ECC_CHECK_SHIFT       32u
+#define SLEC_ECC_FG_STORED_BITS    312u
+#define SLEC_ECC_PARK_STORED_BITS  312u
+#define SLEC_ECC_HIST_STORED_BITS  156u
+#define SLEC_ECC_BG_STORED_BITS    468u
+
+/* ECC_SCRUB */
+#define SLEC_ECC_SCRUB_WORDS_SHIFT 0u
+#define SLEC_ECC_SCRUB_WORDS_MASK  0x000003FFu
+#define SLEC_ECC_SCRUB_RESET       0x00000020u
+
+/* ECC_CLEAR, write-only: one bit per memory */
+#define SLEC_ECC_CLEAR_MEM(m)      (1u << (m))
+#define SLEC_ECC_CLEAR_ALL         0x0000000Fu
+
+/* INJECT_ADDR */
+#define SLEC_INJECT_ADDR_WORD_SHIFT  0u
+#define SLEC_INJECT_ADDR_WORD_MASK   0x000000FFu
+#define SLEC_INJECT_ADDR_INDEX_SHIFT 16u
+#define SLEC_INJECT_ADDR_INDEX_MASK  0x01FF0000u
+#define SLEC_INJECT_ADDR_MEM_SHIFT   30u
+#define SLEC_INJECT_ADDR_MEM_MASK    0xC0000000u
+#define SLEC_INJECT_ADDR_RESET       0x00000000u
+
+/* INJECT_BITS, stored bit positions */
+#define SLEC_INJECT_BITS_FIRST_SHIFT     0u
+#define SLEC_INJECT_BITS_FIRST_MASK      0x000001FFu
+#define SLEC_INJECT_BITS_FIRST_EN_SHIFT  15u
+#define SLEC_INJECT_BITS_FIRST_EN_MASK   0x00008000u
+#define SLEC_INJECT_BITS_SECOND_SHIFT    16u
+#define SLEC_INJECT_BITS_SECOND_MASK     0x01FF0000u
+#define SLEC_INJECT_BITS_SECOND_EN_SHIFT 31u
+#define SLEC_INJECT_BITS_SECOND_EN_MASK  0x80000000u
+#define SLEC_INJECT_BITS_RESET           0x00000000u
+
+/* INJECT_CTRL: START on write, BUSY on read */
+#define SLEC_INJECT_CTRL_START     (1u << 0)
+#define SLEC_INJECT_CTRL_BUSY      (1u << 0)
+#define SLEC_INJECT_CTRL_RESET     0x00000000u
+
+/* ECC_COUNT, saturating */
+#define SLEC_ECC_COUNT_CORRECTED_SHIFT     0u
+#define SLEC_ECC_COUNT_CORRECTED_MASK      0x0000FFFFu
+#define SLEC_ECC_COUNT_UNCORRECTABLE_SHIFT 16u
+#define SLEC_ECC_COUNT_UNCORRECTABLE_MASK  0xFFFF0000u
+#define SLEC_ECC_COUNT_MAX                 0x0000FFFFu
+#define SLEC_ECC_COUNT_RESET               0x00000000u
+
+/* ECC_CAPTURE, first error since the last clear */
+#define SLEC_ECC_CAPTURE_SYNDROME_SHIFT      0u
+#define SLEC_ECC_CAPTURE_SYNDROME_MASK       0x0000007Fu
+#define SLEC_ECC_CAPTURE_CODEWORD_SHIFT      8u
+#define SLEC_ECC_CAPTURE_CODEWORD_MASK       0x00000F00u
+#define SLEC_ECC_CAPTURE_WORD_SHIFT          12u
+#define SLEC_ECC_CAPTURE_WORD_MASK           0x000FF000u
+#define SLEC_ECC_CAPTURE_INDEX_SHIFT         20u
+#define SLEC_ECC_CAPTURE_INDEX_MASK          0x1FF00000u
+#define SLEC_ECC_CAPTURE_UNCORRECTABLE_SHIFT 30u
+#define SLEC_ECC_CAPTURE_UNCORRECTABLE_MASK  0x40000000u
+#define SLEC_ECC_CAPTURE_VALID_SHIFT         31u
+#define SLEC_ECC_CAPTURE_VALID_MASK          0x80000000u
+#define SLEC_ECC_CAPTURE_RESET               0x00000000u
 
 /* -----------------------------------------------------------------------------
  * Channel configuration (shadow copy)

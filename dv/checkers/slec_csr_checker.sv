@@ -3,8 +3,11 @@
 // APB, pass and stream assertions for slec_csr
 // =============================================================================
 
+`include "slec_defs.vh"
+
 module slec_csr_checker #(
     parameter NUM_CHANNELS = 512,
+    parameter NUM_TAPS     = 1024,
     parameter NUM_SLOTS    = 256,
     parameter NUM_GROUPS   = 8,
     parameter COUNT_W      = 10,
@@ -16,6 +19,10 @@ module slec_csr_checker #(
     input wire                          s_apb_penable,
     input wire                          s_apb_pready,
     input wire                          s_apb_pslverr,
+    input wire [                  17:0] s_apb_paddr,
+    input wire                          s_apb_pwrite,
+    input wire [                  31:0] s_apb_pwdata,
+    input wire [                  31:0] s_apb_prdata,
     input wire                          init_valid,
     input wire                          init_busy,
     input wire                          seq_rx_start,
@@ -55,7 +62,19 @@ module slec_csr_checker #(
     input wire [                   8:0] rb_req_index,
     input wire [                  10:0] rb_req_element,
     input wire                          rb_rsp_valid,
+    input wire                          rb_rsp_error,
     input wire                          rb_waiting,
+    input wire                          inject_valid,
+    input wire [                   1:0] inject_mem,
+    input wire [                   8:0] inject_index,
+    input wire [                   7:0] inject_word,
+    input wire [                   8:0] inject_first,
+    input wire                          inject_first_en,
+    input wire [                   8:0] inject_second,
+    input wire                          inject_second_en,
+    input wire                          inject_done,
+    input wire                          ecc_clear_valid,
+    input wire [                   3:0] ecc_clear_mask,
     input wire                          rx_wait,
     input wire                          apply_wait,
     input wire                          pass_active,
@@ -198,6 +217,85 @@ module slec_csr_checker #(
   a_rb_response :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rb_rsp_valid |-> rb_waiting);
 
+  a_rb_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        rb_rsp_valid && rb_rsp_error && rb_waiting |=> s_apb_pslverr && s_apb_prdata == 32'd0);
+
+  // -------------------------------------------------------------------------
+  // Error injection request
+  // -------------------------------------------------------------------------
+  localparam [17:0] INJECT_CTRL = `SLEC_REG_INJECT_CTRL;
+  localparam [17:0] ECC_CLEAR = `SLEC_REG_ECC_CLEAR;
+
+  localparam [9:0] CHANNEL_LIMIT = NUM_CHANNELS;
+  localparam [9:0] SLOT_LIMIT = NUM_SLOTS;
+  localparam [8:0] CODE_WORD_LIMIT = NUM_TAPS / 16;
+  localparam [8:0] HIST_WORD_LIMIT = NUM_TAPS / 8 + 1;
+
+  wire inject_payload_ok;
+  wire [9:0] index_limit = (inject_mem == `SLEC_ECC_MEM_BG) ? SLOT_LIMIT : CHANNEL_LIMIT;
+  wire [8:0] word_limit = (inject_mem == `SLEC_ECC_MEM_HIST) ? HIST_WORD_LIMIT : CODE_WORD_LIMIT;
+  wire [9:0] bit_limit = (inject_mem == `SLEC_ECC_MEM_BG) ? 10'd`SLEC_BG_STORED_W :
+        (inject_mem == `SLEC_ECC_MEM_HIST) ? 10'd`SLEC_HIST_STORED_W : 10'd`SLEC_FG_STORED_W;
+
+  assign inject_payload_ok = ({1'b0, inject_index} < index_limit) &&
+        ({1'b0, inject_word} < word_limit) &&
+        (!inject_first_en || {1'b0, inject_first} < bit_limit) &&
+        (!inject_second_en || {1'b0, inject_second} < bit_limit);
+
+  wire ctrl_done = s_apb_pready && s_apb_paddr == INJECT_CTRL;
+
+  a_inject_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        inject_valid && !inject_done |=> inject_valid && $stable(
+      {
+        inject_mem,
+        inject_index,
+        inject_word,
+        inject_first,
+        inject_first_en,
+        inject_second,
+        inject_second_en
+      }
+  ));
+  a_inject_done_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) inject_done |-> inject_valid);
+  a_inject_done_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        inject_valid && inject_done |=> !inject_valid);
+  a_inject_target :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        inject_valid |-> inject_payload_ok);
+  a_inject_rise :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        !inject_valid ##1 inject_valid |->
+        ctrl_done && s_apb_pwrite && s_apb_pwdata[0] && !s_apb_pslverr);
+  a_inject_busy_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        ctrl_done && s_apb_pwrite && s_apb_pwdata[0] && $past(
+      inject_valid
+  ) |-> s_apb_pslverr);
+  a_inject_busy_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        ctrl_done && !s_apb_pwrite |-> s_apb_prdata == {31'd0, $past(
+      inject_valid
+  )});
+  a_inject_reset :
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !inject_valid);
+
+  // -------------------------------------------------------------------------
+  // Error log clear
+  // -------------------------------------------------------------------------
+  a_clear_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        ecc_clear_valid |-> s_apb_pready && s_apb_pwrite && !s_apb_pslverr &&
+        s_apb_paddr == ECC_CLEAR && ecc_clear_mask == s_apb_pwdata[3:0]);
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        ecc_clear_valid |=> !ecc_clear_valid);
+  a_clear_reset :
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !ecc_clear_valid);
+
   // -------------------------------------------------------------------------
   // Internal invariants
   // -------------------------------------------------------------------------
@@ -272,6 +370,7 @@ endmodule
 
 bind slec_csr slec_csr_checker #(
     .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_TAPS    (NUM_TAPS),
     .NUM_SLOTS   (NUM_SLOTS),
     .NUM_GROUPS  (NUM_GROUPS),
     .COUNT_W     (COUNT_W),
@@ -283,6 +382,10 @@ bind slec_csr slec_csr_checker #(
     .s_apb_penable(s_apb_penable),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_prdata(s_apb_prdata),
     .init_valid(init_valid),
     .init_busy(init_busy),
     .seq_rx_start(seq_rx_start),
@@ -345,6 +448,18 @@ bind slec_csr slec_csr_checker #(
     .rb_req_index(rb_req_index),
     .rb_req_element(rb_req_element),
     .rb_rsp_valid(rb_rsp_valid),
+    .rb_rsp_error(rb_rsp_error),
+    .inject_valid(inject_valid),
+    .inject_mem(inject_mem),
+    .inject_index(inject_index),
+    .inject_word(inject_word),
+    .inject_first(inject_first),
+    .inject_first_en(inject_first_en),
+    .inject_second(inject_second),
+    .inject_second_en(inject_second_en),
+    .inject_done(inject_done),
+    .ecc_clear_valid(ecc_clear_valid),
+    .ecc_clear_mask(ecc_clear_mask),
     .rb_waiting(state_reg == STATE_RB_RSP),
     .rx_wait(u_cfg.rx_wait_reg),
     .apply_wait(u_cfg.apply_wait_reg),

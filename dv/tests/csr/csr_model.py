@@ -28,6 +28,13 @@ TONE_RELEASE = 0x00038
 GROUP_RESERVE = 0x00040
 RB_ADDR = 0x00080
 RB_DATA = 0x00084
+ECC_SCRUB = 0x00088
+ECC_CLEAR = 0x0008C
+INJECT_ADDR = 0x00090
+INJECT_BITS = 0x00094
+INJECT_CTRL = 0x00098
+ECC_COUNT = 0x000A0
+ECC_CAPTURE = 0x000B0
 
 CFG_BASE = 0x10000
 STAT_BASE = 0x20000
@@ -72,7 +79,8 @@ EV_LATE, EV_MISSING, EV_MALFORMED, EV_OVERFLOW = 1, 2, 3, 4
 EV_RANGE, EV_TRANSFER, EV_PATH_CHANGE, EV_TONE, EV_NEAR_END = 5, 6, 7, 8, 9
 IRQ_OVERRUN, IRQ_FRAME_LOST, IRQ_EVENT_OVERFLOW, IRQ_RANGE = 0, 1, 7, 6
 IRQ_OF_CODE = {1: 2, 2: 3, 3: 4, 4: 5, 5: 6, 6: 8, 7: 9, 8: 10, 9: 11}
-IRQ_BITS = 12
+IRQ_ECC_CORRECTED, IRQ_ECC_UNCORRECT = 12, 13
+IRQ_BITS = 14
 FIFO_DEPTH = 32
 
 # Statistics stream identifiers
@@ -88,6 +96,15 @@ STATE_OWNER = {"stat": 0x0000FF07, "xfer_stat": 0x00000020, "mem_stat": 0x000000
 STATE_EVENTS = ((7, EV_PATH_CHANGE), (18, EV_TONE), (6, EV_NEAR_END))
 
 RB_FG, RB_BG, RB_HIST, RB_PARK = range(4)
+
+# Error correction: memories in readback kind order, stored bits of a word
+MEM_FG, MEM_BG, MEM_HIST, MEM_PARK = range(4)
+MEMS = 4
+STORED_BITS = {MEM_FG: 312, MEM_BG: 468, MEM_HIST: 156, MEM_PARK: 312}
+SCRUB_RESET = 32
+SCRUB_MASK = 0x000003FF
+INJECT_ADDR_MASK = 0xC1FF00FF
+INJECT_BITS_MASK = 0x81FF81FF
 
 U32 = 0xFFFFFFFF
 
@@ -185,6 +202,14 @@ class CsrModel:
         self.phase = 0
         self.pending = False
         self.ch = [Channel(self.nt) for _ in range(self.channels)]
+        self.scrub_words = SCRUB_RESET
+        self.inject_addr = 0
+        self.inject_bits = 0
+        self.inject_busy = False
+        self.inject_copy = None
+        self.ecc_count = [0] * MEMS
+        self.ecc_capture = [0] * MEMS
+        self.clear_pulse = None
         self.tags = [[(0, 0, 0, 0)] * self.channels for _ in range(3)]
         self.reserve_banks = [[0] * 8 for _ in range(3)]
         self.reserve_applied = [0] * 8
@@ -227,6 +252,22 @@ class CsrModel:
     def sharing_ok(self, reserve, counts):
         return self.sharing_sum(reserve, counts) <= 2 * self.slots
 
+    def inject_target(self):
+        """INJECT_ADDR and INJECT_BITS as (mem, index, word, first, first_en,
+        second, second_en)."""
+        return (field(self.inject_addr, 30, 2), field(self.inject_addr, 16, 9),
+                field(self.inject_addr, 0, 8), field(self.inject_bits, 0, 9),
+                field(self.inject_bits, 15, 1), field(self.inject_bits, 16, 9),
+                field(self.inject_bits, 31, 1))
+
+    def inject_target_ok(self):
+        mem, index, word, first, first_en, second, second_en = self.inject_target()
+        index_limit = self.slots if mem == MEM_BG else self.channels
+        word_limit = self.taps // 8 + 1 if mem == MEM_HIST else self.taps // 16
+        width = STORED_BITS[mem]
+        return (index < index_limit and word < word_limit and
+                not (first_en and first >= width) and not (second_en and second >= width))
+
     def readback_ok(self):
         index_limit = self.slots if self.rb_kind == RB_BG else self.channels
         element_limit = self.taps + 8 if self.rb_kind == RB_HIST else self.taps
@@ -235,8 +276,11 @@ class CsrModel:
     # -------------------------------------------------------------------------
     # Writes
     # -------------------------------------------------------------------------
-    def write_error(self, addr, data, strb=0xF):
-        """PSLVERR of a write, without applying it."""
+    def write_error(self, addr, data, strb=0xF, busy=None):
+        """PSLVERR of a write, without applying it.
+
+        busy replaces BUSY for a START write whose injection is about to end.
+        """
         if strb != 0xF:
             return True
         where = self.decode(addr)
@@ -272,7 +316,11 @@ class CsrModel:
             return (data & 0xFFFFF) < FRAME_MIN
         if addr == QUANTUM:
             return (data & 0xFFFF) == 0
-        return addr not in (IRQ_STATUS, IRQ_ENABLE, RB_ADDR, TONE_FREQ, TONE_RELEASE)
+        if addr == INJECT_CTRL:
+            busy = self.inject_busy if busy is None else busy
+            return bool(data & 1) and (busy or not self.inject_target_ok())
+        return addr not in (IRQ_STATUS, IRQ_ENABLE, RB_ADDR, TONE_FREQ, TONE_RELEASE,
+                            ECC_SCRUB, ECC_CLEAR, INJECT_ADDR, INJECT_BITS)
 
     def write(self, addr, data, strb=0xF):
         """Apply a completed write and return its PSLVERR."""
@@ -319,6 +367,17 @@ class CsrModel:
             self.rb_kind = field(data, 30, 2)
             self.rb_index = field(data, 16, 9)
             self.rb_element = field(data, 0, 11)
+        elif addr == ECC_SCRUB:
+            self.scrub_words = data & SCRUB_MASK
+        elif addr == ECC_CLEAR:
+            self.clear_pulse = data & ((1 << MEMS) - 1)
+        elif addr == INJECT_ADDR:
+            self.inject_addr = data & INJECT_ADDR_MASK
+        elif addr == INJECT_BITS:
+            self.inject_bits = data & INJECT_BITS_MASK
+        elif addr == INJECT_CTRL and data & 1:
+            self.inject_busy = True
+            self.inject_copy = self.inject_target()
         return False
 
     # -------------------------------------------------------------------------
@@ -356,12 +415,20 @@ class CsrModel:
             TONE_RELEASE: self.tone_release,
             RB_ADDR: (self.rb_kind << 30) | (self.rb_index << 16) | self.rb_element,
             RB_DATA: 0,
+            ECC_SCRUB: self.scrub_words,
+            ECC_CLEAR: 0,
+            INJECT_ADDR: self.inject_addr,
+            INJECT_BITS: self.inject_bits,
+            INJECT_CTRL: int(self.inject_busy),
+            **{ECC_COUNT + 4 * mem: self.ecc_count[mem] for mem in range(MEMS)},
+            **{ECC_CAPTURE + 4 * mem: self.ecc_capture[mem] for mem in range(MEMS)},
         }
 
-    def read(self, addr, rb_value=None):
+    def read(self, addr, rb_value=None, rb_error=False):
         """Expected (data, PSLVERR) of a completed read, with its side effects.
 
         EVENT returns None for the data: the caller matches it with pop_event.
+        rb_error is the memory's flag of an uncorrectable word.
         """
         if self.read_error(addr):
             return 0, True
@@ -397,6 +464,8 @@ class CsrModel:
             return value, False
         if addr == RB_DATA:
             self.rb_element = (self.rb_element + 1) & 0x7FF
+            if rb_error:
+                return 0, True
             value = rb_value & 0xFFFFFF
             if value & 0x800000:
                 value |= 0xFF000000
@@ -484,6 +553,15 @@ class CsrModel:
         ch.slot_time = ch.xfer_count = 0
         ch.near_frames = ch.near_clipped = 0
         ch.late = ch.missing = ch.malformed = ch.overflow = 0
+
+    def ecc_logged(self, corrected, uncorrectable):
+        if corrected:
+            self.irq_status |= 1 << IRQ_ECC_CORRECTED
+        if uncorrectable:
+            self.irq_status |= 1 << IRQ_ECC_UNCORRECT
+
+    def inject_done(self):
+        self.inject_busy = False
 
     def overrun(self):
         self.irq_status |= 1 << IRQ_OVERRUN

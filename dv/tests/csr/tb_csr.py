@@ -59,8 +59,18 @@ class Testbench:
         self.irq_stable = 0
         self.irq_last = False
         self.rb_value = None
+        self.rb_error = False
+        self.rb_next_error = False
+        self.rb_error_rate = 0.0
+        self.rb_errors = 0
         self.rb_requests = 0
         self.rb_pending = deque()
+        self.inject_auto = True
+        self.inject_delay = (0, 12)
+        self.inject_pending = False
+        self.injections = 0
+        self.clear_pulses = 0
+        self.log_driver = None
         self.ev_accepted = 0
         self.ev_stall = 0
         self.errors = []
@@ -74,6 +84,7 @@ class Testbench:
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.readback_memory())
+        cocotb.start_soon(self.inject_memory())
 
     def idle_inputs(self):
         dut = self.dut
@@ -90,6 +101,9 @@ class Testbench:
             for name in ("valid", "channel", "id", "value"):
                 getattr(dut, f"{port}_{name}").value = 0
         dut.rb_rsp_data.value = 0
+        for name in ("rb_rsp_error", "inject_done", "ecc_corrected", "ecc_uncorrectable",
+                     "ecc_count", "ecc_capture"):
+            getattr(dut, name).value = 0
 
     async def reset(self, cycles=5, wait_init=True):
         dut = self.dut
@@ -108,6 +122,7 @@ class Testbench:
         self.apply_next = 0
         self.init_seen = 0
         self.pass_window = False
+        self.inject_pending = False
         dut.rst_n.value = 1
         self.in_reset = False
         if wait_init:
@@ -172,7 +187,9 @@ class Testbench:
             else:
                 self.check(int(dut.init_valid.value) == 0, "init_valid after init")
 
+            self.sample_log_inputs()
             self.sample_apb()
+            self.sample_ecc()
             self.sample_streams()
             self.sample_passes()
             self.sample_irq()
@@ -212,8 +229,9 @@ class Testbench:
         value = int(dut.s_apb_prdata.value)
         if addr == m.RB_DATA and not self.model.read_error(addr):
             self.check(self.rb_value is not None, "RB_DATA completed without a response")
-        expected, expected_error = self.model.read(addr, self.rb_value)
+        expected, expected_error = self.model.read(addr, self.rb_value, self.rb_error)
         self.rb_value = None
+        self.rb_error = False
         self.check(error == expected_error,
                    f"read 0x{addr:05x} PSLVERR {error}, expected {expected_error}")
         if expected is None:
@@ -304,6 +322,45 @@ class Testbench:
             self.apply_done += 1
             self.check(self.apply_done == self.apply_passes, "apply_done without a pass")
 
+    # Every input below is driven at a falling edge, so the value seen here is
+    # the one that the last rising edge took. The access that completes now was
+    # decided at that edge, before its pulses took effect.
+    def sample_log_inputs(self):
+        dut = self.dut
+        count = int(dut.ecc_count.value)
+        capture = int(dut.ecc_capture.value)
+        self.model.ecc_count = [(count >> (32 * mem)) & m.U32 for mem in range(m.MEMS)]
+        self.model.ecc_capture = [(capture >> (32 * mem)) & m.U32 for mem in range(m.MEMS)]
+
+    def sample_ecc(self):
+        dut = self.dut
+        model = self.model
+        if int(dut.inject_done.value):
+            self.check(model.inject_busy, "inject_done without a request")
+            model.inject_done()
+            self.inject_pending = False
+        model.ecc_logged(int(dut.ecc_corrected.value), int(dut.ecc_uncorrectable.value))
+
+        valid = int(dut.inject_valid.value)
+        self.check(valid == model.inject_busy,
+                   f"inject_valid {valid}, expected {int(model.inject_busy)}")
+        if valid:
+            got = tuple(int(getattr(dut, f"inject_{name}").value) for name in
+                        ("mem", "index", "word", "first", "first_en", "second", "second_en"))
+            self.check(got == model.inject_copy,
+                       f"injection {got}, expected {model.inject_copy}")
+        self.check(int(dut.ecc_scrub_words.value) == model.scrub_words,
+                   f"ecc_scrub_words {int(dut.ecc_scrub_words.value)}")
+        clear_valid = int(dut.ecc_clear_valid.value)
+        self.check(clear_valid == (model.clear_pulse is not None),
+                   f"ecc_clear_valid {clear_valid}, expected {model.clear_pulse}")
+        if clear_valid:
+            self.clear_pulses += 1
+            self.check(int(dut.ecc_clear_mask.value) == model.clear_pulse,
+                       f"ecc_clear_mask 0x{int(dut.ecc_clear_mask.value):x}, "
+                       f"expected 0x{model.clear_pulse:x}")
+        model.clear_pulse = None
+
     def sample_irq(self):
         expected = self.model.irq()
         if expected != self.irq_last:
@@ -323,6 +380,8 @@ class Testbench:
             await FallingEdge(dut.clk)
             dut.rb_req_ready.value = 0
             dut.rb_rsp_valid.value = 0
+            if self.rb_error_rate:
+                dut.rb_rsp_error.value = self.rng.getrandbits(1)
             if self.in_reset:
                 self.rb_pending.clear()
                 continue
@@ -332,7 +391,10 @@ class Testbench:
                     self.rb_pending.popleft()
                     dut.rb_rsp_valid.value = 1
                     dut.rb_rsp_data.value = value
+                    dut.rb_rsp_error.value = int(self.rb_next_error)
                     self.rb_value = value
+                    self.rb_error = self.rb_next_error
+                    self.rb_errors += int(self.rb_next_error)
             if int(dut.rb_req_valid.value) and self.rng.random() < 0.4:
                 kind = int(dut.rb_req_kind.value)
                 index = int(dut.rb_req_index.value)
@@ -349,14 +411,78 @@ class Testbench:
                 self.rb_pending.append((self.cycle + self.rng.randint(1, 12), value))
 
     # -------------------------------------------------------------------------
+    # Injection write stub
+    # -------------------------------------------------------------------------
+    # The write lands a few cycles after the request, and never while an APB
+    # access is queued, so that the PSLVERR predicted for a START write when it
+    # is queued still holds when it completes.
+    async def inject_memory(self):
+        dut = self.dut
+        wait = None
+        driving = False
+        while True:
+            await FallingEdge(dut.clk)
+            if driving:
+                dut.inject_done.value = 0
+                driving = False
+            if self.in_reset or not self.inject_auto:
+                wait = None
+                continue
+            if not int(dut.inject_valid.value) or self.inject_pending:
+                continue
+            if wait is None:
+                wait = self.rng.randint(*self.inject_delay)
+            if wait > 0:
+                wait -= 1
+            elif self.apb._idle.is_set() and not int(dut.s_apb_psel.value):
+                dut.inject_done.value = 1
+                driving = True
+                self.inject_pending = True
+                self.injections += 1
+                wait = None
+
+    async def wait_injection(self):
+        await self.wait_until(lambda: not self.model.inject_busy, limit=200,
+                              what="injection done")
+
+    # -------------------------------------------------------------------------
+    # Error log stub
+    # -------------------------------------------------------------------------
+    async def drive_log(self, pulse_rate=0.0):
+        """New counts and captures in every cycle, and random log pulses."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if self.in_reset:
+                continue
+            dut.ecc_count.value = self.rng.getrandbits(32 * m.MEMS)
+            dut.ecc_capture.value = self.rng.getrandbits(32 * m.MEMS)
+            dut.ecc_corrected.value = int(self.rng.random() < pulse_rate)
+            dut.ecc_uncorrectable.value = int(self.rng.random() < pulse_rate)
+
+    def start_log(self, pulse_rate=0.0):
+        self.log_driver = cocotb.start_soon(self.drive_log(pulse_rate))
+
+    async def stop_log(self):
+        self.log_driver.cancel()
+        await FallingEdge(self.dut.clk)
+        self.dut.ecc_corrected.value = 0
+        self.dut.ecc_uncorrectable.value = 0
+
+    # -------------------------------------------------------------------------
     # Stimulus
     # -------------------------------------------------------------------------
     async def write(self, addr, data, strb=0xF):
-        error = self.model.write_error(addr, data, strb)
+        busy = False if self.inject_pending else None
+        error = self.model.write_error(addr, data, strb, busy=busy)
         await self.apb.write(addr, data, strb=strb, error_expected=error)
 
     async def read(self, addr):
         error = self.model.read_error(addr)
+        if addr == m.RB_DATA:
+            self.rb_next_error = bool(not error and self.rb_error_rate and
+                                      self.rng.random() < self.rb_error_rate)
+            error = error or self.rb_next_error
         return await self.apb.read(addr, error_expected=error)
 
     def cfg_addr(self, channel, offset):
@@ -600,7 +726,7 @@ async def register_rules(dut):
         await tb.write(tb.cfg_addr(0, m.CH_ADAPT), 0x12345678, strb=strb)
 
     # Unmapped and unaligned addresses
-    for addr in (0x0003C, 0x00060, 0x0007C, 0x00088, 0x000FC, 0x00100,
+    for addr in (0x0003C, 0x00060, 0x0007C, 0x0009C, 0x000C0, 0x000FC, 0x00100,
                  0x0FFFC, 0x00002, 0x00085, 0x3FFFC, 0x2001C, 0x10001, 0x3000C,
                  0x30010, 0x3001C, 0x30022, 0x1001E):
         await tb.read(addr)
@@ -1196,5 +1322,301 @@ async def sharing_random(dut):
     assert overtaken >= 3, f"only {overtaken} CH_CTRL writes overtaken by a pass"
     assert outcomes["refused"] >= 50 and outcomes["accepted"] >= 100, outcomes
     assert at_limit >= 20, f"only {at_limit} writes left the sum at the limit"
+    await tb.check_all_registers()
+    tb.finish()
+
+
+# -----------------------------------------------------------------------------
+# Error correction registers
+# -----------------------------------------------------------------------------
+def inject_addr(mem, index, word):
+    return (mem << 30) | (index << 16) | word
+
+
+def inject_bits(first=0, first_en=0, second=0, second_en=0):
+    return first | (first_en << 15) | (second << 16) | (second_en << 31)
+
+
+@cocotb.test()
+async def ecc_registers(dut):
+    """Reset values, access rules and straight reads of the error log."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+
+    for addr in (m.ECC_SCRUB, m.ECC_CLEAR, m.INJECT_ADDR, m.INJECT_BITS, m.INJECT_CTRL):
+        await tb.read(addr)
+    for mem in range(m.MEMS):
+        await tb.read(m.ECC_COUNT + 4 * mem)
+        await tb.read(m.ECC_CAPTURE + 4 * mem)
+
+    # Plain registers keep only their fields
+    for value in (0, 1, 0x3FF, 0x400, 0xFFFFFFFF, rng.getrandbits(32)):
+        await tb.write(m.ECC_SCRUB, value)
+        await tb.read(m.ECC_SCRUB)
+    for addr in (m.INJECT_ADDR, m.INJECT_BITS):
+        for value in (0xFFFFFFFF, 0, rng.getrandbits(32), rng.getrandbits(32)):
+            await tb.write(addr, value)
+            await tb.read(addr)
+
+    # Log registers are read-only, and partial strobes write nothing
+    for mem in range(m.MEMS):
+        await tb.write(m.ECC_COUNT + 4 * mem, rng.getrandbits(32))
+        await tb.write(m.ECC_CAPTURE + 4 * mem, rng.getrandbits(32))
+    for strb in (0x0, 0x1, 0xE):
+        for addr in (m.ECC_SCRUB, m.ECC_CLEAR, m.INJECT_ADDR, m.INJECT_BITS, m.INJECT_CTRL):
+            await tb.write(addr, 0xFFFFFFFF, strb=strb)
+    for addr in (0x0009C, 0x000C0, 0x000DC, 0x0008A, 0x000A1, 0x000B3):
+        await tb.read(addr)
+        await tb.write(addr, rng.getrandbits(32))
+    await tb.read(m.ECC_SCRUB)
+
+    # The log ports change in every cycle and each read returns the value of
+    # its decode cycle
+    tb.start_log()
+    for _ in range(40):
+        mem = rng.randrange(m.MEMS)
+        await tb.read(rng.choice([m.ECC_COUNT, m.ECC_CAPTURE]) + 4 * mem)
+    await tb.stop_log()
+    await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def ecc_clear_pulses(dut):
+    """Every ECC_CLEAR write is one pulse with its mask, and reads as zero."""
+    tb = await setup(dut)
+    await tb.reset()
+    writes = 0
+    for mask in range(16):
+        await tb.write(m.ECC_CLEAR, mask | (tb.rng.getrandbits(28) << 4))
+        writes += 1
+        await tb.read(m.ECC_CLEAR)
+    for _ in range(10):
+        await tb.write(m.ECC_CLEAR, tb.rng.getrandbits(32))
+        writes += 1
+    await tb.write(m.ECC_CLEAR, 0xF, strb=0x7)
+    await tb.cycles(4)
+    assert tb.clear_pulses == writes, f"{tb.clear_pulses} clear pulses for {writes} writes"
+    tb.finish()
+
+
+@cocotb.test()
+async def injection_limits(dut):
+    """Every START refusal at and one below each limit, each accepted START
+    answered by the modelled memory."""
+    tb = await setup(dut)
+    await tb.reset()
+    model = tb.model
+    refused = 0
+    accepted = 0
+
+    async def start(addr, bits):
+        nonlocal refused, accepted
+        await tb.write(m.INJECT_ADDR, addr)
+        await tb.write(m.INJECT_BITS, bits)
+        error = model.write_error(m.INJECT_CTRL, 1)
+        await tb.write(m.INJECT_CTRL, 1 | (tb.rng.getrandbits(31) << 1))
+        await tb.read(m.INJECT_CTRL)
+        if error:
+            refused += 1
+            assert not model.inject_busy
+        else:
+            accepted += 1
+            await tb.wait_injection()
+            await tb.read(m.INJECT_CTRL)
+
+    for mem in range(m.MEMS):
+        index_limit = tb.slots if mem == m.MEM_BG else tb.channels
+        word_limit = tb.taps // 8 + 1 if mem == m.MEM_HIST else tb.taps // 16
+        width = m.STORED_BITS[mem]
+        for index in (0, index_limit - 1, index_limit, 511):
+            await start(inject_addr(mem, index, 0), inject_bits(0, 1))
+        for word in (word_limit - 1, word_limit, 255):
+            await start(inject_addr(mem, 0, word), inject_bits(1, 1, 2, 1))
+        for position in (width - 1, width, 511):
+            await start(inject_addr(mem, 0, 0), inject_bits(position, 1))
+            await start(inject_addr(mem, 0, 0), inject_bits(0, 1, position, 1))
+            await start(inject_addr(mem, 0, 0), inject_bits(position, 0, position, 0))
+        await start(inject_addr(mem, index_limit - 1, word_limit - 1),
+                    inject_bits(width - 1, 1, width - 1, 1))
+
+    # START clear does nothing, whatever the other bits
+    for value in (0, 0xFFFFFFFE):
+        await tb.write(m.INJECT_CTRL, value)
+        await tb.read(m.INJECT_CTRL)
+
+    # Random targets
+    for _ in range(60):
+        mem = tb.rng.randrange(m.MEMS)
+        await start(inject_addr(mem, tb.rng.randrange(2 * tb.channels) & 0x1FF,
+                                tb.rng.randrange(2 * tb.taps // 8 + 2) & 0xFF),
+                    tb.rng.getrandbits(32) & m.INJECT_BITS_MASK)
+    dut._log.info(f"{accepted} injections, {refused} START writes refused")
+    assert accepted >= 30 and refused >= 40, (accepted, refused)
+    assert tb.injections == accepted
+    tb.finish()
+
+
+@cocotb.test()
+async def injection_busy(dut):
+    """BUSY from START to inject_done, refusal while busy, and a done that meets
+    the decision of a START write."""
+    tb = await setup(dut)
+    await tb.reset()
+    model = tb.model
+    tb.inject_auto = False
+
+    await tb.write(m.INJECT_ADDR, inject_addr(m.MEM_HIST, 1, 2))
+    await tb.write(m.INJECT_BITS, inject_bits(5, 1, 44, 1))
+    await tb.write(m.INJECT_CTRL, 1)
+    assert model.inject_busy
+
+    # The copy holds while the plain registers change, and START is refused
+    await tb.write(m.INJECT_ADDR, inject_addr(m.MEM_FG, 0, 0))
+    await tb.write(m.INJECT_BITS, inject_bits(0, 1))
+    await tb.read(m.INJECT_CTRL)
+    await tb.write(m.INJECT_CTRL, 1)
+    await tb.write(m.INJECT_CTRL, 0)
+    await tb.cycles(30)
+    await tb.read(m.INJECT_CTRL)
+    assert model.inject_busy and int(dut.inject_valid.value) == 1
+
+    async def done_pulse():
+        dut.inject_done.value = 1
+        await FallingEdge(dut.clk)
+        dut.inject_done.value = 0
+
+    # Done taken at the edge that decides a START write: BUSY still holds
+    task = cocotb.start_soon(tb.apb.write(m.INJECT_CTRL, 1, error_expected=True))
+    await tb.wait_until(lambda: int(dut.state_reg.value) == 1, limit=20, what="decode")
+    await done_pulse()
+    await task
+    await tb.cycles(2)
+    assert not model.inject_busy
+    await tb.read(m.INJECT_CTRL)
+
+    # Done taken at the launch edge: BUSY is clear when the write is decided
+    await tb.write(m.INJECT_CTRL, 1)
+    assert model.inject_busy
+    task = cocotb.start_soon(tb.apb.write(m.INJECT_CTRL, 1, error_expected=False))
+    await tb.wait_until(lambda: int(dut.s_apb_penable.value) == 1 and
+                        int(dut.state_reg.value) == 0, limit=20, what="launch")
+    await done_pulse()
+    await task
+    assert model.inject_busy
+    await tb.read(m.INJECT_CTRL)
+
+    # The modelled memory answers again
+    tb.inject_auto = True
+    await tb.wait_injection()
+    await tb.read(m.INJECT_CTRL)
+
+    # A reset ends a request without a done
+    tb.inject_auto = False
+    await tb.write(m.INJECT_CTRL, 1)
+    await tb.cycles(3)
+    await tb.reset(wait_init=False)
+    await tb.read(m.INJECT_CTRL)
+    assert int(dut.inject_valid.value) == 0
+    await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def ecc_interrupts(dut):
+    """IRQ bits 12 and 13: set by the log pulses, sticky, masked and W1C."""
+    tb = await setup(dut)
+    await tb.reset()
+    corrected = 1 << m.IRQ_ECC_CORRECTED
+    uncorrectable = 1 << m.IRQ_ECC_UNCORRECT
+
+    await tb.write(m.IRQ_ENABLE, corrected)
+    await tb.pulse("ecc_corrected")
+    await tb.cycles(4)
+    assert int(dut.irq.value) == 1, "irq low with ECC_CORRECTED enabled"
+    await tb.read(m.IRQ_STATUS)
+    await tb.pulse("ecc_uncorrectable")
+    await tb.write(m.IRQ_STATUS, corrected)
+    await tb.cycles(4)
+    assert int(dut.irq.value) == 0, "irq high with only a masked bit set"
+    await tb.read(m.IRQ_STATUS)
+    await tb.write(m.IRQ_ENABLE, uncorrectable)
+    await tb.cycles(4)
+    assert int(dut.irq.value) == 1, "irq low with ECC_UNCORRECTABLE enabled"
+    await tb.read(m.IRQ_ENABLE)
+    await tb.write(m.IRQ_STATUS, 0x3FFF)
+    await tb.cycles(4)
+    assert int(dut.irq.value) == 0, "irq high after clearing"
+
+    # A pulse taken at the edge of the clearing write keeps its bit
+    for name, bit in (("ecc_corrected", corrected), ("ecc_uncorrectable", uncorrectable)):
+        await tb.pulse(name)
+        task = cocotb.start_soon(tb.write(m.IRQ_STATUS, bit))
+        await tb.wait_until(lambda: int(dut.state_reg.value) == 1, limit=20, what="decode")
+        getattr(dut, name).value = 1
+        await FallingEdge(dut.clk)
+        getattr(dut, name).value = 0
+        await task
+        await tb.cycles(2)
+        await tb.read(m.IRQ_STATUS)
+        assert tb.model.irq_status & bit, "bit lost to a clear in the cycle of its event"
+
+    # Random pulses under reads and clears
+    await tb.write(m.IRQ_ENABLE, 0x3FFF)
+    tb.start_log(pulse_rate=0.05)
+    for _ in range(40):
+        if tb.rng.random() < 0.5:
+            await tb.write(m.IRQ_STATUS, tb.rng.getrandbits(32))
+        else:
+            await tb.read(m.IRQ_STATUS)
+    await tb.stop_log()
+    await tb.cycles(6)
+    await tb.read(m.IRQ_STATUS)
+    tb.finish()
+
+
+@cocotb.test()
+async def readback_errors(dut):
+    """An uncorrectable element reads as zero with PSLVERR and still steps."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+    tb.rb_error_rate = 0.4
+    for _ in range(30):
+        kind = rng.randrange(4)
+        limit = tb.slots if kind == m.RB_BG else tb.channels
+        elements = tb.taps + 8 if kind == m.RB_HIST else tb.taps
+        element = rng.choice([0, rng.randrange(elements), elements - 2, elements])
+        await tb.write(m.RB_ADDR, (kind << 30) | (rng.randrange(limit) << 16) | element)
+        for _ in range(rng.randint(1, 4)):
+            await tb.read(m.RB_DATA)
+        await tb.read(m.RB_ADDR)
+    dut._log.info(f"{tb.rb_errors} of {tb.rb_requests} readback responses flagged")
+    assert tb.rb_errors >= 10, f"only {tb.rb_errors} flagged responses"
+    tb.finish()
+
+
+@cocotb.test()
+async def ecc_first_access(dut):
+    """Error correction registers accessed in the first cycle after reset."""
+    tb = await setup(dut)
+    await tb.reset()
+    await tb.write(m.ECC_SCRUB, 7)
+    await tb.write(m.INJECT_ADDR, inject_addr(m.MEM_PARK, 1, 1))
+    tb.inject_auto = False
+    await tb.write(m.INJECT_CTRL, 1)
+
+    # START at reset values is a legal target (bit positions disabled)
+    await tb.reset(wait_init=False)
+    await tb.read(m.ECC_SCRUB)
+    await tb.reset(wait_init=False)
+    await tb.write(m.INJECT_CTRL, 1)
+    assert tb.model.inject_busy
+    await tb.read(m.INJECT_CTRL)
+    tb.inject_auto = True
+    await tb.wait_injection()
+    await tb.reset(wait_init=False)
+    await tb.write(m.ECC_CLEAR, 0x5)
     await tb.check_all_registers()
     tb.finish()

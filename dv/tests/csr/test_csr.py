@@ -87,6 +87,9 @@ def test_register_header():
         "SLEC_CH_STAT2_BASE": m.STAT2_BASE, "SLEC_ST_NOISE": m.ST_NOISE,
         "SLEC_ST_NEAR_FRAMES": m.ST_NEAR_FRAMES, "SLEC_ST_NEAR_CLIPPED": m.ST_NEAR_CLIPPED,
         "SLEC_IRQ_ALL": (1 << m.IRQ_BITS) - 1,
+        "SLEC_ECC_SCRUB": m.ECC_SCRUB, "SLEC_ECC_CLEAR": m.ECC_CLEAR,
+        "SLEC_INJECT_ADDR": m.INJECT_ADDR, "SLEC_INJECT_BITS": m.INJECT_BITS,
+        "SLEC_INJECT_CTRL": m.INJECT_CTRL, "SLEC_ECC_SCRUB_RESET": m.SCRUB_RESET,
         "SLEC_ST_STATE": m.ST_STATE, "SLEC_ST_ERL": m.ST_ERL, "SLEC_ST_ERLE": m.ST_ERLE,
         "SLEC_ST_SLOT_TIME": m.ST_SLOT_TIME, "SLEC_ST_XFER_COUNT": m.ST_XFER_COUNT,
         "SLEC_ST_FRAMES": m.ST_FRAMES, "SLEC_ST_ERRORS": m.ST_ERRORS,
@@ -103,6 +106,18 @@ def test_register_header():
     for name, value in expected.items():
         assert name in defines, f"{name} missing from the header"
         assert defines[name] == value, f"{name} = 0x{defines[name]:x}, expected 0x{value:x}"
+
+    # Log registers, one per memory
+    for name, base in (("ECC_COUNT", m.ECC_COUNT), ("ECC_CAPTURE", m.ECC_CAPTURE)):
+        found = re.search(rf"#define\s+SLEC_{name}\(m\)\s+\(0x([0-9A-Fa-f]+)u \+ 4u \*", text)
+        assert found and int(found.group(1), 16) == base, f"SLEC_{name}(m) missing or wrong"
+    for register, mask in (("INJECT_ADDR", m.INJECT_ADDR_MASK),
+                           ("INJECT_BITS", m.INJECT_BITS_MASK)):
+        union = 0
+        for n, v in defines.items():
+            if n.startswith(f"SLEC_{register}_") and n.endswith("_MASK"):
+                union |= v
+        assert union == mask, f"{register} fields 0x{union:x}, expected 0x{mask:x}"
 
     # Field masks of each channel register cover exactly its writable bits
     for register, mask in (("CTRL", m.CTRL_MASK), ("ADAPT", m.ADAPT_MASK),
