@@ -71,6 +71,7 @@ class Testbench:
         self.injections = 0
         self.clear_pulses = 0
         self.log_driver = None
+        self.after_release = False
         self.ev_accepted = 0
         self.ev_stall = 0
         self.errors = []
@@ -162,6 +163,9 @@ class Testbench:
                     self.check(int(dut.s_apb_pready.value) == 0, "PREADY high in reset")
                     self.check(int(dut.irq.value) == 0, "irq high in reset")
                     self.check(int(dut.init_busy.value) == 1, "init_busy low in reset")
+                    self.check(int(dut.inject_valid.value) == 0, "inject_valid high in reset")
+                    self.check(int(dut.ecc_clear_valid.value) == 0,
+                               "ecc_clear_valid high in reset")
                 reset_cycles += 1
                 init_cycles = 0
                 continue
@@ -173,6 +177,7 @@ class Testbench:
                     self.check(int(dut.s_apb_pready.value) == 0, "PREADY high before release")
                     self.check(int(dut.irq.value) == 0, "irq high before release")
                 reset_cycles = 0
+                self.after_release = True
                 continue
 
             # Initialization stream
@@ -335,11 +340,16 @@ class Testbench:
     def sample_ecc(self):
         dut = self.dut
         model = self.model
-        if int(dut.inject_done.value):
+        # Pulses seen in the first cycle after release were taken by the last
+        # edge of the reset
+        taken = not self.after_release
+        self.after_release = False
+        if taken and int(dut.inject_done.value):
             self.check(model.inject_busy, "inject_done without a request")
             model.inject_done()
             self.inject_pending = False
-        model.ecc_logged(int(dut.ecc_corrected.value), int(dut.ecc_uncorrectable.value))
+        if taken:
+            model.ecc_logged(int(dut.ecc_corrected.value), int(dut.ecc_uncorrectable.value))
 
         valid = int(dut.inject_valid.value)
         self.check(valid == model.inject_busy,
@@ -453,8 +463,6 @@ class Testbench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
-            if self.in_reset:
-                continue
             dut.ecc_count.value = self.rng.getrandbits(32 * m.MEMS)
             dut.ecc_capture.value = self.rng.getrandbits(32 * m.MEMS)
             dut.ecc_corrected.value = int(self.rng.random() < pulse_rate)
@@ -1619,4 +1627,42 @@ async def ecc_first_access(dut):
     await tb.reset(wait_init=False)
     await tb.write(m.ECC_CLEAR, 0x5)
     await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def ecc_reset_in_traffic(dut):
+    """Reset with log pulses running, an injection pending and a register
+    write in flight, then an access in the first cycle after it."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+    tb.inject_delay = (20, 60)
+    tb.start_log(pulse_rate=0.1)
+    for _ in range(4):
+        await tb.write(m.IRQ_ENABLE, rng.getrandbits(14))
+        await tb.write(m.ECC_SCRUB, rng.getrandbits(10))
+        await tb.write(m.INJECT_ADDR, inject_addr(rng.randrange(m.MEMS), 0, 1))
+        await tb.write(m.INJECT_BITS, inject_bits(rng.randrange(156), 1))
+        await tb.write(m.INJECT_CTRL, 1)
+
+        # A START or ECC_CLEAR write by hand, cut by reset around its decode
+        await RisingEdge(dut.clk)
+        dut.s_apb_psel.value = 1
+        dut.s_apb_paddr.value = rng.choice([m.INJECT_CTRL, m.ECC_CLEAR])
+        dut.s_apb_pwrite.value = 1
+        dut.s_apb_pwdata.value = 0xF
+        dut.s_apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        await tb.cycles(rng.randint(0, 2))
+        await tb.reset(wait_init=False)
+        dut.s_apb_psel.value = 0
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = 0
+
+        await tb.read(rng.choice([m.IRQ_STATUS, m.INJECT_CTRL, m.ECC_SCRUB]))
+        await tb.check_all_registers()
+        await tb.read(m.IRQ_STATUS)
+    await tb.stop_log()
     tb.finish()
