@@ -270,7 +270,9 @@ least one every two cycles otherwise.
 csr sends ``rb_req_valid``, ``rb_req_ready``, ``rb_req_kind``,
 ``rb_req_index`` and ``rb_req_element`` to mem, which returns
 ``rb_rsp_valid`` and ``rb_rsp_data`` (24 bits, sign-extended by csr). mem
-serves readback after every engine.
+serves readback after every engine. A response with ``rb_rsp_error`` set
+completes the read with zero and PSLVERR, and the element field steps as
+after any response.
 
 4.12 Slots, copies and classes
 ------------------------------
@@ -2507,10 +2509,11 @@ slec_tone    Correlator (slec_tone_corr)   Reference (slec_tone_ref), class
              (slec_tone_stream)            unit control and reset stage
 slec_csr     Shadow configuration and      APB access control and decode,
              passes (slec_csr_cfg),        group sharing check, global
-             statistics and event counts   registers, readback request,
-             (slec_csr_stats), event FIFO  statistics merge
-             and interrupts                (slec_csr_stat_merge) and reset
-             (slec_csr_events)             stage
+             statistics and event counts   registers, error correction
+             (slec_csr_stats), event FIFO  registers (slec_csr_ecc),
+             and interrupts                readback request, statistics
+             (slec_csr_events)             merge (slec_csr_stat_merge) and
+                                           reset stage
 ============ ============================= ===================================
 
 The flow builds the clock tree with its default arguments and
@@ -3944,3 +3947,36 @@ Port                      Width  Dir  Meaning
 slec_csr holds ``inject_valid`` and BUSY from the START write until
 ``inject_done``, and a reset clears both. It reads ECC_COUNT and ECC_CAPTURE
 straight from ``ecc_count`` and ``ecc_capture``.
+
+14.3 Registers
+--------------
+
+The error correction registers are held in ``slec_csr_ecc``, a submodule of
+slec_csr beside the other global registers. It belongs to the part of slec_csr
+that is timed by synthesis alone (section 10.5), so the 256 log inputs do not
+reach a laid-out top. slec_csr_events gains only the two log pulses, which set
+IRQ_STATUS bits 12 and 13 as any other event sets its bit.
+
+A register access is decided at the end of its decode cycle, and PREADY
+follows in the next cycle. The timing of the new registers against that
+decision is listed below.
+
+=============================== ===============================================
+Event                           Cycle
+=============================== ===============================================
+ECC_COUNT or ECC_CAPTURE read   The log ports are sampled in the decode cycle
+START accepted                  BUSY, ``inject_valid`` and the copy are set
+                                in the PREADY cycle
+START refused                   Decided from BUSY, INJECT_ADDR and INJECT_BITS
+                                as they stand in the decode cycle
+ECC_CLEAR write                 ``ecc_clear_valid`` is high in the PREADY cycle
+                                only
+``inject_done``                 BUSY and ``inject_valid`` are low from the next
+                                cycle
+=============================== ===============================================
+
+An ``inject_done`` taken at the edge that ends the decode cycle of a START
+write therefore refuses that write, because BUSY is still set in the decode
+cycle. Software that reads BUSY clear before it writes START never meets this
+case. The START range check uses registered fields only, and the log ports
+reach PRDATA through an eight-way selection and the global read multiplexer.
