@@ -3980,3 +3980,16 @@ write therefore refuses that write, because BUSY is still set in the decode
 cycle. Software that reads BUSY clear before it writes START never meets this
 case. The START range check uses registered fields only, and the log ports
 reach PRDATA through an eight-way selection and the global read multiplexer.
+
+slec_csr was synthesized alone at the layout size (16 channels, 256 taps) on
+this RTL, and its setup slack at WC is listed below. The worst path of the
+unit is still the one from ``dtd_stat_valid`` to ``tone_stat_ready``. The
+full-size figures of section 10.3 were not run again.
+
+============================ ===========
+Path                         Setup slack
+============================ ===========
+Worst of the unit            468.3 ps
+Log ports to PRDATA          1,127.5 ps
+Through slec_csr_ecc         1,427.8 ps
+============================ ===========
