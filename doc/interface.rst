@@ -1343,7 +1343,10 @@ visited address counts whether or not it holds valid data, and only a valid
 word is read. A corrected word is written back corrected, and an uncorrectable
 word is left as it is. Scrub reads are logged as any read.
 
-SCRUB_WORDS is sampled in the first cycle of IDLE. A SCRUB_WORDS of zero
+The IDLE from the end of the initialization stream to the first tick makes
+no visits and takes no injection, so the pointer is zero at the first IDLE
+that follows a BOUNDARY. SCRUB_WORDS is sampled in the first cycle of IDLE. A
+SCRUB_WORDS of zero
 disables the scrubber. The visits of one IDLE take at most 8 x SCRUB_WORDS +
 32 cycles, plus the cycles that readback takes from the two memories. Visits
 are started only in IDLE, so an IDLE that ends early leaves the rest of its
@@ -1357,13 +1360,16 @@ IDLE and makes no visits. Every scrub write lands before the next COMMIT ends.
 Software can flip stored bits to test the code and the log. A write of
 INJECT_CTRL with START set takes a copy of INJECT_ADDR and INJECT_BITS and
 sets BUSY. In the first cycle of the next IDLE that begins after the write
-(a START written during IDLE waits for the IDLE of the next period), the
-block reads the stored
+(a START written during IDLE waits for the IDLE of the next period), and
+within its first 8 cycles plus the cycles that readback takes from the
+memory, the block reads the stored
 word without decoding it, inverts the named bits (each enabled position once,
 so two equal positions invert one bit), writes it back with every other bit,
 check bits included, unchanged, and clears BUSY. It does this ahead of the
 scrub visits of that IDLE, and the raw read is neither decoded nor counted.
-BUSY stays set while no IDLE comes. A START write while BUSY is set, or with
+An injection that an IDLE ends before its write completes in the COMMIT that
+follows, ahead of every history write of that COMMIT. BUSY stays set while no
+IDLE comes. A START write while BUSY is set, or with
 an index, word or enabled bit position outside the memory, is refused with
 PSLVERR and changes nothing.
 
