@@ -125,17 +125,18 @@ module slec_mem_checker #(
     input logic [                       `SLEC_TAIL_W+1:0] copy_words,
     input logic [                               CH_W-1:0] copy_channel,
     input logic [                               SL_W-1:0] copy_slot,
-    input logic [                                    3:1] copy_stage_valid,
-    input logic [                                    3:1] copy_stage_write,
-    input logic [                                    3:1] copy_stage_last,
-    input logic [                                    3:1] copy_stage_source,
-    input logic [                               CH_W-1:0] copy_stage_channel[1:3],
-    input logic [                $clog2(NUM_TAPS/16)-1:0] copy_stage_word   [1:3],
+    input logic [                                    5:1] copy_stage_valid,
+    input logic [                                    5:1] copy_stage_write,
+    input logic [                                    5:1] copy_stage_last,
+    input logic [                                    4:1] copy_stage_read,
+    input logic [                               CH_W-1:0] copy_stage_channel[1:5],
+    input logic [                $clog2(NUM_TAPS/16)-1:0] copy_stage_word   [1:5],
 
     // Flags
     input logic [NUM_CHANNELS-1:0] fgv_bits,
     input logic [NUM_CHANNELS-1:0] parkv_bits,
-    input logic [   NUM_SLOTS-1:0] bgv_bits
+    input logic [   NUM_SLOTS-1:0] bgv_bits,
+    input logic [NUM_SLOTS*`SLEC_TAIL_W-1:0] bg_tail_bits
 );
 
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
@@ -447,6 +448,7 @@ module slec_mem_checker #(
   logic [6:0] q_words[QUEUE];
   logic q_made[QUEUE];
   logic q_source[QUEUE];
+  logic [`SLEC_TAIL_W-1:0] q_source_tail[QUEUE];
   int unsigned q_head;
   int unsigned q_tail;
   int unsigned w_ptr;
@@ -500,6 +502,7 @@ module slec_mem_checker #(
         q_words[q_tail%QUEUE]   <= 7'(copy_cmd_tail) * 4;
         q_made[q_tail%QUEUE]    <= 1'b0;
         q_source[q_tail%QUEUE]  <= bgv_bits[copy_cmd_slot] && !clear_owed(copy_cmd_slot);
+        q_source_tail[q_tail%QUEUE] <= bg_tail_bits[copy_cmd_slot*`SLEC_TAIL_W+:`SLEC_TAIL_W];
         tail_next = q_tail + 1;
       end
       if (copy_write) begin
@@ -561,7 +564,7 @@ module slec_mem_checker #(
   // ---------------------------------------------------------------------------
   // The command of each pipeline stage is found by counting the last beats
   // older than it. Stage 0 is the TRANSFER that issues reads.
-  int unsigned stage_command  [4];
+  int unsigned stage_command  [6];
   int unsigned fifo_first;
   logic        copy_fifo_ok;
   logic        copy_made_ok;
@@ -574,20 +577,20 @@ module slec_mem_checker #(
   endfunction
 
   always_comb begin
-    automatic logic [3:0] valid = {copy_stage_valid, copy_busy};
-    automatic logic [3:0] write = {copy_stage_write, 1'b1};
-    automatic logic [3:0] last = {copy_stage_last, 1'b0};
-    automatic int unsigned word[4];
-    automatic logic [CH_W-1:0] channel[4];
+    automatic logic [5:0] valid = {copy_stage_valid, copy_busy};
+    automatic logic [5:0] write = {copy_stage_write, 1'b1};
+    automatic logic [5:0] last = {copy_stage_last, 1'b0};
+    automatic int unsigned word[6];
+    automatic logic [CH_W-1:0] channel[6];
 
     word[0] = int'(copy_word);
     channel[0] = copy_channel;
-    for (int k = 1; k < 4; k++) begin
+    for (int k = 1; k < 6; k++) begin
       word[k] = int'(copy_stage_word[k]);
       channel[k] = copy_stage_channel[k];
     end
-    stage_command[3] = q_head + int'(copy_done);
-    for (int k = 3; k > 0; k--) stage_command[k-1] = stage_command[k] + int'(valid[k] && last[k]);
+    stage_command[5] = q_head + int'(copy_done);
+    for (int k = 5; k > 0; k--) stage_command[k-1] = stage_command[k] + int'(valid[k] && last[k]);
     fifo_first = q_tail - int'(copy_fifo_count);
 
     // Queued commands
@@ -615,7 +618,7 @@ module slec_mem_checker #(
     copy_stages_ok = !copy_busy || (q_kind[stage_command[0]%QUEUE] != `SLEC_COPY_CLEAR &&
         copy_words == q_words[stage_command[0]%QUEUE] && copy_word < copy_words &&
         copy_slot == q_slot[stage_command[0]%QUEUE]);
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 6; k++) begin
       automatic int unsigned number = stage_command[k];
       if (valid[k] && !write[k]) begin
         copy_stages_ok &= q_kind[number%QUEUE] == `SLEC_COPY_CLEAR && last[k];
@@ -627,7 +630,7 @@ module slec_mem_checker #(
         if (k > 0) copy_stages_ok &= last[k] == (word[k] + 1 == int'(q_words[number%QUEUE]));
         if (k > 0 && !last[k])
           copy_stages_ok &= valid[k-1] && write[k-1] && word[k-1] == word[k] + 1;
-        if (k < 3 && word[k] != 0) copy_stages_ok &= valid[k+1] && write[k+1] && !last[k+1];
+        if (k < 5 && word[k] != 0) copy_stages_ok &= valid[k+1] && write[k+1] && !last[k+1];
       end
     end
     if (copy_busy && copy_word == 0) copy_stages_ok &= !valid[1];
@@ -650,7 +653,9 @@ module slec_mem_checker #(
   // set at acceptance and no CLEAR of that slot was owed ahead of it
   a_copy_source_order :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    copy_stage_valid[3] && copy_stage_write[3] |-> copy_stage_source[3] == q_source[w_ptr%QUEUE]);
+    copy_stage_valid[4] && copy_stage_write[4] |-> copy_stage_read[4] ==
+      (q_source[stage_command[4]%QUEUE] &&
+       int'(copy_stage_word[4]) < 4 * int'(q_source_tail[stage_command[4]%QUEUE])));
 
   // Progress while commands are owed
   int unsigned copy_stall;
@@ -668,9 +673,9 @@ module slec_mem_checker #(
 
   a_copy_written_matches :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    (written == 0 || (copy_stage_valid[3] && copy_stage_write[3] &&
-                      int'(copy_stage_word[3]) == written)) &&
-    (!(copy_stage_valid[3] && copy_stage_write[3]) || (w_ptr == stage_command[3] && w_owed)));
+    (written == 0 || (copy_stage_valid[5] && copy_stage_write[5] &&
+                      int'(copy_stage_word[5]) == written)) &&
+    (!(copy_stage_valid[5] && copy_stage_write[5]) || (w_ptr == stage_command[5] && w_owed)));
 
 endmodule
 
@@ -682,113 +687,130 @@ bind slec_mem slec_mem_checker #(
     .CH_W        (CH_W),
     .SL_W        (SL_W)
 ) u_checker (
-    .clk                    (clk),
-    .rst_n                  (rst_n_local[RESET_UNIT]),
-    .seq_phase              (seq_phase),
-    .hist_wr_valid          (hist_wr_valid),
-    .hist_wr_ready          (hist_wr_ready),
-    .hist_wr_channel        (hist_wr_channel),
-    .hist_wr_data           (hist_wr_data),
-    .hist_advance           (hist_advance),
-    .fg_fgv_req_valid       (fg_fgv_req_valid),
-    .fg_fgv_rsp_valid       (fg_fgv_rsp_valid),
-    .fg_coef_req_valid      (fg_coef_req_valid),
-    .fg_coef_rsp_valid      (fg_coef_rsp_valid),
-    .fg_hist_req_valid      (fg_hist_req_valid),
-    .fg_hist_rsp_valid      (fg_hist_rsp_valid),
-    .bg_hist_req_valid      (bg_hist_req_valid),
-    .bg_hist_req_ready      (bg_hist_req_ready),
-    .bg_hist_req_channel    (bg_hist_req_channel),
-    .bg_hist_req_lag        (bg_hist_req_lag),
-    .bg_hist_rsp_valid      (bg_hist_rsp_valid),
-    .bg_coef_rd_req_valid   (bg_coef_rd_req_valid),
-    .bg_coef_rd_req_parity  (bg_coef_rd_req_word[0]),
-    .bg_coef_rd_req_warm    (bg_coef_rd_req_warm),
-    .bg_coef_rd_rsp_valid   (bg_coef_rd_rsp_valid),
-    .bg_coef_wr_valid       (bg_coef_wr_valid),
-    .bg_coef_wr_parity      (bg_coef_wr_word[0]),
-    .bg_coef_wr_park        (bg_coef_wr_park),
-    .bg_coef_wr_channel     (bg_coef_wr_channel),
-    .bg_coef_wr_word        (bg_coef_wr_word),
-    .bg_parkv_set_valid     (bg_parkv_set_valid),
-    .bg_parkv_set_channel   (bg_parkv_set_channel),
-    .bg_parkv_set_tail      (tail_bits[bg_parkv_set_channel*`SLEC_TAIL_W+:`SLEC_TAIL_W]),
-    .parkv_clr_valid        (parkv_clr_valid),
-    .parkv_clr_channel      (parkv_clr_channel),
-    .copy_cmd_valid         (copy_cmd_valid),
-    .copy_cmd_ready         (copy_cmd_ready),
-    .copy_cmd_kind          (copy_cmd_kind),
-    .copy_cmd_channel       (copy_cmd_channel),
-    .copy_cmd_slot          (copy_cmd_slot),
-    .copy_cmd_tail          (copy_cmd_tail),
-    .rb_req_valid           (rb_req_valid),
-    .rb_req_ready           (rb_req_ready),
-    .rb_req_kind            (rb_req_kind),
-    .rb_req_index           (rb_req_index),
-    .rb_req_element         (rb_req_element),
-    .rb_rsp_valid           (rb_rsp_valid),
-    .mem_stat_valid         (mem_stat_valid),
-    .mem_stat_ready         (mem_stat_ready),
-    .mem_stat_channel       (mem_stat_channel),
-    .mem_stat_value         (mem_stat_value),
-    .fg_ce                  (fg_ce),
-    .fg_addr                (fg_addr),
-    .park_ce                (park_ce),
-    .park_we                (park_we),
-    .park_addr              (park_addr),
-    .hist_ce                (hist_ce),
-    .hist_we                (hist_we),
-    .hist_addr              (hist_addr),
-    .bg_ce                  (bg_ce),
-    .bg_addr                (bg_addr),
-    .coef_valid1_reg        (coef_valid1_reg),
-    .coef_channel1_reg      (coef_channel1_reg),
-    .fg_hist_valid1_reg     (fg_hist_valid1_reg),
-    .fg_hist_channel1_reg   (fg_hist_channel1_reg),
-    .hist_write_valid1_reg  (hist_write_valid1_reg),
+    .clk(clk),
+    .rst_n(rst_n_local[RESET_UNIT]),
+    .seq_phase(seq_phase),
+    .hist_wr_valid(hist_wr_valid),
+    .hist_wr_ready(hist_wr_ready),
+    .hist_wr_channel(hist_wr_channel),
+    .hist_wr_data(hist_wr_data),
+    .hist_advance(hist_advance),
+    .fg_fgv_req_valid(fg_fgv_req_valid),
+    .fg_fgv_rsp_valid(fg_fgv_rsp_valid),
+    .fg_coef_req_valid(fg_coef_req_valid),
+    .fg_coef_rsp_valid(fg_coef_rsp_valid),
+    .fg_hist_req_valid(fg_hist_req_valid),
+    .fg_hist_rsp_valid(fg_hist_rsp_valid),
+    .bg_hist_req_valid(bg_hist_req_valid),
+    .bg_hist_req_ready(bg_hist_req_ready),
+    .bg_hist_req_channel(bg_hist_req_channel),
+    .bg_hist_req_lag(bg_hist_req_lag),
+    .bg_hist_rsp_valid(bg_hist_rsp_valid),
+    .bg_coef_rd_req_valid(bg_coef_rd_req_valid),
+    .bg_coef_rd_req_parity(bg_coef_rd_req_word[0]),
+    .bg_coef_rd_req_warm(bg_coef_rd_req_warm),
+    .bg_coef_rd_rsp_valid(bg_coef_rd_rsp_valid),
+    .bg_coef_wr_valid(bg_coef_wr_valid),
+    .bg_coef_wr_parity(bg_coef_wr_word[0]),
+    .bg_coef_wr_park(bg_coef_wr_park),
+    .bg_coef_wr_channel(bg_coef_wr_channel),
+    .bg_coef_wr_word(bg_coef_wr_word),
+    .bg_parkv_set_valid(bg_parkv_set_valid),
+    .bg_parkv_set_channel(bg_parkv_set_channel),
+    .bg_parkv_set_tail(tail_bits[bg_parkv_set_channel*`SLEC_TAIL_W+:`SLEC_TAIL_W]),
+    .parkv_clr_valid(parkv_clr_valid),
+    .parkv_clr_channel(parkv_clr_channel),
+    .copy_cmd_valid(copy_cmd_valid),
+    .copy_cmd_ready(copy_cmd_ready),
+    .copy_cmd_kind(copy_cmd_kind),
+    .copy_cmd_channel(copy_cmd_channel),
+    .copy_cmd_slot(copy_cmd_slot),
+    .copy_cmd_tail(copy_cmd_tail),
+    .rb_req_valid(rb_req_valid),
+    .rb_req_ready(rb_req_ready),
+    .rb_req_kind(rb_req_kind),
+    .rb_req_index(rb_req_index),
+    .rb_req_element(rb_req_element),
+    .rb_rsp_valid(rb_rsp_valid),
+    .mem_stat_valid(mem_stat_valid),
+    .mem_stat_ready(mem_stat_ready),
+    .mem_stat_channel(mem_stat_channel),
+    .mem_stat_value(mem_stat_value),
+    .fg_ce(fg_ce),
+    .fg_addr(fg_addr),
+    .park_ce(park_ce),
+    .park_we(park_we),
+    .park_addr(park_addr),
+    .hist_ce(hist_ce),
+    .hist_we(hist_we),
+    .hist_addr(hist_addr),
+    .bg_ce(bg_ce),
+    .bg_addr(bg_addr),
+    .coef_valid1_reg(coef_valid1_reg),
+    .coef_channel1_reg(coef_channel1_reg),
+    .fg_hist_valid1_reg(fg_hist_valid1_reg),
+    .fg_hist_channel1_reg(fg_hist_channel1_reg),
+    .hist_write_valid1_reg(hist_write_valid1_reg),
     .hist_write_channel1_reg(hist_write_channel1_reg),
-    .bg_hist_valid1_reg     (bg_hist_valid1_reg),
-    .bg_hist_channel1_reg   (bg_hist_channel1_reg),
-    .bg_read_valid1_reg     (bg_read_valid1_reg),
-    .bg_read_warm1_reg      (bg_read_warm1_reg),
-    .bg_read_slot1_reg      (bg_read_slot1_reg),
-    .bg_read_channel1_reg   (bg_read_channel1_reg),
-    .bg_read_bank1          (bg_read_word1_reg[0]),
-    .bg_write_valid1_reg    (bg_write_valid1_reg),
-    .bg_write_slot1_reg     (bg_write_slot1_reg),
-    .bg_write_bank1         (bg_write_word1_reg[0]),
-    .bg_write_park1_reg     (bg_write_park1_reg),
-    .bg_write_channel1_reg  (bg_write_channel1_reg),
-    .bg_write_word1_reg     (bg_write_word1_reg),
-    .copy_fg_ce             (copy_fg_ce),
-    .copy_fg_we             (copy_fg_we),
-    .copy_fg_addr           (copy_fg_addr),
-    .copy_bg_ce             (copy_bg_ce),
-    .copy_bg_addr           (copy_bg_addr),
-    .copy_fgv_set_valid     (copy_fgv_set_valid),
-    .copy_fgv_set_channel   (copy_fgv_set_channel),
-    .copy_bgv_clr_valid     (copy_bgv_clr_valid),
-    .copy_bgv_clr_slot      (copy_bgv_clr_slot),
-    .copy_done              (copy_done),
-    .copy_fifo_count        (u_copy.fifo_count_reg),
-    .copy_fifo_read         (u_copy.fifo_read_reg),
-    .copy_fifo_write        (u_copy.fifo_write_reg),
-    .copy_fifo_mem          (u_copy.fifo_mem),
-    .copy_busy              (u_copy.busy_reg),
-    .copy_word              (u_copy.word_reg),
-    .copy_words             (u_copy.words_reg),
-    .copy_channel           (u_copy.channel_reg),
-    .copy_slot              (u_copy.slot_reg),
-    .copy_stage_valid       ({u_copy.valid3_reg, u_copy.valid2_reg, u_copy.valid1_reg}),
-    .copy_stage_write       ({u_copy.write3_reg, u_copy.write2_reg, u_copy.write1_reg}),
-    .copy_stage_last        ({u_copy.last3_reg, u_copy.last2_reg, u_copy.last1_reg}),
-    .copy_stage_source      ({u_copy.source3_reg, u_copy.source2_reg, u_copy.source1_reg}),
-    .copy_stage_channel     ('{u_copy.channel1_reg, u_copy.channel2_reg, u_copy.channel3_reg}),
-    .copy_stage_word        ('{u_copy.word1_reg, u_copy.word2_reg, u_copy.word3_reg}),
-    .copy_idle              (copy_idle),
-    .fgv_bits               (fgv_bits),
-    .parkv_bits             (parkv_bits),
-    .bgv_bits               (bgv_bits)
+    .bg_hist_valid1_reg(bg_hist_valid1_reg),
+    .bg_hist_channel1_reg(bg_hist_channel1_reg),
+    .bg_read_valid1_reg(bg_read_valid1_reg),
+    .bg_read_warm1_reg(bg_read_warm1_reg),
+    .bg_read_slot1_reg(bg_read_slot1_reg),
+    .bg_read_channel1_reg(bg_read_channel1_reg),
+    .bg_read_bank1(bg_read_word1_reg[0]),
+    .bg_write_valid1_reg(bg_write_valid1_reg),
+    .bg_write_slot1_reg(bg_write_slot1_reg),
+    .bg_write_bank1(bg_write_word1_reg[0]),
+    .bg_write_park1_reg(bg_write_park1_reg),
+    .bg_write_channel1_reg(bg_write_channel1_reg),
+    .bg_write_word1_reg(bg_write_word1_reg),
+    .copy_fg_ce(copy_fg_ce),
+    .copy_fg_we(copy_fg_we),
+    .copy_fg_addr(copy_fg_addr),
+    .copy_bg_ce(copy_bg_ce),
+    .copy_bg_addr(copy_bg_addr),
+    .copy_fgv_set_valid(copy_fgv_set_valid),
+    .copy_fgv_set_channel(copy_fgv_set_channel),
+    .copy_bgv_clr_valid(copy_bgv_clr_valid),
+    .copy_bgv_clr_slot(copy_bgv_clr_slot),
+    .copy_done(copy_done),
+    .copy_fifo_count(u_copy.fifo_count_reg),
+    .copy_fifo_read(u_copy.fifo_read_reg),
+    .copy_fifo_write(u_copy.fifo_write_reg),
+    .copy_fifo_mem(u_copy.fifo_mem),
+    .copy_busy(u_copy.busy_reg),
+    .copy_word(u_copy.word_reg),
+    .copy_words(u_copy.words_reg),
+    .copy_channel(u_copy.channel_reg),
+    .copy_slot(u_copy.slot_reg),
+    .copy_stage_valid({
+      u_copy.valid5_reg, u_copy.valid4_reg, u_copy.valid3_reg, u_copy.valid2_reg, u_copy.valid1_reg
+    }),
+    .copy_stage_write({
+      u_copy.write5_reg, u_copy.write4_reg, u_copy.write3_reg, u_copy.write2_reg, u_copy.write1_reg
+    }),
+    .copy_stage_last({
+      u_copy.last5_reg, u_copy.last4_reg, u_copy.last3_reg, u_copy.last2_reg, u_copy.last1_reg
+    }),
+    .copy_stage_read({u_copy.read4_reg, u_copy.read3_reg, u_copy.read2_reg, u_copy.read1_reg}),
+    .copy_stage_channel(
+    '{
+        u_copy.channel1_reg,
+        u_copy.channel2_reg,
+        u_copy.channel3_reg,
+        u_copy.channel4_reg,
+        u_copy.channel5_reg
+    }
+    ),
+    .copy_stage_word(
+    '{u_copy.word1_reg, u_copy.word2_reg, u_copy.word3_reg, u_copy.word4_reg, u_copy.word5_reg}
+    ),
+    .copy_idle(copy_idle),
+    .fgv_bits(fgv_bits),
+    .parkv_bits(parkv_bits),
+    .bgv_bits(bgv_bits),
+    .bg_tail_bits(bg_tail_bits)
 );
 
 // -----------------------------------------------------------------------------

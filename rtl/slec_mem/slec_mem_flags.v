@@ -30,24 +30,26 @@ module slec_mem_flags #(
     input wire [CH_W-1:0] hist_write_channel,
     input wire            hist_advance,
 
-    input wire            fgv_set_valid,
-    input wire [CH_W-1:0] fgv_set_channel,
-    input wire            parkv_set_valid,
-    input wire [CH_W-1:0] parkv_set_channel,
-    input wire            parkv_clr_valid,
-    input wire [CH_W-1:0] parkv_clr_channel,
-    input wire            bgv_set_valid,
-    input wire [SL_W-1:0] bgv_set_slot,
-    input wire            bgv_clr_valid,
-    input wire [SL_W-1:0] bgv_clr_slot,
-    input wire            copy_bgv_clr_valid,
-    input wire [SL_W-1:0] copy_bgv_clr_slot,
+    input wire                    fgv_set_valid,
+    input wire [        CH_W-1:0] fgv_set_channel,
+    input wire                    parkv_set_valid,
+    input wire [        CH_W-1:0] parkv_set_channel,
+    input wire                    parkv_clr_valid,
+    input wire [        CH_W-1:0] parkv_clr_channel,
+    input wire                    bgv_set_valid,
+    input wire [        SL_W-1:0] bgv_set_slot,
+    input wire [`SLEC_TAIL_W-1:0] bgv_set_tail,
+    input wire                    bgv_clr_valid,
+    input wire [        SL_W-1:0] bgv_clr_slot,
+    input wire                    copy_bgv_clr_valid,
+    input wire [        SL_W-1:0] copy_bgv_clr_slot,
 
     output wire [             NUM_CHANNELS-1:0] fgv_bits,
     output wire [             NUM_CHANNELS-1:0] parkv_bits,
     output wire [      NUM_CHANNELS*FILL_W-1:0] fill_bits,
     output wire [NUM_CHANNELS*`SLEC_TAIL_W-1:0] tail_bits,
     output wire [                NUM_SLOTS-1:0] bgv_bits,
+    output wire [   NUM_SLOTS*`SLEC_TAIL_W-1:0] bg_tail_bits,
     output reg  [                   HEAD_W-1:0] head_reg,
     output reg  [                   HEAD_W-1:0] head_next_reg,
 
@@ -221,11 +223,13 @@ module slec_mem_flags #(
   // ---------------------------------------------------------------------------
   // Per-slot flags
   // ---------------------------------------------------------------------------
-  // A clear wins over a set in the same cycle.
+  // A clear wins over a set in the same cycle. The tail of the set bounds
+  // the words that are valid, and goes with the flag.
   genvar s;
   generate
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_slot
       reg bgv_reg;
+      reg [`SLEC_TAIL_W-1:0] bg_tail_reg;
       wire init_hit = init_valid && (init_index == s);
       wire clear_hit = (bgv_clr_valid && (bgv_clr_slot == s))
                      || (copy_bgv_clr_valid && (copy_bgv_clr_slot == s));
@@ -233,13 +237,16 @@ module slec_mem_flags #(
 
       always @(posedge clk) begin
         if (!rst_n || init_hit || clear_hit) begin
-          bgv_reg <= 1'b0;
+          bgv_reg     <= 1'b0;
+          bg_tail_reg <= {`SLEC_TAIL_W{1'b0}};
         end else if (set_hit) begin
-          bgv_reg <= 1'b1;
+          bgv_reg     <= 1'b1;
+          bg_tail_reg <= bgv_set_tail;
         end
       end
 
-      assign bgv_bits[s] = bgv_reg;
+      assign bgv_bits[s]                                = bgv_reg;
+      assign bg_tail_bits[s*`SLEC_TAIL_W+:`SLEC_TAIL_W] = bg_tail_reg;
     end
   endgenerate
 

@@ -61,6 +61,7 @@ class MemModel:
         self.fgv = [False] * self.channels
         self.parkv = [False] * self.channels
         self.bgv = [False] * self.slots
+        self.bg_tail = [0] * self.slots
 
     def init(self, index):
         self.enable[index] = False
@@ -70,6 +71,7 @@ class MemModel:
         self.parkv[index] = False
         if index < self.slots:
             self.bgv[index] = False
+            self.bg_tail[index] = 0
 
     def apply(self, channel, enable, tail, reset):
         self.enable[channel] = enable
@@ -100,11 +102,14 @@ class MemModel:
         """A path change drops the park region and leaves the foreground valid."""
         self.parkv[channel] = False
 
-    def bgv_set(self, slot):
+    def bgv_set(self, slot, tail):
+        """The slot's words below TAIL x 4 become valid."""
         self.bgv[slot] = True
+        self.bg_tail[slot] = tail
 
     def bgv_clear(self, slot):
         self.bgv[slot] = False
+        self.bg_tail[slot] = 0
 
     # -------------------------------------------------------------------------
     # Reads
@@ -112,8 +117,17 @@ class MemModel:
     def fg_valid(self, channel):
         return int(self.fgv[channel])
 
+    def fg_word_valid(self, channel, word):
+        return self.fgv[channel] and word < 4 * self.tail[channel]
+
+    def park_word_valid(self, channel, word):
+        return self.parkv[channel] and word < 4 * self.tail[channel]
+
+    def bg_word_valid(self, slot, word):
+        return self.bgv[slot] and word < 4 * self.bg_tail[slot]
+
     def fg_coef(self, channel, word):
-        return self._known(self.fg[channel][word]) if self.fgv[channel] else 0
+        return self._known(self.fg[channel][word]) if self.fg_word_valid(channel, word) else 0
 
     def history(self, channel, lag):
         if lag >= self.fill[channel]:
@@ -121,11 +135,11 @@ class MemModel:
         return self._known(self.hist[channel][lag])
 
     def bg_coef(self, slot, word):
-        return self._known(self.bg[slot][word]) if self.bgv[slot] else 0
+        return self._known(self.bg[slot][word]) if self.bg_word_valid(slot, word) else 0
 
     def warm_coef(self, channel, word):
         """A warm read returns the park word shifted left by 8, or zero without park-valid."""
-        if not self.parkv[channel]:
+        if not self.park_word_valid(channel, word):
             return 0
         word_value = self._known(self.park[channel][word])
         return pack([lane(word_value, j, FG_COEF_BITS) << 8 for j in range(WORD_TAPS)],
@@ -144,7 +158,7 @@ class MemModel:
         if kind == RB_BG:
             if index >= self.slots or element >= self.taps:
                 return 0
-            if not self.bgv[index]:
+            if not self.bg_word_valid(index, element // WORD_TAPS):
                 return 0
             word = self._known(self.bg[index][element // WORD_TAPS])
             return lane(word, element % WORD_TAPS, BG_COEF_BITS)
@@ -161,11 +175,11 @@ class MemModel:
     # -------------------------------------------------------------------------
     def copy(self, kind, channel, slot, tail):
         if kind == COPY_CLEAR:
-            self.bgv[slot] = False
+            self.bgv_clear(slot)
             return
         words = min(tail * 64 // WORD_TAPS, self.fg_words)
         for w in range(words):
-            if self.bgv[slot]:
+            if self.bg_word_valid(slot, w):
                 source = self._known(self.bg[slot][w])
                 lanes = [round_to_fg(lane(source, j, BG_COEF_BITS)) for j in range(WORD_TAPS)]
             else:

@@ -14,8 +14,8 @@ from mem_model import (COPY_CLEAR, COPY_TRANSFER, RB_BG, RB_FG, RB_HIST,
                        RB_PARK, MemModel)
 
 IDLE, COMMIT, PROCESS, BOUNDARY = 0, 1, 2, 3
-LAT = 4
-BG_LAT = 4
+LAT = 5
+BG_LAT = 5
 CFG_ENABLE = 0
 CFG_TAIL_LSB = 14
 CFG_W = 87
@@ -63,6 +63,7 @@ class Bench:
         self.park_last_word = None
         self.park_last_cycle = -10
         self.stat_rng = random.Random(int(os.environ.get("MEM_SEED", "1")) + 1)
+        self.tail_rng = random.Random(int(os.environ.get("MEM_SEED", "1")) + 2)
 
     def count(self, name, amount=1):
         self.counts[name] = self.counts.get(name, 0) + amount
@@ -79,7 +80,7 @@ class Bench:
                      "bg_coef_rd_req_valid", "bg_coef_rd_req_warm",
                      "bg_coef_wr_valid", "bg_coef_wr_park", "bg_bgv_set_valid",
                      "bg_parkv_set_valid", "parkv_clr_valid", "bgv_clr_valid",
-                     "copy_cmd_valid", "rb_req_valid"):
+                     "copy_cmd_valid", "rb_req_valid", "ecc_clear_valid"):
             getattr(d, name).value = 0
         d.seq_phase.value = self.phase
         d.rst_n.value = 0 if self.in_reset else 1
@@ -94,7 +95,8 @@ class Bench:
                      "bg_coef_rd_req_slot", "bg_coef_rd_req_word",
                      "bg_coef_rd_req_channel", "bg_coef_wr_slot",
                      "bg_coef_wr_word", "bg_coef_wr_data", "bg_coef_wr_channel",
-                     "bg_bgv_set_slot", "bg_parkv_set_channel", "parkv_clr_channel",
+                     "bg_bgv_set_slot", "bg_bgv_set_tail", "bg_parkv_set_channel",
+                     "parkv_clr_channel", "ecc_clear_mask",
                      "bgv_clr_slot", "copy_cmd_kind",
                      "copy_cmd_channel", "copy_cmd_slot", "copy_cmd_tail",
                      "rb_req_kind", "rb_req_index", "rb_req_element"):
@@ -246,7 +248,7 @@ class Bench:
             m.parkv_clear(channel)
             self.count("parkv_clr")
         if "bgv_set" in actions:
-            m.bgv_set(actions["bgv_set"])
+            m.bgv_set(*actions["bgv_set"])
         if "bgv_clr" in actions:
             m.bgv_clear(actions["bgv_clr"])
         if "init" in actions:
@@ -333,9 +335,14 @@ class Bench:
             d.fg_fgv_req_valid.value = 1
             d.fg_fgv_req_channel.value = ch
             actions["fgv"] = ch
-        ch = rng.randrange(self.channels)
+        valid = [c for c in range(self.channels) if self.model.fgv[c]]
+        ch = rng.choice(valid) if valid and rng.random() < 0.5 else rng.randrange(self.channels)
         known = [w for w in range(self.fg_words)
                  if not self.model.fgv[ch] or self.model.fg[ch][w] is not None]
+        # Words beyond the applied tail read as zero, so most reads stay inside it
+        inside = [w for w in known if w < 4 * self.model.tail[ch]]
+        if inside and rng.random() < 0.8:
+            known = inside
         if known and rng.random() < 0.4:
             word = rng.choice(known)
             d.fg_coef_req_valid.value = 1
@@ -401,9 +408,11 @@ class Bench:
                     self.park_last_cycle = self.cycle
         if rng.random() < 0.03:
             slot = rng.randrange(self.slots)
+            tail = self.tail_rng.randint(1, self.max_tail)
             d.bg_bgv_set_valid.value = 1
             d.bg_bgv_set_slot.value = slot
-            actions["bgv_set"] = slot
+            d.bg_bgv_set_tail.value = tail
+            actions["bgv_set"] = (slot, tail)
         if rng.random() < 0.02:
             slot = rng.randrange(self.slots)
             d.bgv_clr_valid.value = 1
@@ -443,10 +452,12 @@ class Bench:
         d.parkv_clr_channel.value = channel
         actions["parkv_clr"] = channel
 
-    def drive_bgv(self, slot):
+    def drive_bgv(self, slot, tail=None):
+        tail = tail or self.max_tail
         self.dut.bg_bgv_set_valid.value = 1
         self.dut.bg_bgv_set_slot.value = slot
-        return {"bgv_set": slot}
+        self.dut.bg_bgv_set_tail.value = tail
+        return {"bgv_set": (slot, tail)}
 
     def drive_hist_write(self, actions, channel, data):
         d = self.dut
@@ -538,7 +549,7 @@ class Bench:
                         actions = {}
                         self.drive_apply(actions, channel)
                         self.drive_hist_write(actions, channel, data)
-                        self.drive_park_clear(actions, 0.06)
+                        self.drive_park_clear(actions, 0.08)
                         self.new_readback(0.1)
                         self.drive_pending()
                         return actions
@@ -555,7 +566,7 @@ class Bench:
                     actions = {}
                     if rng.random() < 0.8:
                         self.drive_apply(actions, channel)
-                    self.drive_park_clear(actions, 0.06)
+                    self.drive_park_clear(actions, 0.08)
                     self.new_readback(0.1)
                     self.drive_pending()
                     return actions
