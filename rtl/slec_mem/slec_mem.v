@@ -111,6 +111,18 @@ module slec_mem #(
     output wire [`SLEC_RB_DATA_W-1:0] rb_rsp_data,
     output wire                       rb_rsp_error,
 
+    input wire [`SLEC_ECC_SCRUB_W-1:0] ecc_scrub_words,
+
+    input  wire                        inject_valid,
+    input  wire [ `SLEC_ECC_MEM_W-1:0] inject_mem,
+    input  wire [                 8:0] inject_index,
+    input  wire [`SLEC_ECC_WORD_W-1:0] inject_word,
+    input  wire [ `SLEC_ECC_BIT_W-1:0] inject_first,
+    input  wire                        inject_first_en,
+    input  wire [ `SLEC_ECC_BIT_W-1:0] inject_second,
+    input  wire                        inject_second_en,
+    output wire                        inject_done,
+
     input  wire                         ecc_clear_valid,
     input  wire [   `SLEC_ECC_MEMS-1:0] ecc_clear_mask,
     output wire [`SLEC_ECC_MEMS*32-1:0] ecc_count,
@@ -133,7 +145,8 @@ module slec_mem #(
   localparam RESET_COPY = 2;
   localparam RESET_RB = 3;
   localparam RESET_LOG = 4;
-  localparam RESET_COPIES = 5;
+  localparam RESET_SCRUB = 5;
+  localparam RESET_COPIES = 6;
 
   wire [RESET_COPIES-1:0] rst_n_local;
 
@@ -364,7 +377,9 @@ module slec_mem #(
   reg  [     WORD_W-1:0] bg_write_word1_reg;
   reg  [       BG_S-1:0] bg_write_data1_reg;
 
-  assign hist_wr_ready = active && !fg_hist_req_valid;
+  wire                   scrub_hist_hold;
+
+  assign hist_wr_ready = active && !fg_hist_req_valid && !scrub_hist_hold;
   assign hist_write_fire = hist_wr_valid && hist_wr_ready;
   assign bg_hist_req_ready = active && !fg_hist_req_valid && !hist_wr_valid
                            && (seq_phase != `SLEC_PHASE_COMMIT);
@@ -603,6 +618,90 @@ module slec_mem #(
   );
 
   // ---------------------------------------------------------------------------
+  // Scrubber and injection
+  // ---------------------------------------------------------------------------
+  // Lowest priority on every memory, after readback
+  wire                   scrub_fg_ce;
+  wire                   scrub_park_ce;
+  wire                   scrub_hist_ce;
+  wire [            1:0] scrub_bg_ce;
+  wire                   scrub_write;
+  wire                   scrub_fg_read;
+  wire                   scrub_park_read;
+
+  wire [  FG_ADDR_W-1:0] scrub_coef_addr;
+  wire [  BG_ADDR_W-1:0] scrub_bg_addr;
+  wire [HIST_ADDR_W-1:0] scrub_hist_addr;
+  wire [            8:0] scrub_index;
+  wire [ LOG_WORD_W-1:0] scrub_word;
+  wire [       FG_S-1:0] scrub_fg_wdata;
+  wire [       FG_S-1:0] scrub_park_wdata;
+  wire [       BG_S-1:0] scrub_wide_wdata;
+  wire                   fg_fixed;
+  wire                   park_fixed;
+
+  slec_mem_scrub #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_TAPS    (NUM_TAPS),
+      .NUM_SLOTS   (NUM_SLOTS),
+      .CH_W        (CH_W),
+      .SL_W        (SL_W),
+      .WORD_W      (WORD_W),
+      .HIST_WORDS  (HIST_WORDS),
+      .HIST_SHIFT  (HIST_SHIFT),
+      .HIST_ADDR_W (HIST_ADDR_W),
+      .HEAD_W      (HEAD_W)
+  ) u_scrub (
+      .clk             (clk),
+      .rst_n           (rst_n_local[RESET_SCRUB]),
+      .seq_phase       (seq_phase),
+      .scrub_words     (ecc_scrub_words),
+      .inject_valid    (inject_valid),
+      .inject_mem      (inject_mem),
+      .inject_index    (inject_index),
+      .inject_word     (inject_word),
+      .inject_first    (inject_first),
+      .inject_first_en (inject_first_en),
+      .inject_second   (inject_second),
+      .inject_second_en(inject_second_en),
+      .inject_done     (inject_done),
+      .fgv_bits        (fgv_bits),
+      .parkv_bits      (parkv_bits),
+      .tail_bits       (tail_bits),
+      .head            (head),
+      .fg_free         (fg_free && !readback_fg_ce),
+      .park_free       (park_free && !readback_park_ce),
+      .hist_free       (hist_free && !readback_hist_ce),
+      .bg_free         (bg_free & ~readback_bg_ce),
+      .fg_ce           (scrub_fg_ce),
+      .park_ce         (scrub_park_ce),
+      .hist_ce         (scrub_hist_ce),
+      .bg_ce           (scrub_bg_ce),
+      .write           (scrub_write),
+      .fg_read         (scrub_fg_read),
+      .park_read       (scrub_park_read),
+
+      .coef_addr (scrub_coef_addr),
+      .bg_addr   (scrub_bg_addr),
+      .hist_addr (scrub_hist_addr),
+      .read_index(scrub_index),
+      .read_word (scrub_word),
+      .fg_wdata  (scrub_fg_wdata),
+      .park_wdata(scrub_park_wdata),
+      .wide_wdata(scrub_wide_wdata),
+      .hist_hold (scrub_hist_hold),
+      .fg_data   (fg_data),
+      .fg_fixed  (fg_fixed),
+      .park_data (park_data),
+      .park_fixed(park_fixed),
+      .fg_rdata  (fg_rdata),
+      .park_rdata(park_rdata),
+      .hist_rdata(hist_rdata),
+      .bg0_rdata (bg_rdata[0+:BG_S]),
+      .bg1_rdata (bg_rdata[BG_S+:BG_S])
+  );
+
+  // ---------------------------------------------------------------------------
   // Foreground memory
   // ---------------------------------------------------------------------------
   reg                  fg_ce;
@@ -636,6 +735,14 @@ module slec_mem #(
       fg_read_ok    = readback_ok;
       fg_read_index = readback_index;
       fg_read_word  = readback_word;
+    end else if (scrub_fg_ce) begin
+      fg_we         = scrub_write;
+      fg_addr       = scrub_coef_addr;
+      fg_wdata      = scrub_fg_wdata;
+      fg_read       = scrub_fg_read;
+      fg_read_ok    = 1'b1;
+      fg_read_index = scrub_index;
+      fg_read_word  = scrub_word;
     end else begin
       fg_ce   = 1'b0;
       fg_read = 1'b0;
@@ -660,7 +767,6 @@ module slec_mem #(
   wire [`SLEC_FG_CODES*`SLEC_ECC_CHECK_W-1:0] fg_syndrome;
   wire [8:0] fg_log_index;
   wire [LOG_WORD_W-1:0] fg_log_word;
-  wire fg_fixed;
 
   slec_mem_decode #(
       .CODES(`SLEC_FG_CODES)
@@ -699,6 +805,7 @@ module slec_mem #(
   reg                   park_ce;
   reg                   park_we;
   reg  [ FG_ADDR_W-1:0] park_addr;
+  reg  [      FG_S-1:0] park_wdata;
   reg                   park_read;
   reg                   park_read_ok;
   reg  [           8:0] park_read_index;
@@ -745,6 +852,7 @@ module slec_mem #(
     park_ce         = 1'b1;
     park_we         = 1'b0;
     park_addr       = readback_coef_addr;
+    park_wdata      = park_write_data2_reg;
     park_read       = 1'b1;
     park_read_ok    = readback_ok;
     park_read_index = readback_index;
@@ -758,7 +866,17 @@ module slec_mem #(
       park_read_ok    = warm_ok1;
       park_read_index = log_channel(bg_read_channel1_reg);
       park_read_word  = log_word(bg_read_word1_reg);
-    end else if (!readback_park_ce) begin
+    end else if (readback_park_ce) begin
+      park_addr = readback_coef_addr;
+    end else if (scrub_park_ce) begin
+      park_we         = scrub_write;
+      park_addr       = scrub_coef_addr;
+      park_wdata      = scrub_park_wdata;
+      park_read       = scrub_park_read;
+      park_read_ok    = 1'b1;
+      park_read_index = scrub_index;
+      park_read_word  = scrub_word;
+    end else begin
       park_ce   = 1'b0;
       park_read = 1'b0;
     end
@@ -773,7 +891,7 @@ module slec_mem #(
       .ce   (park_ce),
       .we   (park_we),
       .addr (park_addr),
-      .wdata(park_write_data2_reg),
+      .wdata(park_wdata),
       .rdata(park_rdata)
   );
 
@@ -782,7 +900,6 @@ module slec_mem #(
   wire [`SLEC_FG_CODES*`SLEC_ECC_CHECK_W-1:0] park_syndrome;
   wire [8:0] park_log_index;
   wire [LOG_WORD_W-1:0] park_log_word;
-  wire park_fixed;
 
   slec_mem_decode #(
       .CODES(`SLEC_FG_CODES)
@@ -811,6 +928,7 @@ module slec_mem #(
   reg                   hist_ce;
   reg                   hist_we;
   reg [HIST_ADDR_W-1:0] hist_addr;
+  reg [     HIST_S-1:0] hist_wdata;
   reg                   hist_read;
   reg                   hist_read_ok;
   reg [            8:0] hist_read_index;
@@ -822,6 +940,7 @@ module slec_mem #(
     hist_ce         = 1'b1;
     hist_we         = 1'b0;
     hist_addr       = readback_hist_addr;
+    hist_wdata      = hist_write_data1_reg;
     hist_read       = 1'b1;
     hist_read_ok    = readback_ok;
     hist_read_index = readback_index;
@@ -843,7 +962,14 @@ module slec_mem #(
       hist_read_ok = bg_hist_ok1;
       hist_read_index = log_channel(bg_hist_channel1_reg);
       hist_read_word = bg_hist_lag1_reg;
-    end else if (!readback_hist_ce) begin
+    end else if (readback_hist_ce) begin
+      hist_addr = readback_hist_addr;
+    end else if (scrub_hist_ce) begin
+      hist_we    = scrub_write;
+      hist_addr  = scrub_hist_addr;
+      hist_wdata = scrub_wide_wdata[HIST_S-1:0];
+      hist_read  = 1'b0;
+    end else begin
       hist_ce   = 1'b0;
       hist_read = 1'b0;
     end
@@ -858,7 +984,7 @@ module slec_mem #(
       .ce   (hist_ce),
       .we   (hist_we),
       .addr (hist_addr),
-      .wdata(hist_write_data1_reg),
+      .wdata(hist_wdata),
       .rdata(hist_rdata)
   );
 
@@ -914,6 +1040,7 @@ module slec_mem #(
       reg bank_ce;
       reg bank_we;
       reg [BG_ADDR_W-1:0] bank_addr;
+      reg [BG_S-1:0] bank_wdata;
       reg bank_read;
       reg bank_read_ok;
       reg [8:0] bank_read_index;
@@ -925,6 +1052,7 @@ module slec_mem #(
         bank_ce         = 1'b1;
         bank_we         = 1'b0;
         bank_addr       = readback_bg_addr;
+        bank_wdata      = bg_write_data1_reg;
         bank_read       = 1'b1;
         bank_read_ok    = readback_ok;
         bank_read_index = readback_index;
@@ -943,7 +1071,14 @@ module slec_mem #(
           bank_read_ok    = 1'b1;
           bank_read_index = log_slot(copy_bg_slot);
           bank_read_word  = log_word(copy_bg_word);
-        end else if (!readback_bg_ce[b]) begin
+        end else if (readback_bg_ce[b]) begin
+          bank_addr = readback_bg_addr;
+        end else if (scrub_bg_ce[b]) begin
+          bank_we    = scrub_write;
+          bank_addr  = scrub_bg_addr;
+          bank_wdata = scrub_wide_wdata;
+          bank_read  = 1'b0;
+        end else begin
           bank_ce   = 1'b0;
           bank_read = 1'b0;
         end
@@ -962,7 +1097,7 @@ module slec_mem #(
           .ce   (bank_ce),
           .we   (bank_we),
           .addr (bank_addr),
-          .wdata(bg_write_data1_reg),
+          .wdata(bank_wdata),
           .rdata(bg_rdata[b*BG_S+:BG_S])
       );
 
