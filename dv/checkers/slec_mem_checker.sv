@@ -78,8 +78,32 @@ module slec_mem_checker #(
     input logic [$clog2(NUM_CHANNELS*(NUM_TAPS/8+1))-1:0] hist_addr,
     input logic [                                    1:0] bg_ce,
     input logic [    2*$clog2(NUM_SLOTS*NUM_TAPS/32)-1:0] bg_addr,
+    input logic                                           fg_we,
+    input logic [                  `SLEC_FG_STORED_W-1:0] fg_wdata,
+    input logic [                  `SLEC_FG_STORED_W-1:0] fg_rdata,
+    input logic [                  `SLEC_FG_STORED_W-1:0] park_wdata,
+    input logic [                  `SLEC_FG_STORED_W-1:0] park_rdata,
+    input logic [                                    1:0] bg_we,
 
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Scrubber and injection
+    input logic       scrub_fg_ce,
+    input logic       scrub_park_ce,
+    input logic       scrub_hist_ce,
+    input logic [1:0] scrub_bg_ce,
+    input logic       scrub_write,
+    input logic       scrub_fg_read,
+    input logic       scrub_park_read,
+    input logic       inject_write,
+    input logic       inject_read,
+    input logic       scrub_hist_hold,
+    input logic       readback_fg_ce,
+    input logic       readback_park_ce,
+    input logic       readback_hist_ce,
+    input logic [1:0] readback_bg_ce,
+    input logic       copy_fg_any,
+    input logic       park_write2_valid,
 
     // Request stage
     input logic                           coef_valid1_reg,
@@ -356,9 +380,7 @@ module slec_mem_checker #(
   a_park_write_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
     park_write2_reg |-> park_ce && park_we && park_addr == {park_channel2_reg, park_word2_reg});
-  a_park_write_only :
-  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
-    park_ce && park_we |-> park_write2_reg);
+
   a_warm_read_region :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     bg_read_warm1_reg |-> park_ce && !park_we && park_addr[CH_W+WORD_W-1:WORD_W] == bg_read_channel1_reg);
@@ -677,6 +699,209 @@ module slec_mem_checker #(
                       int'(copy_stage_word[5]) == written)) &&
     (!(copy_stage_valid[5] && copy_stage_write[5]) || (w_ptr == stage_command[5] && w_owed)));
 
+  // ---------------------------------------------------------------------------
+  // Scrubber and injection
+  // ---------------------------------------------------------------------------
+  localparam FG_S = `SLEC_FG_STORED_W;
+  localparam FG_W = `SLEC_FG_WORD_W;
+  localparam FG_ADDR_W = CH_W + WORD_W;
+
+  wire maint_any = scrub_fg_ce || scrub_park_ce || scrub_hist_ce || (|scrub_bg_ce);
+
+  a_maint_in_idle_or_commit :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    maint_any |-> seq_phase == `SLEC_PHASE_IDLE || seq_phase == `SLEC_PHASE_COMMIT);
+
+  // Lowest priority: an access is made only where no other requester asks
+  a_maint_fg_last :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    scrub_fg_ce |-> !coef_valid1_reg && !copy_fg_any && !readback_fg_ce);
+  a_maint_park_last :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    scrub_park_ce |-> !park_write2_valid && !bg_read_warm1_reg && !readback_park_ce);
+  a_maint_hist_last :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    scrub_hist_ce |-> !fg_hist_valid1_reg && !hist_write_valid1_reg && !bg_hist_valid1_reg
+                      && !readback_hist_ce);
+  a_maint_bg_last :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    (|scrub_bg_ce) |-> (scrub_bg_ce & (readback_bg_ce | copy_bg_ce)) == 2'b00
+                       && !bg_read_valid1_reg && !bg_write_valid1_reg);
+
+  // Every write of the foreground and park memories belongs to its owner: a
+  // copy, a park write, a scrub write-back or an injection
+  a_fg_write_owned :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
+    fg_ce && fg_we |-> copy_fg_any || (scrub_fg_ce && scrub_write));
+  a_park_write_owned :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
+    park_ce && park_we |-> park_write2_valid || (scrub_park_ce && scrub_write));
+  a_hist_write_owned :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
+    hist_ce && hist_we |-> hist_write_valid1_reg && !fg_hist_valid1_reg || (scrub_hist_ce && inject_write));
+  a_bg_write_owned :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n || !settled)
+    (|bg_we) |-> bg_write_valid1_reg || ((|scrub_bg_ce) && inject_write));
+
+  // The history commit waits while an injection into history is open, so it
+  // neither passes nor meets it
+  logic inject_hist_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_hist_open <= 1'b0;
+    end else if (scrub_hist_ce && inject_read) begin
+      inject_hist_open <= 1'b1;
+    end else if (scrub_hist_ce && inject_write) begin
+      inject_hist_open <= 1'b0;
+    end
+  end
+
+  a_inject_hist_alone :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    inject_hist_open |-> !hist_wr_ready && !(hist_ce && hist_we && !scrub_hist_ce));
+  a_inject_hist_hold :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    inject_hist_open |-> scrub_hist_hold);
+
+  // A scrub write-back leaves the decoded word as the scrub read found it,
+  // with fresh check bits, and nothing else writes the word in between
+  logic                 scrub_fg_pipe       [1:3];
+  logic                 scrub_park_pipe     [1:3];
+  logic [FG_ADDR_W-1:0] scrub_fg_addr_pipe  [1:3];
+  logic [FG_ADDR_W-1:0] scrub_park_addr_pipe[1:3];
+  logic                 scrub_fg_open;
+  logic                 scrub_park_open;
+  logic [FG_ADDR_W-1:0] scrub_fg_addr;
+  logic [FG_ADDR_W-1:0] scrub_park_addr;
+  logic [     FG_S-1:0] scrub_fg_raw;
+  logic [     FG_S-1:0] scrub_park_raw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_fg_pipe   <= '{default: 1'b0};
+      scrub_park_pipe <= '{default: 1'b0};
+      scrub_fg_open   <= 1'b0;
+      scrub_park_open <= 1'b0;
+    end else begin
+      scrub_fg_pipe   <= '{scrub_fg_read, scrub_fg_pipe[1], scrub_fg_pipe[2]};
+      scrub_park_pipe <= '{scrub_park_read, scrub_park_pipe[1], scrub_park_pipe[2]};
+      if (scrub_fg_pipe[3]) begin
+        scrub_fg_open <= 1'b1;
+        scrub_fg_addr <= scrub_fg_addr_pipe[3];
+        scrub_fg_raw  <= fg_rdata;
+      end else if (scrub_fg_ce && scrub_write) begin
+        scrub_fg_open <= 1'b0;
+      end
+      if (scrub_park_pipe[3]) begin
+        scrub_park_open <= 1'b1;
+        scrub_park_addr <= scrub_park_addr_pipe[3];
+        scrub_park_raw  <= park_rdata;
+      end else if (scrub_park_ce && scrub_write) begin
+        scrub_park_open <= 1'b0;
+      end
+    end
+    scrub_fg_addr_pipe   <= '{fg_addr, scrub_fg_addr_pipe[1], scrub_fg_addr_pipe[2]};
+    scrub_park_addr_pipe <= '{park_addr, scrub_park_addr_pipe[1], scrub_park_addr_pipe[2]};
+  end
+
+  wire [FG_W-1:0] fg_written_data;
+  wire [FG_W-1:0] fg_found_data;
+  wire [FG_W-1:0] park_written_data;
+  wire [FG_W-1:0] park_found_data;
+  wire [7:0] fg_written_flags;
+  wire [7:0] park_written_flags;
+  wire [7:0] fg_found_bad;
+  wire [7:0] park_found_bad;
+
+  slec_ecc_dec #(
+      .CODES(`SLEC_FG_CODES)
+  ) u_fg_written (
+      .stored       (fg_wdata),
+      .data         (fg_written_data),
+      .corrected    (fg_written_flags),
+      .uncorrectable(),
+      .syndrome     ()
+  );
+  slec_ecc_dec #(
+      .CODES(`SLEC_FG_CODES)
+  ) u_fg_found (
+      .stored       (scrub_fg_raw),
+      .data         (fg_found_data),
+      .corrected    (),
+      .uncorrectable(fg_found_bad),
+      .syndrome     ()
+  );
+  slec_ecc_dec #(
+      .CODES(`SLEC_FG_CODES)
+  ) u_park_written (
+      .stored       (park_wdata),
+      .data         (park_written_data),
+      .corrected    (park_written_flags),
+      .uncorrectable(),
+      .syndrome     ()
+  );
+  slec_ecc_dec #(
+      .CODES(`SLEC_FG_CODES)
+  ) u_park_found (
+      .stored       (scrub_park_raw),
+      .data         (park_found_data),
+      .corrected    (),
+      .uncorrectable(park_found_bad),
+      .syndrome     ()
+  );
+
+  a_scrub_fg_keeps_word :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    scrub_fg_ce && scrub_write && !inject_write |-> scrub_fg_open && fg_addr == scrub_fg_addr &&
+      fg_found_bad == 8'd0 && fg_written_flags == 8'd0 && fg_written_data == fg_found_data &&
+      fg_wdata[31:0] == fg_written_data[31:0]);
+  a_scrub_park_keeps_word :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    scrub_park_ce && scrub_write && !inject_write |-> scrub_park_open &&
+      park_addr == scrub_park_addr && park_found_bad == 8'd0 && park_written_flags == 8'd0 &&
+      park_written_data == park_found_data);
+  a_scrub_fg_alone :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    scrub_fg_open && fg_ce && fg_we && !scrub_fg_ce |-> fg_addr != scrub_fg_addr);
+  a_scrub_park_alone :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    scrub_park_open && park_ce && park_we && !scrub_park_ce |-> park_addr != scrub_park_addr);
+
+  // A foreground read in the cycle after a write of its address returns the
+  // written word, as readback after the last write of a transfer must
+  logic                 fg_written_reg;
+  logic [FG_ADDR_W-1:0] fg_written_addr_reg;
+  logic [     FG_S-1:0] fg_written_word_reg;
+  logic                 fg_raw_pipe         [1:3];
+  logic [     FG_S-1:0] fg_raw_word_pipe    [1:3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fg_written_reg <= 1'b0;
+      fg_raw_pipe    <= '{default: 1'b0};
+    end else begin
+      fg_written_reg <= fg_ce && fg_we;
+      fg_raw_pipe <= '{
+          fg_ce && !fg_we && fg_written_reg && fg_addr == fg_written_addr_reg,
+          fg_raw_pipe[1],
+          fg_raw_pipe[2]
+      };
+    end
+    fg_written_addr_reg <= fg_addr;
+    fg_written_word_reg <= fg_wdata;
+    fg_raw_word_pipe    <= '{fg_written_word_reg, fg_raw_word_pipe[1], fg_raw_word_pipe[2]};
+  end
+
+  a_fg_read_after_write :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    fg_raw_pipe[3] |-> fg_rdata == fg_raw_word_pipe[3]);
+
+  // The bank rule holds at the macros
+  a_bg_bank_rule_macro :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    bg_read_valid1_reg && !bg_read_warm1_reg && bg_write_valid1_reg |-> bg_read_bank1 != bg_write_bank1);
+
 endmodule
 
 
@@ -746,6 +971,28 @@ bind slec_mem slec_mem_checker #(
     .hist_addr(hist_addr),
     .bg_ce(bg_ce),
     .bg_addr(bg_addr),
+    .fg_we(fg_we),
+    .fg_wdata(fg_wdata),
+    .fg_rdata(fg_rdata),
+    .park_wdata(park_wdata),
+    .park_rdata(park_rdata),
+    .bg_we(bg_we),
+    .scrub_fg_ce(scrub_fg_ce),
+    .scrub_park_ce(scrub_park_ce),
+    .scrub_hist_ce(scrub_hist_ce),
+    .scrub_bg_ce(scrub_bg_ce),
+    .scrub_write(scrub_write),
+    .scrub_fg_read(scrub_fg_read),
+    .scrub_park_read(scrub_park_read),
+    .inject_write(u_scrub.inject_write_issue),
+    .inject_read(u_scrub.inject_read_issue),
+    .scrub_hist_hold(scrub_hist_hold),
+    .readback_fg_ce(readback_fg_ce),
+    .readback_park_ce(readback_park_ce),
+    .readback_hist_ce(readback_hist_ce),
+    .readback_bg_ce(readback_bg_ce),
+    .copy_fg_any(copy_fg_ce),
+    .park_write2_valid(park_write_valid2_reg),
     .coef_valid1_reg(coef_valid1_reg),
     .coef_channel1_reg(coef_channel1_reg),
     .fg_hist_valid1_reg(fg_hist_valid1_reg),
