@@ -10,12 +10,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from mem_model import (COPY_CLEAR, COPY_TRANSFER, RB_BG, RB_FG, RB_HIST,
-                       RB_PARK, MemModel)
+from mem_model import (CODE_BITS, CODES, COPY_CLEAR, COPY_TRANSFER, DATA_BITS,
+                       MEM_BG, MEM_FG, MEM_HIST, MEM_PARK, RB_BG, RB_FG,
+                       RB_HIST, RB_PARK, MemModel)
 
 IDLE, COMMIT, PROCESS, BOUNDARY = 0, 1, 2, 3
 LAT = 5
 BG_LAT = 5
+SCRUB_RESET = 32
 CFG_ENABLE = 0
 CFG_TAIL_LSB = 14
 CFG_W = 87
@@ -64,6 +66,11 @@ class Bench:
         self.park_last_cycle = -10
         self.stat_rng = random.Random(int(os.environ.get("MEM_SEED", "1")) + 1)
         self.tail_rng = random.Random(int(os.environ.get("MEM_SEED", "1")) + 2)
+        self.scrub_words = SCRUB_RESET
+        self.inject = None
+        self.last_phase = IDLE
+        self.pulses = [0, 0]
+
 
     def count(self, name, amount=1):
         self.counts[name] = self.counts.get(name, 0) + amount
@@ -84,6 +91,18 @@ class Bench:
             getattr(d, name).value = 0
         d.seq_phase.value = self.phase
         d.rst_n.value = 0 if self.in_reset else 1
+        d.ecc_scrub_words.value = self.scrub_words
+        request = self.inject or {}
+        d.inject_valid.value = int(self.inject is not None and not self.in_reset)
+        d.inject_mem.value = request.get("memory", 0)
+        d.inject_index.value = request.get("index", 0)
+        d.inject_word.value = request.get("word", 0)
+        positions = request.get("positions", ())
+        d.inject_first.value = positions[0] if positions else 0
+        d.inject_first_en.value = int(len(positions) > 0)
+        d.inject_second.value = positions[1] if len(positions) > 1 else 0
+        d.inject_second_en.value = int(len(positions) > 1)
+
 
     def zero_payloads(self):
         d = self.dut
@@ -114,9 +133,58 @@ class Bench:
         self.dut.mem_stat_ready.value = int(self.stat_rng.random() < self.stat_ready_rate)
         actions = drive() or {}
         self.drive_pending()
+        self.idle_entry()
         await ReadOnly()
         self.settle(actions)
         self.take_state_update()
+        self.take_ecc_outputs()
+
+    def idle_entry(self):
+        """The injection and scrub visits of an IDLE act at its first cycle.
+
+        IDLE phases of the ECC tests are long enough for every visit, so the
+        model takes them all at once. The IDLE in which the unit leaves reset
+        makes no visits."""
+        if self.in_reset:
+            self.last_phase = IDLE
+            return
+        if self.phase == IDLE and self.last_phase != IDLE:
+            if self.inject is not None and not self.inject.get("started"):
+                request = self.inject
+                self.model.inject(request["memory"], request["index"], request["word"],
+                                  request["positions"])
+                request["started"] = True
+            self.model.scrub(self.scrub_words)
+        self.last_phase = self.phase
+
+    def take_ecc_outputs(self):
+        d = self.dut
+        if self.in_reset:
+            return
+        self.pulses[0] += to_int(d.ecc_corrected)
+        self.pulses[1] += to_int(d.ecc_uncorrectable)
+        if to_int(d.inject_done):
+            assert self.inject is not None and self.inject.get("started"), \
+                f"cycle {self.cycle}: inject_done without an injection in this IDLE"
+            self.inject = None
+            self.count("inject_done")
+
+    def check_log(self):
+        """ECC_COUNT and ECC_CAPTURE of every memory against the model."""
+        d = self.dut
+        counts = to_int(d.ecc_count)
+        captures = to_int(d.ecc_capture)
+        for memory in range(4):
+            got = counts >> (32 * memory) & 0xFFFFFFFF
+            expected = self.model.ecc_count(memory)
+            assert got == expected, (f"cycle {self.cycle}: memory {memory} count {got:#x}, "
+                                     f"expected {expected:#x}")
+            got = captures >> (32 * memory) & 0xFFFFFFFF
+            expected = self.model.captures[memory]
+            assert got == expected, (f"cycle {self.cycle}: memory {memory} capture {got:#x}, "
+                                     f"expected {expected:#x}")
+        self.count("log_check")
+
 
     def take_state_update(self):
         """Keep the ST_STATE bits that a register block would hold from the updates."""
@@ -157,14 +225,19 @@ class Bench:
         due = self.expect.pop(self.cycle, [])
         due_ports = {port for port, _ in due}
         for port, value in due:
-            valid, data = {
-                "fgv": (d.fg_fgv_rsp_valid, d.fg_fgv_rsp_set),
-                "coef": (d.fg_coef_rsp_valid, d.fg_coef_rsp_data),
-                "fg_hist": (d.fg_hist_rsp_valid, d.fg_hist_rsp_data),
-                "bg_hist": (d.bg_hist_rsp_valid, d.bg_hist_rsp_data),
-                "bg_coef": (d.bg_coef_rd_rsp_valid, d.bg_coef_rd_rsp_data),
+            valid, data, error = {
+                "fgv": (d.fg_fgv_rsp_valid, d.fg_fgv_rsp_set, None),
+                "coef": (d.fg_coef_rsp_valid, d.fg_coef_rsp_data, None),
+                "fg_hist": (d.fg_hist_rsp_valid, d.fg_hist_rsp_data, None),
+                "bg_hist": (d.bg_hist_rsp_valid, d.bg_hist_rsp_data, d.bg_hist_rsp_error),
+                "bg_coef": (d.bg_coef_rd_rsp_valid, d.bg_coef_rd_rsp_data, d.bg_coef_rd_rsp_error),
             }[port]
             assert to_int(valid) == 1, f"cycle {self.cycle}: no {port} response"
+            if error is not None:
+                value, flagged = value
+                assert to_int(error) == int(flagged), (
+                    f"cycle {self.cycle}: {port} error flag {to_int(error)}, expected {int(flagged)}")
+                self.count(port + "_error", int(flagged))
             got = to_int(data)
             if got != value and os.environ.get("MEM_TRACE"):
                 for line in self.trace[-60:]:
@@ -172,7 +245,7 @@ class Bench:
             assert got == value, (f"cycle {self.cycle}: {port} returned "
                                   f"{got:#x}, expected {value:#x}")
             self.count(port)
-            if value:
+            if got:
                 self.count(port + "_nonzero")
         for port, valid in (("fgv", d.fg_fgv_rsp_valid),
                             ("coef", d.fg_coef_rsp_valid),
@@ -185,13 +258,16 @@ class Bench:
         if self.rb_open is not None:
             self.rb_open["candidates"] |= self.rb_values(self.rb_open["request"])
             if to_int(d.rb_rsp_valid):
-                got = to_int(d.rb_rsp_data)
+                got = (to_int(d.rb_rsp_data), to_int(d.rb_rsp_error))
                 assert got in self.rb_open["candidates"], (
                     f"cycle {self.cycle}: readback {self.rb_open['request']} returned "
                     f"{got:#x}, expected one of {sorted(self.rb_open['candidates'])}")
                 self.count("rb")
-                if got:
+                if got[0]:
                     self.count("rb_nonzero")
+                if got[1]:
+                    self.count("rb_error")
+                self.model.readback(*self.rb_open["request"], log=True)
                 self.count(f"rb_kind{self.rb_open['request'][0]}")
                 self.rb_open = None
             else:
@@ -208,12 +284,14 @@ class Bench:
 
     def rb_values(self, request):
         """Readback values allowed now: before and after each queued copy."""
-        values = {self.model.readback(*request) & MASK24}
+        value, error = self.model.readback(*request)
+        values = {(value & MASK24, int(error))}
         if self.copy_queue:
             future = self.model.clone()
             for command in self.copy_queue:
-                future.copy(*command)
-                values.add(future.readback(*request) & MASK24)
+                future.copy(*command, log=False)
+                value, error = future.readback(*request)
+                values.add((value & MASK24, int(error)))
         return values
 
     def settle(self, actions):
@@ -268,14 +346,14 @@ class Bench:
         if "coef" in actions:
             self.expect_at(LAT, "coef", m.fg_coef(*actions["coef"]))
         if "fg_hist" in actions:
-            self.expect_at(LAT, "fg_hist", m.history(*actions["fg_hist"]))
+            self.expect_at(LAT, "fg_hist", m.history(*actions["fg_hist"])[0])
         if "bg_coef" in actions:
             self.expect_at(BG_LAT, "bg_coef", m.bg_coef(*actions["bg_coef"]))
         if "warm" in actions:
             value = m.warm_coef(*actions["warm"])
             self.expect_at(BG_LAT, "bg_coef", value)
             self.count("warm")
-            if value:
+            if value[0]:
                 self.count("warm_nonzero")
         if self.bg_hist_pending is not None and to_int(d.bg_hist_req_ready):
             self.expect_at(LAT, "bg_hist", m.history(*self.bg_hist_pending))
@@ -478,6 +556,7 @@ class Bench:
         self.bg_hist_pending = None
         self.copy_queue.clear()
         self.copy_open = 0
+        self.inject = None
         for index in range(cycles):
             self.reset_step = index + 1
             await self.step(lambda: self.drive_process(allow_bg_writes=False))
@@ -680,6 +759,125 @@ class Bench:
                 return
         raise AssertionError("copy engine never became idle")
 
+
+    # -------------------------------------------------------------------------
+    # Error correction
+    # -------------------------------------------------------------------------
+    async def hold(self, phase, cycles):
+        """Cycles of one phase with no traffic."""
+        self.phase = phase
+        for _ in range(cycles):
+            await self.step(lambda: {})
+
+    def idle_cycles(self):
+        """Every visit and the injection of one IDLE fit in 8 x SCRUB_WORDS + 32 cycles."""
+        return 8 * self.scrub_words + 32
+
+    async def inject_error(self, memory, index, word, positions):
+        """One injection, taken at the first cycle of the next IDLE."""
+        if self.phase == IDLE:
+            await self.hold(BOUNDARY, 2)
+        done = self.counts.get("inject_done", 0)
+        self.inject = {"memory": memory, "index": index, "word": word,
+                       "positions": tuple(positions)}
+        await self.hold(IDLE, self.idle_cycles())
+        assert self.counts.get("inject_done", 0) == done + 1, "injection not done in its IDLE"
+        await self.hold(BOUNDARY, 2)
+
+    async def clear_log(self, mask=0xF):
+        def drive():
+            self.dut.ecc_clear_valid.value = 1
+            self.dut.ecc_clear_mask.value = mask
+            return {}
+        await self.step(drive)
+        self.model.ecc_clear(mask)
+        await self.step(lambda: {})
+        self.check_log()
+
+    async def read_one(self, port, *args):
+        """One read on an engine port in PROCESS, or one readback, and its answer."""
+        self.phase = PROCESS
+        d = self.dut
+        if port == "bg_hist":
+            self.bg_hist_pending = args
+            while self.bg_hist_pending is not None:
+                await self.step(lambda: {})
+        elif port == "rb":
+            self.rb_pending = args
+            while self.rb_pending is not None or self.rb_open is not None:
+                await self.step(lambda: {})
+            return
+
+        def drive():
+            if port == "coef":
+                d.fg_coef_req_valid.value = 1
+                d.fg_coef_req_channel.value = args[0]
+                d.fg_coef_req_word.value = args[1]
+                return {"coef": args}
+            if port == "fg_hist":
+                d.fg_hist_req_valid.value = 1
+                d.fg_hist_req_channel.value = args[0]
+                d.fg_hist_req_lag.value = args[1]
+                return {"fg_hist": args}
+            if port == "bg_coef":
+                d.bg_coef_rd_req_valid.value = 1
+                d.bg_coef_rd_req_slot.value = args[0]
+                d.bg_coef_rd_req_word.value = args[1]
+                return {"bg_coef": args}
+            if port == "warm":
+                d.bg_coef_rd_req_valid.value = 1
+                d.bg_coef_rd_req_warm.value = 1
+                d.bg_coef_rd_req_channel.value = args[0]
+                d.bg_coef_rd_req_word.value = args[1]
+                return {"warm": args}
+            return {}
+        if port != "bg_hist":
+            await self.step(drive)
+        for _ in range(LAT + 1):
+            await self.step(lambda: {})
+
+    async def ecc_setup(self):
+        """Every channel enabled with the full tail, four frames of history,
+        valid background, park and foreground words, and no scrubbing."""
+        self.scrub_words = 0
+        await self.init_stream(with_traffic=False)
+        self.phase = COMMIT
+        for channel in range(self.channels):
+            def apply(channel=channel):
+                d = self.dut
+                d.apply_valid.value = 1
+                d.apply_channel.value = channel
+                d.apply_cfg.value = 1 << CFG_ENABLE | self.max_tail << CFG_TAIL_LSB
+                d.apply_new_call.value = 1
+                return {"apply": (channel, True, self.max_tail, True)}
+            await self.step(apply)
+        for _ in range(4):
+            for channel in range(self.channels):
+                data = self.rng.getrandbits(128)
+                while True:
+                    def write(channel=channel, data=data):
+                        actions = {}
+                        self.drive_hist_write(actions, channel, data)
+                        return actions
+                    await self.step(write)
+                    if self.actions.get("hist_wr_fire"):
+                        break
+            await self.advance()
+        await self.fill_background()
+        for slot in range(self.slots):
+            await self.step(lambda slot=slot: self.drive_bgv(slot))
+        for channel in range(self.channels):
+            await self.park_channel(channel, channel % self.slots)
+
+        await self.boundary_copies([(COPY_TRANSFER, channel, channel % self.slots, self.max_tail)
+                                    for channel in range(self.channels)], readback_rate=0)
+        await self.hold(BOUNDARY, 2)
+        self.check_log()
+
+    def check_pulses(self):
+        assert self.pulses == self.model.events, (
+            f"cycle {self.cycle}: error pulses {self.pulses}, reads logged {self.model.events}")
+
     async def drain(self):
         self.phase = IDLE
         for _ in range(RB_TIMEOUT):
@@ -731,6 +929,8 @@ async def test_random_traffic(dut):
             await bench.init_stream()
     await bench.drain()
     await bench.check_state_view()
+    bench.check_log()
+    assert bench.pulses == [0, 0], f"error pulses {bench.pulses} without an error"
     require(bench, {"fgv": 200, "coef": 200, "fg_hist": 200, "fg_hist_nonzero": 100,
                     "bg_hist": 200, "bg_hist_nonzero": 100, "bg_coef": 200,
                     "bg_coef_nonzero": 50, "rb": 100, "rb_nonzero": 20,
@@ -904,3 +1104,244 @@ async def test_park_clear_after_path_change(dut):
     assert bench.state_view[channel] == (1 << STATE_FG_VALID_BIT | 1 << STATE_PARK_VALID_BIT)
     assert bench.counts.get("warm_nonzero", 0) > before, "no warm read after the new park"
     require(bench, {"parkv_clr_fgv": 1, "warm": 2 * bench.max_tail * 4, "rb_nonzero": 20})
+
+
+# -----------------------------------------------------------------------------
+# Error correction tests
+# -----------------------------------------------------------------------------
+def stored_bit(codeword, bit):
+    """Stored position of data bit 0 to 31, or of check bit j as 32 + j."""
+    return CODE_BITS * codeword + bit
+
+
+def error_patterns(rng, codes):
+    """Single data bit, single check bit, two bits in one codeword, two
+    codewords with one bit each, and one position named twice."""
+    first = rng.randrange(codes)
+    second = (first + 1 + rng.randrange(codes - 1)) % codes
+    bit = rng.randrange(DATA_BITS)
+    return [
+        ("corrected", [stored_bit(first, bit)]),
+        ("check bit", [stored_bit(second, DATA_BITS + rng.randrange(7))]),
+        ("uncorrectable", [stored_bit(first, bit), stored_bit(first, (bit + 9) % DATA_BITS)]),
+        ("two codewords", [stored_bit(second, 3), stored_bit(first, 30)]),
+        ("same bit twice", [stored_bit(second, bit)] * 2),
+    ]
+
+
+@cocotb.test()
+async def test_ecc_reads(dut):
+    """Corrected and uncorrectable words on every read port, with counts,
+    captures, pulses and clears of the error log."""
+    bench = await start(dut)
+    await bench.ecc_setup()
+    rng = bench.rng
+    words = bench.fg_words
+    lags = 4
+    for memory in (MEM_FG, MEM_PARK, MEM_HIST, MEM_BG):
+        limit = bench.slots if memory == MEM_BG else bench.channels
+        for case, (name, positions) in enumerate(error_patterns(rng, CODES[memory])):
+            index = (case + 3 * memory) % limit
+            word = rng.randrange(lags if memory == MEM_HIST else words)
+            await bench.clear_log()
+            await bench.inject_error(memory, index, word, positions)
+            if memory == MEM_FG:
+                reads = [("coef", index, word), ("rb", RB_FG, index, 16 * word + 3),
+                         ("coef", index, word)]
+            elif memory == MEM_PARK:
+                reads = [("warm", index, word), ("rb", RB_PARK, index, 16 * word + 5)]
+            elif memory == MEM_HIST:
+                reads = [("fg_hist", index, word), ("bg_hist", index, word),
+                         ("rb", RB_HIST, index, 8 * word + 2)]
+            else:
+                reads = [("bg_coef", index, word), ("rb", RB_BG, index, 16 * word + 7)]
+            for read in reads:
+                await bench.read_one(*read)
+            if memory == MEM_BG:
+                # A transfer reads the word once more and writes it corrected, or as zero
+                await bench.boundary_copies([(COPY_TRANSFER, index, index, bench.max_tail)],
+                                            readback_rate=0)
+                await bench.read_one("coef", index, word)
+            await bench.hold(BOUNDARY, 2)
+            bench.check_log()
+            bench.check_pulses()
+            bench.count("ecc_case_" + name.replace(" ", "_"))
+    await bench.drain()
+    bench.check_log()
+    require(bench, {"ecc_case_corrected": 4, "ecc_case_uncorrectable": 4, "inject_done": 20,
+                    "bg_hist_error": 1, "bg_coef_error": 2, "rb_error": 4, "log_check": 40})
+
+
+@cocotb.test()
+async def test_ecc_invalid_reads(dut):
+    """Errors in invalid data are neither returned nor counted."""
+    bench = await start(dut)
+    await bench.ecc_setup()
+    double = [stored_bit(0, 1), stored_bit(0, 2)]
+
+    # A new call clears FG-valid, park-valid and the fill count of channel 1
+    bench.phase = COMMIT
+
+    def new_call():
+        d = bench.dut
+        d.apply_valid.value = 1
+        d.apply_channel.value = 1
+        d.apply_cfg.value = 1 << CFG_ENABLE | bench.max_tail << CFG_TAIL_LSB
+        d.apply_new_call.value = 1
+        return {"apply": (1, True, bench.max_tail, True)}
+    await bench.step(new_call)
+    for memory, word in ((MEM_FG, 0), (MEM_PARK, 1), (MEM_HIST, 2)):
+        await bench.inject_error(memory, 1, word, double)
+    await bench.read_one("coef", 1, 0)
+    await bench.read_one("warm", 1, 1)
+    await bench.read_one("fg_hist", 1, 2)
+    await bench.read_one("bg_hist", 1, 2)
+    for kind, element in ((RB_FG, 0), (RB_PARK, 16), (RB_HIST, 16)):
+        await bench.read_one("rb", kind, 1, element)
+
+    # Background words at or above the tail that made the slot valid
+    slot = 1
+    if bench.max_tail > 1:
+        await bench.step(lambda: bench.drive_bgv(slot, 1))
+        word = 4
+    else:
+        def clear():
+            bench.dut.bgv_clr_valid.value = 1
+            bench.dut.bgv_clr_slot.value = slot
+            return {"bgv_clr": slot}
+        await bench.step(clear)
+        word = 2
+    await bench.inject_error(MEM_BG, slot, word, double)
+    await bench.read_one("bg_coef", slot, word)
+    await bench.read_one("rb", RB_BG, slot, 16 * word)
+    await bench.boundary_copies([(COPY_TRANSFER, 2, slot, bench.max_tail)], readback_rate=0)
+    await bench.read_one("coef", 2, word)
+    await bench.drain()
+    bench.check_log()
+    bench.check_pulses()
+    assert bench.model.events == [0, 0], "an invalid read was logged by the model"
+    require(bench, {"inject_done": 4, "log_check": 2})
+
+
+@cocotb.test()
+async def test_ecc_scrub(dut):
+    """Scrub visits in address order with wrap, write-back of corrected words,
+    uncorrectable words left and counted at every visit."""
+    bench = await start(dut)
+    await bench.ecc_setup()
+    rng = bench.rng
+    addresses = bench.channels * bench.fg_words
+    targets = [(MEM_FG, 1, 2, [stored_bit(3, 7)]),
+               (MEM_PARK, 2, 0, [stored_bit(7, 34)]),
+               (MEM_FG, 3, 1, [stored_bit(2, 4), stored_bit(2, 5)]),
+               (MEM_PARK, bench.channels - 1, bench.fg_words - 1, [stored_bit(0, 0)])]
+    for memory, channel, word, positions in targets:
+        await bench.inject_error(memory, channel, word, positions)
+
+    # One IDLE with no visits, then passes over all addresses in three IDLEs
+    bench.scrub_words = 0
+    await bench.hold(IDLE, 40)
+    bench.scrub_words = addresses // 3 + 1
+    for _ in range(4):
+        await bench.hold(IDLE, bench.idle_cycles())
+        await bench.hold(COMMIT, 12)
+        bench.check_log()
+        bench.check_pulses()
+        await bench.hold(BOUNDARY, 2)
+    assert bench.model.counts[MEM_FG][1] >= 1 and bench.model.counts[MEM_FG][0] == 1
+    assert bench.model.counts[MEM_PARK][0] == 2
+
+    # Scrubbed words read clean, the uncorrectable one still counts
+    bench.scrub_words = 0
+    before = list(bench.model.events)
+    await bench.read_one("coef", 1, 2)
+    await bench.read_one("warm", 2, 0)
+    assert bench.model.events == before
+    await bench.read_one("coef", 3, 1)
+    await bench.drain()
+    bench.check_log()
+    bench.check_pulses()
+    require(bench, {"inject_done": 4, "log_check": 5, "coef_nonzero": 1})
+
+
+@cocotb.test()
+async def test_ecc_history_injection_commit(dut):
+    """A history injection in a one-cycle IDLE holds off the commit that
+    follows, so the commit's writes land after it."""
+    bench = await start(dut)
+    await bench.ecc_setup()
+    channel, lag = 2, 3
+    bench.inject = {"memory": MEM_HIST, "index": channel, "word": lag,
+                    "positions": (stored_bit(1, 12),)}
+    await bench.hold(IDLE, 1)
+    bench.phase = COMMIT
+    held = 0
+    for target in range(bench.channels):
+        data = bench.rng.getrandbits(128)
+        while True:
+            def write(target=target, data=data):
+                actions = {}
+                bench.drive_hist_write(actions, target, data)
+                return actions
+            await bench.step(write)
+            if bench.actions.get("hist_wr_fire"):
+                break
+            held += 1
+    await bench.advance()
+    assert held > 0, "the commit was not held off during the injection"
+    assert bench.counts.get("inject_done", 0) == 1
+    await bench.read_one("fg_hist", channel, lag + 1)
+    await bench.read_one("rb", RB_HIST, channel, 8 * (lag + 1))
+    await bench.drain()
+    bench.check_log()
+    bench.check_pulses()
+    assert bench.model.counts[MEM_HIST][0] == 2
+
+
+@cocotb.test()
+async def test_readback_after_transfer(dut):
+    """Readback of the last word of a transfer offered at every cycle around
+    its last write returns the word before or after it, and never an error."""
+    bench = await start(dut)
+    await bench.ecc_setup()
+    channel, slot = 0, 1
+    word = bench.fg_words - 1
+    for offset in range(4 * bench.fg_words + 4, 4 * bench.fg_words + 16):
+        # New background words so that every transfer changes the foreground
+        bench.phase = PROCESS
+        for w in range(bench.fg_words):
+            def write(w=w):
+                data = bench.background_word()
+                d = bench.dut
+                d.bg_coef_wr_valid.value = 1
+                d.bg_coef_wr_slot.value = slot
+                d.bg_coef_wr_word.value = w
+                d.bg_coef_wr_data.value = data
+                return {"bg_wr": (slot, w, data)}
+            await bench.step(write)
+        bench.phase = BOUNDARY
+        started = None
+        for cycle in range(400):
+            def drive():
+                actions = {}
+                if started is None:
+                    d = bench.dut
+                    d.copy_cmd_valid.value = 1
+                    d.copy_cmd_kind.value = COPY_TRANSFER
+                    d.copy_cmd_channel.value = channel
+                    d.copy_cmd_slot.value = slot
+                    d.copy_cmd_tail.value = bench.max_tail
+                    actions["copy"] = (COPY_TRANSFER, channel, slot, bench.max_tail)
+                return actions
+            await bench.step(drive)
+            if started is None and bench.actions.get("copy_fire"):
+                started = cycle
+            if started is not None and cycle - started == offset - 4 * bench.fg_words:
+                bench.rb_pending = (RB_FG, channel, 16 * word + 1)
+            if started is not None and bench.copy_open == 0 and bench.rb_pending is None \
+                    and bench.rb_open is None and cycle - started > offset:
+                break
+        bench.count("transfer_readback")
+    await bench.drain()
+    bench.check_log()
+    require(bench, {"transfer_readback": 12, "copy_done": 12})
