@@ -315,26 +315,7 @@ module slec_mem #(
     end
   endfunction
 
-  function [LOG_WORD_W-1:0] log_word;
-    input [WORD_W-1:0] word;
-    begin
-      log_word = {{(LOG_WORD_W - WORD_W) {1'b0}}, word};
-    end
-  endfunction
 
-  function [8:0] log_channel;
-    input [CH_W-1:0] channel;
-    begin
-      log_channel = {{(9 - CH_W) {1'b0}}, channel};
-    end
-  endfunction
-
-  function [8:0] log_slot;
-    input [SL_W-1:0] slot;
-    begin
-      log_slot = {{(9 - SL_W) {1'b0}}, slot};
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Request stage
@@ -722,8 +703,8 @@ module slec_mem #(
     fg_wdata      = copy_fg_wdata;
     fg_read       = 1'b1;
     fg_read_ok    = coef_ok1;
-    fg_read_index = log_channel(coef_channel1_reg);
-    fg_read_word  = log_word(coef_word1_reg);
+    fg_read_index = {{(9 - CH_W) {1'b0}}, coef_channel1_reg};
+    fg_read_word  = {{(LOG_WORD_W - WORD_W) {1'b0}}, coef_word1_reg};
     if (coef_valid1_reg) begin
       fg_addr = {coef_channel1_reg, coef_word1_reg};
     end else if (copy_fg_ce) begin
@@ -864,8 +845,8 @@ module slec_mem #(
     end else if (bg_read_warm1_reg) begin
       park_addr       = {bg_read_channel1_reg, bg_read_word1_reg};
       park_read_ok    = warm_ok1;
-      park_read_index = log_channel(bg_read_channel1_reg);
-      park_read_word  = log_word(bg_read_word1_reg);
+      park_read_index = {{(9 - CH_W) {1'b0}}, bg_read_channel1_reg};
+      park_read_word  = {{(LOG_WORD_W - WORD_W) {1'b0}}, bg_read_word1_reg};
     end else if (readback_park_ce) begin
       park_addr = readback_coef_addr;
     end else if (scrub_park_ce) begin
@@ -949,7 +930,7 @@ module slec_mem #(
       hist_addr = hist_base(fg_hist_channel1_reg) +
           {{(HIST_ADDR_W - HEAD_W) {1'b0}}, fg_hist_word1_reg};
       hist_read_ok = fg_hist_ok1;
-      hist_read_index = log_channel(fg_hist_channel1_reg);
+      hist_read_index = {{(9 - CH_W) {1'b0}}, fg_hist_channel1_reg};
       hist_read_word = fg_hist_lag1_reg;
     end else if (hist_write_valid1_reg) begin
       hist_we = 1'b1;
@@ -960,7 +941,7 @@ module slec_mem #(
       hist_addr = hist_base(bg_hist_channel1_reg) +
           {{(HIST_ADDR_W - HEAD_W) {1'b0}}, bg_hist_word1_reg};
       hist_read_ok = bg_hist_ok1;
-      hist_read_index = log_channel(bg_hist_channel1_reg);
+      hist_read_index = {{(9 - CH_W) {1'b0}}, bg_hist_channel1_reg};
       hist_read_word = bg_hist_lag1_reg;
     end else if (readback_hist_ce) begin
       hist_addr = readback_hist_addr;
@@ -1064,13 +1045,13 @@ module slec_mem #(
         end else if (read_hit) begin
           bank_addr       = {bg_read_slot1_reg, bg_read_word1_reg[WORD_W-1:1]};
           bank_read_ok    = bg_read_ok1;
-          bank_read_index = log_slot(bg_read_slot1_reg);
-          bank_read_word  = log_word(bg_read_word1_reg);
+          bank_read_index = {{(9 - SL_W) {1'b0}}, bg_read_slot1_reg};
+          bank_read_word  = {{(LOG_WORD_W - WORD_W) {1'b0}}, bg_read_word1_reg};
         end else if (copy_bg_ce[b]) begin
           bank_addr       = copy_bg_addr;
           bank_read_ok    = 1'b1;
-          bank_read_index = log_slot(copy_bg_slot);
-          bank_read_word  = log_word(copy_bg_word);
+          bank_read_index = {{(9 - SL_W) {1'b0}}, copy_bg_slot};
+          bank_read_word  = {{(LOG_WORD_W - WORD_W) {1'b0}}, copy_bg_word};
         end else if (readback_bg_ce[b]) begin
           bank_addr = readback_bg_addr;
         end else if (scrub_bg_ce[b]) begin
