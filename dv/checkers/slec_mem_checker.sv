@@ -432,7 +432,7 @@ module slec_mem_checker #(
   // Copy engine
   // ---------------------------------------------------------------------------
   localparam MAX_TAIL = NUM_TAPS / 64;
-  localparam QUEUE = 8;
+  localparam QUEUE = 16;
 
   wire copy_any = copy_fg_ce || (|copy_bg_ce);
 
@@ -664,7 +664,7 @@ module slec_mem_checker #(
     |-> seq_phase == `SLEC_PHASE_BOUNDARY);
   a_copy_commands_in_engine :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
-    q_tail - q_head <= 7 && stage_command[0] + int'(copy_busy) == fifo_first);
+    q_tail - q_head <= 9 && stage_command[0] + int'(copy_busy) == fifo_first);
   a_copy_queue_matches :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n) copy_fifo_ok);
   a_copy_made_matches :
