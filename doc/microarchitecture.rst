@@ -1799,13 +1799,14 @@ as concurrent assertions in simulation (Stint-LEC Known Issues, section 1.3).
 -------------
 
 slec_mem holds the foreground, park, history and background memories, the
-validity flags, the readback path and the copy engine. Every request is
-registered when it is accepted and drives its memory in the next cycle, so at
-most one access reaches each memory in a cycle. The four memories have a read
-latency of three cycles (section 9.7), and their registered read data are
-zeroed or selected by bank on the way to the port, which gives every read
-port a fixed latency of four cycles (``SLEC_FG_RD_LAT`` and
-``SLEC_BG_RD_LAT``).
+validity flags, the readback path, the copy engine, the error log and the
+scrubber. Every request is registered when it is accepted and drives its
+memory in the next cycle, so at most one access reaches each memory in a
+cycle. Write data are encoded before the request register (section 14.3). The
+four memories have a read latency of three cycles (section 9.7). Their
+registered read data pass one registered decoder stage and are then zeroed or
+selected by bank on the way to the port, which gives every read port a fixed
+latency of five cycles (``SLEC_FG_RD_LAT`` and ``SLEC_BG_RD_LAT``).
 
 The requesters of each memory are listed below in priority order. A
 requester with no backpressure is always served, and the valid/ready ports
@@ -1814,11 +1815,12 @@ are refused in the cycle in which a higher one asks for the same memory.
 ============== ==============================================================
 Memory         Requesters, highest first
 ============== ==============================================================
-Foreground     fg coefficient read, copy engine, readback
-Park           bg park write, bg warm read, readback
-History        fg history read, history write, bg history read, readback
+Foreground     fg coefficient read, copy engine, readback, scrubber
+Park           bg park write, bg warm read, readback, scrubber
+History        fg history read, history write, bg history read, readback,
+               injection
 Background     bg coefficient write, bg coefficient read, copy engine,
-(each bank)    readback
+(each bank)    readback, injection
 ============== ==============================================================
 
 The engines and the copy engine never meet on a memory in a legal frame,
@@ -1848,30 +1850,42 @@ seq_phase              2            in   level
 apply_*                1, CH, 157,  in   none
                        1, 1
 hist_wr_*              1, CH, 128   in   valid/ready; ready is low while
-                                         fg requests history
+                                         fg requests history and while an
+                                         injection into history is open
 hist_advance           1            in   pulse
-fg_fgv_req/rsp         1, CH / 1    in   none, response after 4 cycles
-fg_coef_req/rsp        1, CH, 6 /   in   none, response after 4 cycles
+fg_fgv_req/rsp         1, CH / 1    in   none, response after 5 cycles
+fg_coef_req/rsp        1, CH, 6 /   in   none, response after 5 cycles
                        256
-fg_hist_req/rsp        1, CH, 8 /   in   none, response after 4 cycles
+fg_hist_req/rsp        1, CH, 8 /   in   none, response after 5 cycles
                        128
-bg_hist_req/rsp        1, CH, 8 /   in   valid/ready, response 4 cycles
-                       128               after acceptance
-bg_coef_rd_req/rsp     1, SL, 6,    in   none, response after 4 cycles
-                       1, CH / 384
+bg_hist_req/rsp        1, CH, 8 /   in   valid/ready, response 5 cycles
+                       128, 1            after acceptance, with
+                                         ``bg_hist_rsp_error``
+bg_coef_rd_req/rsp     1, SL, 6,    in   none, response after 5 cycles,
+                       1, CH /           with ``bg_coef_rd_rsp_error``
+                       384, 1
 bg_coef_wr_*           1, SL, 6,    in   none
                        384, 1, CH
-bg_bgv_set_*,          1, SL        in   none
-bgv_clr_*
+bg_bgv_set_*           1, SL, 5     in   none, with the slot's TAIL
+bgv_clr_*              1, SL        in   none
 bg_parkv_set_*         1, CH        in   none
 parkv_clr_*            1, CH        in   none
 copy_cmd_*             1, 2, CH,    in   valid/ready
                        SL, 5
 copy_done, copy_idle   1, 1         out  pulse, level
-rb_req/rsp             1, 2, 9, 11  in   valid/ready, one request open
-                       / 24
+rb_req/rsp             1, 2, 9, 11  in   valid/ready, one request open,
+                       / 24, 1           with ``rb_rsp_error``
 mem_stat_*             1, CH, 3, 32 out  valid/ready, STATE updates
                                          (section 9.3)
+ecc_scrub_words        10           in   level
+ecc_clear_*            1, 4         in   pulse
+inject_*               1, 2, 9, 8,  in   level, fields stable while
+                       9, 1, 9, 1        ``inject_valid`` is high
+inject_done            1            out  pulse
+ecc_count,             128, 128     out  level, register layouts
+ecc_capture
+ecc_corrected,         1, 1         out  pulse
+ecc_uncorrectable
 ====================== ============ ==== =====================================
 
 Every ready output is low while the unit's registered reset is low and in
@@ -1881,8 +1895,10 @@ the cycle after it rises, before the unit's flops have run.
 ------------------
 
 FG-valid, park-valid, the fill count, ENABLE and TAIL of every channel and
-BG-valid of every slot are kept in flops, because several ports look them up
-in the same cycle. Their updates are listed below.
+BG-valid and the tail of every slot are kept in flops, because several ports
+look them up in the same cycle. A foreground or park word at or above the
+channel's TAIL x 4 and a background word at or above the slot's tail x 4 are
+invalid, as are the words of a cleared flag. Their updates are listed below.
 
 ===================== ======================================================
 Event                 Effect
@@ -1897,8 +1913,8 @@ History write         Fill count incremented if ENABLE is set, saturating
 Transfer done         FG-valid set
 ``bg_parkv_set``      park-valid set
 ``parkv_clr``         park-valid cleared
-``bg_bgv_set``        BG-valid set
-``bgv_clr``, CLEAR    BG-valid cleared
+``bg_bgv_set``        BG-valid set, slot tail taken from ``bg_bgv_set_tail``
+``bgv_clr``, CLEAR    BG-valid and slot tail cleared
 ===================== ======================================================
 
 An apply and a history write of one channel in the same cycle act in that
@@ -1939,8 +1955,10 @@ access stays inside the channel's region, and returns zero.
 
 Readback takes one request at a time. The request is decoded in the cycle
 after acceptance and issued in the first cycle in which its memory is free
-(and, for history, COMMIT has ended). The response follows four cycles after
+(and, for history, COMMIT has ended). The response follows five cycles after
 the issue, and the next request can be accepted in the cycle of the response.
+``rb_rsp_error`` is set with a response whose word was uncorrectable, and the
+element then reads as zero.
 Invalid data read as zero as in section 7.6 of the Stint-LEC Interface
 Specification, and foreground and park taps at or above the channel's applied
 TAIL also read as zero. A read that meets a copy returns the word as it was
@@ -1970,18 +1988,24 @@ cycles are listed below, with W = TAIL x 4 and k from 0 to W - 1.
 ====== ======================================================================
 Cycle  Action
 ====== ======================================================================
-0      Start. BG-valid of the slot is latched as the source flag.
-k + 1  Read of background word k, in bank k mod 2
-k + 4  Word k returned, converted and written to foreground word k
-W + 3  Last write, with FG-valid set in the same cycle
-W + 4  ``copy_done``
+0      Start. BG-valid and the tail of the slot are latched as the source.
+k + 1  Read of background word k, in bank k mod 2, if k is below the
+       source tail x 4
+k + 4  Word k returned by the memory
+k + 5  Word k decoded
+k + 6  Word k rounded, encoded and written to foreground word k
+W + 5  Last write, with FG-valid set in the same cycle
+W + 6  ``copy_done``
 ====== ======================================================================
 
 A CLEAR makes no memory access. It clears BG-valid of its slot in the cycle in
 which it starts, so a TRANSFER of that slot queued behind it reads zero, while
 a TRANSFER ahead of it has already latched its source flag. The CLEAR then
-passes the three pipeline stages as a tag with no read, and ``copy_done``
-follows stage 3, so the done pulses stay in command order. A command starts one
+passes the five pipeline stages as a tag with no read, and ``copy_done``
+follows stage 5, so the done pulses stay in command order. A word that is not
+read (no source, or at or above the source tail) and a word that decodes as
+uncorrectable are written as zero. Each word read is logged as a background
+read. Up to nine commands can be owed at once (three queued, six started). A command starts one
 cycle after the previous one has issued its last read, so in a run of queued
 commands a TRANSFER takes TAIL x 4 + 1 cycles and a CLEAR one cycle. Every
 TRANSFER reads the background and writes the foreground, so no command waits
@@ -2015,8 +2039,10 @@ The cost is one park write per word in sweep 7 of every occupied slot, and
 a warm read port on the park memory.
 
 The copy cycles of a BOUNDARY are the cycles in which ``copy_idle`` is low. A
-run of commands costs its command cycles plus 5 (the cycle of the offer, three
-pipeline stages and ``copy_done``). With parks and warm loads copied in
+run of commands costs its command cycles plus 7 (the cycle of the offer, five
+pipeline stages and ``copy_done``). The copy figures below were measured with
+the three-stage pipeline of release 1.0, which cost 5, and have not been
+measured again. With parks and warm loads copied in
 BOUNDARY, the quantum end of the NLMS run of section 6.12 took 593 copy cycles
 (nine commands of 65 cycles, one 3-cycle wait at the change of direction and
 these 5) and 1,093.2 background cycles per slot-frame with them charged. The
@@ -2124,7 +2150,7 @@ Staged       3       Every macro row has its own registered enable, address
 
 The staged form is used by the foreground, park, history and background
 memories of slec_mem, so no net drives more than one row of macros (at most
-10 macros at full size). The row copies carry the synthesis keep attribute,
+12 macros at full size). The row copies carry the synthesis keep attribute,
 because Yosys would otherwise merge registers with equal inputs.
 
 The tilings of the memories are listed below.
@@ -2133,24 +2159,29 @@ The tilings of the memories are listed below.
 Memory        Full size         16 channels,       Macros (full, reduced)
                                 256 taps
 ============= ================= ================== ==========================
-Foreground    32,768 x 256      256 x 256          2048x39 16 x 7,
-                                                   256x256 1 x 1
-Park          32,768 x 256      256 x 256          as foreground
-History       66,048 x 128      528 x 128          2048x39 33 x 4,
-                                                   256x128 3 x 1
-Background    2 x 8,192 x 384   2 x 64 x 384       2048x39 4 x 10,
+Foreground    32,768 x 312      256 x 312          2048x39 16 x 8,
+                                                   256x256 1 x 2
+Park          32,768 x 312      256 x 312          as foreground
+History       66,048 x 156      528 x 156          2048x39 33 x 4,
+                                                   256x256 3 x 1
+Background    2 x 8,192 x 468   2 x 64 x 468       2048x39 4 x 12,
                                                    64x256 1 x 2 per bank
 ============= ================= ================== ==========================
+
+The stored words carry the check bits of section 14, so the full-size unit
+has 484 macros, 48 more than release 1.0.
 
 The park memory takes its write data from the rounding register of section
 6.11, which drives the staged row copies, and its registered read data join
 the background read response in the output multiplexer. Every RAM output
 therefore stays registered, and no net drives more than one row of macros.
 
-A generic Yosys synthesis of the full-size unit (without technology mapping)
-gives 436 macros and about 77,000 cells, most of them multiplexers of the
-flag lookups and of the macro rows. At 16 channels and 256 taps it gives 9
-macros and about 12,500 cells. The mapped netlists are timed in section 10.3.
+A generic Yosys synthesis of the release 1.0 unit at full size (without
+technology mapping) gave 436 macros and about 77,000 cells, most of them
+multiplexers of the flag lookups and of the macro rows. At 16 channels and 256
+taps it gave 9 macros and about 12,500 cells. These figures have not been
+taken again with the decoders, the scrubber and the wider words. The mapped
+netlists are timed in section 10.3.
 
 9.8 Verification
 ----------------
@@ -2162,7 +2193,8 @@ readback of every kind, copies in every order of direction, and a reset in
 mid-traffic followed by requests in the first cycle after it. It runs at 8
 channels and 64 taps, at 16 channels and 128 taps, and at 16 channels and 256
 taps on the macro array of the synthesis path with macro models. The wrapper
-is also tested alone on five tilings. A SymbiYosys run on the copy engine and the channel flags
+is also tested alone on five tilings. The error-correction checks of the unit
+are listed in section 14.3. A SymbiYosys run on the copy engine and the channel flags
 checks the copy and park-valid properties of the bound checker as immediate
 assertions (section 8.14).
 
@@ -3944,3 +3976,128 @@ Port                      Width  Dir  Meaning
 slec_csr holds ``inject_valid`` and BUSY from the START write until
 ``inject_done``, and a reset clears both. It reads ECC_COUNT and ECC_CAPTURE
 straight from ``ecc_count`` and ``ecc_capture``.
+
+14.3 Memory unit
+----------------
+
+Every write of slec_mem stores an encoded word, and every read of valid data
+is decoded once, in one registered stage per memory. The write paths are
+listed below. All of them keep the cycle in which their write reaches the
+memory.
+
+=================== ============================================= =============
+Write               Encoded from                                  Stage
+=================== ============================================= =============
+History commit      ``hist_wr_data``, before the request register 1
+Background write    ``bg_coef_wr_data``, before the request       1
+                    register
+Park write          Data bits of the encoded background word of   2
+                    stage 1, rounded
+TRANSFER            Decoded background word, rounded              5
+Scrub write-back    Decoded word of the scrub read                5 after the
+                                                                  read
+Injection           Raw stored word with the named bits inverted  4 after the
+                    (not encoded)                                 read
+=================== ============================================= =============
+
+There are five decoders (foreground, park, history and the two background
+banks). Each access that reads a memory carries a tag from stage 1 to stage 4
+(read, valid, index, word or lag), and the decoder registers in stage 5 the
+corrected data, the flags of each codeword and their syndromes, and three word
+flags. Every flag is ANDed with the validity of the read, so a word that was
+never written cannot reach the log or a port. The word flags are listed
+below.
+
+========= ================================================================
+Flag      Meaning
+========= ================================================================
+good      Valid read, no codeword uncorrectable. A port returns the data
+          only with it, and zero otherwise.
+error     Valid read, some codeword uncorrectable. Sets the error flag of
+          the response.
+fixed     Valid read, some codeword corrected and none uncorrectable
+========= ================================================================
+
+The readback, the copy engine and the scrubber share the decoders with the
+engines, and each takes stage 5 only for a read of its own.
+
+The error log (``slec_mem_log``) takes the five lanes in stage 5 and updates
+its registers in the same edge, so ECC_COUNT and ECC_CAPTURE change one cycle
+after the response of the read. The two background lanes can both report in
+one cycle (an engine or copy read of one bank and a readback of the other).
+Both reads count, and the lower bank takes the capture. A clear of a memory
+wins over a read logged in the same cycle. ``ecc_corrected`` and
+``ecc_uncorrectable`` are registered pulses of the same edge.
+
+The scrubber and the injection share one sequencer (``slec_mem_scrub``). It
+has the lowest priority on every memory and starts in the first cycle of
+IDLE, detected as IDLE after any other phase. The register of the last phase
+resets to IDLE, so the IDLE in which the unit leaves reset makes no visits
+and takes no injection, and the pointer is still zero at the first IDLE after
+a BOUNDARY. SCRUB_WORDS is sampled in that first cycle. An injection pending
+then is done first. Its cycles after the first cycle of IDLE are listed
+below, without readback waits.
+
+====== ======================================================================
+Cycle  Action
+====== ======================================================================
+1      Address set up (for history the word of the lag and the region base)
+2      History address added
+3      Raw read of the stored word
+6      Stored word returned, named bits inverted into the write register
+7      Write
+8      ``inject_done``, first visit
+====== ======================================================================
+
+Each visit looks up FG-valid, park-valid and TAIL of its channel, reads the
+valid words of the foreground and park memories in one cycle, and writes a
+fixed word back in the cycle after its decoded word arrives. The cycles of a
+visit are listed below. With the injection, one IDLE takes at most
+7 x SCRUB_WORDS + 9 cycles plus readback waits, within the bound of the
+specification. A visit is started only in IDLE, and one started in the last
+cycle of IDLE ends at most 7 cycles into COMMIT, where no other requester
+writes the foreground or park memory.
+
+=============================== ======
+Visit                           Cycles
+=============================== ======
+No valid word                   2
+Valid words, none fixed         6
+Valid words, one or two fixed   7
+=============================== ======
+
+``hist_wr_ready`` is low from the first cycle of an injection into history
+until its write, so a commit that follows a short IDLE waits for at most 7
+cycles and lands after the injection. The head cannot move in that time.
+
+The unit checks of the error correction are listed below.
+
+================= ============================================================
+Item              Check
+================= ============================================================
+Bound checker     A scrub write-back keeps the decoded word of its read,
+                  carries fresh check bits and meets no other write of the
+                  word. Injection writes are tagged, and every write of a
+                  memory has an owner. Scrubber and injection access a memory
+                  only in IDLE or COMMIT and only where no other requester
+                  asks. The history commit never meets an open injection. A
+                  foreground read in the cycle after a write of its address
+                  returns the written word. The bank rule holds at the
+                  macros.
+Copy formal run   The source of every TRANSFER word, as BG-valid and the
+                  slot tail at its acceptance, through the five stages, and a
+                  written word non-zero exactly when it was read and decoded
+                  without an uncorrectable error. The witness reaches nine
+                  commands owed.
+Unit model        Each stored word is kept with the stored bits inverted by
+                  injection and is decoded by a Hsiao code written from the
+                  specification, so data, error flags, counts, captures and
+                  pulses are predicted.
+Unit testbench    Every error pattern (one data bit, one check bit, two bits
+                  in one codeword, one bit in each of two codewords, one
+                  position named twice) in every memory, read on every port
+                  and by a TRANSFER. Errors in invalid data. Scrub passes over
+                  all addresses with wrap and a SCRUB_WORDS of zero. A history
+                  injection in a one-cycle IDLE against the commit that
+                  follows. Readback around the last write of a transfer.
+================= ============================================================
