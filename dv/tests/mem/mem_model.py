@@ -3,6 +3,8 @@
 # Reference model of the memory unit rules
 # =============================================================================
 
+import functools
+
 FG_COEF_BITS = 16
 BG_COEF_BITS = 24
 SAMPLE_BITS = 16
@@ -55,6 +57,7 @@ def round_word(data):
 COLUMNS = [value for value in range(128) if bin(value).count("1") == 3][:DATA_BITS]
 
 
+@functools.lru_cache(maxsize=65536)
 def check_of(group):
     check = 0
     for j in range(CHECK_BITS):
@@ -74,6 +77,7 @@ def encode(data, codes):
     return stored
 
 
+@functools.lru_cache(maxsize=4096)
 def decode(stored, codes):
     """Corrected data, outcome of the word, and (outcome, syndrome) per codeword."""
     data = 0

@@ -1345,3 +1345,37 @@ async def test_readback_after_transfer(dut):
     await bench.drain()
     bench.check_log()
     require(bench, {"transfer_readback": 12, "copy_done": 12})
+
+
+# 65,540 cycles of reads, so only the smallest build runs it
+@cocotb.test(skip=os.environ.get("MEM_SATURATION") != "1")
+async def test_ecc_count_saturation(dut):
+    """Counts stop at 65,535 and every read still pulses, and a clear starts
+    them again."""
+    bench = await start(dut)
+    await bench.ecc_setup()
+    await bench.inject_error(MEM_FG, 0, 0, [stored_bit(5, 1), stored_bit(5, 2)])
+    await bench.inject_error(MEM_PARK, 0, 0, [stored_bit(2, 33)])
+    bench.phase = PROCESS
+
+    def drive():
+        d = bench.dut
+        d.fg_coef_req_valid.value = 1
+        d.fg_coef_req_channel.value = 0
+        d.fg_coef_req_word.value = 0
+        d.bg_coef_rd_req_valid.value = 1
+        d.bg_coef_rd_req_warm.value = 1
+        d.bg_coef_rd_req_channel.value = 0
+        d.bg_coef_rd_req_word.value = 0
+        return {"coef": (0, 0), "warm": (0, 0)}
+    for _ in range(0x10000 + 4):
+        await bench.step(drive)
+    await bench.hold(BOUNDARY, LAT + 2)
+    bench.check_log()
+    bench.check_pulses()
+    assert bench.model.counts[MEM_FG] == [0, 0xFFFF]
+    assert bench.model.counts[MEM_PARK] == [0xFFFF, 0]
+    await bench.clear_log(1 << MEM_FG)
+    await bench.read_one("coef", 0, 0)
+    bench.check_log()
+    assert bench.model.counts[MEM_FG] == [0, 1]

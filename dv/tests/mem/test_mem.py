@@ -36,14 +36,16 @@ def test_mem(channels, taps, tiled):
         seed=channels + taps,
         test_dir=HERE,
         extra_env={"MEM_CHANNELS": str(channels), "MEM_TAPS": str(taps),
-                   "MEM_SEED": str(channels * 1000 + taps)},
+                   "MEM_SEED": str(channels * 1000 + taps),
+                   "MEM_SATURATION": str(int(channels == 8))},
     )
 
 
 @pytest.mark.parametrize("width,depth,latency", [(128, 528, 1), (384, 64, 1), (256, 512, 1),
                                                  (40, 100, 1), (39, 4100, 1), (128, 528, 3),
                                                  (384, 64, 3), (40, 100, 3), (39, 4100, 3),
-                                                 (128, 4096, 3)])
+                                                 (128, 4096, 3), (312, 4100, 3), (156, 528, 3),
+                                                 (468, 64, 3)])
 @pytest.mark.parametrize("synthesis", [True, False])
 def test_ram_tile(width, depth, latency, synthesis):
     """The synthesis tiling and the behavioural model must return the same cycles."""
