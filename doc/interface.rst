@@ -1359,8 +1359,10 @@ IDLE and makes no visits. Every scrub write lands before the next COMMIT ends.
 
 Software can flip stored bits to test the code and the log. A write of
 INJECT_CTRL with START set takes a copy of INJECT_ADDR and INJECT_BITS and
-sets BUSY. In the first cycle of the next IDLE that begins after the write
-(a START written during IDLE waits for the IDLE of the next period), and
+sets BUSY in the cycle in which the write completes (PREADY high). The
+injection is carried out in the first IDLE whose first cycle comes at or after
+that cycle (a START completed later in an IDLE waits for the IDLE of the next
+period), and
 within its first 8 cycles plus the cycles that readback takes from the
 memory, the block reads the stored
 word without decoding it, inverts the named bits (each enabled position once,
