@@ -328,6 +328,14 @@ the next job starts in the following cycle. In steady state a channel-frame
 therefore takes 32 T cycles, and a channel with FG-valid clear takes one. When
 four frames wait for ``cf_ready``, no new job starts until one is accepted.
 
+The queues hold two coefficient words and four history words. A word is
+requested in the cycle after a pop frees its place and is counted in the queue
+``SLEC_FG_RD_LAT`` + 3 cycles after that pop. Inside a job this leaves 16
+cycles for either queue. At a job boundary the second history word of the next
+job follows the pop made 12 cycles before that job starts, so the overlap hides
+a read latency of up to 9 cycles, against the 5 of slec_mem. The checker
+asserts this bound and that a running job never waits for a word.
+
 5.2 Ports
 ---------
 
@@ -397,12 +405,14 @@ below.
 ============ ====== ============= ====================== =================
 Channels     Taps   PROCESS       Per channel-frame      Steady state
 ============ ====== ============= ====================== =================
-8            1,024  4,125 cycles  515.6 cycles           512 cycles
-16           256    2,077 cycles  129.8 cycles           128 cycles
+8            1,024  4,127 cycles  515.9 cycles           512 cycles
+16           256    2,079 cycles  129.9 cycles           128 cycles
 ============ ====== ============= ====================== =================
 
 The steady-state figure is the largest spacing between consecutive accepted
-frames. Copy traffic is not included.
+frames. Copy traffic is not included. Only the fill at the start of PROCESS
+depends on the read latency, which it contains twice (the FG-valid query, then
+the first words).
 
 6. Background engine
 ====================

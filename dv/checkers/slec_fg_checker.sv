@@ -56,6 +56,8 @@ module slec_fg_checker #(
     input logic                            mac_job_start,
     input logic                            mac_job_fgv,
     input logic [ $clog2(MAC_DEPTH+1)-1:0] mac_count,
+    input logic                            mac_run,
+    input logic                            mac_step,
     input logic [            WINDOW_W-1:0] mac_window,
     input logic [          2*SAMPLE_W-1:0] mac_pair,
     input logic                            coef_pop,
@@ -205,6 +207,17 @@ module slec_fg_checker #(
   assert property (@(posedge clk) disable iff (!checking)
     mac_job_start && !mac_job_fgv |=> mac_window == '0 && mac_pair == '0);
 
+  // The queues cover the read latency. A coefficient word is requested in
+  // the cycle after a pop frees its place and is counted LAT + 3 cycles after
+  // that pop, while the next job's second history word follows the pop made
+  // 4 (HIST_DEPTH - 1) cycles before that job starts.
+  initial begin
+    a_latency_hidden : assert (LAT + 3 <= 8 * COEF_DEPTH && LAT + 3 <= 4 * (HIST_DEPTH - 1));
+  end
+
+  a_mac_no_wait :
+  assert property (@(posedge clk) disable iff (!checking) mac_run |-> mac_step);
+
   a_cf_bound :
   assert property (@(posedge clk) disable iff (!checking) cf_count <= CF_DEPTH);
 
@@ -295,6 +308,8 @@ bind slec_fg slec_fg_checker #(
     .mac_job_start     (mac_job_start),
     .mac_job_fgv       (mac_head[JOB_W]),
     .mac_count         (mac_count),
+    .mac_run           (u_mac.run_reg),
+    .mac_step          (u_mac.run_step),
     .mac_window        (u_mac.window_reg),
     .mac_pair          (u_mac.pair_reg),
     .coef_pop          (coef_pop),

@@ -81,7 +81,8 @@ module slec_fg #(
   // ---------------------------------------------------------------------------
   // Reset stage
   // ---------------------------------------------------------------------------
-  // One copy for the control and its FIFOs, one each for the MAC array\nand the output stage.
+  // One copy for the control and its FIFOs, one each for the MAC array and
+  // the output stage
   localparam RESET_UNIT = 0;
   localparam RESET_MAC = 1;
   localparam RESET_POST = 2;

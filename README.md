@@ -97,7 +97,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | NLMS: 515.5 worst frame, 398.5 average, 517.7 worst with copy traffic spread, 525.4 with a quantum end's copies charged to its frame; IPNLMS: 525.5 charged. A quantum end with four transfers and four grants (32-channel build, 8 calls): 549.2 charged with NLMS and with IPNLMS | slow `dv/tests/top_adapt/test_top_adapt.py` (`test_adapt_capacity_fg_charged`, `test_adapt_capacity_ipnlms`, `test_adapt_quantum_end_nlms`, `test_adapt_quantum_end_ipnlms`) |
-| Foreground cycles per channel-frame, engine alone | 560 | 515.6 | `make test` (`dv/tests/fg`) |
+| Foreground cycles per channel-frame, engine alone | 560 | 515.9 | `make test` (`dv/tests/fg`) |
 | Background cycles per slot-frame, 1,024 taps, 8 channels | 1,100 | NLMS: 1,029.0 worst frame, 949.7 average, 1,033.5 worst with copy traffic spread, 1,029.0 with a quantum end's copies charged; IPNLMS: 1,045.0 worst, 965.0 average, 1,050.0 spread, 1,045.0 charged. Quantum end with four transfers and four grants: 1,012.0 (NLMS) and 1,028.0 (IPNLMS) charged | same runs |
 | Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | 269,164 cycles after the tick at the quantum end with 512 valid foregrounds and 287 copies (31 transfers, 256 CLEARs); every period of the 47 run ended within 269,164, and all 24,064 send-out frames matched the model. Echo paths of 10 to 20 dB ERL (known issue) | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
 | Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 31.3 to 49.9 dB over 42 paths | slow `dv/tests/adapt` |
