@@ -766,6 +766,12 @@ talk when it misses the near-end speech, and ending the hangover then lets a
 background model disturbed by that speech reach the foreground. With every flag
 clear the transfer control behaves as it did without the detector.
 
+The e_b level arrives from slec_bg with an error flag, set when the slot-frame
+read an uncorrectable background or history word (section 14). The flag spoils
+the interval, as a model reset does, so a background damaged in an interval is
+never transferred at its end and the count of qualifying intervals returns to
+zero.
+
 The frame levels of one period arrive as strobes and are stored as they come,
 one word per channel and source. Nothing is added at strobe time, so every
 source can deliver one strobe a cycle. In every BOUNDARY an evaluation pass
@@ -816,6 +822,8 @@ fg_fst_level          19     in   Sum of the eight values of abs(e_f)
 bg_fst_valid          1      in   e_b frame level of one channel
 bg_fst_channel        CH     in   Channel of the level
 bg_fst_level          19     in   Sum of the eight values of abs(e_b)
+bg_fst_error          1      in   With ``bg_fst_valid``: the slot-frame read
+                                  an uncorrectable word
 grant_valid           1      in   Grant event
 grant_channel         CH     in   Channel granted
 grant_slot            SL     in   Slot granted
@@ -870,6 +878,8 @@ PATH            1     0       Path change in the current period
 PATH_LAST       1     0       The last pass had PATH set
 FEF             19    0       e_f level of the current period
 FEB             19    0       e_b level of the current period
+FEB_ERROR       1     0       The e_b strobe of the current period carried
+                              the error flag
 NEW_CALL        1     0       A new call was applied since the last pass
 CFG             50    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D,
                               HANG, ERLE, NEAR_GATE, PATH_HANG and the
@@ -894,12 +904,12 @@ DROPPED         1     0       A frame of the running interval fell below
 A channel is disabled after the stream and produces no output until an apply
 beat enables it, so the zero configuration is never used.
 
-A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB. An apply beat
-writes CFG, and with ``apply_new_call`` it also sets NEW_CALL. A grant writes
-HOLD = 1, SLOT and CHANGED = 1, and a release writes HOLD = 0 and
-CHANGED = 1. Only the pass writes the other fields, PATH_LAST among them,
-and it clears FX, FZ, TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of
-every channel it visits.
+A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB and FEB_ERROR
+together. An apply beat writes CFG, and with ``apply_new_call`` it also sets
+NEW_CALL. A grant writes HOLD = 1, SLOT and CHANGED = 1, and a release writes
+HOLD = 0 and CHANGED = 1. Only the pass writes the other fields, PATH_LAST
+among them, and it clears FX, FZ, TONE, NEAR, PATH, FEF, FEB, FEB_ERROR,
+NEW_CALL and CHANGED of every channel it visits.
 
 7.4 Evaluation pass
 -------------------
@@ -916,7 +926,7 @@ and primed names are the values written back::
     h     = 0 if NEW_CALL or (PATH and PATH_HANG), else HANG_LEFT
     bad   = SPOILED or NEW_CALL or TC or lost or not ENABLE or INHIBIT
             or MSEL != MSEL_RUN or not HOLD or (CHANGED and not FIRST)
-            or TONE or (NEAR and NEAR_GATE) or PATH_LAST
+            or TONE or (NEAR and NEAR_GATE) or PATH_LAST or FEB_ERROR
     c1    = 256 leb < THETA lef
     c2    = 256 leb < GAMMA lz
     c3raw = lz < lx

@@ -169,6 +169,8 @@ c_near_end_declared         slec_dtd           A frame with near end declared   
 c_path_change_declared      slec_dtd           A frame with a path change declared        ``test_dtd_directed``, ``test_dtd_random``
 c_tone_disabled             slec_tone          A frame sent as tone-disabled              ``test_tone_detection`` (``dv/tests/tone``)
 c_transfer_request          slec_xfer          A transfer request taken by slec_sched     ``test_xfer_directed``; ``test_handover_from_floor``
+c_uncorrectable_held        slec_xfer          A frame of a channel holding a slot whose  ``test_xfer_directed``, ``test_xfer_random``
+                                               e_b strobe carried ``bg_fst_error``
 =========================== ================== ========================================== ==============================================
 
 A channel that loses its slot in the BOUNDARY of its path change declaration

@@ -39,7 +39,11 @@ module slec_xfer_checker #(
     input wire [CH_W-1:0] write_channel,
     input wire            queue_push,
     input wire            queue_full,
-    input wire            queue_empty
+    input wire            queue_empty,
+
+    input wire step,
+    input wire frame_eb_error,
+    input wire bad
 );
 
   // ---------------------------------------------------------------------------
@@ -154,6 +158,12 @@ module slec_xfer_checker #(
   a_queue_room :
   assert property (@(posedge clk) disable iff (off) !(queue_push && queue_full));
 
+  // ---------------------------------------------------------------------------
+  // Uncorrectable background reads
+  // ---------------------------------------------------------------------------
+  a_error_spoils :
+  assert property (@(posedge clk) disable iff (off) step && frame_eb_error |-> bad);
+
 endmodule
 
 bind slec_xfer slec_xfer_checker #(
@@ -188,7 +198,10 @@ bind slec_xfer slec_xfer_checker #(
     .write_channel     (s5_channel_reg),
     .queue_push        (u_out.push),
     .queue_full        (u_out.full),
-    .queue_empty       (u_out.empty)
+    .queue_empty       (u_out.empty),
+    .step              (s2_valid_reg && advance),
+    .frame_eb_error    (s2_frame_eb_error_reg),
+    .bad               (s2_bad)
 );
 
 // -----------------------------------------------------------------------------
@@ -205,6 +218,7 @@ module slec_xfer_cover (
     input wire hangover_running,
     input wire slot_changed,
     input wire slot_held,
+    input wire uncorrectable,
     input wire request_taken
 );
 
@@ -228,6 +242,9 @@ module slec_xfer_cover (
   cover property (@(posedge clk) disable iff (off)
     step && slot_changed && !slot_held && !interval_first);
 
+  c_uncorrectable_held :
+  cover property (@(posedge clk) disable iff (off) step && uncorrectable && slot_held);
+
   c_transfer_request :
   cover property (@(posedge clk) disable iff (off) request_taken);
 
@@ -243,5 +260,6 @@ bind slec_xfer slec_xfer_cover u_slec_xfer_cover (
     .hangover_running(s2_hang_was),
     .slot_changed    (s2_slot_reg[SLOT_CHANGED]),
     .slot_held       (s2_hold),
+    .uncorrectable   (s2_frame_eb_error_reg),
     .request_taken   (xfer_req_valid && xfer_req_ready)
 );

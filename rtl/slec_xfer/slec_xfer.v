@@ -43,6 +43,7 @@ module slec_xfer #(
     input wire                     bg_fst_valid,
     input wire [         CH_W-1:0] bg_fst_channel,
     input wire [`SLEC_LEVEL_W-1:0] bg_fst_level,
+    input wire                     bg_fst_error,
 
     input wire            grant_valid,
     input wire [CH_W-1:0] grant_channel,
@@ -231,7 +232,7 @@ module slec_xfer #(
   // Frame levels and flags of the period
   wire [FRAME_XZ_W-1:0] frame_xz_rdata;
   wire [LEVEL_W-1:0] frame_ef_rdata;
-  wire [LEVEL_W-1:0] frame_eb_rdata;
+  wire [LEVEL_W:0] frame_eb_rdata;
   wire clear_write = init_valid || pass_write;
   wire [FRAME_XZ_W-1:0] frame_xz_strobe = {
     dtd_fst_path_change, dtd_fst_near_end, dtd_fst_tone_disabled, dtd_fst_z_level, dtd_fst_x_level
@@ -267,8 +268,9 @@ module slec_xfer #(
       .rd_data   (frame_ef_rdata)
   );
 
+  // The e_b word carries the uncorrectable-read flag of the slot-frame
   slec_xfer_bank #(
-      .WIDTH       (LEVEL_W),
+      .WIDTH       (LEVEL_W + 1),
       .NUM_CHANNELS(NUM_CHANNELS),
       .CH_W        (CH_W)
   ) u_frame_eb (
@@ -278,7 +280,7 @@ module slec_xfer #(
       .rd_channel(issue_channel_reg),
       .wr_en     (clear_write || bg_fst_valid),
       .wr_channel(clear_write ? write_channel : bg_fst_channel),
-      .wr_data   (clear_write ? {LEVEL_W{1'b0}} : bg_fst_level),
+      .wr_data   (clear_write ? {(LEVEL_W + 1) {1'b0}} : {bg_fst_error, bg_fst_level}),
       .rd_data   (frame_eb_rdata)
   );
 
@@ -385,6 +387,7 @@ module slec_xfer #(
   reg [ FRAME_XZ_W-1:0] s2_frame_xz_reg;
   reg [    LEVEL_W-1:0] s2_frame_ef_reg;
   reg [    LEVEL_W-1:0] s2_frame_eb_reg;
+  reg                   s2_frame_eb_error_reg;
   reg                   s2_new_call_reg;
   reg [SLOT_WORD_W-1:0] s2_slot_reg;
   reg [    STATE_W-1:0] s2_state_reg;
@@ -392,14 +395,15 @@ module slec_xfer #(
 
   always @(posedge clk) begin
     if (advance) begin
-      s2_channel_reg  <= s1_channel_reg;
-      s2_frame_xz_reg <= frame_xz_rdata;
-      s2_frame_ef_reg <= frame_ef_rdata;
-      s2_frame_eb_reg <= frame_eb_rdata;
-      s2_new_call_reg <= new_call_rdata;
-      s2_slot_reg     <= slot_rdata;
-      s2_state_reg    <= state_rdata;
-      s2_cfg_reg      <= cfg_rdata;
+      s2_channel_reg        <= s1_channel_reg;
+      s2_frame_xz_reg       <= frame_xz_rdata;
+      s2_frame_ef_reg       <= frame_ef_rdata;
+      s2_frame_eb_reg       <= frame_eb_rdata[LEVEL_W-1:0];
+      s2_frame_eb_error_reg <= frame_eb_rdata[LEVEL_W];
+      s2_new_call_reg       <= new_call_rdata;
+      s2_slot_reg           <= slot_rdata;
+      s2_state_reg          <= state_rdata;
+      s2_cfg_reg            <= cfg_rdata;
     end
   end
 
@@ -440,7 +444,8 @@ module slec_xfer #(
                 !s2_cfg_reg[CFG_ENABLE] || s2_cfg_reg[CFG_INHIBIT] ||
                 (s2_msel != s2_state_reg[STATE_MSEL_LSB+:2]) || !s2_hold ||
                 (s2_slot_reg[SLOT_CHANGED] && !s2_first) ||
-                s2_tone_disabled || s2_near_gated || s2_state_reg[STATE_PATH_LAST];
+                s2_tone_disabled || s2_near_gated || s2_state_reg[STATE_PATH_LAST] ||
+                s2_frame_eb_error_reg;
 
   // Staggered interval end
   // verilator lint_off UNUSEDSIGNAL

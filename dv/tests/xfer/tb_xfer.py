@@ -114,6 +114,11 @@ class Env:
         self.gap_rate = gap_rate
         self.cfg = [dict(RESET_CFG, near_gate=0, path_hang=0) for _ in range(self.channels)]
         self.flags = {}
+        self.eb_errors = set()
+        self.eb_error_rate = 0.0
+        self.eb_errors_sent = 0
+        # Own generator, so that error draws leave the stimulus of a seed as it was
+        self.error_rng = random.Random(seed + 7919)
         self.requests_seen = []
         self.states_seen = []
         self.regime = ["silence"] * self.channels
@@ -182,7 +187,10 @@ class Env:
                      (dut.dtd_fst_x_level, dut.dtd_fst_z_level, dut.dtd_fst_tone_disabled,
                       dut.dtd_fst_near_end, dut.dtd_fst_path_change))
         self._strobe("ef", dut.fg_fst_valid, dut.fg_fst_channel, (dut.fg_fst_level,))
-        self._strobe("eb", dut.bg_fst_valid, dut.bg_fst_channel, (dut.bg_fst_level,))
+        # The error flag means nothing without the strobe, so it toggles freely
+        if not self._strobe("eb", dut.bg_fst_valid, dut.bg_fst_channel,
+                            (dut.bg_fst_level, dut.bg_fst_error)):
+            dut.bg_fst_error.value = self.error_rng.getrandbits(1)
 
         # Grant and release events
         dut.grant_valid.value = 0
@@ -206,8 +214,9 @@ class Env:
             channel.value = entry[0]
             for port, value in zip(fields, entry[1:]):
                 port.value = value
-        else:
-            valid.value = 0
+            return True
+        valid.value = 0
+        return False
 
     async def drain(self, names):
         limit = self.cycles + 100000
@@ -229,7 +238,8 @@ class Env:
         for name in ("init_valid", "apply_valid", "apply_new_call", "apply_tail_change",
                      "seq_boundary_start", "seq_frame_lost", "dtd_fst_valid",
                      "dtd_fst_tone_disabled", "dtd_fst_near_end", "dtd_fst_path_change",
-                     "fg_fst_valid", "bg_fst_valid", "grant_valid", "release_valid",
+                     "fg_fst_valid", "bg_fst_valid", "bg_fst_error", "grant_valid",
+                     "release_valid",
                      "xfer_req_ready", "cls_ready", "stat_ready"):
             getattr(dut, name).value = 0
         dut.init_index.value = 0
@@ -321,8 +331,11 @@ class Env:
             c = self.owner[slot]
             if c is not None and c in frame_levels:
                 eb = frame_levels[c][3]
-                self.queue["eb"].append((c, eb))
-                self.model.levels(c, eb=eb)
+                error = c in self.eb_errors or self.error_rng.random() < self.eb_error_rate
+                self.queue["eb"].append((c, eb, int(error)))
+                self.model.levels(c, eb=eb, eb_error=error)
+                self.eb_errors_sent += int(error)
+        self.eb_errors = set()
         await self.drain(["ef", "eb"])
         await self.idle(rng.randint(0, 2))
 
@@ -795,6 +808,30 @@ async def path_change_keeps_hangover(dut):
 
 
 # -----------------------------------------------------------------------------
+# Uncorrectable reads of the background engine
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def uncorrectable_read_spoils(dut):
+    """An e_b strobe with the error flag spoils its interval and returns the
+    count of qualifying intervals to zero, also in the last frame of an
+    interval that would transfer."""
+    env = await start(dut, seed=30, ready_rate=0.8)
+    setup_channels(env, (0, 1, 2), msel=0, d=2, hang=0)
+    env.regime[0:3] = ["good"] * 3
+    await first_frame(env, (0, 1, 2), grants=(0, 1, 2))
+    for frame in range(1, 49):
+        env.eb_errors = {12: {0}, 23: {1}, 30: {2}, 31: {2}}.get(frame, set())
+        await env.frame_step()
+    assert env.eb_errors_sent == 4
+    # Channel 0 ends at 8, 16, 24, ... and the error at 12 clears the count of 8
+    assert env.requested_frames(0) == [32, 48], env.requested_frames(0)
+    # Channel 1 ends at 7, 15, 23, ... and loses the transfer due at 23
+    assert env.requested_frames(1) == [39], env.requested_frames(1)
+    # Channel 2 ends at 6, 14, 22, 30, 38, 46 and loses the intervals to 30 and to 38
+    assert env.requested_frames(2) == [22], env.requested_frames(2)
+
+
+# -----------------------------------------------------------------------------
 # Random traffic
 # -----------------------------------------------------------------------------
 @cocotb.test()
@@ -808,6 +845,7 @@ async def random_traffic(dut):
 
 async def random_run(dut, seed, frames, start_clock):
     env = Env(dut, seed, ready_rate=1.0, gap_rate=0.3)
+    env.eb_error_rate = 0.01
     await env.reset(start_clock)
     rng = env.rng
     for port in PORTS:
@@ -880,8 +918,11 @@ async def random_run(dut, seed, frames, start_clock):
 
     evaluated = len(env.records)
     dut._log.info("random seed %d: %d frames, %d records, %d transfers, %d tone, %d near-end "
-                  "and %d path-change frames, %d path changes in a hangover with PATH_HANG",
-                  seed, frames, evaluated, len(env.transfers), *flagged, path_in_hangover)
+                  "and %d path-change frames, %d path changes in a hangover with PATH_HANG, "
+                  "%d uncorrectable slot-frames",
+                  seed, frames, evaluated, len(env.transfers), *flagged, path_in_hangover,
+                  env.eb_errors_sent)
     assert evaluated > frames // 8 and env.transfers, "random run exercised too little"
-    assert all(flagged) and path_in_hangover, (
-        f"flags raised {flagged}, path changes in a hangover {path_in_hangover}")
+    assert all(flagged) and path_in_hangover and env.eb_errors_sent, (
+        f"flags raised {flagged}, path changes in a hangover {path_in_hangover}, "
+        f"uncorrectable slot-frames {env.eb_errors_sent}")

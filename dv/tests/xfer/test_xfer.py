@@ -39,7 +39,7 @@ DIRECTED = ["conditions_alone", "hangover_path_change", "count_resets_after_tran
             "output_backpressure", "reset_mid_boundary", "boundary_budget",
             "near_end_gate", "erle_drop_gate", "erle_drop_boundary",
             "erle_reference_new_call", "tone_disabled_blocks", "path_change_ends_hangover",
-            "path_change_keeps_hangover"]
+            "path_change_keeps_hangover", "uncorrectable_read_spoils"]
 
 
 def test_xfer_directed():
