@@ -164,6 +164,7 @@ module slec_top #(
   wire [         `SLEC_LAG_W-1:0] bg_hist_req_lag;
   wire                            bg_hist_rsp_valid;
   wire [       `SLEC_FRAME_W-1:0] bg_hist_rsp_data;
+  wire                            bg_hist_rsp_error;
   wire                            bg_coef_rd_req_valid;
   wire [                SL_W-1:0] bg_coef_rd_req_slot;
   wire [                     5:0] bg_coef_rd_req_word;
@@ -171,6 +172,7 @@ module slec_top #(
   wire [                CH_W-1:0] bg_coef_rd_req_channel;
   wire                            bg_coef_rd_rsp_valid;
   wire [     `SLEC_BG_WORD_W-1:0] bg_coef_rd_rsp_data;
+  wire                            bg_coef_rd_rsp_error;
   wire                            bg_coef_wr_valid;
   wire [                SL_W-1:0] bg_coef_wr_slot;
   wire [                     5:0] bg_coef_wr_word;
@@ -179,6 +181,7 @@ module slec_top #(
   wire [                CH_W-1:0] bg_coef_wr_channel;
   wire                            bg_bgv_set_valid;
   wire [                SL_W-1:0] bg_bgv_set_slot;
+  wire [        `SLEC_TAIL_W-1:0] bg_bgv_set_tail;
   wire                            bg_parkv_set_valid;
   wire [                CH_W-1:0] bg_parkv_set_channel;
   wire                            bgv_clr_valid;
@@ -267,6 +270,27 @@ module slec_top #(
   wire [     `SLEC_RB_ELEM_W-1:0] rb_req_element;
   wire                            rb_rsp_valid;
   wire [     `SLEC_RB_DATA_W-1:0] rb_rsp_data;
+  wire                            rb_rsp_error;
+
+  // ---------------------------------------------------------------------------
+  // Error log, scrubber and injection
+  // ---------------------------------------------------------------------------
+  wire [   `SLEC_ECC_SCRUB_W-1:0] ecc_scrub_words;
+  wire                            ecc_clear_valid;
+  wire [      `SLEC_ECC_MEMS-1:0] ecc_clear_mask;
+  wire                            inject_valid;
+  wire [     `SLEC_ECC_MEM_W-1:0] inject_mem;
+  wire [       `SLEC_TUSER_W-1:0] inject_index;
+  wire [    `SLEC_ECC_WORD_W-1:0] inject_word;
+  wire [     `SLEC_ECC_BIT_W-1:0] inject_first;
+  wire                            inject_first_en;
+  wire [     `SLEC_ECC_BIT_W-1:0] inject_second;
+  wire                            inject_second_en;
+  wire                            inject_done;
+  wire [   `SLEC_ECC_MEMS*32-1:0] ecc_count;
+  wire [   `SLEC_ECC_MEMS*32-1:0] ecc_capture;
+  wire                            ecc_corrected;
+  wire                            ecc_uncorrectable;
 
   wire                            mem_stat_valid;
   wire                            mem_stat_ready;
@@ -322,6 +346,7 @@ module slec_top #(
   wire                            bg_fst_valid;
   wire [                CH_W-1:0] bg_fst_channel;
   wire [       `SLEC_LEVEL_W-1:0] bg_fst_level;
+  wire                            bg_fst_error;
 
   wire                            xfer_stat_valid;
   wire                            xfer_stat_ready;
@@ -445,7 +470,24 @@ module slec_top #(
       .rb_req_index      (rb_req_index),
       .rb_req_element    (rb_req_element),
       .rb_rsp_valid      (rb_rsp_valid),
-      .rb_rsp_data       (rb_rsp_data)
+      .rb_rsp_data       (rb_rsp_data),
+      .rb_rsp_error      (rb_rsp_error),
+      .ecc_scrub_words   (ecc_scrub_words),
+      .ecc_clear_valid   (ecc_clear_valid),
+      .ecc_clear_mask    (ecc_clear_mask),
+      .inject_valid      (inject_valid),
+      .inject_mem        (inject_mem),
+      .inject_index      (inject_index),
+      .inject_word       (inject_word),
+      .inject_first      (inject_first),
+      .inject_first_en   (inject_first_en),
+      .inject_second     (inject_second),
+      .inject_second_en  (inject_second_en),
+      .inject_done       (inject_done),
+      .ecc_count         (ecc_count),
+      .ecc_capture       (ecc_capture),
+      .ecc_corrected     (ecc_corrected),
+      .ecc_uncorrectable (ecc_uncorrectable)
   );
 
   // ---------------------------------------------------------------------------
@@ -658,6 +700,7 @@ module slec_top #(
       .bg_hist_req_lag       (bg_hist_req_lag),
       .bg_hist_rsp_valid     (bg_hist_rsp_valid),
       .bg_hist_rsp_data      (bg_hist_rsp_data),
+      .bg_hist_rsp_error     (bg_hist_rsp_error),
       .bg_coef_rd_req_valid  (bg_coef_rd_req_valid),
       .bg_coef_rd_req_slot   (bg_coef_rd_req_slot),
       .bg_coef_rd_req_word   (bg_coef_rd_req_word),
@@ -665,6 +708,7 @@ module slec_top #(
       .bg_coef_rd_req_channel(bg_coef_rd_req_channel),
       .bg_coef_rd_rsp_valid  (bg_coef_rd_rsp_valid),
       .bg_coef_rd_rsp_data   (bg_coef_rd_rsp_data),
+      .bg_coef_rd_rsp_error  (bg_coef_rd_rsp_error),
       .bg_coef_wr_valid      (bg_coef_wr_valid),
       .bg_coef_wr_slot       (bg_coef_wr_slot),
       .bg_coef_wr_word       (bg_coef_wr_word),
@@ -673,6 +717,7 @@ module slec_top #(
       .bg_coef_wr_channel    (bg_coef_wr_channel),
       .bg_bgv_set_valid      (bg_bgv_set_valid),
       .bg_bgv_set_slot       (bg_bgv_set_slot),
+      .bg_bgv_set_tail       (bg_bgv_set_tail),
       .bg_parkv_set_valid    (bg_parkv_set_valid),
       .bg_parkv_set_channel  (bg_parkv_set_channel),
       .bgv_clr_valid         (bgv_clr_valid),
@@ -694,14 +739,29 @@ module slec_top #(
       .rb_req_element        (rb_req_element),
       .rb_rsp_valid          (rb_rsp_valid),
       .rb_rsp_data           (rb_rsp_data),
+      .rb_rsp_error          (rb_rsp_error),
+      .ecc_scrub_words       (ecc_scrub_words),
+      .ecc_clear_valid       (ecc_clear_valid),
+      .ecc_clear_mask        (ecc_clear_mask),
+      .inject_valid          (inject_valid),
+      .inject_mem            (inject_mem),
+      .inject_index          (inject_index),
+      .inject_word           (inject_word),
+      .inject_first          (inject_first),
+      .inject_first_en       (inject_first_en),
+      .inject_second         (inject_second),
+      .inject_second_en      (inject_second_en),
+      .inject_done           (inject_done),
+      .ecc_count             (ecc_count),
+      .ecc_capture           (ecc_capture),
+      .ecc_corrected         (ecc_corrected),
+      .ecc_uncorrectable     (ecc_uncorrectable),
       .mem_stat_valid        (mem_stat_valid),
       .mem_stat_ready        (mem_stat_ready),
       .mem_stat_channel      (mem_stat_channel),
       .mem_stat_id           (mem_stat_id),
       .mem_stat_value        (mem_stat_value)
   );
-
-  // Flag reports are taken and dropped until slec_csr has a port for them
 
   // ---------------------------------------------------------------------------
   // Foreground engine
@@ -799,6 +859,7 @@ module slec_top #(
       .bg_hist_req_lag       (bg_hist_req_lag),
       .bg_hist_rsp_valid     (bg_hist_rsp_valid),
       .bg_hist_rsp_data      (bg_hist_rsp_data),
+      .bg_hist_rsp_error     (bg_hist_rsp_error),
       .bg_coef_rd_req_valid  (bg_coef_rd_req_valid),
       .bg_coef_rd_req_slot   (bg_coef_rd_req_slot),
       .bg_coef_rd_req_word   (bg_coef_rd_req_word),
@@ -806,6 +867,7 @@ module slec_top #(
       .bg_coef_rd_req_channel(bg_coef_rd_req_channel),
       .bg_coef_rd_rsp_valid  (bg_coef_rd_rsp_valid),
       .bg_coef_rd_rsp_data   (bg_coef_rd_rsp_data),
+      .bg_coef_rd_rsp_error  (bg_coef_rd_rsp_error),
       .bg_coef_wr_valid      (bg_coef_wr_valid),
       .bg_coef_wr_slot       (bg_coef_wr_slot),
       .bg_coef_wr_word       (bg_coef_wr_word),
@@ -814,11 +876,13 @@ module slec_top #(
       .bg_coef_wr_channel    (bg_coef_wr_channel),
       .bg_bgv_set_valid      (bg_bgv_set_valid),
       .bg_bgv_set_slot       (bg_bgv_set_slot),
+      .bg_bgv_set_tail       (bg_bgv_set_tail),
       .bg_parkv_set_valid    (bg_parkv_set_valid),
       .bg_parkv_set_channel  (bg_parkv_set_channel),
       .fst_valid             (bg_fst_valid),
       .fst_channel           (bg_fst_channel),
-      .fst_level             (bg_fst_level)
+      .fst_level             (bg_fst_level),
+      .fst_error             (bg_fst_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -992,6 +1056,7 @@ module slec_top #(
       .bg_fst_valid         (bg_fst_valid),
       .bg_fst_channel       (bg_fst_channel),
       .bg_fst_level         (bg_fst_level),
+      .bg_fst_error         (bg_fst_error),
       .grant_valid          (grant_valid),
       .grant_channel        (grant_channel),
       .grant_slot           (grant_slot),
