@@ -115,19 +115,42 @@ module slec_top_invariants #(
     input logic                         fg_ram_ce,
     input logic                         fg_ram_we,
     input logic [      CH_W+WORD_W-1:0] fg_ram_addr,
+    input logic [`SLEC_FG_STORED_W-1:0] fg_ram_wdata,
     input logic                         park_ram_ce,
     input logic                         park_ram_we,
     input logic [      CH_W+WORD_W-1:0] park_ram_addr,
+    input logic [`SLEC_FG_STORED_W-1:0] park_ram_wdata,
     input logic [                  1:0] bg_ram_ce,
     input logic [                  1:0] bg_ram_we,
     input logic [2*(SL_W+WORD_W-1)-1:0] bg_ram_addr,
     input logic                         hist_ram_ce,
     input logic                         hist_ram_we,
     input logic [          HIST_AW-1:0] hist_ram_addr,
-    input logic [     NUM_CHANNELS-1:0] fgv_bits
+    input logic [     NUM_CHANNELS-1:0] fgv_bits,
+
+    // Foreground coefficient reads of the replica
+    input logic                       fg_coef_req_valid,
+    input logic [           CH_W-1:0] fg_coef_req_channel,
+    input logic [                5:0] fg_coef_req_word,
+    input logic                       fg_coef_rsp_valid,
+    input logic [`SLEC_FG_WORD_W-1:0] fg_coef_rsp_data,
+
+    // Error injection request
+    input logic                        inject_valid,
+    input logic [ `SLEC_ECC_MEM_W-1:0] inject_mem,
+    input logic [   `SLEC_TUSER_W-1:0] inject_index,
+    input logic [`SLEC_ECC_WORD_W-1:0] inject_word,
+    input logic [ `SLEC_ECC_BIT_W-1:0] inject_first,
+    input logic                        inject_first_en,
+    input logic [ `SLEC_ECC_BIT_W-1:0] inject_second,
+    input logic                        inject_second_en,
+    input logic                        inject_done
 );
 
   localparam FG_WORDS = NUM_TAPS / `SLEC_WORD_TAPS;
+  localparam FG_S = `SLEC_FG_STORED_W;
+  localparam FG_CODES = `SLEC_FG_CODES;
+  localparam RD_LAT = `SLEC_FG_RD_LAT;
   localparam HIST_WORDS = NUM_TAPS / `SLEC_FRAME_SAMPLES + 1;
   localparam BG_AW = SL_W + WORD_W - 1;
   localparam QUEUE = 8;
@@ -163,6 +186,8 @@ module slec_top_invariants #(
 
   wire in_boundary = (seq_phase == `SLEC_PHASE_BOUNDARY);
   wire in_process = (seq_phase == `SLEC_PHASE_PROCESS);
+  wire in_idle = (seq_phase == `SLEC_PHASE_IDLE);
+  wire enter_idle = in_idle && phase_prev_reg != `SLEC_PHASE_IDLE;
   wire leave_boundary = (phase_prev_reg == `SLEC_PHASE_BOUNDARY) && !in_boundary;
 
   function automatic logic [6:0] tail_words(input logic [`SLEC_TAIL_W-1:0] tail);
@@ -505,15 +530,171 @@ module slec_top_invariants #(
   assert property (@(posedge clk) disable iff (off)
     copy_write |-> open_command && written_reg < wr_words);
 
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+  // slec_mem makes a pending injection in the first cycle of IDLE, ahead of
+  // every scrub visit, so the first model or history write after that cycle
+  // is the injection write. No tag from slec_mem is needed to tell it apart.
+  logic inject_armed_reg;
+  logic inject_seen_reg;
+  logic [7:0] head_reg;
+
+  wire fg_write = fg_ram_ce && fg_ram_we;
+  wire park_write = park_ram_ce && park_ram_we;
+  wire [1:0] bg_write = bg_ram_ce & bg_ram_we;
+  wire hist_write = hist_ram_ce && hist_ram_we;
+  wire inject_now = inject_armed_reg && (fg_write || park_write || |bg_write || hist_write);
+
+  wire [CH_W+WORD_W-1:0] inject_coef_addr = {inject_index[CH_W-1:0], inject_word[WORD_W-1:0]};
+  wire inject_coef_range = 32'(inject_index) < NUM_CHANNELS && 32'(inject_word) < FG_WORDS;
+  wire inject_slot_range = 32'(inject_index) < NUM_SLOTS && 32'(inject_word) < FG_WORDS;
+  wire [HIST_AW-1:0] inject_hist_addr = HIST_AW'(32'(inject_index) * HIST_WORDS +
+                                                 (32'(head_reg) + HIST_WORDS - 32'(inject_word)) % HIST_WORDS);
+  wire [FG_S-1:0] inject_mask = (inject_first_en ? FG_S'(1) << inject_first : '0) |
+                                (inject_second_en ? FG_S'(1) << inject_second : '0);
+
+  wire inject_bg_hit = inject_word[0] ? bg_write[1] && bg_ram_addr[BG_AW+:BG_AW] ==
+                                        {inject_index[SL_W-1:0], inject_word[WORD_W-1:1]}
+                                      : bg_write[0] && bg_ram_addr[0+:BG_AW] ==
+                                        {inject_index[SL_W-1:0], inject_word[WORD_W-1:1]};
+
+  logic inject_hit;
+
+  always_comb begin
+    case (inject_mem)
+      `SLEC_ECC_MEM_FG:
+      inject_hit = fg_write && inject_coef_range && fg_ram_addr == inject_coef_addr;
+      `SLEC_ECC_MEM_PARK:
+      inject_hit = park_write && inject_coef_range && park_ram_addr == inject_coef_addr;
+      `SLEC_ECC_MEM_BG: inject_hit = inject_slot_range && inject_bg_hit;
+      default:
+      inject_hit = hist_write && 32'(inject_word) < HIST_WORDS && hist_ram_addr == inject_hist_addr;
+    endcase
+  end
+
+  wire fg_inject_write = inject_now && inject_mem == `SLEC_ECC_MEM_FG && fg_write;
+  wire park_inject_write = inject_now && inject_mem == `SLEC_ECC_MEM_PARK && park_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_armed_reg <= 1'b0;
+      inject_seen_reg  <= 1'b0;
+    end else begin
+      if (enter_idle && inject_valid) begin
+        inject_armed_reg <= 1'b1;
+      end else if (inject_now || seq_process_start) begin
+        inject_armed_reg <= 1'b0;
+      end
+      if (!inject_valid) begin
+        inject_seen_reg <= 1'b0;
+      end else if (inject_now) begin
+        inject_seen_reg <= 1'b1;
+      end
+    end
+  end
+
+  a_inject_target :
+  assert property (@(posedge clk) disable iff (off)
+    inject_now |-> inject_hit && !in_process && !in_boundary);
+
+  a_inject_landed :
+  assert property (@(posedge clk) disable iff (off) inject_done |-> inject_seen_reg || inject_now);
+
   // ---------------------------------------------------------------------------
   // Foreground memory
   // ---------------------------------------------------------------------------
+  // A shadow of every stored word written since reset. A write other than a
+  // transfer or the injection is a scrub write, which must keep the decoded
+  // word of a known word with no double error and store it clean.
+  logic [FG_S-1:0] fg_shadow[NUM_CHANNELS*FG_WORDS];
+  logic [NUM_CHANNELS*FG_WORDS-1:0] fg_known_reg;
+
+  wire fg_scrub_write = fg_write && !copy_fg_write && !fg_inject_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fg_known_reg <= '0;
+    end else if (fg_write) begin
+      fg_known_reg[fg_ram_addr] <= 1'b1;
+    end
+    if (fg_write) fg_shadow[fg_ram_addr] <= fg_ram_wdata;
+  end
+
+  wire [32*FG_CODES-1:0] fg_old_data;
+  wire [   FG_CODES-1:0] fg_old_uncorrectable;
+  wire [32*FG_CODES-1:0] fg_new_data;
+  wire [   FG_CODES-1:0] fg_new_corrected;
+  wire [   FG_CODES-1:0] fg_new_uncorrectable;
+
+  slec_ecc_dec #(
+      .CODES(FG_CODES)
+  ) u_fg_old (
+      .stored       (fg_shadow[fg_ram_addr]),
+      .data         (fg_old_data),
+      .corrected    (),
+      .uncorrectable(fg_old_uncorrectable),
+      .syndrome     ()
+  );
+
+  slec_ecc_dec #(
+      .CODES(FG_CODES)
+  ) u_fg_new (
+      .stored       (fg_ram_wdata),
+      .data         (fg_new_data),
+      .corrected    (fg_new_corrected),
+      .uncorrectable(fg_new_uncorrectable),
+      .syndrome     ()
+  );
+
   a_fg_write_in_boundary :
-  assert property (@(posedge clk) disable iff (off) fg_ram_ce && fg_ram_we |-> in_boundary);
+  assert property (@(posedge clk) disable iff (off) copy_fg_write |-> in_boundary);
 
   a_fg_write_by_transfer :
+  assert property (@(posedge clk) disable iff (off) copy_fg_write |-> wr_transfer);
+
+  a_fg_scrub_keeps :
   assert property (@(posedge clk) disable iff (off)
-    fg_ram_ce && fg_ram_we |-> copy_fg_write && wr_transfer);
+    fg_scrub_write |-> !in_process && !in_boundary && fg_known_reg[fg_ram_addr]
+                       && fg_old_uncorrectable == '0 && fg_new_data == fg_old_data
+                       && fg_new_corrected == '0 && fg_new_uncorrectable == '0);
+
+  // Every word the replica reads is the decoded word of the last transfer
+  // into it. A word holding a double error reads as zero and is left out
+  // until a transfer rewrites it.
+  logic [RD_LAT-1:0] fg_read_pending_reg;
+  logic [CH_W+WORD_W-1:0] fg_read_addr_reg[RD_LAT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fg_read_pending_reg <= '0;
+    end else begin
+      fg_read_pending_reg <= {fg_read_pending_reg[RD_LAT-2:0], fg_coef_req_valid};
+    end
+    fg_read_addr_reg[0] <= {fg_coef_req_channel, fg_coef_req_word[WORD_W-1:0]};
+    for (int stage = 1; stage < RD_LAT; stage++) begin
+      fg_read_addr_reg[stage] <= fg_read_addr_reg[stage-1];
+    end
+  end
+
+  wire [CH_W+WORD_W-1:0] fg_read_addr = fg_read_addr_reg[RD_LAT-1];
+  wire [32*FG_CODES-1:0] fg_read_data;
+  wire [   FG_CODES-1:0] fg_read_uncorrectable;
+
+  slec_ecc_dec #(
+      .CODES(FG_CODES)
+  ) u_fg_read (
+      .stored       (fg_shadow[fg_read_addr]),
+      .data         (fg_read_data),
+      .corrected    (),
+      .uncorrectable(fg_read_uncorrectable),
+      .syndrome     ()
+  );
+
+  a_fg_read_matches :
+  assert property (@(posedge clk) disable iff (off)
+    fg_coef_rsp_valid |-> fg_read_pending_reg[RD_LAT-1] && fg_known_reg[fg_read_addr]
+                          && (fg_read_uncorrectable != '0 || fg_coef_rsp_data == fg_read_data));
 
   a_fg_write_order :
   assert property (@(posedge clk) disable iff (off)
@@ -589,7 +770,64 @@ module slec_top_invariants #(
 
   a_park_write_region :
   assert property (@(posedge clk) disable iff (off)
-    park_ram_ce && park_ram_we |-> park_write2_reg && park_ram_addr == {park_channel2_reg, park_word2_reg});
+    park_write && in_process |-> park_write2_reg && park_ram_addr == {park_channel2_reg, park_word2_reg});
+
+  // Writes outside PROCESS are the scrubber's or the injection, as for the
+  // foreground memory
+  logic [FG_S-1:0] park_shadow[NUM_CHANNELS*FG_WORDS];
+  logic [NUM_CHANNELS*FG_WORDS-1:0] park_known_reg;
+
+  wire park_scrub_write = park_write && !in_process && !park_inject_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_known_reg <= '0;
+    end else if (park_write) begin
+      park_known_reg[park_ram_addr] <= 1'b1;
+    end
+    if (park_write) park_shadow[park_ram_addr] <= park_ram_wdata;
+  end
+
+  wire [32*FG_CODES-1:0] park_old_data;
+  wire [   FG_CODES-1:0] park_old_uncorrectable;
+  wire [32*FG_CODES-1:0] park_new_data;
+  wire [   FG_CODES-1:0] park_new_corrected;
+  wire [   FG_CODES-1:0] park_new_uncorrectable;
+
+  slec_ecc_dec #(
+      .CODES(FG_CODES)
+  ) u_park_old (
+      .stored       (park_shadow[park_ram_addr]),
+      .data         (park_old_data),
+      .corrected    (),
+      .uncorrectable(park_old_uncorrectable),
+      .syndrome     ()
+  );
+
+  slec_ecc_dec #(
+      .CODES(FG_CODES)
+  ) u_park_new (
+      .stored       (park_ram_wdata),
+      .data         (park_new_data),
+      .corrected    (park_new_corrected),
+      .uncorrectable(park_new_uncorrectable),
+      .syndrome     ()
+  );
+
+  a_park_scrub_keeps :
+  assert property (@(posedge clk) disable iff (off)
+    park_scrub_write |-> !in_boundary && park_known_reg[park_ram_addr]
+                         && park_old_uncorrectable == '0 && park_new_data == park_old_data
+                         && park_new_corrected == '0 && park_new_uncorrectable == '0);
+
+  // An injection inverts exactly the named stored bits of a known word
+  a_inject_bits :
+  assert property (@(posedge clk) disable iff (off)
+    fg_inject_write || park_inject_write
+    |-> (!fg_inject_write || !fg_known_reg[fg_ram_addr]
+         || fg_ram_wdata == (fg_shadow[fg_ram_addr] ^ inject_mask))
+        && (!park_inject_write || !park_known_reg[park_ram_addr]
+            || park_ram_wdata == (park_shadow[park_ram_addr] ^ inject_mask)));
 
   a_park_write_taken :
   assert property (@(posedge clk) disable iff (off) park_write2_reg |-> park_ram_ce && park_ram_we);
@@ -608,7 +846,7 @@ module slec_top_invariants #(
 
       a_bg_write_owner :
       assert property (@(posedge clk) disable iff (off)
-        bg_ram_ce[b] && bg_ram_we[b] |-> in_process && !bank_copy);
+        bg_write[b] && !inject_now |-> in_process && !bank_copy);
     end
   endgenerate
 
@@ -652,7 +890,6 @@ module slec_top_invariants #(
   logic [     CH_W:0] commit_next_reg;
   logic               commit_write_reg;
   logic [   CH_W-1:0] commit_channel_reg;
-  logic [        7:0] head_reg;
 
   wire                commit_take = hist_wr_valid && hist_wr_ready;
   wire  [        7:0] head_next = (32'(head_reg) == HIST_WORDS - 1) ? 8'd0 : head_reg + 8'd1;
@@ -693,7 +930,7 @@ module slec_top_invariants #(
 
   a_hist_write_channel :
   assert property (@(posedge clk) disable iff (off)
-    hist_ram_ce && hist_ram_we |-> commit_write_reg && hist_ram_addr == commit_addr);
+    hist_write && !inject_now |-> commit_write_reg && hist_ram_addr == commit_addr);
 
   a_hist_write_taken :
   assert property (@(posedge clk) disable iff (off)
@@ -784,16 +1021,32 @@ bind slec_top slec_top_invariants #(
     .fg_ram_ce             (u_mem.fg_ce),
     .fg_ram_we             (u_mem.fg_we),
     .fg_ram_addr           (u_mem.fg_addr),
+    .fg_ram_wdata          (u_mem.u_fg_ram.wdata),
     .park_ram_ce           (u_mem.park_ce),
     .park_ram_we           (u_mem.park_we),
     .park_ram_addr         (u_mem.park_addr),
+    .park_ram_wdata        (u_mem.u_park_ram.wdata),
     .bg_ram_ce             (u_mem.bg_ce),
     .bg_ram_we             (u_mem.bg_we),
     .bg_ram_addr           (u_mem.bg_addr),
     .hist_ram_ce           (u_mem.hist_ce),
     .hist_ram_we           (u_mem.hist_we),
     .hist_ram_addr         (u_mem.hist_addr),
-    .fgv_bits              (u_mem.fgv_bits)
+    .fgv_bits              (u_mem.fgv_bits),
+    .fg_coef_req_valid     (fg_coef_req_valid),
+    .fg_coef_req_channel   (fg_coef_req_channel),
+    .fg_coef_req_word      (fg_coef_req_word),
+    .fg_coef_rsp_valid     (fg_coef_rsp_valid),
+    .fg_coef_rsp_data      (fg_coef_rsp_data),
+    .inject_valid          (inject_valid),
+    .inject_mem            (inject_mem),
+    .inject_index          (inject_index),
+    .inject_word           (inject_word),
+    .inject_first          (inject_first),
+    .inject_first_en       (inject_first_en),
+    .inject_second         (inject_second),
+    .inject_second_en      (inject_second_en),
+    .inject_done           (inject_done)
 );
 
 // -----------------------------------------------------------------------------

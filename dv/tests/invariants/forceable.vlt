@@ -28,6 +28,16 @@ forceable -module "slec_top" -var "bg_sin_req_channel"
 forceable -module "slec_top" -var "bg_fst_channel"
 forceable -module "slec_top" -var "hist_wr_channel"
 forceable -module "slec_top" -var "hist_advance"
+forceable -module "slec_top" -var "fg_coef_rsp_data"
+forceable -module "slec_top" -var "inject_valid"
+forceable -module "slec_top" -var "inject_mem"
+forceable -module "slec_top" -var "inject_index"
+forceable -module "slec_top" -var "inject_word"
+forceable -module "slec_top" -var "inject_first"
+forceable -module "slec_top" -var "inject_first_en"
+forceable -module "slec_top" -var "inject_second"
+forceable -module "slec_top" -var "inject_second_en"
+forceable -module "slec_top" -var "inject_done"
 
 // -----------------------------------------------------------------------------
 // Transfer control evaluation stage
@@ -42,6 +52,7 @@ forceable -module "slec_xfer" -var "s5_xfer"
 forceable -module "slec_mem" -var "fg_ce"
 forceable -module "slec_mem" -var "fg_we"
 forceable -module "slec_mem" -var "fg_addr"
+forceable -module "slec_mem" -var "fg_wdata"
 forceable -module "slec_mem" -var "park_ce"
 forceable -module "slec_mem" -var "park_we"
 forceable -module "slec_mem" -var "hist_we"
@@ -53,6 +64,7 @@ forceable -module "slec_mem" -var "park_write_addr2_reg"
 forceable -module "slec_mem_flags" -var "apply_reset"
 forceable -module "slec_mem_copy" -var "start"
 forceable -module "slec_mem_copy" -var "source_bg_reg"
+forceable -module "slec_mem_copy" -var "source_tail_reg"
 forceable -module "slec_mem_copy" -var "slot_reg"
 
 // -----------------------------------------------------------------------------

@@ -6,6 +6,8 @@
 import json
 import os
 import random
+import re
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -18,7 +20,10 @@ from slecmodel import regmap as rm
 
 PHASE_IDLE, PHASE_COMMIT, PHASE_PROCESS, PHASE_BOUNDARY = range(4)
 COPY_TRANSFER, COPY_CLEAR = range(2)
-BG_READ_LATENCY = 4
+MEM_FG, MEM_BG, MEM_HIST, MEM_PARK = range(4)
+
+DEFINES = (Path(__file__).resolve().parents[3] / "rtl" / "include" / "slec_defs.vh").read_text()
+BG_READ_LATENCY = int(re.search(r"`define\s+SLEC_BG_RD_LAT\s+(\d+)", DEFINES).group(1))
 
 # Echo path of the clean run: taps 2 to 4 in Q15, about 6 dB of loss
 ECHO = ((2, 13107), (3, -8192), (4, 3277))
@@ -222,6 +227,26 @@ class Bench:
         await FallingEdge(self.dut.clk)
         for handle in values:
             handle.value = Release()
+
+    def inject_request(self, memory, index=0, word=0, bit=0):
+        """Force a pending injection of one bit onto the request wires, and
+        return the handles for release."""
+        dut = self.dut
+        if self.start_time is None:
+            self.start_time = now()
+        values = {dut.inject_valid: 1, dut.inject_mem: memory, dut.inject_index: index,
+                  dut.inject_word: word, dut.inject_first: bit, dut.inject_first_en: 1,
+                  dut.inject_second: 0, dut.inject_second_en: 0}
+        for handle, value in values.items():
+            handle.value = Force(value)
+        return list(values)
+
+    async def idle_second_cycle(self):
+        """Wait for the next IDLE and return in its second cycle, once the
+        checker has taken a pending injection."""
+        await self.until(lambda: self.phase() == PHASE_PROCESS, PHASE_PROCESS)
+        await self.until(lambda: self.phase() == PHASE_IDLE)
+        await FallingEdge(self.dut.clk)
 
     async def grants(self, count):
         dut = self.dut
@@ -517,8 +542,10 @@ async def transfer_reads_other_slot(bench, dut):
     await bench.start([0])
     await bench.command_taken(COPY_CLEAR)
     await bench.pulse({dut.copy_cmd_kind: COPY_TRANSFER})
-    await bench.until(lambda: int(copy.busy_reg.value), PHASE_BOUNDARY, what="transfer")
-    await bench.pulse({copy.source_bg_reg: 1, copy.slot_reg: int(copy.slot_reg.value) ^ 1})
+    await bench.until(lambda: int(copy.busy_reg.value) and int(copy.issue.value), PHASE_BOUNDARY,
+                      what="transfer")
+    await bench.pulse({copy.source_bg_reg: 1, copy.source_tail_reg: bench.tail,
+                       copy.slot_reg: int(copy.slot_reg.value) ^ 1})
 
 
 # =============================================================================
@@ -677,6 +704,47 @@ async def history_write_dropped(bench, dut):
 
 
 # =============================================================================
+# Error correction
+# =============================================================================
+async def foreground_read_changed(bench, dut):
+    await bench.start([0], echo=True, d=1)
+    await bench.until(lambda: int(dut.fg_coef_rsp_valid.value), PHASE_PROCESS, cycles=400000,
+                      what="foreground read")
+    await bench.pulse({dut.fg_coef_rsp_data: int(dut.fg_coef_rsp_data.value) ^ 1})
+
+
+# A pending injection into history whose first IDLE write is a foreground one
+async def injection_other_memory(bench, dut):
+    mem = dut.u_mem
+    await bench.start()
+    held = bench.inject_request(MEM_HIST)
+    await bench.idle_second_cycle()
+    await bench.pulse({mem.fg_ce: 1, mem.fg_we: 1})
+    for handle in held:
+        handle.value = Release()
+
+
+# The first write makes word 0 of channel 0 known, and the injection write
+# then stores it unchanged instead of with bit 0 inverted.
+async def injection_wrong_bits(bench, dut):
+    mem = dut.u_mem
+    await bench.start()
+    await bench.until(lambda: bench.phase() == PHASE_IDLE)
+    await bench.pulse({mem.fg_ce: 1, mem.fg_we: 1, mem.fg_addr: 0, mem.fg_wdata: 0})
+    held = bench.inject_request(MEM_FG)
+    await bench.idle_second_cycle()
+    await bench.pulse({mem.fg_ce: 1, mem.fg_we: 1, mem.fg_addr: 0, mem.fg_wdata: 0})
+    for handle in held:
+        handle.value = Release()
+
+
+async def injection_done_unwritten(bench, dut):
+    await bench.start()
+    await bench.until(lambda: bench.phase() == PHASE_IDLE)
+    await bench.pulse({dut.inject_done: 1})
+
+
+# =============================================================================
 # Fault table
 # =============================================================================
 FAULTS = [
@@ -699,16 +767,17 @@ FAULTS = [
     ("command_tail", ["a_command_tail"], command_tail),
     ("done_without_command", ["a_copy_done_whole"], done_without_command),
     ("start_without_command", ["a_copy_start_owed"], start_without_command),
-    ("foreground_write_outside_copy", ["a_copy_write_owed"], foreground_write_outside_copy),
+    ("foreground_write_outside_copy",
+     ["a_copy_write_owed", "a_fg_write_in_boundary", "a_fg_write_by_transfer"],
+     foreground_write_outside_copy),
     ("foreground_read_by_copy", ["a_fg_no_copy_read"], foreground_read_by_copy),
     ("transfer_reads_other_slot", ["a_bg_copy_read_region"], transfer_reads_other_slot),
     ("park_write_other_channel", ["a_park_write_holder"], park_write_other_channel),
     ("warm_read_other_channel", ["a_warm_read_holder"], warm_read_other_channel),
     ("park_write_misplaced", ["a_park_write_region"], park_write_misplaced),
-    ("park_write_outside_sweep", ["a_park_write_region"], park_write_outside_sweep),
+    ("park_write_outside_sweep", ["a_park_scrub_keeps"], park_write_outside_sweep),
     ("park_write_dropped", ["a_park_write_taken"], park_write_dropped),
-    ("foreground_write_in_process", ["a_fg_write_in_boundary", "a_fg_write_by_transfer"],
-     foreground_write_in_process),
+    ("foreground_write_in_process", ["a_fg_scrub_keeps"], foreground_write_in_process),
     ("foreground_valid_flips", ["a_fgv_set_by_transfer", "a_fgv_clear_by_reset"],
      foreground_valid_flips),
     ("sweep_other_slot", ["a_bg_read_slot"], sweep_other_slot),
@@ -721,6 +790,10 @@ FAULTS = [
     ("commit_cut_short", ["a_commit_whole"], commit_cut_short),
     ("history_write_other_channel", ["a_hist_write_channel"], history_write_other_channel),
     ("history_write_dropped", ["a_hist_write_taken"], history_write_dropped),
+    ("foreground_read_changed", ["a_fg_read_matches"], foreground_read_changed),
+    ("injection_other_memory", ["a_inject_target"], injection_other_memory),
+    ("injection_wrong_bits", ["a_inject_bits"], injection_wrong_bits),
+    ("injection_done_unwritten", ["a_inject_landed"], injection_done_unwritten),
 ]
 
 
