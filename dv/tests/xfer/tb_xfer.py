@@ -333,7 +333,7 @@ class Env:
                 eb = frame_levels[c][3]
                 error = c in self.eb_errors or self.error_rng.random() < self.eb_error_rate
                 self.queue["eb"].append((c, eb, int(error)))
-                self.model.levels(c, eb=eb, eb_error=error)
+                self.model.levels(c, eb=eb, error=error)
                 self.eb_errors_sent += int(error)
         self.eb_errors = set()
         await self.drain(["ef", "eb"])
