@@ -767,10 +767,10 @@ background model disturbed by that speech reach the foreground. With every flag
 clear the transfer control behaves as it did without the detector.
 
 The e_b level arrives from slec_bg with an error flag, set when the slot-frame
-read an uncorrectable background or history word (section 14). The flag spoils
-the interval, as a model reset does, so a background damaged in an interval is
-never transferred at its end and the count of qualifying intervals returns to
-zero.
+read an uncorrectable background, park or history word (section 14). The flag
+spoils the interval, as a model reset does, so a background damaged in an
+interval is never transferred at its end and the count of qualifying intervals
+returns to zero.
 
 The frame levels of one period arrive as strobes and are stored as they come,
 one word per channel and source. Nothing is added at strobe time, so every
