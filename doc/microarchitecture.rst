@@ -330,6 +330,14 @@ the next job starts in the following cycle. In steady state a channel-frame
 therefore takes 32 T cycles, and a channel with FG-valid clear takes one. When
 four frames wait for ``cf_ready``, no new job starts until one is accepted.
 
+The queues hold two coefficient words and four history words. A word is
+requested in the cycle after a pop frees its place and is counted in the queue
+``SLEC_FG_RD_LAT`` + 3 cycles after that pop. Inside a job this leaves 16
+cycles for either queue. At a job boundary the second history word of the next
+job follows the pop made 12 cycles before that job starts, so the overlap hides
+a read latency of up to 9 cycles, against the 5 of slec_mem. The checker
+asserts this bound and that a running job never waits for a word.
+
 5.2 Ports
 ---------
 
@@ -399,12 +407,14 @@ below.
 ============ ====== ============= ====================== =================
 Channels     Taps   PROCESS       Per channel-frame      Steady state
 ============ ====== ============= ====================== =================
-8            1,024  4,125 cycles  515.6 cycles           512 cycles
-16           256    2,077 cycles  129.8 cycles           128 cycles
+8            1,024  4,127 cycles  515.9 cycles           512 cycles
+16           256    2,079 cycles  129.9 cycles           128 cycles
 ============ ====== ============= ====================== =================
 
 The steady-state figure is the largest spacing between consecutive accepted
-frames. Copy traffic is not included.
+frames. Copy traffic is not included. Only the fill at the start of PROCESS
+depends on the read latency, which it contains twice (the FG-valid query, then
+the first words).
 
 6. Background engine
 ====================
@@ -795,6 +805,12 @@ talk when it misses the near-end speech, and ending the hangover then lets a
 background model disturbed by that speech reach the foreground. With every flag
 clear the transfer control behaves as it did without the detector.
 
+The e_b level arrives from slec_bg with an error flag, set when the slot-frame
+read an uncorrectable background, park or history word (section 14). The flag
+spoils the interval, as a model reset does, so a background damaged in an
+interval is never transferred at its end and the count of qualifying intervals
+returns to zero.
+
 The frame levels of one period arrive as strobes and are stored as they come,
 one word per channel and source. Nothing is added at strobe time, so every
 source can deliver one strobe a cycle. In every BOUNDARY an evaluation pass
@@ -845,6 +861,8 @@ fg_fst_level          19     in   Sum of the eight values of abs(e_f)
 bg_fst_valid          1      in   e_b frame level of one channel
 bg_fst_channel        CH     in   Channel of the level
 bg_fst_level          19     in   Sum of the eight values of abs(e_b)
+bg_fst_error          1      in   With ``bg_fst_valid``: the slot-frame read
+                                  an uncorrectable word
 grant_valid           1      in   Grant event
 grant_channel         CH     in   Channel granted
 grant_slot            SL     in   Slot granted
@@ -899,6 +917,8 @@ PATH            1     0       Path change in the current period
 PATH_LAST       1     0       The last pass had PATH set
 FEF             19    0       e_f level of the current period
 FEB             19    0       e_b level of the current period
+FEB_ERROR       1     0       The e_b strobe of the current period carried
+                              the error flag
 NEW_CALL        1     0       A new call was applied since the last pass
 CFG             50    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D,
                               HANG, ERLE, NEAR_GATE, PATH_HANG and the
@@ -923,12 +943,12 @@ DROPPED         1     0       A frame of the running interval fell below
 A channel is disabled after the stream and produces no output until an apply
 beat enables it, so the zero configuration is never used.
 
-A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB. An apply beat
-writes CFG, and with ``apply_new_call`` it also sets NEW_CALL. A grant writes
-HOLD = 1, SLOT and CHANGED = 1, and a release writes HOLD = 0 and
-CHANGED = 1. Only the pass writes the other fields, PATH_LAST among them,
-and it clears FX, FZ, TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of
-every channel it visits.
+A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB and FEB_ERROR
+together. An apply beat writes CFG, and with ``apply_new_call`` it also sets
+NEW_CALL. A grant writes HOLD = 1, SLOT and CHANGED = 1, and a release writes
+HOLD = 0 and CHANGED = 1. Only the pass writes the other fields, PATH_LAST
+among them, and it clears FX, FZ, TONE, NEAR, PATH, FEF, FEB, FEB_ERROR,
+NEW_CALL and CHANGED of every channel it visits.
 
 7.4 Evaluation pass
 -------------------
@@ -945,7 +965,7 @@ and primed names are the values written back::
     h     = 0 if NEW_CALL or (PATH and PATH_HANG), else HANG_LEFT
     bad   = SPOILED or NEW_CALL or TC or lost or not ENABLE or INHIBIT
             or MSEL != MSEL_RUN or not HOLD or (CHANGED and not FIRST)
-            or TONE or (NEAR and NEAR_GATE) or PATH_LAST
+            or TONE or (NEAR and NEAR_GATE) or PATH_LAST or FEB_ERROR
     c1    = 256 leb < THETA lef
     c2    = 256 leb < GAMMA lz
     c3raw = lz < lx
