@@ -7,6 +7,7 @@ import copy
 from collections import deque, namedtuple
 from dataclasses import dataclass, field
 
+from . import ecc
 from . import regmap as rm
 from .canceller import HISTORY_FRAMES, ChannelCanceller
 from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
@@ -14,6 +15,7 @@ from .codec import (FRAME_BEATS, FRAME_SAMPLES, LINEAR, decode_words,
 from .detector import NearEndDetector
 from .filter import DcBlocker
 from .nlp import Suppressor
+from .stored import StoredErrors
 from .tone import (FIFO_DEPTH, STATE_TONE_DISABLED, STATE_TONE_MASK, TONE_FREQ_MASK,
                    TONE_FREQ_RESET, TONE_RELEASE_MASK, TONE_RELEASE_RESET, ToneConfig,
                    ToneDisabler, sample_levels)
@@ -190,6 +192,18 @@ class SlecModel:
         self.group_reserve = [0] * 8
         self.rb_addr = 0
 
+        # Error correction
+        self.ecc = StoredErrors(num_channels, num_taps, self.num_slots)
+        self.ecc.on_error = self._ecc_irq
+        self.ecc_exact = False
+        self.ecc_touched = False
+        self.scrub_words = rm.ECC_SCRUB_RESET
+        self.scrub_pointer = 0
+        self.inject_addr = 0
+        self.inject_bits = 0
+        self.injection = None
+        self.idles = 0
+
         # Channels
         reset_cfg = dict(rm.CFG_RESET_FIXED)
         reset_cfg[rm.CH_CTRL] = rm.ctrl_reset(num_taps)
@@ -284,6 +298,114 @@ class SlecModel:
     @property
     def irq(self):
         return bool(self.irq_status & self.irq_enable)
+
+    # -------------------------------------------------------------------------
+    # Error correction
+    # -------------------------------------------------------------------------
+    def _ecc_irq(self, outcome):
+        corrected = outcome == ecc.CORRECTED
+        self._set_irq(rm.IRQ_ECC_CORRECTED if corrected else rm.IRQ_ECC_UNCORRECT)
+
+    def inject_target(self, addr=None, bits=None):
+        """(memory, index, word, mask) that a START would inject with the
+        given INJECT_ADDR and INJECT_BITS (the registers by default), or
+        None when any of them lies outside the memory."""
+        addr = self.inject_addr if addr is None else addr
+        bits = self.inject_bits if bits is None else bits
+        memory = addr >> rm.INJECT_MEMORY_LSB
+        index = (addr >> rm.INJECT_INDEX_LSB) & 0x1FF
+        word = addr & rm.INJECT_WORD_MASK
+        mask = 0
+        if bits & rm.INJECT_FIRST_EN:
+            mask |= 1 << (bits & rm.INJECT_POSITION_MASK)
+        if bits & rm.INJECT_SECOND_EN:
+            mask |= 1 << ((bits >> rm.INJECT_SECOND_LSB) & rm.INJECT_POSITION_MASK)
+        if not self.ecc.in_range(memory, index, word, mask):
+            return None
+        return memory, index, word, mask
+
+    @property
+    def inject_busy(self):
+        return self.injection is not None
+
+    def idle(self, visits=None):
+        """The block entered IDLE after BOUNDARY. A pending injection
+        lands, then the scrubber visits SCRUB_WORDS addresses of the
+        foreground and park memories from its pointer, or only visits of
+        them where the IDLE ends early. A period whose BOUNDARY runs
+        straight into the COMMIT of a held tick has no IDLE and must not
+        call this."""
+        self.idles += 1
+        self.ecc.apply_boundary_upsets()
+        if self.injection is not None:
+            self.ecc.flip(*self.injection)
+            self.injection = None
+
+        words = self.num_taps // 16
+        count = self.scrub_words if visits is None else min(visits, self.scrub_words)
+        for _ in range(count):
+            channel, word = divmod(self.scrub_pointer, words)
+            for memory in (ecc.FOREGROUND, ecc.PARK):
+                if not self._word_valid(memory, channel, word):
+                    continue
+                read = self.ecc.read(memory, channel, word)
+                if read is not None and read.outcome == ecc.CORRECTED:
+                    self._scrub_write(memory, channel, word, read.delta)
+            self.scrub_pointer = (self.scrub_pointer + 1) % (self.num_channels * words)
+
+    def upset(self, memory, index, word, mask):
+        """Stored bits of a word inverted at once, check bits untouched, as a
+        testbench write into the RAM model does. word is the lag for
+        history."""
+        self.ecc_touched = True
+        self.ecc.flip(memory, index, word, mask)
+
+    def upset_before_boundary(self, memory, index, word, mask):
+        """An upset that the testbench writes into the RAM model after the
+        next PROCESS and before its BOUNDARY, such as a background word
+        between sweep 7 and the transfer copy. It is given before the
+        model processes that period (before its tick, or before
+        boundary_start() in a timed model)."""
+        if not self.ecc.in_range(memory, index, word, mask):
+            raise ValueError(f"upset of {ecc.MEMORY_NAMES[memory]} {index} word {word} "
+                             "outside the memory")
+        self.ecc_touched = True
+        self.ecc.boundary_upsets.append((memory, index, word, mask))
+
+    def ecc_captures(self, memory):
+        """Every ECC_CAPTURE value of a memory that the order of reads
+        allows."""
+        return self.ecc.captures(memory)
+
+    def ecc_count(self, memory):
+        return self.ecc.count(memory)
+
+    @property
+    def ecc_known(self):
+        """Whether the model follows the error log. The cancel-path model
+        does not know the park and background memories, so it gives the
+        log up once an error has been made."""
+        return self.ecc_exact or not self.ecc_touched
+
+    def _history_fill(self, channel):
+        return min(len(self.cancellers[channel].history) // FRAME_SAMPLES,
+                   self.ecc.history_words)
+
+    def _word_valid(self, memory, index, word):
+        """Whether a read of the word is decoded (interface specification,
+        section 11.2). word is the lag for history."""
+        if memory == ecc.HISTORY:
+            return self.history_known[index] and word < self._history_fill(index)
+        if memory == ecc.FOREGROUND:
+            return self.cancellers[index].fg_valid and word < 4 * self.active_tail[index]
+        return False
+
+    def _scrub_write(self, memory, index, word, delta):
+        self.ecc.write(memory, index, word)
+        if delta and memory == ecc.FOREGROUND:
+            coefs = self.cancellers[index].fg_coefs
+            taps = slice(16 * word, 16 * word + 16)
+            coefs[taps] = ecc.apply(memory, coefs[taps], ecc.Effect(ecc.CORRECTED, 0, 0, delta))
 
     @staticmethod
     def _inc16(value):
@@ -540,6 +662,7 @@ class SlecModel:
                            self.shadow[channel][rm.CH_NLP], new_call, tail_change, tail)
 
     def _commit_history(self, period):
+        self.ecc.commit()
         for channel in range(self.num_channels):
             enabled = period.tags[channel].enable
             self.history_known[channel] = enabled
@@ -575,6 +698,7 @@ class SlecModel:
         return kept
 
     def _commit_silence(self, tags):
+        self.ecc.commit()
         for channel in range(self.num_channels):
             if tags[channel].enable:
                 self.cancellers[channel].commit([0] * FRAME_SAMPLES)
@@ -776,8 +900,12 @@ class SlecModel:
             if others + (data & 0x1FF) > self.num_slots:
                 return True
             return not self._sharing_holds(group=group, reserve=data & 0x1FF)
+        if addr == rm.INJECT_CTRL:
+            return bool(data & rm.INJECT_START) and (self.inject_busy
+                                                     or self.inject_target() is None)
         return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR, rm.TONE_FREQ,
-                            rm.TONE_RELEASE)
+                            rm.TONE_RELEASE, rm.ECC_SCRUB, rm.ECC_CLEAR, rm.INJECT_ADDR,
+                            rm.INJECT_BITS)
 
     def _sharing_holds(self, channel=None, ctrl=None, group=None, reserve=None):
         """Sum over groups of max(2 R(g), E(g)) within 2 NUM_SLOTS, with one
@@ -830,6 +958,20 @@ class SlecModel:
             self.tone_frequency = data
         elif addr == rm.TONE_RELEASE:
             self.tone_release = data
+        elif addr == rm.ECC_SCRUB:
+            self.scrub_words = data & rm.ECC_SCRUB_MASK
+        elif addr == rm.ECC_CLEAR:
+            for memory in ecc.MEMORIES:
+                if data >> memory & 1:
+                    self.ecc.clear_log(memory)
+        elif addr == rm.INJECT_ADDR:
+            self.inject_addr = data & rm.INJECT_ADDR_MASK
+        elif addr == rm.INJECT_BITS:
+            self.inject_bits = data & rm.INJECT_BITS_MASK
+        elif addr == rm.INJECT_CTRL:
+            if data & rm.INJECT_START:
+                self.injection = self.inject_target()
+                self.ecc_touched = True
         else:
             self.group_reserve[(addr - rm.GROUP_BASE) // 4] = data & 0x1FF
         return False
@@ -905,9 +1047,20 @@ class SlecModel:
             rm.LOST_COUNT: self.lost_count,
             rm.RANGE_COUNT: self.range_count,
             rm.RB_ADDR: self.rb_addr,
+            rm.ECC_SCRUB: self.scrub_words,
+            rm.ECC_CLEAR: 0,
+            rm.INJECT_ADDR: self.inject_addr,
+            rm.INJECT_BITS: self.inject_bits,
+            rm.INJECT_CTRL: rm.INJECT_BUSY if self.inject_busy else 0,
         }
+        if addr == rm.IRQ_STATUS and not self.ecc_known:
+            unknown = (1 << rm.IRQ_ECC_CORRECTED) | (1 << rm.IRQ_ECC_UNCORRECT)
+            return self.irq_status, COUNT32 & ~unknown, False
         if addr in simple:
             return simple[addr], COUNT32, False
+        if rm.ECC_COUNT_BASE <= addr < rm.ECC_CAPTURE_BASE + 4 * rm.ECC_MEMORIES \
+                and addr % 4 == 0:
+            return self._read_ecc_log(addr, observed)
 
         # Bits above the tone fields are reserved, and whether they read back
         # as written is not specified.
@@ -953,11 +1106,15 @@ class SlecModel:
         if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32:
             return False
         if addr == rm.RB_DATA:
-            return self._readback_target()[3]
+            return self._readback_error()
+        if rm.ECC_COUNT_BASE <= addr < rm.ECC_CAPTURE_BASE + 4 * rm.ECC_MEMORIES:
+            return False
         return addr not in (rm.ID, rm.BUILD, rm.SLOTS, rm.FRAME_CYCLES, rm.QUANTUM,
                             rm.STATUS, rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.EVENT,
                             rm.EVENT_STATUS, rm.OVERRUN_COUNT, rm.LOST_COUNT,
-                            rm.RANGE_COUNT, rm.RB_ADDR, rm.TONE_FREQ, rm.TONE_RELEASE)
+                            rm.RANGE_COUNT, rm.RB_ADDR, rm.TONE_FREQ, rm.TONE_RELEASE,
+                            rm.ECC_SCRUB, rm.ECC_CLEAR, rm.INJECT_ADDR, rm.INJECT_BITS,
+                            rm.INJECT_CTRL)
 
     @staticmethod
     def _event_queue(code):
@@ -1026,19 +1183,65 @@ class SlecModel:
         if outside:
             return 0, COUNT32, True
         self.rb_addr = (self.rb_addr & ~0x7FF) | ((element + 1) & 0x7FF)
+        value, mask, read = self._readback_element(kind, index, element, True)
+        if read is not None and read.outcome == ecc.UNCORRECTABLE:
+            return 0, mask, True
+        return value & COUNT32, mask, False
+
+    def _readback_error(self):
+        kind, index, element, outside = self._readback_target()
+        if outside:
+            return True
+        read = self._readback_element(kind, index, element, False)[2]
+        return read is not None and read.outcome == ecc.UNCORRECTABLE
+
+    def _ecc_read(self, memory, index, word, log):
+        if log:
+            return self.ecc.read(memory, index, word)
+        return self.ecc.peek(memory, index, word)
+
+    def _readback_element(self, kind, index, element, log):
+        """(value, mask, read) of one readback element, where read is the
+        ecc.Effect of its word (None for a clean or invalid word). With log
+        set the read is counted."""
         if kind in (rm.RB_FG, rm.RB_PARK) and element >= self.active_tail[index] * 64:
-            return 0, COUNT32, False
+            return 0, COUNT32, None
         if kind == rm.RB_FG:
             canceller = self.cancellers[index]
             if not canceller.fg_valid:
-                return 0, COUNT32, False
-            return canceller.fg_coefs[element] & COUNT32, COUNT32, False
+                return 0, COUNT32, None
+            word, tap = divmod(element, 16)
+            read = self._ecc_read(ecc.FOREGROUND, index, word, log)
+            values = ecc.apply(ecc.FOREGROUND, canceller.fg_coefs[16 * word:16 * word + 16], read)
+            return values[tap], COUNT32, read
         if kind == rm.RB_HIST:
             if not self.history_known[index]:
-                return 0, 0, False
-            value = self.cancellers[index].lag(element)
-            return sign_extend(value, 16) & COUNT32, COUNT32, False
-        return 0, 0, False
+                return 0, 0, None
+            lag, position = divmod(element, FRAME_SAMPLES)
+            if lag >= self._history_fill(index):
+                return 0, COUNT32, None
+            canceller = self.cancellers[index]
+            samples = [canceller.lag(FRAME_SAMPLES * lag + 7 - i) for i in range(FRAME_SAMPLES)]
+            read = self._ecc_read(ecc.HISTORY, index, lag, log)
+            values = ecc.apply(ecc.HISTORY, samples, read)
+            return sign_extend(values[7 - position], 16), COUNT32, read
+        return 0, 0, None
+
+    def _read_ecc_log(self, addr, observed):
+        memory = (addr - rm.ECC_COUNT_BASE) // 4 % rm.ECC_MEMORIES
+        if not self.ecc_known:
+            return 0, 0, False
+        if addr < rm.ECC_CAPTURE_BASE:
+            return self.ecc.count(memory), COUNT32, False
+        captures = self.ecc.captures(memory)
+        if observed in captures:
+            self.ecc.observe_capture(memory, observed)
+            return observed, COUNT32, False
+        mask = COUNT32
+        if observed is None:
+            for other in captures[1:]:
+                mask &= ~(captures[0] ^ other)
+        return captures[0], mask, False
 
     # -------------------------------------------------------------------------
     # Test hooks

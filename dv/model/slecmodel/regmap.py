@@ -26,6 +26,13 @@ TONE_RELEASE = 0x00038
 GROUP_BASE = 0x00040
 RB_ADDR = 0x00080
 RB_DATA = 0x00084
+ECC_SCRUB = 0x00088
+ECC_CLEAR = 0x0008C
+INJECT_ADDR = 0x00090
+INJECT_BITS = 0x00094
+INJECT_CTRL = 0x00098
+ECC_COUNT_BASE = 0x000A0
+ECC_CAPTURE_BASE = 0x000B0
 
 ID_VALUE = 0x534C4543
 FRAME_CYCLES_MIN = 2048
@@ -124,7 +131,9 @@ IRQ_TRANSFER = 8
 IRQ_PATH_CHANGE = 9
 IRQ_TONE = 10
 IRQ_NEAR_END = 11
-IRQ_MASK = 0xFFF
+IRQ_ECC_CORRECTED = 12
+IRQ_ECC_UNCORRECT = 13
+IRQ_MASK = 0x3FFF
 
 EV_LATE = 1
 EV_MISSING = 2
@@ -159,6 +168,77 @@ RB_FG = 0
 RB_BG = 1
 RB_HIST = 2
 RB_PARK = 3
+
+
+# -----------------------------------------------------------------------------
+# Error correction registers
+# -----------------------------------------------------------------------------
+ECC_MEMORIES = 4
+ECC_SCRUB_MASK = 0x3FF
+ECC_SCRUB_RESET = 0x20
+ECC_CLEAR_MASK = 0xF
+
+INJECT_ADDR_MASK = 0xC1FF00FF
+INJECT_MEMORY_LSB = 30
+INJECT_INDEX_LSB = 16
+INJECT_WORD_MASK = 0xFF
+
+INJECT_BITS_MASK = 0x81FF81FF
+INJECT_FIRST_EN = 1 << 15
+INJECT_SECOND_LSB = 16
+INJECT_SECOND_EN = 1 << 31
+INJECT_POSITION_MASK = 0x1FF
+
+INJECT_START = 1 << 0
+INJECT_BUSY = 1 << 0
+
+COUNT_CORRECTED_MASK = 0xFFFF
+COUNT_UNCORRECT_LSB = 16
+
+CAPTURE_VALID = 1 << 31
+CAPTURE_UNCORRECT = 1 << 30
+CAPTURE_INDEX_LSB = 20
+CAPTURE_WORD_LSB = 12
+CAPTURE_CODEWORD_LSB = 8
+
+
+def ecc_count_addr(memory):
+    return ECC_COUNT_BASE + 4 * memory
+
+
+def ecc_capture_addr(memory):
+    return ECC_CAPTURE_BASE + 4 * memory
+
+
+def inject_addr(memory, index, word):
+    """INJECT_ADDR value; word is the history lag for history."""
+    return ((memory << INJECT_MEMORY_LSB) | ((index & 0x1FF) << INJECT_INDEX_LSB)
+            | (word & INJECT_WORD_MASK))
+
+
+def inject_bits(first=None, second=None):
+    """INJECT_BITS value naming up to two stored bit positions."""
+    value = 0
+    if first is not None:
+        value |= (first & INJECT_POSITION_MASK) | INJECT_FIRST_EN
+    if second is not None:
+        value |= ((second & INJECT_POSITION_MASK) << INJECT_SECOND_LSB) | INJECT_SECOND_EN
+    return value
+
+
+def ecc_capture(uncorrectable, index, word, codeword, syndrome):
+    """ECC_CAPTURE value of a captured error."""
+    return (CAPTURE_VALID | (CAPTURE_UNCORRECT if uncorrectable else 0)
+            | ((index & 0x1FF) << CAPTURE_INDEX_LSB) | ((word & 0xFF) << CAPTURE_WORD_LSB)
+            | ((codeword & 0xF) << CAPTURE_CODEWORD_LSB) | (syndrome & 0x7F))
+
+
+def capture_fields(value):
+    """(valid, uncorrectable, index, word, codeword, syndrome) of an
+    ECC_CAPTURE value."""
+    return (bool(value & CAPTURE_VALID), bool(value & CAPTURE_UNCORRECT),
+            (value >> CAPTURE_INDEX_LSB) & 0x1FF, (value >> CAPTURE_WORD_LSB) & 0xFF,
+            (value >> CAPTURE_CODEWORD_LSB) & 0xF, value & 0x7F)
 
 
 def ctrl_reset(num_taps):

@@ -15,6 +15,7 @@ from slecmodel import TAKEN, SlecModel
 from slecmodel import regmap as rm
 from slecmodel.adapt_hook import AdaptiveSlecModel
 
+from .ecc import EccHelper, scrub_cycles
 from .framer import StreamDriver, Traffic
 from .monitor import PortMonitor
 from .registers import RegisterHelper
@@ -28,6 +29,7 @@ PHASE_MASK = 3
 PHASE_IDLE = 0
 PHASE_COMMIT = 1
 PHASE_PROCESS = 2
+PHASE_BOUNDARY = 3
 POLL_GAP = 4
 QUIET_PERIODS = 4
 
@@ -102,8 +104,12 @@ class TopEnv:
         self.apb = RegisterHelper(self, timeout)
         self.traffic = Traffic(self.rng, self.num_channels)
         self.pass_watch = PassWatch(self) if timed else None
+        self.ecc = EccHelper(self)
+        self.idle_cycle = None
+        self.idle_scrub = 0
         if self.phase_signal is not None:
             cocotb.start_soon(self._watch_commit())
+            cocotb.start_soon(self._watch_idle())
 
     def new_model(self):
         return SlecModel(**model_options(self.params))
@@ -123,6 +129,7 @@ class TopEnv:
         self.monitor.hold = False
         self.dut.rst_n.value = 0
         self.model = None
+        self.idle_cycle = None
         self.monitor.on_reset()
         await ClockCycles(self.dut.clk, cycles)
         model = self.new_model()
@@ -174,6 +181,7 @@ class TopEnv:
             ticks = len(self.monitor.ticks)
             await self._phase_change()
             await self._streams_done()
+            await self._scrub_done()
             since = self.cycle - self.monitor.ticks[-1]
             status = await self.apb.read(rm.STATUS, guarded=False)
             phase = status & PHASE_MASK
@@ -216,6 +224,43 @@ class TopEnv:
             if end <= self.cycle:
                 return
             await self.until(end)
+
+    def _ecc_timed(self):
+        model = self.model
+        return model is not None and model.ecc_touched and self.idle_cycle is not None
+
+    async def _scrub_done(self):
+        """Once the model holds a stored error, wait in IDLE until the scrub
+        visits of the period have certainly ended, so that the error log
+        and the memories hold what the model does."""
+        if not self._ecc_timed() or self.idle_cycle <= self.monitor.ticks[-1]:
+            return
+        await self.until(self.idle_cycle + scrub_cycles(self.idle_scrub))
+
+    async def _watch_idle(self):
+        """Run the model's IDLE step as the sequencer enters IDLE after
+        BOUNDARY. With a stored error in the model an IDLE must last for
+        every scrub visit, because the model cannot tell how many of them
+        an early tick cut off."""
+        phase = self.phase_signal
+        previous = int(phase.value)
+        while True:
+            await phase.value_change
+            current = int(phase.value)
+            if self.model is None or not int(self.dut.rst_n.value):
+                previous = current
+                continue
+            if previous == PHASE_BOUNDARY and current == PHASE_IDLE:
+                self.idle_cycle = self.cycle
+                self.idle_scrub = self.model.scrub_words
+                self.model.idle()
+            elif previous == PHASE_IDLE and self._ecc_timed():
+                length = self.cycle - self.idle_cycle
+                if length < scrub_cycles(self.idle_scrub):
+                    self.monitor.fail(f"IDLE of {length} cycles is too short for "
+                                      f"{self.idle_scrub} scrub visits; raise FRAME_CYCLES "
+                                      "or lower ECC_SCRUB")
+            previous = current
 
     async def _watch_commit(self):
         """Close the model's event window as COMMIT ends. A netlist without

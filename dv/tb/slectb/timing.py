@@ -56,6 +56,18 @@ class Candidates:
         for model in self.models:
             model.close_event_window()
 
+    def idle(self, visits=None):
+        for model in self.models:
+            model.idle(visits)
+
+    def upset(self, *args):
+        for model in self.models:
+            model.upset(*args)
+
+    def upset_before_boundary(self, *args):
+        for model in self.models:
+            model.upset_before_boundary(*args)
+
     def write(self, addr, data, strb=0xF, cycle=None):
         errors = {model.write(addr, data, strb, cycle=cycle) for model in self.models}
         if len(errors) != 1:

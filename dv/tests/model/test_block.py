@@ -458,7 +458,7 @@ def test_irq_w1c_and_mask():
     assert model.irq_status == 1 << rm.IRQ_MISSING
     assert not model.irq
     model.write(rm.IRQ_ENABLE, 0xFFFFFFFF)
-    assert model.read(rm.IRQ_ENABLE)[0] == 0xFFF
+    assert model.read(rm.IRQ_ENABLE)[0] == rm.IRQ_MASK
     assert model.irq
     model.write(rm.IRQ_STATUS, 1 << rm.IRQ_LATE)
     assert model.irq
