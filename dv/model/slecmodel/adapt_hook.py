@@ -3,6 +3,7 @@
 # Block model with the adaptation units attached
 # =============================================================================
 
+from . import ecc
 from . import regmap as rm
 from .adapt import CLS_DTD, CLS_TONE, AdaptSystem, ChannelConfig
 from .adapt.scheduler import STAT_SLOT_TIME
@@ -13,10 +14,6 @@ COUNT32 = 0xFFFFFFFF
 STATE_HOLD = 1 << 2
 STATE_SLOT_MASK = 0xFF00
 LEVEL_MASK = 0xFFFF
-
-
-def to_unsigned(value):
-    return int(value) & COUNT32
 
 
 class AdaptiveSlecModel(SlecModel):
@@ -40,6 +37,8 @@ class AdaptiveSlecModel(SlecModel):
                            | UNIT_STATE_MASK)
         self.lagging_state = rm.STATE_FG_VALID | rm.STATE_PARK_VALID
         self.changes_before = self._flag_changes()
+        self.adapt.ecc = self.ecc
+        self.ecc_exact = True
 
     # -------------------------------------------------------------------------
     # Period
@@ -176,27 +175,47 @@ class AdaptiveSlecModel(SlecModel):
             return level & LEVEL_MASK, LEVEL_MASK, False
         return value, mask, error
 
-    def _read_readback(self):
-        kind, index, element, outside = self._readback_target()
-        if outside or kind == rm.RB_HIST:
-            return super()._read_readback()
-        self.rb_addr = (self.rb_addr & ~0x7FF) | ((element + 1) & 0x7FF)
-        memory = self.adapt.memory
-        if kind == rm.RB_BG:
-            owner = self.adapt.sched.owner[index]
-            tail = self.adapt.active[owner].tail * 64 if owner is not None else 0
-            if not memory.bg_valid[index]:
-                return 0, COUNT32, False
-            # Words past the owner's tail are never written, so their RAM
-            # contents are unknown.
-            if element >= tail:
-                return 0, 0, False
-            return to_unsigned(memory.background[index][element]), COUNT32, False
-        valid = memory.fg_valid if kind == rm.RB_FG else memory.park_valid
-        region = memory.foreground if kind == rm.RB_FG else memory.park
-        if not valid[index] or element >= self.active_tail[index] * 64:
-            return 0, COUNT32, False
-        return to_unsigned(region[index][element]), COUNT32, False
+    # -------------------------------------------------------------------------
+    # Error correction
+    # -------------------------------------------------------------------------
+    def _history_fill(self, channel):
+        return self.adapt.history_frames[channel]
+
+    def _word_valid(self, memory, index, word):
+        flags = self.adapt.memory
+        if memory == ecc.FOREGROUND:
+            return flags.fg_valid[index] and word < 4 * self.active_tail[index]
+        if memory == ecc.PARK:
+            return flags.park_valid[index] and word < 4 * self.active_tail[index]
+        if memory == ecc.BACKGROUND:
+            return flags.bg_valid[index] and word < 4 * flags.bg_tail[index]
+        return super()._word_valid(memory, index, word)
+
+    def _region(self, memory):
+        regions = self.adapt.memory
+        return {ecc.FOREGROUND: regions.foreground, ecc.PARK: regions.park,
+                ecc.BACKGROUND: regions.background}[memory]
+
+    def _scrub_write(self, memory, index, word, delta):
+        self.ecc.write(memory, index, word)
+        if delta:
+            region = self._region(memory)[index]
+            span = slice(16 * word, 16 * word + 16)
+            corrected = ecc.Effect(ecc.CORRECTED, 0, 0, delta)
+            region[span] = ecc.apply(memory, [int(v) for v in region[span]], corrected)
+
+    def _readback_element(self, kind, index, element, log):
+        if kind == rm.RB_HIST:
+            return super()._readback_element(kind, index, element, log)
+        memory = {rm.RB_FG: ecc.FOREGROUND, rm.RB_PARK: ecc.PARK,
+                  rm.RB_BG: ecc.BACKGROUND}[kind]
+        word, position = divmod(element, 16)
+        if not self._word_valid(memory, index, word):
+            return 0, COUNT32, None
+        region = self._region(memory)[index]
+        read = self._ecc_read(memory, index, word, log)
+        values = ecc.apply(memory, [int(v) for v in region[16 * word:16 * word + 16]], read)
+        return values[position], COUNT32, read
 
 
 __all__ = ["AdaptiveSlecModel"]

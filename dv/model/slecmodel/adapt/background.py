@@ -89,12 +89,15 @@ def step(error, norm, mu, floor):
 # -----------------------------------------------------------------------------
 # Slot-frame
 # -----------------------------------------------------------------------------
-def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=False):
+def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=False,
+             power_sweep=False):
     """Eight sweeps over one slot.
 
     coefficients is the slot's Q1.23 model (int64, updated in place), window
     holds x(8p - L) to x(8p + 7) and send_in holds z(8p) to z(8p + 7). With
     keep_sweeps the result also holds the written model after every sweep.
+    A reset slot runs a power sweep first, and so does a slot with
+    power_sweep set, which keeps its pending step and gain.
     """
     tail = config.tail * 64
     assert len(window) == tail + FRAME_SAMPLES
@@ -104,8 +107,10 @@ def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=Fa
     ipnlms = config.ipnlms
     proportion = config.proportion
 
+    sweep_power = reset or power_sweep
     if reset:
         state.reset()
+    if sweep_power:
         state.power = sum(squares[1:tail + 1])
 
     errors = []
@@ -144,7 +149,7 @@ def run_slot(state, coefficients, window, send_in, config, reset, keep_sweeps=Fa
         state.gain_mantissa, state.gain_shift = gain[0], gain[1]
 
         # Input power
-        if not (reset and k == 0):
+        if not (sweep_power and k == 0):
             state.power += squares[tail + k] - squares[k]
 
         # Step of this sample

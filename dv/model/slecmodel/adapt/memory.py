@@ -26,6 +26,9 @@ class ModelMemory:
         self.fg_valid = [False] * num_channels
         self.park_valid = [False] * num_channels
         self.bg_valid = [False] * num_slots
+
+        # TAIL of the channel with which each slot's BG-valid was set
+        self.bg_tail = [0] * num_slots
         self.copies = []
 
         # Changes of each channel flag, counted for the ST_STATE compare
@@ -56,18 +59,23 @@ class ModelMemory:
         self.bg_valid[slot] = False
         self.background[slot] = 0
 
-    def set_slot(self, slot):
+    def set_slot(self, slot, tail_blocks=None):
         self.bg_valid[slot] = True
+        if tail_blocks is not None:
+            self.bg_tail[slot] = tail_blocks
 
     # -------------------------------------------------------------------------
     # Engine park path
     # -------------------------------------------------------------------------
-    def warm_load(self, channel, slot, tail_blocks):
-        """Sweep 0 of a warm slot reads the park region in place of the slot."""
+    def warm_load(self, channel, slot, tail_blocks, park=None):
+        """Sweep 0 of a warm slot reads the park region in place of the
+        slot. park replaces the region as read, where a read differs from
+        the stored model."""
         taps = tail_blocks * 64
         self.background[slot] = 0
         if self.park_valid[channel]:
-            self.background[slot, :taps] = self.park[channel, :taps] << 8
+            region = self.park[channel] if park is None else park
+            self.background[slot, :taps] = region[:taps] << 8
 
     def park_write(self, channel, slot, tail_blocks):
         """Sweep 7 writes the slot's model, rounded, to the channel's park region."""
@@ -78,11 +86,13 @@ class ModelMemory:
     # -------------------------------------------------------------------------
     # Copy engine
     # -------------------------------------------------------------------------
-    def copy(self, kind, channel, slot, tail_blocks):
+    def copy(self, kind, channel, slot, tail_blocks, source=None):
+        """source replaces the background model as the transfer read it."""
         taps = tail_blocks * 64
         self.copies.append((kind, channel, slot, tail_blocks))
         if kind == TRANSFER:
-            self.foreground[channel, :taps] = rnd16_array(self.background[slot, :taps])
+            model = self.background[slot] if source is None else source
+            self.foreground[channel, :taps] = rnd16_array(model[:taps])
             self._set_fg_valid(channel, True)
         elif kind == CLEAR:
             self.clear_slot(slot)

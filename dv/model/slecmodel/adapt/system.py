@@ -7,6 +7,8 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
+from .. import ecc
+from ..stored import ENGINE_BG, ENGINE_FG
 from .background import AdaptConfig, SlotState, run_slot
 from .fixed import replica, sat16
 from .memory import TRANSFER, ModelMemory
@@ -101,6 +103,11 @@ class AdaptSystem:
         self.boundaries = 0
         self.transfer_count = [0] * num_channels
 
+        # Stored errors of the memories, attached by the block model
+        self.ecc = None
+        self.power_sweep = set()
+        self.warm_error_spoils = False
+
     # -------------------------------------------------------------------------
     # Configuration
     # -------------------------------------------------------------------------
@@ -166,12 +173,50 @@ class AdaptSystem:
         row[-FRAME_SAMPLES:] = 0
         row[:len(row) - self.history_frames[channel] * FRAME_SAMPLES] = 0
 
+    # -------------------------------------------------------------------------
+    # Reads through the decoder
+    # -------------------------------------------------------------------------
+    def _read_words(self, memory, index, values, words):
+        """Coefficients of a region as a reader sees words 0 to words - 1,
+        all valid, and whether any of them was uncorrectable."""
+        errors = self.ecc.region(memory, index, words)
+        if not errors:
+            return values, False
+        values = np.array(values, copy=True)
+        lost = False
+        for word, _ in errors:
+            read = self.ecc.read(memory, index, word)
+            span = slice(16 * word, 16 * word + 16)
+            values[span] = ecc.apply(memory, [int(v) for v in values[span]], read)
+            lost |= read.outcome == ecc.UNCORRECTABLE
+        return values, lost
+
+    def _read_history(self, channel, window, taps, reader):
+        """The window x(8p - L) to x(8p + 7) as one engine reads lags 0 to
+        L / 8, and whether any word was uncorrectable."""
+        lags = min(taps // FRAME_SAMPLES + 1, self.history_frames[channel])
+        errors = self.ecc.region(ecc.HISTORY, channel, lags)
+        if not errors:
+            return window, False
+        window = np.array(window, copy=True)
+        lost = False
+        for lag, _ in errors:
+            read = self.ecc.read(ecc.HISTORY, channel, lag, reader)
+            span = slice(taps - FRAME_SAMPLES * lag, taps - FRAME_SAMPLES * lag + FRAME_SAMPLES)
+            window[span] = ecc.apply(ecc.HISTORY, [int(v) for v in window[span]], read)
+            lost |= read.outcome == ecc.UNCORRECTABLE
+        return window, lost
+
     def foreground_replica(self, channel):
         if not self.memory.fg_valid[channel]:
             return [0] * FRAME_SAMPLES
         taps = self.active[channel].tail * 64
+        coefficients = self.memory.foreground[channel]
         window = self.history[channel, -(taps + FRAME_SAMPLES):]
-        return replica(self.memory.foreground[channel], window, taps)
+        if self.ecc is not None:
+            coefficients, _ = self._read_words(ecc.FOREGROUND, channel, coefficients, taps // 16)
+            window, _ = self._read_history(channel, window, taps, ENGINE_FG)
+        return replica(coefficients, window, taps)
 
     def process_background(self, send_in, frame_lost, output):
         for slot, occupied, channel, reset, warm, _ in self.sched.stream_entries(frame_lost):
@@ -179,22 +224,53 @@ class AdaptSystem:
                 continue
             config = self.active[channel]
             taps = config.tail * 64
-            if warm:
-                self.memory.warm_load(channel, slot, config.tail)
+            words = taps // 16
+            memory = self.memory
             window = self.history[channel, -(taps + FRAME_SAMPLES):]
-            result = run_slot(self.slots[slot], self.memory.background[slot], window,
+
+            # A slot that read an uncorrectable history word in its last
+            # frame recomputes its input power in this one.
+            power_sweep = slot in self.power_sweep
+            self.power_sweep.discard(slot)
+            lost = False
+            if self.ecc is not None:
+                window, lost = self._read_history(channel, window, taps, ENGINE_BG)
+                if lost:
+                    self.power_sweep.add(slot)
+
+            # Sweep 0 reads the park region of a warm slot, else the slot
+            if warm:
+                park = None
+                if self.ecc is not None and memory.park_valid[channel]:
+                    park, park_lost = self._read_words(ecc.PARK, channel, memory.park[channel],
+                                                       words)
+                    lost |= park_lost and self.warm_error_spoils
+                memory.warm_load(channel, slot, config.tail, park)
+            elif self.ecc is not None and memory.bg_valid[slot]:
+                valid = min(words, 4 * memory.bg_tail[slot])
+                model, model_lost = self._read_words(ecc.BACKGROUND, slot,
+                                                     memory.background[slot], valid)
+                memory.background[slot] = model
+                lost |= model_lost
+
+            result = run_slot(self.slots[slot], memory.background[slot], window,
                               send_in.get(channel, [0] * FRAME_SAMPLES),
                               AdaptConfig(mu=config.mu, proportion=config.proportion,
                                           floor=config.floor, tail=config.tail,
                                           ipnlms=config.ipnlms and self.ipnlms_en),
-                              reset)
+                              reset, power_sweep=power_sweep)
             if reset:
-                self.memory.set_slot(slot)
-            self.memory.park_write(channel, slot, config.tail)
-            self.xfer.levels(channel, eb=result.level)
+                memory.set_slot(slot, config.tail)
+            memory.park_write(channel, slot, config.tail)
+            if self.ecc is not None:
+                self.ecc.write_region(ecc.BACKGROUND, slot, words)
+                self.ecc.write_region(ecc.PARK, channel, words)
+            self.xfer.levels(channel, eb=result.level, error=lost)
             output.slots.append((slot, channel, reset, result.errors))
 
     def boundary(self, frame_lost, output):
+        if self.ecc is not None:
+            self.ecc.apply_boundary_upsets()
         # QUANTUM is sampled at the first BOUNDARY of a quantum only, so a
         # write in mid-quantum leaves the running quantum at its length.
         if self.quantum_frames == 0:
@@ -212,9 +288,16 @@ class AdaptSystem:
                 requests.append((record.channel, record.slot, record.tail))
         result = self.sched.boundary(quantum_end, requests)
         for kind, channel, slot, tail in result.copies:
-            self.memory.copy(kind, channel, slot, tail)
+            source = None
+            if kind == TRANSFER and self.ecc is not None and self.memory.bg_valid[slot]:
+                valid = min(4 * tail, 4 * self.memory.bg_tail[slot])
+                source, _ = self._read_words(ecc.BACKGROUND, slot,
+                                             self.memory.background[slot], valid)
+            self.memory.copy(kind, channel, slot, tail, source)
             if kind == TRANSFER:
                 self.transfer_count[channel] += 1
+                if self.ecc is not None:
+                    self.ecc.write_region(ecc.FOREGROUND, channel, 4 * tail)
         for channel, slot in result.releases:
             self.xfer.release(channel)
         for channel, slot in result.grants:
@@ -258,6 +341,8 @@ class AdaptSystem:
                              tone=tone, near=near, path=path)
             send_in[channel] = z
 
+        if self.ecc is not None:
+            self.ecc.open_process()
         for channel, z in send_in.items():
             y = self.foreground_replica(channel)
             e = [sat16(a - b) for a, b in zip(z, y)]
@@ -265,6 +350,8 @@ class AdaptSystem:
             output.send_out[channel] = e
 
         self.process_background(send_in, frame_lost, output)
+        if self.ecc is not None:
+            self.ecc.close_process()
         if boundary:
             self.boundary(frame_lost, output)
         return output

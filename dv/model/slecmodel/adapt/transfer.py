@@ -68,6 +68,7 @@ class ChannelTransfer:
     frame_tone: bool = False
     frame_near: bool = False
     frame_path: bool = False
+    frame_error: bool = False
     path_last: bool = False
     new_call: bool = False
     hold: bool = False
@@ -112,9 +113,10 @@ class TransferControl:
             state.new_call = True
 
     def levels(self, channel, x=None, z=None, ef=None, eb=None, tone=False, near=False,
-               path=False):
+               path=False, error=False):
         """A strobe. The frame-state beat carries x and z with the three
-        flags of the frame."""
+        flags of the frame, and the e_b strobe the flag of an uncorrectable
+        read of the slot-frame."""
         state = self.channels[channel]
         if x is not None:
             state.frame_x, state.frame_z = x, z
@@ -123,6 +125,7 @@ class TransferControl:
             state.frame_ef = ef
         if eb is not None:
             state.frame_eb = eb
+            state.frame_error = error
 
     def grant(self, channel, slot):
         state = self.channels[channel]
@@ -165,7 +168,7 @@ class TransferControl:
                or config.msel != state.running_msel or not state.hold
                or (state.changed and not state.first)
                or state.frame_tone or (state.frame_near and config.near_gate)
-               or state.path_last)
+               or state.path_last or state.frame_error)
         below_f = 256 * leb < config.theta * lef
         below_z = 256 * leb < config.gamma * lz
         loss = lz < lx
@@ -218,6 +221,7 @@ class TransferControl:
 
         state.frame_x = state.frame_z = state.frame_ef = state.frame_eb = 0
         state.frame_tone = state.frame_near = state.frame_path = False
+        state.frame_error = False
         state.new_call = False
         state.changed = False
         return record
