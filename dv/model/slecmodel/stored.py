@@ -11,7 +11,7 @@ from .ecc import BACKGROUND, FOREGROUND, HISTORY, MEMORIES, PARK
 
 COUNT_MAX = 0xFFFF
 
-# Readers of the history memory in PROCESS, whose order between them is free
+# Readers of the history memory in PROCESS
 ENGINE_FG = "fg"
 ENGINE_BG = "bg"
 
@@ -181,22 +181,14 @@ class StoredErrors:
         log = self.logs[HISTORY]
         if log.captures or not reads:
             return
-        # Each engine reads in its own order: slec_bg by slot and then lag,
-        # slec_fg by channel with its lags in an order of its own.
-        foreground = [read for read in reads if read.reader != ENGINE_BG]
-        background = [read for read in reads if read.reader == ENGINE_BG]
-        first = []
-        if foreground:
-            channel = foreground[0].index
-            first += [read for read in foreground if read.index == channel]
-        if background:
-            first.append(background[0])
-        captures = []
-        for read in first:
+
+        # slec_fg prefetches across channels and its order of lags is not
+        # specified, so any history error of the first PROCESS that reads
+        # one may be captured.
+        for read in reads:
             value = capture_value(read)
-            if value not in captures:
-                captures.append(value)
-        log.captures = captures
+            if value not in log.captures:
+                log.captures.append(value)
 
     def clear_log(self, memory):
         self.logs[memory].clear()

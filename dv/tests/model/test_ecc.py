@@ -507,10 +507,8 @@ def test_history_capture_takes_either_engine():
     bench.step()
 
     readers = [channel for channel in (0, 3) if memory.fg_valid[channel]]
-    first_bg = min((0, 3), key=lambda channel: entries[channel].slot)
-    expected = {errors[first_bg]} | {errors[channel] for channel in readers[:1]}
     captures = model.ecc_captures(ecc.HISTORY)
-    assert set(captures) == expected
+    assert set(captures) == set(errors.values())
     assert counts(model, ecc.HISTORY) == (2 + len(readers), 0)
 
     # The value the block shows fixes the capture

@@ -69,7 +69,7 @@ async def test_access_rules(dut):
 
     # unmapped addresses and channels beyond the build
     unmapped = [0x00001, 0x00006, 0x00083, rm.cfg_addr(1, 2), 0x0003C, 0x00060, 0x0007C,
-                0x00088, 0x0FFFC, rm.stat_addr(2, 0x1C), rm.stat2_addr(0, 0x0C),
+                0x0009C, 0x0FFFC, rm.stat_addr(2, 0x1C), rm.stat2_addr(0, 0x0C),
                 rm.stat2_addr(3, 0x10), rm.stat2_addr(7, 0x1C), 0x3FFFC,
                 rm.cfg_addr(channels, rm.CH_CTRL), rm.cfg_addr(511, rm.CH_ADAPT),
                 rm.cfg_addr(2047, rm.CH_CMD), rm.cfg_addr(channels, rm.CH_TONE),
@@ -82,6 +82,7 @@ async def test_access_rules(dut):
     # read-only registers
     for addr in (rm.ID, rm.BUILD, rm.SLOTS, rm.STATUS, rm.EVENT, rm.EVENT_STATUS,
                  rm.OVERRUN_COUNT, rm.LOST_COUNT, rm.RANGE_COUNT, rm.RB_DATA,
+                 rm.ecc_count_addr(0), rm.ecc_capture_addr(3),
                  rm.stat_addr(0, rm.ST_FRAMES), rm.stat_addr(5, rm.ST_STATE),
                  rm.stat2_addr(1, rm.ST_NOISE), rm.stat2_addr(6, rm.ST_NEAR_CLIPPED)):
         await apb.write(addr, 0x5A5A5A5A)
@@ -167,10 +168,11 @@ async def test_unmapped_write_aliases(dut):
     env = await open_env(dut)
     channels = env.num_channels
     rw = [rm.FRAME_CYCLES, rm.QUANTUM, rm.IRQ_ENABLE, rm.RB_ADDR, rm.GROUP_BASE,
-          rm.TONE_FREQ, rm.TONE_RELEASE, rm.cfg_addr(0, rm.CH_ADAPT),
+          rm.TONE_FREQ, rm.TONE_RELEASE, rm.ECC_SCRUB, rm.INJECT_ADDR, rm.INJECT_BITS,
+          rm.cfg_addr(0, rm.CH_ADAPT),
           rm.cfg_addr(channels - 1, rm.CH_TIME), rm.cfg_addr(0, rm.CH_DETECT),
           rm.cfg_addr(channels - 1, rm.CH_TONE)]
-    for addr in (0x0003C, 0x00060, 0x0007C, 0x00088, 0x0FFFC, rm.stat_addr(2, 0x1C),
+    for addr in (0x0003C, 0x00060, 0x0007C, 0x0009C, 0x0FFFC, rm.stat_addr(2, 0x1C),
                  rm.stat2_addr(0, 0x0C), 0x3FFFC, rm.cfg_addr(channels, rm.CH_CTRL),
                  rm.cfg_addr(511, rm.CH_ADAPT), rm.cfg_addr(channels, rm.CH_NLP),
                  rm.stat_addr(channels, rm.ST_FRAMES)):
