@@ -336,7 +336,10 @@ class SlecModel:
         straight into the COMMIT of a held tick has no IDLE and must not
         call this."""
         self.idles += 1
-        self.ecc.apply_boundary_upsets()
+
+        # Without the engines nothing reads between BOUNDARY and IDLE
+        if not self.ecc_exact:
+            self.ecc.apply_boundary_upsets()
         if self.injection is not None:
             self.ecc.flip(*self.injection)
             self.injection = None

@@ -207,6 +207,7 @@ def rehearse(model, calls, stop, limit):
         copy.tick()
         copy.expected.clear()
         copy.boundary_done()
+        copy.idle()
         if stop(copy):
             return copy
 
