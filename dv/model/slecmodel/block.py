@@ -147,9 +147,10 @@ class ChannelStats:
 class SlecModel:
     """Bit-exact model at frame level, driven by accepted beats and ticks.
 
-    The caller feeds beats, ticks and APB accesses in the order they happen
-    and reports the end of each processed period's send-out with
-    boundary_done(); expected send-out frames collect in self.expected.
+    The caller feeds beats, ticks and APB accesses in the order they happen,
+    reports the end of each processed period's send-out with
+    boundary_done() and the start of each IDLE with idle(); expected
+    send-out frames collect in self.expected.
 
     With timed set, a taken period waits for apply_pass(), and every
     configuration write carries the edge that completed it.
@@ -331,10 +332,10 @@ class SlecModel:
     def idle(self, visits=None):
         """The block entered IDLE after BOUNDARY. A pending injection
         lands, then the scrubber visits SCRUB_WORDS addresses of the
-        foreground and park memories from its pointer, or only visits of
-        them where the IDLE ends early. A period whose BOUNDARY runs
-        straight into the COMMIT of a held tick has no IDLE and must not
-        call this."""
+        foreground and park memories from its pointer. With visits given,
+        only that many are made, as when an early tick ends the IDLE. A
+        period whose BOUNDARY runs straight into the COMMIT of a held tick
+        has no IDLE and must not call this."""
         self.idles += 1
 
         # Without the engines nothing reads between BOUNDARY and IDLE
@@ -395,8 +396,8 @@ class SlecModel:
                    self.ecc.history_words)
 
     def _word_valid(self, memory, index, word):
-        """Whether a read of the word is decoded (interface specification,
-        section 11.2). word is the lag for history."""
+        """Whether a read of the word is decoded (Stint-LEC Interface
+        Specification, section 11.2). word is the lag for history."""
         if memory == ecc.HISTORY:
             return self.history_known[index] and word < self._history_fill(index)
         if memory == ecc.FOREGROUND:

@@ -182,8 +182,8 @@ def unpack(memory, word):
 
 def apply(memory, values, read):
     """The elements that a reader sees for a word read with Effect read."""
-    if read is None or read.outcome == CLEAN and not read.delta:
-        return list(values)
-    if read.outcome == UNCORRECTABLE:
+    if read is not None and read.outcome == UNCORRECTABLE:
         return [0] * ELEMENTS[memory]
+    if read is None or not read.delta:
+        return list(values)
     return unpack(memory, pack(memory, values) ^ read.delta)
