@@ -608,37 +608,6 @@ Mismatches                        0         0         0         0
 Wall time                         46 s      47 s      45 s      40 s
 ================================= ========= ========= ========= =========
 
-
-The block model carries every stored error as an XOR mask of the stored bits
-of its word, relative to the encoding of the data that the model holds.
-Foreground and park masks are kept by channel and word, background masks by
-slot and word, and history masks by channel and the COMMIT that wrote the
-word. A history mask therefore ages with the lag and is dropped by the COMMIT
-that reuses its place. Every write of a word with fresh check bits drops its
-mask: the sweeps of a slot, sweep 7 for the park region, a transfer for the
-foreground and a scrub write-back. A read of a valid word applies the outcome
-of its mask, computed by the codec of ``slecmodel.ecc`` from the mask alone,
-so three flipped bits of one codeword are miscorrected exactly as the decoder
-does. Invalid reads are neither decoded nor counted, and the rules of the
-Stint-LEC Interface Specification, sections 11.2 and 11.3, are applied per
-reader.
-
-The model runs IDLE as a step of its own. The top-level testbench calls it
-when the sequencer's phase signal moves from BOUNDARY to IDLE. The step lands
-a pending injection and then makes the scrub visits of SCRUB_WORDS addresses.
-Because the model does not time the visits, a testbench that holds a stored
-error fails any IDLE that is shorter than the bound of section 11.5 of the
-interface specification plus 16 cycles, and its quiet part waits for that
-bound before reading a register. A START written during IDLE lands in the
-IDLE of the next period. An upset that a test writes into a RAM model between
-PROCESS and the transfer copy is given to the model before the period is
-processed and is applied at the start of its BOUNDARY.
-
-The codec is checked exhaustively at one codeword (every single error
-corrected, every double error detected, for five data patterns) and the
-model's rules on small cases by ``dv/tests/model/test_ecc.py``.
-
-=======
 8. Error correction codec
 =========================
 
@@ -686,5 +655,34 @@ The properties are combinational, so the proof of one step covers every
 input. Three or more errors can be taken for one error, and the random test
 compares those outcomes with the reference too.
 
-8. Error correction in the model
-=========================
+9. Error correction in the model
+================================
+
+The block model carries every stored error as an XOR mask of the stored bits
+of its word, relative to the encoding of the data that the model holds.
+Foreground and park masks are kept by channel and word, background masks by
+slot and word, and history masks by channel and the COMMIT that wrote the
+word. A history mask therefore ages with the lag and is dropped by the COMMIT
+that reuses its place. Every write of a word with fresh check bits drops its
+mask: the sweeps of a slot, sweep 7 for the park region, a transfer for the
+foreground and a scrub write-back. A read of a valid word applies the outcome
+of its mask, computed by the codec of ``slecmodel.ecc`` from the mask alone,
+so three flipped bits of one codeword are miscorrected exactly as the decoder
+does. Invalid reads are neither decoded nor counted, and the rules of the
+Stint-LEC Interface Specification, sections 11.2 and 11.3, are applied per
+reader.
+
+The model runs IDLE as a step of its own. The top-level testbench calls it
+when the sequencer's phase signal moves from BOUNDARY to IDLE. The step lands
+a pending injection and then makes the scrub visits of SCRUB_WORDS addresses.
+Because the model does not time the visits, a testbench that holds a stored
+error fails any IDLE that is shorter than the bound of section 11.5 of the
+interface specification plus 16 cycles, and its quiet part waits for that
+bound before reading a register. A START written during IDLE lands in the
+IDLE of the next period. An upset that a test writes into a RAM model between
+PROCESS and the transfer copy is given to the model before the period is
+processed and is applied at the start of its BOUNDARY.
+
+The codec is checked exhaustively at one codeword (every single error
+corrected, every double error detected, for five data patterns) and the
+model's rules on small cases by ``dv/tests/model/test_ecc.py``.

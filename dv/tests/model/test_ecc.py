@@ -581,6 +581,11 @@ def test_warm_read_of_park(bits, outcome):
                           reference.adapt.memory.background[slot])
     assert not model.ecc.masks[ecc.PARK]
 
+    # Only the uncorrectable read spoils the interval
+    spoiled = [state.spoiled for state in (model.adapt.xfer.channels[channel],
+                                           twin.adapt.xfer.channels[channel])]
+    assert spoiled == [outcome == ecc.UNCORRECTABLE or spoiled[1], spoiled[1]]
+
 
 def test_frame_error_spoils_interval():
     from slecmodel.adapt import TransferConfig, TransferControl

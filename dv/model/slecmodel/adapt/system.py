@@ -106,7 +106,6 @@ class AdaptSystem:
         # Stored errors of the memories, attached by the block model
         self.ecc = None
         self.power_sweep = set()
-        self.warm_error_spoils = False
 
     # -------------------------------------------------------------------------
     # Configuration
@@ -244,7 +243,7 @@ class AdaptSystem:
                 if self.ecc is not None and memory.park_valid[channel]:
                     park, park_lost = self._read_words(ecc.PARK, channel, memory.park[channel],
                                                        words)
-                    lost |= park_lost and self.warm_error_spoils
+                    lost |= park_lost
                 memory.warm_load(channel, slot, config.tail, park)
             elif self.ecc is not None and memory.bg_valid[slot]:
                 valid = min(words, 4 * memory.bg_tail[slot])
