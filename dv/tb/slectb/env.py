@@ -233,9 +233,16 @@ class TopEnv:
         """Once the model holds a stored error, wait in IDLE until the scrub
         visits of the period have certainly ended, so that the error log
         and the memories hold what the model does."""
-        if not self._ecc_timed() or self.idle_cycle <= self.monitor.ticks[-1]:
+        phase = self.phase_signal
+        if phase is None or self.model is None or not self.model.ecc_touched:
             return
-        await self.until(self.idle_cycle + scrub_cycles(self.idle_scrub))
+
+        # The IDLE watcher may not have run yet in the cycle of the change
+        while int(phase.value) == PHASE_IDLE:
+            if self.idle_cycle is not None and self.idle_cycle > self.monitor.ticks[-1]:
+                await self.until(self.idle_cycle + scrub_cycles(self.idle_scrub))
+                return
+            await self.until(self.cycle + 1)
 
     async def _watch_idle(self):
         """Run the model's IDLE step as the sequencer enters IDLE after
