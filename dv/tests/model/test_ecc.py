@@ -627,3 +627,40 @@ def test_history_readback():
     model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_HIST, 0, 8 * (HISTORY_WORDS - 1)))
     assert model.read(rm.RB_DATA) == (0, 0xFFFFFFFF, False)
     assert counts(model, ecc.HISTORY) == (0, 1)
+
+
+def test_scrub_of_park_and_miscorrection():
+    model = make_model()
+    memory = model.adapt.memory
+    memory.park[5] = np.arange(TAPS) - 32
+    memory._set_park_valid(5, True)
+    valid_foreground(model, 5)
+    before = memory.foreground[5].copy()
+    model.write(rm.ECC_SCRUB, 0)
+
+    # Three data bits of one codeword read as a check-bit error and stay
+    # flipped, in the model as in the block
+    for bit in (0, 1, 2):
+        inject(model, ecc.FOREGROUND, 5, 0, 39 * 2 + bit)
+        model.idle()
+    inject(model, ecc.PARK, 5, 3, 300)
+    model.idle()
+    model.write(rm.ECC_SCRUB, 32)
+    model.idle()
+    assert counts(model, ecc.FOREGROUND) == (1, 0)
+    assert counts(model, ecc.PARK) == (1, 0)
+    assert not model.ecc.masks[ecc.FOREGROUND] and not model.ecc.masks[ecc.PARK]
+    changed = memory.foreground[5] != before
+    assert list(np.flatnonzero(changed)) == [4]
+    assert memory.foreground[5, 4] == codec.to_signed16(int(before[4]) ^ 0b111)
+    assert np.array_equal(memory.park[5], np.arange(TAPS) - 32)
+
+
+def test_cancel_path_model_gives_up_the_log():
+    from slecmodel import SlecModel
+    model = SlecModel(num_channels=CHANNELS, num_taps=TAPS)
+    assert model.read(rm.ecc_count_addr(ecc.PARK)) == (0, 0xFFFFFFFF, False)
+    inject(model, ecc.PARK, 1, 1, 3)
+    model.idle()
+    assert model.read(rm.ecc_count_addr(ecc.PARK))[1] == 0
+    assert model.read(rm.IRQ_STATUS)[1] == 0xFFFFFFFF & ~(3 << rm.IRQ_ECC_CORRECTED)
