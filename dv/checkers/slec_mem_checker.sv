@@ -764,18 +764,34 @@ module slec_mem_checker #(
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     inject_hist_open |-> scrub_hist_hold);
 
+  wire [FG_W-1:0] fg_written_data;
+  wire [FG_W-1:0] fg_found_data;
+  wire [FG_W-1:0] park_written_data;
+  wire [FG_W-1:0] park_found_data;
+  wire [7:0] fg_written_flags;
+  wire [7:0] fg_found_fixed;
+  wire [7:0] park_found_fixed;
+
+  wire [7:0] park_written_flags;
+  wire [7:0] fg_found_bad;
+  wire [7:0] park_found_bad;
+
+  // A visit whose word needs no write-back closes once its decode is known
+  wire fg_found_fix = (fg_found_fixed != 8'd0) && (fg_found_bad == 8'd0);
+  wire park_found_fix = (park_found_fixed != 8'd0) && (park_found_bad == 8'd0);
+
   // A scrub write-back leaves the decoded word as the scrub read found it,
   // with fresh check bits, and nothing else writes the word in between
-  logic                 scrub_fg_pipe       [1:3];
-  logic                 scrub_park_pipe     [1:3];
-  logic [FG_ADDR_W-1:0] scrub_fg_addr_pipe  [1:3];
+  logic scrub_fg_pipe[1:3];
+  logic scrub_park_pipe[1:3];
+  logic [FG_ADDR_W-1:0] scrub_fg_addr_pipe[1:3];
   logic [FG_ADDR_W-1:0] scrub_park_addr_pipe[1:3];
-  logic                 scrub_fg_open;
-  logic                 scrub_park_open;
+  logic scrub_fg_open;
+  logic scrub_park_open;
   logic [FG_ADDR_W-1:0] scrub_fg_addr;
   logic [FG_ADDR_W-1:0] scrub_park_addr;
-  logic [     FG_S-1:0] scrub_fg_raw;
-  logic [     FG_S-1:0] scrub_park_raw;
+  logic [FG_S-1:0] scrub_fg_raw;
+  logic [FG_S-1:0] scrub_park_raw;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -790,14 +806,14 @@ module slec_mem_checker #(
         scrub_fg_open <= 1'b1;
         scrub_fg_addr <= scrub_fg_addr_pipe[3];
         scrub_fg_raw  <= fg_rdata;
-      end else if (scrub_fg_ce && scrub_write) begin
+      end else if ((scrub_fg_ce && scrub_write) || (scrub_fg_open && !fg_found_fix)) begin
         scrub_fg_open <= 1'b0;
       end
       if (scrub_park_pipe[3]) begin
         scrub_park_open <= 1'b1;
         scrub_park_addr <= scrub_park_addr_pipe[3];
         scrub_park_raw  <= park_rdata;
-      end else if (scrub_park_ce && scrub_write) begin
+      end else if ((scrub_park_ce && scrub_write) || (scrub_park_open && !park_found_fix)) begin
         scrub_park_open <= 1'b0;
       end
     end
@@ -805,14 +821,6 @@ module slec_mem_checker #(
     scrub_park_addr_pipe <= '{park_addr, scrub_park_addr_pipe[1], scrub_park_addr_pipe[2]};
   end
 
-  wire [FG_W-1:0] fg_written_data;
-  wire [FG_W-1:0] fg_found_data;
-  wire [FG_W-1:0] park_written_data;
-  wire [FG_W-1:0] park_found_data;
-  wire [7:0] fg_written_flags;
-  wire [7:0] park_written_flags;
-  wire [7:0] fg_found_bad;
-  wire [7:0] park_found_bad;
 
   slec_ecc_dec #(
       .CODES(`SLEC_FG_CODES)
@@ -828,7 +836,7 @@ module slec_mem_checker #(
   ) u_fg_found (
       .stored       (scrub_fg_raw),
       .data         (fg_found_data),
-      .corrected    (),
+      .corrected    (fg_found_fixed),
       .uncorrectable(fg_found_bad),
       .syndrome     ()
   );
@@ -846,7 +854,7 @@ module slec_mem_checker #(
   ) u_park_found (
       .stored       (scrub_park_raw),
       .data         (park_found_data),
-      .corrected    (),
+      .corrected    (park_found_fixed),
       .uncorrectable(park_found_bad),
       .syndrome     ()
   );
