@@ -16,3 +16,6 @@ public_flat_rw -module "slec_mem_copy"  -var "*"
 public_flat_rw -module "slec_mem_flags" -var "*"
 public_flat_rw -module "slec_nlp"       -var "*"
 public_flat_rw -module "slec_xfer"      -var "*"
+
+// The RAM array alone, so that a test can place an upset in a stored word
+public_flat_rw -module "slec_ram_sp"    -var "mem"
