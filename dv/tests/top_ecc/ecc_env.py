@@ -11,55 +11,16 @@ from cocotb.types import LogicArray
 from adapt_env import AdaptEnv, EchoCall, short_path
 from slecmodel import ecc
 from slecmodel import regmap as rm
+from slecmodel.ecc import BACKGROUND, CODE_BITS, CODES, DATA_BITS, ELEMENT_BITS, MEMORIES
 
-# -----------------------------------------------------------------------------
-# Memories and stored layout
-# -----------------------------------------------------------------------------
-FOREGROUND, BACKGROUND, HISTORY, PARK = 0, 1, 2, 3
-MEMORIES = (FOREGROUND, BACKGROUND, HISTORY, PARK)
-NAMES = {FOREGROUND: "foreground", BACKGROUND: "background", HISTORY: "history",
-         PARK: "park"}
-
-DATA_BITS = 32
-CHECK_BITS = 7
-CODE_BITS = DATA_BITS + CHECK_BITS
 TAPS_PER_WORD = 16
-SAMPLES_PER_WORD = 8
-CODEWORDS = {FOREGROUND: 8, PARK: 8, HISTORY: 4, BACKGROUND: 12}
-ELEMENT_BITS = {FOREGROUND: 16, PARK: 16, HISTORY: 16, BACKGROUND: 24}
-
-# -----------------------------------------------------------------------------
-# Registers
-# -----------------------------------------------------------------------------
-ECC_SCRUB = 0x00088
-ECC_CLEAR = 0x0008C
-INJECT_ADDR = 0x00090
-INJECT_BITS = 0x00094
-INJECT_CTRL = 0x00098
-ECC_COUNT = 0x000A0
-ECC_CAPTURE = 0x000B0
-
-SCRUB_RESET = 32
-SCRUB_MAX = 1023
-INJECT_START = 1
-INJECT_FIRST_EN = 1 << 15
-INJECT_SECOND_EN = 1 << 31
-IRQ_ECC_CORRECTED = 12
-IRQ_ECC_UNCORRECT = 13
+MEMORY_NAMES = ecc.MEMORY_NAMES
 
 STATE_CLASS_MASK = 3
 CLASS_URGENT = 2
-
-# Phases of STATUS and seq_phase
-PHASE_IDLE = 0
 PHASE_BOUNDARY = 3
 
-# A scrub visit takes at most 8 cycles. The slack covers the injection, the
-# 32 cycles of the specification and an RB_DATA read that meets the visits.
-VISIT_CYCLES = 8
-VISIT_SLACK = 96
-
-# Fast transfers: one interval of 64 samples and relaxed conditions
+# Fast transfers: intervals of 64 samples, D = 1 and relaxed conditions
 QUICK = dict(msel=0, theta=240, gamma=128, qualify=1, nlp=False)
 
 
@@ -67,7 +28,7 @@ QUICK = dict(msel=0, theta=240, gamma=128, qualify=1, nlp=False)
 # Stored bit positions
 # -----------------------------------------------------------------------------
 def stored_bit(data_bit):
-    """Stored position of a data bit of the word."""
+    """Stored position of a data bit of a word."""
     return CODE_BITS * (data_bit // DATA_BITS) + data_bit % DATA_BITS
 
 
@@ -80,115 +41,58 @@ def element_bit(memory, element, bit):
     return stored_bit(ELEMENT_BITS[memory] * element + bit)
 
 
-def codeword_of(position):
-    return position // CODE_BITS
-
-
-def inject_addr(memory, index, word):
-    return (memory << 30) | ((index & 0x1FF) << 16) | (word & 0xFF)
-
-
-def inject_bits(first, second=None):
-    value = (first & 0x1FF) | INJECT_FIRST_EN
-    if second is not None:
-        value |= ((second & 0x1FF) << 16) | INJECT_SECOND_EN
-    return value
-
-
-def model_upset(model, memory, index, word, bits):
-    raise NotImplementedError
+def double_bits(memory, element):
+    """Two bits of one element, so of one codeword."""
+    return element_bit(memory, element, 14), element_bit(memory, element, 2)
 
 
 # -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
 class EccEnv(AdaptEnv):
-    """AdaptEnv whose quiet part also waits for the scrub visits of its IDLE,
-    so that the error log is read after every read that IDLE makes."""
-
     def __init__(self, dut, seed):
         super().__init__(dut, seed)
-        self.scrub_register = SCRUB_RESET
-        self.visit_words = SCRUB_RESET
-        self.idle_start = None
-        self.idles = 0
-        self.scrub_next = 0
         self.addresses = self.num_channels * self.num_taps // TAPS_PER_WORD
         self.boundary_hooks = []
         self.draw_ready = None
-        cocotb.start_soon(self._watch_phase())
+        cocotb.start_soon(self._watch_boundary())
 
-    async def _watch_phase(self):
+    async def _watch_boundary(self):
         phase = self.phase_signal
         while True:
             await phase.value_change
-            value = int(phase.value)
-            if value == PHASE_IDLE and int(self.dut.rst_n.value):
-                self.idle_start = self.cycle
-                self.visit_words = self.scrub_register
-                self.scrub_next = (self.scrub_next + self.visit_words) % self.addresses
-                self.idles += 1
-            elif value == PHASE_BOUNDARY and self.boundary_hooks:
+            if int(phase.value) == PHASE_BOUNDARY and self.boundary_hooks:
                 await FallingEdge(self.dut.clk)
                 hooks, self.boundary_hooks = self.boundary_hooks, []
                 for hook in hooks:
                     hook()
 
     async def reset(self, cycles=6, on_release=None):
-        self.scrub_register = self.visit_words = SCRUB_RESET
-        self.scrub_next = 0
-        self.idle_start = None
         self.boundary_hooks = []
         await super().reset(cycles, on_release)
-
-    # -------------------------------------------------------------------------
-    # Quiet part after the scrub visits
-    # -------------------------------------------------------------------------
-    async def _stay_quiet(self):
-        await super()._stay_quiet()
-        if self.idle_start is None or self.monitor.hold:
-            return
-        end = self.idle_start + VISIT_CYCLES * self.visit_words + VISIT_SLACK
-        tick = self.monitor.ticks[-1] + self.monitor.period_length
-        if end > tick - 64:
-            raise AssertionError(f"cycle {self.cycle}: the scrub visits of {self.visit_words} "
-                                 f"words can outlast the IDLE that starts at {self.idle_start}")
-        await self.until(end)
 
     # -------------------------------------------------------------------------
     # Registers
     # -------------------------------------------------------------------------
     async def write_scrub(self, words):
-        await self.apb.write(ECC_SCRUB, words)
-        self.scrub_register = words & SCRUB_MAX
-
-    def idles_until(self, address):
-        """IDLE phases from now, the next one being 1, until the scrubber
-        visits address with the present SCRUB_WORDS, or None."""
-        words = self.scrub_register
-        if not words:
-            return None
-        distance = (address - self.scrub_next) % self.addresses
-        return distance // words + 1
-
-    def scrub_address(self, channel, word):
-        return channel * self.num_taps // TAPS_PER_WORD + word
+        async with self.quiet_part():
+            await self.apb.write(rm.ECC_SCRUB, words)
 
     async def inject(self, memory, index, word, first, second=None):
-        """Start an injection and return the model's view of it."""
+        """Start an injection in the quiet part and read BUSY back."""
         async with self.quiet_part():
-            await self.apb.write(INJECT_ADDR, inject_addr(memory, index, word))
-            await self.apb.write(INJECT_BITS, inject_bits(first, second))
-            await self.apb.write(INJECT_CTRL, INJECT_START)
-            await self.apb.read(INJECT_CTRL)
+            await self.apb.write(rm.INJECT_ADDR, rm.inject_addr(memory, index, word))
+            await self.apb.write(rm.INJECT_BITS, rm.inject_bits(first, second))
+            await self.apb.write(rm.INJECT_CTRL, rm.INJECT_START)
+            await self.apb.read(rm.INJECT_CTRL)
 
     async def check_log(self, memories=MEMORIES):
         """Counts, captures, BUSY, IRQ_STATUS and the irq pin against the model."""
         async with self.quiet_part():
             for memory in memories:
-                await self.apb.read(ECC_COUNT + 4 * memory)
-                await self.apb.read(ECC_CAPTURE + 4 * memory)
-            await self.apb.read(INJECT_CTRL)
+                await self.apb.read(rm.ecc_count_addr(memory))
+                await self.apb.read(rm.ecc_capture_addr(memory))
+            await self.apb.read(rm.INJECT_CTRL)
             await self.apb.read(rm.IRQ_STATUS)
             if bool(int(self.dut.irq.value)) != self.model.irq:
                 raise AssertionError(f"cycle {self.cycle}: irq pin {int(self.dut.irq.value)}, "
@@ -196,11 +100,36 @@ class EccEnv(AdaptEnv):
 
     async def clear_log(self, mask=0xF):
         async with self.quiet_part():
-            await self.apb.write(ECC_CLEAR, mask)
+            await self.apb.write(rm.ECC_CLEAR, mask)
 
     async def read_state(self, channel):
         async with self.quiet_part():
             return await self.apb.read(rm.stat_addr(channel, rm.ST_STATE))
+
+    def count(self, memory):
+        """The model's ECC_COUNT of a memory."""
+        return self.model.ecc_count(memory)
+
+    def corrected(self, memory):
+        return self.count(memory) & rm.COUNT_CORRECTED_MASK
+
+    def uncorrectable(self, memory):
+        return self.count(memory) >> rm.COUNT_UNCORRECT_LSB
+
+    # -------------------------------------------------------------------------
+    # Scrubber position
+    # -------------------------------------------------------------------------
+    def scrub_address(self, channel, word):
+        return channel * self.num_taps // TAPS_PER_WORD + word
+
+    def idles_until(self, address):
+        """IDLE phases from now, the next one being 1, until the scrubber
+        visits address at the present SCRUB_WORDS, or None."""
+        words = self.model.scrub_words
+        if not words:
+            return None
+        distance = (address - self.model.scrub_pointer) % self.addresses
+        return distance // words + 1
 
     # -------------------------------------------------------------------------
     # Periods
@@ -238,7 +167,7 @@ class EccEnv(AdaptEnv):
 
     async def step_until(self, step, limit, channels=()):
         """Run periods, awaiting step() in the quiet part of each, until it
-        returns true, at most limit periods. Returns its value."""
+        returns a true value, at most limit periods. Returns that value."""
         result = []
 
         async def between(index, tick):
@@ -269,10 +198,10 @@ class EccEnv(AdaptEnv):
         return self.model.adapt.sched.entries[channel].rep_class
 
     # -------------------------------------------------------------------------
-    # RAM arrays
+    # RAM model
     # -------------------------------------------------------------------------
     def ram_arrays(self, width):
-        """Behavioural arrays of slec_mem of one stored width, by path."""
+        """Behavioural arrays of slec_mem of one stored width."""
         found = []
 
         def walk(handle, depth):
@@ -285,34 +214,33 @@ class EccEnv(AdaptEnv):
         walk(self.dut.u_mem, 0)
         return sorted(found, key=lambda array: array._path)
 
-
     def find_word(self, memory, stored):
         """The one array element of slec_mem that holds a stored word."""
-        width = CODE_BITS * CODEWORDS[memory]
+        width = CODE_BITS * CODES[memory]
         places = [(array, address) for array in self.ram_arrays(width)
                   for address in range(len(array))
                   if array[address].value.is_resolvable
                   and array[address].value.to_unsigned() == stored]
         if len(places) != 1:
-            raise AssertionError(f"{len(places)} {NAMES[memory]} RAM words hold the "
-                                 f"stored word 0x{stored:x}")
+            raise AssertionError(f"{len(places)} {MEMORY_NAMES[memory]} RAM words hold "
+                                 f"the stored word 0x{stored:x}")
         return places[0]
 
     def upset_after_process(self, slot, word, bits):
         """Flip stored bits of a background word in the RAM model in the
         first cycle of the next BOUNDARY, after sweep 7 and before the copy,
-        and place the same upset in the block model's next period."""
-        model = self.model
+        and give the model the same upset for its next period."""
+        mask = sum(1 << bit for bit in bits)
+        self.model.upset_before_boundary(BACKGROUND, slot, word, mask)
+        memory = self.model.adapt.memory
         first = TAPS_PER_WORD * word
-        model_upset(model, BACKGROUND, slot, word, bits)
 
         def flip():
-            taps = model.adapt.memory.background[slot][first:first + TAPS_PER_WORD]
-            stored = ecc.encode(ecc.pack(BACKGROUND, taps), CODEWORDS[BACKGROUND])
+            taps = memory.background[slot][first:first + TAPS_PER_WORD]
+            stored = ecc.encode(ecc.pack(BACKGROUND, taps), CODES[BACKGROUND])
             array, address = self.find_word(BACKGROUND, stored)
-            for bit in bits:
-                stored ^= 1 << bit
-            array[address].value = LogicArray.from_unsigned(stored, len(array[address].value))
+            width = len(array[address].value)
+            array[address].value = LogicArray.from_unsigned(stored ^ mask, width)
             self.dut._log.info(f"upset of background slot {slot} word {word} at cycle "
                                f"{self.cycle} in {array._path}[{address}]")
         self.boundary_hooks.append(flip)

@@ -5,17 +5,17 @@
 
 import cocotb
 
-from ecc_env import (BACKGROUND, CODE_BITS, CODEWORDS, FOREGROUND, HISTORY, INJECT_CTRL,
-                     INJECT_START, PARK, element_bit, open_env)
+from ecc_env import element_bit, open_env
 from slecmodel import codec
 from slecmodel import regmap as rm
+from slecmodel.ecc import BACKGROUND, FOREGROUND, HISTORY, PARK, STORED_BITS
 
 CONVERGE_LIMIT = 60
 SHORT_TAIL = 1
 
 
 def counts(env):
-    return [env.model.read(rm.ECC_COUNT_BASE + 4 * memory)[0] for memory in range(4)]
+    return [env.count(memory) for memory in range(4)]
 
 
 async def short_call(env, channel, frames, **settings):
@@ -68,9 +68,9 @@ async def test_invalid_regions(dut):
         await env.inject(BACKGROUND, env.params["NUM_SLOTS"], 0, 0)
         await env.inject(FOREGROUND, 0, words, 0)
         await env.inject(HISTORY, 0, history_words, 0)
-        await env.inject(PARK, 0, 0, CODE_BITS * CODEWORDS[PARK])
+        await env.inject(PARK, 0, 0, STORED_BITS[PARK])
         await env.inject(FOREGROUND, 3, 0, 1, 2)
-        await env.apb.write(INJECT_CTRL, INJECT_START)
+        await env.apb.write(rm.INJECT_CTRL, rm.INJECT_START)
     await env.run_ecc(2)
 
     # The free slot is granted and written before it becomes valid

@@ -3,25 +3,19 @@
 # Uncorrectable errors and what each reader makes of them
 # =============================================================================
 
-import os
-
 import cocotb
 import numpy as np
 
 from adapt_env import rehearse
-from ecc_env import (BACKGROUND, CLASS_URGENT, FOREGROUND, HISTORY, PARK, STATE_CLASS_MASK,
-                     TAPS_PER_WORD, element_bit, open_env)
+from ecc_env import (CLASS_URGENT, STATE_CLASS_MASK, TAPS_PER_WORD, double_bits, element_bit,
+                     open_env)
 from slecmodel import codec
 from slecmodel import regmap as rm
+from slecmodel.ecc import BACKGROUND, FOREGROUND, HISTORY, PARK
 
 CONVERGE_LIMIT = 120
 ERLE_CONVERGED = 20 * 256
 INTERVAL_FRAMES = 8
-
-
-def uncorrect_count(env, memory):
-    value, _, _ = env.model.read(rm.ECC_COUNT_BASE + 4 * memory)
-    return value >> 16
 
 
 def transfers_of(model, channel, first=0):
@@ -33,11 +27,6 @@ def strongest_word(taps):
     """Word and tap (inside the word) of the largest coefficient."""
     position = int(np.argmax(np.abs(np.asarray(taps))))
     return position // TAPS_PER_WORD, position % TAPS_PER_WORD
-
-
-def double_bits(memory, element):
-    """Two bits of one element, so of one codeword."""
-    return element_bit(memory, element, 14), element_bit(memory, element, 2)
 
 
 async def class_check(env, channel, seen):
@@ -103,7 +92,7 @@ async def test_foreground_converged(dut):
     await env.run_ecc(3 * INTERVAL_FRAMES, between=watch, channels=(channel,))
     repaired = transfers_of(model, channel, first)
     dut._log.info(f"word {word}, classes {classes}, transfers after the error at periods "
-                  f"{repaired}, uncorrectable reads {uncorrect_count(env, FOREGROUND)}")
+                  f"{repaired}, uncorrectable reads {env.uncorrectable(FOREGROUND)}")
     assert CLASS_URGENT in classes, "the model never made the channel urgent"
     assert repaired, "no transfer repaired the foreground"
     await env.settle()
@@ -136,7 +125,7 @@ async def test_background_adapting(dut):
                   f"{transfers_of(model, channel, spoiled - INTERVAL_FRAMES)}")
     assert channel not in model.outputs[spoiled].transfers, \
         "the model transferred the spoiled interval"
-    assert uncorrect_count(env, BACKGROUND) == 1, "the model did not count one read"
+    assert env.uncorrectable(BACKGROUND) == 1, "the model did not count one read"
 
     # The word was rewritten with fresh check bits by its sweep
     await env.read_region(rm.RB_BG, slot, env.num_taps)
@@ -175,7 +164,7 @@ async def test_history_window(dut):
     dut._log.info(f"interval end at period {spoiled}, transfers after the error {later}")
     assert spoiled not in later, "the model transferred the spoiled interval"
     assert later, "no transfer after the history word was rewritten"
-    assert uncorrect_count(env, HISTORY) > 1, "the model did not count the reads"
+    assert env.uncorrectable(HISTORY) > 1, "the model did not count the reads"
     await env.settle()
     await env.read_region(rm.RB_HIST, channel, env.num_taps + 8)
     await env.check_log()
@@ -212,8 +201,8 @@ async def test_park_warm_read(dut):
     await env.run_ecc(2, channels=(subject,))
     slot = env.slot_of(subject)
     dut._log.info(f"park word {word}, granted slot {slot} at period {grant}, park "
-                  f"uncorrectable reads {uncorrect_count(env, PARK)}")
-    assert uncorrect_count(env, PARK) >= 1, "the model saw no warm read of the word"
+                  f"uncorrectable reads {env.uncorrectable(PARK)}")
+    assert env.uncorrectable(PARK) >= 1, "the model saw no warm read of the word"
     await env.read_region(rm.RB_BG, slot, env.num_taps)
     await env.run_ecc(4, channels=(subject,))
     await env.settle()
@@ -254,6 +243,6 @@ async def test_transfer_of_upset(dut):
     # more by its sweep and rewritten
     await env.read_region(rm.RB_FG, channel, env.num_taps)
     await env.run_ecc(4, channels=(channel,))
-    assert uncorrect_count(env, BACKGROUND) == 2, "the model did not count both reads"
+    assert env.uncorrectable(BACKGROUND) == 2, "the model did not count both reads"
     await env.settle()
     await env.check_log()
