@@ -679,3 +679,86 @@ then checked against the RTL and the block model.
        park clears in COMMIT with park readback, and
        ``test_park_clear_after_path_change`` there; ``a_parkv_after_last_word``
        and ``a_parkv_clear_taken`` in the memory checker
+
+The error correction of the foreground, park, history and background memories
+(Stint-LEC Interface Specification, section 11) was reviewed the same way, by
+a reviewer who had the requirements and the plan, with the memory sections of
+the Stint-LEC Microarchitecture for the facts as built. The findings that
+held (E1 to E5) are listed below.
+
+.. list-table:: Review findings for error correction
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A registered encoder after the acceptance register delays a write to
+       its macro by two cycles and a read by one. At a port distance of 15
+       the background write of word k meets the read of word k+16 in the same
+       bank at the macro, and at a macro distance of 15 the arbiter sees a
+       read and a write of one bank in every cycle. A readback in the cycle
+       after a transfer's last write reads the foreground word before it is
+       written and logs a false error.
+     - High
+     - Every write port encodes its data before its request register, so an
+       accepted write drives its macro in the next cycle as an accepted read
+       does. The odd distance of the background engine holds at the port and
+       at the macro.
+     - The bank-rule and read-after-write assertions of the memory checker;
+       ``test_ecc_review[test_readback_after_transfer_write]`` in
+       ``dv/tests/top_ecc``, whose readbacks of the last foreground word
+       wait behind the last write of three transfers
+   * - E2
+     - After reset channel 1 with a tail of 4 (16 words) is granted slot 0.
+       Sweep 0 writes words 0 to 15 and sets BG-valid. A readback of slot 0
+       word 20, never written since reset, decodes arbitrary bits and logs a
+       false error (X at gate level).
+     - Medium
+     - slec_mem keeps, per slot, the word count of the tail with which
+       BG-valid was set, and a read at or above it is invalid.
+     - ``test_ecc_invalid`` in ``dv/tests/top_ecc``
+       (``test_readback_beyond_tail`` on the 256-tap build, no count and no
+       PSLVERR); the gate-level reset check
+   * - E3
+     - A sample of channel 3 enters the running power of slot 2 as -100.
+       Bit 15 of its stored word flips 40 periods later, and 88 periods after
+       that P subtracts about 1.07e9. P stays at the floor for as long as the
+       slot is held, and the changed sample feeds up to 128 frames of updates
+       that can be transferred.
+     - Medium
+     - History carries the same code, in the spare bits of its macro
+       columns. An uncorrectable history word reads as zero, spoils the
+       interval of the slot that reads it and forces a power sweep in its
+       next frame.
+     - ``test_ecc_uncorrectable[test_history_window]`` in
+       ``dv/tests/top_ecc``: a flipped sign bit and then a double error in
+       the window of a slot holder, with send-out, transfers and the log
+       compared with the model
+   * - E4
+     - A two-bit injection into word 5 of foreground channel 2 changes its
+       decoded word to zero. The rule that a scrub write keeps the decoded
+       word fails in that IDLE, and the foreground-change invariant fails in
+       every later period.
+     - Medium
+     - Injection writes are tagged and accepted. The invariants compare
+       decoded words and leave out a word with a detected double error until
+       it is rewritten.
+     - Every uncorrectable test of ``dv/tests/top_ecc`` runs with the bound
+       checkers compiled in, among them
+       ``test_ecc_uncorrectable[test_foreground_converged]``
+   * - E5
+     - Single errors injected into foreground channel 0 word 30 and
+       background slot 0 word 0 are both read 150 to 250 cycles into
+       PROCESS. Which comes first depends on send-out backpressure and the
+       background prefetch, which the model does not time, so one shared
+       first-error capture cannot be predicted.
+     - Low
+     - One capture per memory, because each engine reads its memory in a
+       fixed order. The specification leaves the order between a readback
+       and an engine read free.
+     - ``test_ecc_review[test_two_memories_backpressure]`` in
+       ``dv/tests/top_ecc``, both captures compared with the model

@@ -602,3 +602,130 @@ APB accesses checked              6,877     6,667     7,021     7,757
 Mismatches                        0         0         0         0
 Wall time                         46 s      47 s      45 s      40 s
 ================================= ========= ========= ========= =========
+
+8. Error correction
+===================
+
+The tests of ``dv/tests/top_ecc`` place stored errors with the injection
+registers (Stint-LEC Interface Specification, section 11.6) and compare the
+block with the block model, which carries every stored error as a mask of
+stored bits and applies the read rules of section 11.2. Send-out is compared
+frame by frame. In the quiet part of every period the tests also compare
+ECC_COUNT and ECC_CAPTURE of the four memories, INJECT_CTRL, IRQ_STATUS with
+bits 12 and 13, the ``irq`` pin and the frame registers of section 7.2, and
+in most tests ST_STATE, ST_ERL, ST_ERLE and ST_XFER_COUNT of the channels
+that carry calls. The log is read only after the scrub visits of the IDLE
+can have ended (8 x SCRUB_WORDS + 32 cycles and a margin), because the model
+makes every visit of an IDLE at once.
+
+Every test runs with the bound checkers compiled in. The calls are
+band-limited noise through sparse echo paths, as in ``dv/tests/top_adapt``.
+Most of them use intervals of 64 samples, D = 1, THETA 240 and GAMMA 128, so
+that a foreground is valid after one interval and a test reaches its case in
+few periods. Where a test needs the period in which a transfer will happen,
+it plays the frames still to come on a copy of the model and places the
+injection so that the period that reads the error lies in the interval of
+that transfer.
+
+One case cannot be reached through the registers, an upset of a background
+word between sweep 7 and the transfer copy of the same period. The testbench
+finds the stored word in the behavioural array of the RAM wrapper by its
+encoding, inverts two of its bits at the falling edge of the first cycle of
+BOUNDARY and gives the model the same upset for that period. The array is
+made visible in ``dv/common/top_public.vlt``.
+
+8.1 Tests
+---------
+
+The tests are listed below. All run on the default build at 8 channels and
+64 taps (SMALL) unless the build column says otherwise, and all draw send-out
+backpressure except where the case needs exact timing.
+
+======================================== ========== ============================================
+Test                                     Build      Case
+======================================== ========== ============================================
+``test_ecc_correctable``                 SMALL      One corrected error in each memory. The
+                                                    foreground error sits on a frozen channel
+                                                    and is placed so that the scrubber, at
+                                                    SCRUB_WORDS = 4, reaches it in the fourth
+                                                    IDLE, so that it is counted in every period
+                                                    until then and never after. The background
+                                                    error is counted once by its sweep, the
+                                                    history error until its word is rewritten
+                                                    and the park error by a readback.
+``test_ecc_uncorrectable``               SMALL      Five cases. A foreground word with the
+                                                    largest tap of a converged channel, until
+                                                    the class rule makes the channel urgent
+                                                    (ST_STATE bits 1:0 compared in every period)
+                                                    and a transfer repairs it. A background word
+                                                    of an adapting slot in the interval of a
+                                                    transfer, which must not happen. A flipped
+                                                    sign bit and then a double error in history
+                                                    in a slot window. A park word read by the
+                                                    warm read of a later grant. A background
+                                                    word upset in the RAM model after PROCESS,
+                                                    whose foreground word the transfer writes
+                                                    as zero.
+``test_ecc_invalid``                     TAIL_256   Injections with FG-valid clear, beyond a
+                                                    tail of one block, with park-valid clear,
+                                                    into a free slot later granted and into
+                                                    history beyond the fill count, none of
+                                                    them ever counted. Refused injections.
+                                                    Readback beyond the tail of an occupied
+                                                    slot after reset. A tail change and a new
+                                                    call on channels with errors while the
+                                                    scrubber walks their regions.
+``test_ecc_review``                      SMALL      Findings E1 and E5 (section 8.3).
+``test_ecc_modes``                       SMALL      Reset while the scrubber visits 1,023
+                                                    addresses in a period of 16,384 cycles,
+                                                    and reset in the first cycles of the IDLE
+                                                    of an injection, each followed by register
+                                                    reads from the first cycle after reset. A
+                                                    held tick, after which BUSY stays set and
+                                                    the scrubber does not move. SCRUB_WORDS at
+                                                    0 and at 1,023.
+``test_ecc_random``                      SMALL,     96 periods with six calls, an injection in
+                                         SMALL_     six periods of ten at random memories,
+                                         REDUCED    words and bits (now and then outside the
+                                                    memory), random SCRUB_WORDS, log clears,
+                                                    IRQ_STATUS clears, readbacks and new calls.
+``test_ecc_random_long`` (slow)          SMALL,     The same over 600 periods on other seeds.
+                                         SMALL_
+                                         REDUCED
+======================================== ========== ============================================
+
+8.2 Outcomes left open
+----------------------
+
+The history capture of a PROCESS in which both engines read errors can hold
+the first error of either engine, so the model keeps both values until a
+read of ECC_CAPTURE decides between them. A readback that meets a copy
+returns the element from before or after the copy. The E1 test therefore
+reads around the copy outside the model and accepts either value, with
+PSLVERR clear.
+
+8.3 Design review findings
+--------------------------
+
+The findings of the review of the error correction (Stint-LEC Design Review
+Findings, E1 to E5) are covered by the runs below.
+
+======= ================================================================= ========================================
+Finding Covered by                                                        Check
+======= ================================================================= ========================================
+E1      ``test_ecc_review[test_readback_after_transfer_write]``           RB_DATA read back to back from the first
+                                                                          cycle of BOUNDARY over three transfers.
+                                                                          Every read returns the element from
+                                                                          before or after the copy with PSLVERR
+                                                                          clear, and the log stays empty. At
+                                                                          least one read must be in flight across
+                                                                          the last write, seen on the RAM array.
+E2      ``test_ecc_invalid`` (``test_readback_beyond_tail``)              Every background element of the slot
+                                                                          read after reset, with no count
+E3      ``test_ecc_uncorrectable[test_history_window]``                   Send-out, transfers and log against the
+                                                                          model after a single and a double error
+                                                                          in the window
+E4      Every uncorrectable test                                          Bound checkers compiled in
+E5      ``test_ecc_review[test_two_memories_backpressure]``               Both captures against the model, with
+                                                                          send-out TREADY at 0.5 or 0.3
+======= ================================================================= ========================================
