@@ -16,6 +16,9 @@ from slecmodel.ecc import BACKGROUND, CODE_BITS, CODES, DATA_BITS, ELEMENT_BITS,
 TAPS_PER_WORD = 16
 MEMORY_NAMES = ecc.MEMORY_NAMES
 
+ARRAY_NAMES = {ecc.FOREGROUND: "fg", ecc.PARK: "park", ecc.HISTORY: "hist",
+               ecc.BACKGROUND: "bg"}
+
 STATE_CLASS_MASK = 3
 CLASS_URGENT = 2
 PHASE_BOUNDARY = 3
@@ -215,9 +218,15 @@ class EccEnv(AdaptEnv):
         return sorted(found, key=lambda array: array._path)
 
     def find_word(self, memory, stored):
-        """The one array element of slec_mem that holds a stored word."""
+        """The one array element of slec_mem that holds a stored word. The
+        foreground and park arrays share a width, and a park word can equal
+        the foreground word after a transfer, so they are told apart by the
+        instance name."""
         width = CODE_BITS * CODES[memory]
-        places = [(array, address) for array in self.ram_arrays(width)
+        arrays = self.ram_arrays(width)
+        named = [array for array in arrays
+                 if ARRAY_NAMES[memory] in array._path.split(".")[-2]]
+        places = [(array, address) for array in (named or arrays)
                   for address in range(len(array))
                   if array[address].value.is_resolvable
                   and array[address].value.to_unsigned() == stored]

@@ -5,7 +5,8 @@
 
 import cocotb
 
-from ecc_env import element_bit, open_env
+from adapt_env import EchoCall, short_path
+from ecc_env import QUICK, element_bit, open_env
 from slecmodel import codec
 from slecmodel import regmap as rm
 from slecmodel.ecc import BACKGROUND, FOREGROUND, HISTORY, PARK, STORED_BITS
@@ -18,11 +19,12 @@ def counts(env):
     return [env.count(memory) for memory in range(4)]
 
 
-async def short_call(env, channel, frames, **settings):
+async def short_call(env, channel, frames):
     """A call with a tail of one block on the 256-tap build."""
-    await env.start_calls((channel,), frames, **settings)
-    await env.configure(channel, law=codec.LINEAR, hpf=False, nlp=False,
-                        inhibit=settings.get("inhibit", False), tail=SHORT_TAIL)
+    rng = env.numpy_rng
+    call = EchoCall(rng, frames, short_path(rng, 64 * SHORT_TAIL))
+    await env.start_call(channel, call, **QUICK)
+    await env.configure(channel, law=codec.LINEAR, hpf=False, nlp=False, tail=SHORT_TAIL)
 
 
 # -----------------------------------------------------------------------------
@@ -81,7 +83,7 @@ async def test_invalid_regions(dut):
     await env.settle()
     await env.check_log()
     dut._log.info(f"counts {[hex(value) for value in counts(env)]}")
-    assert counts(env)[:3] == [0, 0, 0], "the model counted an invalid word"
+    assert not any(counts(env)), "the model counted an invalid word"
 
 
 # -----------------------------------------------------------------------------
@@ -114,7 +116,7 @@ async def test_changes_while_scrubbed(dut):
     env.backpressure()
     memory = env.model.adapt.memory
     words = env.num_taps // 16
-    await env.write_scrub(2)
+    await env.write_scrub(8)
     await env.start_calls((retailed, renewed), 300)
     await env.wait_tick()
     await env.until_model(lambda: memory.fg_valid[retailed] and memory.fg_valid[renewed],
@@ -135,7 +137,7 @@ async def test_changes_while_scrubbed(dut):
         await env.configure(retailed, law=codec.LINEAR, hpf=False, nlp=False, tail=SHORT_TAIL)
         await env.apb.write(rm.cfg_addr(renewed, rm.CH_CMD), rm.CMD_NEW_CALL)
         return True
-    await env.step_until(inside, 2 * env.addresses // 2)
+    await env.step_until(inside, 2 * env.addresses // 8)
     await env.run_ecc(24, channels=(retailed, renewed))
     await env.settle()
     await env.read_region(rm.RB_FG, retailed, env.num_taps, chunk=64)

@@ -106,13 +106,14 @@ async def test_reset_in_injection(dut):
 async def test_held_tick(dut):
     env = await converged_subject(dut)
     await env.write_scrub(4)
-    await env.run_ecc(1)
-    pointer = env.model.scrub_pointer
     await env.inject(FOREGROUND, SUBJECT, 3, element_bit(FOREGROUND, 15, 15))
+    idles = env.model.idles
+    await env.run_ecc(1)
 
-    # Send-out held across the next tick, so BOUNDARY runs into its COMMIT.
-    # Nothing is compared during the hold but BUSY, because the model has
-    # already run the BOUNDARY that the block has not.
+    # Send-out held from the start of this period across the next tick, so
+    # that its BOUNDARY runs into the next COMMIT. Nothing is compared
+    # during the hold but BUSY, because the model has already run the
+    # BOUNDARY that the block has not.
     env.draw_ready = None
     env.monitor.ready_probability = 1.0
     env.monitor.hold = True
@@ -124,11 +125,12 @@ async def test_held_tick(dut):
     await env.apb.read(rm.INJECT_CTRL)
     await env.until(tick + RELEASE)
     env.monitor.hold = False
-    assert env.model.inject_busy and env.model.scrub_pointer == pointer, \
-        "the model ran an IDLE step for the held period"
 
+    # One IDLE in the two periods, and the scrubber reaches the error later
     env.backpressure()
-    await env.run_ecc(4, channels=CHANNELS)
+    await env.run_ecc(1)
+    assert env.model.idles == idles + 1, "the model saw an IDLE in the held period"
+    await env.run_ecc(env.addresses // 4 + 2, channels=CHANNELS)
     await env.settle()
     await env.check_log()
     assert env.corrected(FOREGROUND) >= 1, "the injection never landed in the model"

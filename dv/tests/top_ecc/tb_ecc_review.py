@@ -147,6 +147,7 @@ async def test_two_memories_backpressure(dut):
     await env.inject(FOREGROUND, frozen, last, element_bit(FOREGROUND, 11, 6))
     await env.run_ecc(1)
     await env.inject(BACKGROUND, env.slot_of(adapting), 0, element_bit(BACKGROUND, 0, 3))
+    await env.run_ecc(1)
     await env.clear_log(1 << FOREGROUND)
     await env.run_ecc(3, channels=(frozen, adapting))
     dut._log.info(f"captures foreground {[hex(v) for v in env.model.ecc_captures(FOREGROUND)]}, "

@@ -40,14 +40,15 @@ async def class_check(env, channel, seen):
 
 async def at_transfer(env, channel, lead, action=None):
     """Rehearse the error-free model in each quiet part until it transfers
-    the channel lead to lead + 7 periods on, so that the interval holds the
-    period that reads an error injected now. Then await action(target) in
-    the same quiet part. target indexes the model's outputs."""
+    the channel lead to lead + 7 periods on, so that the interval of the
+    transfer holds the period that reads an error injected now. Then await
+    action(target) in the same quiet part. target indexes the model's
+    outputs."""
     async def look():
         base = len(env.model.outputs)
         copy = rehearse(env.model, env.echo.calls,
                         lambda model: channel in model.outputs[-1].transfers,
-                        lead + INTERVAL_FRAMES)
+                        lead + INTERVAL_FRAMES - 1)
         if copy is None:
             return None
         ahead = len(copy.outputs) - base
