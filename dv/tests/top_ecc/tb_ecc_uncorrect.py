@@ -88,8 +88,11 @@ async def test_foreground_converged(dut):
 
     classes = []
 
+    # The word is read back once with PSLVERR in the period after it lands
     async def watch(index, tick):
         await class_check(env, channel, classes)
+        if index == 1:
+            await env.read_region(rm.RB_FG, channel, TAPS_PER_WORD * (word + 1))
     await env.run_ecc(3 * INTERVAL_FRAMES, between=watch, channels=(channel,))
     repaired = transfers_of(model, channel, first)
     dut._log.info(f"word {word}, classes {classes}, transfers after the error at periods "
