@@ -651,6 +651,7 @@ ecc witness                       1       A detected double error is         Rea
 The properties are combinational, so the proof of one step covers every
 input. Three or more errors can be taken for one error, and the random test
 compares those outcomes with the reference too.
+
 9. Error correction at the top level
 ====================================
 
