@@ -507,10 +507,8 @@ def test_history_capture_takes_either_engine():
     bench.step()
 
     readers = [channel for channel in (0, 3) if memory.fg_valid[channel]]
-    first_bg = min((0, 3), key=lambda channel: entries[channel].slot)
-    expected = {errors[first_bg]} | {errors[channel] for channel in readers[:1]}
     captures = model.ecc_captures(ecc.HISTORY)
-    assert set(captures) == expected
+    assert set(captures) == set(errors.values())
     assert counts(model, ecc.HISTORY) == (2 + len(readers), 0)
 
     # The value the block shows fixes the capture
@@ -582,6 +580,11 @@ def test_warm_read_of_park(bits, outcome):
     assert np.array_equal(model.adapt.memory.background[slot],
                           reference.adapt.memory.background[slot])
     assert not model.ecc.masks[ecc.PARK]
+
+    # Only the uncorrectable read spoils the interval
+    spoiled = [state.spoiled for state in (model.adapt.xfer.channels[channel],
+                                           twin.adapt.xfer.channels[channel])]
+    assert spoiled == [outcome == ecc.UNCORRECTABLE or spoiled[1], spoiled[1]]
 
 
 def test_frame_error_spoils_interval():
