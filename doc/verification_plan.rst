@@ -719,7 +719,7 @@ BOUNDARY and gives the model the same upset for that period. The array is
 made visible in ``dv/common/top_public.vlt``.
 
 10.1 Tests
----------
+----------
 
 The tests are listed below. All run on the default build at 8 channels and
 64 taps (SMALL) unless the build column says otherwise, and all draw send-out
@@ -779,7 +779,7 @@ Test                                     Build      Case
 ======================================== ========== ============================================
 
 10.2 Outcomes left open
-----------------------
+-----------------------
 
 The history capture of a PROCESS in which both engines read errors can hold
 the first error of either engine, so the model keeps both values until a
@@ -789,7 +789,7 @@ reads around the copy outside the model and accepts either value, with
 PSLVERR clear.
 
 10.3 Design review findings
---------------------------
+---------------------------
 
 The findings of the review of the error correction (Stint-LEC Design Review
 Findings, E1 to E5) are covered by the runs below.
