@@ -23,6 +23,8 @@ STATE_CLASS_MASK = 3
 CLASS_URGENT = 2
 PHASE_BOUNDARY = 3
 
+PERIOD_CYCLES = 3072
+
 # Fast transfers: intervals of 64 samples, D = 1 and relaxed conditions
 QUICK = dict(msel=0, theta=240, gamma=128, qualify=1, nlp=False)
 
@@ -45,8 +47,13 @@ def element_bit(memory, element, bit):
 
 
 def double_bits(memory, element):
-    """Two bits of one element, so of one codeword."""
-    return element_bit(memory, element, 14), element_bit(memory, element, 2)
+    """Two data bits of the codeword that holds the sign bit of an element.
+    A background tap of 24 bits can straddle two codewords, so the second
+    bit is taken from the same 32-bit group rather than the same tap."""
+    first = ELEMENT_BITS[memory] * element + ELEMENT_BITS[memory] - 1
+    group = first // DATA_BITS
+    second = group * DATA_BITS + (first % DATA_BITS + DATA_BITS // 2) % DATA_BITS
+    return stored_bit(first), stored_bit(second)
 
 
 # -----------------------------------------------------------------------------
@@ -137,11 +144,14 @@ class EccEnv(AdaptEnv):
     # -------------------------------------------------------------------------
     # Periods
     # -------------------------------------------------------------------------
-    async def run_ecc(self, count, between=None, check_every=1, channels=()):
+    async def run_ecc(self, count, between=None, check_every=1, channels=(), before=None):
         """Echo traffic for count periods. In the quiet part of every
-        check_every-th period the frame registers, the error log and the
-        statistics of the listed channels are compared with the model."""
+        check_every-th period before() runs first, then the frame registers,
+        the error log and the statistics of the listed channels are compared
+        with the model, then between() runs."""
         async def check():
+            if before is not None:
+                await before()
             await self.check_registers()
             await self.check_log()
             if channels:
@@ -173,13 +183,15 @@ class EccEnv(AdaptEnv):
         returns a true value, at most limit periods. Returns that value."""
         result = []
 
-        async def between(index, tick):
+        # The step runs ahead of the checks, so that what it places lands in
+        # the period that it looked at.
+        async def before():
             if not result:
                 value = await step()
                 if value:
                     result.append(value)
         for _ in range(limit):
-            await self.run_ecc(1, between=between, channels=channels)
+            await self.run_ecc(1, before=before, channels=channels)
             if result:
                 return result[0]
         raise AssertionError(f"step not done in {limit} periods")
@@ -256,7 +268,11 @@ class EccEnv(AdaptEnv):
 
 
 async def open_env(dut, quiet=300):
+    """Reset and lengthen short periods, so that the quiet part holds the
+    scrub visits and the checks of one period also under backpressure."""
     env = EccEnv(dut, cocotb.RANDOM_SEED)
     await env.start()
     await env.until(env.monitor.ticks[-1] + quiet)
+    if env.params["FRAME_INIT"] < PERIOD_CYCLES:
+        await env.apb.write(rm.FRAME_CYCLES, PERIOD_CYCLES)
     return env

@@ -132,7 +132,7 @@ async def test_changes_while_scrubbed(dut):
     # The changes land while the scrubber walks the two regions
     async def inside():
         region = env.scrub_address(retailed, 0)
-        if not region <= env.scrub_next < env.scrub_address(renewed, words):
+        if not region <= env.model.scrub_pointer < env.scrub_address(renewed, words):
             return False
         await env.configure(retailed, law=codec.LINEAR, hpf=False, nlp=False, tail=SHORT_TAIL)
         await env.apb.write(rm.cfg_addr(renewed, rm.CH_CMD), rm.CMD_NEW_CALL)

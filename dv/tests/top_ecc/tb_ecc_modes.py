@@ -16,6 +16,7 @@ CHANNELS = (0, 1, 2)
 SUBJECT = 1
 RELEASE = 300
 LONG_PERIOD = 16384
+QUANTUM = 32
 SCRUB_MAX = 1023
 PHASE_IDLE = 0
 PHASE_BOUNDARY = 3
@@ -24,10 +25,19 @@ FIRST_READS = (rm.INJECT_CTRL, rm.ECC_SCRUB, rm.INJECT_ADDR, rm.INJECT_BITS,
                rm.FRAME_CYCLES, rm.IRQ_STATUS)
 
 
-async def converged_subject(dut):
+async def converged_subject(dut, fill=False):
+    """Calls on CHANNELS, and with fill on every other channel without
+    adaptation, until the subject has a foreground, which is then frozen."""
     env = await open_env(dut)
     env.backpressure()
+
+    # Quanta of a few intervals, so that a slot is held for whole intervals
+    # also on the 16-channel build, whose reset quantum is two frames
+    await env.apb.write(rm.QUANTUM, QUANTUM)
+    await env.write_scrub(8)
     await env.start_calls(CHANNELS, 300)
+    if fill:
+        await env.start_calls(range(len(CHANNELS), env.num_channels), 300, inhibit=True)
     await env.wait_tick()
     await env.until_model(lambda: env.model.adapt.memory.fg_valid[SUBJECT], CONVERGE_LIMIT)
 
@@ -102,10 +112,14 @@ async def test_reset_in_injection(dut):
 # -----------------------------------------------------------------------------
 # A held tick leaves no IDLE
 # -----------------------------------------------------------------------------
+# Send-out of one period must outgrow the egress FIFO for a hold to stall
+# PROCESS, so this case runs on the 16-channel build with every channel in
+# a call.
 @cocotb.test()
 async def test_held_tick(dut):
-    env = await converged_subject(dut)
-    await env.write_scrub(4)
+    env = await converged_subject(dut, fill=True)
+    scrub = env.addresses // 8
+    await env.write_scrub(scrub)
     await env.inject(FOREGROUND, SUBJECT, 3, element_bit(FOREGROUND, 15, 15))
     idles = env.model.idles
     await env.run_ecc(1)
@@ -130,7 +144,7 @@ async def test_held_tick(dut):
     env.backpressure()
     await env.run_ecc(1)
     assert env.model.idles == idles + 1, "the model saw an IDLE in the held period"
-    await env.run_ecc(env.addresses // 4 + 2, channels=CHANNELS)
+    await env.run_ecc(env.addresses // scrub + 2, channels=CHANNELS)
     await env.settle()
     await env.check_log()
     assert env.corrected(FOREGROUND) >= 1, "the injection never landed in the model"

@@ -4,7 +4,7 @@
 # =============================================================================
 
 import pytest
-from top_builds import SMALL, SMALL_REDUCED, TAIL_256, run
+from top_builds import SMALL, SMALL_REDUCED, TAIL_256, WIDE_REDUCED, run
 
 # -----------------------------------------------------------------------------
 # Correctable and uncorrectable errors
@@ -36,9 +36,15 @@ def test_ecc_review(case):
 
 
 @pytest.mark.parametrize("case", ["test_reset_in_scrub", "test_reset_in_injection",
-                                  "test_held_tick", "test_scrub_limits"])
+                                  "test_scrub_limits"])
 def test_ecc_modes(case):
     run(f"top_ecc_{case[5:]}", "tb_ecc_modes", SMALL, seed=8501, testcase=case)
+
+
+# A hold of send-out stalls PROCESS only where one period of send-out outgrows
+# the egress FIFO, as on the 16-channel build of the overrun tests.
+def test_ecc_held_tick():
+    run("top_ecc_held_tick", "tb_ecc_modes", WIDE_REDUCED, seed=8502, testcase="test_held_tick")
 
 
 # -----------------------------------------------------------------------------
