@@ -700,7 +700,10 @@ bits 12 and 13, the ``irq`` pin and the frame registers of section 7.2, and
 in most tests ST_STATE, ST_ERL, ST_ERLE and ST_XFER_COUNT of the channels
 that carry calls. The log is read only after the scrub visits of the IDLE
 can have ended (8 x SCRUB_WORDS + 32 cycles and a margin), because the model
-makes every visit of an IDLE at once.
+makes every visit of an IDLE at once. For the same reason a run with a stored
+error fails at any IDLE shorter than that bound, and the tests raise
+FRAME_CYCLES from 2,048 to 3,072 on the 8-channel builds, where send-out
+backpressure of 0.3 leaves IDLE phases of about 220 cycles.
 
 Every test runs with the bound checkers compiled in. The calls are
 band-limited noise through sparse echo paths, as in ``dv/tests/top_adapt``.
@@ -764,10 +767,16 @@ Test                                     Build      Case
                                                     addresses in a period of 16,384 cycles,
                                                     and reset in the first cycles of the IDLE
                                                     of an injection, each followed by register
-                                                    reads from the first cycle after reset. A
-                                                    held tick, after which BUSY stays set and
-                                                    the scrubber does not move. SCRUB_WORDS at
-                                                    0 and at 1,023.
+                                                    reads from the first cycle after reset.
+                                                    SCRUB_WORDS at 0, and at 1,023 in periods
+                                                    of 16,384 cycles.
+``test_ecc_held_tick``                   WIDE_      A tick held by a send-out stall, so that
+                                         REDUCED    BOUNDARY runs into the next COMMIT. BUSY
+                                                    stays set and the scrubber does not move
+                                                    until the next IDLE. Every one of the 16
+                                                    channels carries a call, because a hold
+                                                    stalls PROCESS only once a period of
+                                                    send-out outgrows the egress FIFO.
 ``test_ecc_random``                      SMALL,     96 periods with six calls, an injection in
                                          SMALL_     six periods of ten at random memories,
                                          REDUCED    words and bits (now and then outside the
