@@ -91,7 +91,10 @@ async def test_readback_after_transfer_write(dut):
 
         # The tick that processes the transfer has passed. The reads run from
         # the first cycle of BOUNDARY until it has ended.
+        limit = env.cycle + 2 * model.period_cycles
         while "started" not in plan:
+            if env.cycle > limit:
+                raise AssertionError(f"cycle {env.cycle}: no BOUNDARY after the tick")
             await RisingEdge(dut.clk)
         changes, reads = [], []
 
