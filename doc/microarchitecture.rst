@@ -745,41 +745,38 @@ sweep starts its reads 5 cycles before the step is ready, because the lanes
 first use the step, the gains and the sample number in count 5 of the sweep.
 Sweep 7 waits for its step, which is saved with the slot state.
 
-The figures measured at the top level before error correction was added (read
-latency 4), with 8 channels, 4 occupied slots and 1,024 taps over 96 periods,
-are listed below per channel-frame for slec_fg and per slot-frame for slec_bg.
-They include the unhidden prefetch of the first slot and the end of the
-period, and were taken with no backpressure on the ports by the slow runs
-``test_adapt_capacity_fg_charged`` (NLMS) and ``test_adapt_capacity_ipnlms``
-(every channel on IPNLMS) in
+The figures measured at the top level with 8 channels, 4 occupied slots and
+1,024 taps over 96 periods are listed below per channel-frame for slec_fg and
+per slot-frame for slec_bg, with error correction (read latency 5) and, for
+comparison, before it (read latency 4). They include the unhidden prefetch of
+the first slot and the end of the period, and were taken with no backpressure
+on the ports by the slow runs ``test_adapt_capacity_fg_charged`` (NLMS) and
+``test_adapt_capacity_ipnlms`` (every channel on IPNLMS) in
 ``dv/tests/top_adapt`` (``python3 -m pytest -m slow
 dv/tests/top_adapt/test_top_adapt.py -k capacity_``). Copy cycles are the
 cycles in which the copy engine is not idle.
 
-=================================================== ====== ====== ======== ======
-Period, before error correction                     FG     FG     BG       BG
+=================================================== ====== ====== ======== ========
+Period                                              FG     FG     BG       BG
                                                     NLMS   IPNLMS NLMS     IPNLMS
-=================================================== ====== ====== ======== ======
-Average                                             398.5  398.5  949.7    965.0
-Worst                                               515.5  515.5  1,029.0  1,045.0
-Worst, with the copies of the run spread over it    517.7  518.0  1,033.5  1,050.0
-Worst, with the copies of its own BOUNDARY charged  525.4  525.5  1,029.0  1,045.0
+=================================================== ====== ====== ======== ========
+Average                                             398.8  398.8  922.9    938.2
+Worst                                               515.8  515.8  1,003.0  1,019.0
+Worst, with the copies of the run spread over it    518.1  518.3  1,007.7  1,024.2
+Worst, with the copies of its own BOUNDARY charged  526.1  526.2  1,003.0  1,019.0
+Worst charged, before error correction              525.4  525.5  1,029.0  1,045.0
 Target                                              560    560    1,100    1,100
-=================================================== ====== ====== ======== ======
+=================================================== ====== ====== ======== ========
 
 The runs made 24 (NLMS) and 27 (IPNLMS) transfers, and the copy engine was
-busy for 1,743 and 1,952 cycles in all. The worst foreground frame with its
-copies charged carries 79 and 80 copy cycles, and the worst background frame
-has none in its own BOUNDARY.
-
-With error correction every sweep takes one cycle more for the read latency
-of 5, and sweeps 0 to 6 overlap the step formation by 5 cycles, so a
-slot-frame takes 27 cycles fewer than before (26 with a power sweep). The
-worst background frames above are therefore expected at about 1,002 (NLMS)
-and 1,018 (IPNLMS). The top-level figures are to be measured again with error
-correction. The unit test ``test_bg_capacity`` (four slots at 1,024 taps, two
-of them on IPNLMS, every port always ready) measures 998 cycles per slot-frame
-in its reset frame and 913 on average, against 1,024 and 940 before.
+busy for 1,805 and 2,020 cycles in all (1,743 and 1,952 before). The worst
+foreground frame with its copies charged carries 83 and 84 copy cycles, and
+the worst background frame has none in its own BOUNDARY. A slot-frame takes
+one cycle more per sweep for the read latency of 5, but sweeps 0 to 6 overlap
+the step formation by 5 cycles, so the background figures fell by 26 cycles.
+The unit test ``test_bg_capacity`` (four slots at 1,024 taps, two of them on
+IPNLMS, every port always ready) measures 998 cycles per slot-frame in its
+reset frame and 913 on average.
 
 7. Transfer control
 ===================
@@ -2162,24 +2159,25 @@ pytest -m slow dv/tests/top_adapt/test_top_adapt.py -k quantum_end``).
 
 The measured quantum end is listed below, per channel with a call for the
 foreground and per slot-frame for the background, with the copies of its own
-BOUNDARY charged.
+BOUNDARY charged, with error correction and, for comparison, before it.
 
-===================================== ====== ====== ======== ========
-Frame                                 Copy   FG     BG       BG
-                                                    NLMS     IPNLMS
-===================================== ====== ====== ======== ========
-Quantum end, 4 transfers and 4 grants 269    549.2  1,012.0  1,028.0
-Target                                       560    1,100    1,100
-===================================== ====== ====== ======== ========
+========================================== ====== ====== ======== ========
+Frame                                      Copy   FG     BG       BG
+                                                         NLMS     IPNLMS
+========================================== ====== ====== ======== ========
+Quantum end, 4 transfers and 4 grants      271    549.8  985.8    1,001.8
+Same frame, before error correction        269    549.2  1,012.0  1,028.0
+Target                                            560    1,100    1,100
+========================================== ====== ====== ======== ========
 
-The frame takes 4,125 foreground cycles with either update, against 4,124 in
+The frame takes 4,127 foreground cycles with either update, against 4,126 in
 the quantum-end frame of ``test_adapt_capacity``, so the channels without a
-call add almost nothing. It takes 3,779 (NLMS) and 3,843 (IPNLMS) background
-cycles. The 269 copy cycles are one run of four transfers and four CLEAR
-commands (4 x 65 + 4 + 5), whereas the reckoning charged each CLEAR as a run
+call add almost nothing. It takes 3,672 (NLMS) and 3,736 (IPNLMS) background
+cycles. The 271 copy cycles are one run of four transfers and four CLEAR
+commands (4 x 65 + 4 + 7), whereas the reckoning charged each CLEAR as a run
 of its own. The heaviest background frame of both runs is the frame after
-the first handover, in which every slot is reset, at 1,028.8 (NLMS) and
-1,044.8 (IPNLMS) cycles per slot-frame with no copies in its BOUNDARY.
+the first handover, in which every slot is reset, at 1,003.0 (NLMS) and
+1,019.0 (IPNLMS) cycles per slot-frame with no copies in its BOUNDARY.
 
 9.7 RAM tiling
 --------------

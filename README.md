@@ -6,7 +6,9 @@ cancels and a background model that adapts in one of 256 shared adaptation
 slots. A background model reaches the foreground only through the two-model
 transfer rule of Ochiai, Araseki and Ogihara ("Echo Canceler with Two Echo Path
 Models", IEEE Trans. Commun., June 1977), so double talk never corrupts the
-model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
+model that cancels. Every model and history word is stored with SECDED check
+bits, read through a decoder, logged when it holds an error and walked by a
+patrol scrubber. The block runs from one 450 MHz clock in the ASAP7 flow.
 
 ## Block diagram
 
@@ -48,6 +50,7 @@ model that cancels. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Residual echo suppression with comfort noise (slec_nlp) | Built |
 | Single-tone disabler with phase-reversal detection (slec_tone) | Built |
 | Reset registered in every unit, one cycle after `rst_n` (interface specification, section 8) | Built |
+| Error correction (release 1.1): Hsiao (39,32) SECDED on the foreground, park, history and background memories, per-memory error log with interrupts, patrol scrubber, error injection | Built |
 
 ## Release state
 
@@ -68,7 +71,7 @@ netlists before layout.
 | `make elab` | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
 | `make coverage` | Line and branch coverage of rtl/ per unit and the cover points of the verification plan, merged from the `make test` builds, with the exclusions in `dv/coverage_exclusions.txt` |
 | `make mutants` | The committed mutant table of deliberate test bugs, each fault applied to a copy of rtl/ |
-| `make formal` | SymbiYosys proofs of the slot allocation and the copy engine |
+| `make formal` | SymbiYosys proofs of the slot allocation, the copy engine and the SECDED codec |
 | `make synth` | Full-size synthesis and two-corner timing through the OpenROAD flow (outside CI) |
 | `make pnr` | Layout of each unit at 16 channels and 256 taps, routed timing at WC and BC with the reset paths, and the gate-level reset check (outside CI) |
 | `.ci/run` | Installs the Python packages and runs lint, elab, test, coverage, mutants and formal, with lint, elab, formal and mutants beside the tests on six cores or more and after them below |
