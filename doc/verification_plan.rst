@@ -762,7 +762,7 @@ Test                                     Build      Case
                                                     slot after reset. A tail change and a new
                                                     call on channels with errors while the
                                                     scrubber walks their regions.
-``test_ecc_review``                      SMALL      Findings E1 and E5 (section 10.3).
+``test_ecc_review``                      SMALL      Findings E1 and E5 (section 10.4).
 ``test_ecc_modes``                       SMALL      Reset while the scrubber visits 1,023
                                                     addresses in a period of 16,384 cycles,
                                                     and reset in the first cycles of the IDLE
@@ -787,7 +787,33 @@ Test                                     Build      Case
                                          REDUCED
 ======================================== ========== ============================================
 
-10.2 Outcomes left open
+10.2 Cover points
+-----------------
+
+The cover points of the error correction sit in ``slec_ecc_cover``
+(``dv/checkers/slec_ecc_cover.sv``), bound to slec_mem, whose ports carry
+them. They are listed below.
+
+=========================== ============================================== ==============================================
+Cover point                 Condition                                      Hit by
+=========================== ============================================== ==============================================
+c_ecc_injection             ``inject_done``, an injection write has        Every test that injects
+                            landed
+c_ecc_corrected             ``ecc_corrected``, a corrected read logged     ``test_ecc_correctable``, ``test_ecc_random``
+c_ecc_uncorrectable         ``ecc_uncorrectable``, an uncorrectable read   ``test_ecc_uncorrectable``, ``test_ecc_random``
+                            logged
+c_ecc_clear_after_error     An ECC_CLEAR write after an error has been     ``test_ecc_correctable``,
+                            logged since reset                             ``test_ecc_review[test_two_memories_backpressure]``,
+                                                                           ``test_ecc_random``
+c_ecc_bg_word_zero          A background or warm read of slec_bg answered  ``test_ecc_uncorrectable[test_background_adapting]``,
+                            with ``bg_coef_rd_rsp_error``                  ``test_ecc_uncorrectable[test_park_warm_read]``
+c_ecc_bg_history_zero       A history read of slec_bg answered with        ``test_ecc_uncorrectable[test_history_window]``
+                            ``bg_hist_rsp_error``
+c_ecc_readback_error        A readback answered with ``rb_rsp_error``      ``test_ecc_uncorrectable[test_foreground_converged]``,
+                                                                           ``test_ecc_random``
+=========================== ============================================== ==============================================
+
+10.3 Outcomes left open
 -----------------------
 
 The history capture of a PROCESS in which both engines read errors can hold
@@ -797,7 +823,7 @@ returns the element from before or after the copy. The E1 test therefore
 reads around the copy outside the model and accepts either value, with
 PSLVERR clear.
 
-10.3 Design review findings
+10.4 Design review findings
 ---------------------------
 
 The findings of the review of the error correction (Stint-LEC Design Review
