@@ -270,7 +270,9 @@ least one every two cycles otherwise.
 csr sends ``rb_req_valid``, ``rb_req_ready``, ``rb_req_kind``,
 ``rb_req_index`` and ``rb_req_element`` to mem, which returns
 ``rb_rsp_valid`` and ``rb_rsp_data`` (24 bits, sign-extended by csr). mem
-serves readback after every engine.
+serves readback after every engine. A response with ``rb_rsp_error`` set
+completes the read with zero and PSLVERR, and the element field steps as
+after any response.
 
 4.12 Slots, copies and classes
 ------------------------------
@@ -327,6 +329,14 @@ accumulators hand their sums to a second bank in the last cycle of a job, and
 the next job starts in the following cycle. In steady state a channel-frame
 therefore takes 32 T cycles, and a channel with FG-valid clear takes one. When
 four frames wait for ``cf_ready``, no new job starts until one is accepted.
+
+The queues hold two coefficient words and four history words. A word is
+requested in the cycle after a pop frees its place and is counted in the queue
+``SLEC_FG_RD_LAT`` + 3 cycles after that pop. Inside a job this leaves 16
+cycles for either queue. At a job boundary the second history word of the next
+job follows the pop made 12 cycles before that job starts, so the overlap hides
+a read latency of up to 9 cycles, against the 5 of slec_mem. The checker
+asserts this bound and that a running job never waits for a word.
 
 5.2 Ports
 ---------
@@ -397,12 +407,14 @@ below.
 ============ ====== ============= ====================== =================
 Channels     Taps   PROCESS       Per channel-frame      Steady state
 ============ ====== ============= ====================== =================
-8            1,024  4,125 cycles  515.6 cycles           512 cycles
-16           256    2,077 cycles  129.8 cycles           128 cycles
+8            1,024  4,127 cycles  515.9 cycles           512 cycles
+16           256    2,079 cycles  129.9 cycles           128 cycles
 ============ ====== ============= ====================== =================
 
 The steady-state figure is the largest spacing between consecutive accepted
-frames. Copy traffic is not included.
+frames. Copy traffic is not included. Only the fill at the start of PROCESS
+depends on the read latency, which it contains twice (the FG-valid query, then
+the first words).
 
 6. Background engine
 ====================
@@ -423,7 +435,8 @@ configuration and the slot state, requests the send-in frame z and loads the
 history window of the channel into the free half of a double-buffered window
 memory. The sweep engine then runs eight sweeps, one per sample of the frame,
 over the coefficient words of the tail. A slot that was reset first gets one
-power sweep.
+power sweep, and so does a slot whose window read an uncorrectable history
+word in its previous frame.
 
 A sweep for sample n = 8p + k reads every coefficient word of the tail once,
 one word a cycle, and for the 16 taps of each word, in 16 lanes:
@@ -470,18 +483,23 @@ bg_sin_rsp_*            1, 128,   in   Send-in response (valid, z, flags),
                         4              in request order
 bg_hist_req_*           1, CH, 8       History request (valid, ready,
                                        channel, lag)
-bg_hist_rsp_*           1, 128    in   History response, in request order
+bg_hist_rsp_*           1, 128, 1 in   History response (valid, data, error),
+                                       in request order
 bg_coef_rd_req_*        1, SL, 6, out  Coefficient read (valid, slot, word,
                         1, CH          warm, channel)
-bg_coef_rd_rsp_*        1, 384    in   Read data, ``SLEC_BG_RD_LAT`` cycles
-                                       after the request
+bg_coef_rd_rsp_*        1, 384, 1 in   Read data and error flag,
+                                       ``SLEC_BG_RD_LAT`` (5) cycles after the
+                                       request
 bg_coef_wr_*            1, SL,    out  Coefficient write (valid, slot, word,
-                        6, 384,        data, park, channel)
-                        1, CH
-bg_bgv_set_*            1, SL     out  Set the BG-valid bit of a slot
+                        6, 384,        data, park, channel), every field
+                        1, CH          from a flop
+bg_bgv_set_*            1, SL, 5  out  Set the BG-valid bit of a slot (valid,
+                                       slot, TAIL of its channel)
 bg_parkv_set_*          1, CH     out  Set the park-valid bit of a channel
 fst_valid, fst_channel  1, CH     out  e_b frame level of a channel
 fst_level               19        out  Sum of the eight values of abs(e_b)
+fst_error               1         out  With ``fst_valid``, the slot-frame read
+                                       an uncorrectable word
 ======================= ========= ==== ========================================
 
 The send-in flags are not used. A missing frame arrives as silence.
@@ -500,6 +518,7 @@ S_M          16     Pending step mantissa, signed
 S_SH         6      Pending step shift
 G_M          16     Gain factor mantissa (IPNLMS_EN builds)
 G_SH         6      Gain factor shift (IPNLMS_EN builds)
+P_STALE      1      The last window read an uncorrectable history word
 ============ ====== =========================================================
 
 Each channel keeps MU, A, FLOOR, TAIL and the IPNLMS bit from the apply
@@ -647,16 +666,25 @@ occupied slot is reset while ``seq_frame_lost`` is high. A reset slot starts
 with a zero pending step and a zero gain factor, and runs the power sweep
 before sweep 0. Sweep 0 therefore applies no update, and the first gains that
 take effect come from its own L1. After the last write of sweep 0 of a reset
-slot, ``bg_bgv_set`` is pulsed for the slot, at least eight cycles before the
-next read of that slot. slec_mem must apply the bit to every later read.
+slot, ``bg_bgv_set`` is pulsed for the slot with the TAIL of its channel, at
+least eight cycles before the next read of that slot. slec_mem must apply the
+bit to every later read.
+
+A slot with P_STALE set also runs the power sweep before sweep 0, and sweep 0
+uses the new P(8p) as after a reset. Its pending step and gain factor are kept,
+and ``bg_bgv_set`` is not pulsed. P_STALE is saved with the slot state at the
+end of every frame, so a window that reads an uncorrectable word in every
+period runs the power sweep in every period.
 
 6.11 Memory traffic
 -------------------
 
 A sweep reads words 0 to W - 1 in consecutive cycles and writes each word back
-exactly 13 cycles after its read request. Reads and writes in one cycle
-therefore always fall in opposite banks. Every sweep writes every word of the
-tail, changed or not. The power sweep reads no coefficients.
+exactly 15 cycles after its read request. Reads and writes in one cycle
+therefore always fall in opposite banks. The updated word passes one register
+stage before ``bg_coef_wr_*``, because slec_mem encodes the write data before
+its request register. Every sweep writes every word of the tail, changed or
+not. The power sweep reads no coefficients.
 
 The history window holds x(8p - L) to x(8p + 7). The prefetch stage requests
 lags 0 to L / 8 in increasing order, one request a cycle, and accepts every
@@ -677,9 +705,16 @@ to the background memory as usual, and ``bg_bgv_set`` follows the last of
 them. A warm slot is always a reset slot, so its power sweep comes first.
 
 The park memory is used only by slec_bg in PROCESS, and never in one cycle
-for a read and a write. The last park write of sweep 7 comes 14 cycles after
-the last read of that sweep, and the next read of the park memory is at least
-one slot switch and one power sweep later.
+for a read and a write. The last park write of sweep 7 reaches the park memory
+16 cycles after the last read of that sweep, and the next read of the park
+memory is at least one slot switch and one power sweep later.
+
+A response with its error flag set carries zero data, which the engine uses
+as it would any other word. A zero coefficient word is updated and written
+back, and zero history samples enter the window. ``fst_error`` is set with the
+slot's ``fst_valid`` when any history response of its window or any
+coefficient response of its eight sweeps had the flag set. A history error
+also sets P_STALE (section 6.10).
 
 6.12 Timing
 -----------
@@ -689,35 +724,40 @@ prefetched the engine waits for nothing else, because a prefetch of up to 129
 words fits within one slot's sweeps. Only the first slot of a period waits for
 its own prefetch.
 
-==================================== ===================================
+==================================== ==========================================
 Item                                 Cycles
-==================================== ===================================
-Sweep, NLMS (W reads, sums, step)    W + 47
-Sweep, IPNLMS                        W + 49
-Power sweep                          W + 20
+==================================== ==========================================
+Sweep 0 to 6, NLMS                   W + 44
+Sweep 0 to 6, IPNLMS                 W + 46
+Sweep 7, NLMS                        W + 49
+Sweep 7, IPNLMS                      W + 51
+Power sweep                          W + 21
 Slot switch                          2
-Slot-frame at 1,024 taps, NLMS       8 (64 + 47) + 2 = 890
-Slot-frame at 1,024 taps, IPNLMS     8 (64 + 49) + 2 = 906
-Slot-frame after a slot reset        one power sweep more (84)
-==================================== ===================================
+Slot-frame at 1,024 taps, NLMS       7 (64 + 44) + (64 + 49) + 2 = 871
+Slot-frame at 1,024 taps, IPNLMS     7 (64 + 46) + (64 + 51) + 2 = 887
+Slot-frame with a power sweep        one power sweep more (85)
+==================================== ==========================================
 
-The gap between sweeps is 27 cycles of step formation after the sums. The
-filter, residual and L1 sums are complete 20 cycles after the last read, and
-Q two cycles later. Only IPNLMS uses Q, so an NLMS sweep starts its step
-without waiting for it.
+The filter, residual and L1 sums are complete 21 cycles after the last read,
+and Q two cycles later. Only IPNLMS uses Q, so an NLMS sweep starts its step
+without waiting for it. The step takes 27 cycles after the sums. The next
+sweep starts its reads 5 cycles before the step is ready, because the lanes
+first use the step, the gains and the sample number in count 5 of the sweep.
+Sweep 7 waits for its step, which is saved with the slot state.
 
-The figures measured at the top level with 8 channels, 4 occupied slots and
-1,024 taps over 96 periods are listed below, per channel-frame for slec_fg and
-per slot-frame for slec_bg. They include the unhidden prefetch of the first
-slot and the end of the period, and were taken with no backpressure on the
-ports by the slow runs ``test_adapt_capacity_fg_charged`` (NLMS) and
-``test_adapt_capacity_ipnlms`` (every channel on IPNLMS) in
+The figures measured at the top level before error correction was added (read
+latency 4), with 8 channels, 4 occupied slots and 1,024 taps over 96 periods,
+are listed below per channel-frame for slec_fg and per slot-frame for slec_bg.
+They include the unhidden prefetch of the first slot and the end of the
+period, and were taken with no backpressure on the ports by the slow runs
+``test_adapt_capacity_fg_charged`` (NLMS) and ``test_adapt_capacity_ipnlms``
+(every channel on IPNLMS) in
 ``dv/tests/top_adapt`` (``python3 -m pytest -m slow
 dv/tests/top_adapt/test_top_adapt.py -k capacity_``). Copy cycles are the
 cycles in which the copy engine is not idle.
 
 =================================================== ====== ====== ======== ======
-Period                                              FG     FG     BG       BG
+Period, before error correction                     FG     FG     BG       BG
                                                     NLMS   IPNLMS NLMS     IPNLMS
 =================================================== ====== ====== ======== ======
 Average                                             398.5  398.5  949.7    965.0
@@ -731,6 +771,15 @@ The runs made 24 (NLMS) and 27 (IPNLMS) transfers, and the copy engine was
 busy for 1,743 and 1,952 cycles in all. The worst foreground frame with its
 copies charged carries 79 and 80 copy cycles, and the worst background frame
 has none in its own BOUNDARY.
+
+With error correction every sweep takes one cycle more for the read latency
+of 5, and sweeps 0 to 6 overlap the step formation by 5 cycles, so a
+slot-frame takes 27 cycles fewer than before (26 with a power sweep). The
+worst background frames above are therefore expected at about 1,002 (NLMS)
+and 1,018 (IPNLMS). The top-level figures are to be measured again with error
+correction. The unit test ``test_bg_capacity`` (four slots at 1,024 taps, two
+of them on IPNLMS, every port always ready) measures 998 cycles per slot-frame
+in its reset frame and 913 on average, against 1,024 and 940 before.
 
 7. Transfer control
 ===================
@@ -755,6 +804,12 @@ is clear after reset because the detector can declare a path change in double
 talk when it misses the near-end speech, and ending the hangover then lets a
 background model disturbed by that speech reach the foreground. With every flag
 clear the transfer control behaves as it did without the detector.
+
+The e_b level arrives from slec_bg with an error flag, set when the slot-frame
+read an uncorrectable background, park or history word (section 14). The flag
+spoils the interval, as a model reset does, so a background damaged in an
+interval is never transferred at its end and the count of qualifying intervals
+returns to zero.
 
 The frame levels of one period arrive as strobes and are stored as they come,
 one word per channel and source. Nothing is added at strobe time, so every
@@ -806,6 +861,8 @@ fg_fst_level          19     in   Sum of the eight values of abs(e_f)
 bg_fst_valid          1      in   e_b frame level of one channel
 bg_fst_channel        CH     in   Channel of the level
 bg_fst_level          19     in   Sum of the eight values of abs(e_b)
+bg_fst_error          1      in   With ``bg_fst_valid``: the slot-frame read
+                                  an uncorrectable word
 grant_valid           1      in   Grant event
 grant_channel         CH     in   Channel granted
 grant_slot            SL     in   Slot granted
@@ -860,6 +917,8 @@ PATH            1     0       Path change in the current period
 PATH_LAST       1     0       The last pass had PATH set
 FEF             19    0       e_f level of the current period
 FEB             19    0       e_b level of the current period
+FEB_ERROR       1     0       The e_b strobe of the current period carried
+                              the error flag
 NEW_CALL        1     0       A new call was applied since the last pass
 CFG             50    0       ENABLE, INHIBIT, TAIL, THETA, GAMMA, MSEL, D,
                               HANG, ERLE, NEAR_GATE, PATH_HANG and the
@@ -884,12 +943,12 @@ DROPPED         1     0       A frame of the running interval fell below
 A channel is disabled after the stream and produces no output until an apply
 beat enables it, so the zero configuration is never used.
 
-A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB. An apply beat
-writes CFG, and with ``apply_new_call`` it also sets NEW_CALL. A grant writes
-HOLD = 1, SLOT and CHANGED = 1, and a release writes HOLD = 0 and
-CHANGED = 1. Only the pass writes the other fields, PATH_LAST among them,
-and it clears FX, FZ, TONE, NEAR, PATH, FEF, FEB, NEW_CALL and CHANGED of
-every channel it visits.
+A strobe writes FX, FZ, TONE, NEAR and PATH, or FEF, or FEB and FEB_ERROR
+together. An apply beat writes CFG, and with ``apply_new_call`` it also sets
+NEW_CALL. A grant writes HOLD = 1, SLOT and CHANGED = 1, and a release writes
+HOLD = 0 and CHANGED = 1. Only the pass writes the other fields, PATH_LAST
+among them, and it clears FX, FZ, TONE, NEAR, PATH, FEF, FEB, FEB_ERROR,
+NEW_CALL and CHANGED of every channel it visits.
 
 7.4 Evaluation pass
 -------------------
@@ -906,7 +965,7 @@ and primed names are the values written back::
     h     = 0 if NEW_CALL or (PATH and PATH_HANG), else HANG_LEFT
     bad   = SPOILED or NEW_CALL or TC or lost or not ENABLE or INHIBIT
             or MSEL != MSEL_RUN or not HOLD or (CHANGED and not FIRST)
-            or TONE or (NEAR and NEAR_GATE) or PATH_LAST
+            or TONE or (NEAR and NEAR_GATE) or PATH_LAST or FEB_ERROR
     c1    = 256 leb < THETA lef
     c2    = 256 leb < GAMMA lz
     c3raw = lz < lx
@@ -1799,13 +1858,14 @@ as concurrent assertions in simulation (Stint-LEC Known Issues, section 1.3).
 -------------
 
 slec_mem holds the foreground, park, history and background memories, the
-validity flags, the readback path and the copy engine. Every request is
-registered when it is accepted and drives its memory in the next cycle, so at
-most one access reaches each memory in a cycle. The four memories have a read
-latency of three cycles (section 9.7), and their registered read data are
-zeroed or selected by bank on the way to the port, which gives every read
-port a fixed latency of four cycles (``SLEC_FG_RD_LAT`` and
-``SLEC_BG_RD_LAT``).
+validity flags, the readback path, the copy engine, the error log and the
+scrubber. Every request is registered when it is accepted and drives its
+memory in the next cycle, so at most one access reaches each memory in a
+cycle. Write data are encoded before the request register (section 14.3). The
+four memories have a read latency of three cycles (section 9.7). Their
+registered read data pass one registered decoder stage and are then zeroed or
+selected by bank on the way to the port, which gives every read port a fixed
+latency of five cycles (``SLEC_FG_RD_LAT`` and ``SLEC_BG_RD_LAT``).
 
 The requesters of each memory are listed below in priority order. A
 requester with no backpressure is always served, and the valid/ready ports
@@ -1814,11 +1874,12 @@ are refused in the cycle in which a higher one asks for the same memory.
 ============== ==============================================================
 Memory         Requesters, highest first
 ============== ==============================================================
-Foreground     fg coefficient read, copy engine, readback
-Park           bg park write, bg warm read, readback
-History        fg history read, history write, bg history read, readback
+Foreground     fg coefficient read, copy engine, readback, scrubber
+Park           bg park write, bg warm read, readback, scrubber
+History        fg history read, history write, bg history read, readback,
+               injection
 Background     bg coefficient write, bg coefficient read, copy engine,
-(each bank)    readback
+(each bank)    readback, injection
 ============== ==============================================================
 
 The engines and the copy engine never meet on a memory in a legal frame,
@@ -1848,30 +1909,42 @@ seq_phase              2            in   level
 apply_*                1, CH, 157,  in   none
                        1, 1
 hist_wr_*              1, CH, 128   in   valid/ready; ready is low while
-                                         fg requests history
+                                         fg requests history and while an
+                                         injection into history is open
 hist_advance           1            in   pulse
-fg_fgv_req/rsp         1, CH / 1    in   none, response after 4 cycles
-fg_coef_req/rsp        1, CH, 6 /   in   none, response after 4 cycles
+fg_fgv_req/rsp         1, CH / 1    in   none, response after 5 cycles
+fg_coef_req/rsp        1, CH, 6 /   in   none, response after 5 cycles
                        256
-fg_hist_req/rsp        1, CH, 8 /   in   none, response after 4 cycles
+fg_hist_req/rsp        1, CH, 8 /   in   none, response after 5 cycles
                        128
-bg_hist_req/rsp        1, CH, 8 /   in   valid/ready, response 4 cycles
-                       128               after acceptance
-bg_coef_rd_req/rsp     1, SL, 6,    in   none, response after 4 cycles
-                       1, CH / 384
+bg_hist_req/rsp        1, CH, 8 /   in   valid/ready, response 5 cycles
+                       128, 1            after acceptance, with
+                                         ``bg_hist_rsp_error``
+bg_coef_rd_req/rsp     1, SL, 6,    in   none, response after 5 cycles,
+                       1, CH /           with ``bg_coef_rd_rsp_error``
+                       384, 1
 bg_coef_wr_*           1, SL, 6,    in   none
                        384, 1, CH
-bg_bgv_set_*,          1, SL        in   none
-bgv_clr_*
+bg_bgv_set_*           1, SL, 5     in   none, with the slot's TAIL
+bgv_clr_*              1, SL        in   none
 bg_parkv_set_*         1, CH        in   none
 parkv_clr_*            1, CH        in   none
 copy_cmd_*             1, 2, CH,    in   valid/ready
                        SL, 5
 copy_done, copy_idle   1, 1         out  pulse, level
-rb_req/rsp             1, 2, 9, 11  in   valid/ready, one request open
-                       / 24
+rb_req/rsp             1, 2, 9, 11  in   valid/ready, one request open,
+                       / 24, 1           with ``rb_rsp_error``
 mem_stat_*             1, CH, 3, 32 out  valid/ready, STATE updates
                                          (section 9.3)
+ecc_scrub_words        10           in   level
+ecc_clear_*            1, 4         in   pulse
+inject_*               1, 2, 9, 8,  in   level, fields stable while
+                       9, 1, 9, 1        ``inject_valid`` is high
+inject_done            1            out  pulse
+ecc_count,             128, 128     out  level, register layouts
+ecc_capture
+ecc_corrected,         1, 1         out  pulse
+ecc_uncorrectable
 ====================== ============ ==== =====================================
 
 Every ready output is low while the unit's registered reset is low and in
@@ -1881,8 +1954,10 @@ the cycle after it rises, before the unit's flops have run.
 ------------------
 
 FG-valid, park-valid, the fill count, ENABLE and TAIL of every channel and
-BG-valid of every slot are kept in flops, because several ports look them up
-in the same cycle. Their updates are listed below.
+BG-valid and the tail of every slot are kept in flops, because several ports
+look them up in the same cycle. A foreground or park word at or above the
+channel's TAIL x 4 and a background word at or above the slot's tail x 4 are
+invalid, as are the words of a cleared flag. Their updates are listed below.
 
 ===================== ======================================================
 Event                 Effect
@@ -1897,8 +1972,8 @@ History write         Fill count incremented if ENABLE is set, saturating
 Transfer done         FG-valid set
 ``bg_parkv_set``      park-valid set
 ``parkv_clr``         park-valid cleared
-``bg_bgv_set``        BG-valid set
-``bgv_clr``, CLEAR    BG-valid cleared
+``bg_bgv_set``        BG-valid set, slot tail taken from ``bg_bgv_set_tail``
+``bgv_clr``, CLEAR    BG-valid and slot tail cleared
 ===================== ======================================================
 
 An apply and a history write of one channel in the same cycle act in that
@@ -1939,8 +2014,10 @@ access stays inside the channel's region, and returns zero.
 
 Readback takes one request at a time. The request is decoded in the cycle
 after acceptance and issued in the first cycle in which its memory is free
-(and, for history, COMMIT has ended). The response follows four cycles after
+(and, for history, COMMIT has ended). The response follows five cycles after
 the issue, and the next request can be accepted in the cycle of the response.
+``rb_rsp_error`` is set with a response whose word was uncorrectable, and the
+element then reads as zero.
 Invalid data read as zero as in section 7.6 of the Stint-LEC Interface
 Specification, and foreground and park taps at or above the channel's applied
 TAIL also read as zero. A read that meets a copy returns the word as it was
@@ -1970,18 +2047,24 @@ cycles are listed below, with W = TAIL x 4 and k from 0 to W - 1.
 ====== ======================================================================
 Cycle  Action
 ====== ======================================================================
-0      Start. BG-valid of the slot is latched as the source flag.
-k + 1  Read of background word k, in bank k mod 2
-k + 4  Word k returned, converted and written to foreground word k
-W + 3  Last write, with FG-valid set in the same cycle
-W + 4  ``copy_done``
+0      Start. BG-valid and the tail of the slot are latched as the source.
+k + 1  Read of background word k, in bank k mod 2, if k is below the
+       source tail x 4
+k + 4  Word k returned by the memory
+k + 5  Word k decoded
+k + 6  Word k rounded, encoded and written to foreground word k
+W + 5  Last write, with FG-valid set in the same cycle
+W + 6  ``copy_done``
 ====== ======================================================================
 
 A CLEAR makes no memory access. It clears BG-valid of its slot in the cycle in
 which it starts, so a TRANSFER of that slot queued behind it reads zero, while
 a TRANSFER ahead of it has already latched its source flag. The CLEAR then
-passes the three pipeline stages as a tag with no read, and ``copy_done``
-follows stage 3, so the done pulses stay in command order. A command starts one
+passes the five pipeline stages as a tag with no read, and ``copy_done``
+follows stage 5, so the done pulses stay in command order. A word that is not
+read (no source, or at or above the source tail) and a word that decodes as
+uncorrectable are written as zero. Each word read is logged as a background
+read. Up to nine commands can be owed at once (three queued, six started). A command starts one
 cycle after the previous one has issued its last read, so in a run of queued
 commands a TRANSFER takes TAIL x 4 + 1 cycles and a CLEAR one cycle. Every
 TRANSFER reads the background and writes the foreground, so no command waits
@@ -2015,8 +2098,10 @@ The cost is one park write per word in sweep 7 of every occupied slot, and
 a warm read port on the park memory.
 
 The copy cycles of a BOUNDARY are the cycles in which ``copy_idle`` is low. A
-run of commands costs its command cycles plus 5 (the cycle of the offer, three
-pipeline stages and ``copy_done``). With parks and warm loads copied in
+run of commands costs its command cycles plus 7 (the cycle of the offer, five
+pipeline stages and ``copy_done``). The copy figures below were measured with
+the three-stage pipeline of release 1.0, which cost 5, and have not been
+measured again. With parks and warm loads copied in
 BOUNDARY, the quantum end of the NLMS run of section 6.12 took 593 copy cycles
 (nine commands of 65 cycles, one 3-cycle wait at the change of direction and
 these 5) and 1,093.2 background cycles per slot-frame with them charged. The
@@ -2124,7 +2209,7 @@ Staged       3       Every macro row has its own registered enable, address
 
 The staged form is used by the foreground, park, history and background
 memories of slec_mem, so no net drives more than one row of macros (at most
-10 macros at full size). The row copies carry the synthesis keep attribute,
+12 macros at full size). The row copies carry the synthesis keep attribute,
 because Yosys would otherwise merge registers with equal inputs.
 
 The tilings of the memories are listed below.
@@ -2133,24 +2218,29 @@ The tilings of the memories are listed below.
 Memory        Full size         16 channels,       Macros (full, reduced)
                                 256 taps
 ============= ================= ================== ==========================
-Foreground    32,768 x 256      256 x 256          2048x39 16 x 7,
-                                                   256x256 1 x 1
-Park          32,768 x 256      256 x 256          as foreground
-History       66,048 x 128      528 x 128          2048x39 33 x 4,
-                                                   256x128 3 x 1
-Background    2 x 8,192 x 384   2 x 64 x 384       2048x39 4 x 10,
+Foreground    32,768 x 312      256 x 312          2048x39 16 x 8,
+                                                   256x256 1 x 2
+Park          32,768 x 312      256 x 312          as foreground
+History       66,048 x 156      528 x 156          2048x39 33 x 4,
+                                                   256x256 3 x 1
+Background    2 x 8,192 x 468   2 x 64 x 468       2048x39 4 x 12,
                                                    64x256 1 x 2 per bank
 ============= ================= ================== ==========================
+
+The stored words carry the check bits of section 14, so the full-size unit
+has 484 macros, 48 more than release 1.0.
 
 The park memory takes its write data from the rounding register of section
 6.11, which drives the staged row copies, and its registered read data join
 the background read response in the output multiplexer. Every RAM output
 therefore stays registered, and no net drives more than one row of macros.
 
-A generic Yosys synthesis of the full-size unit (without technology mapping)
-gives 436 macros and about 77,000 cells, most of them multiplexers of the
-flag lookups and of the macro rows. At 16 channels and 256 taps it gives 9
-macros and about 12,500 cells. The mapped netlists are timed in section 10.3.
+A generic Yosys synthesis of the release 1.0 unit at full size (without
+technology mapping) gave 436 macros and about 77,000 cells, most of them
+multiplexers of the flag lookups and of the macro rows. At 16 channels and 256
+taps it gave 9 macros and about 12,500 cells. These figures have not been
+taken again with the decoders, the scrubber and the wider words. The mapped
+netlists are timed in section 10.3.
 
 9.8 Verification
 ----------------
@@ -2162,7 +2252,8 @@ readback of every kind, copies in every order of direction, and a reset in
 mid-traffic followed by requests in the first cycle after it. It runs at 8
 channels and 64 taps, at 16 channels and 128 taps, and at 16 channels and 256
 taps on the macro array of the synthesis path with macro models. The wrapper
-is also tested alone on five tilings. A SymbiYosys run on the copy engine and the channel flags
+is also tested alone on five tilings. The error-correction checks of the unit
+are listed in section 14.3. A SymbiYosys run on the copy engine and the channel flags
 checks the copy and park-valid properties of the bound checker as immediate
 assertions (section 8.14).
 
@@ -2507,10 +2598,11 @@ slec_tone    Correlator (slec_tone_corr)   Reference (slec_tone_ref), class
              (slec_tone_stream)            unit control and reset stage
 slec_csr     Shadow configuration and      APB access control and decode,
              passes (slec_csr_cfg),        group sharing check, global
-             statistics and event counts   registers, readback request,
-             (slec_csr_stats), event FIFO  statistics merge
-             and interrupts                (slec_csr_stat_merge) and reset
-             (slec_csr_events)             stage
+             statistics and event counts   registers, error correction
+             (slec_csr_stats), event FIFO  registers (slec_csr_ecc),
+             and interrupts                readback request, statistics
+             (slec_csr_events)             merge (slec_csr_stat_merge) and
+                                           reset stage
 ============ ============================= ===================================
 
 The flow builds the clock tree with its default arguments and
@@ -3895,7 +3987,8 @@ on the registered read data of each memory, so every requester of a memory
 sees the same corrected word, and the fixed read latency of every port is 5
 cycles (``SLEC_FG_RD_LAT`` and ``SLEC_BG_RD_LAT``). Where a write's data comes
 from a read of the same engine, the extra stage sits in that engine's
-pipeline, and slec_bg keeps an odd read-to-write distance at the port.
+pipeline, and slec_bg keeps an odd read-to-write distance at the port (15
+cycles, section 6.11).
 
 14.2 Ports
 ----------
@@ -3937,8 +4030,9 @@ Port                      Width  Dir  Meaning
 ``ecc_corrected``,        1, 1   mem  Pulses: a corrected or an uncorrectable
 ``ecc_uncorrectable``            out  read was logged
 ``fst_error`` (bg),       1      bg   With the EB strobe: the slot-frame read
-``bg_fst_error`` (xfer)          out  an uncorrectable background or window
-                                      history word, so the interval is spoiled
+``bg_fst_error`` (xfer)          out  an uncorrectable background, warm or
+                                      window history word, so the interval is
+                                      spoiled
 ========================= ====== ==== ========================================
 
 slec_csr holds ``inject_valid`` and BUSY from the START write until
@@ -4004,3 +4098,174 @@ Gate levels are counted on a mapping to two-input gates. The decoder path
 leaves 1.46 ns of the 2.22 ns clock for the read data register, the output
 register and the wires. The tests and the proof of the codec are listed in
 the Stint-LEC Verification Plan, section 8.
+
+14.4 Registers
+--------------
+
+The error correction registers are held in ``slec_csr_ecc``, a submodule of
+slec_csr beside the other global registers. It belongs to the part of slec_csr
+that is timed by synthesis alone (section 10.5), so the 256 log inputs do not
+reach a laid-out top. slec_csr_events gains only the two log pulses, which set
+IRQ_STATUS bits 12 and 13 as any other event sets its bit.
+
+A register access is decided at the end of its decode cycle, and PREADY
+follows in the next cycle. The timing of the new registers against that
+decision is listed below.
+
+=============================== ===============================================
+Event                           Cycle
+=============================== ===============================================
+ECC_COUNT or ECC_CAPTURE read   The log ports are sampled in the decode cycle
+START accepted                  BUSY, ``inject_valid`` and the copy are set
+                                in the PREADY cycle
+START refused                   Decided from BUSY, INJECT_ADDR and INJECT_BITS
+                                as they stand in the decode cycle
+ECC_CLEAR write                 ``ecc_clear_valid`` is high in the PREADY cycle
+                                only
+``inject_done``                 BUSY and ``inject_valid`` are low from the next
+                                cycle
+=============================== ===============================================
+
+An ``inject_done`` taken at the edge that ends the decode cycle of a START
+write therefore refuses that write, because BUSY is still set in the decode
+cycle. Software that reads BUSY clear before it writes START never meets this
+case. The START range check uses registered fields only, and the log ports
+reach PRDATA through an eight-way selection and the global read multiplexer.
+
+slec_csr was synthesized alone at the layout size (16 channels, 256 taps) on
+this RTL, and its setup slack at WC is listed below. The worst path of the
+unit is still the one from ``dtd_stat_valid`` to ``tone_stat_ready``. The
+full-size figures of section 10.3 were not run again.
+
+============================ ===========
+Path                         Setup slack
+============================ ===========
+Worst of the unit            468.3 ps
+Log ports to PRDATA          1,127.5 ps
+Through slec_csr_ecc         1,427.8 ps
+============================ ===========
+
+14.5 Memory unit
+----------------
+
+Every write of slec_mem stores an encoded word, and every read of valid data
+is decoded once, in one registered stage per memory. The write paths are
+listed below. All of them keep the cycle in which their write reaches the
+memory.
+
+=================== ============================================= =============
+Write               Encoded from                                  Stage
+=================== ============================================= =============
+History commit      ``hist_wr_data``, before the request register 1
+Background write    ``bg_coef_wr_data``, before the request       1
+                    register
+Park write          Data bits of the encoded background word of   2
+                    stage 1, rounded
+TRANSFER            Decoded background word, rounded              5
+Scrub write-back    Decoded word of the scrub read                5 after the
+                                                                  read
+Injection           Raw stored word with the named bits inverted  4 after the
+                    (not encoded)                                 read
+=================== ============================================= =============
+
+There are five decoders (foreground, park, history and the two background
+banks). Each access that reads a memory carries a tag from stage 1 to stage 4
+(read, valid, index, word or lag), and the decoder registers in stage 5 the
+corrected data, the flags of each codeword and their syndromes, and three word
+flags. Every flag is ANDed with the validity of the read, so a word that was
+never written cannot reach the log or a port. The word flags are listed
+below.
+
+========= ================================================================
+Flag      Meaning
+========= ================================================================
+good      Valid read, no codeword uncorrectable. A port returns the data
+          only with it, and zero otherwise.
+error     Valid read, some codeword uncorrectable. Sets the error flag of
+          the response.
+fixed     Valid read, some codeword corrected and none uncorrectable
+========= ================================================================
+
+The readback, the copy engine and the scrubber share the decoders with the
+engines, and each takes stage 5 only for a read of its own.
+
+The error log (``slec_mem_log``) takes the five lanes in stage 5 and updates
+its registers in the same edge, so ECC_COUNT and ECC_CAPTURE change one cycle
+after the response of the read. The two background lanes can both report in
+one cycle (an engine or copy read of one bank and a readback of the other).
+Both reads count, and the lower bank takes the capture. A clear of a memory
+wins over a read logged in the same cycle. ``ecc_corrected`` and
+``ecc_uncorrectable`` are registered pulses of the same edge.
+
+The scrubber and the injection share one sequencer (``slec_mem_scrub``). It
+has the lowest priority on every memory and starts in the first cycle of
+IDLE, detected as IDLE after any other phase. The register of the last phase
+resets to IDLE, so the IDLE in which the unit leaves reset makes no visits
+and takes no injection, and the pointer is still zero at the first IDLE after
+a BOUNDARY. SCRUB_WORDS is sampled in that first cycle. An injection pending
+then is done first. Its cycles after the first cycle of IDLE are listed
+below, without readback waits.
+
+====== ======================================================================
+Cycle  Action
+====== ======================================================================
+1      Address set up (for history the word of the lag and the region base)
+2      History address added
+3      Raw read of the stored word
+6      Stored word returned, named bits inverted into the write register
+7      Write
+8      ``inject_done``, first visit
+====== ======================================================================
+
+Each visit looks up FG-valid, park-valid and TAIL of its channel, reads the
+valid words of the foreground and park memories in one cycle, and writes a
+fixed word back in the cycle after its decoded word arrives. The cycles of a
+visit are listed below. With the injection, one IDLE takes at most
+7 x SCRUB_WORDS + 9 cycles plus readback waits, within the bound of the
+specification. A visit is started only in IDLE, and one started in the last
+cycle of IDLE ends at most 7 cycles into COMMIT, where no other requester
+writes the foreground or park memory.
+
+=============================== ======
+Visit                           Cycles
+=============================== ======
+No valid word                   2
+Valid words, none fixed         6
+Valid words, one or two fixed   7
+=============================== ======
+
+``hist_wr_ready`` is low from the first cycle of an injection into history
+until its write, so a commit that follows a short IDLE waits for at most 7
+cycles and lands after the injection. The head cannot move in that time.
+
+The unit checks of the error correction are listed below.
+
+================= ============================================================
+Item              Check
+================= ============================================================
+Bound checker     A scrub write-back keeps the decoded word of its read,
+                  carries fresh check bits and meets no other write of the
+                  word. Injection writes are tagged, and every write of a
+                  memory has an owner. Scrubber and injection access a memory
+                  only in IDLE or COMMIT and only where no other requester
+                  asks. The history commit never meets an open injection. A
+                  foreground read in the cycle after a write of its address
+                  returns the written word. The bank rule holds at the
+                  macros.
+Copy formal run   The source of every TRANSFER word, as BG-valid and the
+                  slot tail at its acceptance, through the five stages, and a
+                  written word non-zero exactly when it was read and decoded
+                  without an uncorrectable error. The witness reaches nine
+                  commands owed.
+Unit model        Each stored word is kept with the stored bits inverted by
+                  injection and is decoded by a Hsiao code written from the
+                  specification, so data, error flags, counts, captures and
+                  pulses are predicted.
+Unit testbench    Every error pattern (one data bit, one check bit, two bits
+                  in one codeword, one bit in each of two codewords, one
+                  position named twice) in every memory, read on every port
+                  and by a TRANSFER. Errors in invalid data. Scrub passes over
+                  all addresses with wrap and a SCRUB_WORDS of zero. A history
+                  injection in a one-cycle IDLE against the commit that
+                  follows. Readback around the last write of a transfer.
+================= ============================================================
