@@ -850,3 +850,45 @@ E4      Every uncorrectable test                                          Bound 
 E5      ``test_ecc_review[test_two_memories_backpressure]``               Both captures against the model, with
                                                                           send-out TREADY at 0.5 or 0.3
 ======= ================================================================= ========================================
+
+10.5 Results
+------------
+
+The results on the merged RTL are listed below. The tests were run with
+``python3 -m pytest -n 2`` on two cores without the coverage counters, so the
+builds were shared with the other top-level tests and are not counted. The
+CPU time is that of the simulation alone. The cover points were counted in a
+separate run of ``test_ecc_uncorrectable`` and ``test_ecc_random`` with the
+counters on, where each was hit at least 15 times.
+
+=============================================== ====== ================================ ===== ======
+Test                                            Seed   Figures                          CPU   Result
+=============================================== ====== ================================ ===== ======
+``test_ecc_correctable``                        8101   Foreground count by period 0,    21 s  Passed
+                                                       1, 18, 20, then 20 after the
+                                                       scrub, 208 frames compared
+``test_ecc_uncorrectable[foreground_converged]`` 8201  Urgent for 9 periods, repaired   26 s  Passed
+                                                       by a transfer, 23 uncorrectable
+                                                       reads
+``test_ecc_uncorrectable[background_adapting]`` 8201   No transfer at the interval end  17 s  Passed
+``test_ecc_uncorrectable[history_window]``      8201   No transfer at the interval end, 21 s  Passed
+                                                       transfers again 16 and 24
+                                                       periods later
+``test_ecc_uncorrectable[park_warm_read]``      8201   Granted again 4 periods after    11 s  Passed
+                                                       the injection, one warm read
+``test_ecc_uncorrectable[transfer_of_upset]``   8201   Foreground word written as zero  12 s  Passed
+``test_ecc_invalid``                            8301   No count in any memory           42 s  Passed
+``test_ecc_review[readback_after_...]``         8401   One read in flight across the    13 s  Passed
+                                                       last write of each of three
+                                                       transfers
+``test_ecc_review[two_memories_backpressure]``  8401   Both captures compared           13 s  Passed
+``test_ecc_modes[reset_in_scrub]``              8501                                    13 s  Passed
+``test_ecc_modes[reset_in_injection]``          8501                                    14 s  Passed
+``test_ecc_modes[scrub_limits]``                8501   66 uncorrectable reads in two    13 s  Passed
+                                                       IDLE phases at 1,023 visits
+``test_ecc_held_tick``                          8502                                    27 s  Passed
+``test_ecc_random[default]``                    8601   52 injections, 588 frames        30 s  Passed
+``test_ecc_random[reduced]``                    8602   57 injections, 588 frames        32 s  Passed
+=============================================== ====== ================================ ===== ======
+
+The CI tests take 305 s of CPU time in all.

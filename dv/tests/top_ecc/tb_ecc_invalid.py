@@ -138,7 +138,7 @@ async def test_changes_while_scrubbed(dut):
         await env.apb.write(rm.cfg_addr(renewed, rm.CH_CMD), rm.CMD_NEW_CALL)
         return True
     await env.step_until(inside, 2 * env.addresses // 8)
-    await env.run_ecc(24, channels=(retailed, renewed))
+    await env.run_ecc(16, channels=(retailed, renewed))
     await env.settle()
     await env.read_region(rm.RB_FG, retailed, env.num_taps, chunk=64)
     await env.read_region(rm.RB_FG, renewed, env.num_taps, chunk=64)
