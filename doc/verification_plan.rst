@@ -730,64 +730,63 @@ The tests are listed below. All run on the default build at 8 channels and
 64 taps (SMALL) unless the build column says otherwise, and all draw send-out
 backpressure except where the case needs exact timing.
 
-======================================== ========== ============================================
-Test                                     Build      Case
-======================================== ========== ============================================
-``test_ecc_correctable``                 SMALL      One corrected error in each memory. The
-                                                    foreground error sits on a frozen channel
-                                                    and is placed so that the scrubber, at
-                                                    SCRUB_WORDS = 4, reaches it in the fourth
-                                                    IDLE, so that it is counted in every period
-                                                    until then and never after. The background
-                                                    error is counted once by its sweep, the
-                                                    history error until its word is rewritten
-                                                    and the park error by a readback.
-``test_ecc_uncorrectable``               SMALL      Five cases. A foreground word with the
-                                                    largest tap of a converged channel, until
-                                                    the class rule makes the channel urgent
-                                                    (ST_STATE bits 1:0 compared in every period)
-                                                    and a transfer repairs it. A background word
-                                                    of an adapting slot in the interval of a
-                                                    transfer, which must not happen. A flipped
-                                                    sign bit and then a double error in history
-                                                    in a slot window. A park word read by the
-                                                    warm read of a later grant. A background
-                                                    word upset in the RAM model after PROCESS,
-                                                    whose foreground word the transfer writes
-                                                    as zero.
-``test_ecc_invalid``                     TAIL_256   Injections with FG-valid clear, beyond a
-                                                    tail of one block, with park-valid clear,
-                                                    into a free slot later granted and into
-                                                    history beyond the fill count, none of
-                                                    them ever counted. Refused injections.
-                                                    Readback beyond the tail of an occupied
-                                                    slot after reset. A tail change and a new
-                                                    call on channels with errors while the
-                                                    scrubber walks their regions.
-``test_ecc_review``                      SMALL      Findings E1 and E5 (section 10.4).
-``test_ecc_modes``                       SMALL      Reset while the scrubber visits 1,023
-                                                    addresses in a period of 16,384 cycles,
-                                                    and reset in the first cycles of the IDLE
-                                                    of an injection, each followed by register
-                                                    reads from the first cycle after reset.
-                                                    SCRUB_WORDS at 0, and at 1,023 in periods
-                                                    of 16,384 cycles.
-``test_ecc_held_tick``                   WIDE_      A tick held by a send-out stall, so that
-                                         REDUCED    BOUNDARY runs into the next COMMIT. BUSY
-                                                    stays set and the scrubber does not move
-                                                    until the next IDLE. Every one of the 16
-                                                    channels carries a call, because a hold
-                                                    stalls PROCESS only once a period of
-                                                    send-out outgrows the egress FIFO.
-``test_ecc_random``                      SMALL,     96 periods with six calls, an injection in
-                                         SMALL_     six periods of ten at random memories,
-                                         REDUCED    words and bits (now and then outside the
-                                                    memory), random SCRUB_WORDS, log clears,
-                                                    IRQ_STATUS clears, readbacks and new calls.
-``test_ecc_random_long`` (slow)          SMALL,     The same over 600 periods on other seeds.
-                                         SMALL_
-                                         REDUCED
-======================================== ========== ============================================
+=============================== ============= ============================================
+Test                            Build         Case
+=============================== ============= ============================================
+``test_ecc_correctable``        SMALL         One corrected error in each memory. The
+                                              foreground error sits on a frozen channel
+                                              and is placed so that the scrubber, at
+                                              SCRUB_WORDS = 4, reaches it in the fourth
+                                              IDLE, so that it is counted in every period
+                                              until then and never after. The background
+                                              error is counted once by its sweep, the
+                                              history error until its word is rewritten
+                                              and the park error by a readback.
+``test_ecc_uncorrectable``      SMALL         Five cases. A foreground word with the
+                                              largest tap of a converged channel, until
+                                              the class rule makes the channel urgent
+                                              (ST_STATE bits 1:0 compared in every period)
+                                              and a transfer repairs it. A background word
+                                              of an adapting slot in the interval of a
+                                              transfer, which must not happen. A flipped
+                                              sign bit and then a double error in history
+                                              in a slot window. A park word read by the
+                                              warm read of a later grant. A background
+                                              word upset in the RAM model after PROCESS,
+                                              whose foreground word the transfer writes
+                                              as zero.
+``test_ecc_invalid``            TAIL_256      Injections with FG-valid clear, beyond a
+                                              tail of one block, with park-valid clear,
+                                              into a free slot later granted and into
+                                              history beyond the fill count, none of
+                                              them ever counted. Refused injections.
+                                              Readback beyond the tail of an occupied
+                                              slot after reset. A tail change and a new
+                                              call on channels with errors while the
+                                              scrubber walks their regions.
+``test_ecc_review``             SMALL         Findings E1 and E5 (section 10.4).
+``test_ecc_modes``              SMALL         Reset while the scrubber visits 1,023
+                                              addresses in a period of 16,384 cycles,
+                                              and reset in the first cycles of the IDLE
+                                              of an injection, each followed by register
+                                              reads from the first cycle after reset.
+                                              SCRUB_WORDS at 0, and at 1,023 in periods
+                                              of 16,384 cycles.
+``test_ecc_held_tick``          WIDE_REDUCED  A tick held by a send-out stall, so that
+                                              BOUNDARY runs into the next COMMIT. BUSY
+                                              stays set and the scrubber does not move
+                                              until the next IDLE. Every one of the 16
+                                              channels carries a call, because a hold
+                                              stalls PROCESS only once a period of
+                                              send-out outgrows the egress FIFO.
+``test_ecc_random``             SMALL,        96 periods with six calls, an injection in
+                                SMALL_REDUCED six periods of ten at random memories,
+                                              words and bits (now and then outside the
+                                              memory), random SCRUB_WORDS, log clears,
+                                              IRQ_STATUS clears, readbacks and new calls.
+``test_ecc_random_long`` (slow) SMALL,        The same over 600 periods on other seeds.
+                                SMALL_REDUCED
+=============================== ============= ============================================
 
 10.2 Cover points
 -----------------
@@ -861,34 +860,36 @@ CPU time is that of the simulation alone. The cover points were counted in a
 separate run of ``test_ecc_uncorrectable`` and ``test_ecc_random`` with the
 counters on, where each was hit at least 15 times.
 
-=============================================== ====== ================================ ===== ======
-Test                                            Seed   Figures                          CPU   Result
-=============================================== ====== ================================ ===== ======
-``test_ecc_correctable``                        8101   Foreground count by period 0,    21 s  Passed
-                                                       1, 18, 20, then 20 after the
-                                                       scrub, 208 frames compared
-``test_ecc_uncorrectable[foreground_converged]`` 8201  Urgent for 9 periods, repaired   26 s  Passed
-                                                       by a transfer, 23 uncorrectable
-                                                       reads
-``test_ecc_uncorrectable[background_adapting]`` 8201   No transfer at the interval end  17 s  Passed
-``test_ecc_uncorrectable[history_window]``      8201   No transfer at the interval end, 21 s  Passed
-                                                       transfers again 16 and 24
-                                                       periods later
-``test_ecc_uncorrectable[park_warm_read]``      8201   Granted again 4 periods after    11 s  Passed
-                                                       the injection, one warm read
-``test_ecc_uncorrectable[transfer_of_upset]``   8201   Foreground word written as zero  12 s  Passed
-``test_ecc_invalid``                            8301   No count in any memory           42 s  Passed
-``test_ecc_review[readback_after_...]``         8401   One read in flight across the    13 s  Passed
-                                                       last write of each of three
-                                                       transfers
-``test_ecc_review[two_memories_backpressure]``  8401   Both captures compared           13 s  Passed
-``test_ecc_modes[reset_in_scrub]``              8501                                    13 s  Passed
-``test_ecc_modes[reset_in_injection]``          8501                                    14 s  Passed
-``test_ecc_modes[scrub_limits]``                8501   66 uncorrectable reads in two    13 s  Passed
-                                                       IDLE phases at 1,023 visits
-``test_ecc_held_tick``                          8502                                    27 s  Passed
-``test_ecc_random[default]``                    8601   52 injections, 588 frames        30 s  Passed
-``test_ecc_random[reduced]``                    8602   57 injections, 588 frames        32 s  Passed
-=============================================== ====== ================================ ===== ======
+======================================================= ==== ================================ ==== ======
+Test                                                    Seed Figures                          CPU  Result
+======================================================= ==== ================================ ==== ======
+``test_ecc_correctable``                                8101 Foreground count by period 0,    21 s Passed
+                                                             1, 18, 20, then 20 after the
+                                                             scrub, 208 frames compared
+``test_ecc_uncorrectable[test_foreground_converged]``   8201 Urgent for 9 periods, repaired   26 s Passed
+                                                             by a transfer, 23 uncorrectable
+                                                             reads
+``test_ecc_uncorrectable[test_background_adapting]``    8201 No transfer at the interval end  17 s Passed
+``test_ecc_uncorrectable[test_history_window]``         8201 No transfer at the interval end, 21 s Passed
+                                                             transfers again 16 and 24
+                                                             periods later
+``test_ecc_uncorrectable[test_park_warm_read]``         8201 Granted again 4 periods after    11 s Passed
+                                                             the injection, one warm read
+``test_ecc_uncorrectable[test_transfer_of_upset]``      8201 Foreground word written as zero  12 s Passed
+``test_ecc_invalid``                                    8301 No count in any memory           42 s Passed
+``test_ecc_review[test_readback_after_transfer_write]`` 8401 One read in flight across the    13 s Passed
+                                                             last write of each of three
+                                                             transfers
+``test_ecc_review[test_two_memories_backpressure]``     8401 Both captures compared           13 s Passed
+``test_ecc_modes[test_reset_in_scrub]``                 8501 Register reads from the first    13 s Passed
+                                                             cycle after reset
+``test_ecc_modes[test_reset_in_injection]``             8501 Register reads from the first    14 s Passed
+                                                             cycle after reset
+``test_ecc_modes[test_scrub_limits]``                   8501 66 uncorrectable reads in two    13 s Passed
+                                                             IDLE phases at 1,023 visits
+``test_ecc_held_tick``                                  8502 BUSY set across the held tick    27 s Passed
+``test_ecc_random[default]``                            8601 52 injections, 588 frames        30 s Passed
+``test_ecc_random[reduced]``                            8602 57 injections, 588 frames        32 s Passed
+======================================================= ==== ================================ ==== ======
 
 The CI tests take 305 s of CPU time in all.

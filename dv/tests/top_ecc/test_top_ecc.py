@@ -50,15 +50,17 @@ def test_ecc_held_tick():
 # -----------------------------------------------------------------------------
 # Random injections
 # -----------------------------------------------------------------------------
-@pytest.mark.parametrize("name, parameters, seed", [("default", SMALL, 8601),
-                                                    ("reduced", SMALL_REDUCED, 8602)])
+@pytest.mark.parametrize("name, parameters, seed",
+                         [pytest.param("default", SMALL, 8601, id="default"),
+                          pytest.param("reduced", SMALL_REDUCED, 8602, id="reduced")])
 def test_ecc_random(name, parameters, seed):
     run(f"top_ecc_random_{name}", "tb_ecc_random", parameters, seed=seed, ECC_PERIODS=96)
 
 
 @pytest.mark.slow
-@pytest.mark.parametrize("name, parameters, seed", [("default", SMALL, 8603),
-                                                    ("reduced", SMALL_REDUCED, 8604)])
+@pytest.mark.parametrize("name, parameters, seed",
+                         [pytest.param("default", SMALL, 8603, id="default"),
+                          pytest.param("reduced", SMALL_REDUCED, 8604, id="reduced")])
 def test_ecc_random_long(name, parameters, seed):
     run(f"top_ecc_random_long_{name}", "tb_ecc_random", parameters, seed=seed,
         ECC_PERIODS=600)
