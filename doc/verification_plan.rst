@@ -892,4 +892,11 @@ Test                                                    Seed Figures            
 ``test_ecc_random[reduced]``                            8602 57 injections, 588 frames        32 s Passed
 ======================================================= ==== ================================ ==== ======
 
-The CI tests take 305 s of CPU time in all.
+The CI tests take 305 s of CPU time in all. The slow runs are listed below.
+
+======================================================= ==== ================================ ===== ======
+Test                                                    Seed Figures                          CPU   Result
+======================================================= ==== ================================ ===== ======
+``test_ecc_random_long[default]``                       8603 355 injections, 600 periods      171 s Passed
+``test_ecc_random_long[reduced]``                       8604 358 injections, 600 periods      154 s Passed
+======================================================= ==== ================================ ===== ======
