@@ -46,14 +46,29 @@ SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|inout|parameter|"
                   r"\$)")
 
 
-def candidates(unit, files):
+def changed_lines(path, since):
+    """Numbers of the lines of path added or changed after revision since."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", since, "--", path.relative_to(ROOT).as_posix()],
+        cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        length = 1 if length == "" else int(length)
+        numbers.update(range(int(start), int(start) + length))
+    return numbers
+
+
+def candidates(unit, files, since=None):
     rows = []
     paths = [ROOT / f for f in files] if files else \
         sorted((ROOT / "rtl" / unit).glob("*.v"))
     for path in paths:
+        changed = changed_lines(path, since) if since else None
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//")[0]
             if not code.strip() or SKIP.match(code):
+                continue
+            if changed is not None and number not in changed:
                 continue
             if mutate(code) is not None:
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
@@ -103,6 +118,8 @@ def main():
     parser.add_argument("--test", required=True)
     parser.add_argument("--files", nargs="*", default=[],
                         help="draw from these files of the unit only")
+    parser.add_argument("--since",
+                        help="draw only lines added or changed after this revision")
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     args = parser.parse_args()
 
@@ -117,7 +134,7 @@ def main():
     taken = {(r[3], r[4]) for r in rows}
     next_id = 1 + max([int(r[0][1:]) for r in rows] or [0])
 
-    pool = [c for c in candidates(args.unit, args.files) if (c[1], str(c[2])) not in taken]
+    pool = [c for c in candidates(args.unit, args.files, args.since) if (c[1], str(c[2])) not in taken]
     control = [c for c in pool if c[0] == "control"]
     data = [c for c in pool if c[0] == "data"]
     want_control = (args.count + 1) // 2
