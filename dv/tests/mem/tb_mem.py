@@ -1264,16 +1264,9 @@ async def test_ecc_scrub(dut):
     require(bench, {"inject_done": 4, "log_check": 5, "coef_nonzero": 1})
 
 
-@cocotb.test()
-async def test_ecc_history_injection_commit(dut):
-    """A history injection in a one-cycle IDLE holds off the commit that
-    follows, so the commit's writes land after it."""
-    bench = await start(dut)
-    await bench.ecc_setup()
-    channel, lag = 2, 3
-    bench.inject = {"memory": MEM_HIST, "index": channel, "word": lag,
-                    "positions": (stored_bit(1, 12),)}
-    await bench.hold(IDLE, 1)
+async def commit_after_idle(bench):
+    """One history word for every channel, offered from the first cycle after
+    IDLE, and the cycles the writes were held."""
     bench.phase = COMMIT
     held = 0
     for target in range(bench.channels):
@@ -1288,6 +1281,20 @@ async def test_ecc_history_injection_commit(dut):
                 break
             held += 1
     await bench.advance()
+    return held
+
+
+@cocotb.test()
+async def test_ecc_history_injection_commit(dut):
+    """A history injection in a one-cycle IDLE holds off the commit that
+    follows, so the commit's writes land after it."""
+    bench = await start(dut)
+    await bench.ecc_setup()
+    channel, lag = 2, 3
+    bench.inject = {"memory": MEM_HIST, "index": channel, "word": lag,
+                    "positions": (stored_bit(1, 12),)}
+    await bench.hold(IDLE, 1)
+    held = await commit_after_idle(bench)
     assert held > 0, "the commit was not held off during the injection"
     assert bench.counts.get("inject_done", 0) == 1
     await bench.read_one("fg_hist", channel, lag + 1)
@@ -1296,6 +1303,34 @@ async def test_ecc_history_injection_commit(dut):
     bench.check_log()
     bench.check_pulses()
     assert bench.model.counts[MEM_HIST][0] == 2
+
+
+@cocotb.test()
+async def test_ecc_history_injection_oldest(dut):
+    """An injection at the oldest lag names the word that the next commit
+    overwrites. The commit offered in the first cycle after IDLE must wait for
+    the injection, so the new word reads back clean."""
+    bench = await start(dut)
+    await bench.ecc_setup()
+
+    # An injection without bits leaves the scrubber's last target on the
+    # foreground, so only the new request can hold that first commit.
+    await bench.inject_error(MEM_FG, 0, 0, ())
+
+    channel = 0
+    bench.inject = {"memory": MEM_HIST, "index": channel, "word": bench.hist_words - 1,
+                    "positions": (stored_bit(1, 12),)}
+    await bench.hold(IDLE, 1)
+    held = await commit_after_idle(bench)
+    assert held > 0, "the commit was not held off during the injection"
+    assert bench.counts.get("inject_done", 0) == 2
+
+    await bench.read_one("fg_hist", channel, 0)
+    await bench.read_one("rb", RB_HIST, channel, 2)
+    await bench.drain()
+    bench.check_log()
+    bench.check_pulses()
+    assert bench.model.counts[MEM_HIST] == [0, 0]
 
 
 @cocotb.test()
