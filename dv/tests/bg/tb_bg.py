@@ -847,6 +847,61 @@ async def env_frame_cycles(env, rng, sweep_due):
 
 
 # -----------------------------------------------------------------------------
+# Sweep timing
+# -----------------------------------------------------------------------------
+# Start-to-start cycles of sweeps 0 to 6 with every port ready, from the
+# sweep engine timing table of the microarchitecture specification
+SWEEP_EXTRA_NLMS = 44
+SWEEP_EXTRA_IPNLMS = 46
+
+
+class SweepEnv(Env):
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.sweep_starts = {}
+
+    def step_coef(self):
+        dut = self.dut
+        if int(dut.bg_coef_rd_req_valid.value) and int(dut.bg_coef_rd_req_word.value) == 0:
+            key = (self.frame, int(dut.bg_coef_rd_req_slot.value))
+            self.sweep_starts.setdefault(key, []).append(self.cycle)
+        super().step_coef()
+
+
+@cocotb.test()
+async def sweep_timing(dut):
+    """Sweeps 0 to 6 of a slot start W + 44 cycles apart on NLMS and W + 46
+    on IPNLMS, at every tail."""
+    env = SweepEnv(dut, 13)
+    rng = env.rng
+    await env.start()
+    env.ready_prob = env.rsp_prob = env.slot_prob = 1.0
+    max_tail = env.p["taps"] // 64
+    slots = min(env.p["slots"], 4)
+
+    for slot in range(slots):
+        cfg = bg.AdaptConfig(tail=1 + slot % max_tail, ipnlms=(slot % 2 == 1), proportion=0)
+        await env.apply(slot, cfg)
+        env.grant(slot, slot, random_coefficients(rng, 64 * cfg.tail, 1 << 18))
+
+    frames = 3
+    for _ in range(frames):
+        await env.run_frame({c: noise(rng, 3000) for c in range(slots)},
+                            {c: noise(rng, 1000) for c in range(slots)})
+
+    for frame in range(frames):
+        for slot in range(slots):
+            cfg = env.cfg[slot]
+            extra = SWEEP_EXTRA_IPNLMS if cfg.ipnlms and env.p["ipnlms_en"] else SWEEP_EXTRA_NLMS
+            starts = env.sweep_starts.get((frame, slot), [])
+            assert len(starts) == 8, f"frame {frame} slot {slot}: {len(starts)} sweeps"
+            gaps = [later - earlier for earlier, later in zip(starts[:7], starts[1:])]
+            expected = 4 * cfg.tail + extra
+            assert gaps == [expected] * 7, \
+                f"frame {frame} slot {slot}: sweep starts {gaps} cycles apart, expected {expected}"
+
+
+# -----------------------------------------------------------------------------
 # IPNLMS burst under a block of large taps
 # -----------------------------------------------------------------------------
 BURST_TAP = 300

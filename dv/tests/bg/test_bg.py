@@ -31,7 +31,7 @@ def test_bg_modes(ipnlms_en):
         test_dir=HERE,
         extra_env={"BG_SEED": str(40 + ipnlms_en)},
         testcase=["random_modes", "empty_period", "reset_mid_period", "coefficient_errors",
-                  "history_errors"] + (["convergence"] if ipnlms_en else []),
+                  "history_errors", "sweep_timing"] + (["convergence"] if ipnlms_en else []),
     )
 
 
