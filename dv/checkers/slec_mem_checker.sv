@@ -88,6 +88,10 @@ module slec_mem_checker #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Scrubber and injection
+    input logic                        inject_valid,
+    input logic [ `SLEC_ECC_MEM_W-1:0] inject_mem,
+    input logic [`SLEC_ECC_WORD_W-1:0] inject_word,
+
     input logic       scrub_fg_ce,
     input logic       scrub_park_ce,
     input logic       scrub_hist_ce,
@@ -757,6 +761,12 @@ module slec_mem_checker #(
     end
   end
 
+  // slec_csr refuses a START beyond the history, so the lag clamp of the
+  // scrubber never acts
+  a_inject_lag_in_range :
+  assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
+    inject_valid && inject_mem == `SLEC_ECC_MEM_HIST |-> inject_word < HIST_WORDS);
+
   a_inject_hist_alone :
   assert property (@(posedge clk) disable iff (!seen_reset || !rst_n)
     inject_hist_open |-> !hist_wr_ready && !(hist_ce && hist_we && !scrub_hist_ce));
@@ -992,6 +1002,9 @@ bind slec_mem slec_mem_checker #(
     .scrub_write(scrub_write),
     .scrub_fg_read(scrub_fg_read),
     .scrub_park_read(scrub_park_read),
+    .inject_valid(inject_valid),
+    .inject_mem(inject_mem),
+    .inject_word(inject_word),
     .inject_write(u_scrub.inject_write_issue),
     .inject_read(u_scrub.inject_read_issue),
     .scrub_hist_hold(scrub_hist_hold),
