@@ -134,7 +134,8 @@ def main():
     taken = {(r[3], r[4]) for r in rows}
     next_id = 1 + max([int(r[0][1:]) for r in rows] or [0])
 
-    pool = [c for c in candidates(args.unit, args.files, args.since) if (c[1], str(c[2])) not in taken]
+    pool = [c for c in candidates(args.unit, args.files, args.since)
+            if (c[1], str(c[2])) not in taken]
     control = [c for c in pool if c[0] == "control"]
     data = [c for c in pool if c[0] == "data"]
     want_control = (args.count + 1) // 2
