@@ -824,3 +824,117 @@ E4      Every uncorrectable test                                          Bound 
 E5      ``test_ecc_review[test_two_memories_backpressure]``               Both captures against the model, with
                                                                           send-out TREADY at 0.5 or 0.3
 ======= ================================================================= ========================================
+
+11. Mutants
+===========
+
+``make mutants`` runs the committed table ``dv/mutants/mutants.tsv``. Every
+row is a deliberate test bug: one line of ``rtl/`` with its old text, the new
+text and the test that must catch it. ``run_mutants.py`` copies ``rtl/``,
+changes that one line in the copy and runs the row's test on the copy, so the
+product is never changed. A row is killed when its test fails after a
+successful build, and a failure by the cycle watchdog of a testbench counts as
+a kill. A build error, a line that no longer matches or a wall-clock time-out
+of 30 minutes is reported and fails the target. With ``JOBS=N`` the rows run
+N / 2 at a time, rounded down, and each build compiles with as many jobs as
+the process may use cores.
+
+``draw_mutants.py`` draws the lines with ``shuf`` from a source seeded by
+``--seed``, half of them from control lines (conditions, states, handshakes
+and counters) and half from the rest. Each line takes the first operator of
+the fixed list in the script that applies to it. Drawn rows are appended and
+committed before they are run. A row is removed only when its fault does not
+build or its line is gone, and a row whose line has only moved is pointed at
+the new line number.
+
+11.1 Draws
+----------
+
+The draws of the table are listed below. Rows M01 to M32 are the units' share
+of release 1.0. Rows M33 to M44 were drawn with seed 1101 from the error
+correction RTL of release 1.1. The slec_bg and slec_xfer draws of that release
+took only the lines changed after release 1.0 (revision 9a4b291, option
+``--since``), because both files also hold older logic.
+
+=========== ================ ============================================ ===============================================
+Rows        Unit             Lines drawn from                             Test
+=========== ================ ============================================ ===============================================
+M01 to M32  every unit       ``rtl/<unit>/*.v``, one to four per unit     The unit test of each unit, M30 the top-level
+                                                                          tone release case
+M33, M34    slec_ecc         ``slec_ecc_enc.v``, ``slec_ecc_dec.v``       ``test_ecc[1]``
+M35 to M40  slec_mem         ``slec_mem_decode.v``, ``slec_mem_log.v``,   ``test_mem[8-64-False]``
+                             ``slec_mem_scrub.v``
+M41, M42    slec_csr         ``slec_csr_ecc.v``                           ``test_csr[8-64-8-1]``
+M43         slec_bg          ``slec_bg.v``, ``slec_bg_step.v``, changed   ``test_bg_modes[1]``
+                             lines
+M44         slec_xfer        ``slec_xfer.v``, changed lines               ``test_xfer_directed``
+=========== ================ ============================================ ===============================================
+
+For release 1.1 rows M21, M22 and M24 were pointed at the lines to which the
+memory changes moved them, and M23 at its statement as reformatted there
+(``assign bg_ce = ...``, old and new text otherwise unchanged).
+
+11.2 Results
+------------
+
+The results of the table on the release 1.1 RTL are listed below.
+
+=========== ======== ========================================================================
+Rows        Result   Note
+=========== ======== ========================================================================
+M01 to M44  42 of 44 Two waived as equivalent (section 11.3). The rest are killed by their
+            killed   tests.
+M23         killed   Waived as equivalent in release 1.0. The extra reads of background bank
+                     1 are now decoded and counted in the error log, and ``test_ecc_reads``
+                     finds the count of background memory too high.
+M35         killed   Survived the first run. Killed by ``test_ecc_history_injection_oldest``,
+                     added to the memory unit test. An injection at the oldest lag (the word
+                     that the next COMMIT overwrites) follows a foreground injection, so that
+                     only the new request can hold the commit offered in the first cycle after
+                     IDLE. The fault lets that commit pass, and the injection then lands on
+                     the new word, which the model reads clean.
+M43         killed   Survived the first run. Killed by ``sweep_timing``, added to the
+                     background unit test and run in ``test_bg_modes``. It checks that sweeps
+                     0 to 6 of every slot start W + 44 cycles apart (NLMS) or W + 46 (IPNLMS)
+                     with every port ready, as the sweep engine timing table of the
+                     microarchitecture specification states. The fault starts sweeps 1 to 7
+                     one cycle late.
+=========== ======== ========================================================================
+
+11.3 Waivers
+------------
+
+The two waived rows are listed below. Both are equivalent in the block, and
+neither can be killed by a test.
+
+======= ======================================================================================
+Row     Reason
+======= ======================================================================================
+M06     The last flag of the MAC sum implies its valid flag. The widened capture only
+        rewrites the metadata of the same job, which is read one cycle after a capture with
+        both flags set.
+M40     The scrubber clamps a history lag at or beyond the history length to lag 0, and the
+        fault clamps it to the largest value of the field instead. slec_csr refuses such a
+        START with PSLVERR (Stint-LEC Interface Specification, section 11.6), so the clamp
+        never acts in the block. The memory checker asserts the lag of every history
+        injection (``a_inject_lag_in_range``) in every unit and top-level run. eqy cannot
+        prove the row, because it compares ``slec_mem_scrub`` with free inputs, and there
+        the partition of ``lag_in`` differs.
+======= ======================================================================================
+
+11.4 Run time
+-------------
+
+The last run of the full table is listed below. It was made on three cores
+(``make mutants JOBS=3`` under ``taskset``, one row at a time) of a machine
+shared with other simulation and layout jobs.
+
+================================= ==================
+Item                              Value
+================================= ==================
+Rows                              44
+Killed                            42
+Survived, waived                  2 (M06, M40)
+Not killed and not waived         0
+Wall time                         8 min 31 s
+================================= ==================
