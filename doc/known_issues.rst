@@ -183,6 +183,19 @@ requirements and the specification are listed below.
      - Chosen for read-modify-write at one channel a cycle without bank rules.
        The area is not reviewed.
 
+   * - A stored word of all zeros is a valid codeword, so a macro whose read
+       data sticks at zero is not detected
+     - The Hsiao code of the Stint-LEC Interface Specification, section 11.1,
+       encodes zero data as zero check bits. Reads of invalid data are gated
+       by the validity flags, and every write is encoded, so the case arises
+       only from a macro fault. Inverting some check bits would detect it and
+       changes the stored layout.
+   * - Three or more flipped bits in one codeword can be taken for a single
+       error and miscorrected
+     - A limit of every SECDED code. The block model predicts such reads
+       from the mask (``dv/tests/model/test_ecc.py``), and the random
+       injections flip at most two bits per word.
+
 1.3 Verification
 ----------------
 
@@ -312,6 +325,36 @@ The gaps of the testbench and the proofs are listed below.
        log that Python also writes
      - It runs Python unbuffered. With buffered output a chunk could split an
        assertion line and a fault seemed not to fire.
+
+   * - The running input power P of a slot is not compared directly after an
+       error in its history window (design review finding E3)
+     - P is not visible at the ports. ``test_ecc_uncorrectable`` compares its
+       effects (send-out, transfers, ST_ERL, ST_ERLE and the log) with the
+       block model after a single and a double error in the window, and the
+       background unit test checks the power sweep of the next frame.
+   * - A reset in mid-injection is checked only from the ports
+     - The data of every memory is invalid after reset, so whether the
+       injection write landed cannot be seen. ``test_ecc_modes`` checks BUSY
+       and the log from the first cycle after reset and the traffic after it.
+   * - The top-level invariant checker finds an injection write by its order,
+       as the first write of the IDLE in which ``inject_valid`` is high
+     - slec_mem carries no tag on the write. The rule holds because the
+       injection comes ahead of every scrub visit of its IDLE (Stint-LEC
+       Interface Specification, section 11.6). A change of that order needs a
+       tag.
+   * - The block model predicts the scrub visits of an IDLE only when the
+       IDLE lasts 8 x SCRUB_WORDS + 48 cycles or more
+     - The model makes every visit of an IDLE at once. A run with a stored
+       error fails at a shorter IDLE, and the ECC tests raise FRAME_CYCLES to
+       keep IDLE long enough, so an IDLE that ends visits early is checked
+       only in the unit test of slec_mem.
+   * - Mutant M40 (the history lag clamp of the injection) is waived as
+       equivalent without a proof
+     - slec_csr refuses a START whose history lag is outside the history, so
+       the clamp never acts in the block. eqy on slec_mem_scrub alone leaves
+       the lag free and cannot show it. The bound checker asserts that every
+       history injection names a lag within the history
+       (``a_inject_lag_in_range``).
 
 1.4 Sign-off
 ------------
