@@ -2438,47 +2438,45 @@ synthesis, and no exception is written for them.
 ------------
 
 The units and the block were synthesized at full size and timed at both
-corners by ``make synth`` in ``syn/``. The lost-period events of section 4.10
-changed slec_ingress after that run, so slec_ingress and the block were
-synthesized again by ``make netlists RUNS="slec_ingress/full
-slec_ingress/reduced slec_top/full"``, and every run was then timed again by
-``make timing`` and summarized by ``make report``. The other changes since
-that run reformat the RTL without changing a token. The figures are listed
-below in picoseconds. Cell counts include the fakeram macros, whose number
-follows in parentheses.
+corners by ``make synth`` in ``syn/`` on the RTL with error correction. The
+runs were made in three calls of ``make netlists RUNS="..."`` (the unchanged
+units, the units that error correction changed, then slec_mem and the block)
+into one build, which ``make timing`` then timed whole and ``make report``
+summarized. The figures are listed below in picoseconds. Cell counts include
+the fakeram macros, whose number follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
 ============ ============= ======== ======= ======== =======
 slec_ingress 47,483 (22)   745.7    33.8    820.8    20.4
-slec_mem     132,006 (436) 664.4    25.9    789.7    -2.3
-slec_fg      57,291 (2)    545.6    31.2    1,324.4  15.4
-slec_bg      223,769 (6)   565.2    25.9    1,100.0  9.2
-slec_xfer    40,845 (10)   744.5    41.3    1,169.7  15.4
+slec_mem     200,006 (484) 648.6    25.9    774.8    -2.3
+slec_fg      57,310 (2)    658.0    31.2    1,324.5  15.4
+slec_bg      224,668 (6)   587.8    25.9    1,343.9  9.2
+slec_xfer    40,918 (10)   750.5    41.3    1,174.0  15.4
 slec_sched   57,091 (2)    739.7    31.2    821.1    14.3
-slec_csr     95,124 (18)   388.0    33.8    647.3    20.1
+slec_csr     95,139 (18)   427.5    33.8    666.2    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
 slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
-slec_top     769,262 (531) 545.6    47.3    1,303.7  -2.3
+slec_top     838,274 (579) 587.8    47.3    1,303.7  -2.3
 ============ ============= ======== ======= ======== =======
 
 No run has negative setup slack at either corner, so no unit was pipelined
 further. The worst setup path of slec_csr at WC, the lowest of the units,
-runs from ``nlp_stat_valid`` to ``tone_stat_ready`` through eleven cells, and
-it carries both port delays of section 10.2. The worst setup path of slec_fg
-at WC, which is also the worst of the block, runs from ``u_mac.pair_reg``
-into ``product_even_reg`` of lane 6 at a logic depth of 36. The worst setup
-path of slec_bg at WC runs from the reciprocal of the step pipeline into
-``step_product26_reg`` at a logic depth of 33, and a lane alone
-(slec_bg_lane, 11,410 cells) keeps 212.0 ps with its inputs taken from
-ports.
+runs from a statistics handshake input to a ready output through ten cells,
+and it carries both port delays of section 10.2. The worst setup path of the
+block at WC lies in slec_bg, from the reciprocal of the step pipeline at a
+logic depth of 32, and a lane alone (slec_bg_lane, 11,410 cells) keeps
+212.0 ps with its inputs taken from ports. The decode stage of slec_mem is
+not its worst path at either size. Error correction added 68,000 cells and 48
+macros to slec_mem at full size.
 
 The only negative slack is the hold of staged flop-to-macro pins at BC
-(section 10.2). It is -2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd
-(41.8 ps total, report queue RAM) and in the block (35,303.8 ps total). At
-the layout size slec_mem has the same -2.3 ps (3,899.0 ps total).
+(section 10.2). It is -2.3 ps in slec_mem (42,975.6 ps total), in slec_dtd
+(41.8 ps total, report queue RAM) and in the block (43,017.4 ps total). At
+the layout size slec_mem (56,819 cells, 11 macros) has the same -2.3 ps
+(4,683.5 ps total).
 
 10.4 Memory unit timing
 -----------------------
