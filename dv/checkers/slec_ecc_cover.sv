@@ -28,7 +28,7 @@ module slec_ecc_cover (
   wire off = !rst_n || !armed_reg;
 
   // An error has been logged since reset
-  reg logged_reg;
+  reg  logged_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
