@@ -68,6 +68,18 @@ The missed targets and the limits of the measured figures are listed below.
        miss the 1 dB double-precision target on the foreground memory alone.
        None of the 42 paths tested did.
 
+   * - The full load at full size (``test_adapt_full_load``, slow) was not
+       measured again with error correction
+     - A run on the RTL with error correction took about 530 s of wall time
+       per loaded period, so the 47 periods of the run would take about seven
+       hours. It was stopped after period 3, whose work ended 248,052 cycles
+       after the tick against 254,706 before error correction. The
+       foreground engine takes one cycle more per period with error
+       correction and the background engine 26 fewer per slot-frame at 8
+       channels (Stint-LEC Microarchitecture, section 6.12), so the 269,164
+       cycles measured before are expected to hold within a few hundred
+       cycles, against 315,000.
+
 1.2 Function
 ------------
 

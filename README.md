@@ -99,10 +99,10 @@ reasons are listed in the Stint-LEC Known Issues.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Foreground cycles per channel-frame, 1,024 taps, 8 channels | 560 | NLMS: 515.5 worst frame, 398.5 average, 517.7 worst with copy traffic spread, 525.4 with a quantum end's copies charged to its frame; IPNLMS: 525.5 charged. A quantum end with four transfers and four grants (32-channel build, 8 calls): 549.2 charged with NLMS and with IPNLMS | slow `dv/tests/top_adapt/test_top_adapt.py` (`test_adapt_capacity_fg_charged`, `test_adapt_capacity_ipnlms`, `test_adapt_quantum_end_nlms`, `test_adapt_quantum_end_ipnlms`) |
+| Foreground cycles per channel-frame, 1,024 taps, 8 channels, with error correction | 560 | NLMS: 515.8 worst frame, 398.8 average, 518.1 worst with copy traffic spread, 526.1 with a quantum end's copies charged to its frame; IPNLMS: 526.2 charged. A quantum end with four transfers and four grants (32-channel build, 8 calls): 549.8 charged with NLMS and with IPNLMS | slow `dv/tests/top_adapt/test_top_adapt.py` (`test_adapt_capacity_fg_charged`, `test_adapt_capacity_ipnlms`, `test_adapt_quantum_end_nlms`, `test_adapt_quantum_end_ipnlms`) |
 | Foreground cycles per channel-frame, engine alone | 560 | 515.9 | `make test` (`dv/tests/fg`) |
-| Background cycles per slot-frame, 1,024 taps, 8 channels | 1,100 | NLMS: 1,029.0 worst frame, 949.7 average, 1,033.5 worst with copy traffic spread, 1,029.0 with a quantum end's copies charged; IPNLMS: 1,045.0 worst, 965.0 average, 1,050.0 spread, 1,045.0 charged. Quantum end with four transfers and four grants: 1,012.0 (NLMS) and 1,028.0 (IPNLMS) charged | same runs |
-| Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | 269,164 cycles after the tick at the quantum end with 512 valid foregrounds and 287 copies (31 transfers, 256 CLEARs); every period of the 47 run ended within 269,164, and all 24,064 send-out frames matched the model. Echo paths of 10 to 20 dB ERL (known issue) | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
+| Background cycles per slot-frame, 1,024 taps, 8 channels, with error correction | 1,100 | NLMS: 1,003.0 worst frame, 922.9 average, 1,007.7 worst with copy traffic spread, 1,003.0 charged; IPNLMS: 1,019.0 worst, 938.2 average, 1,024.2 spread, 1,019.0 charged. Quantum end with four transfers and four grants: 985.8 (NLMS) and 1,001.8 (IPNLMS) charged | same runs |
+| Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | Before error correction: 269,164 cycles after the tick at the quantum end with 512 valid foregrounds and 287 copies (31 transfers, 256 CLEARs); every period of the 47 run ended within 269,164, and all 24,064 send-out frames matched the model. Echo paths of 10 to 20 dB ERL. Not measured again with error correction (known issue) | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
 | Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 31.3 to 49.9 dB over 42 paths | slow `dv/tests/adapt` |
 | Model ERLE against the double-precision model, 1,024 taps | within 1 dB | foreground 0.00 to 0.79 dB below at the same transfer frames and background within 0.07 dB over 42 paths; up to 2.0 dB apart when each model makes its own transfer decisions (known issue) | slow `dv/tests/adapt` |
 | RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.65 dB | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_converge` |
@@ -116,15 +116,17 @@ reasons are listed in the Stint-LEC Known Issues.
 | Suppression hold after the far end stops | one tail plus RELEASE (interface specification, section 6.8) | exactly one tail plus RELEASE, 40 frames at 64 taps (model and RTL) | `dv/tests/top_nlp` (`test_nlp_far_end`), `dv/tests/model` |
 | Answer tone with reversals, disabling time | section 6.9 of the interface specification | model 3 to 7 ms after the first reversal (28 cases); RTL unit 6 ms, 4 to 6 ms next to a lost period; steady tones 25 to 70 Hz off TONE_FREQ never disabled | `dv/tests/model/test_tone.py`, `dv/tests/tone` |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
-| Block at full size, all eleven units, assembled from the unit netlists | | 769,262 cells, of which 531 are fakeram macros | `make synth` in syn/, with slec_ingress and the block synthesized again by `make netlists` after the lost-period change and every run timed again (Stint-LEC Microarchitecture, section 10.3) |
-| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +545.6 and +1,303.7 ps | same run |
+| Block at full size, all eleven units, assembled from the unit netlists | | 838,274 cells, of which 579 are fakeram macros | `make synth` in syn/ (Stint-LEC Microarchitecture, section 10.3) |
+| Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +587.8 and +1,303.7 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps on paths from a flop straight to a fakeram pin, before layout (known issue) | same run |
-| Every unit alone at full size, worst setup slack WC | 0 ps | +388.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
+| Every unit alone at full size, worst setup slack WC | 0 ps | +427.5 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
 | Layouts at 16 channels and 256 taps, routed, WC and BC: all 16 tops (slec_mem, slec_xfer, slec_sched, slec_egress, slec_dtd, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_lane, slec_bg_step, slec_bg_sum, slec_tone_corr, slec_tone_stream, slec_csr_cfg, slec_csr_stats, slec_csr_events) | 0 DRC, 0 ps setup and hold | 0 DRC violations and no unrouted net on each, in one build timed by one make pnr_report. Worst setup +29.3 ps (slec_bg_step, WC), worst hold +0.2 ps (slec_dtd, WC), worst reset path +14.6 ps (slec_mem, BC). The flop-to-fakeram hold closes at +1.7 ps in slec_mem, +2.8 ps in slec_dtd and +50.2 ps in slec_ingress_rx (BC). Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=<n>`, then `make pnr_report`, in syn/ |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model | both passed on the present RTL, 11 min 50 s for the two, on a hierarchical netlist of 427,952 cells. Its two periods of traffic reach no transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`), `make -C syn gate` |
-| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.4 %, and 37 of 37 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
+| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.8 % and 99.5 %, and 45 of 45 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 8.14) | `make formal` |
+| SECDED codec at one codeword: every single error corrected, every double error detected | proof | proved, and run exhaustively in simulation (64,042 codewords) | `make formal`, `make test` (`dv/tests/ecc`) |
+| Error correction against the block model: corrected and uncorrectable errors in every memory, invalid regions, scrubber, injection, resets, random injections | every frame and log register | 15 tests passed, 305 s of CPU; 2 slow random runs of 600 periods passed | `make test` (`dv/tests/top_ecc`), slow `test_ecc_random_long` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
 CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 34 min (make test 28 min, then coverage, lint, elab, formal and mutants) with 455 passed and 0 failed, while slow tests ran on the other cores. make test also reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure. Coverage was 99.8 % of lines and 99.5 % of branches with 37 of 37 cover points hit, formal passed 6 of 6 tasks and the 32 mutants were all killed.
