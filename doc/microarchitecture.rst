@@ -2710,7 +2710,7 @@ multiplexers) in 87 minutes. Initial values are removed, so every flop,
 memory word and macro word starts unknown. Internal nets are split into
 single bits before the netlist is written. Both testbenches are compiled into
 one Icarus image, and the reset check runs only when ``+xcheck`` is given.
-The two tests of ``dv/tests/gate`` are listed below.
+The three tests of ``dv/tests/gate`` are listed below.
 
 ============== ==============================================================
 Test           Check
@@ -2724,11 +2724,19 @@ Frames         The top-level testbench resets the block, sets every channel
                to linear coding with the odd channels bypassed, drives two
                periods of traffic and compares send-out, status, counters
                and channel state with the model.
+Invalid data   After reset from X, one injection per IDLE into data that
+               is not valid (history of the call at its fill count, a
+               foreground word without FG-valid, a park word without
+               park-valid and a word of a slot never granted) while a call
+               runs. The error logs, IRQ_STATUS bits 12 and 13, ``irq`` and
+               every read are checked for zero and for X and Z bits
+               (Stint-LEC Verification Plan, section 10.1).
 ============== ==============================================================
 
 The ASAP7 netlists of the flow are not simulated, and the check does not
 run at the layout size. The netlist had 427,896 cells in the run whose cell
-counts are listed below by kind, and 427,952 on the present RTL.
+counts are listed below by kind, 427,952 on the RTL before error correction
+and 467,364 with it.
 
 =================================== ======= ==================================
 Cells                               Count   Source
@@ -2743,18 +2751,23 @@ Behavioural memories                242     Arrays under 4,096 bits
 fakeram macros                      3       Simulated by their models
 =================================== ======= ==================================
 
-The results of the two tests on the present RTL, run one after the other with
-``SLEC_SLOW=1`` by ``python3 -m pytest dv/tests/gate`` (11 min 50 s in all) on
-a loaded machine, are listed below. The Icarus image and the reset check were
-not timed apart.
+The results of the three tests on the RTL with error correction are listed
+below. Each was run with ``SLEC_SLOW=1`` by ``python3 -m pytest
+dv/tests/gate -k`` on a machine that was running other simulations. The
+reset check was run first and built the netlist and the Icarus image, which
+took 240 s with the check. The frames test then ran beside an earlier run of
+the invalid-data test on the second core, and the run listed here ran alone.
 
 ============== ======= ========================================================
 Step           Result  Time
 ============== ======= ========================================================
-Netlist        427,952 102 s (Yosys)
+Netlist        467,364 120 s (Yosys)
 Reset from X   Passed  Every control output known in all 512 cycles
 Frames         Passed  Send-out, status, counters and channel state of two
-                       periods match the model, 489 s in the test
+                       periods match the model, 663 s in the test
+Invalid data   Passed  Four injections landed, no count, capture or ECC
+                       interrupt bit, and 678 reads and ``irq`` free of X and
+                       Z, 668 s in the test (11 min 25 s in all)
 ============== ======= ========================================================
 
 A job without FG-valid must load a zero MAC window (section 5.1). The
@@ -2764,8 +2777,9 @@ signed multiplier with sign-bit partial products of the form ~c & x and
 cancels them with a constant, which an unknown x defeats.
 ``a_mac_no_stale_operands`` in the foreground checker fails if a job without
 FG-valid starts with a nonzero operand. A transfer needs D intervals of M
-samples, so the two periods of the frames test set no FG-valid, and no MAC
-job with coefficients runs on the netlist.
+samples, so neither the two periods of the frames test nor the seven of the
+invalid-data test set FG-valid, and no MAC job with coefficients runs on the
+netlist.
 
 11. Near-end and path-change detector
 =====================================

@@ -730,63 +730,84 @@ The tests are listed below. All run on the default build at 8 channels and
 64 taps (SMALL) unless the build column says otherwise, and all draw send-out
 backpressure except where the case needs exact timing.
 
-=============================== ============= ============================================
-Test                            Build         Case
-=============================== ============= ============================================
-``test_ecc_correctable``        SMALL         One corrected error in each memory. The
-                                              foreground error sits on a frozen channel
-                                              and is placed so that the scrubber, at
-                                              SCRUB_WORDS = 4, reaches it in the fourth
-                                              IDLE, so that it is counted in every period
-                                              until then and never after. The background
-                                              error is counted once by its sweep, the
-                                              history error until its word is rewritten
-                                              and the park error by a readback.
-``test_ecc_uncorrectable``      SMALL         Five cases. A foreground word with the
-                                              largest tap of a converged channel, until
-                                              the class rule makes the channel urgent
-                                              (ST_STATE bits 1:0 compared in every period)
-                                              and a transfer repairs it. A background word
-                                              of an adapting slot in the interval of a
-                                              transfer, which must not happen. A flipped
-                                              sign bit and then a double error in history
-                                              in a slot window. A park word read by the
-                                              warm read of a later grant. A background
-                                              word upset in the RAM model after PROCESS,
-                                              whose foreground word the transfer writes
-                                              as zero.
-``test_ecc_invalid``            TAIL_256      Injections with FG-valid clear, beyond a
-                                              tail of one block, with park-valid clear,
-                                              into a free slot later granted and into
-                                              history beyond the fill count, none of
-                                              them ever counted. Refused injections.
-                                              Readback beyond the tail of an occupied
-                                              slot after reset. A tail change and a new
-                                              call on channels with errors while the
-                                              scrubber walks their regions.
-``test_ecc_review``             SMALL         Findings E1 and E5 (section 10.4).
-``test_ecc_modes``              SMALL         Reset while the scrubber visits 1,023
-                                              addresses in a period of 16,384 cycles,
-                                              and reset in the first cycles of the IDLE
-                                              of an injection, each followed by register
-                                              reads from the first cycle after reset.
-                                              SCRUB_WORDS at 0, and at 1,023 in periods
-                                              of 16,384 cycles.
-``test_ecc_held_tick``          WIDE_REDUCED  A tick held by a send-out stall, so that
-                                              BOUNDARY runs into the next COMMIT. BUSY
-                                              stays set and the scrubber does not move
-                                              until the next IDLE. Every one of the 16
-                                              channels carries a call, because a hold
-                                              stalls PROCESS only once a period of
-                                              send-out outgrows the egress FIFO.
-``test_ecc_random``             SMALL,        96 periods with six calls, an injection in
-                                SMALL_REDUCED six periods of ten at random memories,
-                                              words and bits (now and then outside the
-                                              memory), random SCRUB_WORDS, log clears,
-                                              IRQ_STATUS clears, readbacks and new calls.
-``test_ecc_random_long`` (slow) SMALL,        The same over 600 periods on other seeds.
-                                SMALL_REDUCED
-=============================== ============= ============================================
+================================ ============= ============================================
+Test                             Build         Case
+================================ ============= ============================================
+``test_ecc_correctable``         SMALL         One corrected error in each memory. The
+                                               foreground error sits on a frozen channel
+                                               and is placed so that the scrubber, at
+                                               SCRUB_WORDS = 4, reaches it in the fourth
+                                               IDLE, so that it is counted in every period
+                                               until then and never after. The background
+                                               error is counted once by its sweep, the
+                                               history error until its word is rewritten
+                                               and the park error by a readback.
+``test_ecc_uncorrectable``       SMALL         Five cases. A foreground word with the
+                                               largest tap of a converged channel, until
+                                               the class rule makes the channel urgent
+                                               (ST_STATE bits 1:0 compared in every period)
+                                               and a transfer repairs it. A background word
+                                               of an adapting slot in the interval of a
+                                               transfer, which must not happen. A flipped
+                                               sign bit and then a double error in history
+                                               in a slot window. A park word read by the
+                                               warm read of a later grant. A background
+                                               word upset in the RAM model after PROCESS,
+                                               whose foreground word the transfer writes
+                                               as zero.
+``test_ecc_invalid``             TAIL_256      Injections with FG-valid clear, beyond a
+                                               tail of one block, with park-valid clear,
+                                               into a free slot later granted and into
+                                               history beyond the fill count, none of
+                                               them ever counted. Refused injections.
+                                               Readback beyond the tail of an occupied
+                                               slot after reset. A tail change and a new
+                                               call on channels with errors while the
+                                               scrubber walks their regions.
+``test_ecc_review``              SMALL         Findings E1 and E5 (section 10.4).
+``test_ecc_modes``               SMALL         Reset while the scrubber visits 1,023
+                                               addresses in a period of 16,384 cycles,
+                                               and reset in the first cycles of the IDLE
+                                               of an injection, each followed by register
+                                               reads from the first cycle after reset.
+                                               SCRUB_WORDS at 0, and at 1,023 in periods
+                                               of 16,384 cycles.
+``test_ecc_held_tick``           WIDE_REDUCED  A tick held by a send-out stall, so that
+                                               BOUNDARY runs into the next COMMIT. BUSY
+                                               stays set and the scrubber does not move
+                                               until the next IDLE. Every one of the 16
+                                               channels carries a call, because a hold
+                                               stalls PROCESS only once a period of
+                                               send-out outgrows the egress FIFO.
+``test_ecc_random``              SMALL,        96 periods with six calls, an injection in
+                                 SMALL_REDUCED six periods of ten at random memories,
+                                               words and bits (now and then outside the
+                                               memory), random SCRUB_WORDS, log clears,
+                                               IRQ_STATUS clears, readbacks and new calls.
+``test_ecc_random_long`` (slow)  SMALL,        The same over 600 periods on other seeds.
+                                 SMALL_REDUCED
+``test_gate_ecc_invalid`` (slow) Netlist       After reset from X, one injection per IDLE
+                                               into history of the call at its fill count,
+                                               a foreground word of a disabled channel, a
+                                               park word without park-valid and a word of
+                                               a slot never granted, while a call runs on
+                                               channel 0. Each injected element reads back
+                                               as zero. Every log, IRQ_STATUS bits 12 and
+                                               13 and ``irq`` read zero and known in every
+                                               period.
+================================ ============= ============================================
+
+``test_gate_ecc_invalid`` runs in ``dv/tests/gate`` on the generic-gate
+netlist at 8 channels and 64 taps (Stint-LEC Microarchitecture, section
+10.7). The netlist has no phase signal, so the testbench runs the model's
+IDLE step from the quiet part, once it has waited for the bound of the scrub
+visits. The cancel-path model of that testbench gives up the log after an
+injection, so the test compares the log and IRQ_STATUS bits 12 and 13 with
+zero, as section 11.2 of the interface specification gives for invalid data.
+The APB host reads unknown bits as zero, so the testbench samples the read
+data, PSLVERR and ``irq`` for X and Z itself. A word beyond the tail cannot
+be placed at 64 taps, where TAIL is at most 1 and every word of a region lies
+inside it, so that case stays with ``test_ecc_invalid``.
 
 10.2 Cover points
 -----------------
@@ -899,4 +920,12 @@ Test                                                    Seed Figures            
 ======================================================= ==== ================================ ===== ======
 ``test_ecc_random_long[default]``                       8603 355 injections, 600 periods      171 s Passed
 ``test_ecc_random_long[reduced]``                       8604 358 injections, 600 periods      154 s Passed
+``test_gate_ecc_invalid``                               4402 Four injections landed, history  668 s Passed
+                                                             lag 1 at fill count 1, slot 3
+                                                             never granted, 678 reads free of
+                                                             X and Z, 8 frames compared
 ======================================================= ==== ================================ ===== ======
+
+The gate-level figure is the simulation time of the test alone, on the
+netlist of the merged RTL. The run took 11 min 25 s with the image already
+built.

@@ -127,21 +127,32 @@ def test_gate_reset_from_x():
     assert "PASS" in result.stdout and "FAIL" not in result.stdout, result.stdout[-4000:]
 
 
-@pytest.mark.slow
-def test_gate_top():
-    """Send-out and register reads of a few periods match the model."""
+def run_cocotb(module, seed):
     simulator, build_dir = compile_image()
     results = simulator.test(
-        test_module="tb_gate",
+        test_module=module,
         hdl_toplevel="slec_gate_top",
         hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=WORK,
-        seed=4401,
-        results_xml=str(WORK / "results.xml"),
+        seed=seed,
+        results_xml=str(WORK / f"results_{module}.xml"),
     )
     cases = ElementTree.parse(results).findall(".//testcase")
     failed = [case.get("name") for case in cases
               if case.find("failure") is not None or case.find("error") is not None]
     assert cases, "no cocotb test ran"
     assert not failed, f"failed {failed}"
+
+
+@pytest.mark.slow
+def test_gate_top():
+    """Send-out and register reads of a few periods match the model."""
+    run_cocotb("tb_gate", seed=4401)
+
+
+@pytest.mark.slow
+def test_gate_ecc_invalid():
+    """Injections into invalid data after reset from X are never counted
+    and leave no unknown bit in the log, IRQ_STATUS or irq."""
+    run_cocotb("tb_gate_ecc", seed=4402)
