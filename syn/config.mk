@@ -114,8 +114,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 # 4 um of two halos, and 90 % of its die outside the macros was empty, which
 # the detailed router paid for in memory. Each macro now faces a channel of
 # its own logic, and the die holds little more than the macros and channels.
-SLEC_DIE_slec_mem         := 0 0 183 167
-SLEC_CORE_slec_mem        := 1.026 1.08 181.872 165.78
+# The channels of slec_mem are 16 um wide, because its decoders and encoders
+# take about 8,300 um2 of cells, 57 % of the rows that 10 um channels leave.
+SLEC_DIE_slec_mem         := 0 0 201 251
+SLEC_CORE_slec_mem        := 1.026 1.08 199.908 249.75
 SLEC_DIE_slec_ingress_rx  := 0 0 140 122
 SLEC_CORE_slec_ingress_rx := 1.026 1.08 138.996 120.96
 
@@ -139,7 +141,7 @@ SLEC_PIN_SPREAD_TOPS := slec_mem slec_xfer slec_sched slec_nlp slec_ingress_rx \
 SLEC_PIN_DISTANCE_slec_nlp    := 0.4
 SLEC_PIN_DISTANCE_slec_fg_mac := 0.4
 
-# slec_mem has 1,789 pins on a perimeter of 700 um, so they take M6 and M7 as
+# slec_mem has 2,116 pins on a perimeter of 904 um, so they take M6 and M7 as
 # well as the flow's M4 and M5.
 ifeq ($(SLEC_TOP),slec_mem)
 export IO_PLACER_H = M4 M6
