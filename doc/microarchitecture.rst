@@ -2169,19 +2169,17 @@ Background    2 x 8,192 x 468   2 x 64 x 468       2048x39 4 x 12,
 ============= ================= ================== ==========================
 
 The stored words carry the check bits of section 14, so the full-size unit
-has 484 macros, 48 more than release 1.0.
+has 484 macros, 48 more than release 1.0, and the unit at the layout size has
+11.
 
 The park memory takes its write data from the rounding register of section
 6.11, which drives the staged row copies, and its registered read data join
 the background read response in the output multiplexer. Every RAM output
 therefore stays registered, and no net drives more than one row of macros.
 
-A generic Yosys synthesis of the release 1.0 unit at full size (without
-technology mapping) gave 436 macros and about 77,000 cells, most of them
-multiplexers of the flag lookups and of the macro rows. At 16 channels and 256
-taps it gave 9 macros and about 12,500 cells. These figures have not been
-taken again with the decoders, the scrubber and the wider words. The mapped
-netlists are timed in section 10.3.
+Mapped to ASAP7 by make synth, the unit has 200,006 cells at full size and
+56,819 at 16 channels and 256 taps, macros included. The netlists are timed in
+section 10.3.
 
 9.8 Verification
 ----------------
@@ -2386,15 +2384,18 @@ changed slec_ingress after that run, so slec_ingress and the block were
 synthesized again by ``make netlists RUNS="slec_ingress/full
 slec_ingress/reduced slec_top/full"``, and every run was then timed again by
 ``make timing`` and summarized by ``make report``. The other changes since
-that run reformat the RTL without changing a token. The figures are listed
-below in picoseconds. Cell counts include the fakeram macros, whose number
+that run reformat the RTL without changing a token. slec_mem was synthesized
+again with error correction (release 1.1) by ``make netlists`` and timed by
+``make timing``, each with ``RUNS`` set to ``slec_mem/full`` and to
+``slec_mem/reduced``. The slec_top row predates that run and holds the release
+1.0 slec_mem. The figures are listed below in picoseconds. Cell counts include the fakeram macros, whose number
 follows in parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
 ============ ============= ======== ======= ======== =======
 slec_ingress 47,483 (22)   745.7    33.8    820.8    20.4
-slec_mem     132,006 (436) 664.4    25.9    789.7    -2.3
+slec_mem     200,006 (484) 648.6    25.9    774.8    -2.3
 slec_fg      57,291 (2)    545.6    31.2    1,324.4  15.4
 slec_bg      223,769 (6)   565.2    25.9    1,100.0  9.2
 slec_xfer    40,845 (10)   744.5    41.3    1,169.7  15.4
@@ -2419,9 +2420,9 @@ path of slec_bg at WC runs from the reciprocal of the step pipeline into
 ports.
 
 The only negative slack is the hold of staged flop-to-macro pins at BC
-(section 10.2). It is -2.3 ps in slec_mem (35,262.0 ps total), in slec_dtd
+(section 10.2). It is -2.3 ps in slec_mem (42,975.6 ps total), in slec_dtd
 (41.8 ps total, report queue RAM) and in the block (35,303.8 ps total). At
-the layout size slec_mem has the same -2.3 ps (3,899.0 ps total).
+the layout size slec_mem has the same -2.3 ps (4,683.5 ps total).
 
 10.4 Memory unit timing
 -----------------------
@@ -2431,9 +2432,33 @@ In the plain form one cell drove the address or select net of 132 (history)
 or 112 (foreground, park) macros, and that single stage took 2 to 13 ns
 before any buffer was inserted, so slec_mem alone failed setup by 13,362 ps
 at WC and the block by 4,828 ps. In the staged form a row register drives at
-most 10 macro pins. The worst setup path of the unit at WC then ends in the
-fill counters of ``u_flags`` at 671.3 ps (section 10.3), and the only
+most 12 macro pins. The worst setup path of the unit at WC is then the
+combinational path from ``fg_hist_req_valid`` to ``hist_wr_ready`` at 648.6
+ps, which carries both port delays, and the worst path into a flop ends in
+the fill counters of ``u_flags`` at 671.7 ps (section 10.3). The only
 negative slack left is the hold of the flop-to-macro pins at BC.
+
+The error-correction stages of section 14 are listed below with their worst
+setup slack at WC in the full-size netlist, in picoseconds.
+
+=============================== ========== ==================================
+Stage                           Slack (ps) Worst path
+=============================== ========== ==================================
+Decode, background              1,327.0    Bank 0 read data register to
+                                           ``u_decode.fixed_reg``
+Decode, park                    1,372.6    Read data register to
+                                           ``u_park_decode.fixed_reg``
+Decode, history                 1,382.3    Read data register to
+                                           ``u_hist_decode.fixed_reg``
+Decode, foreground              1,383.0    Read data register to
+                                           ``u_fg_decode.fixed_reg``
+Encode, background write        1,227.7    ``bg_coef_wr_data`` to
+                                           ``bg_write_data1_reg``
+Encode, history write           1,256.8    ``hist_wr_data`` to
+                                           ``hist_write_data1_reg``
+Encode, park write              1,280.9    Rounding to
+                                           ``park_write_data2_reg``
+=============================== ========== ==================================
 
 10.5 Layout
 -----------
@@ -2456,11 +2481,11 @@ below.
 ================ ==============================================================
 Top              Floorplan
 ================ ==============================================================
-slec_mem         Die of 183 x 167 um with the nine macros placed by
-                 ``syn/slec_mem_macros.tcl``, placement density 0.55. Every
-                 pin edge of a macro faces a channel of 10 to 11 um that holds
-                 its own logic, so the launching flops of the macro inputs sit
-                 beside their macro. I/O pins on M4 to M7
+slec_mem         Die of 201 x 251 um with the 11 macros placed by
+                 ``syn/slec_mem_macros.tcl`` in three rows, placement density
+                 0.55. Every pin edge of a macro faces a channel of 11 to 16
+                 um that holds its own logic, so the launching flops of the
+                 macro inputs sit beside their macro. I/O pins on M4 to M7
 slec_ingress_rx  Die of 140 x 122 um with the six macros placed by
                  ``syn/slec_ingress_rx_macros.tcl`` in the same way,
                  placement density 0.55
@@ -2478,6 +2503,27 @@ slec_sched and slec_csr_cfg keep the settings they were routed with. Their
 30 % was chosen because at 40 % the first layouts of slec_sched and slec_xfer
 left thousands of violations to the detailed router.
 
+The macro rows of slec_mem are listed below. The four macro columns start at
+x = 12.00, 61.25, 110.50 and 159.75 um, and every macro has its pins on its
+left edge, so each pin edge faces a channel of 16 um (11 um in the first
+column). Each row origin puts the macro pins on M4 tracks.
+
+====== ======= ====== ========================================================
+Row    y (um)  Orient Macros, left to right
+====== ======= ====== ========================================================
+Bottom 7.968   R0     Background bank 0 columns 0 and 1, bank 1 columns 0 and
+                      1 (fakeram7_64x256)
+Middle 64.800  R0     Foreground columns 0 and 1, park columns 0 and 1
+                      (fakeram7_256x256)
+Top    158.760 MX     History rows 0, 1 and 2 (fakeram7_256x256). The fourth
+                      column holds logic only.
+====== ======= ====== ========================================================
+
+The channels are 16 um wide rather than the 10 um of release 1.0, because the
+decoders, encoders and wider row registers take about 8,300 square microns
+of cells at the layout size. That is 57 % of the rows that 10 um channels
+leave between the 2 um halos, more than a placement density of 0.55 allows.
+
 The I/O pins of slec_mem, slec_ingress_rx, slec_xfer, slec_sched,
 slec_bg_step, slec_csr_stats, slec_nlp and slec_fg_mac are kept 0.5 um apart
 (0.4 um on slec_nlp and slec_fg_mac). The flow's default of two tracks packed
@@ -2490,7 +2536,7 @@ parentheses), from the ``make synth`` run of section 10.3.
 ================ =========== ==================================================
 Top              Cells       Plan
 ================ =========== ==================================================
-slec_mem         19,639 (9)  One run
+slec_mem         56,819 (11) One run
 slec_xfer        37,057      One run
 slec_sched       30,433      One run
 slec_egress      5,837       One run
@@ -2507,6 +2553,9 @@ slec_csr_cfg     18,472      One run, shadow configuration and passes
 slec_csr_stats   28,464      One run, statistics and frame event counts
 slec_csr_events  3,619       One run, event FIFO and interrupt status
 ================ =========== ==================================================
+
+slec_mem has grown past the split size with error correction (from 19,639
+cells in release 1.0). It is still laid out whole, in one run.
 
 slec_csr has 54,619 cells at the layout size, so it is split along its
 submodules. The configuration, statistics and event blocks hold 50,555 of
