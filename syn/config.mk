@@ -142,10 +142,13 @@ SLEC_PIN_DISTANCE_slec_nlp    := 0.4
 SLEC_PIN_DISTANCE_slec_fg_mac := 0.4
 
 # slec_mem has 2,116 pins on a perimeter of 904 um, so they take M6 and M7 as
-# well as the flow's M4 and M5.
+# well as the flow's M4 and M5. Its routing capacity is set just before global
+# routing rather than at the floorplan, so that a layout can resume from its
+# clock tree.
 ifeq ($(SLEC_TOP),slec_mem)
-export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M5 M7
+export IO_PLACER_H          = M4 M6
+export IO_PLACER_V          = M5 M7
+export PRE_GLOBAL_ROUTE_TCL = $(SLEC_ROOT)/syn/slec_mem_route.tcl
 endif
 
 export PLACE_PINS_ARGS = $(if $(filter $(SLEC_TOP),$(SLEC_PIN_SPREAD_TOPS)),-min_distance $(or $(SLEC_PIN_DISTANCE_$(SLEC_TOP)),0.5))
