@@ -340,9 +340,22 @@ The sign-off runs that are missing or failed are listed below.
        straight to a fakeram pin in slec_mem, slec_dtd and the block
        (Stint-LEC Microarchitecture, section 10.3)
      - The netlists of make synth have an ideal clock and no hold repair.
-       The routed layouts of slec_mem, slec_dtd and slec_ingress_rx close
-       that hold with their clock trees and hold repair (section 10.6 of the
-       microarchitecture). The full-size netlists are not laid out.
+       The routed layouts of the release 1.0 slec_mem, slec_dtd and
+       slec_ingress_rx close that hold with their clock trees and hold repair
+       (section 10.6 of the microarchitecture). The full-size netlists are
+       not laid out.
+   * - slec_mem with error correction has no layout timed by make
+       pnr_report
+     - The first layout failed global routing. The second, resumed from its
+       clock tree with the routing layers derated by 12 %, routed globally
+       but left -8.1 ps of hold at BC after repair, on paths whose capture
+       clock arrives up to 306 ps after the launch clock. Its detailed
+       routing has not been reported (Stint-LEC Microarchitecture, section
+       10.6).
+   * - The block has not been synthesized again with the error-corrected
+       slec_mem, and the gate-level check has not run on it
+     - Only slec_mem was synthesized again (Stint-LEC Microarchitecture,
+       section 10.3).
 
 1.5 Layout history
 ------------------
@@ -361,7 +374,11 @@ below, one row a top. The tops not listed routed in their first run.
        was ended by the out-of-memory killer at 9.0 GB, 10 % into its first
        iteration, and a repeat with three threads was stopped at 11.6 GB, 20 %
        into it. Routed on the hand-placed rows of 183 x 167 um, and laid out
-       again after the park clear of a path change added its port.
+       again after the park clear of a path change added its port. With
+       error correction (56,819 cells on 201 x 251 um), global routing ended
+       its 30 congestion iterations with five gcells over capacity. A second
+       run, resumed from the clock tree with the layers derated by 12 %
+       instead of 25 %, routed globally without overflow.
    * - slec_sched
      - At 40 % utilization thousands of violations were left to the detailed
        router. At 30 %, beside three other layouts, it was stopped at 8.0 GB,

@@ -2635,7 +2635,9 @@ slec_bg_acc. Yosys (``equiv_make``,
 ``equiv_simple`` and ``equiv_induct`` with the memories mapped to flops)
 proved the old and the present slec_xfer equal at 16 channels, and the old and
 the present slec_bg_acc equal, so those two layouts stand for the present
-RTL. The tops are listed below with the figures of make pnr_report, in
+RTL. The slec_mem row is the release 1.0 unit (nine macros on a die of 183 x
+167 um), because the unit with error correction has no reported layout (see
+the end of this section). The tops are listed below with the figures of make pnr_report, in
 picoseconds and square microns. No top has an unrouted net. The reset columns
 give the worst setup or hold slack of any path from ``rst_n`` or from a reset
 stage flop, and "none" marks a datapath part without a reset.
@@ -2683,8 +2685,40 @@ input pins below zero (OpenSTA on the routed database and its parasitics).
 
 The detailed router took 22 to 27 minutes with four threads for slec_nlp,
 slec_fg_mac and slec_ingress_rx, at a peak of 10.4, 11.5 and 8.8 GB. slec_sched
-and slec_mem, laid out again on the present RTL with six threads, took 17 and
-20 minutes at a peak of 12.0 and 12.7 GB.
+and the release 1.0 slec_mem, laid out again with six threads, took 17 and 20
+minutes at a peak of 12.0 and 12.7 GB.
+
+slec_mem with error correction (56,819 cells and 11 macros at the layout
+size) was laid out by ``make layouts PNR_TOPS=slec_mem PNR_CORES=4`` on the
+floorplan of section 10.5. It has no figures from make pnr_report. The two
+runs are listed below, with times and peak memory from the flow logs.
+
+===== ============================ ===========================================
+Run   Start                        Outcome
+===== ============================ ===========================================
+1     Synthesized netlist, layers  Floorplan to clock tree in 9.8 min, with
+      derated by 25 % (platform)   4,203 hold buffers at clock tree synthesis.
+                                   Global routing failed after its 30
+                                   congestion iterations (39.6 min, 2.0 GB)
+                                   with five gcells over capacity, beside the
+                                   pin edges of the middle row.
+2     Clock tree of run 1, layers  Global routing without overflow in 8.6 min.
+      derated by 12 %              The repair on its parasitics inserted 284
+      (``syn/slec_mem_route.tcl``) buffers for slew and 234 hold buffers, and
+                                   left -8.1 ps of hold on
+                                   ``u_fg_decode.syndrome_reg[5]`` (57.3 min,
+                                   2.4 GB). Detailed routing has not been
+                                   reported.
+===== ============================ ===========================================
+
+The hold left by run 2 lies on paths with a late capture clock. At BC on the
+parasitics of global routing, the clock reaches the history row registers
+after 240.3 ps and the foreground decode registers after 581.4 ps (341.1 ps
+of skew). The read data register of the foreground is clocked 306.2 ps before
+the decode register that it feeds, and hold repair has put chains of ten
+buffers on such paths. Eight endpoints keep -2.4 to -8.6 ps at BC, all of them foreground
+decode registers, scrubber foreground word registers or data pins of the
+history and foreground macros (OpenSTA on the database of global routing).
 
 10.7 Gate-level check
 ---------------------
