@@ -349,9 +349,10 @@ The sign-off runs that are missing or failed are listed below.
      - The first layout failed global routing. The second, resumed from its
        clock tree with the routing layers derated by 12 %, routed globally
        but left -8.1 ps of hold at BC after repair, on paths whose capture
-       clock arrives up to 306 ps after the launch clock. Its detailed
-       routing has not been reported (Stint-LEC Microarchitecture, section
-       10.6).
+       clock arrives up to 306 ps after the launch clock, and was stopped at
+       13.2 GB, 20 % into the first iteration of the detailed router. At
+       56,819 cells the unit is past the split size and does not fit the
+       machine whole (Stint-LEC Microarchitecture, section 10.6).
    * - The block has not been synthesized again with the error-corrected
        slec_mem, and the gate-level check has not run on it
      - Only slec_mem was synthesized again (Stint-LEC Microarchitecture,
@@ -378,7 +379,9 @@ below, one row a top. The tops not listed routed in their first run.
        error correction (56,819 cells on 201 x 251 um), global routing ended
        its 30 congestion iterations with five gcells over capacity. A second
        run, resumed from the clock tree with the layers derated by 12 %
-       instead of 25 %, routed globally without overflow.
+       instead of 25 %, routed globally without overflow and was stopped at
+       13.2 GB, 20 % into the first iteration of the detailed router, when
+       the machine ran short of memory.
    * - slec_sched
      - At 40 % utilization thousands of violations were left to the detailed
        router. At 30 %, beside three other layouts, it was stopped at 8.0 GB,

@@ -2690,8 +2690,9 @@ minutes at a peak of 12.0 and 12.7 GB.
 
 slec_mem with error correction (56,819 cells and 11 macros at the layout
 size) was laid out by ``make layouts PNR_TOPS=slec_mem PNR_CORES=4`` on the
-floorplan of section 10.5. It has no figures from make pnr_report. The two
-runs are listed below, with times and peak memory from the flow logs.
+floorplan of section 10.5. Neither of its two runs routed, so it has no
+figures from make pnr_report. The runs are listed below, with times and
+memory from the flow logs.
 
 ===== ============================ ===========================================
 Run   Start                        Outcome
@@ -2707,8 +2708,10 @@ Run   Start                        Outcome
       (``syn/slec_mem_route.tcl``) buffers for slew and 234 hold buffers, and
                                    left -8.1 ps of hold on
                                    ``u_fg_decode.syndrome_reg[5]`` (57.3 min,
-                                   2.4 GB). Detailed routing has not been
-                                   reported.
+                                   2.4 GB). Stopped in the first iteration of
+                                   the detailed router, at 20 % and 13.2 GB
+                                   after 5.6 min (17.0 GB resident), when the
+                                   machine ran short of memory.
 ===== ============================ ===========================================
 
 The hold left by run 2 lies on paths with a late capture clock. At BC on the
@@ -2716,9 +2719,16 @@ parasitics of global routing, the clock reaches the history row registers
 after 240.3 ps and the foreground decode registers after 581.4 ps (341.1 ps
 of skew). The read data register of the foreground is clocked 306.2 ps before
 the decode register that it feeds, and hold repair has put chains of ten
-buffers on such paths. Eight endpoints keep -2.4 to -8.6 ps at BC, all of them foreground
-decode registers, scrubber foreground word registers or data pins of the
-history and foreground macros (OpenSTA on the database of global routing).
+buffers on such paths. Eight endpoints keep -2.4 to -8.6 ps at BC, all of
+them foreground decode registers, scrubber foreground word registers or data
+pins of the history and foreground macros (OpenSTA on the database of global
+routing).
+
+The detailed router of run 2 grew by about 5 GB for every 10 % of its first
+iteration (7.6 GB at 10 %, 13.2 GB at 20 %), so a whole iteration would not
+fit the 24 GB of the machine. The unit with error correction can therefore
+not be laid out whole on this floorplan. It needs a split along its
+memories, as the other units past the split size have, or fewer cells.
 
 10.7 Gate-level check
 ---------------------
