@@ -2555,7 +2555,8 @@ slec_csr_events  3,619       One run, event FIFO and interrupt status
 ================ =========== ==================================================
 
 slec_mem has grown past the split size with error correction (from 19,639
-cells in release 1.0). It is still laid out whole, in one run.
+cells in release 1.0). It is still laid out whole, in one run, and its
+detailed router does not fit the machine (section 10.6).
 
 slec_csr has 54,619 cells at the layout size, so it is split along its
 submodules. The configuration, statistics and event blocks hold 50,555 of
