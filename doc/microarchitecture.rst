@@ -1858,7 +1858,7 @@ slec_mem holds the foreground, park, history and background memories, the
 validity flags, the readback path, the copy engine, the error log and the
 scrubber. Every request is registered when it is accepted and drives its
 memory in the next cycle, so at most one access reaches each memory in a
-cycle. Write data are encoded before the request register (section 14.3). The
+cycle. Write data are encoded before the request register (section 14.5). The
 four memories have a read latency of three cycles (section 9.7). Their
 registered read data pass one registered decoder stage and are then zeroed or
 selected by bank on the way to the port, which gives every read port a fixed
@@ -2226,19 +2226,17 @@ Background    2 x 8,192 x 468   2 x 64 x 468       2048x39 4 x 12,
 ============= ================= ================== ==========================
 
 The stored words carry the check bits of section 14, so the full-size unit
-has 484 macros, 48 more than release 1.0.
+has 484 macros, 48 more than release 1.0, and the unit at the layout size has
+11.
 
 The park memory takes its write data from the rounding register of section
 6.11, which drives the staged row copies, and its registered read data join
 the background read response in the output multiplexer. Every RAM output
 therefore stays registered, and no net drives more than one row of macros.
 
-A generic Yosys synthesis of the release 1.0 unit at full size (without
-technology mapping) gave 436 macros and about 77,000 cells, most of them
-multiplexers of the flag lookups and of the macro rows. At 16 channels and 256
-taps it gave 9 macros and about 12,500 cells. These figures have not been
-taken again with the decoders, the scrubber and the wider words. The mapped
-netlists are timed in section 10.3.
+Mapped to ASAP7 by make synth, the unit has 200,006 cells at full size and
+56,819 at 16 channels and 256 taps, macros included. The netlists are timed in
+section 10.3.
 
 9.8 Verification
 ----------------
@@ -2251,7 +2249,7 @@ mid-traffic followed by requests in the first cycle after it. It runs at 8
 channels and 64 taps, at 16 channels and 128 taps, and at 16 channels and 256
 taps on the macro array of the synthesis path with macro models. The wrapper
 is also tested alone on five tilings. The error-correction checks of the unit
-are listed in section 14.3. A SymbiYosys run on the copy engine and the channel flags
+are listed in section 14.5. A SymbiYosys run on the copy engine and the channel flags
 checks the copy and park-valid properties of the bound checker as immediate
 assertions (section 8.14).
 
@@ -2486,9 +2484,33 @@ In the plain form one cell drove the address or select net of 132 (history)
 or 112 (foreground, park) macros, and that single stage took 2 to 13 ns
 before any buffer was inserted, so slec_mem alone failed setup by 13,362 ps
 at WC and the block by 4,828 ps. In the staged form a row register drives at
-most 10 macro pins. The worst setup path of the unit at WC then ends in the
-fill counters of ``u_flags`` at 671.3 ps (section 10.3), and the only
+most 12 macro pins. The worst setup path of the unit at WC is then the
+combinational path from ``fg_hist_req_valid`` to ``hist_wr_ready`` at 648.6
+ps, which carries both port delays, and the worst path into a flop ends in
+the fill counters of ``u_flags`` at 671.7 ps (section 10.3). The only
 negative slack left is the hold of the flop-to-macro pins at BC.
+
+The error-correction stages of section 14 are listed below with their worst
+setup slack at WC in the full-size netlist, in picoseconds.
+
+=============================== ========== ==================================
+Stage                           Slack (ps) Worst path
+=============================== ========== ==================================
+Decode, background              1,327.0    Bank 0 read data register to
+                                           ``u_decode.fixed_reg``
+Decode, park                    1,372.6    Read data register to
+                                           ``u_park_decode.fixed_reg``
+Decode, history                 1,382.3    Read data register to
+                                           ``u_hist_decode.fixed_reg``
+Decode, foreground              1,383.0    Read data register to
+                                           ``u_fg_decode.fixed_reg``
+Encode, background write        1,227.7    ``bg_coef_wr_data`` to
+                                           ``bg_write_data1_reg``
+Encode, history write           1,256.8    ``hist_wr_data`` to
+                                           ``hist_write_data1_reg``
+Encode, park write              1,280.9    Rounding to
+                                           ``park_write_data2_reg``
+=============================== ========== ==================================
 
 10.5 Layout
 -----------
@@ -2511,11 +2533,11 @@ below.
 ================ ==============================================================
 Top              Floorplan
 ================ ==============================================================
-slec_mem         Die of 183 x 167 um with the nine macros placed by
-                 ``syn/slec_mem_macros.tcl``, placement density 0.55. Every
-                 pin edge of a macro faces a channel of 10 to 11 um that holds
-                 its own logic, so the launching flops of the macro inputs sit
-                 beside their macro. I/O pins on M4 to M7
+slec_mem         Die of 201 x 251 um with the 11 macros placed by
+                 ``syn/slec_mem_macros.tcl`` in three rows, placement density
+                 0.55. Every pin edge of a macro faces a channel of 11 to 16
+                 um that holds its own logic, so the launching flops of the
+                 macro inputs sit beside their macro. I/O pins on M4 to M7
 slec_ingress_rx  Die of 140 x 122 um with the six macros placed by
                  ``syn/slec_ingress_rx_macros.tcl`` in the same way,
                  placement density 0.55
@@ -2533,6 +2555,27 @@ slec_sched and slec_csr_cfg keep the settings they were routed with. Their
 30 % was chosen because at 40 % the first layouts of slec_sched and slec_xfer
 left thousands of violations to the detailed router.
 
+The macro rows of slec_mem are listed below. The four macro columns start at
+x = 12.00, 61.25, 110.50 and 159.75 um, and every macro has its pins on its
+left edge, so each pin edge faces a channel of 16 um (11 um in the first
+column). Each row origin puts the macro pins on M4 tracks.
+
+====== ======= ====== ========================================================
+Row    y (um)  Orient Macros, left to right
+====== ======= ====== ========================================================
+Bottom 7.968   R0     Background bank 0 columns 0 and 1, bank 1 columns 0 and
+                      1 (fakeram7_64x256)
+Middle 64.800  R0     Foreground columns 0 and 1, park columns 0 and 1
+                      (fakeram7_256x256)
+Top    158.760 MX     History rows 0, 1 and 2 (fakeram7_256x256). The fourth
+                      column holds logic only.
+====== ======= ====== ========================================================
+
+The channels are 16 um wide rather than the 10 um of release 1.0, because the
+decoders, encoders and wider row registers take about 8,300 square microns
+of cells at the layout size. That is 57 % of the rows that 10 um channels
+leave between the 2 um halos, more than a placement density of 0.55 allows.
+
 The I/O pins of slec_mem, slec_ingress_rx, slec_xfer, slec_sched,
 slec_bg_step, slec_csr_stats, slec_nlp and slec_fg_mac are kept 0.5 um apart
 (0.4 um on slec_nlp and slec_fg_mac). The flow's default of two tracks packed
@@ -2545,7 +2588,7 @@ parentheses), from the ``make synth`` run of section 10.3.
 ================ =========== ==================================================
 Top              Cells       Plan
 ================ =========== ==================================================
-slec_mem         19,639 (9)  One run
+slec_mem         56,819 (11) One run
 slec_xfer        37,057      One run
 slec_sched       30,433      One run
 slec_egress      5,837       One run
@@ -2562,6 +2605,10 @@ slec_csr_cfg     18,472      One run, shadow configuration and passes
 slec_csr_stats   28,464      One run, statistics and frame event counts
 slec_csr_events  3,619       One run, event FIFO and interrupt status
 ================ =========== ==================================================
+
+slec_mem has grown past the split size with error correction (from 19,639
+cells in release 1.0). It is still laid out whole, in one run, and its
+detailed router does not fit the machine (section 10.6).
 
 slec_csr has 54,619 cells at the layout size, so it is split along its
 submodules. The configuration, statistics and event blocks hold 50,555 of
@@ -2642,7 +2689,9 @@ slec_bg_acc. Yosys (``equiv_make``,
 ``equiv_simple`` and ``equiv_induct`` with the memories mapped to flops)
 proved the old and the present slec_xfer equal at 16 channels, and the old and
 the present slec_bg_acc equal, so those two layouts stand for the present
-RTL. The tops are listed below with the figures of make pnr_report, in
+RTL. The slec_mem row is the release 1.0 unit (nine macros on a die of 183 x
+167 um), because the unit with error correction has no reported layout (see
+the end of this section). The tops are listed below with the figures of make pnr_report, in
 picoseconds and square microns. No top has an unrouted net. The reset columns
 give the worst setup or hold slack of any path from ``rst_n`` or from a reset
 stage flop, and "none" marks a datapath part without a reset.
@@ -2690,8 +2739,50 @@ input pins below zero (OpenSTA on the routed database and its parasitics).
 
 The detailed router took 22 to 27 minutes with four threads for slec_nlp,
 slec_fg_mac and slec_ingress_rx, at a peak of 10.4, 11.5 and 8.8 GB. slec_sched
-and slec_mem, laid out again on the present RTL with six threads, took 17 and
-20 minutes at a peak of 12.0 and 12.7 GB.
+and the release 1.0 slec_mem, laid out again with six threads, took 17 and 20
+minutes at a peak of 12.0 and 12.7 GB.
+
+slec_mem with error correction (56,819 cells and 11 macros at the layout
+size) was laid out by ``make layouts PNR_TOPS=slec_mem PNR_CORES=4`` on the
+floorplan of section 10.5. Neither of its two runs routed, so it has no
+figures from make pnr_report. The runs are listed below, with times and
+memory from the flow logs.
+
+===== ============================ ===========================================
+Run   Start                        Outcome
+===== ============================ ===========================================
+1     Synthesized netlist, layers  Floorplan to clock tree in 9.8 min, with
+      derated by 25 % (platform)   4,203 hold buffers at clock tree synthesis.
+                                   Global routing failed after its 30
+                                   congestion iterations (39.6 min, 2.0 GB)
+                                   with five gcells over capacity, beside the
+                                   pin edges of the middle row.
+2     Clock tree of run 1, layers  Global routing without overflow in 8.6 min.
+      derated by 12 %              The repair on its parasitics inserted 284
+      (``syn/slec_mem_route.tcl``) buffers for slew and 234 hold buffers, and
+                                   left -8.1 ps of hold on
+                                   ``u_fg_decode.syndrome_reg[5]`` (57.3 min,
+                                   2.4 GB). Stopped in the first iteration of
+                                   the detailed router, at 20 % and 13.2 GB
+                                   after 5.6 min (17.0 GB resident), when the
+                                   machine ran short of memory.
+===== ============================ ===========================================
+
+The hold left by run 2 lies on paths with a late capture clock. At BC on the
+parasitics of global routing, the clock reaches the history row registers
+after 240.3 ps and the foreground decode registers after 581.4 ps (341.1 ps
+of skew). The read data register of the foreground is clocked 306.2 ps before
+the decode register that it feeds, and hold repair has put chains of ten
+buffers on such paths. Eight endpoints keep -2.4 to -8.6 ps at BC, all of
+them foreground decode registers, scrubber foreground word registers or data
+pins of the history and foreground macros (OpenSTA on the database of global
+routing).
+
+The detailed router of run 2 grew by about 5 GB for every 10 % of its first
+iteration (7.6 GB at 10 %, 13.2 GB at 20 %), so a whole iteration would not
+fit the 24 GB of the machine. The unit with error correction can therefore
+not be laid out whole on this floorplan. It needs a split along its
+memories, as the other units past the split size have, or fewer cells.
 
 10.7 Gate-level check
 ---------------------
@@ -4122,41 +4213,7 @@ A register access is decided at the end of its decode cycle, and PREADY
 follows in the next cycle. The timing of the new registers against that
 decision is listed below.
 
-=============================== ===============================================
-Event                           Cycle
-=============================== ===============================================
-ECC_COUNT or ECC_CAPTURE read   The log ports are sampled in the decode cycle
-START accepted                  BUSY, ``inject_valid`` and the copy are set
-                                in the PREADY cycle
-START refused                   Decided from BUSY, INJECT_ADDR and INJECT_BITS
-                                as they stand in the decode cycle
-ECC_CLEAR write                 ``ecc_clear_valid`` is high in the PREADY cycle
-                                only
-``inject_done``                 BUSY and ``inject_valid`` are low from the next
-                                cycle
-=============================== ===============================================
-
-An ``inject_done`` taken at the edge that ends the decode cycle of a START
-write therefore refuses that write, because BUSY is still set in the decode
-cycle. Software that reads BUSY clear before it writes START never meets this
-case. The START range check uses registered fields only, and the log ports
-reach PRDATA through an eight-way selection and the global read multiplexer.
-
-slec_csr was synthesized alone at the layout size (16 channels, 256 taps) on
-this RTL, and its setup slack at WC is listed below. The worst path of the
-unit is still the one from ``dtd_stat_valid`` to ``tone_stat_ready``. The
-full-size figures of section 10.3 were not run again.
-
-============================ ===========
-Path                         Setup slack
-============================ ===========
-Worst of the unit            468.3 ps
-Log ports to PRDATA          1,127.5 ps
-Through slec_csr_ecc         1,427.8 ps
-============================ ===========
-
-14.5 Memory unit
-----------------
+=============================== ========================================----------------
 
 Every write of slec_mem stores an encoded word, and every read of valid data
 is decoded once, in one registered stage per memory. The write paths are
