@@ -54,13 +54,19 @@ patrol scrubber. The block runs from one 450 MHz clock in the ASAP7 flow.
 
 ## Release state
 
-This tree is release 1.0. Every feature is built, `.ci/run` passes, make synth
-and make pnr run to their reports, and make pnr routes all 16 layout tops
-without violations or negative slack. The Stint-LEC Known Issues list no data
-corruption or hang. They list every target that is missed, every weakness
-found, and the sign-off limits that remain: the parts of five units that are
-timed by synthesis alone, and the flop-to-fakeram hold of the full-size
-netlists before layout.
+This tree is release 1.1, which holds release 1.0 and the first item of the
+later work, error correction on the model and history memories. Every feature
+is built and `.ci/run` passes. make synth runs to its report on the RTL with
+error correction. Of the layout tops that error correction changed,
+slec_csr_events, slec_bg_step and slec_xfer were laid out again, and slec_mem
+has no routed layout after two attempts: at 56,819 cells it is past the
+split size and outgrows the machine in detailed routing (Stint-LEC Known
+Issues, section 1.4). The Known Issues list no data corruption or hang. They
+list every target that is missed, every weakness found, and the sign-off
+limits that remain: the slec_mem layout, the parts of five units that are
+timed by synthesis alone, the flop-to-fakeram hold of the full-size netlists
+before layout, and the full-load run, which was not repeated with error
+correction.
 
 ## Use
 
@@ -129,4 +135,4 @@ reasons are listed in the Stint-LEC Known Issues.
 | Error correction against the block model: corrected and uncorrectable errors in every memory, invalid regions, scrubber, injection, resets, random injections | every frame and log register | 15 tests passed, 305 s of CPU; 2 slow random runs of 600 periods passed | `make test` (`dv/tests/top_ecc`), slow `test_ecc_random_long` |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
-CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 34 min (make test 28 min, then coverage, lint, elab, formal and mutants) with 455 passed and 0 failed, while slow tests ran on the other cores. make test also reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure. Coverage was 99.8 % of lines and 99.5 % of branches with 37 of 37 cover points hit, formal passed 6 of 6 tasks and the 32 mutants were all killed.
+CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 59 min (make test 46.5 min, then coverage, lint, elab, formal and mutants) with 528 passed and 0 failed, while layouts and a full-size simulation ran on the other cores of the machine for its first half. make test also reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure. Coverage was 99.8 % of lines and 99.5 % of branches with 45 of 45 cover points hit, formal passed 8 of 8 tasks, and of the 44 mutants 42 were killed and 2 are waived (Stint-LEC Verification Plan, section 11).
