@@ -413,6 +413,15 @@ The sign-off runs that are missing or failed are listed below.
        that size are split, and a clock tree that balances the read data
        registers against the decode registers.
 
+   * - slec_xfer with error correction has no layout timed by make
+       pnr_report
+     - Its first layout on the RTL with error correction was still in
+       detailed routing, with 7,890 violations after the first iteration,
+       when the tree was released. The change adds one flag to the e_b
+       strobe and one term to the spoil rule, and the unit synthesizes with
+       +750.5 ps of setup slack at WC at full size. The release 1.0 layout
+       stands in section 10.6 of the microarchitecture.
+
 1.5 Layout history
 ------------------
 

@@ -2677,21 +2677,21 @@ repeats the check on the layouts already made.
 10.6 Layout results
 -------------------
 
-Every top of section 10.5 has a routed layout in one build, and one ``make
+Release 1.0 laid out every top of section 10.5 in one build, and one ``make
 pnr_report`` run timed all 16 at both corners. The layouts were made with
 ``make layouts PNR_TOPS="<tops>"`` in ``syn/``, with ``PNR_CORES`` of 2 for
-the small tops and 3 to 6 for the large ones, one or two tops at a time. Each
-was made from the present RTL, up to a reformatting of the RAM wrappers and of
-some tone and comfort-noise files that leaves every token unchanged, with two
-exceptions. slec_xfer and slec_bg_step were laid out before a change that
-aligned the stage registers of slec_xfer and named the port widths of
-slec_bg_acc. Yosys (``equiv_make``,
-``equiv_simple`` and ``equiv_induct`` with the memories mapped to flops)
-proved the old and the present slec_xfer equal at 16 channels, and the old and
-the present slec_bg_acc equal, so those two layouts stand for the present
-RTL. The slec_mem row is the release 1.0 unit (nine macros on a die of 183 x
-167 um), because the unit with error correction has no reported layout (see
-the end of this section). The tops are listed below with the figures of make pnr_report, in
+the small tops and 3 to 6 for the large ones, one or two tops at a time.
+Error correction changed the RTL of four tops. slec_csr_events and
+slec_bg_step were laid out again on it in a second build with ``PNR_CORES`` of
+2 and timed by ``make pnr_report PNR_TOPS="slec_csr_events slec_bg_step"``,
+and their rows below come from that build. The layout of slec_xfer on the same
+build had not finished its detailed routing (7,890 violations after the first
+iteration, about 45 minutes into the run with two threads) when the tree was
+released, so its row is still the release 1.0 layout, whose RTL lacks only
+the error flag of the e_b strobe. The RTL of the other twelve tops is
+unchanged, and their rows are those of the release 1.0 build. The slec_mem row is the release 1.0
+unit (nine macros on a die of 183 x 167 um), because the unit with error
+correction has no routed layout (see the end of this section). The tops are listed below with the figures of make pnr_report, in
 picoseconds and square microns. No top has an unrouted net. The reset columns
 give the worst setup or hold slack of any path from ``rst_n`` or from a reset
 stage flop, and "none" marks a datapath part without a reset.
@@ -2708,13 +2708,13 @@ slec_nlp         31,471     4,518.7   0   418.8    56.9    56.9     983.1    41.
 slec_ingress_rx  22,233     12,370.3  0   179.5    74.8    140.3    786.0    15.1    95.2
 slec_fg_mac      38,468     4,960.4   0   314.9    60.8    95.3     739.6    27.9    66.2
 slec_bg_lane     11,317     1,529.4   0   69.2     32.1    none     827.0    27.8    none
-slec_bg_step     21,418     2,778.1   0   29.3     39.4    139.1    806.0    27.6    90.0
+slec_bg_step     21,402     2,785.9   0   63.5     40.4    119.2    836.8    32.1    79.2
 slec_bg_sum      3,678      579.6     0   829.2    72.5    none     1,205.8  43.3    none
 slec_tone_corr   14,320     1,866.6   0   198.3    97.9    none     896.0    44.0    none
 slec_tone_stream 5,714      939.8     0   473.7    31.1    none     1,038.0  30.1    none
 slec_csr_cfg     17,841     2,817.3   0   526.7    58.8    112.6    790.9    24.7    77.1
 slec_csr_stats   27,230     4,184.8   0   282.4    56.3    99.1     706.5    24.8    69.2
-slec_csr_events  3,663      520.1     0   798.3    71.9    116.4    1,156.9  46.2    77.3
+slec_csr_events  3,707      520.7     0   786.8    65.2    109.2    1,178.4  45.4    75.5
 ================ ========== ========= === ======== ======= ======== ======== ======= ========
 
 The eight tops that were routed first came out of the same flow settings
