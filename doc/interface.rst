@@ -722,6 +722,7 @@ Offset  Name           Type Reset        Fields
 0x0000C FRAME_CYCLES   RW   FRAME_INIT   [19:0] cycles per period, 2,048 to
                                          1,048,575
 0x00010 QUANTUM        RW   QUANTUM_INIT [15:0] frames per quantum, 1 or more
+                                         and within the transfer rule
 0x00014 STATUS         RO   0            [1:0] phase (0 IDLE, 1 COMMIT,
                                          2 PROCESS, 3 BOUNDARY),
                                          [2] tick pending
@@ -808,6 +809,23 @@ slots, 300 enabled channels in group 0 and none in other groups, a
 reservation of up to 150 slots for group 0 does not change the sum, and
 group 1 can reserve at most 106 slots.
 
+QUANTUM is also bound by a transfer rule. The transfer span of channel c is
+H(c) = (D + 1) x M / 8 frames, from its shadow CH_XFER. It is the longest
+holding that a transfer can need, because the interval in which a slot is
+granted does not qualify and D whole intervals must follow it. H(c) must not
+exceed QUANTUM for any channel whose shadow CH_CTRL has ENABLE set. A QUANTUM
+write below the largest H(c) of those channels, a CH_XFER write to such a
+channel that raises its H(c) above QUANTUM, and a CH_CTRL write that sets
+ENABLE on a channel whose H(c) exceeds QUANTUM are refused with PSLVERR and
+leave the register unchanged. The check uses the QUANTUM register, so a
+running quantum keeps the length it started with. With the rule, a channel
+that wins a slot at a quantum end keeps it long enough to transfer even when
+urgent channels outnumber the slots, and every quantum contains the end of an
+interval of every enabled channel, which is where its far-end activity is
+taken. With every channel disabled, as after reset, any QUANTUM of 1 or more
+is accepted. For example, the reset CH_XFER (M = 128, D = 3) needs a QUANTUM
+of at least 64, and MSEL 3 with D 5 needs at least 384.
+
 7.3 Channel configuration
 -------------------------
 
@@ -871,7 +889,9 @@ Unused bits read as zero and are ignored on write. A write with LAW 3, TAIL 0,
 TAIL above NT, GROUP at or above NUM_GROUPS or D 0 is refused with PSLVERR.
 Every value of the CH_DETECT, CH_NLP and CH_TONE fields is legal.
 A CH_CTRL write that changes ENABLE or GROUP is also refused when it would
-break the sharing rule of section 7.2.
+break the sharing rule of section 7.2, and a CH_CTRL write that sets ENABLE
+or a CH_XFER write is refused when it would break the transfer rule of
+section 7.2.
 CH_CMD is write-only. NEW_CALL is held until the next tick's reception pass.
 CLR_STATS takes effect at once.
 

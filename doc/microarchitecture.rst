@@ -1848,6 +1848,41 @@ The reservation proof covers only the first quantum end after reset with a
 fixed group layout, and the two-quanta urgent bound is not proved. Both run
 as concurrent assertions in simulation (Stint-LEC Known Issues, section 1.3).
 
+8.15 Transfer rule
+------------------
+
+A transfer needs D qualifying intervals in one holding, and the interval in
+which the slot is granted never qualifies, so a holding of a channel with
+interval length I = M / 8 frames must last up to (D + 1) I BOUNDARY phases
+before its transfer. When urgent channels outnumber the slots, an urgent
+holder ranks below every urgent waiter at a quantum end (section 8.4), so
+every holding ends at the first quantum end after its grant, and the
+two-quanta bound of section 8.11 allows no longer holding. A quantum shorter
+than (D + 1) I therefore lets no such channel transfer, and its foreground
+never becomes valid. A quantum shorter than I also contains quantum ends with
+no interval end of a channel, where ACT_CUR is clear and the quantum-end
+passes release the slot of a holder whose far end is active.
+
+slec_csr therefore keeps QUANTUM at or above the transfer span
+H(c) = (D + 1) I of every channel that is enabled in the shadow
+configuration (interface specification, section 7.2). A slot granted at a
+quantum end is then held for QUANTUM BOUNDARY phases, which contain the
+granting interval and D whole intervals in every alignment, and the transfer
+at the quantum end that ends the holding is made before the reallocation
+(section 8.8). Every quantum contains at least two interval ends of every
+enabled channel, so the quantum-end passes, which take activity from ACT_CUR
+alone, see the activity of the running quantum. The scheduler is unchanged.
+
+slec_csr counts the shadow-enabled channels per (MSEL, D) pair, 60 counts of
+NUM_CHANNELS + 1 values, beside the enabled counts of the sharing rule. A
+CH_CTRL write reads the old shadow CH_CTRL and the shadow CH_XFER of its
+channel, and a CH_XFER write reads the old shadow CH_XFER and the shadow
+CH_CTRL, before either writes. A write that sets ENABLE adds its channel to
+the count of its pair, one that clears it removes the channel, and a CH_XFER
+write to an enabled channel moves it from the old pair to the new one. The
+largest H of the pairs with a nonzero count is registered after every
+change, and a QUANTUM write is compared with it.
+
 9. Memory unit
 ==============
 
