@@ -106,6 +106,7 @@ module slec_bg_checker #(
     bg_coef_rd_req_valid && bg_coef_wr_valid |-> bg_coef_rd_req_word[0] != bg_coef_wr_word[0]);
 
   // verilator lint_off TICKCOUNT
+  // The write trails its read by 15 cycles, and a delay line that short costs little.
   write_follows_read :
   assert property (@(posedge clk) disable iff (off) bg_coef_wr_valid |-> $past(
       bg_coef_rd_req_valid, WRITE_DISTANCE
@@ -114,6 +115,7 @@ module slec_bg_checker #(
   ) == bg_coef_wr_word && $past(
       bg_coef_rd_req_slot, WRITE_DISTANCE
   ) == bg_coef_wr_slot);
+  // verilator lint_on TICKCOUNT
 
   // Responses come back a fixed latency after the request
   coef_response_latency :

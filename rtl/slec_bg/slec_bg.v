@@ -108,7 +108,8 @@ module slec_bg #(
   );
 
   // The slot stream carries every reset, and a missing send-in frame already
-  // arrives as silence, so these inputs are not needed here.
+  // arrives as silence, so these inputs are not needed here. Only MU, A, FLOOR,
+  // TAIL and IPNLMS of the configuration are kept.
   // verilator lint_off UNUSEDSIGNAL
   wire unused_inputs = &{1'b0, apply_cfg, apply_new_call, apply_tail_change, bg_sin_rsp_flags};
   // verilator lint_on UNUSEDSIGNAL

@@ -105,6 +105,7 @@ module slec_bg_acc #(
       assign weighted_acc  = weighted_acc_reg;
     end else begin : g_no_weighted
       // verilator lint_off UNUSEDSIGNAL
+      // Builds without IPNLMS_EN form no L1 or Q sums.
       wire unused_terms = &{1'b0, coef_magnitudes, power_terms, weighted_in_range};
       // verilator lint_on UNUSEDSIGNAL
 

@@ -46,6 +46,7 @@ module slec_bg_lane #(
   reg signed [SAMPLE_W-1:0] filter1_reg;
 
   // verilator lint_off UNUSEDSIGNAL
+  // The low byte is dropped by the rounding shift.
   wire signed [COEF_W:0] coef_rounded_in = $signed(coef_in) + 25'sd128;
   // verilator lint_on UNUSEDSIGNAL
   wire signed [COEF_W-8:0] coef_scaled_in = coef_rounded_in[COEF_W:8];
@@ -85,6 +86,7 @@ module slec_bg_lane #(
       reg signed  [SAMPLE_W-1:0] filter3_reg;
 
       // verilator lint_off UNUSEDSIGNAL
+      // Bits 31:16 of rs(p1, 15) repeat the sign because abs(S_M) is at most 32,767.
       wire signed [        31:0] rounded_full = (product1_reg + 32'sd16384) >>> 15;
       // verilator lint_on UNUSEDSIGNAL
       wire        [        31:0] gain_shifted = gain_raw2_reg >> gain_shift;
@@ -133,6 +135,7 @@ module slec_bg_lane #(
       end
 
       // verilator lint_off UNUSEDSIGNAL
+      // Builds without IPNLMS_EN have no gain path.
       wire unused_gain = &{1'b0, gain_mantissa, gain_shift, gain_base, magnitude1_reg};
       // verilator lint_on UNUSEDSIGNAL
 
@@ -197,6 +200,7 @@ module slec_bg_lane #(
   reg signed [SAMPLE_W-1:0] filter8_reg;
 
   // verilator lint_off UNUSEDSIGNAL
+  // The clamp keeps bit 28 a copy of the sign, and the halving drops bit 0.
   wire signed [28:0] half_rounded = {half6_reg[27], half6_reg} + {28'd0, round6_reg};
   // verilator lint_on UNUSEDSIGNAL
   wire signed [27:0] coef_sum = {{4{coef7_reg[COEF_W-1]}}, coef7_reg} + {delta7_reg[26], delta7_reg};
@@ -230,6 +234,7 @@ module slec_bg_lane #(
   reg signed  [SAMPLE_W-1:0] filter10_reg;
 
   // verilator lint_off UNUSEDSIGNAL
+  // The low byte is dropped by the rounding shift.
   wire signed [    COEF_W:0] coef_rounded = $signed(coef8_reg) + 25'sd128;
   // verilator lint_on UNUSEDSIGNAL
   wire signed [  COEF_W-8:0] coef_scaled = coef_rounded[COEF_W:8];
@@ -266,6 +271,7 @@ module slec_bg_lane #(
 
       wire [31:0] product_abs = product10_reg[31] ? (32'd0 - product10_reg) : product10_reg;
       // verilator lint_off UNUSEDSIGNAL
+      // abs(hr f) is at most 2^30, so the rounded value fits in 16 bits.
       wire [31:0] echo_rounded = (product_abs + 32'd16384) >> 15;
       // verilator lint_on UNUSEDSIGNAL
 
@@ -278,6 +284,7 @@ module slec_bg_lane #(
       assign power_term = term12_reg;
     end else begin : g_no_power_term
       // verilator lint_off UNUSEDSIGNAL
+      // Builds without IPNLMS_EN form no Q.
       wire unused_filter = &{1'b0, filter10_reg};
       // verilator lint_on UNUSEDSIGNAL
 

@@ -80,6 +80,7 @@ module slec_bg_recip #(
   reg [5:0] exponent2_reg;
   wire [IN_W+15:0] widened = {16'd0, value1_reg};
   // verilator lint_off UNUSEDSIGNAL
+  // Every bit above 15 is zero because the leading one lands on bit 15.
   wire [IN_W+15:0] aligned = (widened << 15) >> exponent1_reg;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -117,15 +118,19 @@ module slec_bg_recip #(
   reg [5:0] exponent7_reg;
 
   // verilator lint_off UNUSEDSIGNAL
+  // The >> 9 drops bits 8:0, and bits 31:25 repeat the sign because abs(t) is below 2^23.
   wire [31:0] error_full = 32'h8000_0000 - check4_reg;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
+  // Bit 32 repeats the sign because abs(r0 (t >> 9)) is below 2^30.
   wire signed [32:0] correction_next = $signed({1'b0, seed5_reg}) * $signed(error5_reg);
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
+  // Bits 31:18 repeat the sign because the correction lies within -253 to 254.
   wire signed [31:0] correction_shifted = $signed(correction6_reg) >>> 22;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
+  // Bit 17 is always zero because r1 lies within 2^15 to 2^16 - 1.
   wire [17:0] refined = {2'b00, seed6_reg} + correction_shifted[17:0];
   // verilator lint_on UNUSEDSIGNAL
 

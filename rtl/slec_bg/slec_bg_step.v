@@ -97,6 +97,7 @@ module slec_bg_step #(
   reg [15:0] weighted_mantissa3_reg;
 
   // verilator lint_off UNUSEDSIGNAL
+  // The >> 15 and >> 8 drop the low bits, and bit 48 repeats the sign of sums below 2^42.
   wire signed [48:0] replica_full = $signed({filter_sum[47], filter_sum}) + 49'sd16384;
   wire signed [48:0] fine_full = $signed(
       {filter_sum[47], filter_sum}
@@ -116,6 +117,7 @@ module slec_bg_step #(
       {fine2_reg[15], fine2_reg}
   );
   // verilator lint_off UNUSEDSIGNAL
+  // Q is below 2^41, so Q >> qe has no bit above 15.
   wire [47:0] weighted_shifted = weighted_sum >> weighted_exponent2_reg;
   // verilator lint_on UNUSEDSIGNAL
   wire [4:0] proportion_sum = 5'd8 + {proportion[3], proportion};
@@ -179,9 +181,11 @@ module slec_bg_step #(
   reg               scaled_zero7_reg;
 
   // verilator lint_off UNUSEDSIGNAL
+  // Bit 23 is zero because abs(MU e_s) is at most 255 x 32,768, below 2^23.
   wire       [23:0] scaled_magnitude = scaled4_reg[23] ? (24'd0 - scaled4_reg) : scaled4_reg;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
+  // Every bit above 15 is zero because the leading one lands on bit 15.
   wire       [38:0] scaled_aligned = ({16'd0, scaled_abs6_reg} << 15) >> scaled_lead6_reg;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -205,6 +209,7 @@ module slec_bg_step #(
   wire [ 4:0] share_factor = 5'd8 - {proportion[3], proportion};
   wire [51:0] power_wide = {4'd0, power3_reg};
   // verilator lint_off UNUSEDSIGNAL
+  // The >> 4 of the share drops bits 3:0.
   wire [51:0] share_sum = share_low4_reg + share_high4_reg;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -220,6 +225,7 @@ module slec_bg_step #(
   // Stages 2 to 9: reciprocal of L1 + eps / 2
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
+  // The step pipeline has a fixed latency and needs no valid from the reciprocal.
   wire        l1_recip_valid;
   // verilator lint_on UNUSEDSIGNAL
   wire [15:0] l1_recip;
@@ -248,13 +254,16 @@ module slec_bg_step #(
   reg [15:0] gain_mantissa13_reg;
   reg [5:0] gain_shift13_reg;
   // verilator lint_off UNUSEDSIGNAL
+  // Bit 6 repeats the sign because the weight shift lies within -46 to 47.
   reg signed [7:0] weight_shift13_reg;
   // verilator lint_on UNUSEDSIGNAL
 
   // verilator lint_off UNUSEDSIGNAL
+  // G1 >> ge leaves the leading one at bit 15 or below, so bits 23:16 are zero.
   wire [23:0] gain_aligned = gain_full12_reg >> gain_exponent12_reg;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
+  // Bit 6 repeats the sign because 8 + bL - ge lies within -7 to 55.
   wire signed [7:0] gain_shift_full = 8'sd8 + $signed(
       {2'b00, l1_exponent}
   ) - $signed(
@@ -327,6 +336,7 @@ module slec_bg_step #(
   // Stages 19 to 25: reciprocal of the divisor
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
+  // The step pipeline has a fixed latency and needs no valid from the reciprocal.
   wire        divisor_recip_valid;
   // verilator lint_on UNUSEDSIGNAL
   wire [15:0] divisor_recip;
@@ -348,6 +358,7 @@ module slec_bg_step #(
   // Stages 26 and 27: step
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
+  // The >> 16 or >> 17 of pr drops bits 15:0.
   reg [31:0] step_product26_reg;
   // verilator lint_on UNUSEDSIGNAL
   reg [15:0] step_mantissa27_reg;
@@ -360,6 +371,7 @@ module slec_bg_step #(
       {2'b00, scaled_lead7_reg}
   );
   // verilator lint_off UNUSEDSIGNAL
+  // Bit 6 repeats the sign because b and c are leading-one positions below 48.
   wire signed [7:0] shift_full = product_high ? (shift_base - 8'sd1) : shift_base;
   // verilator lint_on UNUSEDSIGNAL
   wire [14:0] magnitude_full = product_high ? step_product26_reg[31:17] : step_product26_reg[30:16];

@@ -168,6 +168,7 @@ module slec_fg #(
   // ---------------------------------------------------------------------------
   // The engine keeps no per-call state. FG-valid and the history fill count
   // live in slec_mem, so the new-call and tail-change flags need no action.
+  // Only TAIL, MUTE, BYPASS, LAW and ENABLE of the configuration are kept.
   // verilator lint_off UNUSEDSIGNAL
   wire unused_apply = &{1'b0, apply_new_call, apply_tail_change, apply_cfg};
   // verilator lint_on UNUSEDSIGNAL

@@ -29,12 +29,14 @@ module slec_nlp #(
     input wire [         CH_W-1:0] dtd_fst_channel,
     input wire [`SLEC_LEVEL_W-1:0] dtd_fst_x_level,
     // verilator lint_off UNUSEDSIGNAL
+    // The suppression rule uses no send-in level.
     input wire [`SLEC_LEVEL_W-1:0] dtd_fst_z_level,
     // verilator lint_on UNUSEDSIGNAL
     input wire                     dtd_fst_tone_disabled,
     input wire [`SLEC_LEVEL_W-1:0] dtd_fst_far_level,
     input wire                     dtd_fst_near_end,
     // verilator lint_off UNUSEDSIGNAL
+    // The suppression rule does not act on a path change.
     input wire                     dtd_fst_path_change,
     // verilator lint_on UNUSEDSIGNAL
 

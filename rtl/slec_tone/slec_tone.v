@@ -59,6 +59,7 @@ module slec_tone #(
       // Forwarding only
       // -----------------------------------------------------------------------
       // verilator lint_off UNUSEDSIGNAL
+      // Without TONE_EN the level beat passes through, and every other input is ignored.
       wire unused_inputs = &{1'b0, clk, rst_n, init_valid, init_index, apply_valid,
                              apply_channel, apply_cfg, apply_new_call, apply_tail_change,
                              tone_frequency, tone_release, seq_lost, ingress_fst_x_data,

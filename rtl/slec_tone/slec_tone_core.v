@@ -122,6 +122,7 @@ module slec_tone_core #(
   end
 
   // verilator lint_off UNUSEDSIGNAL
+  // Reserved register bits and the configuration fields of other units are ignored.
   wire unused_inputs = &{1'b0, tone_frequency[31:16], tone_release[31:26], apply_cfg};
   // verilator lint_on UNUSEDSIGNAL
 
