@@ -21,6 +21,9 @@ BUILD = Path(os.environ.get("SLEC_BUILD", ROOT / "build"))
 # Mutation runs point rtl/ at a mutated copy of the tree
 RTL_COPY = os.environ.get("SLEC_RTL_COPY")
 
+# make lint checks the design alone with -Wall. The simulation builds also
+# compile the bound checkers, public-signal files and test tops, so their width,
+# unused, file-name and timescale warnings are silenced here and never fatal.
 VERILATOR_ARGS = [
     "--assert",
     "--x-assign", "unique",
