@@ -810,21 +810,27 @@ reservation of up to 150 slots for group 0 does not change the sum, and
 group 1 can reserve at most 106 slots.
 
 QUANTUM is also bound by a transfer rule. The transfer span of channel c is
-H(c) = (D + 1) x M / 8 frames, from its shadow CH_XFER. It is the longest
-holding that a transfer can need, because the interval in which a slot is
-granted does not qualify and D whole intervals must follow it. H(c) must not
-exceed QUANTUM for any channel whose shadow CH_CTRL has ENABLE set. A QUANTUM
-write below the largest H(c) of those channels, a CH_XFER write to such a
-channel that raises its H(c) above QUANTUM, and a CH_CTRL write that sets
-ENABLE on a channel whose H(c) exceeds QUANTUM are refused with PSLVERR and
-leave the register unchanged. The check uses the QUANTUM register, so a
-running quantum keeps the length it started with. With the rule, a channel
-that wins a slot at a quantum end keeps it long enough to transfer even when
-urgent channels outnumber the slots, and every quantum contains the end of an
-interval of every enabled channel, which is where its far-end activity is
-taken. With every channel disabled, as after reset, any QUANTUM of 1 or more
-is accepted. For example, the reset CH_XFER (M = 128, D = 3) needs a QUANTUM
-of at least 64, and MSEL 3 with D 5 needs at least 384.
+H(c) = (D + 1) x M / 8 frames, from its shadow CH_XFER. A slot granted at a
+quantum end is held for QUANTUM BOUNDARY phases even when urgent channels
+outnumber the slots, and a holding of H(c) phases contains D whole intervals
+after the interval of the grant in every alignment, with one frame to spare.
+H(c) must not exceed QUANTUM for any channel whose shadow CH_CTRL has ENABLE
+set. A QUANTUM write below the largest H(c) of those channels, a CH_XFER
+write to such a channel that raises its H(c) above QUANTUM, and a CH_CTRL
+write that sets ENABLE on a channel whose H(c) exceeds QUANTUM are refused
+with PSLVERR and leave the register unchanged. With every channel disabled,
+as after reset, any QUANTUM of 1 or more is accepted. The rule lets every
+call with an echo transfer when its intervals are not spoiled for another
+reason (near-end speech, a hangover, a lost period or a reset of its slot),
+and it makes every quantum contain an interval end of every enabled channel,
+where its far-end activity is taken. The check uses the QUANTUM register,
+while a running quantum keeps the length it started with and a CH_XFER or
+CH_CTRL write is applied at the channel's next frame boundary, so the rule
+holds from the first quantum that starts after both writes (section 10).
+For example, the reset CH_XFER (M = 128, D = 3) needs a QUANTUM of at least
+64. A QUANTUM of 256, the 256 ms quantum, admits MSEL 3 with D up to 3, and
+MSEL 3 with D 5 needs at least 384, which lengthens the two-quanta bound to
+768 ms.
 
 7.3 Channel configuration
 -------------------------
@@ -1157,6 +1163,14 @@ QUANTUM write and a BOUNDARY                    A write completed before the
                                                 the length of that quantum,
                                                 and a later one the length
                                                 of the next (section 7.2).
+QUANTUM, CH_XFER or CH_CTRL write accepted by   The running quantum keeps
+the transfer rule while a quantum runs          its length, so in it a
+                                                channel's span can exceed
+                                                the quantum. That channel
+                                                can lose its slot at the
+                                                quantum end or miss one
+                                                transfer. From the next
+                                                quantum the rule holds.
 Statistics update and APB read of it            Old or new value
 Event and IRQ_STATUS clearing write             Bit stays set
 Readback and an engine on one memory            The engine first; the read

@@ -1852,26 +1852,36 @@ as concurrent assertions in simulation (Stint-LEC Known Issues, section 1.3).
 ------------------
 
 A transfer needs D qualifying intervals in one holding, and the interval in
-which the slot is granted never qualifies, so a holding of a channel with
-interval length I = M / 8 frames must last up to (D + 1) I BOUNDARY phases
-before its transfer. When urgent channels outnumber the slots, an urgent
-holder ranks below every urgent waiter at a quantum end (section 8.4), so
-every holding ends at the first quantum end after its grant, and the
-two-quanta bound of section 8.11 allows no longer holding. A quantum shorter
-than (D + 1) I therefore lets no such channel transfer, and its foreground
-never becomes valid. A quantum shorter than I also contains quantum ends with
-no interval end of a channel, where ACT_CUR is clear and the quantum-end
-passes release the slot of a holder whose far end is active.
+which the slot is granted never qualifies. With interval length I = M / 8
+frames, a holding that starts at a quantum-end grant therefore needs up to
+(D + 1) I - 1 BOUNDARY phases before its transfer, depending on where the
+grant falls in the channel's interval. When urgent waiters fill every general
+pick of a quantum end (at least 2 NUM_SLOTS urgent requesters with no
+reservations), an urgent holder ranks below every urgent waiter there
+(section 8.4), so every holding ends at the first quantum end after its
+grant, and the two-quanta bound of section 8.11 allows no longer holding. A
+quantum shorter than (D + 1) I - 1 then lets no channel with an invalid
+foreground transfer in the worst alignment, and its foreground never becomes
+valid. A quantum shorter than I also contains quantum ends with no interval
+end of a channel, where ACT_CUR is clear and the quantum-end passes release
+the slot of a holder whose far end is active.
 
 slec_csr therefore keeps QUANTUM at or above the transfer span
 H(c) = (D + 1) I of every channel that is enabled in the shadow
-configuration (interface specification, section 7.2). A slot granted at a
-quantum end is then held for QUANTUM BOUNDARY phases, which contain the
-granting interval and D whole intervals in every alignment, and the transfer
-at the quantum end that ends the holding is made before the reallocation
-(section 8.8). Every quantum contains at least two interval ends of every
-enabled channel, so the quantum-end passes, which take activity from ACT_CUR
-alone, see the activity of the running quantum. The scheduler is unchanged.
+configuration (interface specification, section 7.2), which leaves one frame
+of margin. A slot granted at a quantum end is then held for QUANTUM BOUNDARY
+phases, which contain the granting interval and D whole intervals in every
+alignment, and the transfer at the quantum end that ends the holding is made
+before the reallocation (section 8.8). Every quantum contains at least two
+interval ends of every enabled channel, so the quantum-end passes, which take
+activity from ACT_CUR alone, see the activity of the running quantum. This
+holds from the first quantum that starts after a change of QUANTUM, CH_XFER
+or ENABLE has been applied. The scheduler is unchanged.
+
+A slot granted by a frame-boundary allocation in mid-quantum is not covered.
+Its holder has HELD_FULL clear and ranks as a holder at the next quantum end,
+so it loses there to urgent waiters, and it leaves with AGE 0 behind the
+waiters that lost with it (Stint-LEC Known Issues, section 1.2).
 
 slec_csr counts the shadow-enabled channels per (MSEL, D) pair, 60 counts of
 NUM_CHANNELS + 1 values, beside the enabled counts of the sharing rule. A
