@@ -206,16 +206,35 @@ flag that fall between two visits of the channel are not reported.
 
 Both slave ports hold TREADY low from each tick until the reception pass of
 that tick has visited every channel and the frames that ended before the tick
-have been filtered (NUM_CHANNELS + 8 cycles or 40 cycles, whichever is more,
-unless csr holds back frame events). After
-a held or lost tick the pass can start later, while a COMMIT configuration
-pass runs or while COMMIT still writes the receive-in bank that the pass
-needs. At
-all other times each slave port accepts one beat per cycle, except that TREADY
-can fall for up to 16 cycles after a frame's last beat while the frame is
-filtered. Send-out of period p+1 starts after COMMIT, which takes at most
-2 x NUM_CHANNELS + 64 cycles, and is complete before BOUNDARY of period p+1
-begins unless send-out is stalled.
+have been filtered (NUM_CHANNELS + 8 cycles or 40 cycles, whichever is more).
+After a held or lost tick the pass can start later, while a COMMIT
+configuration pass runs or while COMMIT still writes the receive-in bank that
+the pass needs. At all other times each slave port accepts one beat per cycle,
+except that TREADY can fall for up to 16 cycles after the beat that ends a
+frame (its TLAST beat, or the first beat with another TUSER) while the frame
+is filtered.
+
+Both limits are longer while csr holds back frame events. It takes the LATE
+and MISSING events of a history pass of COMMIT ahead of frame events, so a
+frame that ends during such a pass, or whose event still waits when the pass
+starts, can keep TREADY low until 16 cycles after the pass ends. A FRAME pass lasts NUM_CHANNELS + 5 cycles, or
+up to 2 x NUM_CHANNELS + 5 with LATE or MISSING events on every channel, and
+ends 17 cycles before PROCESS begins. Each APB access to ST_FRAMES or
+ST_ERRORS and each CLR_STATS write holds frame events for up to four more
+cycles.
+
+Send-out of period p+1 starts after COMMIT. COMMIT runs the reception pass,
+the apply pass and the FRAME history pass in turn, each of NUM_CHANNELS
+cycles, so for a tick taken in IDLE with no lost period to write, PROCESS
+begins 3 x NUM_CHANNELS + 36 cycles after the tick (1,572 at 512 channels).
+The wait for csr described above makes it up to NUM_CHANNELS cycles later
+(2,084 at 512 channels), and APB accesses to the frame counts later still.
+After a held tick COMMIT starts when BOUNDARY ends and takes no longer than
+this. A COMMIT that writes lost periods runs their passes first (section 5.4)
+and takes longer. PROCESS ends once the NLP has passed on the last frame of
+the period, and the send-out path holds up to four frames beyond it, so with
+send-out ready the last beats of period p+1 can leave in the first 20 cycles
+of BOUNDARY.
 
 5.4 Overrun
 -----------
@@ -230,7 +249,8 @@ When a further tick arrives while one is pending, the waiting frames of one
 period are lost. Their send-in frames are discarded and produce no send-out.
 Their receive-in frames are still written into the echo history at the next
 COMMIT, in their place, so the history stays aligned with time. The frame loss
-status bit is set and LOST_COUNT counts the lost period. If more periods are
+status bit is set and LOST_COUNT counts the lost period. The tick is not a held
+tick, so OVERRUN_COUNT and the overrun bit do not count it. If more periods are
 lost before the pending tick is taken, the receive-in of the first lost period
 is kept and a silent receive-in frame is written for each later one, up to 129
 frames. After a lost period every adaptation slot clears its pending step and
@@ -248,7 +268,9 @@ A tick that arrives before the reception pass of the previous tick has ended
 frame was accepted. That period is lost and counted in the same way, the
 frames that wait are kept, and a silent receive-in frame is written in its
 place. A later lost period of the same overrun is then written as silence
-too, so that the history stays in time order.
+too, so that the history stays in time order. Because this lost period follows
+the kept one, the slot and interval rules of a lost period given above apply in
+the PROCESS of the kept period and again in the PROCESS after it.
 
 A stalled send-out port stalls the foreground engine and can cause an overrun
 in the same way.
@@ -571,10 +593,12 @@ noise loud enough to keep the far end active (-48 dBm0 against -60 dBm0 of
 send-in noise, for example).
 
 A frame held in the NLP by a stalled send-out port keeps PROCESS running,
-because the period ends only when the NLP is empty. A stall that outlasts the
-period is therefore an overrun (section 5.4), and the frame is still
-processed and sent with the configuration and detector state of its own
-period.
+because the period ends only when the NLP is empty. The send-out path takes up
+to four frames beyond the NLP, so PROCESS can end with up to four frames of
+the period waiting for send-out. A stall therefore holds a tick, which is an
+overrun (section 5.4), only once more frames than that are waiting. A frame
+held in the NLP is still processed and sent with the configuration and
+detector state of its own period.
 
 The statistics are listed below. They sit in the second per-channel
 statistics block at 0x30000 + 32c.
@@ -647,8 +671,8 @@ CH_CTRL      [8] TONE      1       Tone disabler enabled for the channel
 
 TONE_FREQ and TONE_RELEASE are global. CH_TONE is at offset 0x1C of the
 channel configuration and is applied with the processing fields (section
-6.1). Unused bits are reserved. TONE_FREQ and TONE_RELEASE take effect at the
-next period in which any channel is enabled.
+6.1). TONE_FREQ and TONE_RELEASE take effect at the next period in which any
+channel is enabled.
 
 With the reset values the block behaves as listed below. Levels are for a
 sine in the 16-bit linear scale, in which 0 dBm0 is a peak of 22,650.
@@ -686,8 +710,11 @@ as written.
 ----------------
 
 Registers are 32 bits wide at word-aligned byte addresses, and an address with
-bits 1:0 not zero is unmapped. Writes must set all four PSTRB bits. The outcome
-of each access is listed below.
+bits 1:0 not zero is unmapped. Writes must set all four PSTRB bits. Bits
+outside the fields of a register read as zero and are ignored on write, and a
+limit on a field applies to the field alone (0x00100000 written to
+FRAME_CYCLES is refused as 0). TONE_FREQ and TONE_RELEASE are the exception
+(section 7.2). The outcome of each access is listed below.
 
 ================================================ ===========================
 Access                                           Outcome
@@ -772,8 +799,8 @@ Offset  Name           Type Reset        Fields
                                          error of memory m (section 11.4)
 ======= ============== ==== ============ ==================================
 
-TONE_FREQ and TONE_RELEASE take any 32-bit value and are shared by every
-channel.
+TONE_FREQ and TONE_RELEASE take any 32-bit value, read back as written and are
+shared by every channel. Only their fields of section 6.9 have an effect.
 
 A channel that still requests its slot can lose it only at a quantum end. A
 quantum is QUANTUM BOUNDARY phases long, and the first quantum begins with the
@@ -885,9 +912,9 @@ Offset Register  Field          Reset   Meaning
                  MIN_TIME
 ====== ========= ============== ======= ====================================
 
-Unused bits read as zero and are ignored on write. A write with LAW 3, TAIL 0,
-TAIL above NT, GROUP at or above NUM_GROUPS or D 0 is refused with PSLVERR.
-Every value of the CH_DETECT, CH_NLP and CH_TONE fields is legal.
+A write with LAW 3, TAIL 0, TAIL above NT, GROUP at or above NUM_GROUPS or D 0
+is refused with PSLVERR. Every value of the CH_DETECT, CH_NLP and CH_TONE
+fields is legal.
 A CH_CTRL write that changes ENABLE or GROUP is also refused when it would
 break the sharing rule of section 7.2, and a CH_CTRL write that sets ENABLE
 or a CH_XFER write is refused when it would break the transfer rule of
@@ -907,8 +934,10 @@ value. The first block is listed below.
 Offset Register       Fields
 ====== ============== ======================================================
 0x00   ST_STATE       Channel state (table below)
-0x04   ST_ERL         [15:0] ERL of the last interval, dB in Q8.8, signed
-0x08   ST_ERLE        [15:0] ERLE of the last interval, dB in Q8.8, signed
+0x04   ST_ERL         [15:0] ERL of the last interval, dB in Q8.8, signed,
+                      bits 31:16 read as zero
+0x08   ST_ERLE        [15:0] ERLE of the last interval, dB in Q8.8, signed,
+                      bits 31:16 read as zero
 0x0C   ST_SLOT_TIME   Frames the channel held a slot
 0x10   ST_XFER_COUNT  Transfers into the foreground
 0x14   ST_FRAMES      [15:0] late frames, [31:16] missing frames
@@ -948,7 +977,7 @@ Bits    Meaning                                      Reported by
 [5]     Hangover running                             Transfer control
 [6]     Near-end speech                              Detector
 [7]     Echo path change declared                    Detector
-[15:8]  Slot held                                    Slot scheduler
+[15:8]  Slot held, zero while bit 2 is clear         Slot scheduler
 [16]    NLP suppressing                              NLP
 [17]    Tone present                                 Tone disabler
 [18]    Tone disabled                                Tone disabler
@@ -1062,9 +1091,15 @@ of both receive ports is already low in it, because ingress gates it with its
 own reset stage. Whatever a port accepts in that cycle, at edge 1, is
 abandoned. From the edge after it until the initialization stream ends every
 port is idle: TREADY, PREADY, TVALID of send-out, ``irq`` and ``frame_tick``
-are low at edge 2 and every later edge while ``rst_n`` is low. A pulse of one cycle on ``rst_n`` resets the whole
-block. Its release edge is edge 1 after the entry edge and samples the
-ordinary cycle.
+are low at edge 2 and every later edge while ``rst_n`` is low. A pulse of one
+cycle on ``rst_n`` resets the whole block. Its release edge is edge 1 after
+the entry edge and samples the ordinary cycle.
+
+An APB access in flight at the entry edge is abandoned and writes nothing that
+survives the reset. The block ignores PSEL and PENABLE from edge 1 until the
+initialization stream ends, so a master that shares the reset may drop PSEL at
+any edge from edge 1 on. A master that keeps PSEL and PENABLE high instead has
+its access carried out as a new one after the stream ends.
 
 One cycle after the release edge the block runs an initialization stream that
 writes the reset value into every per-channel and per-slot control memory, one
@@ -1112,15 +1147,22 @@ Second frame of a channel and stream in one     Dropped, OVERFLOW event,
 period                                          overflow count
 No complete frame at the tick                   Silence, MISSING or LATE
                                                 event and count
-Tick while the previous period is unfinished    Held, OVERRUN (section 5.4)
+Tick while the previous period is unfinished    Held, OVERRUN (section
+and no tick is pending                          5.4)
 Tick while a tick is pending                    Period lost, FRAME_LOST,
-                                                LOST_COUNT. Only its
-                                                receive-in raises LATE and
-                                                MISSING (section 5.4).
+                                                LOST_COUNT, no OVERRUN.
+                                                Only its receive-in raises
+                                                LATE and MISSING (section
+                                                5.4).
 =============================================== ============================
 
-A frame longer than its law allows is malformed at the beat after the last
-allowed one, and the rest of it up to TLAST is dropped with no further event.
+A frame is checked when it ends, against the law that its channel has for the
+period to which the frame belongs (section 5.1). A frame longer than that law
+allows is dropped as malformed with one event, however many beats it has. A
+frame that spans a tick at which its channel's LAW changes is therefore
+checked against the new law alone. For example, three beats accepted under
+A-law followed by a TLAST beat after a tick that makes the channel linear form
+a well-formed linear frame.
 A frame for a channel that is not enabled is dropped without an event whatever
 its length. A frame with a channel at or above NUM_CHANNELS gives exactly one
 RANGE event whatever its length. Only a well-formed frame counts as the
@@ -1393,7 +1435,8 @@ An injection that an IDLE ends before its write completes in the COMMIT that
 follows, ahead of every history write of that COMMIT. BUSY stays set while no
 IDLE comes. A START write while BUSY is set, or with
 an index, word or enabled bit position outside the memory, is refused with
-PSLVERR and changes nothing.
+PSLVERR and changes nothing. INJECT_ADDR and INJECT_BITS themselves accept
+every value, so such a target is refused only at START.
 
 One bit makes a corrected error in its codeword, two bits in one codeword an
 uncorrectable one, and two bits in different codewords two corrected ones.
