@@ -144,7 +144,11 @@ the tone disabler and the detector deliver the last frame beat of the pass
 (11 cycles after ingress) before PROCESS starts, because the NLP reads those
 beats. A COMMIT runs its steps in order: for a lost period kept, an apply pass
 and a LOST history pass; then one SILENT history pass per further lost period;
-then an apply pass and a FRAME history pass for the period to process.
+then an apply pass and a FRAME history pass for the period to process. For a
+tick taken in IDLE the reception pass comes first, so a COMMIT with no lost
+period runs three passes of NUM_CHANNELS cycles, and its FRAME pass waits
+while csr takes its LATE and MISSING events (interface specification, section
+5.3, gives the length).
 
 csr never receives overlapping passes. A reception pass whose banks are free
 goes before an apply pass, so the apply pass of a tick taken in IDLE starts
@@ -1090,7 +1094,8 @@ one (HANG_LEFT != 0). The record drives the outputs listed below.
 Output               Content
 ==================== ======================================================
 Statistics           ERL, then ERLE, then XFER_COUNT with value 1 when xfer
-                     is set. ERL and ERLE are sign-extended to 32 bits.
+                     is set. ERL and ERLE are sign-extended to 32 bits, and
+                     slec_csr keeps bits 15:0.
 Class update         ``cls_active`` = active, ``cls_urgent`` = active and
                      lz < ERLE x lef
 Transfer request     When xfer is set, the channel, SLOT and TAIL
@@ -2434,7 +2439,8 @@ Unit         Copies Parts driven, one copy each
 ============ ====== ==========================================================
 slec_ingress 4      Unit control, receive-in receiver, send-in receiver,
                     history commit
-slec_mem     4      Port arbitration, validity flags, copy engine, readback
+slec_mem     6      Port arbitration, validity flags, copy engine, readback,
+                    error log, scrubber
 slec_fg      3      Control and its FIFOs, MAC array, output stage
 slec_bg      2      Unit control, step and reciprocal
 slec_xfer    8      Unit control, six banked state RAMs, output queue
@@ -3310,9 +3316,11 @@ when::
 
     FRAME_CYCLES >= COMMIT + PROCESS + 24 x NUM_CHANNELS
 
-At 512 channels and 1,024 taps COMMIT takes at most 1,088 cycles and PROCESS
-about 264,200 cycles (512 channel-frames at the rate of section 5.4), so the
-minimum is about 277,600 cycles. The reset value of 450,000 cycles meets it.
+At 512 channels and 1,024 taps a COMMIT with no lost period takes at most
+2,084 cycles (4 x 512 + 36) without APB accesses to the frame counts
+(interface specification, section 5.3), and PROCESS about 264,200 cycles (512
+channel-frames at the rate of section 5.4), so the minimum is about 278,600
+cycles. The reset value of 450,000 cycles meets it.
 The checker asserts that no entry is written into a full queue and that the
 queue is empty at every beat.
 
@@ -3716,11 +3724,13 @@ pulses once per PROCESS and the next PROCESS starts only after it.
 
 While ``cf_ready`` is low the unit takes at most five frames, four counted in
 the output queue and one in the input register, and then holds
-``fg_cf_ready`` low, which stalls slec_fg. In both cases PROCESS cannot end,
-so a send-out stall that outlasts the period holds the next tick and is
-handled as an overrun (section 5.4 of the Stint-LEC Interface
-Specification). A frame that waits in the unit is never reached by the
-config, snapshot or state-reset writes of the next COMMIT.
+``fg_cf_ready`` low, which stalls slec_fg. In both cases PROCESS cannot end.
+slec_egress takes four frames before it drops ``cf_ready``, so PROCESS can end
+during a send-out stall with four frames waiting there, and a stall holds a
+tick only when more frames wait. The held tick is handled as an overrun
+(section 5.4 of the Stint-LEC Interface Specification). A frame that waits in
+the unit is never reached by the config, snapshot or state-reset writes of the
+next COMMIT.
 
 The unit orders a snapshot write and a frame read of the same channel only by
 the cycle in which they happen. A ``dtd_fst`` write wins over a read in the
@@ -4100,10 +4110,11 @@ last beat, and its ``tone_fst`` stream is the input stream delayed by three
 cycles, so it adds three cycles to the chain and none to the foreground or
 background budget. The next apply pass must not start before the work of the
 last beat has ended, which the bound checker asserts. At 512 channels the pass
-takes 512 cycles plus the stalls of the history commit, well inside the 2 x 512
-+ 64 cycles of COMMIT. Class and state updates drain at the rate of their
-consumers, four at a time at most per FIFO, and a channel that could not be
-reported is retried one period later.
+takes 517 cycles, or up to 1,029 while its LATE and MISSING events wait for
+csr, and it is the last of the three passes of COMMIT (section 4.2). Class and
+state updates drain at the rate of their consumers, four at a time at most per
+FIFO, and a channel that could not be reported is retried one period later.
+
 14. Error correction
 ====================
 
@@ -4347,8 +4358,9 @@ Item              Check
 ================= ============================================================
 Bound checker     A scrub write-back keeps the decoded word of its read,
                   carries fresh check bits and meets no other write of the
-                  word. Injection writes are tagged, and every write of a
-                  memory has an owner. Scrubber and injection access a memory
+                  word. Injection writes are told apart by the scrubber's
+                  own injection strobe, and every write of a memory has an
+                  owner. Scrubber and injection access a memory
                   only in IDLE or COMMIT and only where no other requester
                   asks. The history commit never meets an open injection. A
                   foreground read in the cycle after a write of its address
