@@ -32,11 +32,12 @@ The missed targets and the limits of the measured figures are listed below.
        32-channel build, of which 8 channels carry calls
      - Interval ends are staggered by channel number modulo 8, so at 8
        channels no BOUNDARY carries more than one transfer. With four
-       transfers and four grants charged, that quantum end takes 549.2
-       foreground and 1,028.0 background cycles with IPNLMS
-       (``test_adapt_quantum_end_ipnlms``), and 549.2 and 1,012.0 with NLMS
-       (``test_adapt_quantum_end_nlms``). The foreground figure is per
-       channel with a call (Stint-LEC Microarchitecture, section 9.6).
+       transfers and four grants charged, that quantum end takes 549.8
+       foreground and 1,001.8 background cycles with IPNLMS
+       (``test_adapt_quantum_end_ipnlms``), and 549.8 and 985.8 with NLMS
+       (``test_adapt_quantum_end_nlms``), with error correction. The
+       foreground figure is per channel with a call (Stint-LEC
+       Microarchitecture, section 9.6).
    * - The full load at full size is measured with echo paths of 10 to 20 dB
        ERL and a tone purity of 255 on every channel
        (``test_adapt_full_load``, slow)
