@@ -744,9 +744,12 @@ held (E1 to E5) are listed below.
        word fails in that IDLE, and the foreground-change invariant fails in
        every later period.
      - Medium
-     - Injection writes are tagged and accepted. The invariants compare
-       decoded words and leave out a word with a detected double error until
-       it is rewritten.
+     - The invariant checker takes the first model or history write after
+       an IDLE begins with an injection pending as the injection write,
+       because slec_mem makes it ahead of every scrub visit. It asserts that
+       the write hits the named word and exempts it from the rule for scrub
+       writes. The invariants compare decoded words and leave out a word
+       with a detected double error until it is rewritten.
      - Every uncorrectable test of ``dv/tests/top_ecc`` runs with the bound
        checkers compiled in, among them
        ``test_ecc_uncorrectable[test_foreground_converged]``
