@@ -217,11 +217,11 @@ is filtered.
 Both limits are longer while csr holds back frame events. It takes the LATE
 and MISSING events of a history pass of COMMIT ahead of frame events, so a
 frame that ends during such a pass, or whose event still waits when the pass
-starts, can keep TREADY low until 16 cycles after the pass ends. A FRAME pass lasts NUM_CHANNELS + 5 cycles, or
-up to 2 x NUM_CHANNELS + 5 with LATE or MISSING events on every channel, and
-ends 17 cycles before PROCESS begins. Each APB access to ST_FRAMES or
-ST_ERRORS and each CLR_STATS write holds frame events for up to four more
-cycles.
+starts, can keep TREADY low until 16 cycles after the pass ends. A FRAME pass
+lasts NUM_CHANNELS + 5 cycles, or up to 2 x NUM_CHANNELS + 5 with LATE or
+MISSING events on every channel, and ends 17 cycles before PROCESS begins.
+Each APB access to ST_FRAMES or ST_ERRORS and each CLR_STATS write holds frame
+events for up to four more cycles.
 
 Send-out of period p+1 starts after COMMIT. COMMIT runs the reception pass,
 the apply pass and the FRAME history pass in turn, each of NUM_CHANNELS
