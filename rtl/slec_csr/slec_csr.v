@@ -206,6 +206,16 @@ module slec_csr #(
   localparam STATE_RB_REQ = 3'd4;
   localparam STATE_RB_RSP = 3'd5;
   localparam STATE_CHECK = 3'd6;
+  localparam STATE_FETCH = 3'd7;
+
+  // Transfer rule: span code (D + 1) x 2^MSEL, span H = code x 8 frames
+  localparam MSEL_W = 2;
+  localparam D_W = 4;
+  localparam SPAN_CODE_W = 8;
+  localparam SPAN_SHIFT = 3;
+  localparam SPAN_W = SPAN_CODE_W + SPAN_SHIFT;
+  localparam SPAN_COUNT_W = CH_W + 1;
+  localparam [D_W:0] D_STEP = 1;
 
   // -------------------------------------------------------------------------
   // Submodule connections
@@ -285,10 +295,11 @@ module slec_csr #(
   wire [`SLEC_LAW_W-1:0] write_law = req_wdata_reg[2:1];
   wire [2:0] write_group = req_wdata_reg[14:12];
   wire [`SLEC_TAIL_W-1:0] write_tail = req_wdata_reg[20:16];
-  wire [3:0] write_d = req_wdata_reg[23:20];
+  wire [MSEL_W-1:0] write_msel = req_wdata_reg[17:16];
+  wire [D_W-1:0] write_d = req_wdata_reg[23:20];
   wire ctrl_bad = (write_law == 2'd3) || (write_tail == 0) || (write_tail > TAIL_MAX) ||
         ({1'b0, write_group} >= GROUP_COUNT);
-  wire xfer_bad = (write_d == 4'd0);
+  wire xfer_bad = (write_d == {D_W{1'b0}});
   wire command_new_call = req_wdata_reg[0];
   wire command_clear = req_wdata_reg[1];
 
@@ -301,9 +312,13 @@ module slec_csr #(
   wire [SUM_W-1:0] reserve_sum_next = reserve_sum_reg - {4'd0, reserve_old} + {4'd0, reserve_new};
   wire reserve_bad = !group_ok || (reserve_sum_next > SLOT_LIMIT);
 
-  // Writes that go through the sharing check
+  // Writes that go through the sharing and transfer checks
   wire ctrl_write = (region == REGION_CONFIG) && (reg_sel == REG_CTRL) && req_write_reg;
+  wire xfer_write = (region == REGION_CONFIG) && (reg_sel == REG_XFER) && req_write_reg;
+  wire rule_write = ctrl_write || xfer_write;
   wire reserve_write = (region == REGION_GLOBAL) && group_hit && req_write_reg;
+  wire quantum_write = (region == REGION_GLOBAL) && ({2'd0, offset} == `SLEC_REG_QUANTUM) &&
+        req_write_reg;
 
   // Readback window
   reg [`SLEC_RB_KIND_W-1:0] rb_kind_reg;
@@ -429,7 +444,7 @@ module slec_csr #(
   wire go_clear = !access_error && config_command && req_write_reg && command_clear;
   wire go_stats = !access_error && (stats_region || stats2_region);
   wire go_readback = !access_error && is_rb_data && !req_write_reg;
-  wire go_share = !access_error && reserve_write;
+  wire go_check = !access_error && (reserve_write || quantum_write);
 
   assign irq_clear         = global_write && ({2'd0, offset} == `SLEC_REG_IRQ_STATUS);
   assign irq_enable_write  = global_write && ({2'd0, offset} == `SLEC_REG_IRQ_ENABLE);
@@ -439,11 +454,12 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   // Group sharing check
   // -------------------------------------------------------------------------
-  // A CH_CTRL write reads its old shadow word through the normal access grant
-  // before it writes, and a pass can run between the two grants. The old word
-  // stays valid because only this write and the init stream write CTRL.
+  // A CH_CTRL or CH_XFER write reads the old shadow CH_CTRL and then the shadow
+  // CH_XFER of its channel through the normal access grant before it writes,
+  // and a pass can run between the grants. The old words stay valid because
+  // only these writes and the init stream write CTRL and XFER.
   reg check_start;
-  reg ctrl_checked_reg;
+  reg checked_reg;
   reg old_enable_reg;
   reg [GROUP_SEL_W-1:0] old_group_reg;
   reg [3:0] check_stage_reg;
@@ -455,17 +471,24 @@ module slec_csr #(
   reg [PAIRS*PAIR_W-1:0] pair_sum_reg;
   reg [SHARE_W-1:0] share_total;
   reg share_bad_reg;
+  reg span_bad_reg;
 
   wire new_enable = req_wdata_reg[0];
-  wire ctrl_read_done = (state_reg == STATE_CONFIG) && ctrl_write && !ctrl_checked_reg &&
-        cfg_rdata_valid;
-  wire ctrl_commit = (state_reg == STATE_CONFIG) && ctrl_write && ctrl_checked_reg && cfg_acc_grant;
+  wire fetch_pending = rule_write && !checked_reg;
+  wire ctrl_read_done = (state_reg == STATE_CONFIG) && fetch_pending && cfg_rdata_valid;
+  wire xfer_read_done = (state_reg == STATE_FETCH) && cfg_rdata_valid;
+  wire ctrl_commit = (state_reg == STATE_CONFIG) && ctrl_write && checked_reg && cfg_acc_grant;
+  wire xfer_commit = (state_reg == STATE_CONFIG) && xfer_write && checked_reg && cfg_acc_grant;
+  wire rule_commit = ctrl_commit || xfer_commit;
   wire check_done = check_stage_reg[3] || check_held_reg;
+  wire share_refused = share_bad_reg && (ctrl_write || reserve_write);
+  wire check_refused = share_refused || span_bad_reg;
 
   // A reservation lands only between configuration passes, as CH_CTRL writes
   // do, so that the reception pass takes it with the same shadow state.
-  wire reserve_commit = (state_reg == STATE_CHECK) && check_done && !share_bad_reg &&
+  wire reserve_commit = (state_reg == STATE_CHECK) && check_done && !check_refused &&
         reserve_write && cfg_idle;
+  wire quantum_commit = (state_reg == STATE_CHECK) && check_done && !check_refused && quantum_write;
 
   // Candidate counts and terms
   genvar group_index;
@@ -525,14 +548,14 @@ module slec_csr #(
   always @(posedge clk) begin
     if (!rst_n_local[RESET_UNIT]) begin
       check_stage_reg   <= 4'd0;
-      ctrl_checked_reg  <= 1'b0;
+      checked_reg       <= 1'b0;
       enabled_count_reg <= {(NUM_GROUPS * COUNT_W) {1'b0}};
     end else begin
       check_stage_reg <= {check_stage_reg[2:0], check_start};
       if (launch) begin
-        ctrl_checked_reg <= 1'b0;
+        checked_reg <= 1'b0;
       end else if (state_reg == STATE_CHECK) begin
-        ctrl_checked_reg <= 1'b1;
+        checked_reg <= 1'b1;
       end
       if (init_busy) begin
         enabled_count_reg <= {(NUM_GROUPS * COUNT_W) {1'b0}};
@@ -543,9 +566,82 @@ module slec_csr #(
   end
 
   // -------------------------------------------------------------------------
+  // Transfer rule check
+  // -------------------------------------------------------------------------
+  // The span H = (D + 1) x M / 8 frames of a channel is kept as its code
+  // (D + 1) x 2^MSEL, so H = code x 8. A checked write is refused when the
+  // span it leaves enabled, or for QUANTUM the largest enabled span, exceeds
+  // the limit. The check runs beside the sharing check, from registers that
+  // hold through CHECK, in two stages.
+  reg [SPAN_CODE_W-1:0] old_code_reg;
+  reg span_apply_reg;
+  reg [SPAN_W-1:0] span_candidate_reg;
+  reg [`SLEC_QUANTUM_W-1:0] span_limit_reg;
+  reg span_enter_reg;
+  reg [SPAN_CODE_W-1:0] span_enter_code_reg;
+  wire [SPAN_CODE_W-1:0] span_largest_code;
+
+  function automatic [SPAN_CODE_W-1:0] span_code;
+    input [MSEL_W-1:0] msel;
+    input [D_W-1:0] d;
+    reg [D_W:0] intervals;
+    begin
+      intervals = {1'b0, d} + D_STEP;
+      span_code = {{(SPAN_CODE_W - D_W - 1) {1'b0}}, intervals} << msel;
+    end
+  endfunction
+
+  wire [MSEL_W-1:0] read_msel = cfg_rdata[17:16];
+  wire [D_W-1:0] read_d = cfg_rdata[23:20];
+  wire [SPAN_CODE_W-1:0] read_code = span_code(read_msel, read_d);
+  wire [SPAN_CODE_W-1:0] write_code = span_code(write_msel, write_d);
+  wire [`SLEC_QUANTUM_W-1:0] write_quantum = req_wdata_reg[`SLEC_QUANTUM_W-1:0];
+
+  // The channel's enable and code after a CH_CTRL or CH_XFER write
+  wire span_enter = xfer_write ? old_enable_reg : new_enable;
+  wire [SPAN_CODE_W-1:0] span_enter_code = xfer_write ? write_code : old_code_reg;
+
+  // A CH_CTRL write that sets ENABLE, a CH_XFER write to an enabled channel
+  // and a QUANTUM write are checked
+  wire span_apply = quantum_write || (ctrl_write && new_enable && !old_enable_reg) ||
+        (xfer_write && old_enable_reg);
+  wire [SPAN_CODE_W-1:0] span_candidate_code = quantum_write ? span_largest_code : span_enter_code;
+  wire [`SLEC_QUANTUM_W-1:0] span_limit = quantum_write ? write_quantum : quantum_reg;
+  wire [`SLEC_QUANTUM_W-1:0] span_candidate_wide = {
+    {(`SLEC_QUANTUM_W - SPAN_W) {1'b0}}, span_candidate_reg
+  };
+
+  always @(posedge clk) begin
+    span_apply_reg      <= span_apply;
+    span_candidate_reg  <= {span_candidate_code, {SPAN_SHIFT{1'b0}}};
+    span_limit_reg      <= span_limit;
+    span_bad_reg        <= span_apply_reg && (span_candidate_wide > span_limit_reg);
+    span_enter_reg      <= span_enter;
+    span_enter_code_reg <= span_enter_code;
+    if (xfer_read_done) begin
+      old_code_reg <= read_code;
+    end
+  end
+
+  slec_csr_span #(
+      .CODE_W (SPAN_CODE_W),
+      .COUNT_W(SPAN_COUNT_W)
+  ) u_span (
+      .clk         (clk),
+      .rst_n       (rst_n_local[RESET_UNIT]),
+      .clear       (init_busy),
+      .update      (rule_commit),
+      .leave       (old_enable_reg),
+      .leave_code  (old_code_reg),
+      .enter       (span_enter_reg),
+      .enter_code  (span_enter_code_reg),
+      .largest_code(span_largest_code)
+  );
+
+  // -------------------------------------------------------------------------
   // Access state machine
   // -------------------------------------------------------------------------
-  wire        cfg_acc_write = req_write_reg && (!ctrl_write || ctrl_checked_reg);
+  wire        cfg_acc_write = req_write_reg && !fetch_pending;
 
   reg         respond;
   reg  [31:0] respond_data;
@@ -571,7 +667,7 @@ module slec_csr #(
           state_next = STATE_STATS;
         end else if (go_readback) begin
           state_next = STATE_RB_REQ;
-        end else if (go_share) begin
+        end else if (go_check) begin
           state_next  = STATE_CHECK;
           check_start = 1'b1;
         end else begin
@@ -590,23 +686,28 @@ module slec_csr #(
             respond    = 1'b1;
           end
         end else if (ctrl_read_done) begin
-          state_next  = STATE_CHECK;
-          check_start = 1'b1;
+          state_next = STATE_FETCH;
         end else if (!req_write_reg && cfg_rdata_valid) begin
           state_next   = STATE_IDLE;
           respond      = 1'b1;
           respond_data = cfg_rdata;
         end
       end
+      STATE_FETCH: begin
+        if (xfer_read_done) begin
+          state_next  = STATE_CHECK;
+          check_start = 1'b1;
+        end
+      end
       STATE_CHECK: begin
         if (check_done) begin
-          if (share_bad_reg) begin
+          if (check_refused) begin
             state_next    = STATE_IDLE;
             respond       = 1'b1;
             respond_error = 1'b1;
-          end else if (ctrl_write) begin
+          end else if (rule_write) begin
             state_next = STATE_CONFIG;
-          end else if (cfg_idle) begin
+          end else if (quantum_write || cfg_idle) begin
             state_next = STATE_IDLE;
             respond    = 1'b1;
           end
@@ -652,7 +753,7 @@ module slec_csr #(
       pready_reg     <= respond;
       pslverr_reg    <= respond && respond_error;
       prdata_reg     <= respond_data;
-      if (state_reg != STATE_CONFIG) begin
+      if (((state_reg != STATE_CONFIG) && (state_reg != STATE_FETCH)) || ctrl_read_done) begin
         cfg_granted_reg <= 1'b0;
       end else if (cfg_acc_grant) begin
         cfg_granted_reg <= 1'b1;
@@ -684,8 +785,8 @@ module slec_csr #(
       if (global_write && ({2'd0, offset} == `SLEC_REG_FRAME_CYCLES)) begin
         frame_cycles_reg <= req_wdata_reg[`SLEC_FRAME_CYCLES_W-1:0];
       end
-      if (global_write && ({2'd0, offset} == `SLEC_REG_QUANTUM)) begin
-        quantum_reg <= req_wdata_reg[`SLEC_QUANTUM_W-1:0];
+      if (quantum_commit) begin
+        quantum_reg <= write_quantum;
       end
       if (global_write && ({2'd0, offset} == `SLEC_REG_TONE_FREQ)) begin
         tone_frequency_reg <= req_wdata_reg;
@@ -757,7 +858,12 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   // Shadow configuration and passes
   // -------------------------------------------------------------------------
-  assign cfg_acc_valid = (state_reg == STATE_CONFIG) && !cfg_granted_reg;
+  assign cfg_acc_valid = ((state_reg == STATE_CONFIG) || (state_reg == STATE_FETCH)) &&
+        !cfg_granted_reg;
+
+  // The checks read CH_CTRL and then CH_XFER of the channel before the write
+  wire [2:0] cfg_acc_reg = (state_reg == STATE_FETCH) ? REG_XFER :
+        (fetch_pending ? REG_CTRL : reg_sel);
 
   slec_csr_cfg #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -772,7 +878,7 @@ module slec_csr #(
       .init_busy         (init_busy),
       .acc_valid         (cfg_acc_valid),
       .acc_write         (cfg_acc_write),
-      .acc_reg           (reg_sel),
+      .acc_reg           (cfg_acc_reg),
       .acc_channel       (req_channel),
       .acc_wdata         (req_wdata_reg),
       .acc_grant         (cfg_acc_grant),
