@@ -88,7 +88,10 @@ module slec_csr_checker #(
     input wire                          stat_issue,
     input wire [      NUM_GROUPS*9-1:0] group_reserve,
     input wire [NUM_GROUPS*COUNT_W-1:0] enabled_count,
-    input wire                          ctrl_commit
+    input wire                          ctrl_commit,
+    input wire [              CH_W-1:0] init_index,
+    input wire [                  15:0] quantum_frames,
+    input wire [                   7:0] span_largest_code
 );
 
   localparam [CH_W-1:0] LAST = NUM_CHANNELS - 1;
@@ -366,6 +369,70 @@ module slec_csr_checker #(
       enabled_count
   ));
 
+  // -------------------------------------------------------------------------
+  // Transfer rule
+  // -------------------------------------------------------------------------
+  // The checker keeps ENABLE and the transfer span (D + 1) x M / 8 of every
+  // channel from the init stream and the accepted APB writes, and no accepted
+  // write may leave an enabled channel whose span exceeds QUANTUM. The
+  // QUANTUM output takes an accepted write at the edge that raises PREADY.
+  localparam [10:0] SPAN_RESET = 11'd64;
+  localparam [17:0] QUANTUM_ADDR = `SLEC_REG_QUANTUM;
+
+  logic        shadow_enable[NUM_CHANNELS];
+  logic [10:0] shadow_span  [NUM_CHANNELS];
+
+  function automatic logic [10:0] xfer_span(input logic [31:0] xfer);
+    logic [10:0] intervals = {7'd0, xfer[23:20]} + 11'd1;
+    logic [10:0] interval_frames = 11'd8 << xfer[17:16];
+    return 11'(intervals * interval_frames);
+  endfunction
+
+  function automatic int shadow_largest();
+    int largest = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (shadow_enable[c] && int'(shadow_span[c]) > largest) largest = int'(shadow_span[c]);
+    end
+    return largest;
+  endfunction
+
+  wire accepted = s_apb_pready && s_apb_pwrite && !s_apb_pslverr;
+  wire channel_write = accepted && s_apb_paddr[17:16] == 2'd1;
+  wire [CH_W-1:0] write_channel = s_apb_paddr[CH_W+4:5];
+  wire ctrl_accepted = channel_write && s_apb_paddr[4:2] == 3'd0;
+  wire xfer_accepted = channel_write && s_apb_paddr[4:2] == 3'd2;
+  wire quantum_accepted = accepted && s_apb_paddr == QUANTUM_ADDR;
+
+  always @(posedge clk) begin
+    if (init_valid) begin
+      shadow_enable[init_index] <= 1'b0;
+      shadow_span[init_index]   <= SPAN_RESET;
+    end else begin
+      if (ctrl_accepted) begin
+        shadow_enable[write_channel] <= s_apb_pwdata[0];
+      end
+      if (xfer_accepted) begin
+        shadow_span[write_channel] <= xfer_span(s_apb_pwdata);
+      end
+    end
+  end
+
+  a_transfer_enable :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || init_busy)
+        ctrl_accepted && s_apb_pwdata[0] |-> shadow_span[write_channel] <= quantum_frames);
+  a_transfer_span :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || init_busy)
+        xfer_accepted && shadow_enable[write_channel] |->
+        xfer_span(
+      s_apb_pwdata
+  ) <= quantum_frames);
+  a_transfer_quantum :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || init_busy)
+        quantum_accepted |-> shadow_largest() <= int'(quantum_frames));
+  a_transfer_largest :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || init_busy)
+        {span_largest_code, 3'd0} <= quantum_frames);
+
 endmodule
 
 bind slec_csr slec_csr_checker #(
@@ -474,5 +541,8 @@ bind slec_csr slec_csr_checker #(
     .stat_issue(u_stats.u_stat_rmw.issue),
     .group_reserve(reserve_reg),
     .enabled_count(enabled_count_reg),
-    .ctrl_commit(ctrl_commit)
+    .ctrl_commit(ctrl_commit),
+    .init_index(init_index),
+    .quantum_frames(quantum_frames),
+    .span_largest_code(span_largest_code)
 );

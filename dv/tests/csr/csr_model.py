@@ -113,6 +113,13 @@ def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
 
+def transfer_span(xfer):
+    """Transfer span H = (D + 1) x M / 8 frames of a CH_XFER value, M = 64 x 2^MSEL
+    (interface specification, section 7.2)."""
+    m = 64 << field(xfer, 16, 2)
+    return (field(xfer, 20, 4) + 1) * m // 8
+
+
 class Channel:
     def __init__(self, nt):
         self.ctrl = (nt << 16) | (1 << 5) | (1 << 6) | (1 << 7) | (1 << 8)
@@ -181,6 +188,8 @@ class CsrModel:
         self.slots_value = slots | (groups << 16)
         self.frame_init = frame_init
         self.quantum_init = quantum_init
+        # The testbench turns the transfer rule off only to classify a refusal
+        self.transfer_rule = True
         self.reset()
 
     def reset(self):
@@ -252,6 +261,26 @@ class CsrModel:
     def sharing_ok(self, reserve, counts):
         return self.sharing_sum(reserve, counts) <= 2 * self.slots
 
+    # -------------------------------------------------------------------------
+    # Transfer rule
+    # -------------------------------------------------------------------------
+    def enabled_spans(self):
+        """Transfer spans of the shadow-enabled channels, as a count per span."""
+        spans = {}
+        for ch in self.ch:
+            if ch.ctrl & 1:
+                span = transfer_span(ch.xfer)
+                spans[span] = spans.get(span, 0) + 1
+        return spans
+
+    def largest_span(self):
+        """Largest transfer span of the shadow-enabled channels, 0 with none."""
+        return max(self.enabled_spans(), default=0)
+
+    def transfer_ok(self):
+        """The transfer rule holds for the shadow and QUANTUM."""
+        return self.largest_span() <= self.quantum
+
     def inject_target(self):
         """INJECT_ADDR and INJECT_BITS as (mem, index, word, first, first_en,
         second, second_en)."""
@@ -299,9 +328,20 @@ class CsrModel:
                 if law == 3 or tail == 0 or tail > self.nt or group >= self.groups:
                     return True
                 counts = self.enabled_counts(channel, data)
-                return not self.sharing_ok(self.reserve, counts)
+                if not self.sharing_ok(self.reserve, counts):
+                    return True
+                # Transfer rule: a write that sets ENABLE needs the channel's span
+                # within QUANTUM
+                ch = self.ch[channel]
+                sets_enable = bool(data & 1) and not ch.ctrl & 1
+                return (self.transfer_rule and sets_enable and
+                        transfer_span(ch.xfer) > self.quantum)
             if offset == CH_XFER:
-                return field(data, 20, 4) == 0
+                if field(data, 20, 4) == 0:
+                    return True
+                # Transfer rule: an enabled channel keeps its span within QUANTUM
+                return (self.transfer_rule and bool(self.ch[channel].ctrl & 1) and
+                        transfer_span(data) > self.quantum)
             return False
         if GROUP_RESERVE <= addr < GROUP_RESERVE + 32:
             group = (addr - GROUP_RESERVE) // 4
@@ -315,7 +355,9 @@ class CsrModel:
         if addr == FRAME_CYCLES:
             return (data & 0xFFFFF) < FRAME_MIN
         if addr == QUANTUM:
-            return (data & 0xFFFF) == 0
+            # Transfer rule: QUANTUM at or above the span of every enabled channel
+            value = data & 0xFFFF
+            return value == 0 or (self.transfer_rule and value < self.largest_span())
         if addr == INJECT_CTRL:
             busy = self.inject_busy if busy is None else busy
             return bool(data & 1) and (busy or not self.inject_target_ok())

@@ -17,6 +17,18 @@ import csr_model as m
 TIMEOUT_CYCLES = 400000
 STAT_WINDOW = 24
 
+# Wait bound of a per-channel access or a GROUP_RESERVE write (interface
+# specification, section 7.1): its own cycles, and NUM_CHANNELS + PASS_EXTRA
+# more for each configuration pass that runs meanwhile
+ACCESS_OWN = 16
+PASS_EXTRA = 4
+
+# Latency from a change of the enabled spans to the largest span of the design
+SPAN_LATENCY = 3
+
+# Span codes (D + 1) x 2^MSEL that a CH_XFER value can give, and their spans
+SPAN_CODES = sorted({(d + 1) << msel for d in range(1, 16) for msel in range(4)})
+
 
 def param(name, default):
     return int(os.environ.get(name, default))
@@ -55,7 +67,13 @@ class Testbench:
         self.apply_done = 0
         self.pass_window = False
         self.access_cycles = 0
+        self.access_passes = 0
+        self.access_active = 0
+        self.access_init = 0
         self.worst_config_wait = 0
+        self.worst_config_own = 0
+        self.worst_passes = 0
+        self.span_history = deque()
         self.irq_stable = 0
         self.irq_last = False
         self.rb_value = None
@@ -168,6 +186,7 @@ class Testbench:
                                "ecc_clear_valid high in reset")
                 reset_cycles += 1
                 init_cycles = 0
+                self.span_history.clear()
                 continue
 
             # The release edge still resets the unit, so the cycle it samples
@@ -198,6 +217,7 @@ class Testbench:
             self.sample_streams()
             self.sample_passes()
             self.sample_irq()
+            self.sample_span()
             self.check(int(dut.tone_frequency.value) == self.model.tone_frequency,
                        f"tone_frequency 0x{int(dut.tone_frequency.value):08x}")
             self.check(int(dut.tone_release.value) == self.model.tone_release,
@@ -208,20 +228,57 @@ class Testbench:
                        f"group_reserve 0x{int(dut.group_reserve.value):x}, "
                        f"expected 0x{reserve:x}")
 
+    def sample_span(self):
+        """The largest enabled span of the design follows the model SPAN_LATENCY
+        cycles late."""
+        dut = self.dut
+        if int(dut.init_busy.value):
+            self.span_history.clear()
+            return
+        self.span_history.append(self.model.largest_span())
+        if len(self.span_history) > SPAN_LATENCY:
+            expected = self.span_history.popleft()
+            got = int(dut.u_span.largest_reg.value) * 8
+            self.check(got == expected, f"largest span {got}, expected {expected}")
+
     def sample_apb(self):
         dut = self.dut
         if not (int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value)):
             self.access_cycles = 0
             return
         self.access_cycles += 1
+        # Configuration passes that hold the access: one not drained when it
+        # begins, and every one that begins during it. Only registers are
+        # sampled, because the inputs seen here are those of the last edge.
+        active = int(dut.u_cfg.pass_active_reg.value)
+        if self.access_cycles == 1:
+            self.access_passes = int(not int(dut.u_cfg.pass_drained.value))
+            self.access_init = 0
+        elif active and not self.access_active:
+            self.access_passes += 1
+        self.access_active = active
+        self.access_init += int(dut.init_busy.value)
         if not int(dut.s_apb_pready.value):
             return
         addr = int(dut.s_apb_paddr.value)
         error = int(dut.s_apb_pslverr.value)
         if addr >> 16 == 1 or m.GROUP_RESERVE <= addr < m.GROUP_RESERVE + 32:
-            self.worst_config_wait = max(self.worst_config_wait, self.access_cycles)
-            self.check(self.access_cycles <= 2 * self.channels + 32,
-                       f"channel access took {self.access_cycles} cycles")
+            own = self.access_cycles - self.access_init
+            bound = ACCESS_OWN + self.access_passes * (self.channels + PASS_EXTRA)
+            self.worst_config_wait = max(self.worst_config_wait, own)
+            self.worst_passes = max(self.worst_passes, self.access_passes)
+            if not self.access_passes:
+                self.worst_config_own = max(self.worst_config_own, own)
+            self.check(own <= bound,
+                       f"channel access took {own} cycles after the init stream with "
+                       f"{self.access_passes} passes, bound {bound}")
+            if self.access_passes <= 2:
+                self.check(own <= 2 * self.channels + 32,
+                           f"channel access took {own} cycles")
+        if addr == m.QUANTUM:
+            # A QUANTUM write waits for its check and for no pass
+            own = self.access_cycles - self.access_init
+            self.check(own <= ACCESS_OWN, f"QUANTUM access took {own} cycles")
         if int(dut.s_apb_pwrite.value):
             data = int(dut.s_apb_pwdata.value)
             strb = int(dut.s_apb_pstrb.value)
@@ -642,6 +699,19 @@ class Testbench:
         expected = self.model.enabled_counts()
         self.check(got == expected, f"enabled counts {got}, expected {expected}")
 
+    def check_spans(self):
+        """The per-span counts of enabled channels in the design against the model."""
+        got = {}
+        for code in SPAN_CODES:
+            count = int(self.dut.u_span.g_code[code].g_used.count_reg.value)
+            if count:
+                got[8 * code] = count
+        expected = self.model.enabled_spans()
+        self.check(got == expected, f"span counts {got}, expected {expected}")
+        self.check(self.model.transfer_ok(),
+                   f"model QUANTUM {self.model.quantum} below the largest span "
+                   f"{self.model.largest_span()}")
+
     async def share_write(self, addr, data, refused):
         """A write whose outcome the test intends, checked against the model first."""
         predicted = self.model.write_error(addr, data)
@@ -650,6 +720,7 @@ class Testbench:
                    f"test intends {refused}")
         await self.write(addr, data)
         self.check_counts()
+        self.check_spans()
 
     async def set_ctrl(self, channel, enable, group, refused=False, law=0):
         await self.share_write(self.cfg_addr(channel, m.CH_CTRL),
@@ -660,6 +731,32 @@ class Testbench:
 
     def share_limit(self):
         return 2 * self.slots
+
+    # -------------------------------------------------------------------------
+    # Transfer rule
+    # -------------------------------------------------------------------------
+    @staticmethod
+    def xfer_word(msel, d, theta=224, gamma=32):
+        return theta | (gamma << 8) | (msel << 16) | (d << 20)
+
+    async def set_xfer(self, channel, msel, d, refused=False):
+        await self.share_write(self.cfg_addr(channel, m.CH_XFER), self.xfer_word(msel, d),
+                               refused)
+
+    async def set_quantum(self, value, refused=False):
+        await self.share_write(m.QUANTUM, value, refused)
+        await self.read(m.QUANTUM)
+
+    def transfer_refused(self, addr, data):
+        """The model refuses the write, and would accept it without the transfer
+        rule."""
+        model = self.model
+        if not model.write_error(addr, data):
+            return False
+        model.transfer_rule = False
+        other = model.write_error(addr, data)
+        model.transfer_rule = True
+        return not other
 
     async def check_all_registers(self):
         for addr in sorted(self.model.global_values()):
@@ -829,7 +926,8 @@ async def configuration_passes(dut):
     await writers
     await tb.wait_passes()
     assert tb.rx_passes == 60, f"{tb.rx_passes} reception passes"
-    dut._log.info(f"worst channel access {tb.worst_config_wait} cycles")
+    dut._log.info(f"worst channel access {tb.worst_config_wait} cycles, "
+                  f"{tb.worst_config_own} without a pass, at most {tb.worst_passes} passes")
     await tb.check_all_registers()
     tb.finish()
 
@@ -1300,8 +1398,8 @@ async def sharing_random(dut):
         while True:
             await FallingEdge(dut.clk)
             between = int(dut.ctrl_write.value) and (
-                int(dut.state_reg.value) == 6 or
-                (int(dut.state_reg.value) == 2 and int(dut.ctrl_checked_reg.value)))
+                int(dut.state_reg.value) in (6, 7) or
+                (int(dut.state_reg.value) == 2 and int(dut.checked_reg.value)))
             if not between:
                 seen = False
             elif int(dut.u_cfg.pass_active_reg.value) and not seen:
@@ -1331,6 +1429,365 @@ async def sharing_random(dut):
     assert outcomes["refused"] >= 50 and outcomes["accepted"] >= 100, outcomes
     assert at_limit >= 20, f"only {at_limit} writes left the sum at the limit"
     await tb.check_all_registers()
+    tb.finish()
+
+
+# -----------------------------------------------------------------------------
+# Transfer rule
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def transfer_limits(dut):
+    """Each transfer rule refusal at and one past its limit, the counts of
+    enabled channels per span through enables, disables and CH_XFER moves,
+    QUANTUM against the largest span as channels leave, writes that both rules
+    refuse, and the counts after the init stream."""
+    tb = await setup(dut)
+    await tb.reset()
+    tb.check_counts()
+    tb.check_spans()
+    model = tb.model
+    nt = tb.taps // 64
+
+    # With no channel enabled any QUANTUM of 1 or more is accepted
+    await tb.set_quantum(0, refused=True)
+    await tb.set_quantum(0xFFFF)
+    await tb.set_quantum(1)
+
+    # The reset CH_XFER (M = 128, D = 3) needs a QUANTUM of 64
+    await tb.set_ctrl(0, True, 0, refused=True)
+    await tb.read(tb.cfg_addr(0, m.CH_CTRL))
+    await tb.set_quantum(63)
+    await tb.set_ctrl(0, True, 0, refused=True)
+    await tb.set_quantum(64)
+    await tb.set_ctrl(0, True, 0)
+    assert model.largest_span() == 64
+    await tb.set_quantum(63, refused=True)
+    await tb.set_quantum(1, refused=True)
+    await tb.set_quantum(64)
+    await tb.set_quantum(1000)
+
+    # CH_XFER of an enabled channel: up to QUANTUM, and one span past it
+    await tb.set_xfer(0, 3, 5)
+    assert model.largest_span() == 384
+    await tb.set_quantum(383, refused=True)
+    await tb.set_quantum(384)
+    await tb.set_xfer(0, 3, 6, refused=True)
+    await tb.set_xfer(0, 2, 12, refused=True)
+    await tb.read(tb.cfg_addr(0, m.CH_XFER))
+    # The same span from another (MSEL, D) pair
+    await tb.set_xfer(0, 2, 11)
+    await tb.set_xfer(0, 3, 0, refused=True)
+    await tb.read(tb.cfg_addr(0, m.CH_XFER))
+
+    # A disabled channel takes any CH_XFER, and is refused ENABLE past QUANTUM
+    await tb.set_xfer(1, 3, 15)
+    await tb.set_ctrl(1, True, 0, refused=True)
+    await tb.set_ctrl(1, False, 2)
+    await tb.read(tb.cfg_addr(1, m.CH_CTRL))
+    await tb.write(tb.cfg_addr(1, m.CH_CTRL), tb.ctrl_word(True, 0) | (3 << 1))
+    await tb.write(tb.cfg_addr(1, m.CH_CTRL), (tb.ctrl_word(True, 0) & ~(0x1F << 16)) |
+                   ((nt + 1) << 16))
+    tb.check_spans()
+
+    # A CH_CTRL write that keeps ENABLE set is not checked
+    await tb.set_ctrl(0, True, 0, law=2)
+    await tb.set_ctrl(0, True, 0)
+
+    # More channels: one at QUANTUM, one small, and two with one span from
+    # two (MSEL, D) pairs
+    await tb.set_xfer(2, 3, 5)
+    await tb.set_ctrl(2, True, 0)
+    await tb.set_xfer(3, 0, 1)
+    await tb.set_ctrl(3, True, 0)
+    await tb.set_xfer(4, 1, 1)
+    await tb.set_xfer(5, 0, 3)
+    await tb.set_ctrl(4, True, 0)
+    await tb.set_ctrl(5, True, 0)
+    assert model.enabled_spans() == {384: 2, 16: 1, 32: 2}, model.enabled_spans()
+
+    # Channels leave: QUANTUM follows the largest span of those still enabled
+    await tb.set_ctrl(0, False, 0)
+    await tb.set_quantum(383, refused=True)
+    await tb.set_xfer(2, 0, 3)
+    assert model.enabled_spans() == {16: 1, 32: 3}, model.enabled_spans()
+    await tb.set_quantum(31, refused=True)
+    await tb.set_quantum(32)
+    await tb.set_xfer(2, 0, 4, refused=True)
+    await tb.set_xfer(2, 1, 1)
+    await tb.set_xfer(0, 3, 15)
+    await tb.set_ctrl(0, True, 0, refused=True)
+    await tb.set_ctrl(4, False, 0)
+    await tb.set_ctrl(5, False, 0)
+    await tb.set_quantum(31, refused=True)
+    await tb.set_ctrl(2, False, 0)
+    assert model.largest_span() == 16
+    await tb.set_quantum(15, refused=True)
+    await tb.set_quantum(16)
+    await tb.set_ctrl(4, True, 0, refused=True)
+    await tb.set_xfer(3, 0, 2, refused=True)
+    await tb.set_ctrl(3, False, 0)
+    await tb.set_quantum(1)
+    await tb.set_xfer(3, 0, 2)
+
+    # Both rules: group 0 reserves every slot, so an enable in group 1 breaks
+    # the sharing rule, and channel 6 has a span past QUANTUM
+    await tb.set_quantum(64)
+    await tb.set_ctrl(7, True, 0)
+    await tb.set_reserve(0, tb.slots)
+    await tb.set_xfer(6, 3, 15)
+    both = tb.ctrl_word(True, 1)
+    assert not model.sharing_ok(model.reserve, model.enabled_counts(6, both))
+    assert m.transfer_span(model.ch[6].xfer) > model.quantum
+    await tb.set_ctrl(6, True, 1, refused=True)
+    await tb.set_ctrl(7, True, 1, refused=True)
+    await tb.set_ctrl(6, True, 0, refused=True)
+    await tb.set_ctrl(7, False, 0)
+    await tb.set_ctrl(7, True, 0)
+    await tb.set_reserve(0, 0)
+    await tb.set_ctrl(6, True, 1, refused=True)
+    await tb.set_quantum(1024)
+    await tb.set_ctrl(6, True, 1)
+    await tb.set_quantum(1023, refused=True)
+    await tb.check_all_registers()
+
+    # The init stream clears every count
+    assert model.largest_span() == 1024
+    await tb.reset()
+    tb.check_counts()
+    tb.check_spans()
+    await tb.read(m.QUANTUM)
+    await tb.set_quantum(1)
+    await tb.set_ctrl(6, True, 0, refused=True)
+    await tb.set_quantum(64)
+    await tb.set_ctrl(6, True, 0)
+    await tb.set_quantum(63, refused=True)
+    await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def transfer_random(dut):
+    """Random enables, CH_XFER moves and QUANTUM writes at the transfer rule
+    limits, reservations at the sharing limit, and passes between the reads
+    and the write of a checked write."""
+    tb = await setup(dut)
+    await tb.reset()
+    rng = tb.rng
+    model = tb.model
+    spans = sorted((m.transfer_span(tb.xfer_word(msel, d)), msel, d)
+                   for msel in range(4) for d in range(1, 16))
+    outcomes = {kind: {"accepted": 0, "transfer": 0, "other": 0}
+                for kind in ("ctrl", "xfer", "quantum", "reserve")}
+    at_limit = 0
+    stop = False
+
+    def reserve_edge(group):
+        for value in range(tb.slots, -1, -1):
+            if not model.write_error(m.GROUP_RESERVE + 4 * group, value):
+                return value
+        return 0
+
+    def xfer_near():
+        """A CH_XFER value with a span at, under or past QUANTUM, or any."""
+        pick = rng.randrange(4)
+        fitting = [entry for entry in spans if entry[0] <= model.quantum]
+        past = [entry for entry in spans if entry[0] > model.quantum]
+        if pick == 0 and fitting:
+            _, msel, d = rng.choice([e for e in fitting if e[0] == fitting[-1][0]])
+        elif pick == 1 and past:
+            _, msel, d = past[0]
+        else:
+            _, msel, d = rng.choice(spans)
+        value = tb.xfer_word(msel, d, rng.getrandbits(8), rng.getrandbits(8))
+        if rng.random() < 0.05:
+            value &= ~(0xF << 20)
+        return value | (rng.getrandbits(32) & ~m.XFER_MASK)
+
+    def quantum_near():
+        largest = model.largest_span()
+        choices = [rng.randint(1, 1100), rng.choice(spans)[0], 0]
+        if largest:
+            choices += [largest, largest, largest - 1, largest + rng.randint(1, 64)]
+        return rng.choice(choices) | (rng.getrandbits(16) << 16)
+
+    def limit_met(addr, data):
+        """An accepted write that puts a span exactly at QUANTUM."""
+        region = model.decode(addr)
+        if addr == m.QUANTUM:
+            return (data & 0xFFFF) == model.largest_span()
+        if region is None or region[0] != "cfg":
+            return False
+        ch = model.ch[region[1]]
+        if region[2] == m.CH_CTRL:
+            return bool(data & 1) and not ch.ctrl & 1 and \
+                m.transfer_span(ch.xfer) == model.quantum
+        return bool(ch.ctrl & 1) and m.transfer_span(data) == model.quantum
+
+    async def writer():
+        nonlocal at_limit
+        while not stop:
+            pick = rng.random()
+            enabled = [c for c in range(tb.channels) if model.ch[c].ctrl & 1]
+            if pick < 0.35:
+                kind = "ctrl"
+                # Disabled channels whose span is past QUANTUM, to be enabled
+                wide = [c for c in range(tb.channels) if not model.ch[c].ctrl & 1 and
+                        m.transfer_span(model.ch[c].xfer) > model.quantum]
+                enable = rng.random() < 0.6
+                if wide and rng.random() < 0.3:
+                    channel, enable = rng.choice(wide), True
+                else:
+                    channel = rng.randrange(tb.channels)
+                group = rng.randrange(tb.groups) if rng.random() < 0.3 else 0
+                data = tb.ctrl_word(enable, group, rng.randrange(3))
+                addr = tb.cfg_addr(channel, m.CH_CTRL)
+            elif pick < 0.7:
+                kind = "xfer"
+                if enabled and rng.random() < 0.7:
+                    channel = rng.choice(enabled)
+                else:
+                    channel = rng.randrange(tb.channels)
+                addr = tb.cfg_addr(channel, m.CH_XFER)
+                data = xfer_near()
+            elif pick < 0.93:
+                kind = "quantum"
+                addr, data = m.QUANTUM, quantum_near()
+            else:
+                kind = "reserve"
+                group = rng.randrange(tb.groups)
+                edge = reserve_edge(group)
+                addr = m.GROUP_RESERVE + 4 * group
+                data = rng.choice([0, edge, edge + 1])
+            refused = model.write_error(addr, data)
+            if tb.transfer_refused(addr, data):
+                outcomes[kind]["transfer"] += 1
+            elif refused:
+                outcomes[kind]["other"] += 1
+            else:
+                outcomes[kind]["accepted"] += 1
+                at_limit += limit_met(addr, data)
+            await tb.write(addr, data)
+            tb.check_counts()
+            tb.check_spans()
+            if rng.random() < 0.05:
+                await tb.read(rng.choice([m.QUANTUM, addr]))
+            if rng.random() < 0.1:
+                await tb.cycles(rng.randint(1, tb.channels))
+
+    # Passes that meet a checked write between its first read and its write
+    overtaken = {"fetch": 0, "check": 0, "write": 0}
+
+    async def watch_overtake():
+        seen = None
+        while True:
+            await FallingEdge(dut.clk)
+            state = int(dut.state_reg.value)
+            rule = int(dut.rule_write.value)
+            if rule and state == 7:
+                where = "fetch"
+            elif rule and state == 6:
+                where = "check"
+            elif rule and state == 2 and int(dut.checked_reg.value):
+                where = "write"
+            else:
+                where = None
+            if where is None:
+                seen = None
+            elif int(dut.u_cfg.pass_active_reg.value) and seen != where:
+                seen = where
+                overtaken[where] += 1
+
+    watcher = cocotb.start_soon(watch_overtake())
+    writers = cocotb.start_soon(writer())
+    fill = 0
+    while sum(sum(kind.values()) for kind in outcomes.values()) < 600:
+        apply_bank = fill
+        fill = (fill + 1) % 3
+        await tb.rx_start(fill)
+        if rng.random() < 0.5:
+            await tb.cycles(rng.randint(0, tb.channels))
+        await tb.apply_start(apply_bank)
+        await tb.wait_passes()
+        await tb.cycles(rng.randint(0, 2 * tb.channels))
+    stop = True
+    await writers
+    await tb.wait_passes()
+    watcher.cancel()
+    dut._log.info(f"transfer writes {outcomes}, {at_limit} at QUANTUM, "
+                  f"overtaken by a pass {overtaken}, "
+                  f"worst channel access {tb.worst_config_wait} cycles, "
+                  f"{tb.worst_config_own} without a pass, at most {tb.worst_passes} passes")
+    for kind in ("ctrl", "xfer", "quantum"):
+        assert outcomes[kind]["accepted"] >= 20, outcomes
+        assert outcomes[kind]["transfer"] >= 10, outcomes
+    assert outcomes["ctrl"]["other"] >= 5, outcomes
+    assert at_limit >= 20, f"only {at_limit} writes put a span at QUANTUM"
+    assert min(overtaken.values()) >= 1, overtaken
+    await tb.check_all_registers()
+    tb.finish()
+
+
+@cocotb.test()
+async def transfer_reset(dut):
+    """Reset at each cycle of a CH_CTRL, CH_XFER or QUANTUM write that the
+    transfer rule checks, with and without a pass, then the counts cleared by
+    the init stream and the rule at work again."""
+    tb = await setup(dut)
+    rng = tb.rng
+    model = tb.model
+    cuts = 0
+    for kind in ("ctrl", "xfer", "quantum"):
+        for cut in range(16):
+            await tb.reset()
+            await tb.set_quantum(1024)
+            for channel in range(tb.channels):
+                await tb.set_xfer(channel, rng.randrange(4), rng.randint(1, 15))
+                if rng.random() < 0.6:
+                    await tb.set_ctrl(channel, True, 0)
+            enabled = [c for c in range(tb.channels) if model.ch[c].ctrl & 1]
+            idle = [c for c in range(tb.channels) if not model.ch[c].ctrl & 1]
+            if kind == "ctrl" and idle:
+                addr, data = tb.cfg_addr(rng.choice(idle), m.CH_CTRL), tb.ctrl_word(True, 0)
+            elif kind == "ctrl":
+                addr, data = tb.cfg_addr(rng.choice(enabled), m.CH_CTRL), tb.ctrl_word(False, 0)
+            elif kind == "xfer":
+                channel = rng.choice(enabled or idle)
+                addr, data = tb.cfg_addr(channel, m.CH_XFER), tb.xfer_word(rng.randrange(4),
+                                                                           rng.randint(1, 15))
+            else:
+                addr, data = m.QUANTUM, max(model.largest_span(), 1)
+            if rng.random() < 0.5:
+                await tb.rx_start(rng.randrange(3))
+
+            # The write presented by hand, cut by reset
+            await RisingEdge(dut.clk)
+            dut.s_apb_psel.value = 1
+            dut.s_apb_paddr.value = addr
+            dut.s_apb_pwrite.value = 1
+            dut.s_apb_pwdata.value = data
+            dut.s_apb_pstrb.value = 0xF
+            await RisingEdge(dut.clk)
+            dut.s_apb_penable.value = 1
+            await tb.cycles(cut)
+            cuts += int(dut.state_reg.value) in (2, 6, 7)
+            await tb.reset(wait_init=False)
+            dut.s_apb_psel.value = 0
+            dut.s_apb_penable.value = 0
+            dut.s_apb_pwrite.value = 0
+            await tb.wait_init()
+            tb.check_counts()
+            tb.check_spans()
+            await tb.read(m.QUANTUM)
+            await tb.read(addr)
+
+            # The rule holds from the reset values
+            await tb.set_quantum(1)
+            await tb.set_ctrl(0, True, 0, refused=True)
+            await tb.set_quantum(64)
+            await tb.set_ctrl(0, True, 0)
+            await tb.set_quantum(63, refused=True)
+    dut._log.info(f"{cuts} resets cut a checked write inside its reads, check or write")
+    assert cuts >= 20, f"only {cuts} resets met a checked write in flight"
     tb.finish()
 
 

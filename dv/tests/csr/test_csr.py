@@ -26,9 +26,15 @@ BUILDS = [
     (16, 256, 4, 0),
 ]
 
+# QUANTUM at reset per build: equal to the transfer span of the reset CH_XFER
+# (64 frames) and above it, so that channels enable with their reset CH_XFER
+# and most CH_XFER writes to an enabled channel meet the transfer rule
+QUANTUM_INIT = {8: 64, 16: 96}
+
 
 @pytest.mark.parametrize("channels,taps,groups,options", BUILDS)
 def test_csr(channels, taps, groups, options):
+    quantum = QUANTUM_INIT[channels]
     parameters = {
         "NUM_CHANNELS": channels,
         "NUM_TAPS": taps,
@@ -37,7 +43,7 @@ def test_csr(channels, taps, groups, options):
         "CNG_EN": options,
         "IPNLMS_EN": options,
         "FRAME_INIT": 4096,
-        "QUANTUM_INIT": 4,
+        "QUANTUM_INIT": quantum,
     }
     environment = {
         "CSR_CHANNELS": str(channels),
@@ -45,7 +51,7 @@ def test_csr(channels, taps, groups, options):
         "CSR_GROUPS": str(groups),
         "CSR_OPTIONS": str(options),
         "CSR_FRAME_INIT": "4096",
-        "CSR_QUANTUM_INIT": "4",
+        "CSR_QUANTUM_INIT": str(quantum),
         "CSR_SEED": str(channels * 7 + taps),
     }
     runner.run(
