@@ -701,9 +701,14 @@ Read of a write-only register                    Zero, no error
 ================================================ ===========================
 
 An access can take several cycles (PREADY low). A per-channel access and a
-GROUP_RESERVE write wait at most 2 x NUM_CHANNELS + 32 cycles while a
-configuration pass runs. A read of
-RB_DATA waits for the memory, at most 64 cycles after PROCESS ends.
+GROUP_RESERVE write take at most 16 cycles, and NUM_CHANNELS + 4 cycles more
+for each configuration pass that runs while they wait, which is at most
+2 x NUM_CHANNELS + 32 cycles with the reception and apply passes of one
+period. A CH_CTRL or CH_XFER write waits for the shadow configuration three
+times, so it can also meet a third pass when passes follow closely, as in a
+COMMIT that keeps a lost period (section 5.4). A QUANTUM write takes at most
+16 cycles and waits for no pass. A read of RB_DATA waits for the memory, at
+most 64 cycles after PROCESS ends.
 
 7.2 Global registers
 --------------------

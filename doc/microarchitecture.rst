@@ -1873,15 +1873,31 @@ at the quantum end that ends the holding is made before the reallocation
 enabled channel, so the quantum-end passes, which take activity from ACT_CUR
 alone, see the activity of the running quantum. The scheduler is unchanged.
 
-slec_csr counts the shadow-enabled channels per (MSEL, D) pair, 60 counts of
-NUM_CHANNELS + 1 values, beside the enabled counts of the sharing rule. A
-CH_CTRL write reads the old shadow CH_CTRL and the shadow CH_XFER of its
-channel, and a CH_XFER write reads the old shadow CH_XFER and the shadow
-CH_CTRL, before either writes. A write that sets ENABLE adds its channel to
-the count of its pair, one that clears it removes the channel, and a CH_XFER
-write to an enabled channel moves it from the old pair to the new one. The
-largest H of the pairs with a nonzero count is registered after every
-change, and a QUANTUM write is compared with it.
+slec_csr keeps the span of a channel as its code (D + 1) x 2^MSEL, so that
+H = 8 x code. The 60 (MSEL, D) pairs give only 39 codes, because pairs such
+as (0, 7) and (1, 3) share a span, and slec_csr_span counts the
+shadow-enabled channels per code, 39 counts of NUM_CHANNELS + 1 values,
+beside the enabled counts of the sharing rule. A CH_CTRL or CH_XFER write
+reads the old shadow CH_CTRL and then the shadow CH_XFER of its channel,
+each through the access grant of a configuration read (the second in the
+FETCH state), before the check. The check runs in CHECK beside the sharing
+check, in two register stages, and compares one span with one limit: for a
+CH_CTRL write that sets ENABLE, the shadow span with the QUANTUM register;
+for a CH_XFER write to an enabled channel, the new span with the QUANTUM
+register; for a QUANTUM write, which also passes through CHECK, the largest
+enabled span with the value written. A write refused by either rule changes
+no count and no register. An accepted CH_CTRL or CH_XFER write, at the cycle
+of its shadow write, removes its channel from the count of its old code when
+it was enabled and adds it to the count of its new code when it is enabled
+after the write, so a CH_CTRL write that keeps ENABLE set changes nothing,
+one that clears it removes the channel, and a CH_XFER write moves an enabled
+channel between codes. The init stream clears every count. The largest code
+with a nonzero count is found in three register stages (the codes in use,
+the highest of each group of 16 codes, the highest group), and a QUANTUM
+write launched at the earliest cycle after the last change still compares
+with a settled value. A CH_CTRL or CH_XFER write thus takes three grants of
+the shadow and 14 cycles without a pass, against 11 before, and a QUANTUM
+write 7 cycles (interface specification, section 7.1).
 
 9. Memory unit
 ==============
@@ -2675,11 +2691,13 @@ slec_tone    Correlator (slec_tone_corr)   Reference (slec_tone_ref), class
              and stream test               and state FIFOs, RAM wrappers,
              (slec_tone_stream)            unit control and reset stage
 slec_csr     Shadow configuration and      APB access control and decode,
-             passes (slec_csr_cfg),        group sharing check, global
-             statistics and event counts   registers, error correction
-             (slec_csr_stats), event FIFO  registers (slec_csr_ecc),
-             and interrupts                readback request, statistics
-             (slec_csr_events)             merge (slec_csr_stat_merge) and
+             passes (slec_csr_cfg),        group sharing check, transfer
+             statistics and event counts   rule check and span counts
+             (slec_csr_stats), event FIFO  (slec_csr_span), global
+             and interrupts                registers, error correction
+             (slec_csr_events)             registers (slec_csr_ecc),
+                                           readback request, statistics
+                                           merge (slec_csr_stat_merge) and
                                            reset stage
 ============ ============================= ===================================
 
