@@ -109,9 +109,14 @@ requirements and the specification are listed below.
        reset are run as tests (``test_sched_reserve_change_push``,
        ``test_sched_enable_change_push``, ``overdue_push``). No proof or
        exhaustive search covers every sequence.
-   * - QUANTUM must be at least M/8 frames
-     - Activity reaches the scheduler only at interval ends, so a shorter
-       quantum can let a channel fall idle
+   * - QUANTUM must be at least (D + 1) x M/8 frames for every enabled
+       channel, and slec_csr refuses writes that break this transfer rule
+       (interface specification, section 7.2)
+     - A holding of an urgent channel can end at the first quantum end after
+       its grant, and a transfer needs the granting interval and D whole
+       intervals in one holding. Activity reaches the scheduler only at
+       interval ends, so a quantum shorter than M/8 can also let a channel
+       fall idle
    * - The hangover counts processed frames, so lost periods do not shorten it
      - Chosen for simplicity, documented in the microarchitecture
    * - The register block takes statistics updates at one every two cycles,
