@@ -888,14 +888,20 @@ class SlecModel:
                     return True
                 old = self.shadow[channel][rm.CH_CTRL]
                 moved = (old ^ value) & (rm.CTRL_ENABLE | (7 << rm.CTRL_GROUP_LSB))
-                return bool(moved) and not self._sharing_holds(channel=channel, ctrl=value)
+                if moved and not self._sharing_holds(channel=channel, ctrl=value):
+                    return True
+                return (bool(value & rm.CTRL_ENABLE)
+                        and rm.transfer_span(self.shadow[channel][rm.CH_XFER]) > self.quantum)
             if offset == rm.CH_XFER:
-                return (value >> 20) & 0xF == 0
+                if (value >> rm.XFER_D_LSB) & 0xF == 0:
+                    return True
+                return (bool(self.shadow[channel][rm.CH_CTRL] & rm.CTRL_ENABLE)
+                        and rm.transfer_span(value) > self.quantum)
             return False
         if addr == rm.FRAME_CYCLES:
             return data & 0xFFFFF < rm.FRAME_CYCLES_MIN
         if addr == rm.QUANTUM:
-            return data & 0xFFFF == 0
+            return data & 0xFFFF == 0 or data & 0xFFFF < self.largest_span()
         if rm.GROUP_BASE <= addr < rm.GROUP_BASE + 32:
             group = (addr - rm.GROUP_BASE) // 4
             if group >= self.num_groups:
@@ -910,6 +916,12 @@ class SlecModel:
         return addr not in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.RB_ADDR, rm.TONE_FREQ,
                             rm.TONE_RELEASE, rm.ECC_SCRUB, rm.ECC_CLEAR, rm.INJECT_ADDR,
                             rm.INJECT_BITS)
+
+    def largest_span(self):
+        """Largest transfer span of the channels enabled in the shadow, 0
+        with none enabled."""
+        return max((rm.transfer_span(cfg[rm.CH_XFER]) for cfg in self.shadow
+                    if cfg[rm.CH_CTRL] & rm.CTRL_ENABLE), default=0)
 
     def _sharing_holds(self, channel=None, ctrl=None, group=None, reserve=None):
         """Sum over groups of max(2 R(g), E(g)) within 2 NUM_SLOTS, with one

@@ -104,6 +104,14 @@ STATE_PATH_CHANGE = 1 << 7
 STATE_SUPPRESS = 1 << 16
 
 # -----------------------------------------------------------------------------
+# CH_XFER fields
+# -----------------------------------------------------------------------------
+XFER_THETA_LSB = 0
+XFER_GAMMA_LSB = 8
+XFER_MSEL_LSB = 16
+XFER_D_LSB = 20
+
+# -----------------------------------------------------------------------------
 # CH_DETECT and CH_NLP fields
 # -----------------------------------------------------------------------------
 DETECT_NEAR_MARGIN_LSB = 0
@@ -270,6 +278,19 @@ def ch_ctrl(enable=True, law=0, bypass=False, mute=False, hpf=True, nlp=True,
     value |= group << CTRL_GROUP_LSB
     value |= tail << CTRL_TAIL_LSB
     return value
+
+
+def ch_xfer(theta=224, gamma=32, msel=1, d=3):
+    return ((theta << XFER_THETA_LSB) | (gamma << XFER_GAMMA_LSB)
+            | (msel << XFER_MSEL_LSB) | (d << XFER_D_LSB))
+
+
+def transfer_span(xfer):
+    """Frames a holding needs for a transfer, (D + 1) x M/8, of a CH_XFER
+    value."""
+    msel = (xfer >> XFER_MSEL_LSB) & 3
+    d = (xfer >> XFER_D_LSB) & 0xF
+    return (d + 1) * (8 << msel)
 
 
 def ch_detect(near_margin, near_hold, path_margin, near_gate=False, path_hang=False):

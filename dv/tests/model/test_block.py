@@ -450,8 +450,88 @@ def test_sharing_rule():
     assert model.write(rm.cfg_addr(6, rm.CH_CTRL), rm.ch_ctrl(group=1, law=1)) is False
 
 
+@pytest.mark.parametrize("msel, d, span", [
+    (0, 1, 16), (1, 3, 64), (3, 5, 384), (0, 15, 128), (3, 15, 1024),
+])
+def test_transfer_span(msel, d, span):
+    assert rm.transfer_span(rm.ch_xfer(msel=msel, d=d)) == span
+
+
+def test_transfer_rule_quantum():
+    model = SlecModel(num_channels=8, num_taps=64, quantum_init=8)
+    # With every channel disabled any nonzero QUANTUM is taken
+    assert model.write(rm.QUANTUM, 1) is False
+    assert model.write(rm.QUANTUM, 63) is False
+    assert model.write(rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(hpf=False)) is True
+    assert model.read(rm.cfg_addr(0, rm.CH_CTRL))[0] & rm.CTRL_ENABLE == 0
+
+    assert model.write(rm.QUANTUM, 64) is False
+    configure(model, 0)
+    assert model.write(rm.QUANTUM, 63) is True
+    assert model.read(rm.QUANTUM)[0] == 64
+
+    # The largest span of the enabled channels bounds QUANTUM
+    assert model.write(rm.cfg_addr(1, rm.CH_XFER), rm.ch_xfer(msel=2, d=4)) is False
+    assert model.write(rm.QUANTUM, 160) is False
+    configure(model, 1)
+    assert model.write(rm.QUANTUM, 159) is True
+    assert model.write(rm.QUANTUM, 160) is False
+    assert model.write(rm.cfg_addr(1, rm.CH_CTRL), rm.ch_ctrl(enable=False, hpf=False)) is False
+    assert model.write(rm.QUANTUM, 64) is False
+    assert model.read(rm.QUANTUM)[0] == 64
+
+    # Disabling the last channel lifts the bound
+    assert model.write(rm.cfg_addr(0, rm.CH_CTRL), rm.ch_ctrl(enable=False, hpf=False)) is False
+    assert model.write(rm.QUANTUM, 1) is False
+
+
+def test_transfer_rule_channel_writes():
+    model = SlecModel(num_channels=8, num_taps=64, quantum_init=256)
+    long_span = rm.ch_xfer(msel=3, d=5)
+
+    # A disabled channel takes any legal CH_XFER, and enabling it is checked
+    assert model.write(rm.cfg_addr(2, rm.CH_XFER), long_span) is False
+    assert model.write(rm.cfg_addr(2, rm.CH_CTRL), rm.ch_ctrl(hpf=False)) is True
+    assert model.read(rm.cfg_addr(2, rm.CH_CTRL))[0] == rm.ch_ctrl(enable=False)
+    assert model.write(rm.cfg_addr(2, rm.CH_XFER), rm.ch_xfer(msel=3, d=3)) is False
+    configure(model, 2)
+
+    # CH_XFER of an enabled channel keeps its span within QUANTUM
+    assert model.write(rm.cfg_addr(2, rm.CH_XFER), rm.ch_xfer(msel=3, d=4)) is True
+    assert model.read(rm.cfg_addr(2, rm.CH_XFER))[0] == rm.ch_xfer(msel=3, d=3)
+    assert model.write(rm.cfg_addr(2, rm.CH_XFER), rm.ch_xfer(theta=200, msel=2, d=7)) is False
+    assert model.write(rm.cfg_addr(2, rm.CH_XFER), rm.ch_xfer(msel=0, d=1)) is False
+
+    # A write that keeps ENABLE set is within the rule already
+    assert model.write(rm.cfg_addr(2, rm.CH_CTRL), rm.ch_ctrl(hpf=False, law=1)) is False
+
+    # The check reads the QUANTUM register, not the running quantum
+    assert model.write(rm.QUANTUM, 384) is False
+    assert model.write(rm.cfg_addr(2, rm.CH_XFER), long_span) is False
+    assert model.write(rm.QUANTUM, 383) is True
+
+    # D 0 stays refused whatever the span
+    assert model.write(rm.cfg_addr(2, rm.CH_XFER), rm.ch_xfer(msel=0, d=0)) is True
+    assert model.write(rm.cfg_addr(5, rm.CH_XFER), rm.ch_xfer(msel=0, d=0)) is True
+
+
+def test_transfer_rule_with_sharing_rule():
+    model = SlecModel(num_channels=8, num_taps=64, quantum_init=64)
+    for channel in range(6):
+        configure(model, channel)
+    assert model.write(rm.GROUP_BASE + 4, 1) is False
+
+    # Channel 6 breaks only the transfer rule, channel 7 only the sharing rule
+    assert model.write(rm.cfg_addr(6, rm.CH_XFER), rm.ch_xfer(msel=1, d=4)) is False
+    assert model.write(rm.cfg_addr(6, rm.CH_CTRL), rm.ch_ctrl(group=1, hpf=False)) is True
+    assert model.write(rm.cfg_addr(7, rm.CH_CTRL), rm.ch_ctrl(group=0, hpf=False)) is True
+    assert model.write(rm.cfg_addr(7, rm.CH_CTRL), rm.ch_ctrl(group=1, hpf=False)) is False
+    assert model.largest_span() == 64
+
+
 def test_irq_w1c_and_mask():
     model = make_model()
+    assert model.write(rm.QUANTUM, 64) is False
     configure(model, 0)
     model.tick()
     model.tick()
