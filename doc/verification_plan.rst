@@ -1043,3 +1043,95 @@ Survived, waived                  2 (M06, M40)
 Not killed and not waived         0
 Wall time                         8 min 31 s
 ================================= ==================
+
+12. Transfer rule at the top level
+==================================
+
+The tests of ``dv/tests/top_quantum_rule`` configure the block as a user
+would and check the transfer rule (Stint-LEC Interface Specification,
+section 7.2) at the registers and in the transfers it exists for. Each test
+writes its settings in the order given below and compares the PSLVERR of
+every write with the block model. After a refusal it reads the register back,
+makes the setting legal, enables the calls again and then makes writes at and
+beyond the rule with the calls enabled. A write that the block takes but the
+model refuses is recorded as a failure, and the model then stores it as the
+block did, so that a block without the rule also fails on the missing
+transfers. A probe write that the block takes is written back.
+
+Every call is band-limited noise (300 to 3,400 Hz, 2,500 rms) on receive-in
+and its echo through a sparse path of its own (12 dB ERL, 4 samples of bulk
+delay, 32 samples of dispersion) with 1 rms of white noise on send-in. One
+linear frame per call on each stream is offered 4 cycles after every tick.
+Send-out is compared frame by frame, and the frame and event registers and
+ST_STATE, ST_ERL, ST_ERLE and ST_XFER_COUNT of the calls every 4 periods.
+The run ends once every call has transferred in the model, or at the bound.
+A test passes when every call has transferred within the bound, and
+ST_XFER_COUNT is above zero and ST_STATE bit 3 is set for every call after
+the run.
+
+The bound is QUANTUM_INIT + 6 x max(QUANTUM, H) periods, where H is the
+largest transfer span of the calls. The first quantum is QUANTUM_INIT long,
+because it begins before the test writes QUANTUM. With at most two calls a
+slot each call then holds one whole quantum of every two, which holds the
+granting interval and D whole intervals. The bound allows two whole holdings
+for the background to converge from zero, carried across by the park, and a
+third to transfer. It rests on that convergence, which the rule does not
+give.
+
+12.1 Tests
+----------
+
+The tests are listed below. All run on the reduced build at 8 channels, 64
+taps and 4 slots (SMALL_REDUCED), with GROUP_RESERVE at zero and CH_CTRL
+0x000101A1 for every call.
+
+================================================== ============= ============================================
+Test                                               Build         Case
+================================================== ============= ============================================
+``test_quantum_rule[test_long_interval]``          SMALL_REDUCED FRAME_CYCLES 2,048, QUANTUM 256 and CH_XFER
+                                                                 0x005320E0 (MSEL 3, D 5, span 384) for
+                                                                 channels 0 to 7, then their CH_CTRL, which
+                                                                 must be refused. D is lowered to 3 (span
+                                                                 256), which keeps the 64-frame interval,
+                                                                 where a QUANTUM of 384 would lengthen the
+                                                                 wait of every urgent call. Probes: QUANTUM
+                                                                 255 and CH_XFER 0x005320E0 on channel 0
+                                                                 (refused), QUANTUM 256 (taken).
+``test_quantum_rule[test_short_quantum]``          SMALL_REDUCED QUANTUM 16 and eight calls with the reset
+                                                                 CH_XFER (span 64), whose CH_CTRL must be
+                                                                 refused. QUANTUM is raised to 64, because
+                                                                 only MSEL 0 with D 1 would fit 16. Probes:
+                                                                 QUANTUM 16 and CH_XFER 0x003220E0 (span 128)
+                                                                 on channel 7 (refused), QUANTUM 64 (taken).
+``test_quantum_rule[test_quantum_below_interval]`` SMALL_REDUCED QUANTUM 8 and four calls on the four slots
+                                                                 with the reset CH_XFER, whose CH_CTRL must
+                                                                 be refused. QUANTUM is raised to 64, because
+                                                                 no CH_XFER has a span of 8. Probes: QUANTUM
+                                                                 8 and CH_XFER 0x004120E0 (span 80) on
+                                                                 channel 3 (refused), QUANTUM 64 (taken).
+================================================== ============= ============================================
+
+12.2 Results
+------------
+
+The results on the RTL with the rule are listed below. The tests were run
+with ``python3 -m pytest -n 2`` without the coverage counters. The build is
+shared by the three tests and is not counted. The CPU time is that of the
+simulation alone. The periods of the first transfers count from the first
+period with traffic.
+
+================================================== ==== ================================== ==== ======
+Test                                               Seed Figures                            CPU  Result
+================================================== ==== ================================== ==== ======
+``test_quantum_rule[test_long_interval]``          9101 10 writes refused. First transfers 57 s Passed
+                                                        in periods 248 to 251 (channels 4
+                                                        to 7) and 508 to 511 (0 to 3),
+                                                        bound 1,544, 4,120 frames compared
+``test_quantum_rule[test_short_quantum]``          9102 10 writes refused. First transfers 28 s Passed
+                                                        in periods 184 to 187 (channels 4
+                                                        to 7) and 252 to 255 (0 to 3),
+                                                        bound 392, 2,056 frames compared
+``test_quantum_rule[test_quantum_below_interval]`` 9103 6 writes refused. First transfers  16 s Passed
+                                                        in periods 62 to 79, bound 392,
+                                                        336 frames compared
+================================================== ==== ================================== ==== ======

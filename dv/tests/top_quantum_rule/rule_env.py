@@ -23,10 +23,8 @@ OFFER_CYCLES = 4
 CHECK_EVERY = 4
 CHUNK_PERIODS = 8
 
-# CH_CTRL of every call: enabled, linear, HPF, no NLP, tail of 64 taps
+# Enabled, linear, HPF, CNG and TONE, no NLP, one block of taps
 CALL_CTRL = 0x000101A1
-
-STATE_FG_VALID = rm.STATE_FG_VALID
 
 
 # -----------------------------------------------------------------------------
@@ -72,6 +70,7 @@ class RuleEnv(AdaptEnv):
         super().__init__(dut, seed)
         self.echo = TickTraffic(self.rng)
         self.problems = []
+        self.refused = 0
 
     def problem(self, text):
         self.dut._log.error(text)
@@ -84,12 +83,13 @@ class RuleEnv(AdaptEnv):
         the block holds."""
         apb = self.apb
         model = self.model
-        expected = model.write_error(addr, data)
         ticks = await apb._guarded()
+        expected = model.write_error(addr, data)
         await apb.host.write(addr, data)
         apb._check_quiet(addr, ticks)
         seen = bool(int(self.dut.s_apb_pslverr.value))
         apb.accesses += 1
+        self.refused += seen
         if seen != expected:
             self.problem(f"APB 0x{addr:05x} at cycle {self.cycle}, write data 0x{data:08x}: "
                          f"PSLVERR {int(seen)}, expected {int(expected)}")
@@ -133,7 +133,8 @@ class RuleEnv(AdaptEnv):
         for channel in channels:
             self.echo.calls[channel] = LineCall(self.numpy_rng, bound + 2 * CHUNK_PERIODS, taps)
         first_output = len(self.model.outputs)
-        self.dut._log.info(f"QUANTUM {self.model.quantum}, bound {bound} periods")
+        self.dut._log.info(f"{self.refused} writes refused, QUANTUM {self.model.quantum}, "
+                           f"bound {bound} periods")
 
         async def check(index, tick):
             if index % CHECK_EVERY == CHECK_EVERY - 1:
@@ -167,7 +168,7 @@ class RuleEnv(AdaptEnv):
             for channel in channels:
                 count = await self.apb.read(rm.stat_addr(channel, rm.ST_XFER_COUNT))
                 state = await self.apb.read(rm.stat_addr(channel, rm.ST_STATE))
-                if count == 0 or not state & STATE_FG_VALID:
+                if count == 0 or not state & rm.STATE_FG_VALID:
                     self.problem(f"channel {channel}: ST_XFER_COUNT {count}, "
                                  f"ST_STATE 0x{state:08x} after {periods} periods")
         self.dut._log.info(self.summary())
