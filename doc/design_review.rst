@@ -765,3 +765,73 @@ held (E1 to E5) are listed below.
        and an engine read free.
      - ``test_ecc_review[test_two_memories_backpressure]`` in
        ``dv/tests/top_ecc``, both captures compared with the model
+
+The transfer rule (Stint-LEC Interface Specification, section 7.2, and
+Stint-LEC Microarchitecture, section 8.15) was reviewed the same way before
+its RTL, from the requirements and the changed plan. Its findings are listed
+below.
+
+.. list-table:: Review findings for the transfer rule
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The rule refuses the settings of the project's own runs. Every
+       simulation build reset QUANTUM to 2 to 16 frames, below the smallest
+       span of 16, so no channel could be enabled, and the full-load run
+       enabled channels of span 16 with QUANTUM 8.
+     - High
+     - The builds and tests keep to the rule (QUANTUM raised or CH_XFER
+       lowered before ENABLE). The refusals have unit, model and top-level
+       tests.
+     - ``transfer_limits``, ``transfer_random`` and ``transfer_reset`` in
+       ``dv/tests/csr``; ``test_transfer_rule_quantum``,
+       ``test_transfer_rule_channel_writes`` and
+       ``test_transfer_rule_with_sharing_rule`` in ``dv/tests/model``; the
+       three tests of ``dv/tests/top_quantum_rule``; every top-level test
+       with the checker of the rule compiled in
+   * - T2
+     - A channel granted a free slot in mid-quantum ranks as a holder at the
+       next quantum end and loses to urgent waiters with AGE 0. With 8
+       channels, 4 slots and QUANTUM 64, release timing of other channels
+       (BYPASS set and cleared within each quantum) keeps an echo call from
+       ever holding a whole quantum, and it never transfers.
+     - Medium
+     - None. The rule covers quantum-end grants. Ranking such a holder at its
+       waiting level changes the AGE argument of the sharing guarantee, which
+       has not been reworked. Listed in the Stint-LEC Known Issues.
+     - No test. Worked by a scheduler script of the review only
+   * - T3
+     - QUANTUM and CH_XFER written within one quantum: QUANTUM 16 to 128 and
+       a channel's span 16 to 128. The running quantum keeps 16 frames, the
+       new interval of 64 frames has no end in it, ACT_CUR stays clear and
+       the active holder is released at the quantum end.
+     - Low
+     - The outcome is specified: the rule holds from the first quantum that
+       starts after both writes, and in the running one a channel can lose
+       its slot or miss one transfer (interface specification, section 10).
+     - No test
+   * - T4
+     - 300 of 512 channels carry calls without echo and stay urgent, because
+       L(z) < ERLE x L(e_f) holds with e_f = z. An echo call that has
+       transferred once is tracking and gets no slot again, so its ERLE can
+       stay near the transfer level.
+     - Medium
+     - None, the classes are as specified. Legs without echo need ERLE 0,
+       BYPASS or a group of their own. Listed in the Stint-LEC Known Issues.
+     - No test
+   * - T5
+     - The plan called (D + 1) x M/8 the longest holding a transfer needs.
+       The worst alignment needs one frame less, every other spoiled interval
+       (hangover, near-end speech, a lost period, a slot reset) needs more,
+       and every holding ends at the first quantum end only when urgent
+       waiters fill every general pick.
+     - Low
+     - The specification and the microarchitecture state the margin of one
+       frame, the spoiled intervals and the condition.
+     - Documents only
