@@ -1873,15 +1873,15 @@ the slot of a holder whose far end is active.
 
 slec_csr therefore keeps QUANTUM at or above the transfer span
 H(c) = (D + 1) I of every channel that is enabled in the shadow
-configuration (interface specification, section 7.2), which leaves one frame
-of margin. A slot granted at a quantum end is then held for QUANTUM BOUNDARY
-phases, which contain the granting interval and D whole intervals in every
-alignment, and the transfer at the quantum end that ends the holding is made
-before the reallocation (section 8.8). Every quantum contains at least two
-interval ends of every enabled channel, so the quantum-end passes, which take
-activity from ACT_CUR alone, see the activity of the running quantum. This
-holds from the first quantum that starts after a change of QUANTUM, CH_XFER
-or ENABLE has been applied. The scheduler is unchanged.
+configuration (Stint-LEC Interface Specification, section 7.2), which leaves
+one frame of margin. A slot granted at a quantum end is then held for QUANTUM
+BOUNDARY phases, which contain the granting interval and D whole intervals in
+every alignment, and the transfer at the quantum end that ends the holding is
+made before the reallocation (section 8.8). Every quantum contains at least
+two interval ends of every enabled channel, so the quantum-end passes, which
+take activity from ACT_CUR alone, see the activity of the running quantum.
+This holds from the first quantum that starts after a change of QUANTUM,
+CH_XFER or ENABLE has been applied.
 
 A slot granted by a frame-boundary allocation in mid-quantum is not covered.
 Its holder has HELD_FULL clear and ranks as a holder at the next quantum end,
@@ -1890,29 +1890,36 @@ waiters that lost with it (Stint-LEC Known Issues, section 1.2).
 
 slec_csr keeps the span of a channel as its code (D + 1) x 2^MSEL, so that
 H = 8 x code. The 60 (MSEL, D) pairs give only 39 codes, because pairs such
-as (0, 7) and (1, 3) share a span, and slec_csr_span counts the
-shadow-enabled channels per code, 39 counts of NUM_CHANNELS + 1 values,
-beside the enabled counts of the sharing rule. A CH_CTRL or CH_XFER write
-reads the old shadow CH_CTRL and then the shadow CH_XFER of its channel,
-each through the access grant of a configuration read (the second in the
-FETCH state), before the check. The check runs in CHECK beside the sharing
-check, in two register stages, and compares one span with one limit: for a
-CH_CTRL write that sets ENABLE, the shadow span with the QUANTUM register;
-for a CH_XFER write to an enabled channel, the new span with the QUANTUM
-register; for a QUANTUM write, which also passes through CHECK, the largest
-enabled span with the value written. A write refused by either rule changes
-no count and no register. An accepted CH_CTRL or CH_XFER write, at the cycle
-of its shadow write, removes its channel from the count of its old code when
-it was enabled and adds it to the count of its new code when it is enabled
-after the write, so a CH_CTRL write that keeps ENABLE set changes nothing,
-one that clears it removes the channel, and a CH_XFER write moves an enabled
-channel between codes. The init stream clears every count. The largest code
-with a nonzero count is found in three register stages (the codes in use,
-the highest of each group of 16 codes, the highest group), and a QUANTUM
-write launched at the earliest cycle after the last change still compares
-with a settled value. A CH_CTRL or CH_XFER write thus takes three grants of
-the shadow and 14 cycles without a pass, and a QUANTUM write 7 cycles
-(interface specification, section 7.1).
+as (0, 7) and (1, 3) share a span. slec_csr_span keeps a count of the
+shadow-enabled channels for each of these codes, beside the enabled counts of
+the sharing rule. An accepted CH_CTRL or CH_XFER write, in the cycle of its
+shadow write, removes its channel from the count of its old code when it was
+enabled and adds it to the count of its new code when it is enabled after the
+write. A CH_CTRL write that keeps ENABLE set therefore changes no count. The
+init stream clears every count. The largest code with a nonzero count is
+found in three register stages (the codes in use, the highest code of each
+chunk of 16 codes, the highest chunk), and a QUANTUM write launched at the
+earliest cycle after the last change still compares with a settled value.
+
+A CH_CTRL or CH_XFER write first reads the shadow CH_CTRL and then the shadow
+CH_XFER of its channel, each through the access grant of a configuration read
+(the second in the FETCH state), and then enters CHECK, as a QUANTUM write
+does. The check runs there beside the sharing check, in two register stages,
+and compares one span with one limit as listed below. Other CH_CTRL and
+CH_XFER writes pass the transfer rule. A write refused by either rule changes
+no count and no register.
+
+============================= ==================== ================
+Write                         Span                 Limit
+============================= ==================== ================
+CH_CTRL that sets ENABLE      Shadow span          QUANTUM register
+CH_XFER to an enabled channel Span written         QUANTUM register
+QUANTUM                       Largest enabled span Value written
+============================= ==================== ================
+
+A CH_CTRL or CH_XFER write takes three grants of the shadow and 14 cycles
+without a pass, and a QUANTUM write takes 7 cycles (Stint-LEC Interface
+Specification, section 7.1).
 
 9. Memory unit
 ==============

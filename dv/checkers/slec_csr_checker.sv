@@ -372,20 +372,21 @@ module slec_csr_checker #(
   // -------------------------------------------------------------------------
   // Transfer rule
   // -------------------------------------------------------------------------
-  // The checker keeps ENABLE and the transfer span (D + 1) x M / 8 of every
-  // channel from the init stream and the accepted APB writes, and no accepted
-  // write may leave an enabled channel whose span exceeds QUANTUM. The
-  // QUANTUM output takes an accepted write at the edge that raises PREADY.
-  localparam [10:0] SPAN_RESET = 11'd64;
+  // QUANTUM takes an accepted write at the edge that raises PREADY, so the
+  // assertions compare with the value written.
+  localparam SPAN_W = 11;
+  localparam [SPAN_W-1:0] SPAN_RESET = 64;
+  localparam [SPAN_W-1:0] SHORTEST_INTERVAL = 8;
   localparam [17:0] QUANTUM_ADDR = `SLEC_REG_QUANTUM;
 
-  logic        shadow_enable[NUM_CHANNELS];
-  logic [10:0] shadow_span  [NUM_CHANNELS];
+  // Shadow ENABLE and span per channel
+  logic              shadow_enable[NUM_CHANNELS];
+  logic [SPAN_W-1:0] shadow_span  [NUM_CHANNELS];
 
-  function automatic logic [10:0] xfer_span(input logic [31:0] xfer);
-    logic [10:0] intervals = {7'd0, xfer[23:20]} + 11'd1;
-    logic [10:0] interval_frames = 11'd8 << xfer[17:16];
-    return 11'(intervals * interval_frames);
+  function automatic logic [SPAN_W-1:0] xfer_span(input logic [31:0] xfer);
+    logic [SPAN_W-1:0] intervals = SPAN_W'(xfer[23:20]) + SPAN_W'(1);
+    logic [SPAN_W-1:0] interval_frames = SHORTEST_INTERVAL << xfer[17:16];
+    return SPAN_W'(intervals * interval_frames);
   endfunction
 
   function automatic int shadow_largest();

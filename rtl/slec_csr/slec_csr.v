@@ -208,7 +208,7 @@ module slec_csr #(
   localparam STATE_CHECK = 3'd6;
   localparam STATE_FETCH = 3'd7;
 
-  // Transfer rule: span code (D + 1) x 2^MSEL, span H = code x 8 frames
+  // Transfer rule
   localparam MSEL_W = 2;
   localparam D_W = 4;
   localparam SPAN_CODE_W = 8;
@@ -454,10 +454,10 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   // Group sharing check
   // -------------------------------------------------------------------------
-  // A CH_CTRL or CH_XFER write reads the old shadow CH_CTRL and then the shadow
-  // CH_XFER of its channel through the normal access grant before it writes,
-  // and a pass can run between the grants. The old words stay valid because
-  // only these writes and the init stream write CTRL and XFER.
+  // A CH_CTRL or CH_XFER write reads the shadow CH_CTRL and CH_XFER of its
+  // channel through the access grant before it writes, and a pass can run
+  // between the grants. The words read stay valid because only these writes
+  // and the init stream write CH_CTRL and CH_XFER.
   reg check_start;
   reg checked_reg;
   reg old_enable_reg;
@@ -568,11 +568,8 @@ module slec_csr #(
   // -------------------------------------------------------------------------
   // Transfer rule check
   // -------------------------------------------------------------------------
-  // The span H = (D + 1) x M / 8 frames of a channel is kept as its code
-  // (D + 1) x 2^MSEL, so H = code x 8. A checked write is refused when the
-  // span it leaves enabled, or for QUANTUM the largest enabled span, exceeds
-  // the limit. The check runs beside the sharing check, from registers that
-  // hold through CHECK, in two stages.
+  // Spans are kept as codes (D + 1) x 2^MSEL, one eighth of the span in
+  // frames, and are widened only for the compare with the limit.
   reg [SPAN_CODE_W-1:0] old_code_reg;
   reg span_apply_reg;
   reg [SPAN_W-1:0] span_candidate_reg;
@@ -597,12 +594,11 @@ module slec_csr #(
   wire [SPAN_CODE_W-1:0] write_code = span_code(write_msel, write_d);
   wire [`SLEC_QUANTUM_W-1:0] write_quantum = req_wdata_reg[`SLEC_QUANTUM_W-1:0];
 
-  // The channel's enable and code after a CH_CTRL or CH_XFER write
+  // Enable and code after the write
   wire span_enter = xfer_write ? old_enable_reg : new_enable;
   wire [SPAN_CODE_W-1:0] span_enter_code = xfer_write ? write_code : old_code_reg;
 
-  // A CH_CTRL write that sets ENABLE, a CH_XFER write to an enabled channel
-  // and a QUANTUM write are checked
+  // Checked writes, their span and limit
   wire span_apply = quantum_write || (ctrl_write && new_enable && !old_enable_reg) ||
         (xfer_write && old_enable_reg);
   wire [SPAN_CODE_W-1:0] span_candidate_code = quantum_write ? span_largest_code : span_enter_code;
@@ -861,7 +857,7 @@ module slec_csr #(
   assign cfg_acc_valid = ((state_reg == STATE_CONFIG) || (state_reg == STATE_FETCH)) &&
         !cfg_granted_reg;
 
-  // The checks read CH_CTRL and then CH_XFER of the channel before the write
+  // CH_CTRL read, CH_XFER read, then the access itself
   wire [2:0] cfg_acc_reg = (state_reg == STATE_FETCH) ? REG_XFER :
         (fetch_pending ? REG_CTRL : reg_sel);
 

@@ -1,6 +1,6 @@
 // =============================================================================
 // slec_csr_span.v
-// Transfer rule: shadow-enabled channels per transfer span, and the largest
+// Enabled channel counts per transfer span, and the largest
 // =============================================================================
 
 module slec_csr_span #(
@@ -21,18 +21,19 @@ module slec_csr_span #(
   // -------------------------------------------------------------------------
   // Constants
   // -------------------------------------------------------------------------
-  // A span code is (D + 1) x 2^MSEL with D from 1 to 15 and MSEL from 0 to 3,
-  // so 39 of the codes up to 128 occur, and each has a count.
+  // Only the 39 codes (D + 1) x 2^MSEL that a legal CH_XFER can give have a
+  // count.
   localparam D_MAX = 15;
   localparam MSEL_MAX = 3;
   localparam CODES = ((D_MAX + 1) << MSEL_MAX) + 1;
-  localparam CHUNK_SEL_W = 4;
-  localparam CHUNK = 1 << CHUNK_SEL_W;
+  localparam POSITION_W = 4;
+  localparam CHUNK = 1 << POSITION_W;
   localparam CHUNKS = (CODES + CHUNK - 1) / CHUNK;
-  localparam CHUNK_W = 4;
-  localparam LARGEST_W = CHUNK_W + CHUNK_SEL_W;
+  localparam CHUNK_INDEX_W = $clog2(CHUNKS);
+  localparam LARGEST_W = CHUNK_INDEX_W + POSITION_W;
   localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
-  localparam [COUNT_W-1:0] COUNT_STEP = 1;
+  localparam [COUNT_W-1:0] COUNT_UP = 1;
+  localparam [COUNT_W-1:0] COUNT_DOWN = {COUNT_W{1'b1}};
 
   function automatic code_used;
     input integer code;
@@ -52,8 +53,6 @@ module slec_csr_span #(
   // -------------------------------------------------------------------------
   // Counts
   // -------------------------------------------------------------------------
-  // An update removes a channel from the count of its old code and adds it to
-  // the count of its new one. The init stream clears every count.
   wire [CHUNKS*CHUNK-1:0] present;
 
   genvar code_index;
@@ -66,9 +65,9 @@ module slec_csr_span #(
 
         wire enters = enter && (enter_code == CODE);
         wire leaves = leave && (leave_code == CODE);
-        wire [COUNT_W-1:0] count_up = enters ? COUNT_STEP : COUNT_ZERO;
-        wire [COUNT_W-1:0] count_down = leaves ? COUNT_STEP : COUNT_ZERO;
-        wire [COUNT_W-1:0] count_next = count_reg + count_up - count_down;
+        wire [COUNT_W-1:0] count_step = (enters == leaves) ? COUNT_ZERO :
+              (enters ? COUNT_UP : COUNT_DOWN);
+        wire [COUNT_W-1:0] count_next = count_reg + count_step;
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -88,57 +87,58 @@ module slec_csr_span #(
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Largest code, in three stages
+  // Largest code
   // -------------------------------------------------------------------------
-  // Codes in use, then the highest one of each chunk of 16, then the highest
-  // chunk. The largest code is zero when no channel is counted.
   reg [CHUNKS*CHUNK-1:0] present_reg;
   reg [CHUNKS-1:0] chunk_any_reg;
-  reg [CHUNKS*CHUNK_SEL_W-1:0] chunk_top_reg;
-  reg [LARGEST_W-1:0] largest;
+  reg [CHUNKS*POSITION_W-1:0] chunk_top_reg;
+  reg [LARGEST_W-1:0] largest_next;
   reg [CODE_W-1:0] largest_reg;
 
+  // Stage 1: codes in use
   always @(posedge clk) begin
     present_reg <= present;
   end
 
+  // Stage 2: highest code of each chunk of 16
   genvar chunk_index;
   generate
     for (chunk_index = 0; chunk_index < CHUNKS; chunk_index = chunk_index + 1) begin : g_chunk
       wire [CHUNK-1:0] chunk_bits = present_reg[chunk_index*CHUNK+:CHUNK];
 
-      reg [CHUNK_SEL_W-1:0] top;
+      reg [POSITION_W-1:0] top;
       integer position;
 
       always @(*) begin
-        top = {CHUNK_SEL_W{1'b0}};
+        top = {POSITION_W{1'b0}};
         for (position = 0; position < CHUNK; position = position + 1) begin
           if (chunk_bits[position]) begin
-            top = position[CHUNK_SEL_W-1:0];
+            top = position[POSITION_W-1:0];
           end
         end
       end
 
       always @(posedge clk) begin
-        chunk_any_reg[chunk_index]                          <= |chunk_bits;
-        chunk_top_reg[chunk_index*CHUNK_SEL_W+:CHUNK_SEL_W] <= top;
+        chunk_any_reg[chunk_index]                        <= |chunk_bits;
+        chunk_top_reg[chunk_index*POSITION_W+:POSITION_W] <= top;
       end
     end
   endgenerate
 
+  // Stage 3: highest chunk, zero with no channel counted
   integer chunk;
 
   always @(*) begin
-    largest = {LARGEST_W{1'b0}};
+    largest_next = {LARGEST_W{1'b0}};
     for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
       if (chunk_any_reg[chunk]) begin
-        largest = {chunk[CHUNK_W-1:0], chunk_top_reg[chunk*CHUNK_SEL_W+:CHUNK_SEL_W]};
+        largest_next = {chunk[CHUNK_INDEX_W-1:0], chunk_top_reg[chunk*POSITION_W+:POSITION_W]};
       end
     end
   end
 
   always @(posedge clk) begin
-    largest_reg <= largest[CODE_W-1:0];
+    largest_reg <= largest_next[CODE_W-1:0];
   end
 
   assign largest_code = largest_reg;

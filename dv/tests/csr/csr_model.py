@@ -115,7 +115,7 @@ def field(value, lsb, width):
 
 def transfer_span(xfer):
     """Transfer span H = (D + 1) x M / 8 frames of a CH_XFER value, M = 64 x 2^MSEL
-    (interface specification, section 7.2)."""
+    (Stint-LEC Interface Specification, section 7.2)."""
     m = 64 << field(xfer, 16, 2)
     return (field(xfer, 20, 4) + 1) * m // 8
 
@@ -330,8 +330,7 @@ class CsrModel:
                 counts = self.enabled_counts(channel, data)
                 if not self.sharing_ok(self.reserve, counts):
                     return True
-                # Transfer rule: a write that sets ENABLE needs the channel's span
-                # within QUANTUM
+                # Transfer rule
                 ch = self.ch[channel]
                 sets_enable = bool(data & 1) and not ch.ctrl & 1
                 return (self.transfer_rule and sets_enable and
@@ -339,7 +338,7 @@ class CsrModel:
             if offset == CH_XFER:
                 if field(data, 20, 4) == 0:
                     return True
-                # Transfer rule: an enabled channel keeps its span within QUANTUM
+                # Transfer rule
                 return (self.transfer_rule and bool(self.ch[channel].ctrl & 1) and
                         transfer_span(data) > self.quantum)
             return False
@@ -355,7 +354,6 @@ class CsrModel:
         if addr == FRAME_CYCLES:
             return (data & 0xFFFFF) < FRAME_MIN
         if addr == QUANTUM:
-            # Transfer rule: QUANTUM at or above the span of every enabled channel
             value = data & 0xFFFF
             return value == 0 or (self.transfer_rule and value < self.largest_span())
         if addr == INJECT_CTRL:

@@ -17,17 +17,19 @@ import csr_model as m
 TIMEOUT_CYCLES = 400000
 STAT_WINDOW = 24
 
-# Wait bound of a per-channel access or a GROUP_RESERVE write (interface
-# specification, section 7.1): its own cycles, and NUM_CHANNELS + PASS_EXTRA
-# more for each configuration pass that runs meanwhile
+# Channel access wait (Stint-LEC Interface Specification, section 7.1)
 ACCESS_OWN = 16
 PASS_EXTRA = 4
 
-# Latency from a change of the enabled spans to the largest span of the design
+# Span codes (D + 1) x 2^MSEL and the largest-span pipeline
+SPAN_CODES = sorted({(d + 1) << msel for d in range(1, 16) for msel in range(4)})
+SPAN_CODE_FRAMES = 8
 SPAN_LATENCY = 3
 
-# Span codes (D + 1) x 2^MSEL that a CH_XFER value can give, and their spans
-SPAN_CODES = sorted({(d + 1) << msel for d in range(1, 16) for msel in range(4)})
+# Access states of slec_csr
+STATE_CONFIG = 2
+STATE_CHECK = 6
+STATE_FETCH = 7
 
 
 def param(name, default):
@@ -238,7 +240,7 @@ class Testbench:
         self.span_history.append(self.model.largest_span())
         if len(self.span_history) > SPAN_LATENCY:
             expected = self.span_history.popleft()
-            got = int(dut.u_span.largest_reg.value) * 8
+            got = int(dut.u_span.largest_reg.value) * SPAN_CODE_FRAMES
             self.check(got == expected, f"largest span {got}, expected {expected}")
 
     def sample_apb(self):
@@ -247,9 +249,8 @@ class Testbench:
             self.access_cycles = 0
             return
         self.access_cycles += 1
-        # Configuration passes that hold the access: one not drained when it
-        # begins, and every one that begins during it. Only registers are
-        # sampled, because the inputs seen here are those of the last edge.
+        # Passes that hold the access. Only registers are sampled, because the
+        # inputs seen here are those of the last edge.
         active = int(dut.u_cfg.pass_active_reg.value)
         if self.access_cycles == 1:
             self.access_passes = int(not int(dut.u_cfg.pass_drained.value))
@@ -276,7 +277,7 @@ class Testbench:
                 self.check(own <= 2 * self.channels + 32,
                            f"channel access took {own} cycles")
         if addr == m.QUANTUM:
-            # A QUANTUM write waits for its check and for no pass
+            # QUANTUM write wait
             own = self.access_cycles - self.access_init
             self.check(own <= ACCESS_OWN, f"QUANTUM access took {own} cycles")
         if int(dut.s_apb_pwrite.value):
@@ -705,7 +706,7 @@ class Testbench:
         for code in SPAN_CODES:
             count = int(self.dut.u_span.g_code[code].g_used.count_reg.value)
             if count:
-                got[8 * code] = count
+                got[SPAN_CODE_FRAMES * code] = count
         expected = self.model.enabled_spans()
         self.check(got == expected, f"span counts {got}, expected {expected}")
         self.check(self.model.transfer_ok(),
@@ -1398,8 +1399,8 @@ async def sharing_random(dut):
         while True:
             await FallingEdge(dut.clk)
             between = int(dut.ctrl_write.value) and (
-                int(dut.state_reg.value) in (6, 7) or
-                (int(dut.state_reg.value) == 2 and int(dut.checked_reg.value)))
+                int(dut.state_reg.value) in (STATE_CHECK, STATE_FETCH) or
+                (int(dut.state_reg.value) == STATE_CONFIG and int(dut.checked_reg.value)))
             if not between:
                 seen = False
             elif int(dut.u_cfg.pass_active_reg.value) and not seen:
@@ -1437,10 +1438,7 @@ async def sharing_random(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def transfer_limits(dut):
-    """Each transfer rule refusal at and one past its limit, the counts of
-    enabled channels per span through enables, disables and CH_XFER moves,
-    QUANTUM against the largest span as channels leave, writes that both rules
-    refuse, and the counts after the init stream."""
+    """Transfer rule refusals at and one past each limit, span counts and init."""
     tb = await setup(dut)
     await tb.reset()
     tb.check_counts()
@@ -1567,9 +1565,7 @@ async def transfer_limits(dut):
 
 @cocotb.test()
 async def transfer_random(dut):
-    """Random enables, CH_XFER moves and QUANTUM writes at the transfer rule
-    limits, reservations at the sharing limit, and passes between the reads
-    and the write of a checked write."""
+    """Random enables, CH_XFER moves and QUANTUM writes near the limits, with passes."""
     tb = await setup(dut)
     await tb.reset()
     rng = tb.rng
@@ -1683,11 +1679,11 @@ async def transfer_random(dut):
             await FallingEdge(dut.clk)
             state = int(dut.state_reg.value)
             rule = int(dut.rule_write.value)
-            if rule and state == 7:
+            if rule and state == STATE_FETCH:
                 where = "fetch"
-            elif rule and state == 6:
+            elif rule and state == STATE_CHECK:
                 where = "check"
-            elif rule and state == 2 and int(dut.checked_reg.value):
+            elif rule and state == STATE_CONFIG and int(dut.checked_reg.value):
                 where = "write"
             else:
                 where = None
@@ -1729,9 +1725,7 @@ async def transfer_random(dut):
 
 @cocotb.test()
 async def transfer_reset(dut):
-    """Reset at each cycle of a CH_CTRL, CH_XFER or QUANTUM write that the
-    transfer rule checks, with and without a pass, then the counts cleared by
-    the init stream and the rule at work again."""
+    """Reset in each cycle of a checked CH_CTRL, CH_XFER or QUANTUM write."""
     tb = await setup(dut)
     rng = tb.rng
     model = tb.model
@@ -1769,7 +1763,7 @@ async def transfer_reset(dut):
             await RisingEdge(dut.clk)
             dut.s_apb_penable.value = 1
             await tb.cycles(cut)
-            cuts += int(dut.state_reg.value) in (2, 6, 7)
+            cuts += int(dut.state_reg.value) in (STATE_CONFIG, STATE_CHECK, STATE_FETCH)
             await tb.reset(wait_init=False)
             dut.s_apb_psel.value = 0
             dut.s_apb_penable.value = 0

@@ -26,9 +26,7 @@ BUILDS = [
     (16, 256, 4, 0),
 ]
 
-# QUANTUM at reset per build: equal to the transfer span of the reset CH_XFER
-# (64 frames) and above it, so that channels enable with their reset CH_XFER
-# and most CH_XFER writes to an enabled channel meet the transfer rule
+# Reset QUANTUM per build, at and above the 64-frame span of the reset CH_XFER
 QUANTUM_INIT = {8: 64, 16: 96}
 
 
