@@ -113,6 +113,33 @@ c_reset_in_boundary         Reset in BOUNDARY                                ``t
                                                                              (``dv/tests/top_reset``)
 =========================== ================================================ ==============================================
 
+Two cases of overrun and reset are reached on purpose. In
+``test_top_backlog`` (``dv/tests/top``) send-out of the 16-channel reduced
+build is held at the shortest period of 2,048 cycles until 130 periods are
+lost, and released 1,400 cycles after the last lost tick. The COMMIT that
+then writes the kept frame and 129 silent frames for every channel lasts
+about 5,170 cycles. The first tick after the release is held, the second loses a
+period whose reception pass must wait for that COMMIT, and the third meets
+the waiting pass and closes a period in which no frame was accepted
+(Stint-LEC Interface Specification, section 5.4). The testbench takes a
+tick as such when receive-in TREADY has not risen since the previous tick,
+and the model then counts a lost period and writes a silent frame after the
+periods that wait. Send-out, counters and events are compared in every
+period after the release, and the whole history of four channels in the
+four periods after that. At 8 channels the same COMMIT lasts about 4,090
+cycles, so the third tick meets the pass only when the COMMIT starts within
+about 20 cycles of the first tick, too close to the end of send-out for the
+model to place.
+
+``test_reset_pulse_foreground`` (``dv/tests/top_reset``) runs a linear call
+on channel 0 of the 8-channel build at 4,096 cycles per period, with
+band-limited noise of 2,500 rms on receive-in and a 10 dB echo path, until
+the first transfer sets FG-valid. rst_n is then sampled low at exactly one
+edge, 100 cycles after the next tick (section 8 of the specification). The
+registers, the statistics and the foreground are compared with a new model,
+and the call, started again, is compared frame by frame up to its next
+transfer and for 12 periods after it.
+
 2.4 Design review findings
 --------------------------
 

@@ -4,9 +4,9 @@
 # =============================================================================
 
 from . import codec, regmap
-from .block import HELD, LOST, TAKEN, SlecModel
+from .block import EMPTY, HELD, LOST, TAKEN, SlecModel
 from .canceller import ChannelCanceller
 from .filter import DcBlocker
 
 __all__ = ["codec", "regmap", "SlecModel", "ChannelCanceller", "DcBlocker",
-           "TAKEN", "HELD", "LOST"]
+           "TAKEN", "HELD", "LOST", "EMPTY"]

@@ -45,7 +45,7 @@ class AdaptiveSlecModel(SlecModel):
     # -------------------------------------------------------------------------
     def _take(self, period):
         # A kept lost period needs seq_frame_lost, which these tests never raise.
-        if self.lost_kept is not None:
+        if self.lost_kept is not None or self.lost_silent:
             raise AssertionError("lost periods are not modelled with adaptation")
         super()._take(period)
 

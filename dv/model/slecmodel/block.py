@@ -41,7 +41,7 @@ STATE_EVENTS = (
     (STATE_TONE_DISABLED,   rm.EV_TONE),
     (rm.STATE_NEAR_END,     rm.EV_NEAR_END),
 )
-TAKEN, HELD, LOST = "taken", "held", "lost"
+TAKEN, HELD, LOST, EMPTY = "taken", "held", "lost", "empty"
 
 # Views kept apart before a run stops instead of slowing down
 VIEW_LIMIT = 256
@@ -242,6 +242,8 @@ class SlecModel:
         self.kept_absent = []
         self.lost_kept = None
         self.lost_silent = 0
+        self.trail_silent = 0
+        self.applied_tags = idle_tags
         self.ticks = 0
         self.period_cycles = frame_init
         self.expected = deque()
@@ -500,9 +502,13 @@ class SlecModel:
     # -------------------------------------------------------------------------
     # Ticks and periods
     # -------------------------------------------------------------------------
-    def tick(self):
-        """A frame_tick. Returns whether it was taken, held or lost a period."""
+    def tick(self, reception_ended=True):
+        """A frame_tick. Returns whether it was taken, held or lost a period.
+        reception_ended says whether the reception pass of the previous tick
+        had ended, which the ports show as TREADY high since that tick."""
         self.close_event_window()
+        if not reception_ended:
+            return self._empty_tick()
         closing = self.fill
         absent = self._absent_frames(closing)
 
@@ -526,14 +532,20 @@ class SlecModel:
             outcome = LOST
             # Only the receive-in of the kept period is written, so its
             # send-in flags are discarded with the send-in frames.
-            if self.lost_kept is None:
+            if self.lost_kept is None and not self.lost_silent:
                 self.lost_kept = self.pending
                 self.kept_absent = [flag for flag in self.pending_absent
                                     if flag[0] == rm.STREAM_RIN]
             else:
                 # The waiting period is written as silence, and its frames
-                # raise no LATE or MISSING event.
+                # raise no LATE or MISSING event. It is silenced too when
+                # silence is already owed, because a kept frame is written
+                # ahead of every silent one.
                 self.lost_silent = min(self.lost_silent + 1, HISTORY_FRAMES)
+
+            # Empty periods that followed the waiting one come after it
+            self.lost_silent = min(self.lost_silent + self.trail_silent, HISTORY_FRAMES)
+            self.trail_silent = 0
             self.pending = closing
             self.pending_absent = absent
             self.lost_count = min(self.lost_count + 1, COUNT32)
@@ -544,6 +556,21 @@ class SlecModel:
         self.period_cycles = self.frame_cycles
         self.ticks += 1
         return outcome
+
+    def _empty_tick(self):
+        """A tick that met the reception pass of the previous one, so that
+        its period accepted no frame. It is lost and written as silence, the
+        waiting periods are kept and the fill period stays open."""
+        if self.pending is None:
+            self.lost_silent = min(self.lost_silent + 1, HISTORY_FRAMES)
+        else:
+            self.trail_silent = min(self.trail_silent + 1, HISTORY_FRAMES)
+        self.lost_count = min(self.lost_count + 1, COUNT32)
+        self._set_irq(rm.IRQ_FRAME_LOST)
+        self.tone.lost()
+        self.period_cycles = self.frame_cycles
+        self.ticks += 1
+        return EMPTY
 
     def _reception_pass(self, closing):
         tags = []
@@ -583,10 +610,12 @@ class SlecModel:
             self.pending_absent = []
             self._take(period)
             self._seal_window()
+            self.lost_silent = self.trail_silent
+            self.trail_silent = 0
 
     def _take(self, period):
         if self.timed:
-            if self.lost_kept is not None:
+            if self.lost_kept is not None or self.lost_silent or self.trail_silent:
                 raise AssertionError("lost periods are not modelled with the apply timing")
             self.commits.append(period)
             return
@@ -596,10 +625,10 @@ class SlecModel:
         if self.lost_kept is not None:
             self._apply(self.lost_kept.tags)
             self._commit_history(self.lost_kept)
-            for _ in range(self.lost_silent):
-                self._commit_silence(self.lost_kept.tags)
             self.lost_kept = None
-            self.lost_silent = 0
+        for _ in range(self.lost_silent):
+            self._commit_silence(self.applied_tags)
+        self.lost_silent = 0
         self._apply(period.tags)
         self._commit_history(period)
         self.beats = self._frame_state(period)
@@ -646,6 +675,7 @@ class SlecModel:
         """First cycle of BOUNDARY. The cancel path has nothing to do in it."""
 
     def _apply(self, tags):
+        self.applied_tags = tags
         self.tone.apply_pass(self.tone_frequency, self.tone_release)
         for channel in range(self.num_channels):
             ctrl = self.shadow[channel][rm.CH_CTRL]

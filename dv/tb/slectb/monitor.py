@@ -42,6 +42,9 @@ class PortMonitor:
         self.wake = Event()
         self._ready_probability = 1.0
         self._hold = False
+        self.backlog = False
+        self.ready_edge = 0
+        self.took_pending = False
         self.frames_checked = 0
         self.ticks = []
         self.outcomes = []
@@ -56,6 +59,7 @@ class PortMonitor:
         self.stuck = [0, 0]
         self.stuck_limit = 2 * env.num_channels + 96
         self.tick_event = Event()
+        cocotb.start_soon(self._watch_ready())
         self.first_tick = env.num_channels + FIRST_TICK_EXTRA
         self.task = cocotb.start_soon(self._run())
 
@@ -126,6 +130,7 @@ class PortMonitor:
     # Reset
     # -------------------------------------------------------------------------
     def on_reset(self):
+        self.ready_edge = 0
         self.release_cycle = None
         self.reset_cycles = 0
         self.first_pready = None
@@ -271,6 +276,15 @@ class PortMonitor:
     # -------------------------------------------------------------------------
     # Ticks
     # -------------------------------------------------------------------------
+    # TREADY stays low from each tick until that tick's reception pass has
+    # ended, so a tick with no rise of receive-in TREADY since the previous
+    # one met that pass still running.
+    async def _watch_ready(self):
+        ready = self.dut.s_axis_rin_tready
+        while True:
+            await RisingEdge(ready)
+            self.ready_edge = self.cycle + 1
+
     def _tick(self, cycle, model):
         if not self.ticks:
             since = cycle - self.release_cycle
@@ -281,15 +295,21 @@ class PortMonitor:
             self.fail(f"period of {cycle - self.ticks[-1]} cycles, "
                       f"expected {self.period_length}")
 
-        if model.busy and not self.hold:
+        if model.busy and not (self.hold or self.backlog):
             self.fail("send-out of the previous period still pending at the tick "
                       "without backpressure")
-        if not model.busy and self.last_done_cycle is not None:
+        # The model takes a waiting period at the end of send-out and the
+        # block at the end of BOUNDARY, which a backlog can bring near a tick.
+        if (not model.busy or (self.backlog and self.took_pending)) \
+                and self.last_done_cycle is not None:
             if cycle - self.last_done_cycle < BOUNDARY_GUARD:
                 self.fail(f"tick {cycle - self.last_done_cycle} cycles after the end of "
                           "send-out; timing too close to predict")
 
-        outcome = model.tick()
+        if not self.ticks or self.ready_edge > self.ticks[-1]:
+            outcome = model.tick()
+        else:
+            outcome = model.tick(reception_ended=False)
         self.outcomes.append(outcome)
         self.ticks.append(cycle)
         self.period_length = model.period_cycles
@@ -322,6 +342,7 @@ class PortMonitor:
         self.frames_checked += 1
         if expected.last:
             self.last_done_cycle = cycle
+            self.took_pending = model.pending is not None
             model.boundary_done()
 
     def held_ticks(self):

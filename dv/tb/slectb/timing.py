@@ -38,8 +38,8 @@ class Candidates:
         for model in self.models:
             model.beat(*args)
 
-    def tick(self):
-        outcomes = {model.tick() for model in self.models}
+    def tick(self, reception_ended=True):
+        outcomes = {model.tick(reception_ended) for model in self.models}
         if len(outcomes) != 1:
             raise AssertionError(f"candidates disagree on the tick: {sorted(outcomes)}")
         return outcomes.pop()

@@ -5,7 +5,7 @@
 
 import pytest
 
-from slecmodel import HELD, LOST, TAKEN, SlecModel
+from slecmodel import EMPTY, HELD, LOST, TAKEN, SlecModel
 from slecmodel import codec
 from slecmodel import regmap as rm
 
@@ -302,6 +302,55 @@ def test_lost_period_events():
     assert absent == [(RIN, rm.EV_MISSING, 0), (RIN, rm.EV_MISSING, 1)]
     frames = [model.read(rm.stat_addr(channel, rm.ST_FRAMES))[0] for channel in range(2)]
     assert frames == [1 << 16, 1 << 16]
+
+
+def history(model, channel, count):
+    model.write(rm.RB_ADDR, rm.rb_addr(rm.RB_HIST, channel, 0))
+    return [model.read(rm.RB_DATA)[0] for _ in range(count)]
+
+
+def samples(base):
+    return [base + k for k in range(7, -1, -1)]
+
+
+def test_empty_period_after_waiting_one():
+    model = make_model()
+    configure(model, 0)
+    configure(model, 1)
+    model.tick()
+    assert run_period(model, 100) == TAKEN
+    assert run_period(model, 200) == HELD
+    assert run_period(model, 300) == LOST
+    assert model.tick(reception_ended=False) == EMPTY
+
+    # The waiting period is taken with the kept one, and the empty period
+    # is written as silence ahead of the next.
+    sent = drain(model) + drain(model)
+    assert run_period(model, 500) == TAKEN
+    sent += drain(model)
+    assert [words for _, words in sent] == [linear(150), linear(151), linear(350),
+                                            linear(351), linear(550), linear(551)]
+    assert model.overrun_count == 1 and model.lost_count == 2
+    assert history(model, 1, 40) == (samples(501) + [0] * 8 + samples(301) + samples(201)
+                                     + samples(101))
+
+
+def test_empty_period_silences_later_loss():
+    model = make_model()
+    configure(model, 0)
+    configure(model, 1)
+    model.tick()
+    assert run_period(model, 100) == TAKEN
+    assert model.tick(reception_ended=False) == EMPTY
+    assert run_period(model, 300) == HELD
+    assert run_period(model, 400) == LOST
+
+    # The period that waited behind the empty one is not kept
+    sent = drain(model) + drain(model)
+    assert [words for _, words in sent] == [linear(150), linear(151), linear(450), linear(451)]
+    assert model.overrun_count == 1 and model.lost_count == 2
+    assert history(model, 0, 32) == samples(400) + [0] * 16 + samples(100)
+    assert not [event for event in events(model) if event[1] in (rm.EV_LATE, rm.EV_MISSING)]
 
 
 @pytest.mark.parametrize("ahead", [False, True])

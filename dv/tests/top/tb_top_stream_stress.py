@@ -130,14 +130,14 @@ class StallCandidates(Candidates):
                 grown.append(branch)
         self._merge(grown)
 
-    def tick(self):
+    def tick(self, reception_ended=True):
         if self.monitor.hold:
             self._split()
         else:
             # Without a hold every period ends before its tick
             ready = [model for model in self.models if not model.busy]
             self.models = ready or self.models
-        outcomes = [model.tick() for model in self.models]
+        outcomes = [model.tick(reception_ended) for model in self.models]
         self._merge(self.models)
         return outcomes[0]
 

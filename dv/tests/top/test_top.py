@@ -49,3 +49,9 @@ def test_top_config_long():
 def test_top_reduced():
     top_builds.run("top_reduced", ["tb_top_overrun", "tb_top_reset"],
                    top_builds.WIDE_REDUCED, seed=3307)
+
+
+# The 16-channel build is the smallest whose longest COMMIT, 130 lost periods
+# written at the shortest period, outlasts the two periods after it.
+def test_top_backlog():
+    top_builds.run("top_backlog", "tb_top_backlog", top_builds.WIDE_REDUCED, seed=3311)

@@ -36,3 +36,10 @@ CASES = [
 def test_reset_timing(name, parameters, seed, module, case):
     top_builds.run(f"top_reset_{case[5:]}_{name}", module, parameters, seed, testcase=case,
                    RESET_TIMING=1)
+
+
+# A one-cycle pulse after a transfer, on the forced build with adaptation in
+# the model
+def test_reset_pulse_foreground():
+    top_builds.run("top_reset_pulse_foreground", "tb_reset_foreground", top_builds.FORCED,
+                   seed=5103)
