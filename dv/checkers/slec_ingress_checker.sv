@@ -37,6 +37,11 @@ module slec_ingress_checker #(
     input logic [    31:0] sin_tdata,
     input logic [     8:0] sin_tuser,
     input logic            seq_hist_start,
+    input logic            seq_rx_start,
+    input logic            rxcfg_valid,
+    input logic            rxcfg_last,
+    input logic            rin_drained,
+    input logic            sin_drained,
     input logic            fg_req_valid,
     input logic            fg_req_ready,
     input logic [CH_W-1:0] fg_req_channel,
@@ -70,8 +75,41 @@ module slec_ingress_checker #(
   a_ready_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_busy |-> !s_axis_rin_tready && !s_axis_sin_tready);
 
-  a_no_tick_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_busy && !rx_done |-> !seq_tick);
+  // A tick that meets a reception pass closes a period with no frame and
+  // starts no pass of its own. A pass therefore starts only for a tick that
+  // found the ports open, in its own cycle or later. The running pass still
+  // ends once every channel has been listed and the receivers have drained,
+  // and its end opens the ports whatever ticks met it.
+  logic pass_owed_reg;
+  logic pass_listed_reg;
+  wire  tick_open = seq_tick && !rx_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_owed_reg   <= 1'b0;
+      pass_listed_reg <= 1'b0;
+    end else begin
+      if (tick_open) begin
+        pass_owed_reg <= !seq_rx_start;
+      end else if (seq_rx_start) begin
+        pass_owed_reg <= 1'b0;
+      end
+      if (rx_done) begin
+        pass_listed_reg <= 1'b0;
+      end else if (rxcfg_valid && rxcfg_last) begin
+        pass_listed_reg <= 1'b1;
+      end
+    end
+  end
+
+  a_pass_for_open_tick :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_rx_start |-> pass_owed_reg || tick_open);
+
+  a_pass_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) pass_listed_reg && !rx_done && rin_drained && sin_drained |=> rx_done);
+
+  a_pass_end_opens :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rx_done |-> !rx_busy);
 
   // Input side of the streams, as the sources must behave. A source drops
   // its beat when the block port enters reset, one cycle before the unit.
@@ -325,6 +363,11 @@ bind slec_ingress slec_ingress_checker #(
     .sin_tdata        (s_axis_sin_tdata),
     .sin_tuser        (s_axis_sin_tuser),
     .seq_hist_start   (seq_hist_start),
+    .seq_rx_start     (seq_rx_start),
+    .rxcfg_valid      (rxcfg_valid),
+    .rxcfg_last       (rxcfg_last),
+    .rin_drained      (rin_drained),
+    .sin_drained      (sin_drained),
     .fg_req_valid     (fg_sin_req_valid),
     .fg_req_ready     (fg_sin_req_ready),
     .fg_req_channel   (fg_sin_req_channel),

@@ -704,7 +704,10 @@ module slec_top_invariants #(
   assert property (@(posedge clk) disable iff (off) copy_fg_ce |-> copy_fg_we);
 
   // FG-valid rises only in the cycle after the last word of a transfer into
-  // that channel, and falls only after a new call or tail change of it.
+  // that channel, and falls only after a new call or tail change of it, or
+  // after a reset. slec_mem clears the flags with a reset copy that falls
+  // and rises with this checker's own, so after a one-cycle pulse the flags
+  // fall in the first cycle in which the checks are on again.
   logic                    transfer_done_reg;
   logic [        CH_W-1:0] transfer_channel_reg;
   logic [NUM_CHANNELS-1:0] fgv_prev_reg;
@@ -714,7 +717,7 @@ module slec_top_invariants #(
     transfer_done_reg    <= transfer_last;
     transfer_channel_reg <= wr_channel;
     fgv_prev_reg         <= fgv_bits;
-    fgv_clear_mask_reg   <= '0;
+    fgv_clear_mask_reg   <= rst_n ? '0 : '1;
     if (init_valid) fgv_clear_mask_reg[init_index] <= 1'b1;
     if (apply_reset) fgv_clear_mask_reg[apply_channel] <= 1'b1;
   end
