@@ -45,7 +45,7 @@ patrol scrubber. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Foreground convolution, 16 lanes, 48-bit accumulators | Built |
 | Background NLMS and IPNLMS with weighted normalization, 16 lanes | Built |
 | Two-model transfer control with hangover, ERL and ERLE | Built |
-| Slot scheduler with classes, group reservations and caps; parks and warm loads made by the background engine in PROCESS | Built |
+| Slot scheduler with classes, group reservations and caps; parks and warm loads made by the background engine in PROCESS; QUANTUM kept at or above the transfer span (D + 1) x M/8 of every enabled channel by the register block | Built |
 | Near-end speech and echo path change detection (slec_dtd), slot reset on a path change, background ERLE drop gate on transfers | Built |
 | Residual echo suppression with comfort noise (slec_nlp) | Built |
 | Single-tone disabler with phase-reversal detection (slec_tone) | Built |
@@ -56,7 +56,10 @@ patrol scrubber. The block runs from one 450 MHz clock in the ASAP7 flow.
 
 This tree is release 1.1, which holds release 1.0 and the first item of the
 later work, error correction on the model and history memories. Every feature
-is built and `.ci/run` passes. make synth runs to its report on the RTL with
+is built and `.ci/run` passes. The register block refuses a QUANTUM below the
+transfer span of an enabled channel (Stint-LEC Interface Specification,
+section 7.2), because with a shorter quantum a call could never transfer when
+urgent calls outnumber the slots. make synth runs to its report on the RTL with
 error correction. Of the layout tops that error correction changed,
 slec_csr_events and slec_bg_step were laid out again and route without
 violations or negative slack. slec_mem has no routed layout after two
