@@ -431,15 +431,6 @@ The sign-off runs that are missing or failed are listed below.
        that size are split, and a clock tree that balances the read data
        registers against the decode registers.
 
-   * - slec_xfer with error correction has no layout timed by make
-       pnr_report
-     - Its first layout on the RTL with error correction was still in
-       detailed routing, with 7,890 violations after the first iteration,
-       when the tree was released. The change adds one flag to the e_b
-       strobe and one term to the spoil rule, and the unit synthesizes with
-       +750.5 ps of setup slack at WC at full size. The release 1.0 layout
-       stands in section 10.6 of the microarchitecture.
-
 1.5 Layout history
 ------------------
 
@@ -476,6 +467,8 @@ below, one row a top. The tops not listed routed in their first run.
    * - slec_xfer, slec_fg_mac, slec_bg_step, slec_csr_stats
      - Not started while the machine held other layouts (slec_xfer was
        stopped at 40 % utilization, and slec_fg_mac reached global routing
-       only). Each routed in one later run.
+       only). Each routed in one later run. With error correction, the first
+       slec_xfer layout was stopped in detailed routing at 7,890 violations
+       after the first iteration, and a second run routed.
    * - slec_csr_cfg, slec_csr_events
      - Repeated once each in their first run. The cause was not recorded.

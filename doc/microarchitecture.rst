@@ -2760,12 +2760,11 @@ the small tops and 3 to 6 for the large ones, one or two tops at a time.
 Error correction changed the RTL of four tops. slec_csr_events and
 slec_bg_step were laid out again on it in a second build with ``PNR_CORES`` of
 2 and timed by ``make pnr_report PNR_TOPS="slec_csr_events slec_bg_step"``,
-and their rows below come from that build. The layout of slec_xfer on the same
-build had not finished its detailed routing (7,890 violations after the first
-iteration, about 45 minutes into the run with two threads) when the tree was
-released, so its row is still the release 1.0 layout, whose RTL lacks only
-the error flag of the e_b strobe. The RTL of the other twelve tops is
-unchanged, and their rows are those of the release 1.0 build. The slec_mem row is the release 1.0
+and their rows below come from that build. slec_xfer was laid out on it in a
+third build with ``PNR_CORES`` of 3 (52 minutes, 33 of them in the detailed
+router, at a peak of 10.9 GB) and timed by ``make pnr_report
+PNR_TOPS=slec_xfer``. The RTL of the other twelve tops is unchanged, and
+their rows are those of the release 1.0 build. The slec_mem row is the release 1.0
 unit (nine macros on a die of 183 x 167 um), because the unit with error
 correction has no routed layout (see the end of this section). The tops are listed below with the figures of make pnr_report, in
 picoseconds and square microns. No top has an unrouted net. The reset columns
@@ -2776,7 +2775,7 @@ stage flop, and "none" marks a datapath part without a reset.
 Top              Cells      Area      DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
 ================ ========== ========= === ======== ======= ======== ======== ======= ========
 slec_mem         22,610     19,488.0  0   508.2    20.0    32.0     711.6    1.7     14.6
-slec_xfer        35,259     5,239.1   0   247.4    84.5    84.5     869.3    44.2    46.4
+slec_xfer        35,566     5,265.2   0   379.5    70.4    70.4     932.9    43.5    46.3
 slec_sched       29,119     4,046.6   0   478.2    51.7    51.7     798.2    36.8    36.8
 slec_egress      5,904      872.2     0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
 slec_dtd         19,255     9,551.3   0   516.7    0.2     36.9     957.2    2.8     33.0
