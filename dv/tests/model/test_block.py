@@ -14,7 +14,7 @@ SIN = rm.STREAM_SIN
 
 
 def make_model(**kwargs):
-    model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=4, **kwargs)
+    model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=64, **kwargs)
     model.tick()
     return model
 

@@ -437,10 +437,10 @@ def test_new_call_resets_detector_not_reports():
 
 
 def test_path_change_clears_the_park_of_a_channel_without_slot():
-    system = AdaptSystem(num_channels=2, num_taps=64, num_slots=1, quantum=4)
+    system = AdaptSystem(num_channels=2, num_taps=64, num_slots=1, quantum=64)
     system.configure(0, enable=True, tail=1)
     frame = ([1000, -1000] * 4, [100, -100] * 4)
-    for _ in range(3):
+    for _ in range(system.quantum - 1):
         system.period({0: frame})
     assert system.sched.entries[0].hold and system.memory.park_valid[0]
 

@@ -19,6 +19,7 @@ TAPS = 64
 SLOTS = 4
 WORDS = TAPS // 16
 HISTORY_WORDS = TAPS // 8 + 1
+XFER = rm.ch_xfer(msel=0, d=3)
 PATTERNS = (0, 0xFFFFFFFF, 0xA5A5A5A5, 0x12345678, 0x80000001)
 
 
@@ -132,7 +133,7 @@ class Bench:
                                          quantum_init=quantum)]
         self.far = {channel: [0] * 8 for channel in channels}
         for channel in channels:
-            self.write(rm.cfg_addr(channel, rm.CH_XFER), 224 | (32 << 8) | (3 << 20))
+            self.write(rm.cfg_addr(channel, rm.CH_XFER), XFER)
             self.write(rm.cfg_addr(channel, rm.CH_CTRL),
                        rm.ch_ctrl(hpf=False, nlp=False, tone=False, tail=1))
         self.step()
@@ -565,7 +566,7 @@ def _warm_grant(bench, limit=200):
 @pytest.mark.parametrize("bits, outcome", [((200, None), ecc.CORRECTED),
                                            ((200, 201), ecc.UNCORRECTABLE)])
 def test_warm_read_of_park(bits, outcome):
-    bench = Bench(channels=(0, 1, 2, 3, 4, 5), twins=2, quantum=4)
+    bench = Bench(channels=(0, 1, 2, 3, 4, 5), twins=2, quantum=rm.transfer_span(XFER))
     model, twin, zeroed = bench.models
     bench.write(rm.ECC_SCRUB, 0)
     channel, slot = _warm_grant(bench)

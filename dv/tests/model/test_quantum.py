@@ -9,19 +9,23 @@ from slecmodel.adapt import AdaptSystem
 
 CHANNELS = 8
 SLOTS = 4
-START = 8
+START = 24
+
+# Intervals of 64 samples and D = 1 give a transfer span of 16 frames, the
+# shortest QUANTUM that the transfer rule accepts with a channel enabled
+SHORT_SPAN = dict(msel=0, qualify_count=1)
 
 # Far-end speech on every channel keeps all eight requesting
 FAR_END = [3000, -2000, 1000, -3000, 2000, -1000, 3000, -2000]
 NEAR_END = [0] * 8
 
 
-def run(writes, periods):
+def run(writes, periods, enabled=CHANNELS):
     """Periods whose BOUNDARY ends a quantum, and those that release a slot.
     writes maps a period index to the QUANTUM value written before it."""
     system = AdaptSystem(num_channels=CHANNELS, num_taps=64, num_slots=SLOTS, quantum=START)
-    for channel in range(CHANNELS):
-        system.configure(channel, enable=True, tail=1)
+    for channel in range(enabled):
+        system.configure(channel, enable=True, tail=1, **SHORT_SPAN)
     ends, releases = [], []
     for index in range(periods):
         if index in writes:
@@ -38,38 +42,43 @@ def run(writes, periods):
 # Writes in mid-quantum
 # -----------------------------------------------------------------------------
 @pytest.mark.parametrize("writes, expected", [
-    ({}, [7, 15, 23, 31]),
-    ({3: 13}, [7, 20, 33]),
-    ({3: 3}, [7, 10, 13, 16]),
-    ({6: 2}, [7, 9, 11, 13]),
-    ({6: 6}, [7, 13, 19, 25]),
-    ({2: 12, 5: 3}, [7, 10, 13, 16]),
-    ({10: 1}, [7, 15, 16, 17, 18]),
+    ({}, [23, 47, 71, 95]),
+    ({3: 29}, [23, 52, 81]),
+    ({3: 17}, [23, 40, 57, 74]),
+    ({20: 16}, [23, 39, 55, 71]),
+    ({20: 20}, [23, 43, 63, 83]),
+    ({2: 30, 5: 17}, [23, 40, 57, 74]),
 ], ids=["none", "longer", "shorter", "below_counted", "equal_to_counted",
-        "last_write_counts", "one_frame"])
+        "last_write_counts"])
 def test_running_quantum_keeps_length(writes, expected):
     ends, _ = run(writes, expected[-1] + 1)
     assert ends == expected
+
+
+# A QUANTUM of 1 is legal only while every channel is disabled
+def test_one_frame_quantum():
+    ends, _ = run({10: 1}, 28, enabled=0)
+    assert ends == [23, 24, 25, 26, 27]
 
 
 # -----------------------------------------------------------------------------
 # Writes between a quantum end and the next BOUNDARY
 # -----------------------------------------------------------------------------
 def test_write_after_quantum_end_sets_next_quantum():
-    ends, _ = run({8: 3}, 15)
-    assert ends == [7, 10, 13]
+    ends, _ = run({24: 17}, 58)
+    assert ends == [23, 40, 57]
 
 
 def test_write_before_first_boundary_after_reset():
-    ends, _ = run({0: 5}, 15)
-    assert ends == [4, 9, 14]
+    ends, _ = run({0: 19}, 57)
+    assert ends == [18, 37, 56]
 
 
 # -----------------------------------------------------------------------------
 # Slot holding follows the quantum ends
 # -----------------------------------------------------------------------------
 def test_slots_change_hands_only_at_quantum_ends():
-    ends, releases = run({3: 13, 12: 4}, 34)
-    assert ends == [7, 20, 24, 28, 32]
+    ends, releases = run({3: 29, 28: 16}, 101)
+    assert ends == [23, 52, 68, 84, 100]
     assert set(releases) <= set(ends)
     assert releases[:3] == ends[:3]

@@ -338,7 +338,7 @@ def test_state_offers_past_four_are_open():
 
 
 def test_block_bypass_and_event():
-    model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=4)
+    model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=64)
     model.tick()
     ctrl = rm.ch_ctrl(enable=True, law=codec.LINEAR, hpf=True, tail=1)
     assert model.write(rm.cfg_addr(2, rm.CH_CTRL), ctrl) is False
@@ -397,7 +397,7 @@ def open_tone_model(level_dbm0=-20.0, level=90, release_time=250, send_in=lambda
     """Block model with the same tone on receive-in of every channel.
     send_in(index) says whether period index carries send-in frames."""
     model = SlecModel(num_channels=OPEN_CHANNELS, num_taps=64, frame_init=4096,
-                      quantum_init=4)
+                      quantum_init=64)
     model.tick()
     tone = ToneConfig(level=level, reversal=False, min_time=OPEN_MIN_TIME)
     ch_tone = tone.level | (tone.purity << 8) | (tone.min_time << 24)
@@ -579,7 +579,7 @@ def run_lost(x, z, lost, count=1, config=None, frequency=LOST_FREQ):
     """Frames of channel 0 through the block model, with send-out held so
     that frames lost to lost + count - 1 are lost periods. Returns the
     tone-disabled state of every processed frame, by frame number."""
-    model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=4)
+    model = SlecModel(num_channels=8, num_taps=64, frame_init=4096, quantum_init=64)
     model.tick()
     ctrl = rm.ch_ctrl(enable=True, law=codec.LINEAR, hpf=True, nlp=False, tail=1)
     assert model.write(rm.cfg_addr(0, rm.CH_CTRL), ctrl) is False
