@@ -1594,7 +1594,7 @@ nothing to the engine cycles of section 9.6.
 8.13 Measured frame load
 ------------------------
 
-The frame load at full size (512 channels, 1,024 taps, 256 slots, QUANTUM 8)
+The frame load at full size (512 channels, 1,024 taps, 256 slots, QUANTUM 16)
 is measured by the slow run ``test_adapt_full_load`` in ``dv/tests/top_adapt``
 (``python3 -m pytest -m slow
 dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load``). Every channel
@@ -1613,15 +1613,16 @@ FRAME_CYCLES of 320,000 to shorten the run, and the quantum end runs at
 shows IDLE after the tick.
 
 A frame with every foreground valid needs 512 x 515.5 = 263,936 foreground
-cycles (section 6.12). Activity reaches the scheduler only at interval ends,
-so with a quantum shorter than M / 8 frames the holders fall idle and release
-their slots. The run therefore uses QUANTUM 8. Its echo paths lie between 10
-and 20 dB ERL and every channel has a tone purity of 255 (Stint-LEC Known
-Issues, section 1.1).
+cycles (section 6.12). The run uses QUANTUM 16, the transfer span of its
+channels and the shortest that the transfer rule takes (section 8.15). Its
+echo paths lie between 10 and 20 dB ERL and every channel has a tone purity
+of 255 (Stint-LEC Known Issues, section 1.1).
 
-The periods of the run are summarized below. The cycles are counted from the
-tick to the end of the period's work, and the copies are the transfers and
-CLEARs of the BOUNDARY.
+The periods of the last run are summarized below. That run used QUANTUM 8,
+which the transfer rule now refuses for these channels, and it has not been
+repeated with QUANTUM 16. The cycles are counted from the tick to the end of
+the period's work, and the copies are the transfers and CLEARs of the
+BOUNDARY.
 
 ======== ===================== ================= ========================== =============
 Periods  Cycles after the tick Valid foregrounds Copies (transfers, CLEARs) Period cycles

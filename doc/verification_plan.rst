@@ -236,7 +236,9 @@ At the start the channels use linear, A-law and mu-law in turn and are placed
 in groups 0, 1 and 2 (three, three and two channels), with one slot reserved
 for each of groups 0 and 1. Channel 5 is bypassed and channel 6 is muted.
 Every channel starts with M = 64, D = 1, THETA, GAMMA and MU at 255, so that a
-transfer can follow the first interval in which a channel holds a slot.
+transfer can follow the first interval in which a channel holds a slot. The
+transfer span of these settings is 16 frames, which is the QUANTUM of the
+build, so later CH_XFER writes keep M and D.
 
 4.1 Placement
 -------------
@@ -270,7 +272,7 @@ reserve   GROUP_RESERVE of group 0 to 2, 0 to 2 slots             2
 control   CH_CTRL with BYPASS, MUTE, NLP, CNG, TONE, IPNLMS or    10
           INHIBIT inverted
 adapt     CH_ADAPT: MU, A from -4 to 3, FLOOR                     3
-xfer      CH_XFER: THETA, GAMMA, MSEL 0 or 1, D 1 or 2            3
+xfer      CH_XFER: THETA and GAMMA, MSEL 0 and D 1                3
 time      CH_TIME: HANG, ERLE                                     2
 detect    CH_DETECT with NEAR_GATE and PATH_HANG drawn            4
 nlp       CH_NLP                                                  3

@@ -16,7 +16,7 @@ module slec_gate_top #(
     parameter CNG_EN       = 1,
     parameter IPNLMS_EN    = 1,
     parameter FRAME_INIT   = 4096,
-    parameter QUANTUM_INIT = 4
+    parameter QUANTUM_INIT = 64
 ) (
     input wire clk,
     input wire rst_n,

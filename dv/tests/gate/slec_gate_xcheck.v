@@ -14,7 +14,7 @@ module slec_gate_xcheck #(
     parameter CNG_EN       = 1,
     parameter IPNLMS_EN    = 1,
     parameter FRAME_INIT   = 4096,
-    parameter QUANTUM_INIT = 4
+    parameter QUANTUM_INIT = 64
 );
 
   localparam RESET_CYCLES = 8;

@@ -24,7 +24,7 @@ WORK = runner.BUILD / "gate"
 
 # The default top-level build, so that Icarus runs a few periods in minutes.
 GATE = dict(NUM_CHANNELS=8, NUM_TAPS=64, NUM_SLOTS=4, NUM_GROUPS=8, TONE_EN=1, CNG_EN=1,
-            IPNLMS_EN=1, FRAME_INIT=4096, QUANTUM_INIT=4)
+            IPNLMS_EN=1, FRAME_INIT=4096, QUANTUM_INIT=64)
 
 MACROS = ("fakeram7_2048x39", "fakeram7_256x256", "fakeram_256x128", "fakeram7_64x256",
           "fakeram7_256x32")

@@ -30,9 +30,10 @@ ECHO = ((2, 13107), (3, -8192), (4, 3277))
 AMPLITUDE = 8000
 CLOCK_PS = 2000
 SHORT_PERIOD = 2048
-QUANTUM = 8
 # THETA 224, GAMMA 32 and MSEL 0, so an interval is eight frames
 XFER_FIELDS = 224 | (32 << 8)
+# The transfer span of MSEL 0 and D 3, the longest that the bench enables
+QUANTUM = rm.transfer_span(XFER_FIELDS | (3 << 20))
 # MU 255 (a step of almost one) and FLOOR 16, to converge quickly
 ADAPT_FAST = 255 | (16 << 16)
 PHASE_START = {

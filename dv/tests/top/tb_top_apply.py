@@ -24,6 +24,11 @@ CHECK_EVERY = 4
 START_GROUPS = (0, 0, 1, 1, 2, 2)
 START_RESERVE = (1, 1)
 
+# MSEL 0 and D 1, a transfer span of 16 frames, so that the layouts of the
+# review finding can meet quantum ends every 16 frames
+SHORT_XFER = rm.ch_xfer(msel=0, d=1)
+SHORT_QUANTUM = rm.transfer_span(SHORT_XFER)
+
 
 class ApplyEnv(AdaptiveTopEnv):
     """Top-level environment with the scheduler in the model and the model's
@@ -137,7 +142,9 @@ async def test_review_layouts(dut):
     await env.start()
     await env.until(env.monitor.ticks[-1] + QUIET)
     for channel in range(env.num_channels):
+        await env.apb.write(rm.cfg_addr(channel, rm.CH_XFER), SHORT_XFER)
         await env.configure(channel, law=codec.LINEAR, group=0 if channel < 4 else 1)
+    await env.apb.write(rm.QUANTUM, SHORT_QUANTUM)
     feeder = cocotb.start_soon(feed(env))
     await env.wait_tick()
 
@@ -187,6 +194,10 @@ CTRL_TOGGLES = (rm.CTRL_BYPASS, rm.CTRL_MUTE, rm.CTRL_BYPASS, rm.CTRL_MUTE, rm.C
 # Write start offsets from the tick, across the reception pass, the apply
 # pass and the history pass that follows it, in two rounds
 PROCESSING_OFFSETS = tuple(range(-4, 60)) * 2
+
+# CH_XFER writes draw MSEL up to 2 and D up to 4. QUANTUM is raised to the
+# longest transfer span among them, so that the transfer rule takes them all.
+LONGEST_SPAN = rm.transfer_span(rm.ch_xfer(msel=2, d=4))
 
 # Start offsets whose writes can complete near the start of the apply pass,
 # run four more times. Half of these writes toggle MUTE, which send-out shows
@@ -249,6 +260,7 @@ async def test_processing_writes_at_each_cycle(dut):
     await env.until(env.monitor.ticks[-1] + QUIET)
 
     channels = 6
+    await env.apb.write(rm.QUANTUM, LONGEST_SPAN)
     for channel in range(channels):
         await env.configure(channel, law=codec.LINEAR)
     feeder = cocotb.start_soon(feed_at_tick(env))

@@ -44,7 +44,8 @@ GROUPS_USED = 3
 
 # Short intervals, D = 1, conditions that pass on any gain of the background
 # and the largest step, so that transfers come within the first quantum a
-# channel holds a slot
+# channel holds a slot. The transfer span is 16 frames, the build's QUANTUM,
+# so later CH_XFER writes keep MSEL and D and change the conditions only.
 START_XFER = 255 | (255 << 8) | (0 << 16) | (1 << 20)
 START_ADAPT = 255 | (16 << 16)
 
@@ -275,8 +276,8 @@ def processing_value(rng, kind):
                  | (rng.choice((4, 16, 64, 1024)) << 16))
         return rm.CH_ADAPT, value
     if kind == "xfer":
-        value = (rng.choice((224, 240, 255)) | (rng.choice((128, 255)) << 8)
-                 | (rng.randrange(2) << 16) | (rng.randrange(1, 3) << 20))
+        value = rm.ch_xfer(theta=rng.choice((224, 240, 255)), gamma=rng.choice((128, 255)),
+                           msel=0, d=1)
         return rm.CH_XFER, value
     if kind == "time":
         return rm.CH_TIME, rng.choice((8, 32, 128, 1023)) | (rng.choice((2, 8, 16, 64)) << 16)

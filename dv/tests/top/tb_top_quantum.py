@@ -12,19 +12,24 @@ from slectb import AdaptiveTopEnv
 
 QUIET = 300
 
+# MSEL 0 and D 1 give every channel a transfer span of 16 frames, so that the
+# transfer rule takes quanta of 16 frames and more
+XFER = rm.ch_xfer(msel=0, d=1)
+
 # Writes as (frames counted in the running quantum, QUANTUM value, quantum
-# ends that must pass after the previous write). The running quantum is 8
-# frames long at the start. At frame 0 the write lands between a quantum end
-# and the next BOUNDARY, so it sets the quantum that this BOUNDARY begins.
+# ends that must pass after the previous write). The running quantum is the
+# first after reset, 64 frames long. At frame 0 the write lands between a
+# quantum end and the next BOUNDARY, so it sets the quantum that this
+# BOUNDARY begins.
 WRITES = (
-    (3, 13, 1),
-    (9, 4, 1),
-    (1, 6, 1),
-    (2, 3, 0),
-    (0, 5, 2),
-    (2, 2, 1),
+    (3, 20, 0),
+    (18, 16, 1),
+    (1, 24, 1),
+    (2, 17, 0),
+    (0, 19, 2),
+    (16, 16, 1),
 )
-EXPECTED_LENGTHS = (8, 13, 4, 3, 5, 5, 2, 2, 2)
+EXPECTED_LENGTHS = (64, 20, 16, 17, 19, 19, 16, 16, 16)
 
 # Cycles left before the next tick that a QUANTUM write needs
 WRITE_MARGIN = 64
@@ -36,6 +41,12 @@ class QuantumEnv(AdaptiveTopEnv):
 
     def __init__(self, dut, seed):
         super().__init__(dut, seed, timed=True)
+
+
+async def enable_all(env):
+    for channel in range(env.num_channels):
+        await env.apb.write(rm.cfg_addr(channel, rm.CH_XFER), XFER)
+        await env.configure(channel, law=codec.LINEAR)
 
 
 async def check_slots(env):
@@ -58,8 +69,7 @@ async def test_quantum_write_mid_quantum(dut):
     await env.start()
     await env.until(env.monitor.ticks[-1] + QUIET)
     assert env.params["QUANTUM_INIT"] == EXPECTED_LENGTHS[0]
-    for channel in range(env.num_channels):
-        await env.configure(channel, law=codec.LINEAR)
+    await enable_all(env)
     await env.wait_tick()
 
     pending = list(WRITES)
@@ -86,9 +96,9 @@ async def test_quantum_write_mid_quantum(dut):
                 pending.pop(0)
         await check_slots(env)
 
-    # The first write waits for its frame in a quantum that starts after the
-    # channels are enabled.
-    periods = 2 * EXPECTED_LENGTHS[0] + sum(EXPECTED_LENGTHS)
+    # The first write is made in the first quantum after reset, which the
+    # channels join a few frames after it starts.
+    periods = WRITES[0][0] + sum(EXPECTED_LENGTHS)
     await env.run_periods(periods, between=step, check=False)
     await check_slots(env)
     await env.check_registers()
@@ -117,7 +127,7 @@ PHASE_BOUNDARY = 3
 # Edge of the QUANTUM write less the edge that enters the first BOUNDARY of a
 # quantum. A write at that edge or before sets the length of the quantum.
 EDGE_OFFSETS = (0, 1, -1)
-EDGE_VALUES = (3, 4, 5)
+EDGE_VALUES = (16, 17, 18)
 EDGE_ATTEMPTS = 6
 
 
@@ -161,8 +171,7 @@ async def test_quantum_write_at_boundary_start(dut):
     watch = EdgeWatch(env)
     await env.start()
     await env.until(env.monitor.ticks[-1] + QUIET)
-    for channel in range(env.num_channels):
-        await env.configure(channel, law=codec.LINEAR)
+    await enable_all(env)
     await env.wait_tick()
 
     # Host latency from the call to the edge that completes the write

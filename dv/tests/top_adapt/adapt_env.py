@@ -49,6 +49,11 @@ class EchoCall:
         return self.receive_in[frame], self.send_in[frame]
 
 
+def call_span(msel=0, qualify=3, **_):
+    """Transfer span in frames of the CH_XFER that start_call writes."""
+    return rm.transfer_span(rm.ch_xfer(msel=msel, d=qualify))
+
+
 def short_path(rng, taps, erl_db=None, max_delay=None):
     """Sparse path whose delay and dispersion fit in the tail."""
     dispersion = min(48, taps // 2)

@@ -18,16 +18,20 @@ SHARED_GROUP = 1
 OTHERS = (0, 2, 3, 4, 5, 7)
 THETA = 224
 GAMMA = 32
-QUALIFY = 3
+QUALIFY = 1
+INTERVAL_FRAMES = 8
 AFTER_FRAMES = 16
 READ_CHUNK = 16
 
+# MSEL 0 gives eight-frame intervals, and with D = 1 a transfer span of two
+# of them, which is the quantum of the run after the first
+XFER = rm.ch_xfer(theta=THETA, gamma=GAMMA, msel=0, d=QUALIFY)
+QUANTUM = rm.transfer_span(XFER)
+
 
 async def start_grouped_call(env, channel, call, group):
-    """Linear channel without high-pass. MSEL 0 gives eight-frame intervals,
-    one per quantum."""
-    xfer = THETA | (GAMMA << 8) | (QUALIFY << 20)
-    await env.apb.write(rm.cfg_addr(channel, rm.CH_XFER), xfer)
+    """Linear channel without high-pass."""
+    await env.apb.write(rm.cfg_addr(channel, rm.CH_XFER), XFER)
     await env.configure(channel, law=codec.LINEAR, hpf=False, group=group)
     env.echo.calls[channel] = call
 
@@ -37,8 +41,9 @@ async def test_transfer_in_eviction_frame(dut):
     limit = int(os.environ.get("ADAPT_FRAMES", "120"))
     env = await open_env(dut)
     model = env.model
-    quantum = env.params["QUANTUM_INIT"]
-    assert quantum == 8, "interval of channel 1 must end on every quantum end"
+    adapt = model.adapt
+    assert env.params["QUANTUM_INIT"] % INTERVAL_FRAMES == 0 and QUANTUM % INTERVAL_FRAMES == 0, \
+        "interval of channel 1 must end on every quantum end"
     assert env.num_channels == 8 and env.params["NUM_SLOTS"] == 4
 
     # Channel 1 keeps its slot through the reservation of group 1
@@ -49,11 +54,13 @@ async def test_transfer_in_eviction_frame(dut):
         group = SHARED_GROUP if channel == EVICTED else 0
         call = EchoCall(rng, limit + 8, short_path(rng, taps))
         await start_grouped_call(env, channel, call, group)
+    await env.apb.write(rm.QUANTUM, QUANTUM)
     newcomer = EchoCall(rng, limit + 8, short_path(rng, taps))
 
-    # Once channel 1 has D - 1 qualifying intervals, a new call in its group
-    # takes the group's reserved pick at the next quantum end. The caps then
-    # keep channel 1 from a general pick, so it loses its slot there.
+    # Once channel 1 qualifies and has D - 1 qualifying intervals as the last
+    # interval of a quantum starts, a new call in its group takes the group's
+    # reserved pick at the quantum end. The caps then keep channel 1 from a
+    # general pick, so it loses its slot there.
     armed = []
 
     async def arm(index, tick):
@@ -63,18 +70,21 @@ async def test_transfer_in_eviction_frame(dut):
                 for offset in (rm.ST_STATE, rm.ST_ERL, rm.ST_ERLE, rm.ST_XFER_COUNT):
                     await env.apb.read(rm.stat_addr(EVICTED, offset))
             return
-        boundaries = model.adapt.boundaries
-        state = model.adapt.xfer.channels[EVICTED]
-        holding = model.adapt.sched.entries[EVICTED].hold
-        if boundaries % quantum == 0 and state.count == QUALIFY - 1 and holding:
-            armed.append(boundaries + quantum - 1)
+        boundaries = adapt.boundaries
+        state = adapt.xfer.channels[EVICTED]
+        record = model.last_record[EVICTED]
+        qualifying = record is not None and record.qualified and state.count == QUALIFY - 1
+        holding = adapt.sched.entries[EVICTED].hold
+        last = adapt.quantum_length - adapt.quantum_frames == INTERVAL_FRAMES
+        if last and qualifying and holding:
+            armed.append(boundaries + INTERVAL_FRAMES - 1)
             await start_grouped_call(env, NEWCOMER, newcomer, SHARED_GROUP)
 
     await env.wait_tick()
     index = 0
     while index < limit and (not armed or len(model.outputs) <= armed[0] + AFTER_FRAMES):
         index += await env.run_echo(1, check_every=1 if index % 4 == 3 else 0, between=arm)
-    assert armed, f"channel {EVICTED} never reached {QUALIFY - 1} qualifying intervals"
+    assert armed, f"channel {EVICTED} never qualified as the last interval of a quantum started"
     await env.settle()
 
     # The model must show the transfer and the eviction in one BOUNDARY

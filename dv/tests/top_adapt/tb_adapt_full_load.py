@@ -79,7 +79,8 @@ async def test_full_load(dut):
     period_cycles = env.params["FRAME_INIT"]
     quantum = env.params["QUANTUM_INIT"]
     assert env.num_channels == 2 * slots, "needs two channels for every slot"
-    assert quantum >= 8 << MSEL, "a quantum shorter than M / 8 frames lets holders fall idle"
+    assert quantum >= rm.transfer_span(rm.ch_xfer(msel=MSEL, d=QUALIFY)), \
+        "the transfer rule refuses a quantum shorter than the transfer span"
     memory = model.adapt.memory
 
     # Every channel has a call. The second half waits with INHIBIT set, so

@@ -7,17 +7,23 @@ import os
 
 import cocotb
 
-from adapt_env import EchoCall, open_env, rehearse, short_path
+from adapt_env import EchoCall, call_span, open_env, rehearse, short_path
 from slecmodel import codec
 from slecmodel import regmap as rm
 
 CHANNEL = 2
 CONTENDERS = (4, 5, 6, 7)
-SETTINGS = dict(msel=0, nlp=False)
+# D = 1 gives a transfer span of 16 frames, which is also the quantum of the
+# run outside the stretched one
+SETTINGS = dict(msel=0, qualify=1, nlp=False)
+QUANTUM = call_span(**SETTINGS)
 STATE_PARK_VALID = 1 << 4
-INTERVAL_FRAMES = 8
 DETECT_FRAMES = 100
-PLAN_LEAD = 24
+
+# The plan leads the change by a quantum and a span, so that the stretched
+# quantum, which starts at the quantum end after the plan, is at least a span
+# long
+PLAN_LEAD = 2 * QUANTUM
 
 
 @cocotb.test()
@@ -29,9 +35,9 @@ async def test_path_change_regrant_later(dut):
     adapt = model.adapt
     sched = adapt.sched
     memory = adapt.memory
-    quantum = env.params["QUANTUM_INIT"]
+    quantum = QUANTUM
     slots = env.params["NUM_SLOTS"]
-    assert quantum >= INTERVAL_FRAMES and len(CONTENDERS) == slots
+    assert len(CONTENDERS) == slots
     assert CHANNEL not in CONTENDERS and max(CONTENDERS) < env.num_channels
 
     rng = env.numpy_rng
@@ -42,6 +48,7 @@ async def test_path_change_regrant_later(dut):
     contenders = {channel: EchoCall(rng, total, short_path(rng, taps))
                   for channel in CONTENDERS}
     await env.start_call(CHANNEL, call, **SETTINGS)
+    await env.apb.write(rm.QUANTUM, quantum)
 
     plan = {}
     parked = []
@@ -61,7 +68,7 @@ async def test_path_change_regrant_later(dut):
         if adapt.quantum_frames:
             start += adapt.quantum_length - adapt.quantum_frames
         length = boundary - start + 1
-        assert length >= INTERVAL_FRAMES, f"quantum of {length} too short to keep activity"
+        assert length >= QUANTUM, f"quantum of {length} below the transfer span {QUANTUM}"
         plan.update(frame=len(copy.decisions[CHANNEL]) - 1, boundary=boundary, start=start)
         await env.apb.write(rm.QUANTUM, length)
         dut._log.info(f"declaration expected for frame {plan['frame']} in BOUNDARY "
@@ -75,7 +82,7 @@ async def test_path_change_regrant_later(dut):
                 await make_plan()
             return
 
-        # QUANTUM returns to its reset value once the stretched quantum has
+        # QUANTUM returns to the run's value once the stretched quantum has
         # read its length
         if not plan.get("restored") and adapt.boundaries >= plan["start"]:
             await env.apb.write(rm.QUANTUM, quantum)

@@ -8,19 +8,20 @@ import os
 import cocotb
 
 from slecmodel.adapt import CLEAR
-from adapt_env import EchoCall, open_env, short_path
+from adapt_env import EchoCall, call_span, open_env, short_path
 from slecmodel import regmap as rm
 
 LOUD_CHANNEL = 3
 LOUD_DBFS = -6.0
 QUIET_DBFS = -42.0
-# Relaxed conditions with D = 1, so that warm-loaded models reach the foreground
+# Relaxed conditions with D = 1, so that warm-loaded models reach the
+# foreground. The transfer span of 16 frames is also the quantum of the run.
 SETTINGS = dict(msel=0, theta=240, gamma=128, qualify=1)
 
 
 @cocotb.test()
 async def test_slot_handover(dut):
-    frames = int(os.environ.get("ADAPT_FRAMES", "48"))
+    frames = int(os.environ.get("ADAPT_FRAMES", "96"))
     switch = frames // 2
     env = await open_env(dut)
     assert env.num_channels > env.params["NUM_SLOTS"], "needs more channels than slots"
@@ -32,6 +33,7 @@ async def test_slot_handover(dut):
         level = LOUD_DBFS if channel == LOUD_CHANNEL else -20.0
         call = EchoCall(rng, frames + 8, short_path(rng, taps), level_dbfs=level)
         await env.start_call(channel, call, **SETTINGS)
+    await env.apb.write(rm.QUANTUM, call_span(**SETTINGS))
 
     # The loud call ends and a quiet one starts on the same channel
     switch_at = []

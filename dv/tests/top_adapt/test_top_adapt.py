@@ -35,8 +35,10 @@ def test_adapt_converge():
 # -----------------------------------------------------------------------------
 # Slot handover
 # -----------------------------------------------------------------------------
+# The first quantum after reset lasts 64 frames and the run's quanta 16, so
+# that slots change hands at frames 64, 80 and 96
 def test_adapt_slots():
-    run("top_adapt_slots", "tb_adapt_slots", SMALL, seed=5301, ADAPT_FRAMES=48)
+    run("top_adapt_slots", "tb_adapt_slots", SMALL, seed=5301, ADAPT_FRAMES=96)
 
 
 # -----------------------------------------------------------------------------
@@ -109,6 +111,7 @@ def test_adapt_long_delay():
 def test_adapt_full_load():
     """512 channels, 1,024 taps and every slot held, through the quantum end
     that hands every slot over with every foreground valid. The periods
-    before it run at 320,000 cycles to shorten the run."""
-    run("top_adapt_full_load", "tb_adapt_full_load", FULL_SIZE, seed=5701, ADAPT_FRAMES=80,
+    before it run at 320,000 cycles to shorten the run. The limit leaves 16
+    periods for the wait on that quantum end."""
+    run("top_adapt_full_load", "tb_adapt_full_load", FULL_SIZE, seed=5701, ADAPT_FRAMES=88,
         WARM_CYCLES=320000, STATE_FG_VALID=1)

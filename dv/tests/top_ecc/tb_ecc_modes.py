@@ -31,8 +31,7 @@ async def converged_subject(dut, fill=False):
     env = await open_env(dut)
     env.backpressure()
 
-    # Quanta of a few intervals, so that a slot is held for whole intervals
-    # also on the 16-channel build, whose reset quantum is two frames
+    # Quanta of four intervals, twice the transfer span of the calls
     await env.apb.write(rm.QUANTUM, QUANTUM)
     await env.write_scrub(8)
     await env.start_calls(CHANNELS, 300)

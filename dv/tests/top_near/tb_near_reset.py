@@ -6,7 +6,7 @@
 import cocotb
 
 import signals
-from adapt_env import short_path
+from adapt_env import call_span, short_path
 from near_env import FrameCall, open_near
 from slecmodel import regmap as rm
 
@@ -15,6 +15,7 @@ TALK_CHANNEL = 5
 CONVERGE_FRAMES = 120
 LIMIT_FRAMES = 80
 QUIET_POINT = 0.6
+MSEL = 0
 
 
 def talk_call(rng, taps, frames):
@@ -40,10 +41,13 @@ async def declare_both(env):
     change is held on the other. Returns whether both happened."""
     rng = env.numpy_rng
     frames = CONVERGE_FRAMES + LIMIT_FRAMES
+    # The build resets QUANTUM below the transfer span of the calls, so it is
+    # raised before every start, the one after a reset included
+    await env.apb.write(rm.QUANTUM, call_span(msel=MSEL))
     # One tail block, so that the calls converge as fast as at 64 taps
     await env.start_call(PATH_CHANNEL, change_call(rng, 64, frames, CONVERGE_FRAMES),
-                         msel=0, tail=1)
-    await env.start_call(TALK_CHANNEL, talk_call(rng, 64, frames), msel=0, tail=1)
+                         msel=MSEL, tail=1)
+    await env.start_call(TALK_CHANNEL, talk_call(rng, 64, frames), msel=MSEL, tail=1)
     await env.wait_tick()
     for _ in range(frames):
         await env.run_echo(1, check_every=0)

@@ -9,6 +9,7 @@ import cocotb
 import numpy as np
 
 import signals
+from adapt_env import call_span
 from near_env import FrameCall, measurement_call, open_near
 from near_model import foreground_erle
 from signals.measure import TalkCount, total_false_rate
@@ -37,6 +38,7 @@ async def test_double_talk(dut):
     # remains in the history it is measured with
     settle = taps // 8 + SETTLE_FRAMES
     calls, measures = {}, {}
+    await env.apb.write(rm.QUANTUM, call_span(msel=MSEL, qualify=QUALIFY))
     for channel in CHANNELS:
         path = signals.sparse_echo_path(rng, max_delay=taps - 128, max_length=taps)
         onsets = None

@@ -27,6 +27,11 @@ STATS = (rm.ST_STATE, rm.ST_ERL, rm.ST_ERLE, rm.ST_SLOT_TIME, rm.ST_XFER_COUNT,
          rm.ST_FRAMES, rm.ST_ERRORS)
 STATS2 = (rm.ST_NOISE, rm.ST_NEAR_FRAMES, rm.ST_NEAR_CLIPPED)
 
+# Transfer spans of the reset CH_XFER and of the longest CH_XFER, which bound
+# the QUANTUM values that the transfer rule takes
+RESET_SPAN = rm.transfer_span(rm.CFG_RESET_FIXED[rm.CH_XFER])
+LONGEST_SPAN = rm.transfer_span(rm.ch_xfer(msel=3, d=15))
+
 
 async def open_env(dut, timing=TIMING):
     env = TopEnv(dut, cocotb.RANDOM_SEED)
@@ -90,13 +95,15 @@ async def traffic_check(env, periods=2):
 # -----------------------------------------------------------------------------
 async def dirty_registers(env):
     """Write a value other than the reset value into every writable register.
-    Odd channels stay disabled and take random legal configurations."""
+    Odd channels stay disabled and take random legal configurations. QUANTUM
+    is left above every transfer span that they can take, so that any of them
+    may be enabled."""
     rng = env.rng
     apb = env.apb
     groups = env.params["NUM_GROUPS"]
     tail_limit = env.num_taps // 64
     await apb.write(rm.IRQ_ENABLE, rm.IRQ_MASK)
-    await apb.write(rm.QUANTUM, rng.randint(5, 40))
+    await apb.write(rm.QUANTUM, rng.randint(LONGEST_SPAN, 2 * LONGEST_SPAN))
     await apb.write(rm.FRAME_CYCLES, env.params["FRAME_INIT"] + 256)
     await apb.write(rm.TONE_FREQ, rng.randint(1, 0xFFFF))
     await apb.write(rm.TONE_RELEASE, rng.getrandbits(26))

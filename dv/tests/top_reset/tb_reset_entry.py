@@ -10,7 +10,7 @@ from slecmodel import codec
 from slecmodel import regmap as rm
 from slectb import item, random_words
 
-from reset_steps import (QUIET, check_reset_values, configure_all, dirty_registers,
+from reset_steps import (QUIET, RESET_SPAN, check_reset_values, configure_all, dirty_registers,
                          open_env, out_of_range, restart, spoil, traffic_check)
 
 
@@ -22,7 +22,7 @@ def pending_access(env, watch, start):
     choices = [
         (True, rm.cfg_addr(channel, rm.CH_ADAPT), rng.getrandbits(32)),
         (True, rm.IRQ_ENABLE, rm.IRQ_MASK),
-        (True, rm.QUANTUM, rng.randint(5, 40)),
+        (True, rm.QUANTUM, rng.randint(RESET_SPAN, 2 * RESET_SPAN)),
         (True, rm.cfg_addr(channel, rm.CH_CTRL), rm.ch_ctrl(law=1, tail=1)),
         (False, rm.stat_addr(channel, rm.ST_FRAMES), 0),
         (False, rm.IRQ_STATUS, 0),
