@@ -8,7 +8,7 @@ import os
 import cocotb
 
 from slecmodel.adapt import CLEAR, TRANSFER
-from adapt_env import EchoCall, open_env, short_path
+from adapt_env import EchoCall, open_env, rehearse, short_path
 from slecmodel import codec
 from slecmodel import regmap as rm
 
@@ -57,10 +57,11 @@ async def test_transfer_in_eviction_frame(dut):
     await env.apb.write(rm.QUANTUM, QUANTUM)
     newcomer = EchoCall(rng, limit + 8, short_path(rng, taps))
 
-    # Once channel 1 qualifies and has D - 1 qualifying intervals as the last
-    # interval of a quantum starts, a new call in its group takes the group's
-    # reserved pick at the quantum end. The caps then keep channel 1 from a
-    # general pick, so it loses its slot there.
+    # As the last interval of a quantum starts, the calls are rehearsed on a
+    # copy of the model up to the quantum end. Where channel 1 transfers
+    # there, a new call in its group takes the group's reserved pick at that
+    # quantum end. The caps then keep channel 1 from a general pick, so it
+    # loses its slot there.
     armed = []
 
     async def arm(index, tick):
@@ -70,21 +71,22 @@ async def test_transfer_in_eviction_frame(dut):
                 for offset in (rm.ST_STATE, rm.ST_ERL, rm.ST_ERLE, rm.ST_XFER_COUNT):
                     await env.apb.read(rm.stat_addr(EVICTED, offset))
             return
-        boundaries = adapt.boundaries
-        state = adapt.xfer.channels[EVICTED]
-        record = model.last_record[EVICTED]
-        qualifying = record is not None and record.qualified and state.count == QUALIFY - 1
         holding = adapt.sched.entries[EVICTED].hold
         last = adapt.quantum_length - adapt.quantum_frames == INTERVAL_FRAMES
-        if last and qualifying and holding:
-            armed.append(boundaries + INTERVAL_FRAMES - 1)
+        if not (last and holding):
+            return
+        target = adapt.boundaries + INTERVAL_FRAMES - 1
+        copy = rehearse(model, env.echo.calls, lambda copy: copy.adapt.boundaries > target,
+                        INTERVAL_FRAMES)
+        if copy is not None and EVICTED in copy.outputs[target].transfers:
+            armed.append(target)
             await start_grouped_call(env, NEWCOMER, newcomer, SHARED_GROUP)
 
     await env.wait_tick()
     index = 0
     while index < limit and (not armed or len(model.outputs) <= armed[0] + AFTER_FRAMES):
         index += await env.run_echo(1, check_every=1 if index % 4 == 3 else 0, between=arm)
-    assert armed, f"channel {EVICTED} never qualified as the last interval of a quantum started"
+    assert armed, f"channel {EVICTED} never transferred at a quantum end in the rehearsals"
     await env.settle()
 
     # The model must show the transfer and the eviction in one BOUNDARY

@@ -75,9 +75,10 @@ async def test_handover_from_floor(dut):
     for channel in (FLOOR_CHANNEL, CONVERGED) + HOLDERS:
         await env.start_call(channel, calls[channel], **SETTINGS)
 
-    # Free the converged channel's slot for a newcomer, then hand it the
-    # floor channel's slot. Both steps avoid quantum ends, where the
-    # reallocation would choose the slots instead.
+    # Free the converged channel's slot for a newcomer, then, once the
+    # newcomer holds it, hand the converged channel the floor channel's slot.
+    # Both steps avoid quantum ends, where the reallocation would choose the
+    # slots instead.
     steps = []
 
     async def step(index, tick):
@@ -89,7 +90,8 @@ async def test_handover_from_floor(dut):
             steps.append(boundary)
             await set_inhibit(env, CONVERGED, True)
             await env.start_call(NEWCOMER, calls[NEWCOMER], **SETTINGS)
-        elif len(steps) == 1 and boundary >= steps[0] + 1:
+        elif len(steps) == 1 and boundary >= steps[0] + 1 and \
+                slot_of(model, NEWCOMER) is not None:
             steps.append(boundary)
             await set_inhibit(env, CONVERGED, False)
             await set_inhibit(env, FLOOR_CHANNEL, True)

@@ -6,9 +6,9 @@
 import cocotb
 import numpy as np
 
-from adapt_env import rehearse
-from ecc_env import (CLASS_URGENT, STATE_CLASS_MASK, TAPS_PER_WORD, double_bits, element_bit,
-                     open_env)
+from adapt_env import call_span, rehearse
+from ecc_env import (CLASS_URGENT, QUICK, STATE_CLASS_MASK, TAPS_PER_WORD, double_bits,
+                     element_bit, open_env)
 from slecmodel import codec
 from slecmodel import regmap as rm
 from slecmodel.ecc import BACKGROUND, FOREGROUND, HISTORY, PARK
@@ -73,6 +73,10 @@ async def test_foreground_converged(dut):
     memory = model.adapt.memory
     await env.write_scrub(2)
     await env.start_calls((channel,), 400)
+
+    # The new call stays urgent until the second quantum end that it holds
+    # across, so the quanta after the first are the span of the call
+    await env.apb.write(rm.QUANTUM, call_span(**QUICK))
     await env.wait_tick()
 
     def converged():
