@@ -250,8 +250,8 @@ The gaps of the testbench and the proofs are listed below.
        during traffic. ``test_top_config`` runs without send-out
        backpressure, and ``test_top_reconfig`` keeps its backpressure light
        enough that no tick is held. ``test_top_config`` completes few writes
-       inside the apply pass (the model kept both outcomes 3 times in the
-       795 writes of the CI run)
+       inside the apply pass (the model kept both outcomes twice in the
+       803 writes of the CI run)
      - The timed model counts the statistics of a period at its apply pass,
        while the block counts them through PROCESS and BOUNDARY, so a
        CLR_STATS made in between cannot be predicted. The global registers
@@ -259,11 +259,11 @@ The gaps of the testbench and the proofs are listed below.
        held tick could lose a period, which the timed model does not take.
        Writes inside the apply pass are placed by
        ``test_processing_writes_at_each_cycle``.
-   * - ``test_top_config`` makes few transfers (11 in 240 periods)
+   * - ``test_top_config`` makes few transfers (17 in 240 periods)
      - Its tail, NEW_CALL and ENABLE writes reset the models of a channel
        about every 16 periods, and a transfer needs a whole interval in a
        slot without a reset. The slow run (``test_top_config_long``, 1,000
-       periods) makes 23.
+       periods) makes 104.
    * - The timed model takes the apply pass from ``seq_apply_start`` and
        ``apply_valid`` inside the block, and accepts either period for a
        write that completes from the edge that samples ``seq_apply_start``

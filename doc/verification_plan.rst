@@ -50,7 +50,7 @@ condition that each cover point counts and the tests that hit it.
 Cover point                 Checker            Condition                                  Hit by
 =========================== ================== ========================================== ==============================================
 c_transfer_in_eviction      slec_sched_alloc   A release at a quantum end of a channel    ``test_sched_random`` (``dv/tests/sched``);
-                                               whose transfer request was taken in the    ``test_top_config`` (``dv/tests/top``)
+                                               whose transfer request was taken in the    ``test_adapt_evict`` (``dv/tests/top_adapt``)
                                                same BOUNDARY
 c_law_change_holding        slec_sched_alloc   An apply beat that changes the law of a    ``test_changes_while_holding``
                                                channel holding a slot                     (``dv/tests/top_cover``); ``test_top_reduced``,
@@ -323,19 +323,19 @@ Figure                            test_top_config   test_top_config_long
 ================================= ================= ======================
 Seed                              1117              1123
 Periods                           240               1,000
-Writes                            795               3,304
-Writes refused                    24                84
-Law changes while holding         63                343
-Tail changes while holding        71                215
-Group changes while holding       48                246
-c_law_change_holding              58                not counted
-c_tail_change_holding             65                not counted
-c_group_change_holding            40                not counted
-c_transfer_in_eviction            1                 not counted
-Transfers                         11                23
-Send-out frames compared          1,672             6,979
+Writes                            803               3,317
+Writes refused                    26                108
+Law changes while holding         75                285
+Tail changes while holding        58                236
+Group changes while holding       46                223
+c_law_change_holding              65                not counted
+c_tail_change_holding             46                not counted
+c_group_change_holding            38                not counted
+c_transfer_in_eviction            0                 not counted
+Transfers                         17                104
+Send-out frames compared          1,708             6,947
 Mismatches                        0                 0
-CPU time                          117 s             294 s
+CPU time                          89 s              267 s
 ================================= ================= ======================
 
 4.4 Double talk and backpressure
@@ -877,51 +877,52 @@ E5      ``test_ecc_review[test_two_memories_backpressure]``               Both c
 ------------
 
 The results on the merged RTL are listed below. The tests were run with
-``python3 -m pytest -n 2`` on two cores without the coverage counters, so the
-builds were shared with the other top-level tests and are not counted. The
-CPU time is that of the simulation alone. The cover points were counted in a
-separate run of ``test_ecc_uncorrectable`` and ``test_ecc_random`` with the
-counters on, where each was hit at least 15 times.
+``python3 -m pytest`` in three processes at once without the coverage
+counters, so the builds were shared with the other top-level tests and are
+not counted. The CPU time is that of the simulation alone. The cover points
+were counted in a separate run of the top-level tests with the counters on,
+where each was hit at least 16 times by ``test_ecc_uncorrectable`` and
+``test_ecc_random``.
 
 ======================================================= ==== ================================ ==== ======
 Test                                                    Seed Figures                          CPU  Result
 ======================================================= ==== ================================ ==== ======
-``test_ecc_correctable``                                8101 Foreground count by period 0,    21 s Passed
+``test_ecc_correctable``                                8101 Foreground count by period 0,    18 s Passed
                                                              1, 18, 20, then 20 after the
                                                              scrub, 208 frames compared
-``test_ecc_uncorrectable[test_foreground_converged]``   8201 Urgent for 9 periods, repaired   26 s Passed
-                                                             by a transfer, 23 uncorrectable
+``test_ecc_uncorrectable[test_foreground_converged]``   8201 Urgent for 8 periods, repaired   32 s Passed
+                                                             by a transfer, 22 uncorrectable
                                                              reads
-``test_ecc_uncorrectable[test_background_adapting]``    8201 No transfer at the interval end  17 s Passed
-``test_ecc_uncorrectable[test_history_window]``         8201 No transfer at the interval end, 21 s Passed
+``test_ecc_uncorrectable[test_background_adapting]``    8201 No transfer at the interval end  15 s Passed
+``test_ecc_uncorrectable[test_history_window]``         8201 No transfer at the interval end, 23 s Passed
                                                              transfers again 16 and 24
                                                              periods later
-``test_ecc_uncorrectable[test_park_warm_read]``         8201 Granted again 4 periods after    11 s Passed
+``test_ecc_uncorrectable[test_park_warm_read]``         8201 Granted again 4 periods after    23 s Passed
                                                              the injection, one warm read
-``test_ecc_uncorrectable[test_transfer_of_upset]``      8201 Foreground word written as zero  12 s Passed
-``test_ecc_invalid``                                    8301 No count in any memory           42 s Passed
-``test_ecc_review[test_readback_after_transfer_write]`` 8401 One read in flight across the    13 s Passed
+``test_ecc_uncorrectable[test_transfer_of_upset]``      8201 Foreground word written as zero  13 s Passed
+``test_ecc_invalid``                                    8301 No count in any memory           47 s Passed
+``test_ecc_review[test_readback_after_transfer_write]`` 8401 One read in flight across the    14 s Passed
                                                              last write of each of three
                                                              transfers
-``test_ecc_review[test_two_memories_backpressure]``     8401 Both captures compared           13 s Passed
-``test_ecc_modes[test_reset_in_scrub]``                 8501 Register reads from the first    13 s Passed
+``test_ecc_review[test_two_memories_backpressure]``     8401 Both captures compared           16 s Passed
+``test_ecc_modes[test_reset_in_scrub]``                 8501 Register reads from the first    14 s Passed
                                                              cycle after reset
 ``test_ecc_modes[test_reset_in_injection]``             8501 Register reads from the first    14 s Passed
                                                              cycle after reset
-``test_ecc_modes[test_scrub_limits]``                   8501 66 uncorrectable reads in two    13 s Passed
+``test_ecc_modes[test_scrub_limits]``                   8501 66 uncorrectable reads in two    16 s Passed
                                                              IDLE phases at 1,023 visits
-``test_ecc_held_tick``                                  8502 BUSY set across the held tick    27 s Passed
-``test_ecc_random[default]``                            8601 52 injections, 588 frames        30 s Passed
-``test_ecc_random[reduced]``                            8602 57 injections, 588 frames        32 s Passed
+``test_ecc_held_tick``                                  8502 BUSY set across the held tick    22 s Passed
+``test_ecc_random[default]``                            8601 61 injections, 588 frames        30 s Passed
+``test_ecc_random[reduced]``                            8602 59 injections, 588 frames        27 s Passed
 ======================================================= ==== ================================ ==== ======
 
-The CI tests take 305 s of CPU time in all. The slow runs are listed below.
+The CI tests take 324 s of CPU time in all. The slow runs are listed below.
 
 ======================================================= ==== ================================ ===== ======
 Test                                                    Seed Figures                          CPU   Result
 ======================================================= ==== ================================ ===== ======
-``test_ecc_random_long[default]``                       8603 355 injections, 600 periods      171 s Passed
-``test_ecc_random_long[reduced]``                       8604 358 injections, 600 periods      154 s Passed
+``test_ecc_random_long[default]``                       8603 378 injections, 600 periods      154 s Passed
+``test_ecc_random_long[reduced]``                       8604 331 injections, 600 periods      138 s Passed
 ``test_gate_ecc_invalid``                               4402 Four injections landed, history  668 s Passed
                                                              lag 1 at fill count 1, slot 3
                                                              never granted, 678 reads free of
@@ -929,8 +930,9 @@ Test                                                    Seed Figures            
 ======================================================= ==== ================================ ===== ======
 
 The gate-level figure is the simulation time of the test alone, on the
-netlist of the merged RTL. The run took 11 min 25 s with the image already
-built.
+netlist of the merged RTL with a reset QUANTUM of 4. The run took 11 min 25 s
+with the image already built. It has not been repeated with the reset
+QUANTUM of 64 that the netlist shell now sets.
 
 11. Mutants
 ===========

@@ -110,7 +110,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Foreground cycles per channel-frame, 1,024 taps, 8 channels, with error correction | 560 | NLMS: 515.8 worst frame, 398.8 average, 518.1 worst with copy traffic spread, 526.1 with a quantum end's copies charged to its frame; IPNLMS: 526.2 charged. A quantum end with four transfers and four grants (32-channel build, 8 calls): 549.8 charged with NLMS and with IPNLMS | slow `dv/tests/top_adapt/test_top_adapt.py` (`test_adapt_capacity_fg_charged`, `test_adapt_capacity_ipnlms`, `test_adapt_quantum_end_nlms`, `test_adapt_quantum_end_ipnlms`) |
 | Foreground cycles per channel-frame, engine alone | 560 | 515.9 | `make test` (`dv/tests/fg`) |
 | Background cycles per slot-frame, 1,024 taps, 8 channels, with error correction | 1,100 | NLMS: 1,003.0 worst frame, 922.9 average, 1,007.7 worst with copy traffic spread, 1,003.0 charged; IPNLMS: 1,019.0 worst, 938.2 average, 1,024.2 spread, 1,019.0 charged. Quantum end with four transfers and four grants: 985.8 (NLMS) and 1,001.8 (IPNLMS) charged | same runs |
-| Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | Before error correction: 269,164 cycles after the tick at the quantum end with 512 valid foregrounds and 287 copies (31 transfers, 256 CLEARs); every period of the 47 run ended within 269,164, and all 24,064 send-out frames matched the model. Echo paths of 10 to 20 dB ERL. Not measured again with error correction (known issue) | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
+| Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | Before error correction and with QUANTUM 8: 269,164 cycles after the tick at the quantum end with 512 valid foregrounds and 287 copies (31 transfers, 256 CLEARs); every period of the 47 run ended within 269,164, and all 24,064 send-out frames matched the model. Echo paths of 10 to 20 dB ERL. Not measured again with error correction (known issue) | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
 | Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 31.3 to 49.9 dB over 42 paths | slow `dv/tests/adapt` |
 | Model ERLE against the double-precision model, 1,024 taps | within 1 dB | foreground 0.00 to 0.79 dB below at the same transfer frames and background within 0.07 dB over 42 paths; up to 2.0 dB apart when each model makes its own transfer decisions (known issue) | slow `dv/tests/adapt` |
 | RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.65 dB | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_converge` |
