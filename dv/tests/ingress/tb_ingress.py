@@ -23,6 +23,8 @@ PASS_CODES = (EV_LATE, EV_MISSING)
 TIMEOUT = 5000
 TREADY_LOW_LIMIT = 16
 RX_PASS_FLOOR = 40
+# Cycles after the end of a reception pass in which both ports must be open
+OPEN_CYCLES = 4
 # SLEC_SEED_OFFSET moves every test to other fixed seeds for longer runs. Cover
 # points are required only on the default seeds, which CI runs.
 SEED_OFFSET = int(os.environ.get("SLEC_SEED_OFFSET", "0"))
@@ -126,7 +128,9 @@ class PulseAgent:
             if name not in step:
                 getattr(dut, name).value = 0
         for name, value in step.items():
-            getattr(dut, name).value = value
+            if not name.startswith("_"):
+                getattr(dut, name).value = value
+        return step
 
 
 # -----------------------------------------------------------------------------
@@ -150,7 +154,12 @@ class Bench:
         self.cycle = 0
         self.period = 0
         self.rx_done_count = 0
+        self.rx_done_cycles = []
+        self.rx_start_count = 0
+        self.rx_started = False
         self.rx_window = False
+        self.tick_log = []
+        self.release_cycle = 0
         self.in_reset = True
         self.hist_writes = []
         self.hist_advance = 0
@@ -180,7 +189,10 @@ class Bench:
             self.sin.on_edge(s.get("sin_fire", False))
             self.fg.on_edge(s.get("fg_fire", False))
             self.bg.on_edge(s.get("bg_fire", False))
-            self.pulses.on_edge()
+            step = self.pulses.on_edge()
+            if step.get("_release"):
+                self.ev_hold_low = 0
+                self.release_cycle = self.cycle
             dut.hist_wr_ready.value = int(self.rng.random() < self.hist_ready_prob)
             if self.ev_hold_low:
                 self.ev_hold_low -= 1
@@ -205,10 +217,13 @@ class Bench:
         busy = int(dut.init_busy.value)
         tick = int(dut.seq_tick.value)
 
+        done_before = self.rx_done_cycle == self.cycle - 1 and self.rx_done_count
+
         # TREADY may rise in the cycle that shows rx_done
         if int(dut.rx_done.value):
             self.rx_done_cycle = self.cycle
             self.rx_done_count += 1
+            self.rx_done_cycles.append(self.cycle)
             self.rx_window = False
 
         # Stream beats and ticks, in the order the design sees them
@@ -230,11 +245,20 @@ class Bench:
                                                 self.tready_low[name])
             else:
                 self.tready_low[name] = 0
+        # A tick that meets the reception pass of the previous one opens no
+        # period and starts no pass
         if tick:
-            self.tick_cycle = self.cycle
-            self.period += 1
-            self.rx_window = True
-            self.model.tick(self.period)
+            self.tick_log.append({"cycle": self.cycle, "stale": self.rx_window,
+                                  "place": self.tick_place(done_before)})
+            if not self.rx_window:
+                self.tick_cycle = self.cycle
+                self.period += 1
+                self.rx_window = True
+                self.rx_started = False
+                self.model.tick(self.period)
+        if int(dut.seq_rx_start.value):
+            self.rx_start_count += 1
+            self.rx_started = True
 
         # Cover points inside the receivers
         for unit in (dut.u_rin, dut.u_sin):
@@ -266,6 +290,24 @@ class Bench:
         if int(dut.bg_sin_rsp_valid.value):
             self.take_response(self.bg, int(dut.bg_sin_rsp_z.value), None,
                                int(dut.bg_sin_rsp_flags.value))
+
+    def tick_place(self, done_before):
+        """Where a tick falls in the reception pass, for placing stimulus."""
+        dut = self.dut
+        drained = int(dut.rin_drained.value) and int(dut.sin_drained.value)
+        if int(dut.rx_done.value):
+            return "rx_done"
+        if done_before:
+            return "after rx_done"
+        if int(dut.rx_finish.value):
+            return "pass finish"
+        if int(dut.rxcfg_valid.value):
+            return "last channel" if int(dut.rxcfg_last.value) else "listing"
+        if int(dut.rx_last_reg.value) and not drained:
+            return "draining"
+        if self.rx_window and not self.rx_started:
+            return "before start"
+        return "open"
 
     def take_response(self, port, z, raw, flags):
         if not port.outstanding:
@@ -318,30 +360,30 @@ class Bench:
     def bank(self, period):
         return period % 3
 
+    def pass_steps(self, period, cfg, gap=2, start_delay=0):
+        """Steps of the tick that opens period and of its reception pass."""
+        bank = self.bank(period)
+        start = {"seq_rx_start": 1, "seq_rx_rin_bank": bank, "seq_rx_sin_bank": bank}
+        if start_delay:
+            steps = [{"seq_tick": 1}] + [{} for _ in range(start_delay - 1)] + [start]
+        else:
+            steps = [dict(start, seq_tick=1)]
+        steps += [{} for _ in range(gap)]
+        for channel in range(self.n):
+            c = cfg.get(channel)
+            steps.append({"rxcfg_valid": 1, "rxcfg_channel": channel,
+                          "rxcfg_enable": int(bool(c and c["enable"])),
+                          "rxcfg_law": c["law"] if c else 0,
+                          "rxcfg_hpf": int(bool(c and c["hpf"])),
+                          "rxcfg_new_call": int(bool(c and c["new_call"])),
+                          "rxcfg_last": int(channel == self.n - 1)})
+        return steps
+
     async def tick(self, cfg, gap=2, start_delay=0):
         """Open the next period with the given reception configuration."""
         period = self.period + 1
         self.model.set_cfg(period, cfg)
-        bank = self.bank(period)
-        start = {"seq_rx_start": 1, "seq_rx_rin_bank": bank, "seq_rx_sin_bank": bank}
-        if start_delay:
-            self.pulses.steps.append({"seq_tick": 1})
-            for _ in range(start_delay - 1):
-                self.pulses.steps.append({})
-            self.pulses.steps.append(start)
-        else:
-            self.pulses.steps.append(dict(start, seq_tick=1))
-        for _ in range(gap):
-            self.pulses.steps.append({})
-        for channel in range(self.n):
-            c = cfg.get(channel)
-            step = {"rxcfg_valid": 1, "rxcfg_channel": channel,
-                    "rxcfg_enable": int(bool(c and c["enable"])),
-                    "rxcfg_law": c["law"] if c else 0,
-                    "rxcfg_hpf": int(bool(c and c["hpf"])),
-                    "rxcfg_new_call": int(bool(c and c["new_call"])),
-                    "rxcfg_last": int(channel == self.n - 1)}
-            self.pulses.steps.append(step)
+        self.pulses.steps.extend(self.pass_steps(period, cfg, gap, start_delay))
         done = self.rx_done_count
         await self.until(lambda: self.rx_done_count > done, "rx_done")
         assert self.period == period
@@ -350,6 +392,24 @@ class Bench:
         if self.ev_ready_prob == 1.0 and not self.ev_hold_low:
             assert spent <= max(self.n + 8, RX_PASS_FLOOR), \
                 f"reception pass took {spent} cycles from the tick"
+
+    async def run_steps(self, steps, what):
+        """Drive steps, then wait for the end of every reception pass started."""
+        self.pulses.steps.extend(steps)
+        await self.until(lambda: not self.pulses.steps, "sequencer steps")
+        await self.cycles(1)
+        await self.until(lambda: self.rx_done_count >= self.rx_start_count,
+                         f"end of the reception pass after {what}", limit=4 * self.n + 100)
+        assert self.rx_done_count == self.rx_start_count, \
+            f"{self.rx_done_count} rx_done for {self.rx_start_count} passes after {what}"
+
+    async def check_open(self, what):
+        """Both ports hold TREADY high once the last pass has ended."""
+        await self.cycles(2)
+        for _ in range(OPEN_CYCLES):
+            closed = [name for name in ("rin", "sin") if not self.sample[f"{name}_ready"]]
+            assert not closed, f"cycle {self.cycle}: {closed} TREADY low after {what}"
+            await self.cycles(1)
 
     # -------------------------------------------------------------------------
     # History pass
@@ -804,4 +864,174 @@ async def test_reset_mid_frame(dut):
     await bench.tick(cfg)
     await bench.frame_pass(1)
     await bench.read_ports(1)
+    await finish(bench, cfg)
+
+
+# -----------------------------------------------------------------------------
+# Ticks that meet a reception pass
+# -----------------------------------------------------------------------------
+# Second ticks, in cycles after the step that carries rxcfg_last. With the
+# receivers drained the pass finishes in the next cycle and shows rx_done in
+# the one after, so the last two offsets find the ports open.
+PASS_END_TICKS = {-1: "listing", 0: "last channel", 1: "pass finish", 2: "rx_done",
+                  3: "after rx_done"}
+MEETS_PASS = ("before start", "listing", "last channel", "draining", "pass finish")
+
+# One-beat frames behind a stalled event output. The first event waits in the
+# output register, the second in the receiver, and the third drop holds the
+# engine, so the receivers do not drain.
+STALLED_FRAMES = 3
+# Cycles from the last channel of the pass to the release of the events
+RELEASE_AFTER_LAST = 6
+
+
+def place_tick(steps, index, step):
+    """Merge step into steps at index, padding with idle cycles."""
+    steps += [{} for _ in range(index + 1 - len(steps))]
+    steps[index] = dict(steps[index], **step)
+    return steps
+
+
+def check_ticks(bench, since, place):
+    """The second tick landed where it was aimed, and only a tick that
+    found the ports open started a period."""
+    log = bench.tick_log[since:]
+    assert len(log) == 2, f"{len(log)} ticks"
+    assert log[1]["place"] == place, f"tick aimed at {place} fell at {log[1]['place']}"
+    assert not log[0]["stale"], "first tick met a pass"
+    assert log[1]["stale"] == (place in MEETS_PASS), f"tick at {place}: {log[1]}"
+
+
+def check_pass_times(bench, since):
+    """Every pass ended within its bound from the tick that started it."""
+    taken = [entry["cycle"] for entry in bench.tick_log[since:] if not entry["stale"]]
+    for tick, done in zip(taken, bench.rx_done_cycles[-len(taken):]):
+        spent = done - tick
+        assert spent <= max(bench.n + 8, RX_PASS_FLOOR), \
+            f"reception pass took {spent} cycles from the tick at cycle {tick}"
+
+
+async def offer_frames(bench, cfg, skip=()):
+    for agent in (bench.rin, bench.sin):
+        for channel in range(bench.n):
+            if channel not in skip:
+                agent.items.extend(bench.frame_beats(cfg[channel]["law"], channel))
+    await bench.until(lambda: bench.rin.idle() and bench.sin.idle(), "streams idle")
+
+
+@cocotb.test()
+async def test_tick_at_pass_end(dut):
+    """Ticks from the last channel of a reception pass to the cycle after rx_done."""
+    bench = await start(dut, 21)
+    cfg = random_cfg(bench, new_call_all=True, enable_prob=1.0)
+    await bench.tick(cfg)
+    cfg = keep_cfg(cfg, bench)
+    for offset, place in PASS_END_TICKS.items():
+        since = len(bench.tick_log)
+        period = bench.period + 1
+        bench.model.set_cfg(period, cfg)
+        steps = bench.pass_steps(period, cfg)
+        second = len(steps) - 1 + offset
+        if place in MEETS_PASS:
+            place_tick(steps, second, {"seq_tick": 1})
+        else:
+            bench.model.set_cfg(period + 1, cfg)
+            for index, step in enumerate(bench.pass_steps(period + 1, cfg)):
+                place_tick(steps, second + index, step)
+        await bench.run_steps(steps, f"a tick at {place}")
+        check_ticks(bench, since, place)
+        check_pass_times(bench, since)
+        await bench.check_open(f"a tick at {place}")
+
+        # The open period takes frames, and the next tick gets its own pass
+        await offer_frames(bench, cfg)
+        cfg = keep_cfg(cfg, bench)
+        await bench.tick(cfg)
+        await bench.frame_pass(bench.period - 1)
+        await bench.read_ports(bench.period - 1)
+    await finish(bench, cfg)
+
+
+@cocotb.test()
+async def test_tick_in_pass_mid_frame(dut):
+    """Ticks that meet a reception pass, before it starts and while it lists
+    channels, with a frame that began before the previous tick still open."""
+    bench = await start(dut, 22)
+    cfg = {c: {"enable": True, "law": LAW_LINEAR, "hpf": True, "new_call": True}
+           for c in range(bench.n)}
+    await bench.tick(cfg)
+    cfg = {c: dict(v, new_call=False) for c, v in cfg.items()}
+    straddle = 2
+    for place, start_delay, at in (("listing", 0, 3), ("before start", 6, 3)):
+        period = bench.period
+        await offer_frames(bench, cfg, skip=(straddle,))
+
+        # The tails wait until the ports have been seen open
+        tails_held = [True]
+        for agent in (bench.rin, bench.sin):
+            beats = bench.frame_beats(LAW_LINEAR, straddle)
+            agent.items.extend(beats[:2])
+            agent.items.append(("wait", lambda: not tails_held[0]))
+            agent.items.extend(beats[2:])
+        await bench.until(lambda: all(a.items[0][0] == "wait" for a in (bench.rin, bench.sin)),
+                          "frame heads")
+        await bench.cycles(4)
+
+        since = len(bench.tick_log)
+        bench.model.set_cfg(period + 1, cfg)
+        steps = bench.pass_steps(period + 1, cfg, start_delay=start_delay)
+        place_tick(steps, at, {"seq_tick": 1})
+        await bench.run_steps(steps, f"a tick at {place}")
+        check_ticks(bench, since, place)
+        check_pass_times(bench, since)
+        await bench.check_open(f"a tick at {place}")
+
+        # The open frame ends in the period of the first tick
+        tails_held[0] = False
+        await offer_frames(bench, cfg, skip=(straddle,))
+        await bench.tick(cfg)
+        for closed in (period, period + 1):
+            await bench.frame_pass(closed)
+            await bench.read_ports(closed)
+    await finish(bench, cfg)
+
+
+@cocotb.test()
+async def test_tick_while_pass_drains(dut):
+    """Ticks that meet a reception pass whose channels are all listed while
+    the receivers still hold a frame behind stalled events."""
+    bench = await start(dut, 23)
+    cfg = {c: {"enable": True, "law": LAW_LINEAR, "hpf": False, "new_call": True}
+           for c in range(bench.n)}
+    await bench.tick(cfg)
+    cfg = {c: dict(v, new_call=False) for c, v in cfg.items()}
+
+    # The first round measures the finish after the release and places nothing
+    finish_after = None
+    for shift, place in ((None, None), (-2, "draining"), (-1, "draining"),
+                         (0, "pass finish")):
+        bench.ev_hold_low = TIMEOUT
+        ended = bench.frames_ended["rin"]
+        for channel in range(STALLED_FRAMES):
+            bench.rin.items.extend(bench.beats_of(1, channel))
+        await bench.until(lambda: bench.frames_ended["rin"] - ended >= STALLED_FRAMES,
+                          "one-beat frames")
+        await bench.cycles(8)
+
+        since = len(bench.tick_log)
+        period = bench.period + 1
+        bench.model.set_cfg(period, cfg)
+        steps = bench.pass_steps(period, cfg)
+        release = len(steps) - 1 + RELEASE_AFTER_LAST
+        place_tick(steps, release, {"_release": True})
+        if shift is not None:
+            place_tick(steps, release + finish_after + shift, {"seq_tick": 1})
+        what = "the release of events" if place is None else f"a tick at {place}"
+        await bench.run_steps(steps, what)
+        if place is None:
+            finish_after = bench.rx_done_cycle - 1 - bench.release_cycle
+            assert finish_after > 0, f"pass finished {finish_after} cycles after the release"
+        else:
+            check_ticks(bench, since, place)
+        await bench.check_open(what)
     await finish(bench, cfg)

@@ -15,6 +15,10 @@ QUANTUM = 64
 LOST_PERIODS = 130
 # Cycles from the last lost tick to the end of the hold
 RELEASE = int(os.environ.get("BACKLOG_RELEASE", "1400"))
+# Channels below MISSING send no frame on either stream in the last held
+# period. Their MISSING events lengthen the FRAME pass of the long COMMIT and
+# so delay the deferred reception pass by a cycle or two each.
+MISSING = int(os.environ.get("BACKLOG_MISSING", "0"))
 BACKLOG_PERIODS = 6
 AFTER_PERIODS = 4
 HISTORY_CHANNELS = (0, 5, 10, 15)
@@ -56,9 +60,14 @@ async def test_tick_in_reception_pass(dut):
     def offer(tick):
         env.drive(tick, env.traffic.plan(env.model.reception_tags(), env.model.period_cycles))
 
+    def leave_out(index, tick, plan):
+        if index == LOST_PERIODS:
+            plan[:] = [[frame for frame in frames if frame.users[0] >= MISSING]
+                       for frames in plan]
+
     # Every period of the hold is lost but the first
     env.monitor.hold = True
-    await env.run_periods(LOST_PERIODS + 1, check=False)
+    await env.run_periods(LOST_PERIODS + 1, edit=leave_out, check=False)
     assert env.monitor.outcomes[-LOST_PERIODS - 1:] == [HELD] + [LOST] * LOST_PERIODS
     offer(env.monitor.ticks[-1])
     await env.until(env.monitor.ticks[-1] + RELEASE)

@@ -52,6 +52,22 @@ def test_top_reduced():
 
 
 # The 16-channel build is the smallest whose longest COMMIT, 130 lost periods
-# written at the shortest period, outlasts the two periods after it.
-def test_top_backlog():
-    top_builds.run("top_backlog", "tb_top_backlog", top_builds.WIDE_REDUCED, seed=3311)
+# written at the shortest period, outlasts the two periods after it. The
+# release and the frames left out of the last held period move the deferred
+# reception pass against the empty tick. A release of 829 or 830 cycles places
+# that tick in the cycle in which the pass finishes, and 829 or 828 cycles with
+# one or two channels left out place it on the last channel of the pass.
+BACKLOG_SETTINGS = {
+    "default": {},
+    "release829": {"BACKLOG_RELEASE": 829},
+    "release830": {"BACKLOG_RELEASE": 830},
+    "release829_missing1": {"BACKLOG_RELEASE": 829, "BACKLOG_MISSING": 1},
+    "release828_missing2": {"BACKLOG_RELEASE": 828, "BACKLOG_MISSING": 2},
+}
+
+
+@pytest.mark.parametrize("case", list(BACKLOG_SETTINGS))
+def test_top_backlog(case):
+    name = "top_backlog" if case == "default" else f"top_backlog_{case}"
+    top_builds.run(name, "tb_top_backlog", top_builds.WIDE_REDUCED, seed=3311,
+                   **BACKLOG_SETTINGS[case])
