@@ -125,6 +125,9 @@ module slec_ingress #(
   // -------------------------------------------------------------------------
   // Reception pass control
   // -------------------------------------------------------------------------
+  // The sequencer loses a tick that arrives after the previous tick and
+  // before the cycle of its rx_done, which is exactly while rx_busy_reg is
+  // set. Such a tick is ignored here and never reaches the receivers.
   reg  fill_valid_reg;
   reg  rx_busy_reg;
   reg  rx_last_reg;
@@ -132,6 +135,7 @@ module slec_ingress #(
 
   wire rin_drained;
   wire sin_drained;
+  wire tick_taken = seq_tick && !rx_busy_reg;
   wire accept_en = rst_n_local[RESET_UNIT] && !init_busy && fill_valid_reg && !rx_busy_reg;
   wire rx_finish = rx_busy_reg && rx_last_reg && rin_drained && sin_drained && !rx_done_reg;
 
@@ -146,7 +150,7 @@ module slec_ingress #(
       if (seq_rx_start) begin
         fill_valid_reg <= 1'b1;
       end
-      if (seq_tick || seq_rx_start) begin
+      if (tick_taken || seq_rx_start) begin
         rx_busy_reg <= 1'b1;
         rx_last_reg <= 1'b0;
       end else if (rx_finish) begin
@@ -195,7 +199,7 @@ module slec_ingress #(
       .s_axis_tvalid (s_axis_rin_tvalid),
       .s_axis_tready (s_axis_rin_tready),
       .accept_en     (accept_en),
-      .seq_tick      (seq_tick),
+      .seq_tick      (tick_taken),
       .seq_rx_start  (seq_rx_start),
       .seq_rx_bank   (seq_rx_rin_bank),
       .rxcfg_valid   (rxcfg_valid),
@@ -254,7 +258,7 @@ module slec_ingress #(
       .s_axis_tvalid (s_axis_sin_tvalid),
       .s_axis_tready (s_axis_sin_tready),
       .accept_en     (accept_en),
-      .seq_tick      (seq_tick),
+      .seq_tick      (tick_taken),
       .seq_rx_start  (seq_rx_start),
       .seq_rx_bank   (seq_rx_sin_bank),
       .rxcfg_valid   (rxcfg_valid),
