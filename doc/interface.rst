@@ -265,12 +265,16 @@ that is written as silence raises no LATE or MISSING event on either stream.
 
 A tick that arrives before the reception pass of the previous tick has ended
 (possible only when a COMMIT outlasts a period) closes a period in which no
-frame was accepted. That period is lost and counted in the same way, the
-frames that wait are kept, and a silent receive-in frame is written in its
-place. A later lost period of the same overrun is then written as silence
-too, so that the history stays in time order. Because this lost period follows
-the kept one, the slot and interval rules of a lost period given above apply in
-the PROCESS of the kept period and again in the PROCESS after it.
+frame was accepted. That period is lost and counted in the same way, the frames
+that wait are kept, and a silent receive-in frame is written in its place. Such
+a tick starts no reception pass of its own and flags no open frame late. The
+pass that it meets still visits every channel and ends as section 5.3
+describes, and both ports raise TREADY in the cycle in which it ends. A tick
+that arrives in that cycle or later finds the pass ended. A later lost period
+of the same overrun is then written as silence too, so that the history stays
+in time order. Because this lost period follows the kept one, the slot and
+interval rules of a lost period given above apply in the PROCESS of the kept
+period and again in the PROCESS after it.
 
 A stalled send-out port stalls the foreground engine and can cause an overrun
 in the same way.

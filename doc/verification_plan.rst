@@ -131,6 +131,55 @@ cycles, so the third tick meets the pass only when the COMMIT starts within
 about 20 cycles of the first tick, too close to the end of send-out for the
 model to place.
 
+The release and the frames left out of the last held period set where the
+third tick falls against the waiting pass. Leaving out both frames of a
+channel adds MISSING events to the FRAME pass that ends the long COMMIT and
+delays the waiting pass by one or two cycles. The cases of
+``test_top_backlog`` are listed below.
+
+======================= ======= ================ =========================================
+Case                    Release Left out         Third tick
+======================= ======= ================ =========================================
+``default``             1,400   None             550 cycles before the pass starts
+``release829``          829     None             In the cycle in which the pass finishes
+``release830``          830     None             In the cycle in which the pass finishes
+``release829_missing1`` 829     Channel 0        On the last channel of the pass
+``release828_missing2`` 828     Channels 0, 1    On the last channel of the pass
+======================= ======= ================ =========================================
+
+Three unit tests of slec_ingress (``test_ingress``, ``dv/tests/ingress``, at 8
+and 16 channels) drive the sequencer inputs directly and place a tick against
+one reception pass to the cycle. The testbench takes a tick as meeting the
+pass when no rx_done has been seen since the previous tick, the cycle of the
+tick included, and such a tick opens no period in the model of the unit.
+Each placement is confirmed from rxcfg_last, rx_done and the finish and drain
+signals of the unit. After each one the test checks that every pass started
+ends with one rx_done, that both ports hold TREADY high from the cycle of
+that rx_done, and, except in ``test_tick_while_pass_drains``, that the pass
+ends within the bound of section 5.3 of the Stint-LEC Interface
+Specification. ``test_tick_at_pass_end`` and ``test_tick_in_pass_mid_frame``
+then offer frames on every channel, commit the open period at the next tick
+and compare its history words, levels, events and read port responses with
+the model. The placements are listed below.
+
+================================ =============================================================
+Test                             Tick placed
+================================ =============================================================
+``test_tick_at_pass_end``        One cycle before the last channel, on the last channel and in
+                                 the cycle in which the pass finishes, each meeting the pass.
+                                 In the cycle of rx_done and in the cycle after it, each with
+                                 a pass of its own.
+``test_tick_in_pass_mid_frame``  Before the pass starts and while it lists channels, with a
+                                 frame begun before the previous tick still open on both
+                                 streams. The frame is late only in the period of the
+                                 previous tick and ends in the open period.
+``test_tick_while_pass_drains``  Two cycles and one cycle before the pass finishes and in the
+                                 cycle in which it finishes, with every channel listed and a
+                                 dropped frame held behind stalled events. A first round
+                                 without a tick measures the finish after the events are
+                                 released.
+================================ =============================================================
+
 ``test_reset_pulse_foreground`` (``dv/tests/top_reset``) runs a linear call
 on channel 0 of the 8-channel build at 4,096 cycles per period, with
 band-limited noise of 2,500 rms on receive-in and a 10 dB echo path, until

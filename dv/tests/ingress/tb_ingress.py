@@ -23,7 +23,7 @@ PASS_CODES = (EV_LATE, EV_MISSING)
 TIMEOUT = 5000
 TREADY_LOW_LIMIT = 16
 RX_PASS_FLOOR = 40
-# Cycles after the end of a reception pass in which both ports must be open
+# Cycles after rx_done in which both ports must stay open
 OPEN_CYCLES = 4
 # SLEC_SEED_OFFSET moves every test to other fixed seeds for longer runs. Cover
 # points are required only on the default seeds, which CI runs.
@@ -156,6 +156,7 @@ class Bench:
         self.rx_done_count = 0
         self.rx_done_cycles = []
         self.rx_start_count = 0
+        self.closed_at_done = []
         self.rx_started = False
         self.rx_window = False
         self.tick_log = []
@@ -224,6 +225,7 @@ class Bench:
             self.rx_done_cycle = self.cycle
             self.rx_done_count += 1
             self.rx_done_cycles.append(self.cycle)
+            self.closed_at_done = [name for name in ("rin", "sin") if not s[f"{name}_ready"]]
             self.rx_window = False
 
         # Stream beats and ticks, in the order the design sees them
@@ -404,12 +406,13 @@ class Bench:
             f"{self.rx_done_count} rx_done for {self.rx_start_count} passes after {what}"
 
     async def check_open(self, what):
-        """Both ports hold TREADY high once the last pass has ended."""
-        await self.cycles(2)
+        """Both ports hold TREADY high from the cycle of the last rx_done."""
+        assert not self.closed_at_done, \
+            f"cycle {self.rx_done_cycle}: {self.closed_at_done} TREADY low at rx_done after {what}"
         for _ in range(OPEN_CYCLES):
+            await self.cycles(1)
             closed = [name for name in ("rin", "sin") if not self.sample[f"{name}_ready"]]
             assert not closed, f"cycle {self.cycle}: {closed} TREADY low after {what}"
-            await self.cycles(1)
 
     # -------------------------------------------------------------------------
     # History pass
