@@ -176,6 +176,13 @@ has handled ``rxcfg_last`` and has stored every frame that ended before the
 tick. It then pulses ``rx_done``. ``seq_rx_start`` may come later than
 ``seq_tick``.
 
+A tick that arrives after the tick of a pass and before the cycle of its
+``rx_done`` meets that pass. The sequencer counts a lost period for it and
+requests no pass, and ingress ignores it, because its own ``rx_busy_reg`` is
+set in exactly those cycles. The pass still ends and opens the ports, and the
+receivers neither close a bank nor flag an open frame late. A tick in the
+cycle of ``rx_done`` is taken by both units.
+
 4.4 Apply broadcast (csr to every unit)
 ---------------------------------------
 
