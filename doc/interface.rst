@@ -849,23 +849,26 @@ QUANTUM is also bound by a transfer rule. The transfer span of channel c is
 H(c) = (D + 1) x M / 8 frames, from its shadow CH_XFER. A slot granted at a
 quantum end is held for QUANTUM BOUNDARY phases even when urgent channels
 outnumber the slots, and a holding of H(c) phases contains D whole intervals
-after the interval of the grant in every alignment, with one frame to spare.
-H(c) must not exceed QUANTUM for any channel whose shadow CH_CTRL has ENABLE
-set. A QUANTUM write below the largest H(c) of those channels, a CH_XFER
-write to such a channel that raises its H(c) above QUANTUM, and a CH_CTRL
-write that sets ENABLE on a channel whose H(c) exceeds QUANTUM are refused
-with PSLVERR and leave the register unchanged. With every channel disabled,
-as after reset, any QUANTUM of 1 or more is accepted. The rule lets every
-call with an echo transfer when its intervals are not spoiled for another
-reason (near-end speech, a hangover, a lost period or a reset of its slot),
-and it makes every quantum contain an interval end of every enabled channel,
-where its far-end activity is taken. The check uses the QUANTUM register,
-while a running quantum keeps the length it started with and a CH_XFER or
-CH_CTRL write is applied at the channel's next frame boundary, so the rule
-holds from the first quantum that starts after both writes (section 10).
-For example, the reset CH_XFER (M = 128, D = 3) needs a QUANTUM of at least
-64. A QUANTUM of 256, the 256 ms quantum, admits MSEL 3 with D up to 3, and
-MSEL 3 with D 5 needs at least 384, which lengthens the two-quanta bound to
+after the interval of the grant in every alignment, with one frame to spare. A
+slot granted between quantum ends is ranked at the next quantum end as if its
+channel were still waiting for a slot. An urgent channel then keeps it for the
+whole next quantum, or loses it and wins the quantum end after under the
+conditions of the two-quanta bound. H(c) must not exceed QUANTUM for any
+channel whose shadow CH_CTRL has ENABLE set. A QUANTUM write below the largest
+H(c) of those channels, a CH_XFER write to such a channel that raises its H(c)
+above QUANTUM, and a CH_CTRL write that sets ENABLE on a channel whose H(c)
+exceeds QUANTUM are refused with PSLVERR and leave the register unchanged. With
+every channel disabled, as after reset, any QUANTUM of 1 or more is accepted.
+The rule lets every call with an echo transfer when its intervals are not
+spoiled for another reason (near-end speech, a hangover, a lost period or a
+reset of its slot), and it makes every quantum contain an interval end of every
+enabled channel, where its far-end activity is taken. The check uses the
+QUANTUM register, while a running quantum keeps the length it started with and
+a CH_XFER or CH_CTRL write is applied at the channel's next frame boundary, so
+the rule holds from the first quantum that starts after both writes (section
+10). For example, the reset CH_XFER (M = 128, D = 3) needs a QUANTUM of at
+least 64. A QUANTUM of 256, the 256 ms quantum, admits MSEL 3 with D up to 3,
+and MSEL 3 with D 5 needs at least 384, which lengthens the two-quanta bound to
 768 ms.
 
 7.3 Channel configuration

@@ -1285,7 +1285,7 @@ HOLD          1    The channel holds a slot
 SLOT          SL   Slot held
 GRANT_GROUP   3    Group used to count the slot held
 AGE           2    Quantum ends lost while waiting, saturating at 3
-HELD_FULL     1    Held since the last quantum end
+HELD_FULL     1    The slot held was granted or kept at a quantum end
 PATH_RESET    1    A path change waits for the next apply beat to reset the
                    slot held and clear park-valid (section 11.5)
 WIN           1    Chosen at this quantum end but not yet granted
@@ -1334,7 +1334,11 @@ also pulsed for the channel during the apply pass, whether or not it holds a
 slot. A new call keeps the slot held.
 
 Requesting channels are ranked by the levels listed below, 0 first. Waiting
-means not holding a slot.
+means holding no slot, or holding one with HELD_FULL clear. Such a holder was
+granted its slot between quantum ends, or lost HELD_FULL to a new call or a
+path change, and it ranks with its AGE as if its slot were free. It can
+therefore win the whole quantum that a transfer needs (section 8.15). The
+frame-boundary allocation never takes a holder as a candidate.
 
 ===== ===========================================
 Level Requester
@@ -1352,8 +1356,8 @@ Level Requester
 ===== ===========================================
 
 Levels 0 to 2 are overdue. An overdue channel waited at the previous quantum
-end and lost it, because a holder that loses its slot leaves the quantum end
-with AGE 0 (section 8.6). Ties within a level are broken in walk order,
+end and lost it, because a holder with HELD_FULL set that loses its slot
+leaves the quantum end with AGE 0 (section 8.6). Ties within a level are broken in walk order,
 which starts at the channel held in the tie pointer and runs up through the
 channel numbers, wrapping at NUM_CHANNELS. The pointer is zero after the
 initialization stream.
@@ -1394,9 +1398,9 @@ free-slot FIFO and sent as a release event. A holder that won keeps
 its slot with no copy and takes its current group as GRANT_GROUP. A waiting
 winner is marked with WIN. The release pass runs in walk order, so the slots
 enter the FIFO in that order. AGE becomes min(AGE + 1, 3) for a waiting
-requester that did not win and zero for every other channel, including a
-holder that loses its slot. HELD_FULL is set for winners and
-cleared for the rest. ACT_PREV takes ACT_CUR and ACT_CUR is cleared. A grant
+requester that did not win, a holder without HELD_FULL included, and zero for
+every other channel, including a holder with HELD_FULL that loses its slot.
+HELD_FULL is set for winners and cleared for the rest. ACT_PREV takes ACT_CUR and ACT_CUR is cleared. A grant
 pass then pops a slot for every channel marked WIN. Because every loser was
 released first, the FIFO holds a slot for every such winner.
 
@@ -1410,9 +1414,10 @@ the new value, and every grant pass pops slots in its walk order.
 
 In every BOUNDARY, after the quantum-end allocation when there is one, a scan
 pass releases the slot of every holder that does not request (with a release
-event) and counts the waiting requesters. The waiting requesters
-are the candidates. Let H(g) be the slots held by channels with GRANT_GROUP g,
-W(g) the waiting requesters of group g, and F the free slots after the scan.
+event), clears its HELD_FULL and keeps its AGE. The pass also counts the
+requesters that hold no slot, which are the candidates. Let H(g) be the slots
+held by channels with GRANT_GROUP g, W(g) the candidates of group g, and F the
+free slots after the scan.
 The amount still owed to group g is o(g) = max(0, min(R(g), D(g)) - H(g)),
 and q'(g) = min(o(g), W(g)). The inputs of the walk are:
 
@@ -1420,10 +1425,13 @@ and q'(g) = min(o(g), W(g)). The inputs of the walk are:
   the sum of q'(g),
 * q(g) = 0, G = F, caps on with c(g) = q'(g) and no exemption, otherwise.
 
-A grant pass pops a slot for every winner. A grant sets HELD_FULL in a
-quantum-end BOUNDARY and clears it otherwise, and clears AGE. A grant never
-moves the tie pointer. A free slot therefore goes to a waiting requester at
-the next BOUNDARY unless another group with requests is owed it.
+A grant pass pops a slot for every winner. A grant in a quantum-end BOUNDARY
+sets HELD_FULL and clears AGE, because the slot is held for the whole next
+quantum. A grant in any other BOUNDARY clears HELD_FULL and keeps AGE, so the
+holder competes at the next quantum end with the quantum ends that it has
+already lost. A grant never moves the tie pointer. A free slot therefore goes
+to a requester without a slot at the next BOUNDARY unless another group with
+requests is owed it.
 
 8.8 Boundary order and copy commands
 ------------------------------------
@@ -1486,7 +1494,7 @@ slec_csr.
 Every group holds at least min(R(g), D(g)) slots after each quantum end, and a
 requesting holder loses its slot only at a quantum end. An urgent channel
 that loses a quantum end while waiting and is still urgent and waiting at the
-next one wins there, provided that:
+next one wins there, with waiting taken as in section 8.4, provided that:
 
 * the sum over groups of max(2 min(R(g), D(g)), D(g)) is at most 2 NUM_SLOTS
   at both quantum ends,
@@ -1525,11 +1533,23 @@ channels 0 to 3 win. If group 0 then reserves 3 slots, the second quantum end
 gives them to 4, 5 and 0 and the only general pick to 6, and channel 7 loses
 again.
 
-A holder that loses its slot leaves the quantum end with AGE 0, because it
-held a slot in the quantum that ended. If its AGE were raised, evicted holders
-would rank with the channels that waited and lost at the same quantum end and
-could take the general picks from them at the next one (the regrouping test of
-section 8.14 is such a case).
+A holder with HELD_FULL that loses its slot leaves the quantum end with AGE 0,
+because it held a slot for the whole quantum that ended. If its AGE were
+raised, evicted holders would rank with the channels that waited and lost at
+the same quantum end and could take the general picks from them at the next one
+(the regrouping test of section 8.14 is such a case).
+
+A holder without HELD_FULL is a waiting channel to the quantum-end allocation.
+It ranks at its waiting level with its AGE, turns the caps on as a waiting
+urgent requester would, and leaves a lost quantum end with its AGE raised. The
+allocation does not depend on which slots are free, because the release pass
+frees the slot of every loser before the grant pass. A quantum end therefore
+picks the winners that it would pick if every such holder were waiting and its
+slot free, and the argument of this section, which counts only candidates,
+winners and losers, holds with waiting taken as in section 8.4. A grant between
+quantum ends neither serves the bound nor restarts it. Every holder with
+HELD_FULL has AGE 0, because a quantum-end grant and a win at a quantum end
+both clear it.
 
 D(g) changes with the request pattern, so slec_csr must keep the sum over
 groups of max(2 R(g), E(g)) at or below 2 NUM_SLOTS, where E(g) is the number
@@ -1891,10 +1911,15 @@ take activity from ACT_CUR alone, see the activity of the running quantum.
 This holds from the first quantum that starts after a change of QUANTUM,
 CH_XFER or ENABLE has been applied.
 
-A slot granted by a frame-boundary allocation in mid-quantum is not covered.
-Its holder has HELD_FULL clear and ranks as a holder at the next quantum end,
-so it loses there to urgent waiters, and it leaves with AGE 0 behind the
-waiters that lost with it (Stint-LEC Known Issues, section 1.2).
+A slot granted by a frame-boundary allocation in mid-quantum leaves HELD_FULL
+clear, so at the next quantum end its holder ranks at its waiting level with
+the AGE that it had when the slot was granted (section 8.4). If it wins there,
+it keeps the slot for the whole next quantum. If it loses, it leaves with its
+AGE raised and is overdue at the quantum end after, which an urgent channel
+wins under the conditions of section 8.11. An urgent call granted a slot in
+mid-quantum therefore starts a whole-quantum holding at one of the next two
+quantum ends. The same holds for a holder that lost HELD_FULL to a new call or
+a path change.
 
 slec_csr keeps the span of a channel as its code (D + 1) x 2^MSEL, so that
 H = 8 x code. The 60 (MSEL, D) pairs give only 39 codes, because pairs such

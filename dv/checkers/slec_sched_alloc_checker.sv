@@ -69,9 +69,12 @@ module slec_sched_alloc_checker #(
     input wire            bank1_write,
     input wire            release_step,
     input wire [     1:0] release_class,
-    input wire            release_hold,
+    input wire            release_full,
     input wire            release_pick,
     input wire [CH_W-1:0] release_channel_step,
+    input wire            entry_step,
+    input wire            entry_full,
+    input wire [     1:0] entry_age,
     input wire [  SL_W:0] free_count,
     input wire            free_push,
     input wire            free_pop,
@@ -346,7 +349,9 @@ module slec_sched_alloc_checker #(
   // groups stays within twice the slot count. A loss counts only when neither
   // the reservations nor any group changed and no channel was disabled since
   // the quantum end before it, and it is checked only when neither the
-  // reservations nor any group changed before the next one.
+  // reservations nor any group changed before the next one. A holder counts
+  // as waiting until its slot has been held across a quantum end, so a grant
+  // in mid-quantum keeps a loss pending.
   reg                        lost_urgent_reg  [0:NUM_CHANNELS-1];
   reg                        enabled_reg      [0:NUM_CHANNELS-1];
   reg     [             2:0] seen_group_reg   [0:NUM_CHANNELS-1];
@@ -408,9 +413,9 @@ module slec_sched_alloc_checker #(
       end
       if (release_step) begin
         lost_urgent_reg[release_channel_step] <=
-            (release_class == 2'd2) && !release_hold && !release_pick && protect_reg;
+            (release_class == 2'd2) && !release_full && !release_pick && protect_reg;
       end
-      if (grant_valid) begin
+      if (grant_valid && ctrl_quantum) begin
         lost_urgent_reg[grant_channel] <= 1'b0;
       end
     end
@@ -420,7 +425,11 @@ module slec_sched_alloc_checker #(
   assert property (@(posedge clk) disable iff (off)
     release_step && bound_ok_reg && bound_prev_reg && layout_kept_reg &&
       lost_urgent_reg[release_channel_step] &&
-      (release_class == 2'd2) && !release_hold |-> release_pick);
+      (release_class == 2'd2) && !release_full |-> release_pick);
+
+  // Waiting quantum ends are counted only outside a whole holding
+  a_full_holder_age :
+  assert property (@(posedge clk) disable iff (off) entry_step && entry_full |-> entry_age == 2'd0);
 
   // -------------------------------------------------------------------------
   // Applied layout keeps the sharing rule
@@ -513,9 +522,12 @@ bind slec_sched_alloc slec_sched_alloc_checker #(
     .bank1_write         (u_pass.g_bank[1].write_hit || u_pass.g_bank[1].init_hit),
     .release_step        (u_pass.count_step && u_pass.kind_reg == 3'd1),
     .release_class       (u_pass.s3_class_reg),
-    .release_hold        (u_pass.s3_entry_reg[16]),
+    .release_full        (u_pass.e3_full),
     .release_pick        (u_pass.pick),
     .release_channel_step(u_pass.s3_channel_reg),
+    .entry_step          (u_pass.s3_pass_fire),
+    .entry_full          (u_pass.e3_full),
+    .entry_age           (u_pass.e3_age),
     .free_count          (u_free.free_count),
     .free_push           (u_free.push_valid),
     .free_pop            (u_free.queue_pop),

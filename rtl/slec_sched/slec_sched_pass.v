@@ -295,13 +295,13 @@ module slec_sched_pass #(
   // Stage 2: class and rank
   // ---------------------------------------------------------------------------
   wire s2_entry_hold = s2_entry_reg[FIELD_HOLD];
+  wire s2_entry_full = s2_entry_hold && s2_entry_reg[FIELD_HELD_FULL];
   wire [1:0] s2_entry_age = s2_entry_reg[FIELD_AGE+:2];
   wire [GROUP_W-1:0] s2_entry_group = s2_entry_reg[FIELD_GROUP+:GROUP_W];
   wire quantum_pass = (kind_reg == PASS_HIST) || (kind_reg == PASS_RELEASE);
 
   wire s2_entry_active = s2_entry_reg[FIELD_ACT_CUR] || (s2_entry_reg[FIELD_ACT_PREV] && !quantum_pass);
-  wire s2_entry_sticky = s2_entry_reg[FIELD_STICKY] &&
-      !(quantum_pass && s2_entry_hold && s2_entry_reg[FIELD_HELD_FULL]);
+  wire s2_entry_sticky = s2_entry_reg[FIELD_STICKY] && !(quantum_pass && s2_entry_full);
   wire s2_entry_request = s2_entry_reg[FIELD_ENABLE] && !s2_entry_reg[FIELD_BYPASS] &&
       !s2_entry_reg[FIELD_INHIBIT] && !s2_entry_reg[FIELD_TONE_OFF] && s2_entry_active;
   wire s2_entry_urgent = s2_entry_sticky || s2_entry_reg[FIELD_ERLE];
@@ -317,10 +317,12 @@ module slec_sched_pass #(
     end else begin
       s2_entry_class = `SLEC_CLASS_TRACKING;
     end
+    // A slot granted in mid-quantum ranks as waiting, so that its holder can
+    // win the whole quantum that its transfer needs.
     if (s2_entry_urgent) begin
-      s2_entry_level = s2_entry_hold ? LEVEL_URGENT_HOLD : LEVEL_URGENT_NEW - {2'b00, s2_entry_age};
+      s2_entry_level = s2_entry_full ? LEVEL_URGENT_HOLD : LEVEL_URGENT_NEW - {2'b00, s2_entry_age};
     end else begin
-      s2_entry_level = s2_entry_hold ? LEVEL_TRACK_HOLD : LEVEL_TRACK_NEW - {2'b00, s2_entry_age};
+      s2_entry_level = s2_entry_full ? LEVEL_TRACK_HOLD : LEVEL_TRACK_NEW - {2'b00, s2_entry_age};
     end
   end
 
@@ -417,6 +419,7 @@ module slec_sched_pass #(
   // Stage 3: entry update and events
   // ---------------------------------------------------------------------------
   wire                       e3_hold = s3_entry_reg[FIELD_HOLD];
+  wire                       e3_full = e3_hold && s3_entry_reg[FIELD_HELD_FULL];
   wire [           SL_W-1:0] e3_slot = s3_entry_reg[FIELD_SLOT+:SL_W];
   wire [               15:0] e3_stamp = s3_entry_reg[FIELD_STAMP+:16];
   wire [                1:0] e3_age = s3_entry_reg[FIELD_AGE+:2];
@@ -521,7 +524,7 @@ module slec_sched_pass #(
           PASS_RELEASE: begin
             do_write                   = 1'b1;
             new_entry[FIELD_STICKY]    = s3_sticky_reg;
-            new_entry[FIELD_AGE+:2]    = (s3_request_reg && !pick && !e3_hold) ? age_up : 2'd0;
+            new_entry[FIELD_AGE+:2]    = (s3_request_reg && !pick && !e3_full) ? age_up : 2'd0;
             new_entry[FIELD_HELD_FULL] = pick;
             new_entry[FIELD_ACT_PREV]  = s3_entry_reg[FIELD_ACT_CUR];
             new_entry[FIELD_ACT_CUR]   = 1'b0;
@@ -548,7 +551,6 @@ module slec_sched_pass #(
             do_write   = 1'b1;
             do_release = e3_hold && !s3_request_reg;
             if (do_release) begin
-              new_entry[FIELD_AGE+:2]    = 2'd0;
               new_entry[FIELD_HELD_FULL] = 1'b0;
             end
             send_state = s3_class_reg != e3_rep_class;
@@ -580,9 +582,11 @@ module slec_sched_pass #(
           new_entry[FIELD_SLOT+:SL_W]     = free_head_slot;
           new_entry[FIELD_GRANT_GROUP+:3] = s3_entry_reg[FIELD_GROUP+:3];
           new_entry[FIELD_STAMP+:16]      = frame_now;
-          new_entry[FIELD_AGE+:2]         = 2'd0;
           new_entry[FIELD_HELD_FULL]      = quantum_reg;
-          send_state                      = 1'b1;
+          if (quantum_reg) begin
+            new_entry[FIELD_AGE+:2] = 2'd0;
+          end
+          send_state = 1'b1;
         end
         if (send_state) begin
           new_entry[FIELD_REP_CLASS+:2] = s3_class_reg;
