@@ -440,11 +440,13 @@ def test_path_change_clears_the_park_of_a_channel_without_slot():
     system = AdaptSystem(num_channels=2, num_taps=64, num_slots=1, quantum=64)
     system.configure(0, enable=True, tail=1)
     frame = ([1000, -1000] * 4, [100, -100] * 4)
-    for _ in range(system.quantum - 1):
+    for _ in range(2 * system.quantum - 1):
         system.period({0: frame})
     assert system.sched.entries[0].hold and system.memory.park_valid[0]
+    assert system.sched.entries[0].held_full and system.sched.pointer == 1
 
-    # A new call outranks the declaring channel at the quantum end
+    # The path change makes 0 a waiting channel again, and the new call on 1
+    # comes first in walk order at the quantum end
     system.configure(1, enable=True, tail=1)
     output = system.period({0: frame, 1: frame}, class_updates=[(0, CLS_DTD, True, True)])
     assert output.quantum_end and output.releases == [(0, 0)]

@@ -81,4 +81,8 @@ def test_slots_change_hands_only_at_quantum_ends():
     ends, releases = run({3: 29, 28: 16}, 101)
     assert ends == [23, 52, 68, 84, 100]
     assert set(releases) <= set(ends)
-    assert releases[:3] == ends[:3]
+
+    # The first BOUNDARY grants 0 to 3 between quantum ends, so they rank as
+    # waiting at the first quantum end and keep their slots, being first in
+    # walk order
+    assert releases == ends[1:]

@@ -317,10 +317,6 @@ class Env:
             assert got == want, f"frame {self.frame} {key}: got {got} expected {want}"
         if quantum_end:
             self.measure(result.info["quantum"])
-        else:
-            for c in range(self.channels):
-                if self.model.entries[c].hold:
-                    self.streak[c] = 0
         return result
 
     async def period(self, quantum_end=None, cls_updates=(), transfers=(), frame_lost=False):
@@ -353,9 +349,11 @@ class Env:
         self.disabled = False
         self.seen_reserve = list(self.reserve)
 
-        # A holder evicted here has had its slot, so only waiting losers count
+        # A holder evicted here has had its slot for the whole quantum, so
+        # only waiting losers count, with a holder granted between quantum
+        # ends taken as waiting
         for c in range(self.channels):
-            waited = c in info["urgent"] and c not in info["holders"]
+            waited = c in info["urgent"] and c not in info["full"]
             if waited and not self.model.entries[c].hold:
                 self.streak[c] = self.streak[c] + 1 if checked else 1
             else:
@@ -643,42 +641,50 @@ async def reset_in_boundary(dut):
 
 @cocotb.test()
 async def regroup_before_quantum_end(dut):
-    """Two channels disabled and two evicted holders moved to another group
-    in the period before a quantum end. Every write keeps the reservation rule
-    of slec_csr, and channels 6 and 7, which lost the first quantum end while
-    waiting, must win the second."""
+    """Two channels disabled and two evicted whole holders moved to another
+    group in the period before a quantum end. Every write keeps the
+    reservation rule of slec_csr, and channels 4 and 5, which lost the first
+    quantum end while waiting, must win the second ahead of the evicted
+    holders 2 and 3, which come first in walk order."""
     env = await start(dut, 19, ready_rate=1.0)
     assert env.channels == 8 and env.groups == 2
     env.reserve = [2, 0]
-    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+    layout = [1, 1, 0, 0, 1, 1, 0, 0]
+    for c in range(env.channels):
+        env.cfg[c]["group"] = layout[c]
 
-    # Group 0 (channels 2 to 5) takes every slot at frame boundaries
-    for c in range(2, 6):
-        env.cfg[c].update(enable=1, group=0)
-    for _ in range(2):
-        await env.period(quantum_end=False, cls_updates=active)
-    assert all(env.model.entries[c].hold for c in range(2, 6))
+    def classes(urgent):
+        return [(c, model_lib.CLS_XFER, int(c in urgent), 1) for c in range(env.channels)]
 
-    # New calls in group 1 wait, then the first quantum end keeps 2 and 3 by
-    # reservation and gives the general picks to 0 and 1
-    for c in (0, 1, 6, 7):
-        env.cfg[c].update(enable=1, group=1)
+    # Group 0 (channels 2, 3, 6 and 7) takes every slot at a quantum end
+    for c in (2, 3, 6, 7):
+        env.cfg[c]["enable"] = 1
+    await env.period(quantum_end=True, cls_updates=classes({6, 7}))
+    assert holding(env) == [2, 3, 6, 7]
+    assert all(env.model.entries[c].held_full for c in (2, 3, 6, 7))
+
+    # New calls in group 1 wait, then the first quantum end keeps the urgent
+    # holders 6 and 7 by reservation and gives the general picks to 0 and 1
+    for c in (0, 1, 4, 5):
+        env.cfg[c]["enable"] = 1
     assert env.rule_holds()
-    await env.period(quantum_end=False, cls_updates=active)
-    await env.period(quantum_end=True, cls_updates=active)
-    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
-    assert holders == [0, 1, 2, 3], f"holders after the first quantum end {holders}"
+    await env.period(quantum_end=False, cls_updates=classes({6, 7}))
+    result = await env.period(quantum_end=True, cls_updates=classes({6, 7}))
+    assert holding(env) == [0, 1, 6, 7], f"holders after the first quantum end {holding(env)}"
+    assert {2, 3} <= result.info["quantum"]["full"]
+    assert [env.model.entries[c].age for c in (2, 3, 4, 5)] == [0, 0, 1, 1]
+    assert env.model.pointer == 2
 
     # Writes in the order slec_csr accepts them, then the second quantum end
+    # with the evicted holders urgent again
     for c in (0, 1):
         env.cfg[c]["enable"] = 0
         assert env.rule_holds()
-    for c in (4, 5):
+    for c in (2, 3):
         env.cfg[c]["group"] = 1
         assert env.rule_holds()
-    await env.period(quantum_end=True, cls_updates=active)
-    holders = sorted(c for c in range(env.channels) if env.model.entries[c].hold)
-    assert holders == [2, 3, 6, 7], f"holders after the second quantum end {holders}"
+    await env.period(quantum_end=True, cls_updates=classes({2, 3, 6, 7}))
+    assert holding(env) == [4, 5, 6, 7], f"holders after the second quantum end {holding(env)}"
     env.report("regroup_before_quantum_end")
 
 
@@ -884,8 +890,15 @@ async def path_change_regrant(dut):
     env, active = await three_holders(dut, 41)
     assert all(env.model.channel_class(c) == model_lib.TRACKING for c in (2, 3, 4))
 
-    # New calls on 0 and 1 take the reservation of group 0, the path change
-    # leaves 2 urgent, and the caps leave one slot for the frame-boundary pass
+    # Three more quantum ends move the tie pointer past channel 4, so that 2
+    # releases its slot ahead of 4 and is granted another
+    for _ in range(3):
+        await apply_only_clears(env, active, True)
+    assert env.model.pointer == 5
+
+    # The path change ranks 2 as waiting with AGE 0 behind the new calls on
+    # 0 and 1, which take the reservation of group 0, and the caps leave one
+    # slot for the frame-boundary pass
     for c in (0, 1):
         env.cfg[c]["enable"] = 1
     assert env.rule_holds()
@@ -893,6 +906,7 @@ async def path_change_regrant(dut):
     path_change = active + [(2, model_lib.CLS_DTD, 1, 0)]
     _, result = await apply_only_clears(env, path_change, True)
     assert result.info["quantum"]["caps"]
+    assert 2 not in result.info["quantum"]["full"]
     assert 2 not in result.info["quantum"]["winners"]
     assert (2, old_slot) in result.releases, result.releases
     new_slot = env.model.entries[2].slot
@@ -925,17 +939,19 @@ async def path_change_regrant_later(dut):
     for c in range(4):
         env.cfg[c]["enable"] = 1
     assert env.rule_holds()
-    for _ in range(3):
-        await apply_only_clears(env, active, False)
+    for quantum_end in (True, False, False):
+        await apply_only_clears(env, active, quantum_end)
     assert holding(env) == [0, 1, 2, 3]
 
-    # New calls on 4 to 7 outrank every holder at the quantum end of the
-    # period in which the path change of 1 is declared
+    # New calls on 4 to 7 outrank the whole holders 0, 2 and 3, and come
+    # before 1 in walk order, at the quantum end of the period in which the
+    # path change of 1 is declared
     for c in range(4, 8):
         env.cfg[c]["enable"] = 1
     assert env.rule_holds()
     old_slot = env.model.entries[1].slot
     _, result = await apply_only_clears(env, active + [(1, model_lib.CLS_DTD, 1, 0)], True)
+    assert result.info["quantum"]["full"] == {0, 2, 3}
     assert (1, old_slot) in result.releases, result.releases
     assert not env.model.entries[1].hold and env.model.entries[1].path_reset
 

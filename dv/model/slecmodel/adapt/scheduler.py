@@ -110,14 +110,15 @@ class SlotScheduler:
         requesting = (entry.enable and not entry.bypass and not entry.inhibit
                       and not entry.tone_off and active)
         urgent = sticky or entry.erle_urgent
+        waiting = not (entry.hold and entry.held_full)
         if not requesting:
             kind = IDLE
         else:
             kind = URGENT if urgent else TRACKING
         if urgent:
-            level = 4 if entry.hold else 3 - entry.age
+            level = 3 - entry.age if waiting else 4
         else:
-            level = 9 if entry.hold else 8 - entry.age
+            level = 8 - entry.age if waiting else 9
         return bool(requesting), bool(sticky), kind, level
 
     def channel_class(self, channel, quantum_pass=False):
@@ -199,7 +200,9 @@ class SlotScheduler:
         kind = self.view(entry, False)[2]
         slot = self.free.popleft()
         entry.hold, entry.slot, entry.grant_group = True, slot, entry.group
-        entry.stamp, entry.age, entry.held_full = self.frame, 0, bool(held_full)
+        entry.stamp, entry.held_full = self.frame, bool(held_full)
+        if held_full:
+            entry.age = 0
         self.owner[slot] = channel
         self.pending_reset.add(slot)
         self.pending_warm.add(slot)
@@ -240,7 +243,8 @@ class SlotScheduler:
         result.info["quantum"] = dict(
             demand=demand, quota=quota, caps=caps_on, winners=set(winners),
             urgent={c for c in candidates if views[c][2] == URGENT},
-            holders={c for c, entry in enumerate(self.entries) if entry.hold})
+            holders={c for c, entry in enumerate(self.entries) if entry.hold},
+            full={c for c, entry in enumerate(self.entries) if entry.hold and entry.held_full})
 
         # Release pass
         for channel in self.walk():
@@ -248,7 +252,7 @@ class SlotScheduler:
             requesting, sticky, kind, _ = views[channel]
             won = channel in winners
             entry.sticky = sticky
-            waiting_loser = requesting and not won and not entry.hold
+            waiting_loser = requesting and not won and not (entry.hold and entry.held_full)
             entry.age = min(entry.age + 1, 3) if waiting_loser else 0
             entry.held_full = won
             entry.act_prev, entry.act_cur = entry.act_cur, False
@@ -287,7 +291,7 @@ class SlotScheduler:
             entry = self.entries[channel]
             requesting, _, kind, level = self.view(entry, False)
             if entry.hold and not requesting:
-                entry.age, entry.held_full = 0, False
+                entry.held_full = False
                 self._release(channel, kind, result)
                 continue
             if kind != entry.rep_class:
@@ -342,6 +346,7 @@ class SlotScheduler:
             if entry.hold:
                 assert entry.slot not in holders, f"slot {entry.slot} held twice"
                 assert self.owner[entry.slot] == channel
+                assert entry.age == 0 or not entry.held_full, f"whole holding of {channel} aged"
                 holders[entry.slot] = channel
         assert len(holders) + len(self.free) == self.num_slots
         assert not set(holders) & set(self.free)
