@@ -93,20 +93,6 @@ requirements and the specification are listed below.
 
    * - Item
      - Reason
-   * - A channel granted a free slot in mid-quantum loses it at the next
-       quantum end to urgent waiters and leaves with AGE 0, so release
-       timing can keep a call from ever holding a whole quantum. Case: 8
-       channels, 4 slots, QUANTUM 64, reset CH_XFER, channel 7 an echo call
-       and channels 0 to 6 calls without echo (always urgent). In every
-       quantum three evicted holders and then one holder from the tenth
-       BOUNDARY on set BYPASS, channel 7 takes the freed slot, and the four
-       clear BYPASS before the quantum end. Channel 7 never transfers (a
-       scheduler script of the design review, no RTL run).
-     - The transfer rule covers holdings granted at a quantum end only.
-       Ranking a holder without HELD_FULL at its waiting level, with its AGE
-       kept, would give it the next quantum, but changes the AGE argument of
-       the sharing guarantee (Stint-LEC Microarchitecture, section 8.11),
-       which has not been reworked for it.
    * - A call without an echo stays urgent (L(z) below ERLE x L(e_f) holds
        with e_f = z), so when such calls fill the slots, a call with an echo
        that has transferred once ranks as tracking and may not get a slot

@@ -572,6 +572,9 @@ module slec_sched_alloc_cover #(
     input wire          ctrl_quantum,
     input wire          release_step,
     input wire [   1:0] release_class,
+    input wire          release_hold,
+    input wire          release_full,
+    input wire          release_pick,
     input wire [SL_W:0] free_count,
     input wire          caps
 );
@@ -722,6 +725,15 @@ module slec_sched_alloc_cover #(
   c_caps_on :
   cover property (@(posedge clk) disable iff (off) ctrl_state == STATE_RELEASE && caps);
 
+  // Slots granted in mid-quantum at the next quantum end
+  c_partial_holder_kept :
+  cover property (@(posedge clk) disable iff (off)
+    release_step && release_class == URGENT && release_hold && !release_full && release_pick);
+
+  c_partial_holder_lost :
+  cover property (@(posedge clk) disable iff (off)
+    release_step && release_class == URGENT && release_hold && !release_full && !release_pick);
+
 endmodule
 
 bind slec_sched_alloc slec_sched_alloc_cover #(
@@ -752,6 +764,9 @@ bind slec_sched_alloc slec_sched_alloc_cover #(
     .ctrl_quantum      (u_ctrl.quantum_reg),
     .release_step      (u_pass.count_step && u_pass.kind_reg == 3'd1),
     .release_class     (u_pass.s3_class_reg),
+    .release_hold      (u_pass.e3_hold),
+    .release_full      (u_pass.e3_full),
+    .release_pick      (u_pass.pick),
     .free_count        (u_free.free_count),
     .caps              (u_thresh.caps_reg)
 );
