@@ -46,6 +46,19 @@ class LineCall(EchoCall):
         self.position = 0
 
 
+class QuietLineCall(EchoCall):
+    """The same far end with line noise alone on send-in, a call without
+    echo."""
+
+    def __init__(self, rng, frames):
+        far = signals.band_limited_noise(rng, frames * FRAME_SAMPLES,
+                                         20.0 * np.log10(FAR_RMS / FULL_SCALE))
+        near = LINE_NOISE_RMS * rng.standard_normal(len(far))
+        self.receive_in = signals.frames_of(signals.to_int16(far))
+        self.send_in = signals.frames_of(signals.to_int16(near))
+        self.position = 0
+
+
 class TickTraffic(EchoTraffic):
     """Both streams carry every call's frame in channel order, offered a
     few cycles after the tick."""
@@ -124,30 +137,49 @@ class RuleEnv(AdaptEnv):
         quantum = max(self.model.quantum, span)
         return self.params["QUANTUM_INIT"] + 6 * quantum
 
-    async def run_calls(self, channels):
+    async def run_calls(self, channels, quiet=(), step=None):
+        """Carry the calls and check their transfers, see drive_calls."""
+        await self.drive_calls(channels, quiet, step)
+        self.finish()
+
+    async def drive_calls(self, channels, quiet=(), step=None):
         """Carry a call on each channel until every one has transferred in
         the model, or to the bound, then check ST_XFER_COUNT and ST_STATE
-        of the block."""
+        of the block. The quiet channels carry calls without echo, which
+        need not transfer. step(index) is awaited in the quiet part of
+        every period and returns whether the register checks run in it."""
         bound = self.transfer_bound(channels)
         taps = self.num_taps
+        frames = bound + 2 * CHUNK_PERIODS
         for channel in channels:
-            self.echo.calls[channel] = LineCall(self.numpy_rng, bound + 2 * CHUNK_PERIODS, taps)
+            self.echo.calls[channel] = LineCall(self.numpy_rng, frames, taps)
+        for channel in quiet:
+            self.echo.calls[channel] = QuietLineCall(self.numpy_rng, frames)
+        watched = sorted(set(channels) | set(quiet))
         first_output = len(self.model.outputs)
         self.dut._log.info(f"{self.refused} writes refused, QUANTUM {self.model.quantum}, "
                            f"bound {bound} periods")
 
+        # A step that must meet its IDLE runs ahead of the checks and says
+        # when they may run.
         async def check(index, tick):
-            if index % CHECK_EVERY == CHECK_EVERY - 1:
-                await self.check_adaptation(channels)
+            due = index % CHECK_EVERY == CHECK_EVERY - 1
+            if step is not None:
+                due = await step(index)
+                if due:
+                    await self.check_registers()
+            if due:
+                await self.check_adaptation(watched)
 
         # Nothing may wait between two runs, or the frames of the period
         # that starts at the last tick would be offered late.
         await self.wait_tick()
         periods = 0
+        check_every = 0 if step is not None else CHECK_EVERY
         while periods < bound and not self._all_transferred(channels):
             periods += await self.run_echo(min(CHUNK_PERIODS, bound - periods),
-                                           check_every=CHECK_EVERY, between=check)
-        for channel in channels:
+                                           check_every=check_every, between=check)
+        for channel in watched:
             stats = self.model.stats[channel]
             if stats.late or stats.missing:
                 self.problem(f"channel {channel}: {stats.late} late and {stats.missing} "
@@ -171,6 +203,8 @@ class RuleEnv(AdaptEnv):
                 if count == 0 or not state & rm.STATE_FG_VALID:
                     self.problem(f"channel {channel}: ST_XFER_COUNT {count}, "
                                  f"ST_STATE 0x{state:08x} after {periods} periods")
+
+    def finish(self):
         self.dut._log.info(self.summary())
         assert not self.problems, "\n".join(self.problems)
 

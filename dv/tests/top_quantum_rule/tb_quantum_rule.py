@@ -1,12 +1,13 @@
 # =============================================================================
 # tb_quantum_rule.py
-# Refused settings, their mend and transfers after it
+# Rule settings, transfers after them and mid-quantum grants
 # =============================================================================
 
 import cocotb
 
 from rule_env import CALL_CTRL, open_rule_env
 from slecmodel import regmap as rm
+from slecmodel.adapt.scheduler import URGENT
 
 ALL_CHANNELS = range(8)
 SLOT_CHANNELS = range(4)
@@ -107,3 +108,139 @@ async def test_quantum_below_interval(dut):
                           (rm.QUANTUM, 64)])
         await env.read_settings(SLOT_CHANNELS)
     await env.run_calls(SLOT_CHANNELS)
+
+
+# -----------------------------------------------------------------------------
+# Mid-quantum grants to an echo call among calls without echo
+# -----------------------------------------------------------------------------
+ECHO_CHANNEL = 7
+QUIET_CHANNELS = range(7)
+
+# Positions of the BOUNDARY that follows an IDLE, counted from 0 in each
+# quantum. Interval ends of channel 7 fall at positions 9, 25, 41 and 57.
+ENABLE_POSITION = 9
+RELEASE_POSITION = 10
+RETURN_POSITION = 44
+CHECK_SPACING = 8
+CHECK_POSITION = 4
+CHECK_SPILL = 4
+
+
+class QuantumAttack:
+    """Bypass writes timed against the quantum, so that the echo call is
+    granted a slot between quantum ends and meets each quantum end with as
+    many urgent calls waiting as there are slots.
+
+    After a quantum end three calls without echo that lost it go idle and
+    the echo call waits alone. Before position 10 a holder goes idle and
+    its slot passes to the echo call, which then holds two whole intervals
+    before the quantum ends, one short of D. Before position 44 the idle
+    calls request again.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.bypassed = set()
+        self.boundaries = None
+        self.mid_grants = 0
+        self.cases = 0
+
+    async def set_bypass(self, channels, bypass):
+        value = CALL_CTRL | rm.CTRL_BYPASS if bypass else CALL_CTRL
+        for channel in sorted(channels):
+            await self.env.user_write(rm.cfg_addr(channel, rm.CH_CTRL), value)
+        if bypass:
+            self.bypassed |= set(channels)
+        else:
+            self.bypassed -= set(channels)
+
+    async def read_states(self):
+        for channel in ALL_CHANNELS:
+            await self.env.apb.read(rm.stat_addr(channel, rm.ST_STATE))
+
+    def actions(self, length):
+        return (0, RELEASE_POSITION, RETURN_POSITION, length - 1)
+
+    async def step(self, index):
+        """Writes of the IDLE that the model has reached. Returns whether
+        the register checks can run without delaying a later step."""
+        env = self.env
+        adapt = env.model.adapt
+        sched = adapt.sched
+        boundaries = adapt.boundaries
+        if boundaries == self.boundaries:
+            return False
+        if self.boundaries is not None and boundaries != self.boundaries + 1:
+            env.problem(f"the IDLE after BOUNDARY {self.boundaries} was missed")
+        first = self.boundaries is None
+        self.boundaries = boundaries
+        output = env.model.outputs[-1]
+        length = adapt.quantum_length
+        position = adapt.quantum_frames
+        self.mid_grants += sum(1 for channel, _ in output.grants
+                               if channel == ECHO_CHANNEL and not output.quantum_end)
+
+        # Echo call alone on the slots in the first quantum
+        if first:
+            if position != RELEASE_POSITION:
+                env.problem(f"calls enabled before position {position - 1}")
+            await self.set_bypass(QUIET_CHANNELS, True)
+
+        # Losers of the quantum end go idle, those that held a slot first
+        elif output.quantum_end:
+            await self.read_states()
+            released = [channel for channel, _ in output.releases]
+            losers = [channel for channel in QUIET_CHANNELS
+                      if sched.view(sched.entries[channel], False)[0]
+                      and not sched.entries[channel].hold]
+            losers.sort(key=lambda channel: channel not in released)
+            await self.set_bypass(losers[:3], True)
+
+        elif position == RELEASE_POSITION:
+            await self.read_states()
+            holders = [channel for channel in QUIET_CHANNELS if sched.entries[channel].hold]
+            await self.set_bypass(holders[:1], True)
+
+        elif position == RETURN_POSITION:
+            await self.set_bypass(set(self.bypassed), False)
+
+        # The case that the writes aim at, as the quantum end meets it
+        elif position == length - 1:
+            echo = sched.entries[ECHO_CHANNEL]
+            waiting = sum(1 for channel in QUIET_CHANNELS
+                          if sched.channel_class(channel) == URGENT
+                          and not sched.entries[channel].hold)
+            if echo.hold and not echo.held_full and waiting >= sched.num_slots:
+                self.cases += 1
+
+        if adapt.boundaries != boundaries:
+            env.problem(f"the writes after BOUNDARY {boundaries - 1} met the next tick")
+
+        # The checks outlast an IDLE with every slot busy
+        spill = range(position, position + CHECK_SPILL + 1)
+        return (position % CHECK_SPACING == CHECK_POSITION
+                and not any(p % length in self.actions(length) for p in spill))
+
+
+@cocotb.test()
+async def test_mid_quantum_grant(dut):
+    env = await open_rule_env(dut)
+    while env.model.adapt.quantum_frames != ENABLE_POSITION:
+        await env.wait_tick()
+    async with env.quiet_part():
+        ticks = len(env.monitor.ticks)
+        await env.user_write(rm.FRAME_CYCLES, 2048)
+        await env.user_write(rm.QUANTUM, 64)
+        refused = await enable(env, ALL_CHANNELS)
+        if refused or len(env.monitor.ticks) != ticks:
+            env.problem(f"calls not enabled in one IDLE, {refused} refused")
+        await env.read_settings(ALL_CHANNELS)
+
+    attack = QuantumAttack(env)
+    await env.drive_calls([ECHO_CHANNEL], quiet=QUIET_CHANNELS, step=attack.step)
+    dut._log.info(f"channel {ECHO_CHANNEL}: {attack.mid_grants} grants between quantum ends, "
+                  f"{attack.cases} quantum ends met holding one")
+    if attack.mid_grants < 2 or attack.cases < 2:
+        env.problem(f"channel {ECHO_CHANNEL} met {attack.cases} quantum ends with a slot "
+                    f"granted between them ({attack.mid_grants} such grants), two expected")
+    env.finish()

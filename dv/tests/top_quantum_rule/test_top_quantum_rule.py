@@ -10,6 +10,7 @@ CASES = {
     "test_long_interval":          9101,
     "test_short_quantum":          9102,
     "test_quantum_below_interval": 9103,
+    "test_mid_quantum_grant":      9104,
 }
 
 
