@@ -1804,6 +1804,12 @@ apply pass pulses ``bgv_clr`` for it and ``parkv_clr`` for channel 2, with
 ``slot_warm`` clear in the following entry. Every path change test also
 checks that ``bgv_clr`` and ``parkv_clr`` pulse only in the apply pass.
 
+The top-level test ``test_mid_quantum_grant`` (Stint-LEC Verification Plan,
+section 12.2) times BYPASS writes of seven urgent calls without echo so that
+an echo call is granted its slot between quantum ends and meets each quantum
+end with four urgent calls waiting. It checks that the call wins a later
+quantum end and transfers (section 8.15).
+
 The proofs run at 8 channels, 4 slots and 2 groups, from reset. The
 environment drives the initialization stream, whole apply passes and periods
 with free configuration, class updates, reservations within NUM_SLOTS,

@@ -1129,9 +1129,9 @@ Wall time                         8 min 31 s
 
 The tests of ``dv/tests/top_quantum_rule`` configure the block as a user
 would and check the transfer rule (Stint-LEC Interface Specification,
-section 7.2) at the registers and in the transfers it exists for. Each test
-writes its settings in the order given below and compares the PSLVERR of
-every write with the block model. After a refusal it reads the register back,
+section 7.2) at the registers and in the transfers it exists for. The first
+three tests write their settings in the order given below and compare the
+PSLVERR of every write with the block model. After a refusal it reads the register back,
 makes the setting legal, enables the calls again and then makes writes at and
 beyond the rule with the calls enabled. A write that the block takes but the
 model refuses is recorded as a failure, and the model then stores it as the
@@ -1189,29 +1189,87 @@ Test                                               Build         Case
                                                                  no CH_XFER has a span of 8. Probes: QUANTUM
                                                                  8 and CH_XFER 0x004120E0 (span 80) on
                                                                  channel 3 (refused), QUANTUM 64 (taken).
+``test_quantum_rule[test_mid_quantum_grant]``      SMALL_REDUCED QUANTUM 64, an echo call on channel 7 and
+                                                                 seven calls without echo, with BYPASS
+                                                                 timed so that channel 7 is granted its
+                                                                 slot between quantum ends (section 12.2).
 ================================================== ============= ============================================
 
-12.2 Results
+12.2 Grants between quantum ends
+--------------------------------
+
+``test_mid_quantum_grant`` makes the case of the Stint-LEC
+Microarchitecture, section 8.15, in which an urgent call is granted its slot
+between quantum ends, and repeats it in every quantum. Channel 7 carries an
+echo call as above. Channels 0 to 6 carry the same kind of far end with 1 rms
+of white noise alone on send-in, so they never transfer and stay urgent. The
+positions below count the BOUNDARY phases of a quantum from 0, so that the
+quantum ends at position 63 and the interval ends of channel 7 fall at
+positions 9, 25, 41 and 57. A slot granted at position 10 therefore holds two
+whole intervals before the quantum ends, one fewer than D. The eight calls are
+enabled in the IDLE before position 9 of the first quantum, and the writes of
+CH_CTRL that follow set or clear BYPASS as listed below.
+
+========================== ======================================================
+IDLE                       BYPASS writes
+========================== ======================================================
+Before position 10, first  Set on channels 0 to 6, so that channel 7 takes a slot
+quantum                    alone
+After a quantum end        Set on three of channels 0 to 6 that lost the quantum
+                           end, those that held a slot before it first
+Before position 10, later  Set on the lowest of channels 0 to 6 that holds a slot.
+quanta                     Its slot goes to channel 7 when channel 7 waits.
+Before position 44         Cleared on every bypassed channel, so that four urgent
+                           calls wait for the quantum end
+========================== ======================================================
+
+The channels are chosen from the model, after ST_STATE of every channel has
+been compared with the block in the same IDLE. With every slot busy the IDLE
+lasts about 300 cycles, so the frame and event registers and ST_STATE,
+ST_ERL, ST_ERLE and ST_XFER_COUNT of the eight channels are compared only
+before positions 4, 12, 20, 28, 36 and 52, where no other step of the test
+follows within four periods. A test step that misses its IDLE or meets the next tick is recorded
+as a failure. The run ends once channel 7 has transferred in the model, or at
+the bound of 448 periods. The test passes when channel 7 has transferred,
+ST_XFER_COUNT is above zero and ST_STATE bit 3 is set, and the model shows at
+least two grants to channel 7 between quantum ends and two quantum ends that
+channel 7 met holding such a slot with four urgent calls waiting.
+
+12.3 Results
 ------------
 
 The results on the RTL with the rule are listed below. The tests were run
 with ``python3 -m pytest -n 2`` without the coverage counters. The build is
-shared by the three tests and is not counted. The CPU time is that of the
+shared by the four tests and is not counted. The CPU time is that of the
 simulation alone. The periods of the first transfers count from the first
 period with traffic.
 
 ================================================== ==== ================================== ==== ======
 Test                                               Seed Figures                            CPU  Result
 ================================================== ==== ================================== ==== ======
-``test_quantum_rule[test_long_interval]``          9101 10 writes refused. First transfers 57 s Passed
-                                                        in periods 248 to 251 (channels 4
-                                                        to 7) and 508 to 511 (0 to 3),
-                                                        bound 1,544, 4,120 frames compared
-``test_quantum_rule[test_short_quantum]``          9102 10 writes refused. First transfers 28 s Passed
-                                                        in periods 184 to 187 (channels 4
-                                                        to 7) and 252 to 255 (0 to 3),
-                                                        bound 392, 2,056 frames compared
-``test_quantum_rule[test_quantum_below_interval]`` 9103 6 writes refused. First transfers  16 s Passed
-                                                        in periods 62 to 79, bound 392,
+``test_quantum_rule[test_long_interval]``          9101 10 writes refused. First transfers 56 s Passed
+                                                        in periods 252 to 255 (channels 0
+                                                        to 3) and 568 to 571 (4 to 7),
+                                                        bound 1,600, 4,624 frames compared
+``test_quantum_rule[test_short_quantum]``          9102 10 writes refused. First transfers 25 s Passed
+                                                        in periods 76 to 79 (channels 0 to
+                                                        3), 202, 203, 216 and 217 (4 to
+                                                        7), bound 448, 1,816 frames
+                                                        compared
+``test_quantum_rule[test_quantum_below_interval]`` 9103 6 writes refused. First transfers  12 s Passed
+                                                        in periods 61 to 79, bound 448,
                                                         336 frames compared
+``test_quantum_rule[test_mid_quantum_grant]``      9104 Channel 7 granted its slot at      16 s Passed
+                                                        position 10 of the first two
+                                                        quanta, wins the second quantum
+                                                        end and transfers in period 128,
+                                                        1,040 frames compared
 ================================================== ==== ================================== ==== ======
+
+Against the scheduler RTL and model of the earlier ranking, in which a holder
+with HELD_FULL clear ranked as a holder at a quantum end,
+``test_mid_quantum_grant`` fails on its transfer check. Channel 7 met seven
+quantum ends holding a slot granted at position 10, lost every one of them and
+did not transfer within the 448 periods, while every frame and register read
+matched the model. Against that RTL with the current model the test fails at
+the first quantum end, where ST_STATE of channel 0 differs.

@@ -137,7 +137,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 8.14) | `make formal` |
 | SECDED codec at one codeword: every single error corrected, every double error detected | proof | proved, and run exhaustively in simulation (64,042 codewords) | `make formal`, `make test` (`dv/tests/ecc`) |
 | Error correction against the block model: corrected and uncorrectable errors in every memory, invalid regions, scrubber, injection, resets, random injections | every frame and log register | 15 tests passed, 305 s of CPU; 2 slow random runs of 600 periods passed | `make test` (`dv/tests/top_ecc`), slow `test_ecc_random_long` |
-| Every call transfers under the transfer rule, 8 channels, 4 slots, after the refused settings are made legal | every enabled call | QUANTUM 256 with MSEL 3 and D 3, 8 calls: first transfers in periods 248 to 251 and 508 to 511; QUANTUM 64, 8 calls: 184 to 187 and 252 to 255; QUANTUM 64, 4 calls: 62 to 79; every refusal and send-out frame as the model gives | `make test` (`dv/tests/top_quantum_rule`) |
+| Every call transfers under the transfer rule, 8 channels, 4 slots, after the refused settings are made legal and when its slot is granted between quantum ends | every enabled call | QUANTUM 256 with MSEL 3 and D 3, 8 calls: first transfers in periods 252 to 255 and 568 to 571; QUANTUM 64, 8 calls: 76 to 79 and 202 to 217; QUANTUM 64, 4 calls: 61 to 79; QUANTUM 64, an echo call granted its slot between quantum ends among seven urgent calls without echo: 128; every refusal and send-out frame as the model gives | `make test` (`dv/tests/top_quantum_rule`) |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
 CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 72 min (make test 57 min, then coverage, lint, elab, formal and mutants) while a gate-level simulation ran on other cores for its first 22 minutes. make test passed 542 tests and reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure. Coverage was 99.7 % of lines and 99.5 % of branches with 45 of 45 cover points hit, and formal passed 8 of 8 tasks. The run failed one check, mutants, on five rows whose lines had moved under added waiver reasons. The rows were re-pointed, and the five were run again and killed. This tree then passed `.ci/run` on a clean clone on 8 cores in 19 min, 547 passed and 0 failed. Of the 44 mutants 42 are killed and 2 are waived (Stint-LEC Verification Plan, section 11).
