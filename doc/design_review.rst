@@ -802,10 +802,14 @@ below.
        (BYPASS set and cleared within each quantum) keeps an echo call from
        ever holding a whole quantum, and it never transfers.
      - Medium
-     - None. The rule covers quantum-end grants. Ranking such a holder at its
-       waiting level changes the AGE argument of the sharing guarantee, which
-       has not been reworked. Listed in the Stint-LEC Known Issues.
-     - No test. Worked by a scheduler script of the review only
+     - At a quantum end a holder without HELD_FULL ranks and ages as a
+       waiting channel, and a grant between quantum ends keeps AGE
+       (Stint-LEC Microarchitecture, sections 8.4, 8.6, 8.7 and 8.11). The
+       call holds a whole quantum from one of the next two quantum ends.
+     - ``test_quantum_rule[test_mid_quantum_grant]`` in
+       ``dv/tests/top_quantum_rule``, which failed before the fix; the
+       scheduler unit tests of section 8.14; ``a_urgent_two_quanta`` with
+       partial holders counted as waiting
    * - T3
      - QUANTUM and CH_XFER written within one quantum: QUANTUM 16 to 128 and
        a channel's span 16 to 128. The running quantum keeps 16 frames, the
