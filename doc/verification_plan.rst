@@ -1189,6 +1189,21 @@ Test                                               Build         Case
                                                                  no CH_XFER has a span of 8. Probes: QUANTUM
                                                                  8 and CH_XFER 0x004120E0 (span 80) on
                                                                  channel 3 (refused), QUANTUM 64 (taken).
+``test_release_stress``                            SMALL_REDUCED In ``dv/tests/top_release_stress``, seeds
+                                                                 9201 to 9203, QUANTUM 16, 640 periods. Two
+                                                                 or three echo calls (6 to 20 dB ERL, THETA
+                                                                 and GAMMA 255, MSEL 0, D 1, HANG 0,
+                                                                 NEAR_GATE clear), each restarted with
+                                                                 NEW_CALL after its transfer, among calls
+                                                                 without echo, which stay urgent. BYPASS or
+                                                                 INHIBIT is set and cleared on the calls
+                                                                 without echo at random, most often in the
+                                                                 IDLE after a quantum end and in the last
+                                                                 two before one. Every call must transfer
+                                                                 within 16 BOUNDARY phases after its third
+                                                                 quantum end, and an echo call must reach a
+                                                                 quantum end on a slot granted in
+                                                                 mid-quantum.
 ================================================== ============= ============================================
 
 12.2 Results
