@@ -45,8 +45,7 @@ The missed targets and the limits of the measured figures are listed below.
        often that it did not transfer within the run (section 1.2), and the
        run never reached every foreground valid. At the reset purity the
        open tone state offers of 512 channels outgrow the views that the
-       block model keeps (section 1.3). The run was made on the RTL without
-       the park clear of a path change, which the run never declares.
+       block model keeps (section 1.3).
    * - With NEAR_GATE clear, the ERLE loss in double talk is 10.32 dB at 256
        taps on the model, against 3 dB
        (``test_double_talk_256_taps[False]``, slow, strict expected failure)
@@ -68,18 +67,6 @@ The missed targets and the limits of the measured figures are listed below.
        path of 18 dB ERL or more that converges to about 47 dB within 2 s would
        miss the 1 dB double-precision target on the foreground memory alone.
        None of the 42 paths tested did.
-
-   * - The full load at full size (``test_adapt_full_load``, slow) was not
-       measured again with error correction
-     - A run on the RTL with error correction took about 530 s of wall time
-       per loaded period, so the 47 periods of the run would take about seven
-       hours. It was stopped after period 3, whose work ended 248,052 cycles
-       after the tick against 254,706 before error correction. The
-       foreground engine takes one cycle more per period with error
-       correction and the background engine 26 fewer per slot-frame at 8
-       channels (Stint-LEC Microarchitecture, section 6.12), so the 269,164
-       cycles measured before are expected to hold within a few hundred
-       cycles, against 315,000.
 
 1.2 Function
 ------------
@@ -168,20 +155,17 @@ requirements and the specification are listed below.
        change by up to one 32-frame near-end hold
      - The near-end test compares send-in with the echo that the ERL estimate
        explains. The specification accepts the delay.
-   * - A path change is declared in long double talk at 256 taps
-       (``test_near_talk``, slow, strict expected failure)
-     - Each of the two runs of 3,000 double-talk frames on four channels
-       declares one path change, on channel 2 at frame 2113 with NEAR_GATE
-       clear and on channel 0 at frame 3122 with it set, with the block in
-       agreement with the block model at every check of the run. The
-       path-change rule needs a smoothed foreground ERLE below 12 dB in a
-       frame without declared near-end speech (Stint-LEC Interface
-       Specification, section 6.7), so near-end speech that the detector
-       misses can meet it. The two frames were not analysed further. The declaration
-       resets the held slot, so the background adapts again from zero while
-       the foreground keeps cancelling. The ERLE loss of
-       both runs stays within the 3 dB target, and the model runs give 2
-       path changes in 7,480 speech intervals (README, measured results).
+   * - ``test_near_talk[0]`` and ``test_near_talk[1]`` (slow) fail, because
+       each passes under a strict expected-failure mark
+     - The mark expects one path change in the 3,000 double-talk frames of
+       each run. Neither run declares one, and both agree with the block
+       model at every check, with an ERLE loss of at most 2.8 dB
+       (NEAR_GATE clear) and 1.1 dB (NEAR_GATE set) and no false transfer in
+       292 and 193 double-talk intervals. Near-end speech that the detector
+       misses can still meet the path-change rule (Stint-LEC Interface
+       Specification, section 6.7), and the model runs give 2 path changes
+       in 7,480 speech intervals (README, measured results). The mark has to
+       be removed from the test.
    * - Echo alone on a path of about 6 dB ERL is declared near end in up to
        5.8 % of the frames at 1,024 taps, and with NEAR_GATE set every
        declaration spoils the intervals of its hold
@@ -262,7 +246,7 @@ The gaps of the testbench and the proofs are listed below.
      - Its tail, NEW_CALL and ENABLE writes reset the models of a channel
        about every 16 periods, and a transfer needs a whole interval in a
        slot without a reset. The slow run (``test_top_config_long``, 1,000
-       periods) makes 104.
+       periods) makes 113.
    * - The timed model takes the apply pass from ``seq_apply_start`` and
        ``apply_valid`` inside the block, and accepts either period for a
        write that completes from the edge that samples ``seq_apply_start``

@@ -757,34 +757,32 @@ first use the step, the gains and the sample number in count 5 of the sweep.
 Sweep 7 waits for its step, which is saved with the slot state.
 
 The figures measured at the top level with 8 channels, 4 occupied slots and
-1,024 taps over 96 periods are listed below per channel-frame for slec_fg and
-per slot-frame for slec_bg, with error correction (read latency 5) and, for
-comparison, before it (read latency 4). They include the unhidden prefetch of
-the first slot and the end of the period, and were taken with no backpressure
-on the ports by the slow runs ``test_adapt_capacity_fg_charged`` (NLMS) and
-``test_adapt_capacity_ipnlms`` (every channel on IPNLMS) in
-``dv/tests/top_adapt`` (``python3 -m pytest -m slow
-dv/tests/top_adapt/test_top_adapt.py -k capacity_``). Copy cycles are the
-cycles in which the copy engine is not idle.
+1,024 taps are listed below per channel-frame for slec_fg and per slot-frame
+for slec_bg, over the 98 periods of the slow runs
+``test_adapt_capacity_fg_charged`` (NLMS) and ``test_adapt_capacity_ipnlms``
+(every channel on IPNLMS) in ``dv/tests/top_adapt`` (``python3 -m pytest -m
+slow dv/tests/top_adapt/test_top_adapt.py -k capacity_``). They were taken at
+the read latency of 5 with no backpressure on the ports, and include the
+unhidden prefetch of the first slot and the end of the period. Copy cycles are
+the cycles in which the copy engine is not idle.
 
 =================================================== ====== ====== ======== ========
 Period                                              FG     FG     BG       BG
                                                     NLMS   IPNLMS NLMS     IPNLMS
 =================================================== ====== ====== ======== ========
-Average                                             398.8  398.8  922.9    938.2
+Average                                             372.9  372.9  922.0    936.9
 Worst                                               515.8  515.8  1,003.0  1,019.0
-Worst, with the copies of the run spread over it    518.1  518.3  1,007.7  1,024.2
-Worst, with the copies of its own BOUNDARY charged  526.1  526.2  1,003.0  1,019.0
-Worst charged, before error correction              525.4  525.5  1,029.0  1,045.0
+Worst, with the copies of the run spread over it    518.5  518.8  1,008.6  1,025.1
+Worst, with the copies of its own BOUNDARY charged  526.1  526.1  1,003.0  1,019.0
 Target                                              560    560    1,100    1,100
 =================================================== ====== ====== ======== ========
 
-The runs made 24 (NLMS) and 27 (IPNLMS) transfers, and the copy engine was
-busy for 1,805 and 2,020 cycles in all (1,743 and 1,952 before). The worst
-foreground frame with its copies charged carries 83 and 84 copy cycles, and
-the worst background frame has none in its own BOUNDARY. A slot-frame takes
-one cycle more per sweep for the read latency of 5, but sweeps 0 to 6 overlap
-the step formation by 5 cycles, so the background figures fell by 26 cycles.
+The runs made 29 (NLMS) and 32 (IPNLMS) transfers, and the copy engine was
+busy for 2,154 and 2,370 cycles in all. The worst foreground frame with its
+copies charged carries 83 copy cycles in both runs, and the worst background
+frame has none in its own BOUNDARY. A slot-frame takes one cycle more per
+sweep for the read latency of 5, and sweeps 0 to 6 overlap the step formation
+by 5 cycles.
 The unit test ``test_bg_capacity`` (four slots at 1,024 taps, two of them on
 IPNLMS, every port always ready) measures 998 cycles per slot-frame in its
 reset frame and 913 on average.
@@ -1650,28 +1648,28 @@ channels and the shortest that the transfer rule takes (section 8.15). Its
 echo paths lie between 10 and 20 dB ERL and every channel has a tone purity
 of 255 (Stint-LEC Known Issues, section 1.1).
 
-The periods of the last run are summarized below. That run used QUANTUM 8,
-which the transfer rule now refuses for these channels, and it has not been
-repeated with QUANTUM 16. The cycles are counted from the tick to the end of
-the period's work, and the copies are the transfers and CLEARs of the
-BOUNDARY.
+The periods of the run are summarized below. The cycles are counted from the
+tick to the end of the period's work, and the copies are the transfers and
+CLEARs of the BOUNDARY.
 
 ======== ===================== ================= ========================== =============
 Periods  Cycles after the tick Valid foregrounds Copies (transfers, CLEARs) Period cycles
 ======== ===================== ================= ========================== =============
-1 to 2   3,688 to 5,737        0                 0 to 256 (0, 0 to 256)     320,000
-3        254,706               0                 0                          320,000
-4 to 9   233,201 to 235,035    0                 0                          320,000
-10 to 29 233,499 to 238,956    27 to 465         10 to 64                   320,000
-30 to 41 242,769 to 267,970    482 to 512        30 to 32 (30 to 32, 0)     320,000
-42 to 46 266,588 to 266,777    512               30 to 32 (30 to 32, 0)     450,000
-47       269,164               512               287 (31, 256)              450,000
+1 to 2   3,688 to 5,739        0                 0 to 256 (0, 0 to 256)     320,000
+3        248,052               0                 0                          320,000
+4 to 9   226,290 to 226,294    0                 0                          320,000
+10 to 29 226,556 to 232,727    29 to 466         8 to 64 (3 to 32, 0 to 32) 320,000
+30 to 36 243,356 to 266,081    483 to 512        31 to 32 (31 to 32, 0)     320,000
+37 to 46 266,590 to 266,906    512               31 to 32 (31 to 32, 0)     450,000
+47       269,232               512               288 (32, 256)              450,000
 ======== ===================== ================= ========================== =============
 
 Period 47 is the quantum end that hands every slot over with every foreground
-valid and every slot held. Its work ends 269,164 cycles after the tick, within
-the 315,000 cycles of the capacity target. Every send-out frame of the run
-(24,064) matched the block model.
+valid and every slot held. Its work ends 269,232 cycles after the tick, within
+the 315,000 cycles of the capacity target, and no period of the run ends
+later. Every send-out frame of the run (24,064) matched the block model. The
+run takes about 2.4 hours on one core, and the simulation needs less than
+0.5 GB of memory.
 
 8.14 Verification
 -----------------
@@ -2244,9 +2242,9 @@ Two-word engine, 4 transfers, 4 parks, 4 warm loads 404    566.0  1,046.0  1,062
 Target                                                     560    1,100    1,100
 =================================================== ====== ====== ======== ========
 
-The third row adds its copies to the measured worst slot-frame of 1,029.0
-(section 6.12), taken as a frame in which every slot runs its power sweep (4 x
-974 cycles and the 220 fixed cycles of the quantum-end frame). The second and
+The third row adds its copies to a slot-frame of 1,029.0 cycles, taken as a
+frame in which every slot runs its power sweep (4 x 974 cycles and the 220
+fixed cycles of the quantum-end frame). The second and
 third rows are reckoned, and the second is measured below. The two-word rows
 take a command as TAIL x 2 + 1 cycles and keep the 3-cycle wait at a change of
 direction. At full size the hand-over quantum end of section 8.13 carries 256
@@ -2271,14 +2269,13 @@ pytest -m slow dv/tests/top_adapt/test_top_adapt.py -k quantum_end``).
 
 The measured quantum end is listed below, per channel with a call for the
 foreground and per slot-frame for the background, with the copies of its own
-BOUNDARY charged, with error correction and, for comparison, before it.
+BOUNDARY charged.
 
 ========================================== ====== ====== ======== ========
 Frame                                      Copy   FG     BG       BG
                                                          NLMS     IPNLMS
 ========================================== ====== ====== ======== ========
 Quantum end, 4 transfers and 4 grants      271    549.8  985.8    1,001.8
-Same frame, before error correction        269    549.2  1,012.0  1,028.0
 Target                                            560    1,100    1,100
 ========================================== ====== ====== ======== ========
 

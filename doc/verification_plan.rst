@@ -388,9 +388,10 @@ that misses any of these fails.
 4.3 Results
 -----------
 
-The results of the CI run and of the slow run are listed below. Both were
-run with ``python3 -m pytest -n 1`` under ``nice -n 10``, the CI run with the
-coverage counters of ``make test`` and the slow run without them. The changes
+The results of the CI run and of the slow run are listed below. The CI run
+was made with ``python3 -m pytest -n 1`` under ``nice -n 10`` and the coverage
+counters of ``make test``, and the slow run with ``python3 -m pytest -m slow``
+without them. The changes
 while holding are counted by the test from the model when each write starts,
 and the cover counts are read from the coverage data of the CI run.
 
@@ -399,19 +400,19 @@ Figure                            test_top_config   test_top_config_long
 ================================= ================= ======================
 Seed                              1117              1123
 Periods                           240               1,000
-Writes                            803               3,317
-Writes refused                    26                108
-Law changes while holding         75                285
-Tail changes while holding        58                236
-Group changes while holding       46                223
+Writes                            803               3,307
+Writes refused                    26                100
+Law changes while holding         75                298
+Tail changes while holding        58                224
+Group changes while holding       46                219
 c_law_change_holding              65                not counted
 c_tail_change_holding             46                not counted
 c_group_change_holding            38                not counted
 c_transfer_in_eviction            0                 not counted
-Transfers                         17                104
-Send-out frames compared          1,708             6,947
+Transfers                         17                113
+Send-out frames compared          1,708             6,821
 Mismatches                        0                 0
-CPU time                          89 s              267 s
+CPU time                          89 s              194 s
 ================================= ================= ======================
 
 4.4 Double talk and backpressure
@@ -997,8 +998,8 @@ The CI tests take 324 s of CPU time in all. The slow runs are listed below.
 ======================================================= ==== ================================ ===== ======
 Test                                                    Seed Figures                          CPU   Result
 ======================================================= ==== ================================ ===== ======
-``test_ecc_random_long[default]``                       8603 378 injections, 600 periods      154 s Passed
-``test_ecc_random_long[reduced]``                       8604 331 injections, 600 periods      138 s Passed
+``test_ecc_random_long[default]``                       8603 371 injections, 600 periods      138 s Passed
+``test_ecc_random_long[reduced]``                       8604 352 injections, 600 periods      122 s Passed
 ``test_gate_ecc_invalid``                               4402 Four injections landed, history  668 s Passed
                                                              lag 1 at fill count 1, slot 3
                                                              never granted, 678 reads free of

@@ -68,9 +68,8 @@ routing (Stint-LEC Known Issues, section 1.4). The transfer rule and the
 reception fix change only parts that are timed by synthesis alone. The Known
 Issues list no data corruption or hang. They list every target that is
 missed, every weakness found, and the sign-off limits that remain: the
-slec_mem layout, the parts of five units that are timed by synthesis alone, the flop-to-fakeram hold of the full-size netlists
-before layout, and the full-load run, which was not repeated with error
-correction.
+slec_mem layout, the parts of five units that are timed by synthesis alone
+and the flop-to-fakeram hold of the full-size netlists before layout.
 
 ## Use
 
@@ -104,25 +103,28 @@ with the packages in `dv/requirements.txt`.
 The figures below were measured on this repository's tests with every unit
 at the top level. Each names the command that measured it. Runs marked slow
 are left out of CI and are started with `python3 -m pytest -m slow` on the
-test named, or with `SLEC_SLOW=1` for the model runs. Misses and their
+test named, or with `SLEC_SLOW=1` for the model runs. Every slow figure
+below was measured on this RTL and block model. Every slow run passes except
+`test_near_talk` in `dv/tests/top_near`, which passes under a strict
+expected-failure mark and is therefore reported as failed. Misses and their
 reasons are listed in the Stint-LEC Known Issues.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Foreground cycles per channel-frame, 1,024 taps, 8 channels, with error correction | 560 | NLMS: 515.8 worst frame, 398.8 average, 518.1 worst with copy traffic spread, 526.1 with a quantum end's copies charged to its frame; IPNLMS: 526.2 charged. A quantum end with four transfers and four grants (32-channel build, 8 calls): 549.8 charged with NLMS and with IPNLMS | slow `dv/tests/top_adapt/test_top_adapt.py` (`test_adapt_capacity_fg_charged`, `test_adapt_capacity_ipnlms`, `test_adapt_quantum_end_nlms`, `test_adapt_quantum_end_ipnlms`) |
+| Foreground cycles per channel-frame, 1,024 taps, 8 channels, with error correction | 560 | NLMS: 515.8 worst frame, 372.9 average, 518.5 worst with copy traffic spread, 526.1 with a quantum end's copies charged to its frame; IPNLMS: 526.1 charged. A quantum end with four transfers and four grants (32-channel build, 8 calls): 549.8 charged with NLMS and with IPNLMS | slow `dv/tests/top_adapt/test_top_adapt.py` (`test_adapt_capacity_fg_charged`, `test_adapt_capacity_ipnlms`, `test_adapt_quantum_end_nlms`, `test_adapt_quantum_end_ipnlms`) |
 | Foreground cycles per channel-frame, engine alone | 560 | 515.9 | `make test` (`dv/tests/fg`) |
-| Background cycles per slot-frame, 1,024 taps, 8 channels, with error correction | 1,100 | NLMS: 1,003.0 worst frame, 922.9 average, 1,007.7 worst with copy traffic spread, 1,003.0 charged; IPNLMS: 1,019.0 worst, 938.2 average, 1,024.2 spread, 1,019.0 charged. Quantum end with four transfers and four grants: 985.8 (NLMS) and 1,001.8 (IPNLMS) charged | same runs |
-| Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | Before error correction and with QUANTUM 8: 269,164 cycles after the tick at the quantum end with 512 valid foregrounds and 287 copies (31 transfers, 256 CLEARs); every period of the 47 run ended within 269,164, and all 24,064 send-out frames matched the model. Echo paths of 10 to 20 dB ERL. Not measured again with error correction (known issue) | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
-| Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 31.3 to 49.9 dB over 42 paths | slow `dv/tests/adapt` |
-| Model ERLE against the double-precision model, 1,024 taps | within 1 dB | foreground 0.00 to 0.79 dB below at the same transfer frames and background within 0.07 dB over 42 paths; up to 2.0 dB apart when each model makes its own transfer decisions (known issue) | slow `dv/tests/adapt` |
+| Background cycles per slot-frame, 1,024 taps, 8 channels, with error correction | 1,100 | NLMS: 1,003.0 worst frame, 922.0 average, 1,008.6 worst with copy traffic spread, 1,003.0 charged; IPNLMS: 1,019.0 worst, 936.9 average, 1,025.1 spread, 1,019.0 charged. Quantum end with four transfers and four grants: 985.8 (NLMS) and 1,001.8 (IPNLMS) charged | the slow runs of the foreground row |
+| Full load at full size: 512 channels, 1,024 taps, 256 slots held, quantum end with every foreground valid | 315,000 of 450,000 cycles | QUANTUM 16: 269,232 cycles after the tick at the quantum end with 512 valid foregrounds and 288 copies (32 transfers, 256 CLEARs); none of the 47 periods ended later, and all 24,064 send-out frames matched the model. Echo paths of 10 to 20 dB ERL. The run takes about 2.4 h on one core and under 0.5 GB of memory | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_full_load` |
+| Foreground ERLE after 2 s, bit-exact model, 1,024 taps, bulk delay up to 100 ms | 30 dB | 31.3 to 49.9 dB over 42 paths | `dv/tests/adapt/test_adapt_convergence.py` with `SLEC_SLOW=1` (the CI paths and the slow sweeps) |
+| Model ERLE against the double-precision model, 1,024 taps | within 1 dB | foreground 0.00 to 0.79 dB below at the same transfer frames and background within 0.07 dB over 42 paths; up to 2.0 dB apart when each model makes its own transfer decisions (known issue) | the same run, and `test_convergence_random_paths_own_transfers` for the last figure |
 | RTL foreground ERLE after 0.5 s, 64 taps | 30 dB | 41.65 dB | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_converge` |
-| RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | every frame matched | slow `dv/tests/top_adapt` (long delay) |
+| RTL send-out at 1,024 taps with a 100 ms bulk delay against the bit-exact model | every frame | all 1,220 send-out frames of 600 periods matched, with transfers | slow `dv/tests/top_adapt/test_top_adapt.py::test_adapt_long_delay` |
 | ERLE loss in double talk, 256 taps, transfer rule alone | 3 dB | 0.26 dB, no false transfer in 132 double-talk intervals | `make test` (`dv/tests/adapt`) |
-| ERLE loss in double talk, 1,024 taps, transfer rule alone | 3 dB, 0.1 % false transfers | 0.11 dB, 1 false transfer in 1,790 double-talk intervals (0.056 %) | slow `dv/tests/adapt` |
+| ERLE loss in double talk, 1,024 taps, transfer rule alone | 3 dB, 0.1 % false transfers | 0.05 dB, 1 false transfer in 1,790 double-talk intervals (0.056 %) | slow `dv/tests/adapt/test_adapt_double_talk.py::test_double_talk_full_tail` |
 | ERLE loss in double talk with the detector and NEAR_GATE set (reset value), model | 3 dB, 0.1 % | 256 taps 2.58 dB worst, no false transfer in 2,369 double-talk intervals; 1,024 taps 0.94 dB, none in 1,420. With NEAR_GATE clear, 10.32 dB and 1 false transfer at 256 taps (known issue). Path changes in 2 of 7,480 and 2 of 4,488 speech intervals | slow `dv/tests/top_near/test_near_model.py` (`test_double_talk_256_taps`, `test_double_talk_1024_taps[True]`) |
 | Path change detection on a converged channel, model, 64 taps | 100 ms | 27 to 60 ms, the change to louder echo included, one declaration per change, none during the first convergence | `dv/tests/top_near/test_near_model.py` |
 | RTL ERLE 0.5 s after a path change inside a hangover, 64 taps | 30 dB | 42.5 dB, declared 37 ms after the change | slow `dv/tests/top_near/test_top_near.py::test_near_path_recovery_in_hangover` |
-| Comfort noise against send-in noise after 1 s | within 2 dB | model +0.09 to +0.79 dB, and -0.99 to -0.47 dB with -48 dBm0 noise on receive-in; RTL unit -0.45 to +0.38 dB over 12 channels, -0.32 to +0.18 dB with receive-in noise; RTL top level with receive-in noise +0.03 dB | `dv/tests/top_nlp/test_nlp_model.py` (slow with `SLEC_SLOW=1`), `dv/tests/nlp`, slow `dv/tests/top_nlp` (`test_nlp_far_end_full`) |
+| Comfort noise against send-in noise after 1 s | within 2 dB | model +0.02 to +0.79 dB, and -0.99 to -0.47 dB with -48 dBm0 noise on receive-in; RTL unit -0.45 to +0.38 dB over 12 channels, -0.32 to +0.18 dB with receive-in noise; RTL top level with receive-in noise +0.03 dB | `dv/tests/top_nlp/test_nlp_model.py` with `SLEC_SLOW=1` (`test_comfort_noise_level`, slow `test_comfort_noise_line_noise`), `dv/tests/nlp`, slow `dv/tests/top_nlp/test_top_nlp.py::test_nlp_far_end_full` |
 | Suppression hold after the far end stops | one tail plus RELEASE (interface specification, section 6.8) | exactly one tail plus RELEASE, 40 frames at 64 taps (model and RTL) | `dv/tests/top_nlp` (`test_nlp_far_end`), `dv/tests/model` |
 | Answer tone with reversals, disabling time | section 6.9 of the interface specification | model 3 to 7 ms after the first reversal (28 cases); RTL unit 6 ms, 4 to 6 ms next to a lost period; steady tones 25 to 70 Hz off TONE_FREQ never disabled | `dv/tests/model/test_tone.py`, `dv/tests/tone` |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
@@ -136,7 +138,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 8.14) | `make formal` |
 | SECDED codec at one codeword: every single error corrected, every double error detected | proof | proved, and run exhaustively in simulation (64,042 codewords) | `make formal`, `make test` (`dv/tests/ecc`) |
-| Error correction against the block model: corrected and uncorrectable errors in every memory, invalid regions, scrubber, injection, resets, random injections | every frame and log register | 15 tests passed, 305 s of CPU; 2 slow random runs of 600 periods passed | `make test` (`dv/tests/top_ecc`), slow `test_ecc_random_long` |
+| Error correction against the block model: corrected and uncorrectable errors in every memory, invalid regions, scrubber, injection, resets, random injections | every frame and log register | 15 tests passed, 305 s of CPU; 2 slow random runs of 600 periods passed (371 and 352 injections) | `make test` (`dv/tests/top_ecc`), slow `dv/tests/top_ecc/test_top_ecc.py::test_ecc_random_long` |
 | Every call transfers under the transfer rule, 8 channels, 4 slots, after the refused settings are made legal and when its slot is granted between quantum ends | every enabled call | QUANTUM 256 with MSEL 3 and D 3, 8 calls: first transfers in periods 252 to 255 and 568 to 571; QUANTUM 64, 8 calls: 76 to 79 and 202 to 217; QUANTUM 64, 4 calls: 61 to 79; QUANTUM 64, an echo call granted its slot between quantum ends among seven urgent calls without echo: 128; every refusal and send-out frame as the model gives | `make test` (`dv/tests/top_quantum_rule`) |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
 
