@@ -1347,20 +1347,21 @@ Level Requester
 1     Urgent, waiting, AGE 2
 2     Urgent, waiting, AGE 1
 3     Urgent, waiting, AGE 0
-4     Urgent, holding
+4     Urgent, holding with HELD_FULL
 5     Tracking, waiting, AGE 3
 6     Tracking, waiting, AGE 2
 7     Tracking, waiting, AGE 1
 8     Tracking, waiting, AGE 0
-9     Tracking, holding
+9     Tracking, holding with HELD_FULL
 ===== ===========================================
 
 Levels 0 to 2 are overdue. An overdue channel waited at the previous quantum
-end and lost it, because a holder with HELD_FULL set that loses its slot
-leaves the quantum end with AGE 0 (section 8.6). Ties within a level are broken in walk order,
-which starts at the channel held in the tie pointer and runs up through the
-channel numbers, wrapping at NUM_CHANNELS. The pointer is zero after the
-initialization stream.
+end, lost it and was granted no slot in the rest of that BOUNDARY, because a
+holder with HELD_FULL set that loses its slot leaves the quantum end with AGE 0
+(section 8.6) and a grant in a quantum-end BOUNDARY clears AGE (section 8.7).
+Ties within a level are broken in walk order, which starts at the channel held
+in the tie pointer and runs up through the channel numbers, wrapping at
+NUM_CHANNELS. The pointer is zero after the initialization stream.
 
 8.5 Selection rule
 ------------------
@@ -1389,14 +1390,15 @@ GROUP), R(g) its reservation and S = NUM_SLOTS. The inputs of the walk are:
 
 * q(g) = min(R(g), D(g)),
 * G = S minus the sum of q(g),
-* caps on when an urgent requester is waiting and the sum of D(g) exceeds S,
+* caps on when an urgent requester is waiting (a holder without HELD_FULL
+  included) and the sum of D(g) exceeds S,
   with c(g) = max(q(g), D(g) - R(g)) and overdue candidates exempt.
 
 Winners are the reserved and general picks. A release pass then visits every
 channel. A holder that did not win releases its slot, which is pushed into the
 free-slot FIFO and sent as a release event. A holder that won keeps
-its slot with no copy and takes its current group as GRANT_GROUP. A waiting
-winner is marked with WIN. The release pass runs in walk order, so the slots
+its slot with no copy and takes its current group as GRANT_GROUP, whether or
+not HELD_FULL was set. A winner that holds no slot is marked with WIN. The release pass runs in walk order, so the slots
 enter the FIFO in that order. AGE becomes min(AGE + 1, 3) for a waiting
 requester that did not win, a holder without HELD_FULL included, and zero for
 every other channel, including a holder with HELD_FULL that loses its slot.
@@ -1492,9 +1494,10 @@ slec_csr.
 ----------------------
 
 Every group holds at least min(R(g), D(g)) slots after each quantum end, and a
-requesting holder loses its slot only at a quantum end. An urgent channel
-that loses a quantum end while waiting and is still urgent and waiting at the
-next one wins there, with waiting taken as in section 8.4, provided that:
+requesting holder loses its slot only at a quantum end. An urgent channel that
+loses a quantum end while waiting, is granted no slot in the rest of that
+BOUNDARY and is still urgent and waiting at the next quantum end wins there,
+with waiting taken as in section 8.4, provided that:
 
 * the sum over groups of max(2 min(R(g), D(g)), D(g)) is at most 2 NUM_SLOTS
   at both quantum ends,
@@ -1509,7 +1512,7 @@ again, so an urgent channel that is still waiting wins at the third quantum
 end after the change.
 
 The overdue candidates of a quantum end are the channels that waited at the
-previous one and lost it. They come first in the reserved picks of their
+previous one, lost it and were granted no slot in the rest of its BOUNDARY. They come first in the reserved picks of their
 group and in the general walk, and the caps exempt them, so they all win when
 the sum over groups of max(q(g), O(g)) is at most NUM_SLOTS, where O(g) is the
 number of overdue candidates of group g. The caps keep each group with D(g)
@@ -1547,9 +1550,12 @@ frees the slot of every loser before the grant pass. A quantum end therefore
 picks the winners that it would pick if every such holder were waiting and its
 slot free, and the argument of this section, which counts only candidates,
 winners and losers, holds with waiting taken as in section 8.4. A grant between
-quantum ends neither serves the bound nor restarts it. Every holder with
-HELD_FULL has AGE 0, because a quantum-end grant and a win at a quantum end
-both clear it.
+quantum ends neither serves the bound nor restarts it. A grant in a quantum-end
+BOUNDARY serves it, because the slot is held for the whole next quantum, and
+clears AGE. A channel that then loses HELD_FULL to a new call or a path change
+waits again with AGE 0, so it can lose the next quantum end and wins the one
+after. Every holder with HELD_FULL has AGE 0, because a quantum-end grant and a
+win at a quantum end both clear it.
 
 D(g) changes with the request pattern, so slec_csr must keep the sum over
 groups of max(2 R(g), E(g)) at or below 2 NUM_SLOTS, where E(g) is the number
