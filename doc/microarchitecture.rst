@@ -2800,28 +2800,32 @@ repeats the check on the layouts already made.
 
 Release 1.0 laid out every top of section 10.5 in one build, and one ``make
 pnr_report`` run timed all 16 at both corners. The layouts were made with
-``make layouts PNR_TOPS="<tops>"`` in ``syn/``, with ``PNR_CORES`` of 2 for
-the small tops and 3 to 6 for the large ones, one or two tops at a time.
-Error correction changed the RTL of four tops. slec_csr_events and
-slec_bg_step were laid out again on it in a second build with ``PNR_CORES`` of
-2 and timed by ``make pnr_report PNR_TOPS="slec_csr_events slec_bg_step"``,
-and their rows below come from that build. slec_xfer was laid out on it in a
-third build with ``PNR_CORES`` of 3 (52 minutes, 33 of them in the detailed
-router, at a peak of 10.9 GB) and timed by ``make pnr_report
-PNR_TOPS=slec_xfer``. The RTL of the other twelve tops is unchanged, and
-their rows are those of the release 1.0 build. The slec_mem row is the release 1.0
-unit (nine macros on a die of 183 x 167 um), because the unit with error
-correction has no routed layout (see the end of this section). The tops are listed below with the figures of make pnr_report, in
-picoseconds and square microns. No top has an unrouted net. The reset columns
-give the worst setup or hold slack of any path from ``rst_n`` or from a reset
-stage flop, and "none" marks a datapath part without a reset.
+``make layouts PNR_TOPS="<tops>"`` in ``syn/``, with ``PNR_CORES`` of 2 for the
+small tops and 3 to 6 for the large ones, one or two tops at a time. Error
+correction changed the RTL of four tops. slec_csr_events and slec_bg_step were
+laid out again on it in a second build with ``PNR_CORES`` of 2 and timed by
+``make pnr_report PNR_TOPS="slec_csr_events slec_bg_step"``, and their rows
+below come from that build. slec_xfer was laid out on it in a third build with
+``PNR_CORES`` of 3 (52 minutes, 33 of them in the detailed router, at a peak of
+10.9 GB) and timed by ``make pnr_report PNR_TOPS=slec_xfer``. The scheduler
+change of section 8.4 changed slec_sched, which was laid out again in a fourth
+build with ``PNR_CORES`` of 4 (43 minutes, 30 of them in the detailed router,
+at a peak of 11.4 GB) and timed by ``make pnr_report PNR_TOPS=slec_sched``. The
+RTL of the other eleven tops is unchanged, and their rows are those of the
+release 1.0 build. The slec_mem row is the release 1.0 unit (nine macros on a
+die of 183 x 167 um), because the unit with error correction has no routed
+layout (see the end of this section). The tops are listed below with the
+figures of make pnr_report, in picoseconds and square microns. No top has an
+unrouted net. The reset columns give the worst setup or hold slack of any path
+from ``rst_n`` or from a reset stage flop, and "none" marks a datapath part
+without a reset.
 
 ================ ========== ========= === ======== ======= ======== ======== ======= ========
 Top              Cells      Area      DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
 ================ ========== ========= === ======== ======= ======== ======== ======= ========
 slec_mem         22,610     19,488.0  0   508.2    20.0    32.0     711.6    1.7     14.6
 slec_xfer        35,566     5,265.2   0   379.5    70.4    70.4     932.9    43.5    46.3
-slec_sched       29,119     4,046.6   0   478.2    51.7    51.7     798.2    36.8    36.8
+slec_sched       29,114     4,033.9   0   501.5    40.5    40.5     792.9    36.4    38.4
 slec_egress      5,904      872.2     0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
 slec_dtd         19,255     9,551.3   0   516.7    0.2     36.9     957.2    2.8     33.0
 slec_nlp         31,471     4,518.7   0   418.8    56.9    56.9     983.1    41.3    41.3
@@ -2858,9 +2862,9 @@ output ``rd_raw``, and the worst flop-to-macro path, from the assembly word to
 input pins below zero (OpenSTA on the routed database and its parasitics).
 
 The detailed router took 22 to 27 minutes with four threads for slec_nlp,
-slec_fg_mac and slec_ingress_rx, at a peak of 10.4, 11.5 and 8.8 GB. slec_sched
-and the release 1.0 slec_mem, laid out again with six threads, took 17 and 20
-minutes at a peak of 12.0 and 12.7 GB.
+slec_fg_mac and slec_ingress_rx, at a peak of 10.4, 11.5 and 8.8 GB. The
+release 1.0 slec_mem, laid out again with six threads, took 20 minutes at a
+peak of 12.7 GB.
 
 slec_mem with error correction (56,819 cells and 11 macros at the layout
 size) was laid out by ``make layouts PNR_TOPS=slec_mem PNR_CORES=4`` on the
