@@ -3,6 +3,7 @@
 # Slot allocation cocotb tests against the transaction model
 # =============================================================================
 
+import copy
 import os
 import random
 import sys
@@ -1066,3 +1067,232 @@ async def stats_before_alloc_done(dut):
     urgent = [(c, model_lib.CLS_XFER, 1, 1) for c in range(env.channels)]
     for _ in range(3 * env.quantum):
         await env.period(cls_updates=urgent)
+
+
+# -----------------------------------------------------------------------------
+# Slots granted between quantum ends
+# -----------------------------------------------------------------------------
+def paused_urgent(env, paused):
+    """Every channel active and urgent by ERLE, the paused ones with the tone
+    disabler's detection set."""
+    updates = [(c, model_lib.CLS_XFER, 1, 1) for c in range(env.channels)]
+    updates += [(c, model_lib.CLS_TONE, 0, int(c not in paused)) for c in range(env.channels)]
+    return updates
+
+
+async def probed_quantum_end(env, cls_updates, channel, **fields):
+    """A quantum-end period, and whether channel would also win it if its
+    entry held the given fields, taken from a copy of the model."""
+    await env.commit()
+    await env.process(cls_updates)
+    probe = copy.deepcopy(env.model)
+    for name, value in fields.items():
+        setattr(probe.entries[channel], name, value)
+    won = channel in probe.boundary(True, reserve=env.reserve).info["quantum"]["winners"]
+    result = await env.boundary(True)
+    await env.cycles(3)
+    return result, won
+
+
+def split_groups(env, reserve):
+    """Channels 0 to 3 in group 0 and 4 to 7 in group 1."""
+    assert env.channels == 8 and env.groups == 2
+    env.reserve = reserve
+    for c in range(env.channels):
+        env.cfg[c]["group"] = 0 if c < 4 else 1
+
+
+@cocotb.test()
+async def mid_quantum_grant_keeps(dut):
+    """A channel that lost a quantum end while waiting is granted a freed
+    slot in mid-quantum. At the next quantum end it ranks at its waiting
+    level with AGE 1, takes a reserved pick ahead of a new call that comes
+    earlier in walk order with AGE 0, and keeps the slot with no CLEAR and
+    no release."""
+    env = await start(dut, 61, ready_rate=1.0)
+    split_groups(env, [2, 0])
+
+    # The cap of group 0 leaves 3 waiting with every slot taken
+    for c in (0, 2, 3, 5, 7):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=paused_urgent(env, set()))
+    assert holding(env) == [0, 2, 5, 7], holding(env)
+    assert env.model.entries[3].age == 1
+
+    # 0 pauses for a period and its slot goes to 3
+    result = await env.period(quantum_end=False, cls_updates=paused_urgent(env, {0}))
+    entry = env.model.entries[3]
+    assert result.grants == [(3, entry.slot)], result.grants
+    assert not entry.held_full and entry.age == 1
+    slot = entry.slot
+
+    # New calls on 1, 4 and 6, then 3 outranks 0 and 1 at the quantum end
+    for c in (1, 4, 6):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    assert env.model.pointer == 0
+    result, won_young = await probed_quantum_end(env, paused_urgent(env, set()), 3, age=0)
+    info = result.info["quantum"]
+    assert 3 in info["winners"] and 3 not in info["full"] and 1 not in info["winners"]
+    assert not won_young, "channel 3 wins without its AGE"
+    assert entry.hold and entry.slot == slot and entry.held_full and entry.age == 0
+    assert not any(channel == 3 for channel, _ in result.releases + result.grants)
+    assert not any(command[1] == 3 for command in result.copies), result.copies
+    env.report("mid_quantum_grant_keeps")
+
+
+@cocotb.test()
+async def mid_quantum_grant_loses_then_wins(dut):
+    """A channel granted a slot in mid-quantum with AGE 0 ranks at level 3
+    at the next quantum end and loses the reservation of its group to an
+    urgent waiter earlier in walk order. It leaves with AGE 1 and must win
+    the quantum end after, ahead of new calls earlier in walk order, and
+    hold the slot for the whole quantum."""
+    env = await start(dut, 67, ready_rate=1.0)
+    split_groups(env, [2, 1])
+
+    # 1, 2, 3 and 7 take every slot at a frame boundary, and 4 waits
+    for c in (1, 2, 3, 7):
+        env.cfg[c]["enable"] = 1
+    await env.period(quantum_end=False, cls_updates=paused_urgent(env, set()))
+    env.cfg[4]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=False, cls_updates=paused_urgent(env, set()))
+    assert holding(env) == [1, 2, 3, 7], holding(env)
+    assert not any(env.model.entries[c].held_full for c in (1, 2, 3, 7))
+    assert env.model.entries[7].age == 0
+    slot = env.model.entries[7].slot
+
+    # 4 takes the reservation of group 1 and the cap leaves no general pick
+    result = await env.period(quantum_end=True, cls_updates=paused_urgent(env, set()))
+    info = result.info["quantum"]
+    assert 7 in info["urgent"] and 7 not in info["full"]
+    assert 4 in info["winners"] and 7 not in info["winners"]
+    assert (7, slot) in result.releases, result.releases
+    entry = env.model.entries[7]
+    assert not entry.hold and entry.age == 1
+
+    # New calls on 0, 5 and 6 wait, then 7 takes the reservation of group 1
+    for c in (0, 5, 6):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=False, cls_updates=paused_urgent(env, set()))
+    assert not entry.hold
+    assert env.model.walk().index(5) < env.model.walk().index(7)
+    result, won_young = await probed_quantum_end(env, paused_urgent(env, set()), 7, age=0)
+    assert 7 in result.info["quantum"]["winners"], result.info["quantum"]
+    assert not won_young, "channel 7 wins without its AGE"
+    assert entry.hold and entry.held_full and (7, entry.slot) in result.grants
+    env.report("mid_quantum_grant_loses_then_wins")
+
+
+@cocotb.test()
+async def release_timing_attack(dut):
+    """Every channel is urgent and no group reserves a slot. After each
+    quantum end the three channels other than 7 that hold no slot set
+    BYPASS, a holder other than 7 then sets BYPASS so that its slot goes to
+    7 at the next BOUNDARY, and all four clear BYPASS for the quantum end.
+    Each mid-quantum grant of 7 must be followed by a whole holding within
+    two quantum ends."""
+    env = await start(dut, 71, ready_rate=1.0)
+    assert env.channels == 8
+    quanta = 6
+    length = 3
+    urgent = paused_urgent(env, set())
+
+    # Quantum ends without requesters move the tie pointer to 4
+    for _ in range(4):
+        await env.period(quantum_end=True)
+    assert env.model.pointer == 4
+
+    # 0 to 6 take the slots, 7 starts its call after the quantum end
+    for c in range(7):
+        env.cfg[c]["enable"] = 1
+    for index in range(length):
+        await env.period(quantum_end=index == length - 1, cls_updates=urgent)
+    env.cfg[7]["enable"] = 1
+
+    ends = 0
+    grants = []
+    whole = []
+    part_losses = 0
+    for _ in range(quanta):
+        entry = env.model.entries[7]
+
+        # Channels left without a slot step aside
+        waiting = [c for c in env.model.walk() if c != 7 and not env.model.entries[c].hold]
+        for c in waiting[:3]:
+            env.cfg[c]["bypass"] = 1
+        await env.period(quantum_end=False, cls_updates=urgent)
+
+        # A holder steps aside so that 7 takes its slot
+        if not entry.hold:
+            holder = next(c for c in env.model.walk() if c != 7 and env.model.entries[c].hold)
+            env.cfg[holder]["bypass"] = 1
+            result = await env.period(quantum_end=False, cls_updates=urgent)
+            assert result.grants == [(7, entry.slot)], result.grants
+            assert not entry.held_full
+            grants.append(ends)
+        else:
+            await env.period(quantum_end=False, cls_updates=urgent)
+
+        # Every channel requests at the quantum end
+        for c in range(env.channels):
+            env.cfg[c]["bypass"] = 0
+        part = entry.hold and not entry.held_full
+        await env.period(quantum_end=True, cls_updates=urgent)
+        ends += 1
+        if entry.hold and entry.held_full:
+            whole.append(ends)
+        elif part:
+            part_losses += 1
+
+    for granted in grants:
+        assert any(granted < end <= granted + 2 for end in whole), (
+            f"channel 7 granted in mid-quantum after quantum end {granted}, "
+            f"whole holdings from quantum ends {whole}")
+    assert len(grants) >= 2 and part_losses >= 1, (grants, part_losses)
+    dut._log.info("release_timing_attack: mid-quantum grants of 7 after quantum ends %s, "
+                  "whole holdings from %s", grants, whole)
+    env.report("release_timing_attack")
+
+
+@cocotb.test()
+async def scan_release_keeps_age(dut):
+    """A channel with AGE 1 is granted a slot in mid-quantum and then stops
+    requesting, so the scan pass releases it. It requests again before the
+    quantum end and is overdue there, taking a reserved pick ahead of a new
+    call earlier in walk order."""
+    env = await start(dut, 73, ready_rate=1.0)
+    split_groups(env, [2, 0])
+
+    # The cap of group 0 leaves 3 waiting with every slot taken
+    for c in (0, 2, 3, 5, 7):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=paused_urgent(env, set()))
+    entry = env.model.entries[3]
+    assert holding(env) == [0, 2, 5, 7] and entry.age == 1
+
+    # 0 pauses and its slot goes to 3
+    await env.period(quantum_end=False, cls_updates=paused_urgent(env, {0}))
+    assert entry.hold and not entry.held_full and entry.age == 1
+    slot = entry.slot
+
+    # 3 pauses, the scan pass releases it, and 0 takes the slot back
+    result = await env.period(quantum_end=False, cls_updates=paused_urgent(env, {3}))
+    assert (3, slot) in result.releases and result.grants == [(0, slot)], result
+    assert not entry.hold and not entry.held_full and entry.age == 1
+
+    # 3 requests again among new calls on 1, 4 and 6
+    for c in (1, 4, 6):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    assert env.model.pointer == 0
+    result, won_young = await probed_quantum_end(env, paused_urgent(env, set()), 3, age=0)
+    info = result.info["quantum"]
+    assert 3 in info["winners"] and 1 not in info["winners"], info
+    assert not won_young, "channel 3 wins without its AGE"
+    assert entry.hold and entry.held_full and (3, entry.slot) in result.grants
+    env.report("scan_release_keeps_age")

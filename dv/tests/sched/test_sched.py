@@ -22,7 +22,9 @@ SOURCES = (runner.read_filelist(ROOT / "rtl" / "common" / "common.f")
 SMALL = ["release_before_grant", "changes_while_holding", "free_slot_latency",
          "reset_in_boundary", "boundary_cycles", "class_updates_at_boundary",
          "reserve_change_before_quantum_end", "overdue_push", "path_change_regrant",
-         "path_change_regrant_later", "path_change_after_regrant", "path_change_reset"]
+         "path_change_regrant_later", "path_change_after_regrant", "path_change_reset",
+         "mid_quantum_grant_keeps", "mid_quantum_grant_loses_then_wins", "release_timing_attack",
+         "scan_release_keeps_age"]
 
 
 def run(name, channels, groups, testcase, seed=1):
