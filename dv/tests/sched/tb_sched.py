@@ -1198,7 +1198,6 @@ async def release_timing_attack(dut):
     env = await start(dut, 71, ready_rate=1.0)
     assert env.channels == 8
     quanta = 6
-    length = 3
     urgent = paused_urgent(env, set())
 
     # Quantum ends without requesters move the tie pointer to 4
@@ -1206,11 +1205,12 @@ async def release_timing_attack(dut):
         await env.period(quantum_end=True)
     assert env.model.pointer == 4
 
-    # 0 to 6 take the slots, 7 starts its call after the quantum end
+    # New calls on 0 to 6 at a quantum end leave 1, 2 and 3 waiting, and 7
+    # starts its call after it
     for c in range(7):
         env.cfg[c]["enable"] = 1
-    for index in range(length):
-        await env.period(quantum_end=index == length - 1, cls_updates=urgent)
+    await env.period(quantum_end=True, cls_updates=urgent)
+    assert holding(env) == [0, 4, 5, 6], holding(env)
     env.cfg[7]["enable"] = 1
 
     ends = 0
