@@ -1704,9 +1704,11 @@ Random groups (3 seeds)    16, 8, 4     Random configuration, classes,
                                         one group switching between all urgent
                                         and all quiet
 Sharing rule               16, 8, 3     Model only, 400 random scenarios with
-                                        and without the caps
+                                        and without the caps, and 400 from
+                                        random table states with pauses
 Regrouping                 8, 4, 2      Waiting channels disabled and evicted
-                                        holders moved between quantum ends
+                                        whole holders moved between quantum
+                                        ends
 Reservation change         8, 4, 2      The reservation case of section 8.11
 Enable changes             8 and 12     Model only, described below
 Overdue push               8, 4, 2      Overdue channels of group 1 take the
@@ -1717,7 +1719,8 @@ Reservation change push    8, 4, 2      with a disable and a reservation
                                         change
 Spare channel              8 and 9, 4,  Model only, the two-group push with
                            2            a disable, with and without a spare
-                                        channel
+                                        channel, and with the losers granted
+                                        slots in mid-quantum
 Path change regrant        8, 4, 2      A holder with a path change pending
                                         loses its slot at a quantum end and
                                         is granted another in the same
@@ -1734,6 +1737,17 @@ Path change after regrant  8, 4, 2      A holder loses its slot at a quantum
 Path change reset          8, 4, 2      A path change alone on a holder, with
                                         detector updates that must reset
                                         nothing
+Mid-quantum grant keeps    8, 4, 2      A loser with AGE 1 granted a freed
+                                        slot in mid-quantum keeps it at the
+                                        next quantum end ahead of new calls
+Mid-quantum grant loses    8, 4, 2      A mid-quantum grantee with AGE 0 loses
+                                        the next quantum end and must win the
+                                        one after
+Release timing attack      8, 4, 2      BYPASS timed so that channel 7 is
+                                        granted slots only in mid-quantum
+Scan release keeps AGE     8, 4, 2      A mid-quantum grantee with AGE 1 stops
+                                        requesting and requests again before
+                                        the quantum end
 ========================== ============ =======================================
 
 The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
@@ -1743,34 +1757,53 @@ measured by these tests are listed below.
 Measurement                      Result
 ================================ ==============================================
 Urgent quantum ends lost in a    At most 1 in every test, counted as section
-row while waiting                8.11 restarts the bound
+row while waiting                8.11 restarts the bound, with waiting taken as
+                                 in section 8.4
 Holdings per group, all urgent   32 in every group and every quantum (reserving
 at 512 channels                  16 each)
 Holdings per group, review       4, 2 and 2 in every quantum
 groups
 Free slot grant latency          0 periods (granted at the BOUNDARY of the
                                  first period)
-Model without caps               9 of 400 scenarios lose two quantum ends
+Model without caps               31 of 400 scenarios lose two quantum ends
+Model from random table states   At most 1 lost in a row, and 392 of 400
+with pauses                      scenarios meet a partial holding with AGE 1
+                                 or more at a quantum end
+Model with enable changes        No urgent channel loses both quantum ends in
+                                 the 2,347 scenarios at 8 channels and 2,592
+                                 at 12 channels that leave one waiting
+Release timing attack            Channel 7 granted in mid-quantum in quanta 1,
+                                 2, 4 and 6 of the attack, and holding quanta
+                                 3, 5 and 7 whole
 ================================ ==============================================
 
 The regrouping test (``regroup_before_quantum_end``, 8 channels, 4 slots,
-reservations 2 and 0) checks the holder rule of section 8.11. Channels 2 to 5
-of group 0 hold every slot and channels 0, 1, 6 and 7 of group 1 wait as new
-calls, so the first quantum end releases 4 and 5 and leaves 6 and 7 waiting.
-In the next period 0 and 1 are disabled and 4 and 5 move to group 1, with
-every write keeping the rule of section 8.11. At the second quantum end 6 and
-7 are overdue and take the general picks. With AGE raised for evicted
-holders, 4 and 5 would win instead because they come first in walk order.
+reservations 2 and 0) checks the holder rule of section 8.11. Channels 2, 3, 6
+and 7 of group 0 take every slot at a quantum end, and channels 0, 1, 4 and 5
+of group 1 then wait as new calls. Channels 6 and 7 are urgent by ERLE, so the
+first quantum end keeps them by reservation, gives the general picks to 0 and
+1, releases 2 and 3 and leaves 4 and 5 waiting. In the next period 0 and 1 are
+disabled and 2 and 3 move to group 1 and turn urgent, with every write keeping
+the rule of section 8.11. At the second quantum end 4 and 5 are overdue and
+take the general picks. With AGE raised for evicted holders, 2 and 3 would
+win instead because they come first in walk order.
 
 The enable change test runs the model alone from 4,000 random table states
 at 8 channels (4 slots, 2 groups) and 4,000 at 12 channels (6 slots,
 3 groups), each meeting the ownership invariants and the rule of section
-8.11 with nearly every slot held. After a quantum end that leaves an urgent
+8.11 with nearly every slot held. A holder has HELD_FULL set with AGE 0 or
+clear with any AGE, at random, and a waiting channel has any AGE. No group
+has more channels with AGE 1 or more than E(g) - R(g), the most that can have
+lost the quantum end before. After a quantum end that leaves an urgent
 channel waiting, random writes that keep the rule change ENABLE, classes
 change, and a second quantum end follows, with or without a period between.
 No urgent channel may lose both quantum ends while the condition of section
-8.11 holds at both. States in which most slots are free at the first quantum
-end are not reached.
+8.11 holds at both, with waiting taken as in section 8.4, so a grant in the
+period between does not count as a win. States in which most slots are free
+at the first quantum end are not reached. The sharing rule test draws the
+same table states for its runs with pauses, in which every channel stops
+requesting for single periods at random, so slots are freed and granted in
+mid-quantum.
 
 The overdue push test (``overdue_push``, 8 channels, 4 slots, reservations 0
 and 2, channels 0 to 2 in group 0 and 3 to 7 in group 1) makes channels 5 to
@@ -1782,17 +1815,21 @@ run the two sequences of section 8.11 in which an urgent channel loses twice
 after a disable or a reservation change, and ``a_urgent_two_quanta`` must
 stay quiet. The spare channel test runs the push with two groups, 9 channels
 and a disable on the model, and the same writes at 8 channels, where no
-urgent channel loses twice.
+urgent channel loses twice. Both runs are repeated with the losers of group 1
+taking the freed slots in mid-quantum, and they must give the same holders
+and the same runs of losses.
 
 The path change regrant test (``path_change_regrant``, 8 channels, 4 slots,
 reservations 2 and 1) declares a path change on holder 2 in the period of a
-quantum end in which channels 0 and 1 start new calls. The caps leave the
-general pick unmade, so channel 2 is released and then granted the free slot
-by the frame-boundary grant pass of the same BOUNDARY. The next apply pass
-pulses ``bgv_clr`` for that slot only, and its stream entry has
-``slot_reset`` set and ``slot_warm`` clear, while the slots of the new calls
-keep ``slot_warm``. The test asserts each step on the model as well, so it
-fails if the case is not reached.
+quantum end in which channels 0 and 1 start new calls. The path change clears
+HELD_FULL, so channel 2 ranks with AGE 0 behind the new calls, which come
+first in walk order once earlier quantum ends have moved the tie pointer to 5.
+The caps leave the general pick unmade, so channel 2 is released and then
+granted another free slot by the frame-boundary grant pass of the same
+BOUNDARY. The next apply pass pulses ``bgv_clr`` for that slot only, and its
+stream entry has ``slot_reset`` set and ``slot_warm`` clear, while the slots
+of the new calls keep ``slot_warm``. The test asserts each step on the model
+as well, so it fails if the case is not reached.
 
 The path change after regrant test (``path_change_after_regrant``) runs the
 same layout with a poor ERLE instead of a path change on channel 2, so the
@@ -1803,6 +1840,35 @@ entry of the new slot has ``slot_reset`` and ``slot_warm`` set, and the next
 apply pass pulses ``bgv_clr`` for it and ``parkv_clr`` for channel 2, with
 ``slot_warm`` clear in the following entry. Every path change test also
 checks that ``bgv_clr`` and ``parkv_clr`` pulse only in the apply pass.
+
+The mid-quantum grant tests place channels 0 to 3 in group 0 and 4 to 7 in
+group 1 and check the waiting rank of section 8.4. In
+``mid_quantum_grant_keeps`` (reservations 2 and 0) the cap of group 0 leaves
+channel 3 waiting at a quantum end, and in the next period it takes the slot
+that channel 0 frees. At the next quantum end channel 3 ranks at level 2 and
+takes a reserved pick ahead of the new call on channel 1, which comes first
+in walk order, and keeps its slot with no CLEAR and no release.
+``scan_release_keeps_age`` starts the same way, after which channel 3 stops
+requesting for one period and is released by the scan pass. It requests
+again before the quantum end and must win there as an overdue channel. In
+``mid_quantum_grant_loses_then_wins`` (reservations 2 and 1) channel 7 is
+granted a slot in mid-quantum with AGE 0 and loses the reservation of group 1
+to channel 4, which comes first in walk order. It leaves with AGE 1 and must
+win the quantum end after, ahead of the new calls on channels 5 and 6. Each
+of the three tests also runs the deciding quantum end on a copy of the model
+with the AGE of the channel set to 0, and asserts that the channel then
+loses.
+
+The release timing test (``release_timing_attack``, 8 channels, 4 slots, no
+reservations, every channel urgent, quanta of three periods) checks the
+mid-quantum rule of section 8.15 against timed releases. After each quantum
+end the three channels other than 7 that hold no slot set BYPASS, in the next
+period a holder other than 7 sets BYPASS so that its slot goes to channel 7,
+and all four clear BYPASS for the quantum end. Every mid-quantum grant of
+channel 7 must be followed within two quantum ends by a quantum end that it
+wins, and ``a_urgent_two_quanta`` must stay quiet. The test asserts that
+channel 7 loses at least one quantum end as a holder without HELD_FULL. If
+such a holder ranked as a holder, channel 7 would lose every quantum end.
 
 The proofs run at 8 channels, 4 slots and 2 groups, from reset. The
 environment drives the initialization stream, whole apply passes and periods
