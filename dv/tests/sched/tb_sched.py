@@ -1132,10 +1132,10 @@ async def mid_quantum_grant_keeps(dut):
         env.cfg[c]["enable"] = 1
     assert env.rule_holds()
     assert env.model.pointer == 0
-    result, won_young = await probed_quantum_end(env, paused_urgent(env, set()), 3, age=0)
+    result, won_at_age_zero = await probed_quantum_end(env, paused_urgent(env, set()), 3, age=0)
     info = result.info["quantum"]
     assert 3 in info["winners"] and 3 not in info["full"] and 1 not in info["winners"]
-    assert not won_young, "channel 3 wins without its AGE"
+    assert not won_at_age_zero, "channel 3 wins without its AGE"
     assert entry.hold and entry.slot == slot and entry.held_full and entry.age == 0
     assert not any(channel == 3 for channel, _ in result.releases + result.grants)
     assert not any(command[1] == 3 for command in result.copies), result.copies
@@ -1180,9 +1180,9 @@ async def mid_quantum_grant_loses_then_wins(dut):
     await env.period(quantum_end=False, cls_updates=paused_urgent(env, set()))
     assert not entry.hold
     assert env.model.walk().index(5) < env.model.walk().index(7)
-    result, won_young = await probed_quantum_end(env, paused_urgent(env, set()), 7, age=0)
+    result, won_at_age_zero = await probed_quantum_end(env, paused_urgent(env, set()), 7, age=0)
     assert 7 in result.info["quantum"]["winners"], result.info["quantum"]
-    assert not won_young, "channel 7 wins without its AGE"
+    assert not won_at_age_zero, "channel 7 wins without its AGE"
     assert entry.hold and entry.held_full and (7, entry.slot) in result.grants
     env.report("mid_quantum_grant_loses_then_wins")
 
@@ -1290,9 +1290,9 @@ async def scan_release_keeps_age(dut):
         env.cfg[c]["enable"] = 1
     assert env.rule_holds()
     assert env.model.pointer == 0
-    result, won_young = await probed_quantum_end(env, paused_urgent(env, set()), 3, age=0)
+    result, won_at_age_zero = await probed_quantum_end(env, paused_urgent(env, set()), 3, age=0)
     info = result.info["quantum"]
     assert 3 in info["winners"] and 1 not in info["winners"], info
-    assert not won_young, "channel 3 wins without its AGE"
+    assert not won_at_age_zero, "channel 3 wins without its AGE"
     assert entry.hold and entry.held_full and (3, entry.slot) in result.grants
     env.report("scan_release_keeps_age")
