@@ -42,14 +42,23 @@ def test_transfer_in_eviction_frame():
     assert len(foregrounds) >= 2, "reference made fewer than two transfers"
     eviction = sorted(foregrounds)[1]
 
-    # Channel 1 waits urgent, so the quantum end at that frame evicts channel 0
-    model = AdaptSystem(num_channels=8, num_taps=TAPS, num_slots=1, quantum=eviction + 1)
+    # Channel 1 waits urgent and loses a first quantum end to channel 0, which
+    # comes first in walk order. It is overdue at the second, placed at that
+    # frame, which evicts channel 0.
+    first = 64
+    model = AdaptSystem(num_channels=8, num_taps=TAPS, num_slots=1, quantum=first)
     model.configure(0, enable=True, tail=TAPS // 64)
     model.configure(1, enable=True, tail=TAPS // 64)
     seen = {}
 
     def check(frame, output):
+        if frame == 0:
+            model.quantum = eviction + 1 - first
+        if frame == first - 1:
+            assert output.quantum_end and not output.releases
+            assert model.sched.entries[0].held_full and model.sched.entries[1].age == 1
         if frame == eviction:
+            assert output.quantum_end
             seen["copies"] = [(kind, channel, slot) for kind, channel, slot, _ in output.copies]
             seen["releases"] = output.releases
     feed(model, [run, other], eviction + 1, observer=check)
