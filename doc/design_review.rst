@@ -839,3 +839,55 @@ below.
      - The specification and the microarchitecture state the margin of one
        frame, the spoiled intervals and the condition.
      - Documents only
+
+The fix of T2, which ranks a holder without HELD_FULL as waiting at a quantum
+end (Stint-LEC Microarchitecture, sections 8.4 to 8.7, 8.11 and 8.15), was
+reviewed the same way before its tests, from the requirements and the changed
+plan. The reviewer also ran the rules of the plan in a script of its own over
+380,000 random runs of 10 to 12 quantum ends at 8 to 12 channels and found no
+loss of the urgent bound or of a reservation once a quantum-end grant is
+counted as serving the bound. Its findings are listed below.
+
+.. list-table:: Review findings for holders without HELD_FULL
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - 8 new calls on 4 free slots in a period that is not a quantum end. The
+       frame-boundary allocation grants channels 0 to 3 without HELD_FULL,
+       and at the next quantum end they win as waiting channels. The plan
+       marked every waiting winner with WIN, so read literally the grant pass
+       gave each a second slot from an empty FIFO.
+     - Medium
+     - Only a winner that holds no slot is marked with WIN, and the levels of
+       holders name HELD_FULL (section 8.6 and the level table of section
+       8.4). The RTL and the model already kept the slot.
+     - ``test_sched_directed[partial_winner_keeps_one_slot]`` in
+       ``dv/tests/sched``
+   * - W2
+     - 8 channels, 4 slots, reservation 2 in one group. Channel 6 loses a
+       quantum end, is granted the free slot with HELD_FULL in the same
+       BOUNDARY, then loses HELD_FULL to a path change and loses the next
+       quantum end with AGE 0. The bound as worded (lost while waiting,
+       waiting again at the next quantum end) was broken by a legal
+       sequence.
+     - Medium
+     - The bound and the overdue candidates exclude a channel that is granted
+       a slot in the rest of the BOUNDARY of its loss, because that slot is
+       held for a whole quantum (section 8.11). The checker already cleared
+       a loss at a quantum-end grant.
+     - ``test_sched_directed[path_change_after_quantum_grant]``, with
+       ``a_urgent_two_quanta``
+   * - W3
+     - The known issue and finding T2 still described the starvation as
+       open, and no test covered a holder without HELD_FULL at a quantum end.
+     - Low
+     - The known issue is closed and T2 names its fix. Tests of such holders
+       that win and that lose were added.
+     - The tests of T2 and the cover points ``c_partial_holder_kept`` and
+       ``c_partial_holder_lost``
