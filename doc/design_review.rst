@@ -842,8 +842,7 @@ below.
 
 The fix of T2, which ranks a holder without HELD_FULL as waiting at a quantum
 end (Stint-LEC Microarchitecture, sections 8.4 to 8.7, 8.11 and 8.15), was
-reviewed the same way before its tests, from the requirements and the changed
-plan. The reviewer also ran the rules of the plan in a script of its own over
+reviewed the same way, from the requirements and the changed plan. The reviewer also ran the rules of the plan in a script of its own over
 380,000 random runs of 10 to 12 quantum ends at 8 to 12 channels and found no
 loss of the urgent bound or of a reservation once a quantum-end grant is
 counted as serving the bound. Its findings are listed below.
