@@ -45,7 +45,7 @@ patrol scrubber. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Foreground convolution, 16 lanes, 48-bit accumulators | Built |
 | Background NLMS and IPNLMS with weighted normalization, 16 lanes | Built |
 | Two-model transfer control with hangover, ERL and ERLE | Built |
-| Slot scheduler with classes, group reservations and caps; parks and warm loads made by the background engine in PROCESS; QUANTUM kept at or above the transfer span (D + 1) x M/8 of every enabled channel by the register block | Built |
+| Slot scheduler with classes, group reservations and caps; parks and warm loads made by the background engine in PROCESS; QUANTUM kept at or above the transfer span (D + 1) x M/8 of every enabled channel by the register block; a slot granted between quantum ends ranked as waiting at the next one, so that its call can win a whole quantum | Built |
 | Near-end speech and echo path change detection (slec_dtd), slot reset on a path change, background ERLE drop gate on transfers | Built |
 | Residual echo suppression with comfort noise (slec_nlp) | Built |
 | Single-tone disabler with phase-reversal detection (slec_tone) | Built |
@@ -59,13 +59,19 @@ later work, error correction on the model and history memories. Every feature
 is built and `.ci/run` passes. The register block refuses a QUANTUM below the
 transfer span of an enabled channel (Stint-LEC Interface Specification,
 section 7.2), because with a shorter quantum a call could never transfer when
-urgent calls outnumber the slots. make synth runs to its report on this RTL.
+urgent calls outnumber the slots. A slot granted between quantum ends ranks
+at the next quantum end as if its channel were still waiting, so release
+timing of other calls cannot keep an urgent call from a whole quantum while
+the conditions of the two-quanta bound hold (Stint-LEC Microarchitecture,
+section 8.15). make synth runs to its report on this RTL.
 Of the layout tops that error correction changed, slec_csr_events,
 slec_bg_step and slec_xfer were laid out again and route without violations
 or negative slack. slec_mem has no routed layout after two attempts: at
 56,819 cells it is past the split size and outgrows the machine in detailed
-routing (Stint-LEC Known Issues, section 1.4). The transfer rule and the
-reception fix change only parts that are timed by synthesis alone. The Known
+routing (Stint-LEC Known Issues, section 1.4). slec_sched was laid out again
+on the scheduler change and routes without violations or negative slack. The
+transfer rule and the reception fix change only parts that are timed by
+synthesis alone. The Known
 Issues list no data corruption or hang. They list every target that is
 missed, every weakness found, and the sign-off limits that remain: the
 slec_mem layout, the parts of five units that are timed by synthesis alone, the flop-to-fakeram hold of the full-size netlists
@@ -138,6 +144,6 @@ reasons are listed in the Stint-LEC Known Issues.
 | SECDED codec at one codeword: every single error corrected, every double error detected | proof | proved, and run exhaustively in simulation (64,042 codewords) | `make formal`, `make test` (`dv/tests/ecc`) |
 | Error correction against the block model: corrected and uncorrectable errors in every memory, invalid regions, scrubber, injection, resets, random injections | every frame and log register | 15 tests passed, 305 s of CPU; 2 slow random runs of 600 periods passed | `make test` (`dv/tests/top_ecc`), slow `test_ecc_random_long` |
 | Every call transfers under the transfer rule, 8 channels, 4 slots, after the refused settings are made legal and when its slot is granted between quantum ends | every enabled call | QUANTUM 256 with MSEL 3 and D 3, 8 calls: first transfers in periods 252 to 255 and 568 to 571; QUANTUM 64, 8 calls: 76 to 79 and 202 to 217; QUANTUM 64, 4 calls: 61 to 79; QUANTUM 64, an echo call granted its slot between quantum ends among seven urgent calls without echo: 128; every refusal and send-out frame as the model gives | `make test` (`dv/tests/top_quantum_rule`) |
-| Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
+| Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, `dv/tests/top_release_stress`, concurrent assertion `a_urgent_two_quanta` |
 
 CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 72 min (make test 57 min, then coverage, lint, elab, formal and mutants) while a gate-level simulation ran on other cores for its first 22 minutes. make test passed 542 tests and reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure. Coverage was 99.7 % of lines and 99.5 % of branches with 45 of 45 cover points hit, and formal passed 8 of 8 tasks. The run failed one check, mutants, on five rows whose lines had moved under added waiver reasons. The rows were re-pointed, and the five were run again and killed. This tree then passed `.ci/run` on a clean clone on 8 cores in 19 min, 547 passed and 0 failed. Of the 44 mutants 42 are killed and 2 are waived (Stint-LEC Verification Plan, section 11).
