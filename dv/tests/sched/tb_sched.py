@@ -1296,3 +1296,155 @@ async def scan_release_keeps_age(dut):
     assert not won_at_age_zero, "channel 3 wins without its AGE"
     assert entry.hold and entry.held_full and (3, entry.slot) in result.grants
     env.report("scan_release_keeps_age")
+
+
+# -----------------------------------------------------------------------------
+# Holders without HELD_FULL at a quantum end
+# -----------------------------------------------------------------------------
+class CheckerProbe:
+    """Free-slot FIFO strobes and the antecedent of a_urgent_two_quanta, read
+    from the bound checker at every falling edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.checker = dut.u_slec_sched_alloc_checker
+        self.pops = 0
+        self.pushes = 0
+        self.armed = {}
+        self.task = cocotb.start_soon(self.run())
+
+    def clear(self):
+        self.pops = 0
+        self.pushes = 0
+        self.armed = {}
+
+    async def run(self):
+        checker = self.checker
+        while True:
+            await FallingEdge(self.dut.clk)
+            if not int(self.dut.rst_n.value):
+                continue
+            self.pops += int(checker.free_pop.value)
+            self.pushes += int(checker.free_push.value)
+            if not int(checker.release_step.value):
+                continue
+            channel = int(checker.release_channel_step.value)
+            armed = (int(checker.bound_ok_reg.value) and int(checker.bound_prev_reg.value)
+                     and int(checker.layout_kept_reg.value)
+                     and int(checker.lost_urgent_reg[channel].value)
+                     and int(checker.release_class.value) == model_lib.URGENT
+                     and not int(checker.release_full.value))
+            if armed:
+                self.armed[channel] = bool(int(checker.release_pick.value))
+
+
+@cocotb.test()
+async def partial_winner_keeps_one_slot(dut):
+    """Channels 0 to 3 take every slot at a frame boundary that is not a
+    quantum end, so they hold without HELD_FULL. At the next quantum end all
+    eight channels are urgent at level 3 and 0 to 3 win in walk order. Each
+    must keep its own slot with no grant, CLEAR, release or FIFO access."""
+    env = await start(dut, 79, ready_rate=1.0)
+    assert env.channels == 8 and env.reserve == [0, 0]
+    probe = CheckerProbe(dut)
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+
+    # New calls on every channel, granted in walk order
+    for c in range(env.channels):
+        env.cfg[c]["enable"] = 1
+    result = await env.period(quantum_end=False, cls_updates=active)
+    assert result.grants == [(c, c) for c in range(4)], result.grants
+    assert probe.pops == 4, probe.pops
+    slots = {c: env.model.entries[c].slot for c in range(4)}
+    for c in range(env.channels):
+        entry = env.model.entries[c]
+        assert entry.sticky and entry.age == 0 and not entry.held_full, (c, entry)
+
+    # Quantum end with every channel urgent and waiting
+    probe.clear()
+    result = await env.period(quantum_end=True, cls_updates=active)
+    info = result.info["quantum"]
+    assert info["urgent"] == set(range(env.channels)), info
+    assert info["caps"] and info["full"] == set(), info
+    assert (info["winners"] & info["holders"]) - info["full"] == {0, 1, 2, 3}, info
+    assert not result.grants and not result.releases and not result.copies, result
+    assert not env.log["grants"] and not env.log["releases"] and not env.log["copies"]
+    assert probe.pops == 0 and probe.pushes == 0, (probe.pops, probe.pushes)
+
+    # Winners now hold whole quanta, losers wait with AGE 1
+    for c in range(env.channels):
+        entry = env.model.entries[c]
+        if c < 4:
+            assert entry.hold and entry.slot == slots[c] and entry.held_full, (c, entry)
+            assert entry.age == 0, (c, entry)
+        else:
+            assert not entry.hold and entry.age == 1, (c, entry)
+    assert not env.model.free and env.model.pointer == 4
+    probe.task.cancel()
+    env.report("partial_winner_keeps_one_slot")
+
+
+@cocotb.test()
+async def path_change_after_quantum_grant(dut):
+    """Channel 6 loses a capped quantum end and is granted the last slot by
+    the frame-boundary pass of the same BOUNDARY. A path change in the next
+    quantum clears its HELD_FULL, it loses the next quantum end with AGE 0,
+    gets no slot in that BOUNDARY, and must win the quantum end after it."""
+    env = await start(dut, 83, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    probe = CheckerProbe(dut)
+    env.reserve = [2, 0]
+    for c in range(env.channels):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+
+    # Quantum end 1, with 0 to 2 held back by the tone disabler
+    result = await env.period(quantum_end=True, cls_updates=paused_classes(env, {0, 1, 2}))
+    info = result.info["quantum"]
+    assert info["demand"][0] == 5 and info["quota"][0] == 2 and info["caps"], info
+    assert info["winners"] == {3, 4, 5}, info
+    entry = env.model.entries[6]
+    assert entry.hold and entry.held_full and entry.age == 0
+    assert (6, entry.slot) in result.grants, result.grants
+    assert not env.model.entries[7].hold and env.model.entries[7].age == 1
+    assert env.model.pointer == 1
+
+    # Path change on 6, BYPASS on 3 and 4, new calls on 1 and 2
+    for c in (3, 4):
+        env.cfg[c]["bypass"] = 1
+    env.new_call.update((1, 2))
+    slot = entry.slot
+    updates = paused_classes(env, {0}) + [(6, model_lib.CLS_DTD, 1, 0)]
+    result = await env.period(quantum_end=False, cls_updates=updates)
+    assert entry.hold and entry.slot == slot and not entry.held_full and entry.age == 0
+    assert env.model.channel_class(6, True) == model_lib.URGENT
+    assert sorted(c for c, _ in result.releases) == [3, 4], result.releases
+    assert sorted(c for c, _ in result.grants) == [1, 7], result.grants
+
+    # Quantum end 2. 3 and 4 request again so that the winners take every
+    # slot, because the cap would leave one for the frame-boundary pass,
+    # which would grant it back to 6 and serve its bound.
+    for c in (3, 4):
+        env.cfg[c]["bypass"] = 0
+    probe.clear()
+    result = await env.period(quantum_end=True, cls_updates=paused_classes(env, {0}))
+    info = result.info["quantum"]
+    assert 6 in info["urgent"] and 6 in info["holders"] and 6 not in info["full"], info
+    assert info["winners"] == {1, 2, 3, 7}, info
+    assert (6, slot) in result.releases, result.releases
+    assert not any(c == 6 for c, _ in result.grants), result.grants
+    assert not entry.hold and entry.age == 1
+    assert env.model.pointer == 4 and not env.model.free
+
+    # A period without change, then quantum end 3
+    await env.period(quantum_end=False, cls_updates=paused_classes(env, {0}))
+    assert not entry.hold
+    probe.clear()
+    result = await env.period(quantum_end=True, cls_updates=paused_classes(env, {0}))
+    info = result.info["quantum"]
+    assert 6 in info["urgent"] and 6 not in info["holders"] and 6 in info["winners"], info
+    assert entry.hold and entry.held_full and (6, entry.slot) in result.grants
+    assert probe.armed.get(6) is True, f"a_urgent_two_quanta not armed for 6: {probe.armed}"
+    assert env.worst_streak == 1
+    probe.task.cancel()
+    env.report("path_change_after_quantum_grant")

@@ -24,7 +24,8 @@ SMALL = ["release_before_grant", "changes_while_holding", "free_slot_latency",
          "reserve_change_before_quantum_end", "overdue_push", "path_change_regrant",
          "path_change_regrant_later", "path_change_after_regrant", "path_change_reset",
          "mid_quantum_grant_keeps", "mid_quantum_grant_loses_then_wins", "release_timing_attack",
-         "scan_release_keeps_age"]
+         "scan_release_keeps_age", "partial_winner_keeps_one_slot",
+         "path_change_after_quantum_grant"]
 
 
 def run(name, channels, groups, testcase, seed=1):
