@@ -1754,6 +1754,14 @@ Release timing attack      8, 4, 2      BYPASS timed so that channel 7 is
 Scan release keeps AGE     8, 4, 2      A mid-quantum grantee with AGE 1 stops
                                         requesting and requests again before
                                         the quantum end
+Partial winner keeps slot  8, 4, 2      Channels 0 to 3, granted every slot at
+                                        a frame boundary, win the next quantum
+                                        end among eight new calls and keep
+                                        their slots
+Path change after grant    8, 4, 2      A channel granted at a quantum-end
+                                        BOUNDARY loses HELD_FULL to a path
+                                        change, loses the next quantum end and
+                                        must win the one after
 ========================== ============ =======================================
 
 The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results

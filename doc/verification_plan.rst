@@ -230,6 +230,12 @@ N1      c_overrun_nlp_stall         slec_top           An overrun tick while ``n
                                                        held back                                  (``dv/tests/top_cover``)
 N2      c_near_end_gated            slec_xfer          A frame with near end declared and         ``test_xfer_directed``; ``test_top_reduced``
                                                        NEAR_GATE set
+T2      c_partial_holder_kept,      slec_sched_alloc   An urgent holder without HELD_FULL that    Both by the ``test_sched_directed`` cases
+        c_partial_holder_lost                          wins, or loses, the release pass of a      ``path_change_after_quantum_grant``,
+                                                       quantum end                                ``mid_quantum_grant_loses_then_wins`` and
+                                                                                                  ``release_timing_attack``, the kept point
+                                                                                                  also by ``partial_winner_keeps_one_slot``
+                                                                                                  (``dv/tests/sched``)
 ======= =========================== ================== ========================================== ==============================================
 
 2.5 Detector, tone disabler and transfers
