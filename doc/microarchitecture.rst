@@ -3023,7 +3023,7 @@ Invalid data   After reset from X, one injection per IDLE into data that
 The ASAP7 netlists of the flow are not simulated, and the check does not
 run at the layout size. The netlist had 427,896 cells in the run whose cell
 counts are listed below by kind, 427,952 on the RTL before error correction
-467,364 with it, and 469,042 on the present RTL.
+467,364 with it, and 469,037 on the present RTL.
 
 =================================== ======= ==================================
 Cells                               Count   Source
@@ -3057,10 +3057,9 @@ Invalid data   Passed  Four injections landed, no count, capture or ECC
                        Z, 668 s in the test (11 min 25 s in all)
 ============== ======= ========================================================
 
-On the present RTL (the transfer rule and the reception fix, with QUANTUM_INIT
-64 in the gate-level shell), ``make -C syn gate`` passed all three tests in
-one run of 1,312 s on a netlist of 469,042 cells, with 519 s in the frames
-test and 493 s in the invalid-data test.
+On the present RTL (with QUANTUM_INIT 64 in the gate-level shell), ``make -C
+syn gate`` passed all three tests in one run of 1,011 s on a netlist of 469,037
+cells, with 362 s in the frames test and 411 s in the invalid-data test.
 
 A job without FG-valid must load a zero MAC window (section 5.1). The
 generic-gate multiplier gives its upper 17 product bits unknown for an

@@ -137,7 +137,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps on paths from a flop straight to a fakeram pin, before layout (known issue) | same run |
 | Every unit alone at full size, worst setup slack WC | 0 ps | +440.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
 | Layouts at 16 channels and 256 taps, routed, WC and BC: 16 tops (slec_mem, slec_xfer, slec_sched, slec_egress, slec_dtd, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_lane, slec_bg_step, slec_bg_sum, slec_tone_corr, slec_tone_stream, slec_csr_cfg, slec_csr_stats, slec_csr_events) | 0 DRC, 0 ps setup and hold | Release 1.0: all 16 routed with 0 DRC violations and no unrouted net. With error correction: slec_csr_events, slec_bg_step and slec_xfer laid out again, 0 DRC, worst setup +63.5 ps (slec_bg_step, WC), worst hold +32.1 ps (slec_bg_step, BC); slec_mem not routed after two attempts (known issue). With the scheduler change: slec_sched laid out again, 0 DRC, setup +501.5 and +792.9 ps, hold +40.5 and +36.4 ps (WC, BC). The other eleven tops are unchanged. Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=<n>`, then `make pnr_report`, in syn/ |
-| Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model; injections into invalid data never counted and never unknown | all three passed on this RTL, on a hierarchical netlist of 469,042 cells, in 1,312 s for the three in one run (frames 519 s and invalid data 493 s in the test). Neither traffic run reaches a transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`, `test_gate_ecc_invalid`), `make -C syn gate` |
+| Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model; injections into invalid data never counted and never unknown | all three passed on this RTL, on a hierarchical netlist of 469,037 cells, in 1,011 s for the three in one run (frames 362 s and invalid data 411 s in the test). Neither traffic run reaches a transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`, `test_gate_ecc_invalid`), `make -C syn gate` |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.7 % and 99.5 %, and 45 of 45 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 8.14) | `make formal` |
