@@ -2628,13 +2628,13 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-The units and the block were synthesized at full size and timed at both
-corners by ``make synth`` in ``syn/`` on the present RTL. Every run was made
-by one ``make netlists``, and slec_ingress and the block again by ``make
-netlists RUNS="slec_ingress/full slec_ingress/reduced slec_top/full"`` after
-a change of slec_ingress, into one build, which ``make timing`` timed and
-``make report`` summarized. The figures are listed below in picoseconds. Cell counts include
-the fakeram macros, whose number follows in parentheses.
+The units and the block were synthesized at full size and timed at both corners
+by ``make synth`` in ``syn/`` on the present RTL. Every run was made by ``make
+netlists`` into one build, with slec_sched and the block last (``make netlists
+RUNS="slec_sched/full slec_sched/reduced slec_top/full"``), and ``make timing``
+timed it and ``make report`` summarized it. The figures are listed below in
+picoseconds. Cell counts include the fakeram macros, whose number follows in
+parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
@@ -2644,13 +2644,13 @@ slec_mem     200,006 (484) 648.6    25.9    774.8    -2.3
 slec_fg      57,310 (2)    658.0    31.2    1,324.5  15.4
 slec_bg      224,668 (6)   587.8    25.9    1,343.9  9.2
 slec_xfer    40,918 (10)   750.5    41.3    1,174.0  15.4
-slec_sched   57,091 (2)    739.7    31.2    821.1    14.3
+slec_sched   57,342 (2)    744.1    31.2    819.6    14.1
 slec_csr     100,928 (18)  440.0    33.8    672.4    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
 slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
-slec_top     844,285 (579) 587.8    47.3    1,292.6  -2.3
+slec_top     844,536 (579) 587.8    47.3    1,292.6  -2.3
 ============ ============= ======== ======= ======== =======
 
 No run has negative setup slack at either corner, so no unit was pipelined

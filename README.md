@@ -132,7 +132,7 @@ reasons are listed in the Stint-LEC Known Issues.
 | Suppression hold after the far end stops | one tail plus RELEASE (interface specification, section 6.8) | exactly one tail plus RELEASE, 40 frames at 64 taps (model and RTL) | `dv/tests/top_nlp` (`test_nlp_far_end`), `dv/tests/model` |
 | Answer tone with reversals, disabling time | section 6.9 of the interface specification | model 3 to 7 ms after the first reversal (28 cases); RTL unit 6 ms, 4 to 6 ms next to a lost period; steady tones 25 to 70 Hz off TONE_FREQ never disabled | `dv/tests/model/test_tone.py`, `dv/tests/tone` |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
-| Block at full size, all eleven units, assembled from the unit netlists | | 844,285 cells, of which 579 are fakeram macros | `make synth` in syn/ (Stint-LEC Microarchitecture, section 10.3) |
+| Block at full size, all eleven units, assembled from the unit netlists | | 844,536 cells, of which 579 are fakeram macros | `make synth` in syn/ (Stint-LEC Microarchitecture, section 10.3) |
 | Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +587.8 and +1,292.6 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps on paths from a flop straight to a fakeram pin, before layout (known issue) | same run |
 | Every unit alone at full size, worst setup slack WC | 0 ps | +440.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
