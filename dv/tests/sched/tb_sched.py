@@ -1102,6 +1102,20 @@ def split_groups(env, reserve):
         env.cfg[c]["group"] = 0 if c < 4 else 1
 
 
+async def capped_waiter(dut, seed):
+    """Channels 0, 2, 5 and 7 hold every slot after a quantum end whose cap
+    of group 0 left channel 3 waiting with AGE 1."""
+    env = await start(dut, seed, ready_rate=1.0)
+    split_groups(env, [2, 0])
+    for c in (0, 2, 3, 5, 7):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=paused_urgent(env, set()))
+    assert holding(env) == [0, 2, 5, 7], holding(env)
+    assert env.model.entries[3].age == 1
+    return env
+
+
 @cocotb.test()
 async def mid_quantum_grant_keeps(dut):
     """A channel that lost a quantum end while waiting is granted a freed
@@ -1109,16 +1123,7 @@ async def mid_quantum_grant_keeps(dut):
     level with AGE 1, takes a reserved pick ahead of a new call that comes
     earlier in walk order with AGE 0, and keeps the slot with no CLEAR and
     no release."""
-    env = await start(dut, 61, ready_rate=1.0)
-    split_groups(env, [2, 0])
-
-    # The cap of group 0 leaves 3 waiting with every slot taken
-    for c in (0, 2, 3, 5, 7):
-        env.cfg[c]["enable"] = 1
-    assert env.rule_holds()
-    await env.period(quantum_end=True, cls_updates=paused_urgent(env, set()))
-    assert holding(env) == [0, 2, 5, 7], holding(env)
-    assert env.model.entries[3].age == 1
+    env = await capped_waiter(dut, 61)
 
     # 0 pauses for a period and its slot goes to 3
     result = await env.period(quantum_end=False, cls_updates=paused_urgent(env, {0}))
@@ -1264,16 +1269,8 @@ async def scan_release_keeps_age(dut):
     requesting, so the scan pass releases it. It requests again before the
     quantum end and is overdue there, taking a reserved pick ahead of a new
     call earlier in walk order."""
-    env = await start(dut, 73, ready_rate=1.0)
-    split_groups(env, [2, 0])
-
-    # The cap of group 0 leaves 3 waiting with every slot taken
-    for c in (0, 2, 3, 5, 7):
-        env.cfg[c]["enable"] = 1
-    assert env.rule_holds()
-    await env.period(quantum_end=True, cls_updates=paused_urgent(env, set()))
+    env = await capped_waiter(dut, 73)
     entry = env.model.entries[3]
-    assert holding(env) == [0, 2, 5, 7] and entry.age == 1
 
     # 0 pauses and its slot goes to 3
     await env.period(quantum_end=False, cls_updates=paused_urgent(env, {0}))
