@@ -1345,20 +1345,21 @@ Level Requester
 1     Urgent, waiting, AGE 2
 2     Urgent, waiting, AGE 1
 3     Urgent, waiting, AGE 0
-4     Urgent, holding
+4     Urgent, holding with HELD_FULL
 5     Tracking, waiting, AGE 3
 6     Tracking, waiting, AGE 2
 7     Tracking, waiting, AGE 1
 8     Tracking, waiting, AGE 0
-9     Tracking, holding
+9     Tracking, holding with HELD_FULL
 ===== ===========================================
 
 Levels 0 to 2 are overdue. An overdue channel waited at the previous quantum
-end and lost it, because a holder with HELD_FULL set that loses its slot
-leaves the quantum end with AGE 0 (section 8.6). Ties within a level are broken in walk order,
-which starts at the channel held in the tie pointer and runs up through the
-channel numbers, wrapping at NUM_CHANNELS. The pointer is zero after the
-initialization stream.
+end, lost it and was granted no slot in the rest of that BOUNDARY, because a
+holder with HELD_FULL set that loses its slot leaves the quantum end with AGE 0
+(section 8.6) and a grant in a quantum-end BOUNDARY clears AGE (section 8.7).
+Ties within a level are broken in walk order, which starts at the channel held
+in the tie pointer and runs up through the channel numbers, wrapping at
+NUM_CHANNELS. The pointer is zero after the initialization stream.
 
 8.5 Selection rule
 ------------------
@@ -1387,14 +1388,15 @@ GROUP), R(g) its reservation and S = NUM_SLOTS. The inputs of the walk are:
 
 * q(g) = min(R(g), D(g)),
 * G = S minus the sum of q(g),
-* caps on when an urgent requester is waiting and the sum of D(g) exceeds S,
+* caps on when an urgent requester is waiting (a holder without HELD_FULL
+  included) and the sum of D(g) exceeds S,
   with c(g) = max(q(g), D(g) - R(g)) and overdue candidates exempt.
 
 Winners are the reserved and general picks. A release pass then visits every
 channel. A holder that did not win releases its slot, which is pushed into the
 free-slot FIFO and sent as a release event. A holder that won keeps
-its slot with no copy and takes its current group as GRANT_GROUP. A waiting
-winner is marked with WIN. The release pass runs in walk order, so the slots
+its slot with no copy and takes its current group as GRANT_GROUP, whether or
+not HELD_FULL was set. A winner that holds no slot is marked with WIN. The release pass runs in walk order, so the slots
 enter the FIFO in that order. AGE becomes min(AGE + 1, 3) for a waiting
 requester that did not win, a holder without HELD_FULL included, and zero for
 every other channel, including a holder with HELD_FULL that loses its slot.
@@ -1490,9 +1492,10 @@ slec_csr.
 ----------------------
 
 Every group holds at least min(R(g), D(g)) slots after each quantum end, and a
-requesting holder loses its slot only at a quantum end. An urgent channel
-that loses a quantum end while waiting and is still urgent and waiting at the
-next one wins there, with waiting taken as in section 8.4, provided that:
+requesting holder loses its slot only at a quantum end. An urgent channel that
+loses a quantum end while waiting, is granted no slot in the rest of that
+BOUNDARY and is still urgent and waiting at the next quantum end wins there,
+with waiting taken as in section 8.4, provided that:
 
 * the sum over groups of max(2 min(R(g), D(g)), D(g)) is at most 2 NUM_SLOTS
   at both quantum ends,
@@ -1507,7 +1510,7 @@ again, so an urgent channel that is still waiting wins at the third quantum
 end after the change.
 
 The overdue candidates of a quantum end are the channels that waited at the
-previous one and lost it. They come first in the reserved picks of their
+previous one, lost it and were granted no slot in the rest of its BOUNDARY. They come first in the reserved picks of their
 group and in the general walk, and the caps exempt them, so they all win when
 the sum over groups of max(q(g), O(g)) is at most NUM_SLOTS, where O(g) is the
 number of overdue candidates of group g. The caps keep each group with D(g)
@@ -1545,9 +1548,12 @@ frees the slot of every loser before the grant pass. A quantum end therefore
 picks the winners that it would pick if every such holder were waiting and its
 slot free, and the argument of this section, which counts only candidates,
 winners and losers, holds with waiting taken as in section 8.4. A grant between
-quantum ends neither serves the bound nor restarts it. Every holder with
-HELD_FULL has AGE 0, because a quantum-end grant and a win at a quantum end
-both clear it.
+quantum ends neither serves the bound nor restarts it. A grant in a quantum-end
+BOUNDARY serves it, because the slot is held for the whole next quantum, and
+clears AGE. A channel that then loses HELD_FULL to a new call or a path change
+waits again with AGE 0, so it can lose the next quantum end and wins the one
+after. Every holder with HELD_FULL has AGE 0, because a quantum-end grant and a
+win at a quantum end both clear it.
 
 D(g) changes with the request pattern, so slec_csr must keep the sum over
 groups of max(2 R(g), E(g)) at or below 2 NUM_SLOTS, where E(g) is the number
@@ -1702,9 +1708,11 @@ Random groups (3 seeds)    16, 8, 4     Random configuration, classes,
                                         one group switching between all urgent
                                         and all quiet
 Sharing rule               16, 8, 3     Model only, 400 random scenarios with
-                                        and without the caps
+                                        and without the caps, and 400 from
+                                        random table states with pauses
 Regrouping                 8, 4, 2      Waiting channels disabled and evicted
-                                        holders moved between quantum ends
+                                        whole holders moved between quantum
+                                        ends
 Reservation change         8, 4, 2      The reservation case of section 8.11
 Enable changes             8 and 12     Model only, described below
 Overdue push               8, 4, 2      Overdue channels of group 1 take the
@@ -1715,7 +1723,8 @@ Reservation change push    8, 4, 2      with a disable and a reservation
                                         change
 Spare channel              8 and 9, 4,  Model only, the two-group push with
                            2            a disable, with and without a spare
-                                        channel
+                                        channel, and with the losers granted
+                                        slots in mid-quantum
 Path change regrant        8, 4, 2      A holder with a path change pending
                                         loses its slot at a quantum end and
                                         is granted another in the same
@@ -1732,6 +1741,25 @@ Path change after regrant  8, 4, 2      A holder loses its slot at a quantum
 Path change reset          8, 4, 2      A path change alone on a holder, with
                                         detector updates that must reset
                                         nothing
+Mid-quantum grant keeps    8, 4, 2      A loser with AGE 1 granted a freed
+                                        slot in mid-quantum keeps it at the
+                                        next quantum end ahead of new calls
+Mid-quantum grant loses    8, 4, 2      A mid-quantum grantee with AGE 0 loses
+                                        the next quantum end and must win the
+                                        one after
+Release timing attack      8, 4, 2      BYPASS timed so that channel 7 is
+                                        granted slots only in mid-quantum
+Scan release keeps AGE     8, 4, 2      A mid-quantum grantee with AGE 1 stops
+                                        requesting and requests again before
+                                        the quantum end
+Partial winner keeps slot  8, 4, 2      Channels 0 to 3, granted every slot at
+                                        a frame boundary, win the next quantum
+                                        end among eight new calls and keep
+                                        their slots
+Path change after grant    8, 4, 2      A channel granted at a quantum-end
+                                        BOUNDARY loses HELD_FULL to a path
+                                        change, loses the next quantum end and
+                                        must win the one after
 ========================== ============ =======================================
 
 The size gives NUM_CHANNELS, NUM_SLOTS and NUM_GROUPS. The sharing results
@@ -1741,34 +1769,53 @@ measured by these tests are listed below.
 Measurement                      Result
 ================================ ==============================================
 Urgent quantum ends lost in a    At most 1 in every test, counted as section
-row while waiting                8.11 restarts the bound
+row while waiting                8.11 restarts the bound, with waiting taken as
+                                 in section 8.4
 Holdings per group, all urgent   32 in every group and every quantum (reserving
 at 512 channels                  16 each)
 Holdings per group, review       4, 2 and 2 in every quantum
 groups
 Free slot grant latency          0 periods (granted at the BOUNDARY of the
                                  first period)
-Model without caps               9 of 400 scenarios lose two quantum ends
+Model without caps               31 of 400 scenarios lose two quantum ends
+Model from random table states   At most 1 lost in a row, and 392 of 400
+with pauses                      scenarios meet a partial holding with AGE 1
+                                 or more at a quantum end
+Model with enable changes        No urgent channel loses both quantum ends in
+                                 the 2,347 scenarios at 8 channels and 2,592
+                                 at 12 channels that leave one waiting
+Release timing attack            Channel 7 granted in mid-quantum in quanta 1,
+                                 2, 4 and 6 of the attack, and holding quanta
+                                 3, 5 and 7 whole
 ================================ ==============================================
 
 The regrouping test (``regroup_before_quantum_end``, 8 channels, 4 slots,
-reservations 2 and 0) checks the holder rule of section 8.11. Channels 2 to 5
-of group 0 hold every slot and channels 0, 1, 6 and 7 of group 1 wait as new
-calls, so the first quantum end releases 4 and 5 and leaves 6 and 7 waiting.
-In the next period 0 and 1 are disabled and 4 and 5 move to group 1, with
-every write keeping the rule of section 8.11. At the second quantum end 6 and
-7 are overdue and take the general picks. With AGE raised for evicted
-holders, 4 and 5 would win instead because they come first in walk order.
+reservations 2 and 0) checks the holder rule of section 8.11. Channels 2, 3, 6
+and 7 of group 0 take every slot at a quantum end, and channels 0, 1, 4 and 5
+of group 1 then wait as new calls. Channels 6 and 7 are urgent by ERLE, so the
+first quantum end keeps them by reservation, gives the general picks to 0 and
+1, releases 2 and 3 and leaves 4 and 5 waiting. In the next period 0 and 1 are
+disabled and 2 and 3 move to group 1 and turn urgent, with every write keeping
+the rule of section 8.11. At the second quantum end 4 and 5 are overdue and
+take the general picks. With AGE raised for evicted holders, 2 and 3 would
+win instead because they come first in walk order.
 
 The enable change test runs the model alone from 4,000 random table states
 at 8 channels (4 slots, 2 groups) and 4,000 at 12 channels (6 slots,
 3 groups), each meeting the ownership invariants and the rule of section
-8.11 with nearly every slot held. After a quantum end that leaves an urgent
+8.11 with nearly every slot held. A holder has HELD_FULL set with AGE 0 or
+clear with any AGE, at random, and a waiting channel has any AGE. No group
+has more channels with AGE 1 or more than E(g) - R(g), the most that can have
+lost the quantum end before. After a quantum end that leaves an urgent
 channel waiting, random writes that keep the rule change ENABLE, classes
 change, and a second quantum end follows, with or without a period between.
 No urgent channel may lose both quantum ends while the condition of section
-8.11 holds at both. States in which most slots are free at the first quantum
-end are not reached.
+8.11 holds at both, with waiting taken as in section 8.4, so a grant in the
+period between does not count as a win. States in which most slots are free
+at the first quantum end are not reached. The sharing rule test draws the
+same table states for its runs with pauses, in which every channel stops
+requesting for single periods at random, so slots are freed and granted in
+mid-quantum.
 
 The overdue push test (``overdue_push``, 8 channels, 4 slots, reservations 0
 and 2, channels 0 to 2 in group 0 and 3 to 7 in group 1) makes channels 5 to
@@ -1780,17 +1827,21 @@ run the two sequences of section 8.11 in which an urgent channel loses twice
 after a disable or a reservation change, and ``a_urgent_two_quanta`` must
 stay quiet. The spare channel test runs the push with two groups, 9 channels
 and a disable on the model, and the same writes at 8 channels, where no
-urgent channel loses twice.
+urgent channel loses twice. Both runs are repeated with the losers of group 1
+taking the freed slots in mid-quantum, and they must give the same holders
+and the same runs of losses.
 
 The path change regrant test (``path_change_regrant``, 8 channels, 4 slots,
 reservations 2 and 1) declares a path change on holder 2 in the period of a
-quantum end in which channels 0 and 1 start new calls. The caps leave the
-general pick unmade, so channel 2 is released and then granted the free slot
-by the frame-boundary grant pass of the same BOUNDARY. The next apply pass
-pulses ``bgv_clr`` for that slot only, and its stream entry has
-``slot_reset`` set and ``slot_warm`` clear, while the slots of the new calls
-keep ``slot_warm``. The test asserts each step on the model as well, so it
-fails if the case is not reached.
+quantum end in which channels 0 and 1 start new calls. The path change clears
+HELD_FULL, so channel 2 ranks with AGE 0 behind the new calls, which come
+first in walk order once earlier quantum ends have moved the tie pointer to 5.
+The caps leave the general pick unmade, so channel 2 is released and then
+granted another free slot by the frame-boundary grant pass of the same
+BOUNDARY. The next apply pass pulses ``bgv_clr`` for that slot only, and its
+stream entry has ``slot_reset`` set and ``slot_warm`` clear, while the slots
+of the new calls keep ``slot_warm``. The test asserts each step on the model
+as well, so it fails if the case is not reached.
 
 The path change after regrant test (``path_change_after_regrant``) runs the
 same layout with a poor ERLE instead of a path change on channel 2, so the
@@ -1801,6 +1852,35 @@ entry of the new slot has ``slot_reset`` and ``slot_warm`` set, and the next
 apply pass pulses ``bgv_clr`` for it and ``parkv_clr`` for channel 2, with
 ``slot_warm`` clear in the following entry. Every path change test also
 checks that ``bgv_clr`` and ``parkv_clr`` pulse only in the apply pass.
+
+The mid-quantum grant tests place channels 0 to 3 in group 0 and 4 to 7 in
+group 1 and check the waiting rank of section 8.4. In
+``mid_quantum_grant_keeps`` (reservations 2 and 0) the cap of group 0 leaves
+channel 3 waiting at a quantum end, and in the next period it takes the slot
+that channel 0 frees. At the next quantum end channel 3 ranks at level 2 and
+takes a reserved pick ahead of the new call on channel 1, which comes first
+in walk order, and keeps its slot with no CLEAR and no release.
+``scan_release_keeps_age`` starts the same way, after which channel 3 stops
+requesting for one period and is released by the scan pass. It requests
+again before the quantum end and must win there as an overdue channel. In
+``mid_quantum_grant_loses_then_wins`` (reservations 2 and 1) channel 7 is
+granted a slot in mid-quantum with AGE 0 and loses the reservation of group 1
+to channel 4, which comes first in walk order. It leaves with AGE 1 and must
+win the quantum end after, ahead of the new calls on channels 5 and 6. Each
+of the three tests also runs the deciding quantum end on a copy of the model
+with the AGE of the channel set to 0, and asserts that the channel then
+loses.
+
+The release timing test (``release_timing_attack``, 8 channels, 4 slots, no
+reservations, every channel urgent, quanta of three periods) checks the
+mid-quantum rule of section 8.15 against timed releases. After each quantum
+end the three channels other than 7 that hold no slot set BYPASS, in the next
+period a holder other than 7 sets BYPASS so that its slot goes to channel 7,
+and all four clear BYPASS for the quantum end. Every mid-quantum grant of
+channel 7 must be followed within two quantum ends by a quantum end that it
+wins, and ``a_urgent_two_quanta`` must stay quiet. The test asserts that
+channel 7 loses at least one quantum end as a holder without HELD_FULL. If
+such a holder ranked as a holder, channel 7 would lose every quantum end.
 
 The top-level test ``test_mid_quantum_grant`` (Stint-LEC Verification Plan,
 section 12.2) times BYPASS writes of seven urgent calls without echo so that
@@ -2545,13 +2625,13 @@ synthesis, and no exception is written for them.
 10.3 Results
 ------------
 
-The units and the block were synthesized at full size and timed at both
-corners by ``make synth`` in ``syn/`` on the present RTL. Every run was made
-by one ``make netlists``, and slec_ingress and the block again by ``make
-netlists RUNS="slec_ingress/full slec_ingress/reduced slec_top/full"`` after
-a change of slec_ingress, into one build, which ``make timing`` timed and
-``make report`` summarized. The figures are listed below in picoseconds. Cell counts include
-the fakeram macros, whose number follows in parentheses.
+The units and the block were synthesized at full size and timed at both corners
+by ``make synth`` in ``syn/`` on the present RTL. Every run was made by ``make
+netlists`` into one build, with slec_sched and the block last (``make netlists
+RUNS="slec_sched/full slec_sched/reduced slec_top/full"``), and ``make timing``
+timed it and ``make report`` summarized it. The figures are listed below in
+picoseconds. Cell counts include the fakeram macros, whose number follows in
+parentheses.
 
 ============ ============= ======== ======= ======== =======
 Run          Cells         Setup WC Hold WC Setup BC Hold BC
@@ -2561,13 +2641,13 @@ slec_mem     200,006 (484) 648.6    25.9    774.8    -2.3
 slec_fg      57,310 (2)    658.0    31.2    1,324.5  15.4
 slec_bg      224,668 (6)   587.8    25.9    1,343.9  9.2
 slec_xfer    40,918 (10)   750.5    41.3    1,174.0  15.4
-slec_sched   57,091 (2)    739.7    31.2    821.1    14.3
+slec_sched   57,342 (2)    744.1    31.2    819.6    14.1
 slec_csr     100,928 (18)  440.0    33.8    672.4    20.1
 slec_egress  5,956 (0)     1,187.6  25.9    1,381.1  27.2
 slec_dtd     28,859 (15)   468.6    25.9    1,017.4  -2.3
 slec_nlp     21,011 (6)    788.8    33.8    1,269.2  15.4
 slec_tone    65,949 (14)   653.9    25.9    1,128.7  1.4
-slec_top     844,285 (579) 587.8    47.3    1,292.6  -2.3
+slec_top     844,536 (579) 587.8    47.3    1,292.6  -2.3
 ============ ============= ======== ======= ======== =======
 
 No run has negative setup slack at either corner, so no unit was pipelined
@@ -2791,28 +2871,32 @@ repeats the check on the layouts already made.
 
 Release 1.0 laid out every top of section 10.5 in one build, and one ``make
 pnr_report`` run timed all 16 at both corners. The layouts were made with
-``make layouts PNR_TOPS="<tops>"`` in ``syn/``, with ``PNR_CORES`` of 2 for
-the small tops and 3 to 6 for the large ones, one or two tops at a time.
-Error correction changed the RTL of four tops. slec_csr_events and
-slec_bg_step were laid out again on it in a second build with ``PNR_CORES`` of
-2 and timed by ``make pnr_report PNR_TOPS="slec_csr_events slec_bg_step"``,
-and their rows below come from that build. slec_xfer was laid out on it in a
-third build with ``PNR_CORES`` of 3 (52 minutes, 33 of them in the detailed
-router, at a peak of 10.9 GB) and timed by ``make pnr_report
-PNR_TOPS=slec_xfer``. The RTL of the other twelve tops is unchanged, and
-their rows are those of the release 1.0 build. The slec_mem row is the release 1.0
-unit (nine macros on a die of 183 x 167 um), because the unit with error
-correction has no routed layout (see the end of this section). The tops are listed below with the figures of make pnr_report, in
-picoseconds and square microns. No top has an unrouted net. The reset columns
-give the worst setup or hold slack of any path from ``rst_n`` or from a reset
-stage flop, and "none" marks a datapath part without a reset.
+``make layouts PNR_TOPS="<tops>"`` in ``syn/``, with ``PNR_CORES`` of 2 for the
+small tops and 3 to 6 for the large ones, one or two tops at a time. Error
+correction changed the RTL of four tops. slec_csr_events and slec_bg_step were
+laid out again on it in a second build with ``PNR_CORES`` of 2 and timed by
+``make pnr_report PNR_TOPS="slec_csr_events slec_bg_step"``, and their rows
+below come from that build. slec_xfer was laid out on it in a third build with
+``PNR_CORES`` of 3 (52 minutes, 33 of them in the detailed router, at a peak of
+10.9 GB) and timed by ``make pnr_report PNR_TOPS=slec_xfer``. The scheduler
+change of section 8.4 changed slec_sched, which was laid out again in a fourth
+build with ``PNR_CORES`` of 4 (43 minutes, 30 of them in the detailed router,
+at a peak of 11.4 GB) and timed by ``make pnr_report PNR_TOPS=slec_sched``. The
+RTL of the other eleven tops is unchanged, and their rows are those of the
+release 1.0 build. The slec_mem row is the release 1.0 unit (nine macros on a
+die of 183 x 167 um), because the unit with error correction has no routed
+layout (see the end of this section). The tops are listed below with the
+figures of make pnr_report, in picoseconds and square microns. No top has an
+unrouted net. The reset columns give the worst setup or hold slack of any path
+from ``rst_n`` or from a reset stage flop, and "none" marks a datapath part
+without a reset.
 
 ================ ========== ========= === ======== ======= ======== ======== ======= ========
 Top              Cells      Area      DRC Setup WC Hold WC Reset WC Setup BC Hold BC Reset BC
 ================ ========== ========= === ======== ======= ======== ======== ======= ========
 slec_mem         22,610     19,488.0  0   508.2    20.0    32.0     711.6    1.7     14.6
 slec_xfer        35,566     5,265.2   0   379.5    70.4    70.4     932.9    43.5    46.3
-slec_sched       29,119     4,046.6   0   478.2    51.7    51.7     798.2    36.8    36.8
+slec_sched       29,114     4,033.9   0   501.5    40.5    40.5     792.9    36.4    38.4
 slec_egress      5,904      872.2     0   1,047.1  32.3    34.9     1,295.4  30.4    38.3
 slec_dtd         19,255     9,551.3   0   516.7    0.2     36.9     957.2    2.8     33.0
 slec_nlp         31,471     4,518.7   0   418.8    56.9    56.9     983.1    41.3    41.3
@@ -2849,9 +2933,9 @@ output ``rd_raw``, and the worst flop-to-macro path, from the assembly word to
 input pins below zero (OpenSTA on the routed database and its parasitics).
 
 The detailed router took 22 to 27 minutes with four threads for slec_nlp,
-slec_fg_mac and slec_ingress_rx, at a peak of 10.4, 11.5 and 8.8 GB. slec_sched
-and the release 1.0 slec_mem, laid out again with six threads, took 17 and 20
-minutes at a peak of 12.0 and 12.7 GB.
+slec_fg_mac and slec_ingress_rx, at a peak of 10.4, 11.5 and 8.8 GB. The
+release 1.0 slec_mem, laid out again with six threads, took 20 minutes at a
+peak of 12.7 GB.
 
 slec_mem with error correction (56,819 cells and 11 macros at the layout
 size) was laid out by ``make layouts PNR_TOPS=slec_mem PNR_CORES=4`` on the
@@ -2936,7 +3020,7 @@ Invalid data   After reset from X, one injection per IDLE into data that
 The ASAP7 netlists of the flow are not simulated, and the check does not
 run at the layout size. The netlist had 427,896 cells in the run whose cell
 counts are listed below by kind, 427,952 on the RTL before error correction
-467,364 with it, and 469,042 on the present RTL.
+467,364 with it, and 469,037 on the present RTL.
 
 =================================== ======= ==================================
 Cells                               Count   Source
@@ -2970,10 +3054,9 @@ Invalid data   Passed  Four injections landed, no count, capture or ECC
                        Z, 668 s in the test (11 min 25 s in all)
 ============== ======= ========================================================
 
-On the present RTL (the transfer rule and the reception fix, with QUANTUM_INIT
-64 in the gate-level shell), ``make -C syn gate`` passed all three tests in
-one run of 1,312 s on a netlist of 469,042 cells, with 519 s in the frames
-test and 493 s in the invalid-data test.
+On the present RTL (with QUANTUM_INIT 64 in the gate-level shell), ``make -C
+syn gate`` passed all three tests in one run of 1,011 s on a netlist of 469,037
+cells, with 362 s in the frames test and 411 s in the invalid-data test.
 
 A job without FG-valid must load a zero MAC window (section 5.1). The
 generic-gate multiplier gives its upper 17 product bits unknown for an

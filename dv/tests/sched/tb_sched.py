@@ -3,6 +3,7 @@
 # Slot allocation cocotb tests against the transaction model
 # =============================================================================
 
+import copy
 import os
 import random
 import sys
@@ -1066,3 +1067,381 @@ async def stats_before_alloc_done(dut):
     urgent = [(c, model_lib.CLS_XFER, 1, 1) for c in range(env.channels)]
     for _ in range(3 * env.quantum):
         await env.period(cls_updates=urgent)
+
+
+# -----------------------------------------------------------------------------
+# Slots granted between quantum ends
+# -----------------------------------------------------------------------------
+def paused_urgent(env, paused):
+    """Every channel active and urgent by ERLE, the paused ones with the tone
+    disabler's detection set."""
+    updates = [(c, model_lib.CLS_XFER, 1, 1) for c in range(env.channels)]
+    updates += [(c, model_lib.CLS_TONE, 0, int(c not in paused)) for c in range(env.channels)]
+    return updates
+
+
+async def probed_quantum_end(env, cls_updates, channel, **fields):
+    """A quantum-end period, and whether channel would also win it if its
+    entry held the given fields, taken from a copy of the model."""
+    await env.commit()
+    await env.process(cls_updates)
+    probe = copy.deepcopy(env.model)
+    for name, value in fields.items():
+        setattr(probe.entries[channel], name, value)
+    won = channel in probe.boundary(True, reserve=env.reserve).info["quantum"]["winners"]
+    result = await env.boundary(True)
+    await env.cycles(3)
+    return result, won
+
+
+def split_groups(env, reserve):
+    """Channels 0 to 3 in group 0 and 4 to 7 in group 1."""
+    assert env.channels == 8 and env.groups == 2
+    env.reserve = reserve
+    for c in range(env.channels):
+        env.cfg[c]["group"] = 0 if c < 4 else 1
+
+
+async def capped_waiter(dut, seed):
+    """Channels 0, 2, 5 and 7 hold every slot after a quantum end whose cap
+    of group 0 left channel 3 waiting with AGE 1."""
+    env = await start(dut, seed, ready_rate=1.0)
+    split_groups(env, [2, 0])
+    for c in (0, 2, 3, 5, 7):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=True, cls_updates=paused_urgent(env, set()))
+    assert holding(env) == [0, 2, 5, 7], holding(env)
+    assert env.model.entries[3].age == 1
+    return env
+
+
+@cocotb.test()
+async def mid_quantum_grant_keeps(dut):
+    """A channel that lost a quantum end while waiting is granted a freed
+    slot in mid-quantum. At the next quantum end it ranks at its waiting
+    level with AGE 1, takes a reserved pick ahead of a new call that comes
+    earlier in walk order with AGE 0, and keeps the slot with no CLEAR and
+    no release."""
+    env = await capped_waiter(dut, 61)
+
+    # 0 pauses for a period and its slot goes to 3
+    result = await env.period(quantum_end=False, cls_updates=paused_urgent(env, {0}))
+    entry = env.model.entries[3]
+    assert result.grants == [(3, entry.slot)], result.grants
+    assert not entry.held_full and entry.age == 1
+    slot = entry.slot
+
+    # New calls on 1, 4 and 6, then 3 outranks 0 and 1 at the quantum end
+    for c in (1, 4, 6):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    assert env.model.pointer == 0
+    result, won_at_age_zero = await probed_quantum_end(env, paused_urgent(env, set()), 3, age=0)
+    info = result.info["quantum"]
+    assert 3 in info["winners"] and 3 not in info["full"] and 1 not in info["winners"]
+    assert not won_at_age_zero, "channel 3 wins without its AGE"
+    assert entry.hold and entry.slot == slot and entry.held_full and entry.age == 0
+    assert not any(channel == 3 for channel, _ in result.releases + result.grants)
+    assert not any(command[1] == 3 for command in result.copies), result.copies
+    env.report("mid_quantum_grant_keeps")
+
+
+@cocotb.test()
+async def mid_quantum_grant_loses_then_wins(dut):
+    """A channel granted a slot in mid-quantum with AGE 0 ranks at level 3
+    at the next quantum end and loses the reservation of its group to an
+    urgent waiter earlier in walk order. It leaves with AGE 1 and must win
+    the quantum end after, ahead of new calls earlier in walk order, and
+    hold the slot for the whole quantum."""
+    env = await start(dut, 67, ready_rate=1.0)
+    split_groups(env, [2, 1])
+
+    # 1, 2, 3 and 7 take every slot at a frame boundary, and 4 waits
+    for c in (1, 2, 3, 7):
+        env.cfg[c]["enable"] = 1
+    await env.period(quantum_end=False, cls_updates=paused_urgent(env, set()))
+    env.cfg[4]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=False, cls_updates=paused_urgent(env, set()))
+    assert holding(env) == [1, 2, 3, 7], holding(env)
+    assert not any(env.model.entries[c].held_full for c in (1, 2, 3, 7))
+    assert env.model.entries[7].age == 0
+    slot = env.model.entries[7].slot
+
+    # 4 takes the reservation of group 1 and the cap leaves no general pick
+    result = await env.period(quantum_end=True, cls_updates=paused_urgent(env, set()))
+    info = result.info["quantum"]
+    assert 7 in info["urgent"] and 7 not in info["full"]
+    assert 4 in info["winners"] and 7 not in info["winners"]
+    assert (7, slot) in result.releases, result.releases
+    entry = env.model.entries[7]
+    assert not entry.hold and entry.age == 1
+
+    # New calls on 0, 5 and 6 wait, then 7 takes the reservation of group 1
+    for c in (0, 5, 6):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    await env.period(quantum_end=False, cls_updates=paused_urgent(env, set()))
+    assert not entry.hold
+    assert env.model.walk().index(5) < env.model.walk().index(7)
+    result, won_at_age_zero = await probed_quantum_end(env, paused_urgent(env, set()), 7, age=0)
+    assert 7 in result.info["quantum"]["winners"], result.info["quantum"]
+    assert not won_at_age_zero, "channel 7 wins without its AGE"
+    assert entry.hold and entry.held_full and (7, entry.slot) in result.grants
+    env.report("mid_quantum_grant_loses_then_wins")
+
+
+@cocotb.test()
+async def release_timing_attack(dut):
+    """Every channel is urgent and no group reserves a slot. After each
+    quantum end the three channels other than 7 that hold no slot set
+    BYPASS, a holder other than 7 then sets BYPASS so that its slot goes to
+    7 at the next BOUNDARY, and all four clear BYPASS for the quantum end.
+    Each mid-quantum grant of 7 must be followed by a whole holding within
+    two quantum ends."""
+    env = await start(dut, 71, ready_rate=1.0)
+    assert env.channels == 8
+    quanta = 6
+    urgent = paused_urgent(env, set())
+
+    # Quantum ends without requesters move the tie pointer to 4
+    for _ in range(4):
+        await env.period(quantum_end=True)
+    assert env.model.pointer == 4
+
+    # New calls on 0 to 6 at a quantum end leave 1, 2 and 3 waiting, and 7
+    # starts its call after it
+    for c in range(7):
+        env.cfg[c]["enable"] = 1
+    await env.period(quantum_end=True, cls_updates=urgent)
+    assert holding(env) == [0, 4, 5, 6], holding(env)
+    env.cfg[7]["enable"] = 1
+
+    ends = 0
+    grants = []
+    whole = []
+    part_losses = 0
+    for _ in range(quanta):
+        entry = env.model.entries[7]
+
+        # Channels left without a slot step aside
+        waiting = [c for c in env.model.walk() if c != 7 and not env.model.entries[c].hold]
+        for c in waiting[:3]:
+            env.cfg[c]["bypass"] = 1
+        await env.period(quantum_end=False, cls_updates=urgent)
+
+        # A holder steps aside so that 7 takes its slot
+        if not entry.hold:
+            holder = next(c for c in env.model.walk() if c != 7 and env.model.entries[c].hold)
+            env.cfg[holder]["bypass"] = 1
+            result = await env.period(quantum_end=False, cls_updates=urgent)
+            assert result.grants == [(7, entry.slot)], result.grants
+            assert not entry.held_full
+            grants.append(ends)
+        else:
+            await env.period(quantum_end=False, cls_updates=urgent)
+
+        # Every channel requests at the quantum end
+        for c in range(env.channels):
+            env.cfg[c]["bypass"] = 0
+        part = entry.hold and not entry.held_full
+        await env.period(quantum_end=True, cls_updates=urgent)
+        ends += 1
+        if entry.hold and entry.held_full:
+            whole.append(ends)
+        elif part:
+            part_losses += 1
+
+    for granted in grants:
+        assert any(granted < end <= granted + 2 for end in whole), (
+            f"channel 7 granted in mid-quantum after quantum end {granted}, "
+            f"whole holdings from quantum ends {whole}")
+    assert len(grants) >= 2 and part_losses >= 1, (grants, part_losses)
+    dut._log.info("release_timing_attack: mid-quantum grants of 7 after quantum ends %s, "
+                  "whole holdings from %s", grants, whole)
+    env.report("release_timing_attack")
+
+
+@cocotb.test()
+async def scan_release_keeps_age(dut):
+    """A channel with AGE 1 is granted a slot in mid-quantum and then stops
+    requesting, so the scan pass releases it. It requests again before the
+    quantum end and is overdue there, taking a reserved pick ahead of a new
+    call earlier in walk order."""
+    env = await capped_waiter(dut, 73)
+    entry = env.model.entries[3]
+
+    # 0 pauses and its slot goes to 3
+    await env.period(quantum_end=False, cls_updates=paused_urgent(env, {0}))
+    assert entry.hold and not entry.held_full and entry.age == 1
+    slot = entry.slot
+
+    # 3 pauses, the scan pass releases it, and 0 takes the slot back
+    result = await env.period(quantum_end=False, cls_updates=paused_urgent(env, {3}))
+    assert (3, slot) in result.releases and result.grants == [(0, slot)], result
+    assert not entry.hold and not entry.held_full and entry.age == 1
+
+    # 3 requests again among new calls on 1, 4 and 6
+    for c in (1, 4, 6):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+    assert env.model.pointer == 0
+    result, won_at_age_zero = await probed_quantum_end(env, paused_urgent(env, set()), 3, age=0)
+    info = result.info["quantum"]
+    assert 3 in info["winners"] and 1 not in info["winners"], info
+    assert not won_at_age_zero, "channel 3 wins without its AGE"
+    assert entry.hold and entry.held_full and (3, entry.slot) in result.grants
+    env.report("scan_release_keeps_age")
+
+
+# -----------------------------------------------------------------------------
+# Holders without HELD_FULL at a quantum end
+# -----------------------------------------------------------------------------
+class CheckerProbe:
+    """Free-slot FIFO strobes and the antecedent of a_urgent_two_quanta, read
+    from the bound checker at every falling edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.checker = dut.u_slec_sched_alloc_checker
+        self.pops = 0
+        self.pushes = 0
+        self.armed = {}
+        self.task = cocotb.start_soon(self.run())
+
+    def clear(self):
+        self.pops = 0
+        self.pushes = 0
+        self.armed = {}
+
+    async def run(self):
+        checker = self.checker
+        while True:
+            await FallingEdge(self.dut.clk)
+            if not int(self.dut.rst_n.value):
+                continue
+            self.pops += int(checker.free_pop.value)
+            self.pushes += int(checker.free_push.value)
+            if not int(checker.release_step.value):
+                continue
+            channel = int(checker.release_channel_step.value)
+            armed = (int(checker.bound_ok_reg.value) and int(checker.bound_prev_reg.value)
+                     and int(checker.layout_kept_reg.value)
+                     and int(checker.lost_urgent_reg[channel].value)
+                     and int(checker.release_class.value) == model_lib.URGENT
+                     and not int(checker.release_full.value))
+            if armed:
+                self.armed[channel] = bool(int(checker.release_pick.value))
+
+
+@cocotb.test()
+async def partial_winner_keeps_one_slot(dut):
+    """Channels 0 to 3 take every slot at a frame boundary that is not a
+    quantum end, so they hold without HELD_FULL. At the next quantum end all
+    eight channels are urgent at level 3 and 0 to 3 win in walk order. Each
+    must keep its own slot with no grant, CLEAR, release or FIFO access."""
+    env = await start(dut, 79, ready_rate=1.0)
+    assert env.channels == 8 and env.reserve == [0, 0]
+    probe = CheckerProbe(dut)
+    active = [(c, model_lib.CLS_XFER, 0, 1) for c in range(env.channels)]
+
+    # New calls on every channel, granted in walk order
+    for c in range(env.channels):
+        env.cfg[c]["enable"] = 1
+    result = await env.period(quantum_end=False, cls_updates=active)
+    assert result.grants == [(c, c) for c in range(4)], result.grants
+    assert probe.pops == 4, probe.pops
+    slots = {c: env.model.entries[c].slot for c in range(4)}
+    for c in range(env.channels):
+        entry = env.model.entries[c]
+        assert entry.sticky and entry.age == 0 and not entry.held_full, (c, entry)
+
+    # Quantum end with every channel urgent and waiting
+    probe.clear()
+    result = await env.period(quantum_end=True, cls_updates=active)
+    info = result.info["quantum"]
+    assert info["urgent"] == set(range(env.channels)), info
+    assert info["caps"] and info["full"] == set(), info
+    assert (info["winners"] & info["holders"]) - info["full"] == {0, 1, 2, 3}, info
+    assert not result.grants and not result.releases and not result.copies, result
+    assert not env.log["grants"] and not env.log["releases"] and not env.log["copies"]
+    assert probe.pops == 0 and probe.pushes == 0, (probe.pops, probe.pushes)
+
+    # Winners now hold whole quanta, losers wait with AGE 1
+    for c in range(env.channels):
+        entry = env.model.entries[c]
+        if c < 4:
+            assert entry.hold and entry.slot == slots[c] and entry.held_full, (c, entry)
+            assert entry.age == 0, (c, entry)
+        else:
+            assert not entry.hold and entry.age == 1, (c, entry)
+    assert not env.model.free and env.model.pointer == 4
+    probe.task.cancel()
+    env.report("partial_winner_keeps_one_slot")
+
+
+@cocotb.test()
+async def path_change_after_quantum_grant(dut):
+    """Channel 6 loses a capped quantum end and is granted the last slot by
+    the frame-boundary pass of the same BOUNDARY. A path change in the next
+    quantum clears its HELD_FULL, it loses the next quantum end with AGE 0,
+    gets no slot in that BOUNDARY, and must win the quantum end after it."""
+    env = await start(dut, 83, ready_rate=1.0)
+    assert env.channels == 8 and env.groups == 2
+    probe = CheckerProbe(dut)
+    env.reserve = [2, 0]
+    for c in range(env.channels):
+        env.cfg[c]["enable"] = 1
+    assert env.rule_holds()
+
+    # Quantum end 1, with 0 to 2 held back by the tone disabler
+    result = await env.period(quantum_end=True, cls_updates=paused_classes(env, {0, 1, 2}))
+    info = result.info["quantum"]
+    assert info["demand"][0] == 5 and info["quota"][0] == 2 and info["caps"], info
+    assert info["winners"] == {3, 4, 5}, info
+    entry = env.model.entries[6]
+    assert entry.hold and entry.held_full and entry.age == 0
+    assert (6, entry.slot) in result.grants, result.grants
+    assert not env.model.entries[7].hold and env.model.entries[7].age == 1
+    assert env.model.pointer == 1
+
+    # Path change on 6, BYPASS on 3 and 4, new calls on 1 and 2
+    for c in (3, 4):
+        env.cfg[c]["bypass"] = 1
+    env.new_call.update((1, 2))
+    slot = entry.slot
+    updates = paused_classes(env, {0}) + [(6, model_lib.CLS_DTD, 1, 0)]
+    result = await env.period(quantum_end=False, cls_updates=updates)
+    assert entry.hold and entry.slot == slot and not entry.held_full and entry.age == 0
+    assert env.model.channel_class(6, True) == model_lib.URGENT
+    assert sorted(c for c, _ in result.releases) == [3, 4], result.releases
+    assert sorted(c for c, _ in result.grants) == [1, 7], result.grants
+
+    # Quantum end 2. 3 and 4 request again so that the winners take every
+    # slot, because the cap would leave one for the frame-boundary pass,
+    # which would grant it back to 6 and serve its bound.
+    for c in (3, 4):
+        env.cfg[c]["bypass"] = 0
+    probe.clear()
+    result = await env.period(quantum_end=True, cls_updates=paused_classes(env, {0}))
+    info = result.info["quantum"]
+    assert 6 in info["urgent"] and 6 in info["holders"] and 6 not in info["full"], info
+    assert info["winners"] == {1, 2, 3, 7}, info
+    assert (6, slot) in result.releases, result.releases
+    assert not any(c == 6 for c, _ in result.grants), result.grants
+    assert not entry.hold and entry.age == 1
+    assert env.model.pointer == 4 and not env.model.free
+
+    # A period without change, then quantum end 3
+    await env.period(quantum_end=False, cls_updates=paused_classes(env, {0}))
+    assert not entry.hold
+    probe.clear()
+    result = await env.period(quantum_end=True, cls_updates=paused_classes(env, {0}))
+    info = result.info["quantum"]
+    assert 6 in info["urgent"] and 6 not in info["holders"] and 6 in info["winners"], info
+    assert entry.hold and entry.held_full and (6, entry.slot) in result.grants
+    assert probe.armed.get(6) is True, f"a_urgent_two_quanta not armed for 6: {probe.armed}"
+    assert env.worst_streak == 1
+    probe.task.cancel()
+    env.report("path_change_after_quantum_grant")

@@ -45,7 +45,7 @@ patrol scrubber. The block runs from one 450 MHz clock in the ASAP7 flow.
 | Foreground convolution, 16 lanes, 48-bit accumulators | Built |
 | Background NLMS and IPNLMS with weighted normalization, 16 lanes | Built |
 | Two-model transfer control with hangover, ERL and ERLE | Built |
-| Slot scheduler with classes, group reservations and caps; parks and warm loads made by the background engine in PROCESS; QUANTUM kept at or above the transfer span (D + 1) x M/8 of every enabled channel by the register block | Built |
+| Slot scheduler with classes, group reservations and caps; parks and warm loads made by the background engine in PROCESS; QUANTUM kept at or above the transfer span (D + 1) x M/8 of every enabled channel by the register block; a slot granted between quantum ends ranked as waiting at the next one, so that its call can win a whole quantum | Built |
 | Near-end speech and echo path change detection (slec_dtd), slot reset on a path change, background ERLE drop gate on transfers | Built |
 | Residual echo suppression with comfort noise (slec_nlp) | Built |
 | Single-tone disabler with phase-reversal detection (slec_tone) | Built |
@@ -59,13 +59,19 @@ later work, error correction on the model and history memories. Every feature
 is built and `.ci/run` passes. The register block refuses a QUANTUM below the
 transfer span of an enabled channel (Stint-LEC Interface Specification,
 section 7.2), because with a shorter quantum a call could never transfer when
-urgent calls outnumber the slots. make synth runs to its report on this RTL.
+urgent calls outnumber the slots. A slot granted between quantum ends ranks
+at the next quantum end as if its channel were still waiting, so release
+timing of other calls cannot keep an urgent call from a whole quantum while
+the conditions of the two-quanta bound hold (Stint-LEC Microarchitecture,
+section 8.15). make synth runs to its report on this RTL.
 Of the layout tops that error correction changed, slec_csr_events,
 slec_bg_step and slec_xfer were laid out again and route without violations
 or negative slack. slec_mem has no routed layout after two attempts: at
 56,819 cells it is past the split size and outgrows the machine in detailed
-routing (Stint-LEC Known Issues, section 1.4). The transfer rule and the
-reception fix change only parts that are timed by synthesis alone. The Known
+routing (Stint-LEC Known Issues, section 1.4). slec_sched was laid out again
+on the scheduler change and routes without violations or negative slack. The
+transfer rule and the reception fix change only parts that are timed by
+synthesis alone. The Known
 Issues list no data corruption or hang. They list every target that is
 missed, every weakness found, and the sign-off limits that remain: the
 slec_mem layout, the parts of five units that are timed by synthesis alone
@@ -128,18 +134,18 @@ reasons are listed in the Stint-LEC Known Issues.
 | Suppression hold after the far end stops | one tail plus RELEASE (interface specification, section 6.8) | exactly one tail plus RELEASE, 40 frames at 64 taps (model and RTL) | `dv/tests/top_nlp` (`test_nlp_far_end`), `dv/tests/model` |
 | Answer tone with reversals, disabling time | section 6.9 of the interface specification | model 3 to 7 ms after the first reversal (28 cases); RTL unit 6 ms, 4 to 6 ms next to a lost period; steady tones 25 to 70 Hz off TONE_FREQ never disabled | `dv/tests/model/test_tone.py`, `dv/tests/tone` |
 | Transfer evaluation pass at 512 channels | | 525 cycles | `make test` (`dv/tests/xfer`) |
-| Block at full size, all eleven units, assembled from the unit netlists | | 844,285 cells, of which 579 are fakeram macros | `make synth` in syn/ (Stint-LEC Microarchitecture, section 10.3) |
+| Block at full size, all eleven units, assembled from the unit netlists | | 844,536 cells, of which 579 are fakeram macros | `make synth` in syn/ (Stint-LEC Microarchitecture, section 10.3) |
 | Worst setup slack at 450 MHz, block at full size, WC and BC | 0 ps | +587.8 and +1,292.6 ps | same run |
 | Worst hold slack, block at full size, WC and BC | 0 ps | +47.3 and -2.3 ps on paths from a flop straight to a fakeram pin, before layout (known issue) | same run |
 | Every unit alone at full size, worst setup slack WC | 0 ps | +440.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
-| Layouts at 16 channels and 256 taps, routed, WC and BC: 16 tops (slec_mem, slec_xfer, slec_sched, slec_egress, slec_dtd, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_lane, slec_bg_step, slec_bg_sum, slec_tone_corr, slec_tone_stream, slec_csr_cfg, slec_csr_stats, slec_csr_events) | 0 DRC, 0 ps setup and hold | Release 1.0: all 16 routed with 0 DRC violations and no unrouted net. With error correction: slec_csr_events, slec_bg_step and slec_xfer laid out again, 0 DRC, worst setup +63.5 ps (slec_bg_step, WC), worst hold +32.1 ps (slec_bg_step, BC); slec_mem not routed after two attempts (known issue). The other twelve tops are unchanged. Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=<n>`, then `make pnr_report`, in syn/ |
-| Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model; injections into invalid data never counted and never unknown | all three passed on this RTL, on a hierarchical netlist of 469,042 cells, in 1,312 s for the three in one run (frames 519 s and invalid data 493 s in the test). Neither traffic run reaches a transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`, `test_gate_ecc_invalid`), `make -C syn gate` |
+| Layouts at 16 channels and 256 taps, routed, WC and BC: 16 tops (slec_mem, slec_xfer, slec_sched, slec_egress, slec_dtd, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_lane, slec_bg_step, slec_bg_sum, slec_tone_corr, slec_tone_stream, slec_csr_cfg, slec_csr_stats, slec_csr_events) | 0 DRC, 0 ps setup and hold | Release 1.0: all 16 routed with 0 DRC violations and no unrouted net. With error correction: slec_csr_events, slec_bg_step and slec_xfer laid out again, 0 DRC, worst setup +63.5 ps (slec_bg_step, WC), worst hold +32.1 ps (slec_bg_step, BC); slec_mem not routed after two attempts (known issue). With the scheduler change: slec_sched laid out again, 0 DRC, setup +501.5 and +792.9 ps, hold +40.5 and +36.4 ps (WC, BC). The other eleven tops are unchanged. Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=<n>`, then `make pnr_report`, in syn/ |
+| Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model; injections into invalid data never counted and never unknown | all three passed on this RTL, on a hierarchical netlist of 469,037 cells, in 1,011 s for the three in one run (frames 362 s and invalid data 411 s in the test). Neither traffic run reaches a transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`, `test_gate_ecc_invalid`), `make -C syn gate` |
 | Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.7 % and 99.5 %, and 45 of 45 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 8.14) | `make formal` |
 | SECDED codec at one codeword: every single error corrected, every double error detected | proof | proved, and run exhaustively in simulation (64,042 codewords) | `make formal`, `make test` (`dv/tests/ecc`) |
 | Error correction against the block model: corrected and uncorrectable errors in every memory, invalid regions, scrubber, injection, resets, random injections | every frame and log register | 15 tests passed, 305 s of CPU; 2 slow random runs of 600 periods passed (371 and 352 injections) | `make test` (`dv/tests/top_ecc`), slow `dv/tests/top_ecc/test_top_ecc.py::test_ecc_random_long` |
 | Every call transfers under the transfer rule, 8 channels, 4 slots, after the refused settings are made legal and when its slot is granted between quantum ends | every enabled call | QUANTUM 256 with MSEL 3 and D 3, 8 calls: first transfers in periods 252 to 255 and 568 to 571; QUANTUM 64, 8 calls: 76 to 79 and 202 to 217; QUANTUM 64, 4 calls: 61 to 79; QUANTUM 64, an echo call granted its slot between quantum ends among seven urgent calls without echo: 128; every refusal and send-out frame as the model gives | `make test` (`dv/tests/top_quantum_rule`) |
-| Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, concurrent assertion `a_urgent_two_quanta` |
+| Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, `dv/tests/top_release_stress`, concurrent assertion `a_urgent_two_quanta` |
 
 CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 72 min (make test 57 min, then coverage, lint, elab, formal and mutants) while a gate-level simulation ran on other cores for its first 22 minutes. make test passed 542 tests and reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure. Coverage was 99.7 % of lines and 99.5 % of branches with 45 of 45 cover points hit, and formal passed 8 of 8 tasks. The run failed one check, mutants, on five rows whose lines had moved under added waiver reasons. The rows were re-pointed, and the five were run again and killed. This tree then passed `.ci/run` on a clean clone on 8 cores in 19 min, 547 passed and 0 failed. Of the 44 mutants 42 are killed and 2 are waived (Stint-LEC Verification Plan, section 11).
