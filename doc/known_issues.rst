@@ -155,17 +155,15 @@ requirements and the specification are listed below.
        change by up to one 32-frame near-end hold
      - The near-end test compares send-in with the echo that the ERL estimate
        explains. The specification accepts the delay.
-   * - ``test_near_talk[0]`` and ``test_near_talk[1]`` (slow) fail, because
-       each passes under a strict expected-failure mark
-     - The mark expects one path change in the 3,000 double-talk frames of
-       each run. Neither run declares one, and both agree with the block
-       model at every check, with an ERLE loss of at most 2.8 dB
+   * - Near-end speech that the detector misses can meet the path-change
+       rule, so a path change can be declared in double talk
+     - The model runs give 2 path changes in 7,480 and 2 in 4,488 speech
+       intervals (``test_near_model.py``, slow). The RTL runs of
+       ``test_near_talk`` (slow, 3,000 double-talk frames at 256 taps)
+       declared none on the present RTL, with an ERLE loss of at most 2.8 dB
        (NEAR_GATE clear) and 1.1 dB (NEAR_GATE set) and no false transfer in
-       292 and 193 double-talk intervals. Near-end speech that the detector
-       misses can still meet the path-change rule (Stint-LEC Interface
-       Specification, section 6.7), and the model runs give 2 path changes
-       in 7,480 speech intervals (README, measured results). The mark has to
-       be removed from the test.
+       292 and 193 double-talk intervals. The rule is that of the Stint-LEC
+       Interface Specification, section 6.7.
    * - Echo alone on a path of about 6 dB ERL is declared near end in up to
        5.8 % of the frames at 1,024 taps, and with NEAR_GATE set every
        declaration spoils the intervals of its hold

@@ -66,9 +66,6 @@ def test_near_talk_short(near_gate):
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason="known issue: one path change is declared in the "
-                   "3,000 frames of double talk of each run, on channel 2 at frame 2113 "
-                   "(NEAR_GATE clear) and channel 0 at frame 3122 (NEAR_GATE set)")
 @pytest.mark.parametrize("near_gate", [0, 1])
 def test_near_talk(near_gate):
     """Double talk over 3,000 frames. test_near_talk_short checks the same

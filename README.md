@@ -110,10 +110,8 @@ The figures below were measured on this repository's tests with every unit
 at the top level. Each names the command that measured it. Runs marked slow
 are left out of CI and are started with `python3 -m pytest -m slow` on the
 test named, or with `SLEC_SLOW=1` for the model runs. Every slow figure
-below was measured on this RTL and block model. Every slow run passes except
-`test_near_talk` in `dv/tests/top_near`, which passes under a strict
-expected-failure mark and is therefore reported as failed. Misses and their
-reasons are listed in the Stint-LEC Known Issues.
+below was measured on this RTL and block model, and every slow run passes.
+Misses and their reasons are listed in the Stint-LEC Known Issues.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
