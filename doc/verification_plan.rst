@@ -1091,11 +1091,10 @@ M43         killed   Survived the first run. Killed by ``sweep_timing``, added t
                      with every port ready, as the sweep engine timing table of the
                      microarchitecture specification states. The fault starts sweeps 1 to 7
                      one cycle late.
-M26         killed   Survived ``test_sched_random[21]`` after the scheduler change, whose
-                     stimulus no longer leaves the outstanding count odd. Now run against
-                     ``test_sched_directed[boundary_cycles]``, which finds a frame boundary
-                     of 75 cycles against its limit of 70, because the fault holds
-                     ``alloc_done`` until the count wraps to zero.
+M26         killed   Survived ``test_sched_random[21]`` after the scheduler change. Now run
+                     against ``test_sched_directed[boundary_cycles]``, which finds a frame
+                     boundary of 75 cycles against its limit of 70, because the fault holds
+                     ``alloc_done`` until the count of commands in flight wraps to zero.
 =========== ======== ========================================================================
 
 11.3 Waivers
