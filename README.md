@@ -138,7 +138,7 @@ Misses and their reasons are listed in the Stint-LEC Known Issues.
 | Every unit alone at full size, worst setup slack WC | 0 ps | +440.0 ps (slec_csr) to +1,187.6 ps (slec_egress), and BC hold -2.3 ps on flop-to-fakeram paths of slec_mem and slec_dtd (known issue); per-unit figures in the Stint-LEC Microarchitecture, section 10.3 | `make synth` in syn/, the same run as the block |
 | Layouts at 16 channels and 256 taps, routed, WC and BC: 16 tops (slec_mem, slec_xfer, slec_sched, slec_egress, slec_dtd, slec_nlp, slec_ingress_rx, slec_fg_mac, slec_bg_lane, slec_bg_step, slec_bg_sum, slec_tone_corr, slec_tone_stream, slec_csr_cfg, slec_csr_stats, slec_csr_events) | 0 DRC, 0 ps setup and hold | Release 1.0: all 16 routed with 0 DRC violations and no unrouted net. With error correction: slec_csr_events, slec_bg_step and slec_xfer laid out again, 0 DRC, worst setup +63.5 ps (slec_bg_step, WC), worst hold +32.1 ps (slec_bg_step, BC); slec_mem not routed after two attempts (known issue). With the scheduler change: slec_sched laid out again, 0 DRC, setup +501.5 and +792.9 ps, hold +40.5 and +36.4 ps (WC, BC). The other eleven tops are unchanged. Per-top figures in the Stint-LEC Microarchitecture, section 10.6 | `make layouts PNR_TOPS="<tops>" PNR_CORES=<n>`, then `make pnr_report`, in syn/ |
 | Gate-level block netlist at 8 channels and 64 taps, Icarus | control outputs known after reset from X; send-out against the model; injections into invalid data never counted and never unknown | all three passed on this RTL, on a hierarchical netlist of 469,037 cells, in 1,011 s for the three in one run (frames 362 s and invalid data 411 s in the test). Neither traffic run reaches a transfer | slow `dv/tests/gate` (`test_gate_reset_from_x`, `test_gate_top`, `test_gate_ecc_invalid`), `make -C syn gate` |
-| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.7 % and 99.5 %, and 45 of 45 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
+| Coverage of rtl/, lines and branches, every unit at the top level | 90 % | 99.7 % and 99.5 %, and 47 of 47 cover points of the Stint-LEC Verification Plan hit | `make coverage` |
 | Ownership of slots at 8 channels and 4 slots, and the copy engine (TRANSFER and CLEAR) with the park-valid rules of the channel flags at 2 channels and 2 slots, by k-induction | proof | proved (unbounded) | `make formal` |
 | Reservations after the first quantum end, BOUNDARY bound | bounded proofs | passed at depths 98 and 180 (Stint-LEC Microarchitecture, section 8.14) | `make formal` |
 | SECDED codec at one codeword: every single error corrected, every double error detected | proof | proved, and run exhaustively in simulation (64,042 codewords) | `make formal`, `make test` (`dv/tests/ecc`) |
@@ -146,4 +146,4 @@ Misses and their reasons are listed in the Stint-LEC Known Issues.
 | Every call transfers under the transfer rule, 8 channels, 4 slots, after the refused settings are made legal and when its slot is granted between quantum ends | every enabled call | QUANTUM 256 with MSEL 3 and D 3, 8 calls: first transfers in periods 252 to 255 and 568 to 571; QUANTUM 64, 8 calls: 76 to 79 and 202 to 217; QUANTUM 64, 4 calls: 61 to 79; QUANTUM 64, an echo call granted its slot between quantum ends among seven urgent calls without echo: 128; every refusal and send-out frame as the model gives | `make test` (`dv/tests/top_quantum_rule`) |
 | Urgent channel served within two quanta | any request pattern | holds in simulation under the conditions of the Stint-LEC Microarchitecture, section 8.11; restarts after a change of GROUP_RESERVE or of a group, or a disable, because no allocation can keep it there (known issue); not proved | `dv/tests/sched`, `dv/tests/top_release_stress`, concurrent assertion `a_urgent_two_quanta` |
 
-CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 72 min (make test 57 min, then coverage, lint, elab, formal and mutants) while a gate-level simulation ran on other cores for its first 22 minutes. make test passed 542 tests and reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure. Coverage was 99.7 % of lines and 99.5 % of branches with 45 of 45 cover points hit, and formal passed 8 of 8 tasks. The run failed one check, mutants, on five rows whose lines had moved under added waiver reasons. The rows were re-pointed, and the five were run again and killed. This tree then passed `.ci/run` on a clean clone on 8 cores in 19 min, 547 passed and 0 failed. Of the 44 mutants 42 are killed and 2 are waived (Stint-LEC Verification Plan, section 11).
+CI time: `.ci/run` on a clean clone with an empty HOME, run under taskset on 2 cores, took 60 min (make test 48 min, then lint, elab, coverage, formal and mutants) and passed, 557 passed and 0 failed. make test passed 552 tests and reported 3 strict expected failures, the lowest-ERL near-end test (Stint-LEC Known Issues, section 1.2), which are counted in neither figure. Coverage was 99.7 % of lines and 99.5 % of branches with 47 of 47 cover points hit, and formal passed 8 of 8 tasks. Of the 44 mutants 42 are killed and 2 are waived (Stint-LEC Verification Plan, section 11).
